@@ -1,0 +1,1 @@
+dv/sim/nd_macro_stubs.v

@@ -1,0 +1,493 @@
+// nd_axi_rd_mux and nd_axi_wr_mux between three source models and a host
+// model. The host returns R beats of different IDs interleaved and applies
+// random back-pressure on AR, AW and W; each source checks that it gets
+// exactly its own beats, in order, and the host checks that W follows AW.
+
+module tb;
+
+  parameter int CYCLES = 20000;
+  parameter int HOST_READY_PCT = 60;
+  parameter int SOURCE_VALID_PCT = 50;
+
+  localparam logic [7:0] WID[3] = '{8'h01, 8'h02, 8'h03};
+  localparam int MAX_READS = 8;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  // read side
+  logic [2:0] s_arvalid;
+  logic [2:0] s_arready;
+  logic [7:0] s_arid[3];
+  logic [63:0] s_araddr[3];
+  logic [7:0] s_arlen[3];
+  logic [2:0] s_rvalid;
+  logic [7:0] s_rid;
+  logic [255:0] s_rdata;
+  logic [1:0] s_rresp;
+  logic s_rlast;
+  logic m_arvalid;
+  logic m_arready;
+  logic [7:0] m_arid;
+  logic [63:0] m_araddr;
+  logic [7:0] m_arlen;
+  logic [2:0] m_arsize;
+  logic [1:0] m_arburst;
+  logic m_rvalid;
+  logic m_rready;
+  logic [7:0] m_rid;
+  logic [255:0] m_rdata;
+  logic [1:0] m_rresp;
+  logic m_rlast;
+
+  // write side
+  logic [2:0] s_awvalid;
+  logic [2:0] s_awready;
+  logic [63:0] s_awaddr[3];
+  logic [7:0] s_awlen[3];
+  logic [2:0] s_wvalid;
+  logic [2:0] s_wready;
+  logic [255:0] s_wdata[3];
+  logic [31:0] s_wstrb[3];
+  logic [2:0] s_wlast;
+  logic [2:0] s_bvalid;
+  logic [1:0] s_bresp[3];
+  logic m_awvalid;
+  logic m_awready;
+  logic [7:0] m_awid;
+  logic [63:0] m_awaddr;
+  logic [7:0] m_awlen;
+  logic [2:0] m_awsize;
+  logic [1:0] m_awburst;
+  logic m_wvalid;
+  logic m_wready;
+  logic [255:0] m_wdata;
+  logic [31:0] m_wstrb;
+  logic m_wlast;
+  logic m_bvalid;
+  logic m_bready;
+  logic [7:0] m_bid;
+  logic [1:0] m_bresp;
+
+  int errors = 0;
+  bit stop_issue = 0;
+
+  always #1 clk = ~clk;
+
+  nd_axi_rd_mux u_rd_mux (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s0_arvalid(s_arvalid[0]),
+      .s0_arready(s_arready[0]),
+      .s0_arid   (s_arid[0]),
+      .s0_araddr (s_araddr[0]),
+      .s0_arlen  (s_arlen[0]),
+      .s1_arvalid(s_arvalid[1]),
+      .s1_arready(s_arready[1]),
+      .s1_arid   (s_arid[1]),
+      .s1_araddr (s_araddr[1]),
+      .s1_arlen  (s_arlen[1]),
+      .s2_arvalid(s_arvalid[2]),
+      .s2_arready(s_arready[2]),
+      .s2_arid   (s_arid[2]),
+      .s2_araddr (s_araddr[2]),
+      .s2_arlen  (s_arlen[2]),
+      .s0_rvalid (s_rvalid[0]),
+      .s1_rvalid (s_rvalid[1]),
+      .s2_rvalid (s_rvalid[2]),
+      .s_rid     (s_rid),
+      .s_rdata   (s_rdata),
+      .s_rresp   (s_rresp),
+      .s_rlast   (s_rlast),
+      .m_arvalid (m_arvalid),
+      .m_arready (m_arready),
+      .m_arid    (m_arid),
+      .m_araddr  (m_araddr),
+      .m_arlen   (m_arlen),
+      .m_arsize  (m_arsize),
+      .m_arburst (m_arburst),
+      .m_rvalid  (m_rvalid),
+      .m_rready  (m_rready),
+      .m_rid     (m_rid),
+      .m_rdata   (m_rdata),
+      .m_rresp   (m_rresp),
+      .m_rlast   (m_rlast)
+  );
+
+  nd_axi_wr_mux #(
+      .S0_ID(WID[0]),
+      .S1_ID(WID[1]),
+      .S2_ID(WID[2])
+  ) u_wr_mux (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s0_awvalid(s_awvalid[0]),
+      .s0_awready(s_awready[0]),
+      .s0_awaddr (s_awaddr[0]),
+      .s0_awlen  (s_awlen[0]),
+      .s0_wvalid (s_wvalid[0]),
+      .s0_wready (s_wready[0]),
+      .s0_wdata  (s_wdata[0]),
+      .s0_wstrb  (s_wstrb[0]),
+      .s0_wlast  (s_wlast[0]),
+      .s0_bvalid (s_bvalid[0]),
+      .s0_bresp  (s_bresp[0]),
+      .s1_awvalid(s_awvalid[1]),
+      .s1_awready(s_awready[1]),
+      .s1_awaddr (s_awaddr[1]),
+      .s1_awlen  (s_awlen[1]),
+      .s1_wvalid (s_wvalid[1]),
+      .s1_wready (s_wready[1]),
+      .s1_wdata  (s_wdata[1]),
+      .s1_wstrb  (s_wstrb[1]),
+      .s1_wlast  (s_wlast[1]),
+      .s1_bvalid (s_bvalid[1]),
+      .s1_bresp  (s_bresp[1]),
+      .s2_awvalid(s_awvalid[2]),
+      .s2_awready(s_awready[2]),
+      .s2_awaddr (s_awaddr[2]),
+      .s2_awlen  (s_awlen[2]),
+      .s2_wvalid (s_wvalid[2]),
+      .s2_wready (s_wready[2]),
+      .s2_wdata  (s_wdata[2]),
+      .s2_wstrb  (s_wstrb[2]),
+      .s2_wlast  (s_wlast[2]),
+      .s2_bvalid (s_bvalid[2]),
+      .s2_bresp  (s_bresp[2]),
+      .m_awvalid (m_awvalid),
+      .m_awready (m_awready),
+      .m_awid    (m_awid),
+      .m_awaddr  (m_awaddr),
+      .m_awlen   (m_awlen),
+      .m_awsize  (m_awsize),
+      .m_awburst (m_awburst),
+      .m_wvalid  (m_wvalid),
+      .m_wready  (m_wready),
+      .m_wdata   (m_wdata),
+      .m_wstrb   (m_wstrb),
+      .m_wlast   (m_wlast),
+      .m_bvalid  (m_bvalid),
+      .m_bready  (m_bready),
+      .m_bid     (m_bid),
+      .m_bresp   (m_bresp)
+  );
+
+  task automatic fail(string text);
+    $error("%s", text);
+    errors++;
+  endtask
+
+  // beat contents the host returns for a read
+  function automatic logic [255:0] read_beat(logic [7:0] id, logic [63:0] addr, int beat);
+    return {id, addr, 32'(beat), 152'(addr * 7 + 64'(beat))};
+  endfunction
+
+  // beat contents a source writes: source, burst number, beat
+  function automatic logic [255:0] write_beat(int src, int burst, int beat);
+    return {8'(src), 32'(burst), 32'(beat), 184'(burst * 131 + beat)};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // read sources: up to MAX_READS bursts each, one ID per burst
+
+  typedef struct {
+    logic [7:0] id;
+    logic [63:0] addr;
+    int len;
+    int beats_seen;
+  } read_t;
+
+  read_t reads_out[3][$];
+  int reads_issued[3];
+  logic [2:0] s_arready_q;
+  int reads_done[3];
+  int read_beats[3];
+  bit [63:0] slot_busy[3];
+
+  for (genvar src = 0; src < 3; src++) begin : g_read_src
+    initial begin
+      s_arvalid[src] = 1'b0;
+      s_arid[src] = '0;
+      s_araddr[src] = '0;
+      s_arlen[src] = '0;
+      wait (rst_n);
+      forever begin
+        @(negedge clk);
+        if (s_arvalid[src] && s_arready_q[src]) s_arvalid[src] = 1'b0;
+        if (!s_arvalid[src] && !stop_issue && reads_out[src].size() < MAX_READS && $urandom_range(
+                99
+            ) < SOURCE_VALID_PCT) begin
+          int slot;
+          do slot = $urandom_range(63); while (slot_busy[src][slot]);
+          s_arid[src] = {2'(src), 6'(slot)};
+          s_araddr[src] = {$urandom(), $urandom()} & ~64'h1F;
+          s_arlen[src] = 8'($urandom_range(15));
+          s_arvalid[src] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    s_arready_q <= s_arvalid & s_arready;
+    for (int src = 0; src < 3; src++) begin
+      if (s_arvalid[src] && s_arready[src]) begin
+        reads_out[src].push_back('{s_arid[src], s_araddr[src], int'(s_arlen[src]), 0});
+        slot_busy[src][s_arid[src][5:0]] = 1'b1;
+        reads_issued[src]++;
+      end
+      if (s_rvalid[src]) begin
+        automatic int found = -1;
+        if (s_rid[7:6] != src) fail($sformatf("source %0d got a beat of RID %h", src, s_rid));
+        for (int pos = 0; pos < reads_out[src].size(); pos++)
+        if (reads_out[src][pos].id == s_rid) found = pos;
+        if (found < 0) begin
+          fail($sformatf("source %0d got a beat of RID %h with no read outstanding", src, s_rid));
+        end else begin
+          automatic read_t rd = reads_out[src][found];
+          if (s_rdata !== read_beat(rd.id, rd.addr, rd.beats_seen))
+            fail($sformatf("source %0d RID %h beat %0d data wrong", src, s_rid, rd.beats_seen));
+          if (s_rlast !== (rd.beats_seen == rd.len))
+            fail($sformatf(
+                 "source %0d RID %h RLAST on beat %0d of %0d", src, s_rid, rd.beats_seen, rd.len + 1
+                 ));
+          read_beats[src]++;
+          if (rd.beats_seen == rd.len) begin
+            reads_out[src].delete(found);
+            slot_busy[src][s_rid[5:0]] = 1'b0;
+            reads_done[src]++;
+          end else begin
+            reads_out[src][found].beats_seen++;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // host read side: random AR back-pressure, beats of random bursts
+
+  read_t host_reads[$];
+  int interleaves = 0;
+  int last_beat_id = -1;
+
+  initial begin
+    m_arready = 1'b0;
+    m_rvalid = 1'b0;
+    m_rid = '0;
+    m_rdata = '0;
+    m_rresp = '0;
+    m_rlast = 1'b0;
+    wait (rst_n);
+    forever begin
+      @(negedge clk);
+      m_arready = ($urandom_range(99) < HOST_READY_PCT);
+      m_rvalid  = 1'b0;
+      if (host_reads.size() != 0 && $urandom_range(99) < 80) begin
+        automatic int pick = $urandom_range(host_reads.size() - 1);
+        automatic read_t rd = host_reads[pick];
+        m_rvalid = 1'b1;
+        m_rid = rd.id;
+        m_rdata = read_beat(rd.id, rd.addr, rd.beats_seen);
+        m_rresp = 2'b00;
+        m_rlast = (rd.beats_seen == rd.len);
+        if (last_beat_id >= 0 && last_beat_id != rd.id && host_reads.size() > 1) interleaves++;
+        last_beat_id = rd.id;
+        if (rd.beats_seen == rd.len) host_reads.delete(pick);
+        else host_reads[pick].beats_seen++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_arvalid && m_arready) begin
+      host_reads.push_back('{m_arid, m_araddr, int'(m_arlen), 0});
+      if (m_arsize !== 3'd5 || m_arburst !== 2'b01) fail("AR size or burst type wrong");
+    end
+    if (rst_n && m_rvalid && !m_rready) fail("RREADY low");
+  end
+
+  // ---------------------------------------------------------------------
+  // write sources: AW with the burst ready, W beats in their own AW order
+
+  int writes_issued[3];
+  int writes_done[3];
+  int w_bursts_sent[3];
+  int w_beat[3];
+  int w_len[3][$];
+  logic [2:0] s_awready_q;
+  logic [2:0] s_wready_q;
+
+  for (genvar src = 0; src < 3; src++) begin : g_write_src
+    initial begin
+      s_awvalid[src] = 1'b0;
+      s_awaddr[src]  = '0;
+      s_awlen[src]   = '0;
+      wait (rst_n);
+      forever begin
+        @(negedge clk);
+        if (s_awvalid[src] && s_awready_q[src]) s_awvalid[src] = 1'b0;
+        if (!s_awvalid[src] && !stop_issue && $urandom_range(99) < SOURCE_VALID_PCT / 2) begin
+          s_awaddr[src]  = {$urandom(), $urandom()} & ~64'h1F;
+          s_awlen[src]   = (src == 2) ? 8'($urandom_range(15)) : 8'd0;
+          s_awvalid[src] = 1'b1;
+        end
+      end
+    end
+
+    initial begin
+      s_wvalid[src] = 1'b0;
+      s_wdata[src]  = '0;
+      s_wstrb[src]  = '0;
+      s_wlast[src]  = 1'b0;
+      wait (rst_n);
+      forever begin
+        @(negedge clk);
+        if (s_wvalid[src] && s_wready_q[src]) s_wvalid[src] = 1'b0;
+        if (!s_wvalid[src] && w_len[src].size() != 0 && $urandom_range(99) < 80) begin
+          s_wdata[src]  = write_beat(src, w_bursts_sent[src], w_beat[src]);
+          s_wstrb[src]  = $urandom();
+          s_wlast[src]  = (w_beat[src] == w_len[src][0]);
+          s_wvalid[src] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    s_awready_q <= s_awvalid & s_awready;
+    s_wready_q  <= s_wvalid & s_wready;
+    for (int src = 0; src < 3; src++) begin
+      if (s_awvalid[src] && s_awready[src]) begin
+        w_len[src].push_back(int'(s_awlen[src]));
+        writes_issued[src]++;
+      end
+      if (s_wvalid[src] && s_wready[src]) begin
+        if (s_wlast[src]) begin
+          void'(w_len[src].pop_front());
+          w_bursts_sent[src]++;
+          w_beat[src] = 0;
+        end else begin
+          w_beat[src]++;
+        end
+      end
+      if (s_bvalid[src]) begin
+        writes_done[src]++;
+        if (writes_done[src] > writes_issued[src]) fail($sformatf("source %0d got a spare B", src));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // host write side: AW and W matched in order, B in order per ID
+
+  typedef struct {
+    int src;
+    int len;
+  } aw_t;
+
+  aw_t host_aws[$];
+  logic [255:0] host_w[$];
+  logic host_wlast[$];
+  int host_bursts[3];
+  int b_due[3];
+  int w_beats_total = 0;
+
+  function automatic int id_source(logic [7:0] id);
+    for (int src = 0; src < 3; src++) if (WID[src] == id) return src;
+    return -1;
+  endfunction
+
+  initial begin
+    m_awready = 1'b0;
+    m_wready = 1'b0;
+    m_bvalid = 1'b0;
+    m_bid = '0;
+    m_bresp = '0;
+    wait (rst_n);
+    forever begin
+      @(negedge clk);
+      m_awready = ($urandom_range(99) < HOST_READY_PCT);
+      m_wready  = ($urandom_range(99) < HOST_READY_PCT);
+      m_bvalid  = 1'b0;
+      begin
+        automatic int src = $urandom_range(2);
+        if (b_due[src] != 0 && $urandom_range(99) < 90) begin
+          m_bvalid = 1'b1;
+          m_bid = WID[src];
+          m_bresp = 2'($urandom_range(1) * 2);
+          b_due[src]--;
+        end
+      end
+    end
+  end
+
+  // match W beats to AWs, whichever comes first at the host
+  always @(posedge clk) begin
+    if (m_awvalid && m_awready) begin
+      automatic int src = id_source(m_awid);
+      if (src < 0) fail($sformatf("AWID %h names no source", m_awid));
+      else host_aws.push_back('{src, int'(m_awlen)});
+      if (m_awsize !== 3'd5 || m_awburst !== 2'b01) fail("AW size or burst type wrong");
+    end
+    if (m_wvalid && m_wready) begin
+      host_w.push_back(m_wdata);
+      host_wlast.push_back(m_wlast);
+      w_beats_total++;
+    end
+    if (rst_n && m_bvalid && !m_bready) fail("BREADY low");
+    while (host_aws.size() != 0 && host_w.size() > host_aws[0].len) begin
+      automatic aw_t aw = host_aws.pop_front();
+      for (int beat = 0; beat <= aw.len; beat++) begin
+        automatic logic [255:0] data = host_w.pop_front();
+        automatic logic last = host_wlast.pop_front();
+        if (data !== write_beat(aw.src, host_bursts[aw.src], beat))
+          fail($sformatf(
+               "W beat %0d of burst %0d of source %0d carries %h",
+               beat,
+               host_bursts[aw.src],
+               aw.src,
+               data[255:184]
+               ));
+        if (last !== (beat == aw.len)) fail($sformatf("WLAST wrong on beat %0d", beat));
+      end
+      host_bursts[aw.src]++;
+      b_due[aw.src]++;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+
+  initial begin
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (CYCLES) @(negedge clk);
+    stop_issue = 1;
+    for (int cycle = 0; cycle < 100000; cycle++) begin
+      @(negedge clk);
+      if (reads_done == reads_issued && writes_done == writes_issued && cycle > 100) break;
+    end
+
+    for (int src = 0; src < 3; src++) begin
+      $display("source %0d: %0d reads (%0d beats), %0d writes", src, reads_done[src],
+               read_beats[src], writes_done[src]);
+      if (reads_done[src] != reads_issued[src] || reads_out[src].size() != 0)
+        fail($sformatf(
+             "source %0d: %0d of %0d reads finished", src, reads_done[src], reads_issued[src]));
+      if (writes_done[src] != writes_issued[src])
+        fail($sformatf(
+             "source %0d: %0d of %0d writes answered", src, writes_done[src], writes_issued[src]));
+      if (reads_done[src] == 0 || writes_done[src] == 0)
+        fail($sformatf("source %0d saw no traffic", src));
+    end
+    $display("%0d R beats of another ID between beats of a burst, %0d W beats", interleaves,
+             w_beats_total);
+    if (interleaves == 0) fail("R beats never interleaved");
+    if (host_w.size() != 0 || host_aws.size() != 0) fail("W beats or AWs left unmatched");
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

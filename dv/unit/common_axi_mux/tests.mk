@@ -1,0 +1,3 @@
+UNIT_TESTS += common_axi_mux
+common_axi_mux_SEEDS := 1 2 3 4
+common_axi_mux_PARAMS := HOST_READY_PCT=60 HOST_READY_PCT=100,SOURCE_VALID_PCT=100 HOST_READY_PCT=20
