@@ -177,3 +177,49 @@ Completion
   bit.
 * ``regs_coal_wr`` sets one vector's aggregation threshold (0's based), time
   (100 µs units) and coalescing disable.
+
+Common library
+~~~~~~~~~~~~~~
+
+Every unit builds on the modules of ``rtl/common``. All take non-ANSI ports;
+an index width written ``IW`` below is ``max(1, $clog2(N))``.
+
+* ``nd_ram_1r1w #(WIDTH, DEPTH)``: ``clk``, ``wr_en``, ``wr_addr[AW-1:0]``,
+  ``wr_data[WIDTH-1:0]``, ``wr_mask[WIDTH-1:0]`` (1 writes that bit),
+  ``rd_en``, ``rd_addr[AW-1:0]``, ``rd_data[WIDTH-1:0]``, with
+  ``AW = max(1, $clog2(DEPTH))``. Read data is registered. It appears the
+  cycle after ``rd_en`` and holds while ``rd_en`` is low. A read of the
+  address written in the same cycle returns the old data, so the caller
+  bypasses. Contents are not reset. Arrays of 4,096 bits or less become
+  flops, larger ones ASAP7 fakeregfile tiles.
+* ``nd_ram_sp #(WIDTH, DEPTH)``: ``clk``, ``en``, ``we``, ``addr``,
+  ``wr_data``, ``rd_data``, one port with a registered read.
+* ``nd_fifo #(WIDTH, DEPTH)`` in flops: ``clk``, ``rst_n``, ``in_valid``, ``in_ready``, ``in_data``,
+  ``out_valid``, ``out_ready``, ``out_data``, ``count[CW-1:0]`` with
+  ``CW = $clog2(DEPTH+1)``. ``out_data`` is the head entry whenever
+  ``out_valid`` is high, a push shows at the output the next cycle, and the
+  FIFO runs at full throughput.
+* ``nd_fifo_ram #(WIDTH, DEPTH)``: the same ports, held in ``nd_ram_1r1w``
+  with an output prefetch stage, at full throughput.
+* ``nd_skid #(WIDTH)``: ``clk``, ``rst_n``, ``in_valid``, ``in_ready``,
+  ``in_data``, ``out_valid``, ``out_ready``, ``out_data``, registered in both
+  directions.
+* ``nd_rst_sync``: ``clk``, ``rst_n``, ``rst_sync_n``, asserted
+  asynchronously and released through two flops.
+* ``nd_ffs #(WIDTH)``: ``in_vec[WIDTH-1:0]``, ``found``, ``index[IW-1:0]``,
+  the lowest set bit. ``nd_find_first`` gives the same with a one-hot
+  output as well.
+* ``nd_rr_pick #(WIDTH)``: ``req[WIDTH-1:0]``, ``ptr[IW-1:0]``, ``found``,
+  ``index[IW-1:0]``, the first set bit at or above ``ptr``, wrapping.
+  ``nd_rr_arb`` keeps its own pointer and moves it past the grant on
+  ``advance``.
+* ``nd_axi_rd_mux`` and ``nd_axi_wr_mux``: the host multiplexers, with the
+  ports used in ``nd_top``. RREADY and BREADY are high outside reset, so a
+  read master must have room for every beat it asks for and a write master
+  takes every B response. R beats are routed by ARID[7:6] and B responses by
+  BID. The write mux grants whole bursts in fixed priority (irq, cq, wdma)
+  and W follows AW order. A master presents AW only with its whole burst
+  buffered and then sends its W beats without gaps.
+* ``nd_hs_chk #(WIDTH)`` (testbench side, ``dv/sva``): ``clk``, ``rst_n``,
+  ``valid``, ``ready``, ``data``, a generic handshake checker that bound
+  checkers instantiate.

@@ -1,0 +1,405 @@
+Nanded-NVMe interface specification
+===================================
+
+Nanded-NVMe is the NVMe host interface of a PCIe Gen5 x4 SSD controller. It
+sits between the user interface of the PCIe controller and the flash back
+end. The host rings doorbells through BAR0, the block fetches submission
+queue entries (SQEs) over a 256-bit AXI4 master, hands Read, Write and Flush
+commands to the back end under a tag, moves their data, and posts a
+completion queue entry (CQE) and an MSI-X message when each command ends.
+Every other command goes to the firmware CPU, which posts its completion back
+through the block.
+
+This document describes what is seen at the ports and registers, in enough
+detail to verify the block from it. The register maps are in
+:doc:`regmap`, the completion-ring rules in :doc:`protocol` and the
+microarchitecture in :doc:`design`.
+
+Build parameters
+----------------
+
+=========== =========== ======= ============================================
+Parameter   Range       Default Meaning
+=========== =========== ======= ============================================
+NUM_IOQ     1 to 128    128     I/O queue pairs, so NUM_IOQ + 1 MSI-X vectors
+NUM_TAGS    8 to 1024   1024    commands in flight, a power of two
+NUM_RD      4 to 48     48      outstanding 512-byte host reads of data
+=========== =========== ======= ============================================
+
+The shipped build is the default. CI also builds NUM_IOQ = 1, NUM_TAGS = 64
+and NUM_RD = 4, and the formal proofs use NUM_TAGS = 8. Fixed values are a
+4 KiB memory page (CAP.MPSMIN = CAP.MPSMAX = 0), an MDTS of 256 KiB, 64-byte
+SQEs, 16-byte CQEs, queues of up to 65,536 entries and 32 namespaces.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, specified at 480 MHz and shared with the user
+interface of the PCIe controller. ``rst_n`` is an asynchronous active-low
+reset. It is synchronized inside the block and released on the second rising
+edge of ``clk`` after it goes high.
+
+While ``rst_n`` or its synchronized copy is asserted no port accepts a
+transfer. Every ready and valid output is low, and ``host_rready`` and
+``host_bready`` are low too. After the release every ready output of an
+AXI4-Lite port may be high in the first cycle, so an access in that cycle is
+taken.
+
+``rst_n`` clears everything in the block, including the MSI-X table, the
+firmware configuration, AQA, ASQ and ACQ. The block keeps no record of
+transactions that were open when the reset came, so ``rst_n`` must reset the
+neighbours too. The user AXI port of the PCIe controller must drop every
+burst that was partly transferred and every read or write response still
+owed, the back end must forget every tag (no done, D2H beat or H2D request of
+a command dispatched before the reset may appear after it), and the firmware
+must forget the mailbox entries and tags it held. The testbench resets its
+models of the three neighbours with ``rst_n``.
+
+The controller reset of NVMe (CC.EN written from 1 to 0) is not a reset net.
+It is a sequence that drains the block, described under `Controller reset,
+shutdown and queue deletion`_.
+
+Ports
+-----
+
+BAR0 (AXI4-Lite slave)
+~~~~~~~~~~~~~~~~~~~~~~
+
+=============== === ===== ==============================================
+Signal          Dir Width Meaning
+=============== === ===== ==============================================
+bar_awvalid     in  1     write address valid
+bar_awready     out 1
+bar_awaddr      in  14    byte address in BAR0
+bar_wvalid      in  1
+bar_wready      out 1
+bar_wdata       in  32
+bar_wstrb       in  4
+bar_bvalid      out 1
+bar_bready      in  1
+bar_bresp       out 2     always OKAY
+bar_arvalid     in  1
+bar_arready     out 1
+bar_araddr      in  14
+bar_rvalid      out 1
+bar_rready      in  1
+bar_rdata       out 32
+bar_rresp       out 2     always OKAY
+=============== === ===== ==============================================
+
+Accesses are 32 bits wide; a 64-bit register is written as two dwords, low
+first. The map is given in :doc:`regmap`. Writes take effect in the order of
+their write responses, and a read issued after a write response has been
+received returns the written value.
+
+Host memory (AXI4 master)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============== === ===== ==============================================
+Signal          Dir Width Meaning
+=============== === ===== ==============================================
+host_aw*        out       ``awid`` 8, ``awaddr`` 64, ``awlen`` 8,
+                          ``awsize`` 3 (always 5, 32 bytes),
+                          ``awburst`` 2 (always INCR)
+host_w*         out       ``wdata`` 256, ``wstrb`` 32, ``wlast``
+host_b*         in        ``bid`` 8, ``bresp`` 2
+host_ar*        out       ``arid`` 8, ``araddr`` 64, ``arlen`` 8,
+                          ``arsize`` 3 (always 5), ``arburst`` 2 (INCR)
+host_r*         in        ``rid`` 8, ``rdata`` 256, ``rresp`` 2,
+                          ``rlast``
+=============== === ===== ==============================================
+
+Every burst is INCR with 32-byte beats, at most 16 beats long, and lies
+inside one 512-byte aligned block of host memory, so no burst crosses a 4 KiB
+page either. Write strobes mark the bytes written, so a burst may start and
+end in the middle of a beat. ``host_rready`` and ``host_bready`` are high
+whenever the block is out of reset, because every read is issued only with
+room for all its beats and every write response is always taken.
+
+Read IDs carry the source in ``arid[7:6]`` (0 SQE fetch, 1 PRP or SGL list
+fetch, 2 data read) and a slot number in ``arid[5:0]``. The host may return
+reads of different IDs out of order and interleave their beats; beats of one
+ID must come back in order. Writes use one fixed ID per source (``01h``
+MSI-X, ``02h`` CQE, ``03h`` data), and the endpoint must return the B
+responses of one ID in issue order.
+
+A CQE is one write of 16 bytes. An MSI-X message is one write of 4 bytes.
+Both are single-beat bursts.
+
+An SLVERR or DECERR response is handled as follows.
+
+=============================== ============================================
+Failing transaction             Outcome
+=============================== ============================================
+SQE fetch                       the SQEs of that read are dropped, CSTS.CFS
+                                is set and an event is posted
+PRP or SGL list fetch           the command ends with 04h Data Transfer Error
+data read or data write         the command ends with 04h, its remaining
+                                data is discarded
+CQE write                       CSTS.CFS is set and an event is posted, the
+                                tag is freed
+MSI-X write                     CSTS.CFS is set and an event is posted
+=============================== ============================================
+
+PCIe sideband
+~~~~~~~~~~~~~
+
+=================== === ===== ==============================================
+Signal              Dir Width Meaning
+=================== === ===== ==============================================
+pcie_msix_enable    in  1     MSI-X Enable from the MSI-X capability
+pcie_msix_func_mask in  1     Function Mask from the MSI-X capability
+=================== === ===== ==============================================
+
+Both are levels synchronous to ``clk``. While MSI-X is disabled or the
+function is masked, every message that would be sent sets its pending bit
+instead.
+
+Back end command
+~~~~~~~~~~~~~~~~
+
+=============== === ===== ==============================================
+Signal          Dir Width Meaning
+=============== === ===== ==============================================
+be_cmd_valid    out 1
+be_cmd_ready    in  1
+be_cmd_tag      out 10    tag, below NUM_TAGS
+be_cmd_read     out 1     one-hot opcode
+be_cmd_write    out 1
+be_cmd_flush    out 1
+be_cmd_nsid     out 32
+be_cmd_slba     out 64    starting LBA
+be_cmd_nlb      out 16    number of logical blocks, 0's based
+be_cmd_fua      out 1     Force Unit Access
+be_cmd_bytes    out 19    transfer length, (NLB + 1) x 512, 0 for Flush
+=============== === ===== ==============================================
+
+The logical block size is 512 bytes. A command is dispatched to the back end
+only after its data pointer has been taken by the walker, so the back end may
+start moving data at once.
+
+Back end data
+~~~~~~~~~~~~~
+
+=============== === ===== ==============================================
+Signal          Dir Width Meaning
+=============== === ===== ==============================================
+h2d_tvalid      out 1     host-to-device data of Writes
+h2d_tready      in  1
+h2d_tdata       out 256
+h2d_tkeep       out 32    all ones except on a partial last beat
+h2d_tlast       out 1
+h2d_tid         out 10    tag
+h2d_tuser       out 1     abort, on the last beat of a packet cut short
+d2h_tvalid      in  1     device-to-host data of Reads
+d2h_tready      out 1
+d2h_tdata       in  256
+d2h_tlast       in  1
+d2h_tid         in  10    tag
+=============== === ===== ==============================================
+
+H2D carries one packet per Write, in the order the Writes were dispatched,
+with the command's bytes packed from byte 0 of the first beat. A Write that
+fails a host read or is aborted ends early with ``h2d_tuser`` set on its
+last beat. The back end must accept H2D data of a dispatched Write without
+waiting for any other stream of the block.
+
+D2H carries the data of Reads in packets of at most 4 KiB with full beats.
+The packets of one command arrive in order and add up to its transfer length.
+Packets of different commands may interleave at packet boundaries. The back
+end always sends the full length of a Read, even when the media failed, and
+reports the failure in the done status.
+
+Back end done
+~~~~~~~~~~~~~
+
+=============== === ===== ==============================================
+Signal          Dir Width Meaning
+=============== === ===== ==============================================
+be_done_valid   in  1
+be_done_ready   out 1     high whenever the block is out of reset
+be_done_tag     in  10
+be_done_status  in  15    {DNR, M, CRD[1:0], SCT[2:0], SC[7:0]}
+=============== === ===== ==============================================
+
+The back end returns exactly one done per dispatched tag, in any order, and
+after the last D2H beat of a Read. The done of a Write may come before its
+H2D packet has ended.
+
+Firmware (AXI4-Lite slave and interrupt)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The firmware port has the same signals as BAR0 with the prefix ``fw_`` and a
+16-bit address. ``fw_irq`` is a level, high while any enabled bit of the
+firmware interrupt status is set. The map is in :doc:`regmap`.
+
+Commands
+--------
+
+The block decodes only the fields it acts on and passes every SQE it does not
+execute to the firmware mailbox unchanged, together with its tag and SQID.
+
+======================================================= =====================
+SQE                                                     Goes to
+======================================================= =====================
+Read (02h), Write (01h) or Flush (00h) on an I/O queue,  back end
+active NSID (Flush also FFFFFFFFh), length within MDTS,
+PSDT 00b, 01b or 10b, FUSE 00b
+every admin command, every other opcode, and any Read,   firmware mailbox
+Write or Flush that fails one of the checks above
+======================================================= =====================
+
+Fields used: opcode, FUSE and PSDT (DW0), CID (DW0), NSID (DW1), DPTR
+(DW6 to DW9), SLBA (DW10, DW11), NLB and FUA (DW12).
+
+Each CQE carries DW0 and DW1 (0 for commands the hardware executes, as posted
+by firmware otherwise), the SQ head pointer, the SQID, the CID, the phase tag
+and the status field. The SQ head pointer is the consumed head of the SQ:
+the index after the last SQE the block has read from host memory and taken
+into a tag. The host may reuse every slot before that index.
+
+The status of a command is chosen in this order:
+
+#. a transfer error found by the walker or a mover (below);
+#. an abort: 07h Command Abort Requested (firmware abort) or 08h Command
+   Aborted due to SQ Deletion;
+#. the back end status, or the status posted by firmware.
+
+================================================= ================= ======
+Condition                                         Status (SCT 0)    Code
+================================================= ================= ======
+PRP1 not dword aligned, PRP list entry with a     PRP Offset        13h
+nonzero offset                                    Invalid
+SGL descriptor type or subtype not supported      SGL Descriptor    11h
+                                                  Type Invalid
+SGL segment length zero or not a multiple of 16   Invalid Number of 0Eh
+                                                  SGL Descriptors
+SGL shorter than the transfer                     Data SGL Length   0Fh
+                                                  Invalid
+SLVERR or DECERR on a list fetch, data read or    Data Transfer     04h
+data write                                        Error
+================================================= ================= ======
+
+Every command error found by the hardware also posts an event with the tag,
+SQID, CID and status, for the firmware's error log.
+
+Data pointers
+~~~~~~~~~~~~~
+
+PRP transfers follow the NVMe base specification. PRP1 may carry a dword
+aligned offset. PRP2 is the second page when the transfer ends within two
+pages and a list pointer otherwise. The last entry of a full list page points
+to the next list page when more entries remain. SGL transfers accept Data
+Block, Bit Bucket, Segment and Last Segment descriptors with dword aligned
+addresses and lengths. In a Read a Bit Bucket discards its bytes. In a Write
+a Bit Bucket counts as length 0 and is skipped, as the NVMe base
+specification gives for a source buffer. An SGL longer than the transfer is
+cut at the transfer length.
+
+Completion queues
+-----------------
+
+The block writes CQEs and the host consumes them, as described in the
+reference document "The NVMe completion queue and its Phase Tag". The block
+keeps its own tail and phase for every CQ. The phase tag of every entry
+written in one pass over the ring is the same, it starts at 1 after creation
+and it inverts at each wrap. Only a CQ head doorbell frees slots. A CQ of N
+entries holds at most N - 1 unconsumed entries. Entries left in host memory
+from earlier passes are never taken for free space.
+
+A CQE is written only after the write response of every data write of its
+command has arrived, and an MSI-X message only after the response of the CQE
+write that raised it. Completions for a full CQ wait in a holding queue, which
+holds every tag, so the back end keeps running until the tags run out.
+Draining a CQ depends only on the host's head doorbell and the host write
+channel. The detailed rules are in :doc:`protocol`.
+
+Interrupts
+----------
+
+Each CQ names an MSI-X vector and an interrupt enable. A CQE of a CQ with
+interrupts enabled counts on its vector. With coalescing off (vector 0
+always, other vectors by their configuration) every such CQE sends one
+message. With coalescing on, a vector fires when its count passes the
+threshold or its timer, started by the first uncounted CQE, expires. A vector
+that is masked (its vector control mask bit, the function mask, or MSI-X
+disabled) sets its pending bit instead, and clearing the mask sends the
+message and clears the bit.
+
+Controller reset, shutdown and queue deletion
+---------------------------------------------
+
+======================= ======================================================
+Event                   Action
+======================= ======================================================
+CC.EN 0 to 1            the settings are checked (AQA sizes, ASQ and ACQ
+                        4 KiB aligned, MPS 0, CSS 0, AMS 0 or 1, IOSQES 6,
+                        IOCQES 4), the admin pair is loaded and CSTS.RDY set;
+                        a bad setting sets CSTS.CFS and leaves RDY at 0
+CC.EN 1 to 0            fetching stops, every tag is aborted, completions
+                        are discarded, every host transaction drains, every
+                        back end done and firmware release is awaited, the
+                        queues, holding lists and vector state are cleared,
+                        then RDY goes to 0
+CC.SHN written          SHST goes to 01b, I/O fetches stop, the block waits
+                        until every tag still in use is held by firmware and
+                        firmware has acknowledged, then SHST goes to 10b
+Delete I/O SQ           fetching of the SQ stops, its tags (including SQEs
+                        already fetched) end with 08h, the block waits for
+                        its count to reach 0 and reports done to firmware
+Delete I/O CQ           the block waits for no parked tag and no CQE write
+                        on the CQ, clears it and reports done to firmware
+======================= ======================================================
+
+AQA, ASQ, ACQ, the MSI-X table and the firmware configuration survive the
+controller reset. A pending Asynchronous Event Request held by firmware does
+not hold up shutdown; firmware releases it at the controller reset. A
+deletion done is reported in a sticky status register that firmware clears,
+never only as an event, because events may be dropped when the event queue
+is full.
+
+Requests that meet
+------------------
+
+Where two requests can meet on one address or resource, the outcome is
+fixed as below, or the order is stated to be free.
+
+=========================================== =================================
+Meeting                                     Outcome
+=========================================== =================================
+a doorbell and an engine on one queue in    both see the newest value; a
+one cycle                                   context read returns every write
+                                            committed up to its own cycle
+two doorbells to one queue in back-to-back  the second is checked against
+cycles                                      the value the first committed
+two completions on one CQ                   they take consecutive slots in
+                                            the order they enter the
+                                            completion pipeline; the order
+                                            between different commands is
+                                            free
+a head doorbell and a park decision on the  the decision uses the head
+same CQ in one cycle                        including that doorbell, so the
+                                            completion posts; no completion
+                                            is left parked on a CQ with room
+a replay and a fresh completion on one CQ   the parked completion posts
+                                            first; a fresh completion never
+                                            overtakes a parked one
+a firmware post and its own transfer        the CQE waits until the transfer
+                                            has finished; firmware must start
+                                            every transfer of a command
+                                            before it posts the command
+an abort and a back end done on one tag     the done is taken; the abort
+                                            status wins over the back end
+                                            status
+a doorbell while CSTS.RDY is 0              dropped, with an invalid
+                                            doorbell register event
+CC.EN written to 1 during the drain of a    takes effect when the drain has
+controller reset                            finished
+a read of a doorbell                        returns 0
+an MSI-X table write and a message of the   the message uses the old or the
+same vector in one cycle                    new entry; the order is free
+a transfer into the firmware buffer and a   the transfer's write goes first;
+firmware access to the same word            the data the firmware reads is
+                                            defined only after the transfer
+                                            has reported done
+=========================================== =================================
