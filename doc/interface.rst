@@ -45,8 +45,10 @@ transfer. Every ready and valid output is low, and ``host_rready`` and
 AXI4-Lite port may be high in the first cycle, so an access in that cycle is
 taken.
 
-``rst_n`` clears everything in the block, including the MSI-X table, the
-firmware configuration, AQA, ASQ and ACQ. The block keeps no record of
+``rst_n`` clears every register of the block, including the firmware
+configuration, AQA, ASQ and ACQ. Every MSI-X vector leaves reset masked, and
+the address and data words of the MSI-X table are undefined until written,
+as for any MSI-X table after a function reset. The block keeps no record of
 transactions that were open when the reset came, so ``rst_n`` must reset the
 neighbours too. The user AXI port of the PCIe controller must drop every
 burst that was partly transferred and every read or write response still

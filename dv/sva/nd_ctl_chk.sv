@@ -1,0 +1,130 @@
+// Bound checks of nd_ctl: the order of enable, drain and shutdown steps, and
+// the conditions each deletion must have seen before it reports done
+
+module nd_ctl_chk #(
+    parameter int NUM_IOQ  = 128,
+    parameter int NUM_TAGS = 1024,
+    parameter int NUM_RD   = 48
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sqfetch_idle,
+    input logic ptrwalk_idle,
+    input logic rdma_idle,
+    input logic wdma_idle,
+    input logic cq_idle,
+    input logic irq_idle,
+    input logic tags_idle,
+    input logic [NUM_IOQ:0] tags_qidle,
+    input logic [NUM_IOQ:0] cq_busy,
+    input logic regs_qdel_valid,
+    input logic regs_qdel_ready,
+    input logic ctl_csts_rdy,
+    input logic ctl_csts_cfs,
+    input logic [1:0] ctl_csts_shst,
+    input logic ctl_fw_shn_req,
+    input logic ctl_fw_rst_req,
+    input logic ctl_stop_all,
+    input logic ctl_stop_io,
+    input logic ctl_abort_all,
+    input logic ctl_discard,
+    input logic ctl_clear,
+    input logic ctl_load_admin,
+    input logic ctl_qdis_valid,
+    input logic ctl_sq_abort_valid,
+    input logic ctl_sq_abort_clear,
+    input logic ctl_qdel_done_valid,
+    input logic ctl_qdel_done_cq,
+    input logic [7:0] ctl_qdel_done_qid
+);
+
+  // state of the queue named by the done pulse
+  wire [NUM_IOQ:0] qidle_shifted = tags_qidle >> ctl_qdel_done_qid;
+  wire [NUM_IOQ:0] cq_busy_shifted = cq_busy >> ctl_qdel_done_qid;
+  wire done_sq_idle = qidle_shifted[0];
+  wire done_cq_busy = cq_busy_shifted[0];
+
+  wire all_idle = sqfetch_idle && ptrwalk_idle && rdma_idle && wdma_idle && cq_idle && irq_idle &&
+      tags_idle;
+
+  rdy_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      ctl_csts_rdy
+  ) |-> $past(
+      ctl_load_admin
+  ))
+  else $error("%m: RDY set without an admin load");
+
+  cfs_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_csts_cfs |=> ctl_csts_cfs)
+  else $error("%m: CFS cleared outside rst_n");
+
+  clear_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |-> all_idle)
+  else $error("%m: contexts cleared with a unit busy");
+
+  rdy_falls_at_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(ctl_csts_rdy) |-> ctl_clear)
+  else $error("%m: RDY cleared without the end of a drain");
+
+  stopped_unless_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctl_csts_rdy |-> ctl_stop_all)
+  else $error("%m: fetches allowed while not ready");
+
+  drain_signals :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_abort_all |-> ctl_discard && ctl_stop_all)
+  else $error("%m: abort without discard and stop");
+
+  shst_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_csts_shst != 2'b11)
+  else $error("%m: SHST 11b");
+
+  shutdown_stops_io :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_csts_shst != 2'b00 |->
+      ctl_stop_io || ctl_stop_all)
+  else $error("%m: I/O fetched during shutdown");
+
+  // every command pulse lasts one cycle
+  one_cycle_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_clear |=> !ctl_clear) and (ctl_load_admin |=> !ctl_load_admin) and
+      (ctl_fw_rst_req |=> !ctl_fw_rst_req) and (ctl_fw_shn_req |=> !ctl_fw_shn_req) and
+      (ctl_qdel_done_valid |=> !ctl_qdel_done_valid) and (ctl_qdis_valid |=> !ctl_qdis_valid))
+  else $error("%m: a command pulse lasted more than a cycle");
+
+  sq_done_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_qdel_done_valid && !ctl_qdel_done_cq |->
+      $past(
+      done_sq_idle
+  ))
+  else $error("%m: SQ deletion done with commands left");
+
+  cq_done_when_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_qdel_done_valid && ctl_qdel_done_cq |->
+      !$past(
+      done_cq_busy
+  ))
+  else $error("%m: CQ deletion done while the CQ is busy");
+
+  sq_abort_then_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_sq_abort_valid |=>
+      !ctl_sq_abort_clear until ctl_qdel_done_valid)
+  else $error("%m: abort mark cleared before the deletion ended");
+
+  nd_hs_chk #(
+      .WIDTH(1)
+  ) u_qdel (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_qdel_valid),
+      .ready(regs_qdel_ready),
+      .data (1'b0)
+  );
+
+endmodule
+
+bind nd_ctl nd_ctl_chk #(
+    .NUM_IOQ (NUM_IOQ),
+    .NUM_TAGS(NUM_TAGS),
+    .NUM_RD  (NUM_RD)
+) u_ctl_chk (.*);

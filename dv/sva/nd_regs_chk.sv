@@ -1,0 +1,206 @@
+// Bound checks of nd_regs: register port handshakes and reset, the doorbell
+// lookup and commit order, and every valid/ready channel to the units
+
+module nd_regs_chk #(
+    parameter int NUM_IOQ  = 128,
+    parameter int NUM_TAGS = 1024,
+    parameter int NUM_RD   = 48
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic bar_awready,
+    input logic bar_wready,
+    input logic bar_arready,
+    input logic bar_bvalid,
+    input logic bar_bready,
+    input logic [1:0] bar_bresp,
+    input logic bar_rvalid,
+    input logic bar_rready,
+    input logic [31:0] bar_rdata,
+    input logic fw_awready,
+    input logic fw_wready,
+    input logic fw_arready,
+    input logic fw_bvalid,
+    input logic fw_bready,
+    input logic [1:0] fw_bresp,
+    input logic fw_rvalid,
+    input logic fw_rready,
+    input logic [31:0] fw_rdata,
+    input logic fw_irq,
+    input logic tags_mb_ready,
+    input logic ctl_csts_rdy,
+    input logic regs_db_lk_valid,
+    input logic regs_db_lk_cq,
+    input logic [7:0] regs_db_lk_qid,
+    input logic regs_db_sq_wr,
+    input logic regs_db_cq_wr,
+    input logic [7:0] regs_db_wr_qid,
+    input logic regs_qdel_valid,
+    input logic regs_qdel_ready,
+    input logic regs_qdel_cq,
+    input logic [7:0] regs_qdel_qid,
+    input logic regs_abort_valid,
+    input logic regs_abort_ready,
+    input logic regs_abort_by_cid,
+    input logic [7:0] regs_abort_sqid,
+    input logic [15:0] regs_abort_cid,
+    input logic regs_post_valid,
+    input logic regs_post_ready,
+    input logic [$clog2(NUM_TAGS)-1:0] regs_post_tag,
+    input logic [31:0] regs_post_dw0,
+    input logic [31:0] regs_post_dw1,
+    input logic [14:0] regs_post_status,
+    input logic regs_pwl_valid,
+    input logic regs_pwl_ready,
+    input logic [$clog2(NUM_TAGS)-1:0] regs_pwl_tag,
+    input logic [127:0] regs_pwl_dptr,
+    input logic regs_pwl_sgl,
+    input logic [18:0] regs_pwl_len,
+    input logic regs_rjob_valid,
+    input logic regs_rjob_ready,
+    input logic [$clog2(NUM_TAGS)-1:0] regs_rjob_tag,
+    input logic [18:0] regs_rjob_len,
+    input logic [11:0] regs_rjob_off,
+    input logic regs_fws_tvalid,
+    input logic regs_fws_tready,
+    input logic [255:0] regs_fws_tdata,
+    input logic regs_fws_tlast,
+    input logic [$clog2(NUM_TAGS)-1:0] regs_fws_tid
+);
+
+  // nothing is taken in reset
+  no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(bar_awready || bar_wready || bar_arready ||
+                                              fw_awready || fw_wready || fw_arready || tags_mb_ready))
+  else $error("%m: ready while in reset");
+
+  fw_irq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fw_irq))
+  else $error("%m: fw_irq unknown");
+
+  // doorbells: a commit answers the lookup of the cycle before
+  db_commit_after_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_db_sq_wr || regs_db_cq_wr |-> $past(
+      regs_db_lk_valid
+  ) && ($past(
+      regs_db_lk_qid
+  ) == regs_db_wr_qid) && ($past(
+      regs_db_lk_cq
+  ) == regs_db_cq_wr))
+  else $error("%m: doorbell commit without its lookup");
+
+  db_one_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !(regs_db_sq_wr && regs_db_cq_wr))
+  else $error("%m: SQ and CQ commit in one cycle");
+
+  db_commit_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_db_sq_wr || regs_db_cq_wr |->
+      ctl_csts_rdy)
+  else $error("%m: doorbell committed while not ready");
+
+  db_lookup_range :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_db_lk_valid |->
+      regs_db_lk_qid <= NUM_IOQ)
+  else $error("%m: lookup of a queue past NUM_IOQ");
+
+  // channels
+  nd_hs_chk #(
+      .WIDTH(2)
+  ) u_bar_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(bar_bvalid),
+      .ready(bar_bready),
+      .data (bar_bresp)
+  );
+  nd_hs_chk #(
+      .WIDTH(32)
+  ) u_bar_r (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(bar_rvalid),
+      .ready(bar_rready),
+      .data (bar_rdata)
+  );
+  nd_hs_chk #(
+      .WIDTH(2)
+  ) u_fw_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fw_bvalid),
+      .ready(fw_bready),
+      .data (fw_bresp)
+  );
+  nd_hs_chk #(
+      .WIDTH(32)
+  ) u_fw_r (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fw_rvalid),
+      .ready(fw_rready),
+      .data (fw_rdata)
+  );
+  nd_hs_chk #(
+      .WIDTH(1 + 8)
+  ) u_qdel (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_qdel_valid),
+      .ready(regs_qdel_ready),
+      .data ({regs_qdel_cq, regs_qdel_qid})
+  );
+  nd_hs_chk #(
+      .WIDTH(1 + 8 + 16)
+  ) u_abort (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_abort_valid),
+      .ready(regs_abort_ready),
+      .data ({regs_abort_by_cid, regs_abort_sqid, regs_abort_cid})
+  );
+  nd_hs_chk #(
+      .WIDTH($clog2(NUM_TAGS) + 64 + 15)
+  ) u_post (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_post_valid),
+      .ready(regs_post_ready),
+      .data ({regs_post_tag, regs_post_dw0, regs_post_dw1, regs_post_status})
+  );
+  nd_hs_chk #(
+      .WIDTH($clog2(NUM_TAGS) + 128 + 1 + 19)
+  ) u_pwl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_pwl_valid),
+      .ready(regs_pwl_ready),
+      .data ({regs_pwl_tag, regs_pwl_dptr, regs_pwl_sgl, regs_pwl_len})
+  );
+  nd_hs_chk #(
+      .WIDTH($clog2(NUM_TAGS) + 19 + 12)
+  ) u_rjob (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_rjob_valid),
+      .ready(regs_rjob_ready),
+      .data ({regs_rjob_tag, regs_rjob_len, regs_rjob_off})
+  );
+  // buffer bytes that were never written may be unknown
+  nd_hs_chk #(
+      .WIDTH($clog2(NUM_TAGS) + 256 + 1),
+      .CHECK_KNOWN(0)
+  ) u_fws (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_fws_tvalid),
+      .ready(regs_fws_tready),
+      .data ({regs_fws_tid, regs_fws_tlast, regs_fws_tdata})
+  );
+
+endmodule
+
+bind nd_regs nd_regs_chk #(
+    .NUM_IOQ (NUM_IOQ),
+    .NUM_TAGS(NUM_TAGS),
+    .NUM_RD  (NUM_RD)
+) u_regs_chk (.*);

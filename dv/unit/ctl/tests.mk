@@ -1,0 +1,3 @@
+UNIT_TESTS += ctl
+ctl_SEEDS := 1 2 3
+ctl_PARAMS := NUM_IOQ=128 NUM_IOQ=1

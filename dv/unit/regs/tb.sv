@@ -1,0 +1,1238 @@
+// nd_regs unit test: BAR0 registers and reset, doorbell checks against a
+// queue context model, MSI-X table and PBA, and the firmware map with its
+// mailbox, event queue, transfers and data buffer
+
+module tb;
+
+  parameter int NUM_IOQ = 128;
+  parameter int NUM_TAGS = 1024;
+  parameter int NUM_RD = 48;
+  parameter int DB_BATCHES = 60;
+
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+  `include "nd_regmap.vh"
+
+  localparam int WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  int errors = 0;
+  int cycle = 0;
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      $error("%s", what);
+      errors++;
+    end
+  endtask
+
+  // ports
+  logic bar_awvalid, bar_awready, bar_wvalid, bar_wready, bar_bvalid, bar_bready;
+  logic bar_arvalid, bar_arready, bar_rvalid, bar_rready;
+  logic [REG_ADDR_W-1:0] bar_awaddr, bar_araddr;
+  logic [31:0] bar_wdata, bar_rdata;
+  logic [3:0] bar_wstrb;
+  logic [1:0] bar_bresp, bar_rresp;
+  logic fw_awvalid, fw_awready, fw_wvalid, fw_wready, fw_bvalid, fw_bready;
+  logic fw_arvalid, fw_arready, fw_rvalid, fw_rready;
+  logic [FW_ADDR_W-1:0] fw_awaddr, fw_araddr;
+  logic [31:0] fw_wdata, fw_rdata;
+  logic [3:0] fw_wstrb;
+  logic [1:0] fw_bresp, fw_rresp;
+  logic fw_irq;
+  logic [31:0] regs_cc, regs_aqa;
+  logic [ADDR_W-1:0] regs_asq, regs_acq;
+  logic regs_shn_ack;
+  logic ctl_csts_rdy = 1'b0;
+  logic ctl_csts_cfs = 1'b0;
+  logic [1:0] ctl_csts_shst = 2'd0;
+  logic ctl_fw_shn_req = 1'b0;
+  logic ctl_fw_rst_req = 1'b0;
+  logic regs_db_lk_valid, regs_db_lk_cq;
+  logic [QID_W-1:0] regs_db_lk_qid;
+  logic qctx_db_exists;
+  logic [QPTR_W-1:0] qctx_db_size, qctx_db_cq_head, qctx_db_cq_tail;
+  logic regs_db_sq_wr, regs_db_cq_wr;
+  logic [ QID_W-1:0] regs_db_wr_qid;
+  logic [QPTR_W-1:0] regs_db_wr_value;
+  logic regs_qc_valid, regs_qc_cq, regs_qc_ien;
+  logic [QID_W-1:0] regs_qc_qid, regs_qc_cqid;
+  logic [ADDR_W-1:0] regs_qc_base;
+  logic [QPTR_W-1:0] regs_qc_size;
+  logic [ CLS_W-1:0] regs_qc_class;
+  logic [ VEC_W-1:0] regs_qc_vec;
+  logic regs_qdel_valid, regs_qdel_cq;
+  logic regs_qdel_ready = 1'b0;
+  logic [QID_W-1:0] regs_qdel_qid;
+  logic ctl_qdel_done_valid = 1'b0;
+  logic ctl_qdel_done_cq = 1'b0;
+  logic [QID_W-1:0] ctl_qdel_done_qid = '0;
+  logic [2:0] regs_arb_ab;
+  logic [7:0] regs_arb_hpw, regs_arb_mpw, regs_arb_lpw;
+  logic [NS_MAX-1:0] regs_ns_active;
+  logic regs_coal_wr_valid, regs_coal_cd;
+  logic [VEC_W-1:0] regs_coal_vec;
+  logic [7:0] regs_coal_thr, regs_coal_time;
+  logic regs_abort_valid, regs_abort_by_cid;
+  logic regs_abort_ready = 1'b0;
+  logic [QID_W-1:0] regs_abort_sqid;
+  logic [15:0] regs_abort_cid;
+  logic tags_mb_valid = 1'b0;
+  logic tags_mb_ready;
+  logic [TAG_W-1:0] tags_mb_tag = '0;
+  logic [QID_W-1:0] tags_mb_sqid = '0;
+  logic [SQE_W-1:0] tags_mb_sqe = '0;
+  logic regs_post_valid;
+  logic regs_post_ready = 1'b0;
+  logic [TAG_W-1:0] regs_post_tag;
+  logic [31:0] regs_post_dw0, regs_post_dw1;
+  logic [STATUS_W-1:0] regs_post_status;
+  logic regs_xfer_start_valid, regs_xfer_start_d2h;
+  logic [TAG_W-1:0] regs_xfer_start_tag;
+  logic regs_pwl_valid, regs_pwl_sgl;
+  logic regs_pwl_ready = 1'b0;
+  logic [TAG_W-1:0] regs_pwl_tag;
+  logic [DPTR_W-1:0] regs_pwl_dptr;
+  logic [LEN_W-1:0] regs_pwl_len;
+  logic regs_rjob_valid;
+  logic regs_rjob_ready = 1'b0;
+  logic [TAG_W-1:0] regs_rjob_tag;
+  logic [LEN_W-1:0] regs_rjob_len;
+  logic [FWB_OFF_W-1:0] regs_rjob_off;
+  logic regs_fws_tvalid, regs_fws_tlast;
+  logic regs_fws_tready = 1'b0;
+  logic [DATA_W-1:0] regs_fws_tdata;
+  logic [TAG_W-1:0] regs_fws_tid;
+  logic rdma_fwb_wr_valid = 1'b0;
+  logic [FWB_ADDR_W-1:0] rdma_fwb_wr_addr = '0;
+  logic [DATA_W-1:0] rdma_fwb_wr_data = '0;
+  logic [STRB_W-1:0] rdma_fwb_wr_strb = '0;
+  logic rdma_fin_valid = 1'b0;
+  logic [TAG_W-1:0] rdma_fin_tag = '0;
+  logic rdma_fin_fw = 1'b0;
+  logic rdma_fin_err = 1'b0;
+  logic [SC_W-1:0] rdma_fin_sc = '0;
+  logic wdma_fin_valid = 1'b0;
+  logic [TAG_W-1:0] wdma_fin_tag = '0;
+  logic wdma_fin_fw = 1'b0;
+  logic wdma_fin_err = 1'b0;
+  logic [SC_W-1:0] wdma_fin_sc = '0;
+  logic irq_tbl_rd_valid = 1'b0;
+  logic [VEC_W-1:0] irq_tbl_rd_vec = '0;
+  logic [ADDR_W-1:0] regs_tbl_rd_addr;
+  logic [31:0] regs_tbl_rd_data;
+  logic [NUM_Q-1:0] regs_msix_mask;
+  logic [NUM_Q-1:0] irq_pba = '0;
+  logic sqfetch_ev_valid = 1'b0;
+  logic tags_ev_valid = 1'b0;
+  logic cq_ev_valid = 1'b0;
+  logic irq_ev_valid = 1'b0;
+  logic [EV_W-1:0] sqfetch_ev_data = '0;
+  logic [EV_W-1:0] tags_ev_data = '0;
+  logic [EV_W-1:0] cq_ev_data = '0;
+  logic [EV_W-1:0] irq_ev_data = '0;
+
+  nd_regs #(
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_RD  (NUM_RD)
+  ) dut (
+      .*
+  );
+
+  axil_master #(
+      .AW(REG_ADDR_W)
+  ) bar (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(bar_awvalid),
+      .awready(bar_awready),
+      .awaddr (bar_awaddr),
+      .wvalid (bar_wvalid),
+      .wready (bar_wready),
+      .wdata  (bar_wdata),
+      .wstrb  (bar_wstrb),
+      .bvalid (bar_bvalid),
+      .bready (bar_bready),
+      .bresp  (bar_bresp),
+      .arvalid(bar_arvalid),
+      .arready(bar_arready),
+      .araddr (bar_araddr),
+      .rvalid (bar_rvalid),
+      .rready (bar_rready),
+      .rdata  (bar_rdata),
+      .rresp  (bar_rresp)
+  );
+
+  axil_master #(
+      .AW(FW_ADDR_W)
+  ) fw (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(fw_awvalid),
+      .awready(fw_awready),
+      .awaddr (fw_awaddr),
+      .wvalid (fw_wvalid),
+      .wready (fw_wready),
+      .wdata  (fw_wdata),
+      .wstrb  (fw_wstrb),
+      .bvalid (fw_bvalid),
+      .bready (fw_bready),
+      .bresp  (fw_bresp),
+      .arvalid(fw_arvalid),
+      .arready(fw_arready),
+      .araddr (fw_araddr),
+      .rvalid (fw_rvalid),
+      .rready (fw_rready),
+      .rdata  (fw_rdata),
+      .rresp  (fw_rresp)
+  );
+
+  task automatic bar_expect(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] value);
+    logic [31:0] data;
+    bar.read(addr, data);
+    check(data === value, $sformatf("BAR0 0x%04h read 0x%08h, expected 0x%08h", addr, data, value));
+  endtask
+
+  task automatic fw_expect(input logic [FW_ADDR_W-1:0] addr, input logic [31:0] value);
+    logic [31:0] data;
+    fw.read(addr, data);
+    check(data === value, $sformatf("fw 0x%04h read 0x%08h, expected 0x%08h", addr, data, value));
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // queue context model: commits land at the clock edge, and a lookup
+  // answers in the next cycle with every commit up to its own cycle
+  logic sq_exists[NUM_Q];
+  logic cq_exists[NUM_Q];
+  logic [15:0] sq_size[NUM_Q];
+  logic [15:0] cq_size[NUM_Q];
+  logic [15:0] ctx_sq_tail[NUM_Q];
+  logic [15:0] ctx_cq_head[NUM_Q];
+  logic [15:0] cq_tail[NUM_Q];
+
+  typedef struct {
+    bit cq;
+    int qid;
+    int value;
+  } commit_t;
+  commit_t seen_commits[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check(!(regs_db_sq_wr && regs_db_cq_wr), "SQ and CQ doorbell commit in one cycle");
+      if (regs_db_sq_wr) begin
+        ctx_sq_tail[regs_db_wr_qid] = regs_db_wr_value;
+        seen_commits.push_back('{0, regs_db_wr_qid, regs_db_wr_value});
+      end
+      if (regs_db_cq_wr) begin
+        ctx_cq_head[regs_db_wr_qid] = regs_db_wr_value;
+        seen_commits.push_back('{1, regs_db_wr_qid, regs_db_wr_value});
+      end
+    end
+    if (regs_db_lk_valid) begin
+      check(regs_db_lk_qid <= NUM_IOQ, "lookup of a queue past NUM_IOQ");
+      qctx_db_exists  <= regs_db_lk_cq ? cq_exists[regs_db_lk_qid] : sq_exists[regs_db_lk_qid];
+      qctx_db_size    <= regs_db_lk_cq ? cq_size[regs_db_lk_qid] : sq_size[regs_db_lk_qid];
+      qctx_db_cq_head <= ctx_cq_head[regs_db_lk_qid];
+      qctx_db_cq_tail <= cq_tail[regs_db_lk_qid];
+    end else begin
+      // noise outside the answer cycle
+      qctx_db_exists  <= 1'($urandom);
+      qctx_db_size    <= 16'($urandom);
+      qctx_db_cq_head <= 16'($urandom);
+      qctx_db_cq_tail <= 16'($urandom);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // doorbell reference: outcome of each write from the rules of the map
+  logic [15:0] ref_cq_head[NUM_Q];
+  commit_t exp_commits[$];
+  logic [63:0] exp_events[$];
+
+  function automatic bit cq_posted(input int head, input int tail, input int value);
+    if (tail >= head) return value >= head && value <= tail;
+    return value >= head || value <= tail;
+  endfunction
+
+  function automatic logic [63:0] db_event(input logic [7:0] code, input int qid, input bit cq,
+                                           input int value);
+    logic [63:0] word = '0;
+    word[63:56] = code;
+    word[7:0] = 8'(qid);
+    word[8] = cq;
+    if (code == EV_DB_VALUE) word[31:16] = 16'(value);
+    return word;
+  endfunction
+
+  task automatic ring(input int y, input bit cq, input int value);
+    int size;
+    bit exists;
+    bit ok = 1'b1;
+    logic [63:0] ev;
+    if (!ctl_csts_rdy || y > NUM_IOQ) begin
+      ok = 0;
+      ev = db_event(EV_DB_REG, y, cq, value);
+    end else begin
+      exists = cq ? cq_exists[y] : sq_exists[y];
+      size   = cq ? cq_size[y] : sq_size[y];
+      if (!exists) begin
+        ok = 0;
+        ev = db_event(EV_DB_REG, y, cq, value);
+      end else if (value > size || (cq && !cq_posted(ref_cq_head[y], cq_tail[y], value))) begin
+        ok = 0;
+        ev = db_event(EV_DB_VALUE, y, cq, value);
+      end
+    end
+    if (ok) begin
+      exp_commits.push_back('{cq, y, value});
+      if (cq) ref_cq_head[y] = 16'(value);
+    end else begin
+      exp_events.push_back(ev);
+    end
+    bar.write(14'(BAR_DB_BASE + 8 * y + (cq ? 4 : 0)), 32'(value) | ($urandom & 32'hFFFF_0000));
+  endtask
+
+  // read the event queue empty and compare with the expected events
+  task automatic drain_events(input string what);
+    logic [31:0] status, low, high;
+    int count;
+    wait_cycles(4);
+    fw.read(FW_EV_STATUS, status);
+    count = status[FW_EV_COUNT_LSB+:FW_EV_COUNT_W];
+    check(count == exp_events.size(), $sformatf(
+          "%s: %0d events, expected %0d", what, count, exp_events.size()));
+    check(!status[FW_EV_OVF_BIT], $sformatf("%s: event overflow", what));
+    for (int i = 0; i < count; i++) begin
+      fw.read(FW_EV_LO, low);
+      fw.read(FW_EV_HI, high);
+      fw.write_wait(FW_EV_POP, 32'd0);
+      if (exp_events.size() != 0) begin
+        check({high, low} == exp_events[0], $sformatf(
+              "%s: event 0x%016h, expected 0x%016h", what, {high, low}, exp_events[0]));
+        void'(exp_events.pop_front());
+      end
+    end
+    exp_events.delete();
+  endtask
+
+  task automatic check_commits(input string what);
+    check(seen_commits.size() == exp_commits.size(), $sformatf(
+          "%s: %0d commits, expected %0d", what, seen_commits.size(), exp_commits.size()));
+    while (seen_commits.size() != 0 && exp_commits.size() != 0) begin
+      commit_t s = seen_commits.pop_front();
+      commit_t e = exp_commits.pop_front();
+      check(s == e, $sformatf(
+            "%s: commit cq %0d q %0d value %0d, expected cq %0d q %0d value %0d",
+            what,
+            s.cq,
+            s.qid,
+            s.value,
+            e.cq,
+            e.qid,
+            e.value
+            ));
+    end
+    seen_commits.delete();
+    exp_commits.delete();
+  endtask
+
+  // random queue set, with full CQ rings and some one-entry gaps
+  task automatic setup_queues();
+    for (int q = 0; q < NUM_Q; q++) begin
+      sq_exists[q] = ($urandom_range(99) < 80);
+      cq_exists[q] = ($urandom_range(99) < 80);
+      sq_size[q] = ($urandom_range(3) == 0) ? 16'hFFFF : 16'($urandom_range(1, 15));
+      cq_size[q] = ($urandom_range(3) == 0) ? 16'hFFFF : 16'($urandom_range(1, 15));
+      ctx_sq_tail[q] = 0;
+      ctx_cq_head[q] = 0;
+      ref_cq_head[q] = 0;
+      cq_tail[q] = 0;
+    end
+  endtask
+
+  // one doorbell value, mostly legal, sometimes past the end
+  function automatic int pick_value(input int y, input bit cq);
+    int size, span;
+    if (y > NUM_IOQ) return $urandom_range(65535);
+    size = cq ? cq_size[y] : sq_size[y];
+    if ($urandom_range(99) < 15)
+      return (size == 65535) ? $urandom_range(65535) : size + 1 + $urandom_range(3);
+    if (!cq) return $urandom_range(size);
+    span = (cq_tail[y] >= ref_cq_head[y]) ? cq_tail[y] - ref_cq_head[y] :
+        cq_tail[y] + size + 1 - ref_cq_head[y];
+    if ($urandom_range(99) < 20) return $urandom_range(size);
+    return (ref_cq_head[y] + $urandom_range(span)) % (size + 1);
+  endfunction
+
+  task automatic test_doorbells();
+    int y;
+    bit cq;
+    setup_queues();
+    for (int batch = 0; batch < DB_BATCHES; batch++) begin
+      // state between batches: readiness, posted CQ entries, traffic shape
+      ctl_csts_rdy = ($urandom_range(99) < 85);
+      for (int q = 0; q < NUM_Q; q++) begin
+        if (cq_exists[q] && $urandom_range(3) == 0) begin
+          cq_tail[q] = 16'((ref_cq_head[q] + $urandom_range(cq_size[q])) % (cq_size[q] + 1));
+        end
+      end
+      bar.gap_pct = (batch % 3 == 0) ? 0 : 30;
+      bar.bready_pct = (batch % 3 == 0) ? 100 : 60;
+      for (int i = 0; i < 24; i++) begin
+        y  = ($urandom_range(99) < 70) ? $urandom_range(3) : $urandom_range(NUM_IOQ + 3);
+        cq = $urandom_range(1);
+        ring(y, cq, pick_value(y, cq));
+      end
+      bar.flush();
+      drain_events($sformatf("doorbell batch %0d", batch));
+      check_commits($sformatf("doorbell batch %0d", batch));
+    end
+    bar.gap_pct = 0;
+    bar.bready_pct = 100;
+  endtask
+
+  // A head doorbell to the tail and one back to the old head in the next
+  // cycle: the second is only legal if the first was not seen.
+  int stall_cycles;
+  always @(posedge clk) begin
+    if ((bar_awvalid && !bar_awready) || (bar_wvalid && !bar_wready)) stall_cycles++;
+  end
+
+  task automatic test_back_to_back();
+    int start;
+    int n = 0;
+    ctl_csts_rdy = 1'b1;
+    cq_exists[1] = 1'b1;
+    cq_size[1] = 16'd63;
+    sq_exists[1] = 1'b1;
+    sq_size[1] = 16'd63;
+    ref_cq_head[1] = ctx_cq_head[1];
+    cq_tail[1] = 16'((ctx_cq_head[1] + 20) % 64);
+    bar.gap_pct = 0;
+    bar.bready_pct = 100;
+    wait_cycles(4);
+    stall_cycles = 0;
+    start = bar.b_count;
+    for (int i = 0; i < 16; i++) begin
+      ring(1, 1, cq_tail[1]);
+      ring(1, 1, (ref_cq_head[1] + 44) % 64);
+      ring(1, 0, $urandom_range(63));
+      ring(1, 1, cq_tail[1]);
+      n += 4;
+    end
+    bar.flush();
+    check(stall_cycles == 0, $sformatf("back-to-back doorbells stalled %0d cycles", stall_cycles));
+    drain_events("back-to-back doorbells");
+    check_commits("back-to-back doorbells");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // BAR0 controller registers
+  logic [REG_ADDR_W-1:0] reserved_offsets[] = '{
+      14'h0018,
+      14'h0020,
+      14'h0038,
+      14'h003C,
+      14'h0040,
+      14'h0E00,
+      14'h0FFC
+  };
+
+  task automatic test_bar_registers();
+    logic [31:0] data;
+    bar_expect(BAR_CAP_LO, 32'h1403_FFFF);
+    bar_expect(BAR_CAP_HI, 32'h0000_0020);
+    bar_expect(BAR_VS, 32'h0001_0400);
+    bar_expect(BAR_CC, 32'h0);
+    bar_expect(BAR_AQA, 32'h0);
+
+    // writable fields only
+    bar.write_wait(BAR_CC, 32'hFFFF_FFFF);
+    bar_expect(BAR_CC, 32'h00FF_FFF1);
+    check(regs_cc == 32'h00FF_FFF1, "regs_cc after all-ones write");
+    bar.write_wait(BAR_CC, 32'h0046_0001, 4'b0001);
+    bar_expect(BAR_CC, 32'h00FF_FF01);
+    bar.write_wait(BAR_CC, 32'h0046_0000);
+    bar_expect(BAR_CC, 32'h0046_0000);
+    bar.write_wait(BAR_AQA, 32'hFFFF_FFFF);
+    bar_expect(BAR_AQA, 32'h0FFF_0FFF);
+    bar.write_wait(BAR_AQA, 32'h001F_003F);
+    check(regs_aqa == 32'h001F_003F, "regs_aqa");
+    bar.write_wait(BAR_ASQ_LO, 32'h1234_5000);
+    bar.write_wait(BAR_ASQ_HI, 32'h0000_00AB);
+    bar.write_wait(BAR_ACQ_LO, 32'h0000_6001);
+    bar.write_wait(BAR_ACQ_HI, 32'h8000_0000);
+    bar.write_wait(BAR_ACQ_HI, 32'h0000_0012, 4'b0001);
+    bar_expect(BAR_ASQ_LO, 32'h1234_5000);
+    bar_expect(BAR_ASQ_HI, 32'h0000_00AB);
+    bar_expect(BAR_ACQ_LO, 32'h0000_6001);
+    bar_expect(BAR_ACQ_HI, 32'h8000_0012);
+    check(regs_asq == 64'h0000_00AB_1234_5000, "regs_asq");
+    check(regs_acq == 64'h8000_0012_0000_6001, "regs_acq");
+
+    // interrupt mask set and clear
+    bar.write_wait(BAR_INTMS, 32'h0000_00F0);
+    bar.write_wait(BAR_INTMS, 32'h0000_0003);
+    bar.write_wait(BAR_INTMC, 32'h0000_0011);
+    bar_expect(BAR_INTMS, 32'h0000_00E2);
+    bar_expect(BAR_INTMC, 32'h0000_00E2);
+
+    // CSTS follows nd_ctl
+    ctl_csts_rdy  = 1'b1;
+    ctl_csts_cfs  = 1'b1;
+    ctl_csts_shst = 2'b10;
+    bar_expect(BAR_CSTS, 32'h0000_000B);
+    ctl_csts_cfs  = 1'b0;
+    ctl_csts_shst = 2'b00;
+    bar.write_wait(BAR_CSTS, 32'hFFFF_FFFF);
+    bar_expect(BAR_CSTS, 32'h0000_0001);
+
+    // reserved offsets and doorbell reads
+    foreach (reserved_offsets[i]) begin
+      bar.write_wait(reserved_offsets[i], 32'hFFFF_FFFF);
+      bar_expect(reserved_offsets[i], 32'h0);
+    end
+    bar_expect(BAR_CAP_LO, 32'h1403_FFFF);
+    bar_expect(BAR_VS, 32'h0001_0400);
+    bar_expect(BAR_CC, 32'h0046_0000);
+    bar_expect(BAR_AQA, 32'h001F_003F);
+    for (int i = 0; i < 8; i++) begin
+      bar_expect(14'(BAR_DB_BASE + 4 * $urandom_range(1023)), 32'h0);
+    end
+    bar.read(BAR_PBA_BASE + 14'h0FFC, data);
+    check(data == 0, "PBA past the last vector");
+    bar.read(14'(BAR_MSIX_BASE + 16 * NUM_Q), data);
+    check(data == 0, "MSI-X entry past the last vector");
+    bar.read(14'(BAR_MSIX_BASE + 16 * NUM_Q + 12), data);
+    check(data == 0, "MSI-X vector control past the last vector");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // reset: no ready while asserted, and a write taken in the first cycle
+  task automatic test_reset();
+    logic [31:0] data;
+    // doorbells in flight when rst_n is asserted are lost
+    setup_queues();
+    sq_exists[1] = 1'b1;
+    sq_size[1]   = 16'd63;
+    ctl_csts_rdy = 1'b1;
+    for (int i = 0; i < 20; i++) bar.write(14'(BAR_DB_BASE + 8), 32'(i));
+    wait_cycles(4 + $urandom_range(6));
+    @(negedge clk);
+    rst_n = 1'b0;
+    bar.clear();
+    fw.clear();
+    seen_commits.delete();
+    bar.write(BAR_CC, 32'h0046_0001);
+    fw.write(FW_NS_ACTIVE, 32'h0000_00A5);
+    repeat (4) begin
+      @(posedge clk);
+      check(!bar_awready && !bar_wready && !bar_arready, "BAR0 ready in reset");
+      check(!fw_awready && !fw_wready && !fw_arready, "firmware port ready in reset");
+    end
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check(bar_awvalid && bar_awready && bar_wvalid && bar_wready,
+          "BAR0 write not taken in the first cycle after reset");
+    check(fw_awvalid && fw_awready && fw_wvalid && fw_wready,
+          "firmware write not taken in the first cycle after reset");
+    bar.flush();
+    fw.flush();
+    wait_cycles(8);
+    check(seen_commits.size() == 0, "doorbell committed after rst_n");
+    fw.read(FW_EV_STATUS, data);
+    check(data == 0, "event left over from before rst_n");
+    bar_expect(BAR_CC, 32'h0046_0001);
+    fw_expect(FW_NS_ACTIVE, 32'h0000_00A5);
+    check(regs_msix_mask == {NUM_Q{1'b1}}, "MSI-X vectors not all masked after reset");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // MSI-X table, masks, nd_irq read port and PBA
+  logic [95:0] table_model[NUM_Q];
+  bit irq_reads_on = 0;
+  int irq_reads = 0;
+  logic irq_rd_pending = 0;
+  logic [VEC_W-1:0] irq_rd_vec_q;
+
+  always @(posedge clk) begin
+    if (irq_rd_pending) begin
+      irq_reads++;
+      check({regs_tbl_rd_data, regs_tbl_rd_addr} == table_model[irq_rd_vec_q], $sformatf(
+            "table read of vector %0d gave %h, expected %h",
+            irq_rd_vec_q,
+            {
+              regs_tbl_rd_data, regs_tbl_rd_addr
+            },
+            table_model[irq_rd_vec_q]
+            ));
+    end
+    irq_rd_pending = irq_tbl_rd_valid;
+    irq_rd_vec_q   = irq_tbl_rd_vec;
+  end
+
+  always @(negedge clk) begin
+    irq_tbl_rd_valid = irq_reads_on && ($urandom_range(99) < 60);
+    irq_tbl_rd_vec   = VEC_W'($urandom_range(NUM_Q - 1));
+  end
+
+  task automatic test_msix();
+    logic [31:0] data;
+    logic [NUM_Q-1:0] mask_model = {NUM_Q{1'b1}};
+    int v;
+    for (int vec = 0; vec < NUM_Q; vec++) begin
+      table_model[vec] = {$urandom, $urandom, $urandom};
+      bar.write(14'(BAR_MSIX_BASE + 16 * vec + 0), table_model[vec][31:0]);
+      bar.write(14'(BAR_MSIX_BASE + 16 * vec + 4), table_model[vec][63:32]);
+      bar.write(14'(BAR_MSIX_BASE + 16 * vec + 8), table_model[vec][95:64]);
+    end
+    bar.flush();
+
+    // nd_irq reads run alongside BAR0 reads and take the port first
+    irq_reads_on = 1;
+    for (int i = 0; i < 40; i++) begin
+      v = $urandom_range(NUM_Q - 1);
+      bar.read(14'(BAR_MSIX_BASE + 16 * v + 4 * (i % 3)), data);
+      check(data == table_model[v][32*(i%3)+:32], $sformatf(
+            "MSI-X vector %0d dword %0d read %h", v, i % 3, data));
+      bar.read(14'(BAR_MSIX_BASE + 16 * v + 12), data);
+      check(data == {31'd0, mask_model[v]}, $sformatf("vector control %0d read %h", v, data));
+    end
+    irq_reads_on = 0;
+    wait_cycles(2);
+    check(irq_reads > 20, "too few table reads by nd_irq");
+
+    // byte strobes on a table dword
+    bar.write_wait(14'(BAR_MSIX_BASE + 16 * 1 + 8), 32'hAABB_CCDD, 4'b0101);
+    table_model[1][64+:8] = 8'hDD;
+    table_model[1][80+:8] = 8'hBB;
+    bar_expect(14'(BAR_MSIX_BASE + 16 * 1 + 8), table_model[1][95:64]);
+
+    // masks in flops
+    for (int i = 0; i < 3 * NUM_Q; i++) begin
+      v = $urandom_range(NUM_Q - 1);
+      mask_model[v] = $urandom_range(1);
+      bar.write(14'(BAR_MSIX_BASE + 16 * v + 12), {31'($urandom), mask_model[v]});
+    end
+    bar.flush();
+    wait_cycles(2);
+    check(regs_msix_mask == mask_model, "regs_msix_mask after mask writes");
+    bar_expect(14'(BAR_MSIX_BASE + 16 * v + 12), {31'd0, mask_model[v]});
+
+    // pending bits
+    for (int i = 0; i < 4; i++) begin
+      for (int b = 0; b < NUM_Q; b++) irq_pba[b] = $urandom_range(1);
+      for (int dw = 0; dw * 32 < NUM_Q; dw++) begin
+        logic [31:0] expected = 0;
+        for (int b = 0; b < 32; b++) if (dw * 32 + b < NUM_Q) expected[b] = irq_pba[dw*32+b];
+        bar_expect(14'(BAR_PBA_BASE + 4 * dw), expected);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // firmware registers, pulses and handshakes
+  int qc_pulses = 0;
+  int coal_pulses = 0;
+  int shn_acks = 0;
+  always @(posedge clk) begin
+    if (regs_qc_valid) qc_pulses++;
+    if (regs_coal_wr_valid) coal_pulses++;
+    if (regs_shn_ack) shn_acks++;
+  end
+
+  task automatic pulse(ref logic sig);
+    @(negedge clk);
+    sig = 1'b1;
+    @(negedge clk);
+    sig = 1'b0;
+  endtask
+
+  task automatic test_fw_registers();
+    logic [31:0] data;
+    // configuration outputs and reset values
+    fw_expect(FW_ARB, 32'h0000_0003);
+    fw_expect(FW_IRQ_STATUS, 32'h0);
+    fw.write_wait(FW_ARB, 32'h4433_2205);
+    check(
+        regs_arb_ab == 3'd5 && regs_arb_lpw == 8'h22 && regs_arb_mpw == 8'h33 &&
+          regs_arb_hpw == 8'h44,
+        "arbitration outputs");
+    fw_expect(FW_ARB, 32'h4433_2205);
+    fw.write_wait(FW_NS_ACTIVE, 32'h8000_0001);
+    check(regs_ns_active == 32'h8000_0001, "namespace outputs");
+
+    // queue create pulses once with the staged fields
+    qc_pulses = 0;
+    fw.write(FW_QC_QID, 32'd7);
+    fw.write(FW_QC_BASE_LO, 32'h1234_5000);
+    fw.write(FW_QC_BASE_HI, 32'h0000_0001);
+    fw.write(FW_QC_SIZE, 32'd1023);
+    fw.write(FW_QC_SQ_ATTR, 32'h0002_0005);
+    fw.write(FW_QC_CQ_ATTR, 32'h0001_0009);
+    fw.write_wait(FW_QC_CREATE, 32'd0);
+    wait_cycles(2);
+    check(qc_pulses == 1, $sformatf("%0d queue create pulses", qc_pulses));
+    check(
+        regs_qc_qid == 7 && regs_qc_base == 64'h1_1234_5000 && regs_qc_size == 1023 &&
+          regs_qc_cqid == 5 && regs_qc_class == 2 && regs_qc_vec == 9 && regs_qc_ien &&
+          !regs_qc_cq,
+        "queue create fields");
+    fw.write_wait(FW_QC_CREATE, 32'd1);
+    wait_cycles(2);
+    check(qc_pulses == 2 && regs_qc_cq, "CQ create");
+    fw_expect(FW_QC_SQ_ATTR, 32'h0002_0005);
+    fw_expect(FW_QC_CQ_ATTR, 32'h0001_0009);
+
+    // coalescing
+    coal_pulses = 0;
+    fw.write(FW_COAL_CFG, 32'h0000_0A03);
+    fw.write_wait(FW_COAL_VEC, 32'h0001_0011);
+    wait_cycles(2);
+    check(
+        coal_pulses == 1 && regs_coal_vec == 8'h11 && regs_coal_thr == 3 &&
+          regs_coal_time == 10 && regs_coal_cd,
+        "coalescing write");
+
+    // shutdown acknowledge
+    shn_acks = 0;
+    fw.write_wait(FW_SHN_ACK, 32'd1);
+    wait_cycles(2);
+    check(shn_acks == 1, "shutdown acknowledge pulse");
+
+    // sticky causes, interrupt enable and fw_irq
+    fw.write_wait(FW_IRQ_ENABLE, 32'h3F);
+    check(!fw_irq, "fw_irq with no cause");
+    pulse(ctl_fw_shn_req);
+    wait_cycles(2);
+    check(fw_irq, "fw_irq after a shutdown request");
+    pulse(ctl_fw_rst_req);
+    fw_expect(FW_IRQ_STATUS, 32'h30);
+    fw.write_wait(FW_IRQ_STATUS, 32'h10);
+    fw_expect(FW_IRQ_STATUS, 32'h20);
+    fw.write_wait(FW_IRQ_ENABLE, 32'h1F);
+    wait_cycles(2);
+    check(!fw_irq, "fw_irq with the cause disabled");
+    fw.write_wait(FW_IRQ_STATUS, 32'h20);
+    fw_expect(FW_IRQ_STATUS, 32'h0);
+    fw_expect(FW_CTL_STATUS, {
+              21'd0, regs_cc[15:14], regs_cc[0], 4'd0, ctl_csts_shst, ctl_csts_cfs, ctl_csts_rdy});
+
+    // queue deletion: held until nd_ctl takes it, sticky done
+    fw.write_wait(FW_QDEL_REQ, 32'h0001_0003);
+    fw_expect(FW_QDEL_STATUS, 32'h2);
+    check(regs_qdel_valid && regs_qdel_cq && regs_qdel_qid == 3, "deletion request");
+    fw.write_wait(FW_QDEL_REQ, 32'h0000_0009);
+    check(regs_qdel_qid == 3, "second deletion taken while busy");
+    @(negedge clk);
+    regs_qdel_ready = 1'b1;
+    @(negedge clk);
+    regs_qdel_ready = 1'b0;
+    check(!regs_qdel_valid, "deletion request held after ready");
+    wait_cycles(5);
+    @(negedge clk);
+    ctl_qdel_done_valid = 1'b1;
+    ctl_qdel_done_cq = 1'b1;
+    ctl_qdel_done_qid = 8'd3;
+    @(negedge clk);
+    ctl_qdel_done_valid = 1'b0;
+    fw_expect(FW_QDEL_STATUS, 32'h0001_0301);
+    fw_expect(FW_IRQ_STATUS, 32'h08);
+    check(fw_irq, "fw_irq on deletion done");
+    fw.write_wait(FW_QDEL_STATUS, 32'h1);
+    fw_expect(FW_QDEL_STATUS, 32'h0001_0300);
+
+    // abort request
+    fw.write(FW_ABORT_CID, 32'h0000_BEEF);
+    fw.write_wait(FW_ABORT_REQ, 32'h0001_0004);
+    fw_expect(FW_ABORT_STATUS, 32'h1);
+    check(
+        regs_abort_valid && regs_abort_by_cid && regs_abort_sqid == 4 && regs_abort_cid == 16'hBEEF,
+        "abort request");
+    @(negedge clk);
+    regs_abort_ready = 1'b1;
+    @(negedge clk);
+    regs_abort_ready = 1'b0;
+    fw_expect(FW_ABORT_STATUS, 32'h0);
+
+    // completion post waits for nd_tags and holds later writes
+    fw.write(FW_POST_TAG, 32'd17);
+    fw.write(FW_POST_DW0, 32'hCAFE_0000);
+    fw.write(FW_POST_DW1, 32'h0000_F00D);
+    fw.write(FW_POST_STATUS, 32'h0000_4002);
+    fw.write(FW_POST_TAG, 32'd18);
+    wait_cycles(12);
+    check(
+        regs_post_valid && regs_post_tag == 17 && regs_post_dw0 == 32'hCAFE_0000 &&
+          regs_post_dw1 == 32'h0000_F00D && regs_post_status == 15'h4002,
+        "completion post");
+    check(fw.b_count == fw.wr_list.size() - 1, "write after a held post was not held");
+    @(negedge clk);
+    regs_post_ready = 1'b1;
+    @(negedge clk);
+    regs_post_ready = 1'b0;
+    fw.flush();
+    check(!regs_post_valid, "post still valid after ready");
+    fw_expect(FW_POST_TAG, 32'd18);
+    fw_expect(FW_POST_STATUS, 32'h0000_4002);
+
+    // reserved offsets
+    fw.write_wait(16'h0010, 32'hFFFF_FFFF);
+    fw_expect(16'h0010, 32'h0);
+    fw_expect(16'h9000, 32'h0);
+    fw_expect(16'hFFFC, 32'h0);
+    fw_expect(FW_MB_POP, 32'h0);
+  endtask
+
+  // every plain firmware register keeps what was written, its fields only
+  task automatic test_fw_readback();
+    logic [FW_ADDR_W-1:0] addr[$];
+    logic [31:0] mask[$];
+    logic [31:0] value[$];
+    logic [31:0] tag_mask = (32'd1 << TAG_W) - 1;
+    // FW_POST_STATUS posts when written, the completion post test covers it
+    addr = '{
+        FW_IRQ_ENABLE,
+        FW_POST_TAG,
+        FW_POST_DW0,
+        FW_POST_DW1,
+        FW_XFER_TAG,
+        FW_XFER_CTRL,
+        FW_XFER_LEN,
+        FW_XFER_OFF,
+        FW_XFER_DPTR0,
+        FW_XFER_DPTR1,
+        FW_XFER_DPTR2,
+        FW_XFER_DPTR3,
+        FW_QC_QID,
+        FW_QC_BASE_LO,
+        FW_QC_BASE_HI,
+        FW_QC_SIZE,
+        FW_QC_SQ_ATTR,
+        FW_QC_CQ_ATTR,
+        FW_ABORT_CID,
+        FW_NS_ACTIVE,
+        FW_ARB,
+        FW_COAL_CFG,
+        FW_COAL_VEC
+    };
+    mask = '{
+        32'h3F,
+        tag_mask,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        tag_mask,
+        32'h31,
+        32'h1FFF,
+        32'hFE0,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF,
+        32'h3_00FF,
+        32'h1_00FF,
+        32'hFFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF,
+        32'h1_00FF
+    };
+    for (int round = 0; round < 2; round++) begin
+      value.delete();
+      foreach (addr[i]) begin
+        value.push_back($urandom);
+        fw.write(addr[i], value[i]);
+      end
+      fw.flush();
+      foreach (addr[i]) fw_expect(addr[i], value[i] & mask[i]);
+    end
+    fw.write_wait(FW_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // event queue: four sources at once overflow it, the first 32 stay
+  task automatic test_event_overflow();
+    logic [63:0] sent[$];
+    logic [31:0] low, high, status;
+    fw.write_wait(FW_IRQ_ENABLE, 32'h0);
+    for (int c = 0; c < 12; c++) begin
+      @(negedge clk);
+      sqfetch_ev_valid = 1'b1;
+      tags_ev_valid = (c % 3) != 1;
+      cq_ev_valid = 1'b1;
+      irq_ev_valid = (c % 2) == 0;
+      sqfetch_ev_data = {EV_SQ_FETCH_ERR, 24'(c), 32'($urandom)};
+      tags_ev_data = {EV_CMD_ERR, 24'(c), 32'($urandom)};
+      cq_ev_data = {EV_CQE_WR_ERR, 24'(c), 32'($urandom)};
+      irq_ev_data = {EV_MSIX_WR_ERR, 24'(c), 32'($urandom)};
+      if (sqfetch_ev_valid) sent.push_back(sqfetch_ev_data);
+      if (tags_ev_valid) sent.push_back(tags_ev_data);
+      if (cq_ev_valid) sent.push_back(cq_ev_data);
+      if (irq_ev_valid) sent.push_back(irq_ev_data);
+    end
+    @(negedge clk);
+    {sqfetch_ev_valid, tags_ev_valid, cq_ev_valid, irq_ev_valid} = 4'b0;
+    fw.read(FW_EV_STATUS, status);
+    check(status == 32'h8000_0020, $sformatf("event status %h after overflow", status));
+    check(fw_irq == 1'b0, "fw_irq with the event cause disabled");
+    fw.write_wait(FW_IRQ_ENABLE, 32'h2);
+    wait_cycles(2);
+    check(fw_irq, "fw_irq with events queued");
+    // a deletion that ends while the queue is full is still reported
+    @(negedge clk);
+    ctl_qdel_done_valid = 1'b1;
+    ctl_qdel_done_cq = 1'b0;
+    ctl_qdel_done_qid = 8'd2;
+    @(negedge clk);
+    ctl_qdel_done_valid = 1'b0;
+    fw_expect(FW_QDEL_STATUS, 32'h0000_0201);
+    fw.write_wait(FW_QDEL_STATUS, 32'h1);
+    fw.write_wait(FW_EV_STATUS, 32'h8000_0000);
+    fw_expect(FW_EV_STATUS, 32'h0000_0020);
+    for (int i = 0; i < 32; i++) begin
+      fw.read(FW_EV_LO, low);
+      fw.read(FW_EV_HI, high);
+      check({high, low} == sent[i], $sformatf(
+            "event %0d is %h, expected %h", i, {high, low}, sent[i]));
+      fw.write_wait(FW_EV_POP, 32'd0);
+    end
+    fw_expect(FW_EV_STATUS, 32'h0);
+    fw_expect(FW_EV_HI, 32'h0);
+    fw.write_wait(FW_EV_POP, 32'd0);
+    fw_expect(FW_EV_STATUS, 32'h0);
+    fw.write_wait(FW_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // mailbox: fill it, see ready drop, read and pop in order
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    logic [QID_W-1:0] sqid;
+    logic [SQE_W-1:0] sqe;
+  } mb_entry_t;
+  mb_entry_t mb_sent[$];
+
+  task automatic mb_push(input int n);
+    for (int i = 0; i < n; i++) begin
+      @(negedge clk);
+      tags_mb_valid = 1'b1;
+      tags_mb_tag   = TAG_W'($urandom);
+      tags_mb_sqid  = QID_W'($urandom_range(NUM_IOQ));
+      for (int d = 0; d < 16; d++) tags_mb_sqe[32*d+:32] = $urandom;
+      do @(posedge clk); while (!tags_mb_ready);
+      mb_sent.push_back('{tags_mb_tag, tags_mb_sqid, tags_mb_sqe});
+    end
+    @(negedge clk);
+    tags_mb_valid = 1'b0;
+  endtask
+
+  task automatic mb_check_pop(input int n);
+    logic [31:0] data;
+    mb_entry_t e;
+    for (int i = 0; i < n; i++) begin
+      e = mb_sent.pop_front();
+      fw_expect(FW_MB_ENTRY, {8'd0, 8'(e.sqid), 6'd0, 10'(e.tag)});
+      for (int d = 0; d < 16; d += 1 + (i % 4)) fw_expect(16'(FW_MB_SQE + 4 * d), e.sqe[32*d+:32]);
+      fw.write_wait(FW_MB_POP, 32'd0);
+    end
+  endtask
+
+  task automatic test_mailbox();
+    fw_expect(FW_MB_STATUS, 32'd0);
+    fw_expect(FW_MB_ENTRY, 32'd0);
+    mb_push(32);
+    wait_cycles(2);
+    check(!tags_mb_ready, "mailbox ready with 32 entries");
+    fw_expect(FW_MB_STATUS, 32'd32);
+    fw.write_wait(FW_IRQ_ENABLE, 32'h1);
+    wait_cycles(2);
+    check(fw_irq, "fw_irq with a full mailbox");
+    mb_check_pop(5);
+    fw_expect(FW_MB_STATUS, 32'd27);
+    fork
+      mb_push(5);
+      mb_check_pop(20);
+    join
+    mb_check_pop(12);
+    fw_expect(FW_MB_STATUS, 32'd0);
+    fw_expect(FW_IRQ_STATUS, 32'd0);
+    fw.write_wait(FW_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // transfers and the data buffer
+  logic [7:0] buf_model[FW_BUF_BYTES];
+  int xfer_starts = 0;
+  logic [TAG_W-1:0] xfer_start_tag;
+  logic xfer_start_d2h;
+  always @(posedge clk) begin
+    if (regs_xfer_start_valid) begin
+      xfer_starts++;
+      xfer_start_tag = regs_xfer_start_tag;
+      xfer_start_d2h = regs_xfer_start_d2h;
+    end
+  end
+
+  task automatic rdma_write(input int word, input logic [STRB_W-1:0] strb);
+    @(negedge clk);
+    rdma_fwb_wr_valid = 1'b1;
+    rdma_fwb_wr_addr  = FWB_ADDR_W'(word);
+    for (int d = 0; d < 8; d++) rdma_fwb_wr_data[32*d+:32] = $urandom;
+    rdma_fwb_wr_strb = strb;
+    for (int b = 0; b < STRB_W; b++) begin
+      if (strb[b]) buf_model[word*STRB_W+b] = rdma_fwb_wr_data[8*b+:8];
+    end
+    @(negedge clk);
+    rdma_fwb_wr_valid = 1'b0;
+  endtask
+
+  task automatic fw_buf_write(input int byte_addr, input logic [31:0] data, input logic [3:0] strb);
+    fw.write(16'(FW_BUF_BASE + byte_addr), data, strb);
+    for (int b = 0; b < 4; b++) if (strb[b]) buf_model[byte_addr+b] = data[8*b+:8];
+  endtask
+
+  task automatic fw_buf_check(input int first_word, input int words);
+    logic [31:0] expected;
+    for (int a = first_word * STRB_W; a < (first_word + words) * STRB_W; a += 4) begin
+      expected = {buf_model[a+3], buf_model[a+2], buf_model[a+1], buf_model[a]};
+      fw_expect(16'(FW_BUF_BASE + a), expected);
+    end
+  endtask
+
+  task automatic handshake_after(ref logic ready, input int delay);
+    repeat (delay) @(negedge clk);
+    ready = 1'b1;
+  endtask
+
+  // one device-to-host transfer from start to its last beat, data checked
+  task automatic d2h_transfer(input int tag, input int word, input int len);
+    logic [31:0] status;
+    int beats = (len + 31) / 32;
+    int seen = 0;
+    int starts = xfer_starts;
+    fw.write(FW_XFER_TAG, tag);
+    fw.write(FW_XFER_CTRL, 32'h21);
+    fw.write(FW_XFER_LEN, len);
+    fw.write(FW_XFER_OFF, word * 32);
+    fw.write_wait(FW_XFER_START, 32'd1);
+    wait_cycles(2);
+    check(
+        regs_pwl_valid && regs_pwl_tag == TAG_W'(tag) && regs_pwl_sgl &&
+          regs_pwl_len == LEN_W'(len),
+        "D2H walker load");
+    handshake_after(regs_pwl_ready, $urandom_range(1, 4));
+    @(negedge clk);
+    regs_pwl_ready = 1'b0;
+    while (seen < beats) begin
+      @(negedge clk);
+      regs_fws_tready = $urandom_range(3) != 0;
+      @(posedge clk);
+      if (regs_fws_tvalid && regs_fws_tready) begin
+        logic [DATA_W-1:0] expected;
+        for (int b = 0; b < STRB_W; b++) begin
+          expected[8*b+:8] = buf_model[((word+seen)%(FW_BUF_BYTES/STRB_W))*STRB_W+b];
+        end
+        check(regs_fws_tdata == expected, $sformatf("D2H %0d bytes: beat %0d data", len, seen));
+        check(regs_fws_tid == TAG_W'(tag), "D2H beat TID");
+        check(regs_fws_tlast == (seen == beats - 1), $sformatf("D2H beat %0d TLAST", seen));
+        seen++;
+      end
+    end
+    @(negedge clk);
+    regs_fws_tready = 1'b1;
+    wait_cycles(4);
+    check(!regs_fws_tvalid, "D2H stream longer than its transfer");
+    regs_fws_tready = 1'b0;
+    check(xfer_starts == starts + 1 && xfer_start_tag == TAG_W'(tag) && xfer_start_d2h,
+          "D2H start pulse");
+    fw.read(FW_XFER_STATUS, status);
+    check(!status[FW_XFER_BUSY_BIT], "transfer busy after its last beat");
+  endtask
+
+  task automatic test_transfers();
+    logic [31:0] data;
+    int beats, len, seen;
+    logic [DPTR_W-1:0] dptr = {$urandom, $urandom, $urandom, $urandom};
+
+    // the buffer RAM is not reset, so give every byte a value first
+    for (int w = 0; w < FW_BUF_BYTES / STRB_W; w++) rdma_write(w, '1);
+
+    // host to device: walker load, job, buffer written by nd_rdma
+    xfer_starts = 0;
+    fw.write(FW_XFER_TAG, 32'd33);
+    fw.write(FW_XFER_CTRL, 32'h10);
+    fw.write(FW_XFER_LEN, 32'd100);
+    fw.write(FW_XFER_OFF, 32'h60);
+    for (int d = 0; d < 4; d++) fw.write(16'(FW_XFER_DPTR0 + 4 * d), dptr[32*d+:32]);
+    fw.write_wait(FW_XFER_START, 32'd1);
+    wait_cycles(3);
+    check(xfer_starts == 1 && xfer_start_tag == 33 && !xfer_start_d2h, "H2D start pulse");
+    check(
+        regs_pwl_valid && regs_pwl_tag == 33 && regs_pwl_dptr == dptr && regs_pwl_sgl &&
+          regs_pwl_len == 100,
+        "H2D walker load");
+    fw_expect(FW_XFER_STATUS, 32'h8000_0000);
+    handshake_after(regs_pwl_ready, 2);
+    @(negedge clk);
+    regs_pwl_ready = 1'b0;
+    wait_cycles(2);
+    check(regs_rjob_valid && regs_rjob_tag == 33 && regs_rjob_len == 100 && regs_rjob_off == 12'h60,
+          "H2D job");
+    handshake_after(regs_rjob_ready, 1);
+    @(negedge clk);
+    regs_rjob_ready = 1'b0;
+    wait_cycles(1);
+    check(!regs_rjob_valid && !regs_pwl_valid, "H2D handshakes not finished");
+    rdma_write(3, '1);
+    rdma_write(4, '1);
+    rdma_write(5, 32'h0000_FFFF);
+    rdma_write(6, 32'hF000_000F);
+    fw_buf_check(3, 4);
+    @(negedge clk);
+    rdma_fin_valid = 1'b1;
+    rdma_fin_fw = 1'b1;
+    rdma_fin_tag = 33;
+    @(negedge clk);
+    rdma_fin_valid = 1'b0;
+    fw_expect(FW_XFER_STATUS, 32'h0000_0001);
+    fw_expect(FW_XFER_LAST, 32'd33);
+    fw_expect(FW_IRQ_STATUS, 32'h04);
+
+    // firmware buffer writes wait while nd_rdma writes other words
+    fork
+      for (int i = 0; i < 24; i++) rdma_write(64 + (i % 8), STRB_W'({$urandom, $urandom}));
+      begin
+        for (int a = 10 * STRB_W; a < 17 * STRB_W; a += 4) fw_buf_write(a, $urandom, 4'($urandom));
+        fw.flush();
+      end
+    join
+    fw_buf_check(10, 7);
+    fw_buf_check(64, 8);
+
+    // device to host: the buffer streamed out as one packet
+    len   = 200;
+    beats = (len + 31) / 32;
+    fw.write(FW_XFER_TAG, 32'd44);
+    fw.write(FW_XFER_CTRL, 32'h1);
+    fw.write(FW_XFER_LEN, len);
+    fw.write(FW_XFER_OFF, 32'h140);
+    fw.write_wait(FW_XFER_START, 32'd1);
+    wait_cycles(3);
+    check(xfer_starts == 2 && xfer_start_tag == 44 && xfer_start_d2h, "D2H start pulse");
+    check(regs_pwl_valid && !regs_pwl_sgl && regs_pwl_len == LEN_W'(len), "D2H walker load");
+    // a second start is held on the bus until the first is handed off
+    fw.write(FW_XFER_START, 32'd1);
+    handshake_after(regs_pwl_ready, 1);
+    @(negedge clk);
+    regs_pwl_ready = 1'b0;
+    seen = 0;
+    while (seen < beats) begin
+      @(negedge clk);
+      regs_fws_tready = $urandom_range(1);
+      @(posedge clk);
+      if (regs_fws_tvalid && regs_fws_tready) begin
+        logic [DATA_W-1:0] expected;
+        for (int b = 0; b < STRB_W; b++) expected[8*b+:8] = buf_model[(10+seen)*STRB_W+b];
+        check(regs_fws_tdata == expected, $sformatf("D2H beat %0d data", seen));
+        check(regs_fws_tid == 44, "D2H beat TID");
+        check(regs_fws_tlast == (seen == beats - 1), $sformatf("D2H beat %0d TLAST", seen));
+        seen++;
+      end
+      check(fw.b_count < fw.wr_list.size(), "start taken while the previous one is busy");
+    end
+    @(negedge clk);
+    regs_fws_tready = 1'b0;
+    fw.flush();
+    wait_cycles(2);
+    check(xfer_starts == 3, "held start never ran");
+    check(regs_pwl_valid, "second D2H walker load");
+    handshake_after(regs_pwl_ready, 1);
+    @(negedge clk);
+    regs_pwl_ready  = 1'b0;
+    regs_fws_tready = 1'b1;
+    wait_cycles(beats + 4);
+    regs_fws_tready = 1'b0;
+    @(negedge clk);
+    wdma_fin_valid = 1'b1;
+    wdma_fin_fw = 1'b1;
+    wdma_fin_tag = 44;
+    wdma_fin_err = 1'b1;
+    wdma_fin_sc = SC_DATA_XFER_ERR;
+    rdma_fin_valid = 1'b1;
+    rdma_fin_tag = 45;
+    @(negedge clk);
+    wdma_fin_valid = 1'b0;
+    rdma_fin_valid = 1'b0;
+    fw_expect(FW_XFER_STATUS, 32'h0104_0003);
+    fw_expect(FW_XFER_LAST, 32'h0003_002C);
+    fw.write_wait(FW_XFER_STATUS, 32'h0100_0000);
+    fw_expect(FW_XFER_STATUS, 32'h0004_0003);
+    fw.write_wait(FW_IRQ_STATUS, 32'h04);
+    fw_expect(FW_IRQ_STATUS, 32'h0);
+
+    // lengths from one byte to the whole buffer, wrapping at its end
+    d2h_transfer(50, $urandom_range(127), $urandom_range(1, 31));
+    d2h_transfer(51, 120, 512);
+    d2h_transfer(52, 0, FW_BUF_BYTES);
+    d2h_transfer(53, $urandom_range(127), $urandom_range(1, FW_BUF_BYTES));
+
+    // a failed host-to-device transfer
+    @(negedge clk);
+    rdma_fin_valid = 1'b1;
+    rdma_fin_tag = 46;
+    rdma_fin_err = 1'b1;
+    rdma_fin_sc = SC_PRP_OFFSET;
+    @(negedge clk);
+    rdma_fin_valid = 1'b0;
+    fw_expect(FW_XFER_STATUS, 32'h0113_0004);
+    fw_expect(FW_XFER_LAST, 32'h0001_002E);
+    fw_expect(FW_IRQ_STATUS, 32'h04);
+  endtask
+
+  // ---------------------------------------------------------------------
+  initial begin
+    for (int b = 0; b < FW_BUF_BYTES; b++) buf_model[b] = 8'h00;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+    test_bar_registers();
+    test_reset();
+    test_msix();
+    test_doorbells();
+    test_back_to_back();
+    // firmware port with gaps and back-pressure from here on
+    fw.gap_pct = 20;
+    fw.bready_pct = 70;
+    fw.rready_pct = 70;
+    bar.rready_pct = 70;
+    test_fw_registers();
+    test_fw_readback();
+    test_event_overflow();
+    test_mailbox();
+    test_transfers();
+    wait_cycles(10);
+    errors += bar.errors + fw.errors;
+    if (errors == 0) $display("TEST PASSED");
+    else $error("%0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+UNIT_TESTS += regs
+regs_SEEDS := 1 2 3
+regs_PARAMS := NUM_IOQ=128 NUM_IOQ=1 NUM_TAGS=64

@@ -1,0 +1,1 @@
+rtl/ctl/nd_ctl.v

@@ -1,0 +1,554 @@
+// Register unit: the BAR0 slave with the controller registers, the doorbell
+// check against nd_qctx, the MSI-X table, and the firmware port with its
+// mailbox, event queue, transfers and data buffer.
+
+module nd_regs (
+    clk,
+    rst_n,
+    bar_awvalid,
+    bar_awready,
+    bar_awaddr,
+    bar_wvalid,
+    bar_wready,
+    bar_wdata,
+    bar_wstrb,
+    bar_bvalid,
+    bar_bready,
+    bar_bresp,
+    bar_arvalid,
+    bar_arready,
+    bar_araddr,
+    bar_rvalid,
+    bar_rready,
+    bar_rdata,
+    bar_rresp,
+    fw_awvalid,
+    fw_awready,
+    fw_awaddr,
+    fw_wvalid,
+    fw_wready,
+    fw_wdata,
+    fw_wstrb,
+    fw_bvalid,
+    fw_bready,
+    fw_bresp,
+    fw_arvalid,
+    fw_arready,
+    fw_araddr,
+    fw_rvalid,
+    fw_rready,
+    fw_rdata,
+    fw_rresp,
+    fw_irq,
+    regs_cc,
+    regs_aqa,
+    regs_asq,
+    regs_acq,
+    regs_shn_ack,
+    ctl_csts_rdy,
+    ctl_csts_cfs,
+    ctl_csts_shst,
+    ctl_fw_shn_req,
+    ctl_fw_rst_req,
+    regs_db_lk_valid,
+    regs_db_lk_cq,
+    regs_db_lk_qid,
+    qctx_db_exists,
+    qctx_db_size,
+    qctx_db_cq_head,
+    qctx_db_cq_tail,
+    regs_db_sq_wr,
+    regs_db_cq_wr,
+    regs_db_wr_qid,
+    regs_db_wr_value,
+    regs_qc_valid,
+    regs_qc_cq,
+    regs_qc_qid,
+    regs_qc_base,
+    regs_qc_size,
+    regs_qc_cqid,
+    regs_qc_class,
+    regs_qc_vec,
+    regs_qc_ien,
+    regs_qdel_valid,
+    regs_qdel_ready,
+    regs_qdel_cq,
+    regs_qdel_qid,
+    ctl_qdel_done_valid,
+    ctl_qdel_done_cq,
+    ctl_qdel_done_qid,
+    regs_arb_ab,
+    regs_arb_hpw,
+    regs_arb_mpw,
+    regs_arb_lpw,
+    regs_ns_active,
+    regs_coal_wr_valid,
+    regs_coal_vec,
+    regs_coal_thr,
+    regs_coal_time,
+    regs_coal_cd,
+    regs_abort_valid,
+    regs_abort_ready,
+    regs_abort_by_cid,
+    regs_abort_sqid,
+    regs_abort_cid,
+    tags_mb_valid,
+    tags_mb_ready,
+    tags_mb_tag,
+    tags_mb_sqid,
+    tags_mb_sqe,
+    regs_post_valid,
+    regs_post_ready,
+    regs_post_tag,
+    regs_post_dw0,
+    regs_post_dw1,
+    regs_post_status,
+    regs_xfer_start_valid,
+    regs_xfer_start_tag,
+    regs_xfer_start_d2h,
+    regs_pwl_valid,
+    regs_pwl_ready,
+    regs_pwl_tag,
+    regs_pwl_dptr,
+    regs_pwl_sgl,
+    regs_pwl_len,
+    regs_rjob_valid,
+    regs_rjob_ready,
+    regs_rjob_tag,
+    regs_rjob_len,
+    regs_rjob_off,
+    regs_fws_tvalid,
+    regs_fws_tready,
+    regs_fws_tdata,
+    regs_fws_tlast,
+    regs_fws_tid,
+    rdma_fwb_wr_valid,
+    rdma_fwb_wr_addr,
+    rdma_fwb_wr_data,
+    rdma_fwb_wr_strb,
+    rdma_fin_valid,
+    rdma_fin_tag,
+    rdma_fin_fw,
+    rdma_fin_err,
+    rdma_fin_sc,
+    wdma_fin_valid,
+    wdma_fin_tag,
+    wdma_fin_fw,
+    wdma_fin_err,
+    wdma_fin_sc,
+    irq_tbl_rd_valid,
+    irq_tbl_rd_vec,
+    regs_tbl_rd_addr,
+    regs_tbl_rd_data,
+    regs_msix_mask,
+    irq_pba,
+    sqfetch_ev_valid,
+    sqfetch_ev_data,
+    tags_ev_valid,
+    tags_ev_data,
+    cq_ev_valid,
+    cq_ev_data,
+    irq_ev_valid,
+    irq_ev_data
+);
+
+  parameter NUM_IOQ = 128;
+  parameter NUM_TAGS = 1024;
+  parameter NUM_RD = 48;
+
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+  `include "nd_regmap.vh"
+
+  localparam MSIX_VEC_W = 8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire bar_awvalid;
+  output wire bar_awready;
+  input wire [REG_ADDR_W-1:0] bar_awaddr;
+  input wire bar_wvalid;
+  output wire bar_wready;
+  input wire [REG_DATA_W-1:0] bar_wdata;
+  input wire [3:0] bar_wstrb;
+  output wire bar_bvalid;
+  input wire bar_bready;
+  output wire [1:0] bar_bresp;
+  input wire bar_arvalid;
+  output wire bar_arready;
+  input wire [REG_ADDR_W-1:0] bar_araddr;
+  output wire bar_rvalid;
+  input wire bar_rready;
+  output wire [REG_DATA_W-1:0] bar_rdata;
+  output wire [1:0] bar_rresp;
+  input wire fw_awvalid;
+  output wire fw_awready;
+  input wire [FW_ADDR_W-1:0] fw_awaddr;
+  input wire fw_wvalid;
+  output wire fw_wready;
+  input wire [REG_DATA_W-1:0] fw_wdata;
+  input wire [3:0] fw_wstrb;
+  output wire fw_bvalid;
+  input wire fw_bready;
+  output wire [1:0] fw_bresp;
+  input wire fw_arvalid;
+  output wire fw_arready;
+  input wire [FW_ADDR_W-1:0] fw_araddr;
+  output wire fw_rvalid;
+  input wire fw_rready;
+  output wire [REG_DATA_W-1:0] fw_rdata;
+  output wire [1:0] fw_rresp;
+  output wire fw_irq;
+  output wire [31:0] regs_cc;
+  output wire [31:0] regs_aqa;
+  output wire [ADDR_W-1:0] regs_asq;
+  output wire [ADDR_W-1:0] regs_acq;
+  output wire regs_shn_ack;
+  input wire ctl_csts_rdy;
+  input wire ctl_csts_cfs;
+  input wire [1:0] ctl_csts_shst;
+  input wire ctl_fw_shn_req;
+  input wire ctl_fw_rst_req;
+  output wire regs_db_lk_valid;
+  output wire regs_db_lk_cq;
+  output wire [QID_W-1:0] regs_db_lk_qid;
+  input wire qctx_db_exists;
+  input wire [QPTR_W-1:0] qctx_db_size;
+  input wire [QPTR_W-1:0] qctx_db_cq_head;
+  input wire [QPTR_W-1:0] qctx_db_cq_tail;
+  output wire regs_db_sq_wr;
+  output wire regs_db_cq_wr;
+  output wire [QID_W-1:0] regs_db_wr_qid;
+  output wire [QPTR_W-1:0] regs_db_wr_value;
+  output wire regs_qc_valid;
+  output wire regs_qc_cq;
+  output wire [QID_W-1:0] regs_qc_qid;
+  output wire [ADDR_W-1:0] regs_qc_base;
+  output wire [QPTR_W-1:0] regs_qc_size;
+  output wire [QID_W-1:0] regs_qc_cqid;
+  output wire [CLS_W-1:0] regs_qc_class;
+  output wire [VEC_W-1:0] regs_qc_vec;
+  output wire regs_qc_ien;
+  output wire regs_qdel_valid;
+  input wire regs_qdel_ready;
+  output wire regs_qdel_cq;
+  output wire [QID_W-1:0] regs_qdel_qid;
+  input wire ctl_qdel_done_valid;
+  input wire ctl_qdel_done_cq;
+  input wire [QID_W-1:0] ctl_qdel_done_qid;
+  output wire [2:0] regs_arb_ab;
+  output wire [7:0] regs_arb_hpw;
+  output wire [7:0] regs_arb_mpw;
+  output wire [7:0] regs_arb_lpw;
+  output wire [NS_MAX-1:0] regs_ns_active;
+  output wire regs_coal_wr_valid;
+  output wire [VEC_W-1:0] regs_coal_vec;
+  output wire [7:0] regs_coal_thr;
+  output wire [7:0] regs_coal_time;
+  output wire regs_coal_cd;
+  output wire regs_abort_valid;
+  input wire regs_abort_ready;
+  output wire regs_abort_by_cid;
+  output wire [QID_W-1:0] regs_abort_sqid;
+  output wire [15:0] regs_abort_cid;
+  input wire tags_mb_valid;
+  output wire tags_mb_ready;
+  input wire [TAG_W-1:0] tags_mb_tag;
+  input wire [QID_W-1:0] tags_mb_sqid;
+  input wire [SQE_W-1:0] tags_mb_sqe;
+  output wire regs_post_valid;
+  input wire regs_post_ready;
+  output wire [TAG_W-1:0] regs_post_tag;
+  output wire [31:0] regs_post_dw0;
+  output wire [31:0] regs_post_dw1;
+  output wire [STATUS_W-1:0] regs_post_status;
+  output wire regs_xfer_start_valid;
+  output wire [TAG_W-1:0] regs_xfer_start_tag;
+  output wire regs_xfer_start_d2h;
+  output wire regs_pwl_valid;
+  input wire regs_pwl_ready;
+  output wire [TAG_W-1:0] regs_pwl_tag;
+  output wire [DPTR_W-1:0] regs_pwl_dptr;
+  output wire regs_pwl_sgl;
+  output wire [LEN_W-1:0] regs_pwl_len;
+  output wire regs_rjob_valid;
+  input wire regs_rjob_ready;
+  output wire [TAG_W-1:0] regs_rjob_tag;
+  output wire [LEN_W-1:0] regs_rjob_len;
+  output wire [FWB_OFF_W-1:0] regs_rjob_off;
+  output wire regs_fws_tvalid;
+  input wire regs_fws_tready;
+  output wire [DATA_W-1:0] regs_fws_tdata;
+  output wire regs_fws_tlast;
+  output wire [TAG_W-1:0] regs_fws_tid;
+  input wire rdma_fwb_wr_valid;
+  input wire [FWB_ADDR_W-1:0] rdma_fwb_wr_addr;
+  input wire [DATA_W-1:0] rdma_fwb_wr_data;
+  input wire [STRB_W-1:0] rdma_fwb_wr_strb;
+  input wire rdma_fin_valid;
+  input wire [TAG_W-1:0] rdma_fin_tag;
+  input wire rdma_fin_fw;
+  input wire rdma_fin_err;
+  input wire [SC_W-1:0] rdma_fin_sc;
+  input wire wdma_fin_valid;
+  input wire [TAG_W-1:0] wdma_fin_tag;
+  input wire wdma_fin_fw;
+  input wire wdma_fin_err;
+  input wire [SC_W-1:0] wdma_fin_sc;
+  input wire irq_tbl_rd_valid;
+  input wire [VEC_W-1:0] irq_tbl_rd_vec;
+  output wire [ADDR_W-1:0] regs_tbl_rd_addr;
+  output wire [31:0] regs_tbl_rd_data;
+  output wire [NUM_Q-1:0] regs_msix_mask;
+  input wire [NUM_Q-1:0] irq_pba;
+  input wire sqfetch_ev_valid;
+  input wire [EV_W-1:0] sqfetch_ev_data;
+  input wire tags_ev_valid;
+  input wire [EV_W-1:0] tags_ev_data;
+  input wire cq_ev_valid;
+  input wire [EV_W-1:0] cq_ev_data;
+  input wire irq_ev_valid;
+  input wire [EV_W-1:0] irq_ev_data;
+
+  // BAR0 to the doorbell check and the MSI-X table
+  wire bar_db_valid;
+  wire bar_db_cq;
+  wire [BAR_DB_QID_W-1:0] bar_db_qid;
+  wire [QPTR_W-1:0] bar_db_value;
+  wire bar_msix_wr_valid;
+  wire [MSIX_VEC_W-1:0] bar_msix_wr_vec;
+  wire [1:0] bar_msix_wr_dw;
+  wire [REG_DATA_W-1:0] bar_msix_wr_data;
+  wire [3:0] bar_msix_wr_strb;
+  wire bar_msix_rd_valid;
+  wire bar_msix_rd_ready;
+  wire [MSIX_VEC_W-1:0] bar_msix_rd_vec;
+  wire [1:0] bar_msix_rd_dw;
+  wire [REG_DATA_W-1:0] msix_bar_rd_data;
+  wire msix_bar_mask;
+
+  // doorbell events
+  wire db_ev_valid;
+  wire [EV_W-1:0] db_ev_data;
+
+  nd_regs_bar #(
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_RD  (NUM_RD)
+  ) u_bar (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bar_awvalid      (bar_awvalid),
+      .bar_awready      (bar_awready),
+      .bar_awaddr       (bar_awaddr),
+      .bar_wvalid       (bar_wvalid),
+      .bar_wready       (bar_wready),
+      .bar_wdata        (bar_wdata),
+      .bar_wstrb        (bar_wstrb),
+      .bar_bvalid       (bar_bvalid),
+      .bar_bready       (bar_bready),
+      .bar_bresp        (bar_bresp),
+      .bar_arvalid      (bar_arvalid),
+      .bar_arready      (bar_arready),
+      .bar_araddr       (bar_araddr),
+      .bar_rvalid       (bar_rvalid),
+      .bar_rready       (bar_rready),
+      .bar_rdata        (bar_rdata),
+      .bar_rresp        (bar_rresp),
+      .regs_cc          (regs_cc),
+      .regs_aqa         (regs_aqa),
+      .regs_asq         (regs_asq),
+      .regs_acq         (regs_acq),
+      .ctl_csts_rdy     (ctl_csts_rdy),
+      .ctl_csts_cfs     (ctl_csts_cfs),
+      .ctl_csts_shst    (ctl_csts_shst),
+      .irq_pba          (irq_pba),
+      .bar_db_valid     (bar_db_valid),
+      .bar_db_cq        (bar_db_cq),
+      .bar_db_qid       (bar_db_qid),
+      .bar_db_value     (bar_db_value),
+      .bar_msix_wr_valid(bar_msix_wr_valid),
+      .bar_msix_wr_vec  (bar_msix_wr_vec),
+      .bar_msix_wr_dw   (bar_msix_wr_dw),
+      .bar_msix_wr_data (bar_msix_wr_data),
+      .bar_msix_wr_strb (bar_msix_wr_strb),
+      .bar_msix_rd_valid(bar_msix_rd_valid),
+      .bar_msix_rd_ready(bar_msix_rd_ready),
+      .bar_msix_rd_vec  (bar_msix_rd_vec),
+      .bar_msix_rd_dw   (bar_msix_rd_dw),
+      .msix_bar_rd_data (msix_bar_rd_data),
+      .msix_bar_mask    (msix_bar_mask)
+  );
+
+  nd_regs_db #(
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_RD  (NUM_RD)
+  ) u_db (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .bar_db_valid    (bar_db_valid),
+      .bar_db_cq       (bar_db_cq),
+      .bar_db_qid      (bar_db_qid),
+      .bar_db_value    (bar_db_value),
+      .ctl_csts_rdy    (ctl_csts_rdy),
+      .regs_db_lk_valid(regs_db_lk_valid),
+      .regs_db_lk_cq   (regs_db_lk_cq),
+      .regs_db_lk_qid  (regs_db_lk_qid),
+      .qctx_db_exists  (qctx_db_exists),
+      .qctx_db_size    (qctx_db_size),
+      .qctx_db_cq_head (qctx_db_cq_head),
+      .qctx_db_cq_tail (qctx_db_cq_tail),
+      .regs_db_sq_wr   (regs_db_sq_wr),
+      .regs_db_cq_wr   (regs_db_cq_wr),
+      .regs_db_wr_qid  (regs_db_wr_qid),
+      .regs_db_wr_value(regs_db_wr_value),
+      .db_ev_valid     (db_ev_valid),
+      .db_ev_data      (db_ev_data)
+  );
+
+  nd_regs_msix #(
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_RD  (NUM_RD)
+  ) u_msix (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bar_msix_wr_valid(bar_msix_wr_valid),
+      .bar_msix_wr_vec  (bar_msix_wr_vec),
+      .bar_msix_wr_dw   (bar_msix_wr_dw),
+      .bar_msix_wr_data (bar_msix_wr_data),
+      .bar_msix_wr_strb (bar_msix_wr_strb),
+      .bar_msix_rd_valid(bar_msix_rd_valid),
+      .bar_msix_rd_ready(bar_msix_rd_ready),
+      .bar_msix_rd_vec  (bar_msix_rd_vec),
+      .bar_msix_rd_dw   (bar_msix_rd_dw),
+      .msix_bar_rd_data (msix_bar_rd_data),
+      .msix_bar_mask    (msix_bar_mask),
+      .irq_tbl_rd_valid (irq_tbl_rd_valid),
+      .irq_tbl_rd_vec   (irq_tbl_rd_vec),
+      .regs_tbl_rd_addr (regs_tbl_rd_addr),
+      .regs_tbl_rd_data (regs_tbl_rd_data),
+      .regs_msix_mask   (regs_msix_mask)
+  );
+
+  nd_regs_fw #(
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_RD  (NUM_RD)
+  ) u_fw (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .fw_awvalid           (fw_awvalid),
+      .fw_awready           (fw_awready),
+      .fw_awaddr            (fw_awaddr),
+      .fw_wvalid            (fw_wvalid),
+      .fw_wready            (fw_wready),
+      .fw_wdata             (fw_wdata),
+      .fw_wstrb             (fw_wstrb),
+      .fw_bvalid            (fw_bvalid),
+      .fw_bready            (fw_bready),
+      .fw_bresp             (fw_bresp),
+      .fw_arvalid           (fw_arvalid),
+      .fw_arready           (fw_arready),
+      .fw_araddr            (fw_araddr),
+      .fw_rvalid            (fw_rvalid),
+      .fw_rready            (fw_rready),
+      .fw_rdata             (fw_rdata),
+      .fw_rresp             (fw_rresp),
+      .fw_irq               (fw_irq),
+      .regs_cc              (regs_cc),
+      .regs_shn_ack         (regs_shn_ack),
+      .ctl_csts_rdy         (ctl_csts_rdy),
+      .ctl_csts_cfs         (ctl_csts_cfs),
+      .ctl_csts_shst        (ctl_csts_shst),
+      .ctl_fw_shn_req       (ctl_fw_shn_req),
+      .ctl_fw_rst_req       (ctl_fw_rst_req),
+      .regs_qc_valid        (regs_qc_valid),
+      .regs_qc_cq           (regs_qc_cq),
+      .regs_qc_qid          (regs_qc_qid),
+      .regs_qc_base         (regs_qc_base),
+      .regs_qc_size         (regs_qc_size),
+      .regs_qc_cqid         (regs_qc_cqid),
+      .regs_qc_class        (regs_qc_class),
+      .regs_qc_vec          (regs_qc_vec),
+      .regs_qc_ien          (regs_qc_ien),
+      .regs_qdel_valid      (regs_qdel_valid),
+      .regs_qdel_ready      (regs_qdel_ready),
+      .regs_qdel_cq         (regs_qdel_cq),
+      .regs_qdel_qid        (regs_qdel_qid),
+      .ctl_qdel_done_valid  (ctl_qdel_done_valid),
+      .ctl_qdel_done_cq     (ctl_qdel_done_cq),
+      .ctl_qdel_done_qid    (ctl_qdel_done_qid),
+      .regs_arb_ab          (regs_arb_ab),
+      .regs_arb_hpw         (regs_arb_hpw),
+      .regs_arb_mpw         (regs_arb_mpw),
+      .regs_arb_lpw         (regs_arb_lpw),
+      .regs_ns_active       (regs_ns_active),
+      .regs_coal_wr_valid   (regs_coal_wr_valid),
+      .regs_coal_vec        (regs_coal_vec),
+      .regs_coal_thr        (regs_coal_thr),
+      .regs_coal_time       (regs_coal_time),
+      .regs_coal_cd         (regs_coal_cd),
+      .regs_abort_valid     (regs_abort_valid),
+      .regs_abort_ready     (regs_abort_ready),
+      .regs_abort_by_cid    (regs_abort_by_cid),
+      .regs_abort_sqid      (regs_abort_sqid),
+      .regs_abort_cid       (regs_abort_cid),
+      .tags_mb_valid        (tags_mb_valid),
+      .tags_mb_ready        (tags_mb_ready),
+      .tags_mb_tag          (tags_mb_tag),
+      .tags_mb_sqid         (tags_mb_sqid),
+      .tags_mb_sqe          (tags_mb_sqe),
+      .regs_post_valid      (regs_post_valid),
+      .regs_post_ready      (regs_post_ready),
+      .regs_post_tag        (regs_post_tag),
+      .regs_post_dw0        (regs_post_dw0),
+      .regs_post_dw1        (regs_post_dw1),
+      .regs_post_status     (regs_post_status),
+      .regs_xfer_start_valid(regs_xfer_start_valid),
+      .regs_xfer_start_tag  (regs_xfer_start_tag),
+      .regs_xfer_start_d2h  (regs_xfer_start_d2h),
+      .regs_pwl_valid       (regs_pwl_valid),
+      .regs_pwl_ready       (regs_pwl_ready),
+      .regs_pwl_tag         (regs_pwl_tag),
+      .regs_pwl_dptr        (regs_pwl_dptr),
+      .regs_pwl_sgl         (regs_pwl_sgl),
+      .regs_pwl_len         (regs_pwl_len),
+      .regs_rjob_valid      (regs_rjob_valid),
+      .regs_rjob_ready      (regs_rjob_ready),
+      .regs_rjob_tag        (regs_rjob_tag),
+      .regs_rjob_len        (regs_rjob_len),
+      .regs_rjob_off        (regs_rjob_off),
+      .regs_fws_tvalid      (regs_fws_tvalid),
+      .regs_fws_tready      (regs_fws_tready),
+      .regs_fws_tdata       (regs_fws_tdata),
+      .regs_fws_tlast       (regs_fws_tlast),
+      .regs_fws_tid         (regs_fws_tid),
+      .rdma_fwb_wr_valid    (rdma_fwb_wr_valid),
+      .rdma_fwb_wr_addr     (rdma_fwb_wr_addr),
+      .rdma_fwb_wr_data     (rdma_fwb_wr_data),
+      .rdma_fwb_wr_strb     (rdma_fwb_wr_strb),
+      .rdma_fin_valid       (rdma_fin_valid),
+      .rdma_fin_tag         (rdma_fin_tag),
+      .rdma_fin_fw          (rdma_fin_fw),
+      .rdma_fin_err         (rdma_fin_err),
+      .rdma_fin_sc          (rdma_fin_sc),
+      .wdma_fin_valid       (wdma_fin_valid),
+      .wdma_fin_tag         (wdma_fin_tag),
+      .wdma_fin_fw          (wdma_fin_fw),
+      .wdma_fin_err         (wdma_fin_err),
+      .wdma_fin_sc          (wdma_fin_sc),
+      .db_ev_valid          (db_ev_valid),
+      .db_ev_data           (db_ev_data),
+      .sqfetch_ev_valid     (sqfetch_ev_valid),
+      .sqfetch_ev_data      (sqfetch_ev_data),
+      .tags_ev_valid        (tags_ev_valid),
+      .tags_ev_data         (tags_ev_data),
+      .cq_ev_valid          (cq_ev_valid),
+      .cq_ev_data           (cq_ev_data),
+      .irq_ev_valid         (irq_ev_valid),
+      .irq_ev_data          (irq_ev_data)
+  );
+
+endmodule

@@ -1,0 +1,155 @@
+// Doorbell check. A decoded doorbell is registered and looked up in nd_qctx
+// (L), and in the next cycle the answer is checked and the write committed
+// or dropped with an event (C). The commit of one doorbell falls in the
+// lookup cycle of the next, which nd_qctx includes in its answer, so
+// doorbells to one queue in consecutive cycles see each other.
+
+module nd_regs_db (
+    clk,
+    rst_n,
+    bar_db_valid,
+    bar_db_cq,
+    bar_db_qid,
+    bar_db_value,
+    ctl_csts_rdy,
+    regs_db_lk_valid,
+    regs_db_lk_cq,
+    regs_db_lk_qid,
+    qctx_db_exists,
+    qctx_db_size,
+    qctx_db_cq_head,
+    qctx_db_cq_tail,
+    regs_db_sq_wr,
+    regs_db_cq_wr,
+    regs_db_wr_qid,
+    regs_db_wr_value,
+    db_ev_valid,
+    db_ev_data
+);
+
+  parameter NUM_IOQ = 128;
+  parameter NUM_TAGS = 1024;
+  parameter NUM_RD = 48;
+
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+  `include "nd_regmap.vh"
+
+  localparam EV_CQ_BIT = 8;
+  localparam EV_VALUE_LSB = 16;
+
+  input wire clk;
+  input wire rst_n;
+  input wire bar_db_valid;
+  input wire bar_db_cq;
+  input wire [BAR_DB_QID_W-1:0] bar_db_qid;
+  input wire [QPTR_W-1:0] bar_db_value;
+  input wire ctl_csts_rdy;
+  output wire regs_db_lk_valid;
+  output wire regs_db_lk_cq;
+  output wire [QID_W-1:0] regs_db_lk_qid;
+  input wire qctx_db_exists;
+  input wire [QPTR_W-1:0] qctx_db_size;
+  input wire [QPTR_W-1:0] qctx_db_cq_head;
+  input wire [QPTR_W-1:0] qctx_db_cq_tail;
+  output wire regs_db_sq_wr;
+  output wire regs_db_cq_wr;
+  output wire [QID_W-1:0] regs_db_wr_qid;
+  output wire [QPTR_W-1:0] regs_db_wr_value;
+  output wire db_ev_valid;
+  output wire [EV_W-1:0] db_ev_data;
+
+  // lookup stage
+  reg db_valid_l;
+  reg db_cq_l;
+  reg [BAR_DB_QID_W-1:0] db_qid_l;
+  reg [QPTR_W-1:0] db_value_l;
+
+  // check stage
+  reg db_valid_c;
+  reg db_cq_c;
+  reg db_in_range_c;
+  reg [QID_W-1:0] db_qid_c;
+  reg [QPTR_W-1:0] db_value_c;
+
+  // event register
+  reg db_ev_valid_q;
+  reg [EV_W-1:0] db_ev_data_q;
+
+  wire db_in_range_l = db_qid_l <= NUM_IOQ[BAR_DB_QID_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_valid_l <= 1'b0;
+      db_valid_c <= 1'b0;
+    end else begin
+      db_valid_l <= bar_db_valid;
+      db_valid_c <= db_valid_l;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bar_db_valid) begin
+      db_cq_l <= bar_db_cq;
+      db_qid_l <= bar_db_qid;
+      db_value_l <= bar_db_value;
+    end
+    if (db_valid_l) begin
+      db_cq_c <= db_cq_l;
+      db_in_range_c <= db_in_range_l;
+      db_qid_c <= db_qid_l[QID_W-1:0];
+      db_value_c <= db_value_l;
+    end
+  end
+
+  // Queues past NUM_IOQ are not looked up, nd_qctx has no entry for them.
+  assign regs_db_lk_valid = db_valid_l && db_in_range_l;
+  assign regs_db_lk_cq = db_cq_l;
+  assign regs_db_lk_qid = db_qid_l[QID_W-1:0];
+
+  // CQ head within the posted range, head to tail along the ring
+  wire db_tail_ge_head = qctx_db_cq_tail >= qctx_db_cq_head;
+  wire db_value_ge_head = db_value_c >= qctx_db_cq_head;
+  wire db_value_le_tail = db_value_c <= qctx_db_cq_tail;
+  wire db_posted = db_tail_ge_head ? (db_value_ge_head && db_value_le_tail) :
+      (db_value_ge_head || db_value_le_tail);
+
+  // check
+  wire db_bad_reg = !ctl_csts_rdy || !db_in_range_c || !qctx_db_exists;
+  wire db_bad_value = (db_value_c > qctx_db_size) || (db_cq_c && !db_posted);
+  wire db_commit = db_valid_c && !db_bad_reg && !db_bad_value;
+  wire db_drop = db_valid_c && !db_commit;
+
+  assign regs_db_sq_wr = db_commit && !db_cq_c;
+  assign regs_db_cq_wr = db_commit && db_cq_c;
+  assign regs_db_wr_qid = db_qid_c;
+  assign regs_db_wr_value = db_value_c;
+
+  // event of a dropped doorbell
+  wire [EV_CODE_W-1:0] db_ev_code = db_bad_reg ? EV_DB_REG : EV_DB_VALUE;
+  wire [EV_W-1:0] db_ev_word;
+  assign db_ev_word[EV_CODE_LSB+:EV_CODE_W] = db_ev_code;
+  assign db_ev_word[EV_CODE_LSB-1:EV_VALUE_LSB+QPTR_W] = {(EV_CODE_LSB - EV_VALUE_LSB - QPTR_W) {1'b0}};
+  assign db_ev_word[EV_VALUE_LSB+:QPTR_W] = db_bad_reg ? {QPTR_W{1'b0}} : db_value_c;
+  assign db_ev_word[EV_VALUE_LSB-1:EV_CQ_BIT+1] = {(EV_VALUE_LSB - EV_CQ_BIT - 1) {1'b0}};
+  assign db_ev_word[EV_CQ_BIT] = db_cq_c;
+  assign db_ev_word[QID_W-1:0] = db_qid_c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_ev_valid_q <= 1'b0;
+    end else begin
+      db_ev_valid_q <= db_drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (db_drop) begin
+      db_ev_data_q <= db_ev_word;
+    end
+  end
+
+  assign db_ev_valid = db_ev_valid_q;
+  assign db_ev_data  = db_ev_data_q;
+
+endmodule
