@@ -1,0 +1,95 @@
+// Bound checks of nd_sqfetch
+
+module nd_sqfetch_chk #(
+    parameter int NUM_IOQ  = 128,
+    parameter int NUM_TAGS = 1024,
+    parameter int NUM_RD   = 48
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sqarb_gnt_valid,
+    input logic sqarb_gnt_ready,
+    input logic sqfetch_arvalid,
+    input logic sqfetch_arready,
+    input logic [7:0] sqfetch_arid,
+    input logic [63:0] sqfetch_araddr,
+    input logic [7:0] sqfetch_arlen,
+    input logic sqfetch_rvalid,
+    input logic [7:0] rd_rid,
+    input logic sqfetch_sqe_valid,
+    input logic sqfetch_sqe_ready,
+    input logic [7:0] sqfetch_sqe_qid,
+    input logic [7:0] sqfetch_sqe_cqid,
+    input logic [1:0] sqfetch_sqe_cls,
+    input logic [511:0] sqfetch_sqe_data,
+    input logic sqfetch_idle,
+    input logic [15:0] slot_used_q,
+    input logic [15:0] slot_complete_q,
+    input logic sqfetch_rfd_valid,
+    input logic [3:0] sqfetch_rfd_cnt,
+    input logic sqfetch_cnt_dec_valid,
+    input logic sqfetch_cfs_set,
+    input logic sqfetch_ev_valid
+);
+
+  nd_hs_chk #(
+      .WIDTH(80)
+  ) u_ar (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(sqfetch_arvalid),
+      .ready(sqfetch_arready),
+      .data ({sqfetch_arid, sqfetch_araddr, sqfetch_arlen})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(530)
+  ) u_sqe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(sqfetch_sqe_valid),
+      .ready(sqfetch_sqe_ready),
+      .data ({sqfetch_sqe_qid, sqfetch_sqe_cqid, sqfetch_sqe_cls, sqfetch_sqe_data})
+  );
+
+  ar_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_arvalid |->
+      sqfetch_arlen[0] && sqfetch_arlen <= 15 && sqfetch_araddr[5:0] == 0 &&
+      {1'b0, sqfetch_araddr[8:0]} + ({2'b0, sqfetch_arlen} + 10'd1) * 10'd32 <= 10'd512)
+  else $error("%m: AR %h with length %0d leaves its 512-byte block", sqfetch_araddr, sqfetch_arlen);
+
+  ar_source :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_arvalid |->
+      sqfetch_arid[7:6] == 2'd0 && sqfetch_arid[5:4] == 2'd0)
+  else $error("%m: AR ID %h", sqfetch_arid);
+
+  r_for_outstanding_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_rvalid |->
+      slot_used_q[rd_rid[3:0]] && !slot_complete_q[rd_rid[3:0]])
+  else $error("%m: read data for slot %0d, which is not waiting", rd_rid[3:0]);
+
+  refund_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_rfd_valid |-> sqfetch_rfd_cnt != 0)
+  else $error("%m: refund of no tags");
+
+  drop_together :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_cnt_dec_valid == sqfetch_cfs_set &&
+      sqfetch_cfs_set == sqfetch_ev_valid)
+  else $error("%m: count, CFS and event of a dropped read are apart");
+
+  idle_means_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_idle |->
+      slot_used_q == '0 && !sqfetch_sqe_valid && !sqfetch_arvalid)
+  else $error("%m: idle with slots or requests in flight");
+
+  idle_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sqfetch_idle))
+  else $error("%m: idle unknown");
+
+endmodule
+
+bind nd_sqfetch nd_sqfetch_chk #(
+    .NUM_IOQ (NUM_IOQ),
+    .NUM_TAGS(NUM_TAGS),
+    .NUM_RD  (NUM_RD)
+) u_sqfetch_chk (.*);

@@ -1,0 +1,3 @@
+UNIT_TESTS += qctx
+qctx_SEEDS := 1 2 3
+qctx_PARAMS := NUM_IOQ=128 NUM_IOQ=1

@@ -1,0 +1,634 @@
+// nd_sqarb against a cycle model of its arbitration and credit rules
+
+module tb;
+
+  parameter int NUM_IOQ = 128;
+  parameter int NUM_TAGS = 1024;
+  parameter int NUM_RD = 48;
+  parameter int CYCLES = 30000;
+
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+  `include "nd_regmap.vh"
+
+  localparam int SLOTS = FETCH_SLOTS;
+  localparam int NUM_CLS = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic ctl_clear;
+  logic ctl_stop_all;
+  logic ctl_stop_io;
+  logic [31:0] regs_cc;
+  logic [2:0] regs_arb_ab;
+  logic [7:0] regs_arb_hpw;
+  logic [7:0] regs_arb_mpw;
+  logic [7:0] regs_arb_lpw;
+  logic [NUM_Q-1:0] qctx_sq_work;
+  logic [CLS_W*NUM_Q-1:0] qctx_sq_class;
+  wire sqarb_gnt_valid;
+  logic sqarb_gnt_ready;
+  wire [QID_W-1:0] sqarb_gnt_qid;
+  wire [BURST_W-1:0] sqarb_gnt_burst;
+  wire [CREDIT_CLS_W-1:0] sqarb_gnt_cls;
+  logic sqfetch_done_valid;
+  logic [QID_W-1:0] sqfetch_done_qid;
+  logic sqfetch_rfd_valid;
+  logic [CREDIT_CLS_W-1:0] sqfetch_rfd_cls;
+  logic [BURST_W-1:0] sqfetch_rfd_cnt;
+  logic sqfetch_slot_free_valid;
+  logic [CREDIT_CLS_W-1:0] sqfetch_slot_free_cls;
+  logic tags_free_valid;
+  logic [CREDIT_CLS_W-1:0] tags_free_cls;
+
+  nd_sqarb #(
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_RD  (NUM_RD)
+  ) dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctl_clear              (ctl_clear),
+      .ctl_stop_all           (ctl_stop_all),
+      .ctl_stop_io            (ctl_stop_io),
+      .regs_cc                (regs_cc),
+      .regs_arb_ab            (regs_arb_ab),
+      .regs_arb_hpw           (regs_arb_hpw),
+      .regs_arb_mpw           (regs_arb_mpw),
+      .regs_arb_lpw           (regs_arb_lpw),
+      .qctx_sq_work           (qctx_sq_work),
+      .qctx_sq_class          (qctx_sq_class),
+      .sqarb_gnt_valid        (sqarb_gnt_valid),
+      .sqarb_gnt_ready        (sqarb_gnt_ready),
+      .sqarb_gnt_qid          (sqarb_gnt_qid),
+      .sqarb_gnt_burst        (sqarb_gnt_burst),
+      .sqarb_gnt_cls          (sqarb_gnt_cls),
+      .sqfetch_done_valid     (sqfetch_done_valid),
+      .sqfetch_done_qid       (sqfetch_done_qid),
+      .sqfetch_rfd_valid      (sqfetch_rfd_valid),
+      .sqfetch_rfd_cls        (sqfetch_rfd_cls),
+      .sqfetch_rfd_cnt        (sqfetch_rfd_cnt),
+      .sqfetch_slot_free_valid(sqfetch_slot_free_valid),
+      .sqfetch_slot_free_cls  (sqfetch_slot_free_cls),
+      .tags_free_valid        (tags_free_valid),
+      .tags_free_cls          (tags_free_cls)
+  );
+
+  // environment: queues, fetches in flight and credit returns
+
+  typedef struct {
+    int due;
+    int cls;
+    int cnt;
+  } ret_t;
+
+  typedef struct {
+    int due;
+    int qid;
+  } done_t;
+
+  int pending[NUM_Q];
+  int prio[NUM_Q];
+  ret_t rfd_list[$];
+  ret_t slot_list[$];
+  ret_t tag_list[$];
+  done_t done_list[$];
+  done_t drain_list[$];
+  int now = 0;
+
+  // knobs of the current phase
+  int ring_pct;
+  int ready_pct;
+  int tag_delay_max;
+  int slot_delay_max;
+  bit hold_tags;
+  bit hold_slots;
+  int active_lo;
+  int active_hi;
+
+  // reference model of the arbiter
+
+  bit wrr;
+  bit [NUM_Q-1:0] mask;
+  bit [NUM_Q-1:0] elig_prev;
+  int ptr[4];
+  int wrr_cur;
+  int wrr_left;
+  int tag_used[NUM_CLS];
+  int slot_used[NUM_CLS];
+  int tag_total;
+  int slot_total;
+
+  // grant output of the last cycle
+  bit prev_valid;
+  bit prev_take;
+  int take_qid;
+  int take_burst;
+  int take_cls;
+
+  // expected decision of the current cycle, checked in the next
+  bit exp_valid;
+  int exp_qid;
+  int exp_burst;
+  int exp_cls;
+  bit exp_shared_full;
+  bit last_decided;
+  int last_qid;
+
+  int errors = 0;
+  int decisions = 0;
+  int urgent_reserve_grants = 0;
+  int admin_reserve_grants = 0;
+  int busy_cycles = 0;
+  int busy_grants = 0;
+
+  function automatic int group_of(int q);
+    if (!wrr) return QPRIO_HIGH;
+    return prio[q];
+  endfunction
+
+  function automatic int cls_of(int q);
+    if (q == 0) return CRD_ADMIN;
+    if (wrr && prio[q] == QPRIO_URGENT) return CRD_URGENT;
+    return CRD_NORMAL;
+  endfunction
+
+  function automatic int rsv_left(int used, int reserve);
+    return (used < reserve) ? reserve - used : 0;
+  endfunction
+
+  // Each class draws on the shared pool first, and no class may take what is
+  // left of another class's reserve. In round-robin mode there is no urgent
+  // class, so its reserve is open to every queue.
+  function automatic int tag_avail(int cls);
+    int free = NUM_TAGS - tag_total;
+    int adm = rsv_left(tag_used[CRD_ADMIN], TAG_RESERVE);
+    int urg = rsv_left(tag_used[CRD_URGENT], TAG_RESERVE);
+    if (!wrr) urg = 0;
+    case (cls)
+      CRD_ADMIN: return free - urg;
+      CRD_URGENT: return free - adm;
+      default: return free - adm - urg;
+    endcase
+  endfunction
+
+  function automatic int slot_avail(int cls);
+    int free = SLOTS - slot_total;
+    int adm = rsv_left(slot_used[CRD_ADMIN], 1);
+    int urg = rsv_left(slot_used[CRD_URGENT], 1);
+    if (!wrr) urg = 0;
+    case (cls)
+      CRD_ADMIN: return free - urg;
+      CRD_URGENT: return free - adm;
+      default: return free - adm - urg;
+    endcase
+  endfunction
+
+  function automatic bit credit_ok(int cls);
+    return tag_avail(cls) > 0 && slot_avail(cls) > 0;
+  endfunction
+
+  // stage 1 as seen by stage 2: the first eligible queue of the group at or
+  // after its pointer, from last cycle's eligibility less last cycle's grant
+  function automatic int candidate(int group);
+    for (int step = 0; step < NUM_Q; step++) begin
+      int q = (ptr[group] + step) % NUM_Q;
+      if (q != 0 && elig_prev[q] && group_of(q) == group && !(last_decided && last_qid == q)) begin
+        return q;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int weight(int group);
+    case (group)
+      QPRIO_HIGH: return regs_arb_hpw;
+      QPRIO_MEDIUM: return regs_arb_mpw;
+      default: return regs_arb_lpw;
+    endcase
+  endfunction
+
+  // Weighted round robin: a class keeps the turn for weight + 1 grants while
+  // it has a candidate, then the turn passes to the next class, in the order
+  // high, medium, low, that has one.
+  task automatic predict();
+    bit out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
+    bit adm_cand = elig_prev[0] && !(last_decided && last_qid == 0);
+    int cand[4];
+    int cap = (regs_arb_ab >= 3) ? SQ_BURST_MAX : (1 << regs_arb_ab);
+    for (int g = 0; g < 4; g++) cand[g] = candidate(g);
+    exp_valid = 0;
+    exp_qid   = -1;
+    if (!out_free || ctl_stop_all || ctl_clear) return;
+    if (adm_cand && credit_ok(CRD_ADMIN)) begin
+      exp_valid = 1;
+      exp_qid   = 0;
+    end else if (!ctl_stop_io) begin
+      if (!wrr) begin
+        if (cand[QPRIO_HIGH] >= 0 && credit_ok(CRD_NORMAL)) begin
+          exp_valid = 1;
+          exp_qid   = cand[QPRIO_HIGH];
+        end
+      end else if (cand[QPRIO_URGENT] >= 0 && credit_ok(CRD_URGENT)) begin
+        exp_valid = 1;
+        exp_qid   = cand[QPRIO_URGENT];
+      end else if (credit_ok(CRD_NORMAL)) begin
+        int order[3];
+        int cur = wrr_cur - 1;
+        order[0] = 1 + (cur + 1) % 3;
+        order[1] = 1 + (cur + 2) % 3;
+        order[2] = wrr_cur;
+        if (cand[wrr_cur] >= 0 && wrr_left > 0) begin
+          exp_valid = 1;
+          exp_qid   = cand[wrr_cur];
+        end else begin
+          foreach (order[i]) begin
+            if (!exp_valid && cand[order[i]] >= 0) begin
+              exp_valid = 1;
+              exp_qid   = cand[order[i]];
+            end
+          end
+        end
+      end
+    end
+    if (exp_valid) begin
+      exp_cls = cls_of(exp_qid);
+      exp_burst = tag_avail(exp_cls) < cap ? tag_avail(exp_cls) : cap;
+      exp_shared_full = tag_avail(CRD_NORMAL) <= 0 || slot_avail(CRD_NORMAL) <= 0;
+    end
+  endtask
+
+  // bookkeeping of a decision, in the order the hardware applies it
+  task automatic apply_decision(int qid, int burst, int cls);
+    int group = group_of(qid);
+    mask[qid] = 1;
+    tag_used[cls] += burst;
+    tag_total += burst;
+    slot_used[cls] += 1;
+    slot_total += 1;
+    if (qid != 0) ptr[group] = (qid + 1) % NUM_Q;
+    if (wrr && qid != 0 && group != QPRIO_URGENT) begin
+      if (group == wrr_cur && wrr_left > 0) wrr_left--;
+      else begin
+        wrr_cur  = group;
+        wrr_left = weight(group);
+      end
+    end
+  endtask
+
+  task automatic reset_model();
+    mask = '0;
+    elig_prev = '0;
+    foreach (ptr[i]) ptr[i] = 0;
+    wrr_cur  = QPRIO_LOW;
+    wrr_left = 0;
+    foreach (tag_used[i]) begin
+      tag_used[i]  = 0;
+      slot_used[i] = 0;
+    end
+    tag_total = 0;
+    slot_total = 0;
+    exp_valid = 0;
+    last_decided = 0;
+    rfd_list.delete();
+    slot_list.delete();
+    tag_list.delete();
+    done_list.delete();
+    drain_list.delete();
+    prev_take = 0;
+    prev_valid = 0;
+    sqfetch_done_valid = 0;
+    sqfetch_rfd_valid = 0;
+    sqfetch_slot_free_valid = 0;
+    tags_free_valid = 0;
+  endtask
+
+  // one cycle
+
+  // One cycle, entered at a falling edge: last cycle's grant and returns
+  // are booked, this cycle's inputs driven and its decision predicted.
+  task automatic cycle();
+    bit decided;
+    now++;
+
+    // grant taken in the last cycle: nd_sqfetch writes the head three cycles
+    // later, the work bit follows a cycle after that, and so does done
+    if (prev_take) begin
+      int fetched = pending[take_qid] < take_burst ? pending[take_qid] : take_burst;
+      pending[take_qid] -= fetched;
+      drain_list.push_back('{due: now + 3, qid: take_qid});
+      done_list.push_back('{due: now + 3, qid: take_qid});
+      if (fetched < take_burst) begin
+        rfd_list.push_back('{due: now + 2, cls: take_cls, cnt: take_burst - fetched});
+      end
+      slot_list.push_back('{due: fetched == 0 ? now + 2 : now + $urandom_range(2, slot_delay_max),
+                          cls: take_cls, cnt: 1});
+      for (int i = 0; i < fetched; i++) begin
+        tag_list.push_back('{due: now + $urandom_range(6, tag_delay_max), cls: take_cls, cnt: 1
+                           });
+      end
+    end
+
+    // decision of the last cycle, seen as a new grant now
+    decided = sqarb_gnt_valid && (!prev_valid || prev_take);
+    if (decided != exp_valid) begin
+      $error("t=%0d: decision %0d, expected %0d (expected SQ %0d)", now, decided, exp_valid,
+             exp_qid);
+      errors++;
+    end else if (decided) begin
+      decisions++;
+      if (sqarb_gnt_qid != exp_qid || sqarb_gnt_burst != exp_burst || sqarb_gnt_cls != exp_cls) begin
+        $error("t=%0d: grant SQ %0d burst %0d class %0d, expected SQ %0d burst %0d class %0d", now,
+               sqarb_gnt_qid, sqarb_gnt_burst, sqarb_gnt_cls, exp_qid, exp_burst, exp_cls);
+        errors++;
+      end
+      if (mask[sqarb_gnt_qid]) begin
+        $error("t=%0d: SQ %0d granted again before its done", now, sqarb_gnt_qid);
+        errors++;
+      end
+      if (exp_shared_full && exp_cls == CRD_URGENT) urgent_reserve_grants++;
+      if (exp_shared_full && exp_cls == CRD_ADMIN) admin_reserve_grants++;
+    end
+    if (decided) apply_decision(sqarb_gnt_qid, sqarb_gnt_burst, sqarb_gnt_cls);
+    last_decided = decided;
+    last_qid = sqarb_gnt_qid;
+
+    // returns driven in the last cycle
+    if (sqfetch_done_valid) mask[sqfetch_done_qid] = 0;
+    if (sqfetch_rfd_valid) begin
+      tag_used[sqfetch_rfd_cls] -= sqfetch_rfd_cnt;
+      tag_total -= sqfetch_rfd_cnt;
+    end
+    if (tags_free_valid) begin
+      tag_used[tags_free_cls] -= 1;
+      tag_total -= 1;
+    end
+    if (sqfetch_slot_free_valid) begin
+      slot_used[sqfetch_slot_free_cls] -= 1;
+      slot_total -= 1;
+    end
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (tag_used[c] < 0 || slot_used[c] < 0) begin
+        $error("t=%0d: class %0d returned more than it took (tags %0d, slots %0d)", now, c,
+               tag_used[c], slot_used[c]);
+        errors++;
+      end
+    end
+    if (tag_total > NUM_TAGS || slot_total > SLOTS) begin
+      $error("t=%0d: %0d tags and %0d slots in use", now, tag_total, slot_total);
+      errors++;
+    end
+
+    drive_inputs();
+    prev_valid = sqarb_gnt_valid;
+    prev_take  = sqarb_gnt_valid && sqarb_gnt_ready;
+    take_qid   = sqarb_gnt_qid;
+    take_burst = sqarb_gnt_burst;
+    take_cls   = sqarb_gnt_cls;
+    predict();
+    for (int q = 0; q < NUM_Q; q++) elig_prev[q] = qctx_sq_work[q] && !mask[q];
+
+    if (qctx_sq_work[NUM_Q-1:1] != 0 && !ctl_stop_all && !ctl_stop_io) begin
+      busy_cycles++;
+      if (exp_valid) busy_grants++;
+    end
+    @(negedge clk);
+  endtask
+
+  // first due entry of a return list, at most one per channel and cycle
+  function automatic bit pop_due(ref ret_t list[$], output ret_t entry, input bit hold);
+    if (hold) return 0;
+    foreach (list[i]) begin
+      if (list[i].due <= now) begin
+        entry = list[i];
+        list.delete(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // The work vector is registered in nd_qctx: a fetch head written three
+  // cycles after the grant shows in the cycle after that. The entries are
+  // taken from pending at once, so work is kept from the drained copy.
+  int work_count[NUM_Q];
+
+  task automatic drive_inputs();
+    ret_t entry;
+    sqfetch_done_valid = 0;
+    foreach (done_list[i]) begin
+      if (done_list[i].due <= now) begin
+        sqfetch_done_valid = 1;
+        sqfetch_done_qid   = QID_W'(done_list[i].qid);
+        done_list.delete(i);
+        break;
+      end
+    end
+    for (int i = drain_list.size() - 1; i >= 0; i--) begin
+      if (drain_list[i].due <= now) begin
+        work_count[drain_list[i].qid] = pending[drain_list[i].qid];
+        drain_list.delete(i);
+      end
+    end
+
+    sqfetch_rfd_valid = pop_due(rfd_list, entry, 0);
+    sqfetch_rfd_cls = CREDIT_CLS_W'(entry.cls);
+    sqfetch_rfd_cnt = BURST_W'(entry.cnt);
+    sqfetch_slot_free_valid = pop_due(slot_list, entry, hold_slots);
+    sqfetch_slot_free_cls = CREDIT_CLS_W'(entry.cls);
+    tags_free_valid = pop_due(tag_list, entry, hold_tags);
+    tags_free_cls = CREDIT_CLS_W'(entry.cls);
+
+    // doorbells
+    if ($urandom_range(99) < ring_pct) begin
+      int q = $urandom_range(active_hi, active_lo);
+      pending[q] += $urandom_range(1, 12);
+      if (!in_drain(q)) work_count[q] = pending[q];
+    end
+    for (int q = 0; q < NUM_Q; q++) qctx_sq_work[q] = work_count[q] > 0;
+
+    sqarb_gnt_ready = $urandom_range(99) < ready_pct;
+  endtask
+
+  function automatic bit in_drain(int q);
+    foreach (drain_list[i]) if (drain_list[i].qid == q) return 1;
+    return 0;
+  endfunction
+
+  // phases
+
+  task automatic set_phase(int ring, int ready, int tag_delay, bit tags_held, bit slots_held,
+                           int lo, int hi);
+    ring_pct = ring;
+    ready_pct = ready;
+    tag_delay_max = tag_delay;
+    slot_delay_max = tag_delay < 40 ? 3 : 40;
+    hold_tags = tags_held;
+    hold_slots = slots_held;
+    active_lo = lo;
+    active_hi = hi;
+  endtask
+
+  // stop fetches, let every return come back, then pulse ctl_clear and
+  // change the arbitration setup, as nd_ctl does at a controller reset
+  task automatic quiesce_and_clear(bit new_wrr);
+    set_phase(0, 100, 50, 0, 0, 0, NUM_Q - 1);
+    ctl_stop_all = 1;
+    repeat (400) cycle();
+    for (int q = 0; q < NUM_Q; q++) begin
+      pending[q] = 0;
+      work_count[q] = 0;
+    end
+    hold_tags  = 0;
+    hold_slots = 0;
+    repeat (4) cycle();
+    ctl_clear = 1;
+    cycle();
+    ctl_clear = 0;
+    reset_model();
+    wrr = new_wrr;
+    regs_cc[CC_AMS_LSB+:CC_AMS_W] = new_wrr ? CC_AMS_WRR : CC_AMS_RR;
+    regs_arb_ab = 3'($urandom_range(7));
+    regs_arb_hpw = 8'($urandom_range(4));
+    regs_arb_mpw = 8'($urandom_range(3));
+    regs_arb_lpw = 8'($urandom_range(2));
+    for (int q = 1; q < NUM_Q; q++) begin
+      prio[q] = $urandom_range(3);
+      qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
+    end
+    ctl_stop_all = 0;
+    repeat (2) cycle();
+  endtask
+
+  task automatic traffic(int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      if (i % 1000 == 0) begin
+        ctl_stop_io = $urandom_range(9) == 0;
+        set_phase($urandom_range(5, 90), $urandom_range(30, 100), $urandom_range(20, 400), 0, 0, 0,
+                  NUM_Q - 1);
+      end
+      cycle();
+    end
+    ctl_stop_io = 0;
+  endtask
+
+  // Filler queues take every shared tag (or slot) and keep it, then the
+  // probe queue rings and must still be granted from its own reserve. SQ 1
+  // is the urgent queue and every other I/O queue is normal.
+  task automatic reserve_test(bit probe_admin, bit slots, bit weighted);
+    int probe = probe_admin ? 0 : 1;
+    quiesce_and_clear(weighted);
+    for (int q = 1; q < NUM_Q; q++) begin
+      prio[q] = (q == 1) ? QPRIO_URGENT : $urandom_range(QPRIO_LOW, QPRIO_HIGH);
+      qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
+    end
+    regs_arb_ab = slots ? 3'd0 : 3'd3;
+    set_phase(0, 100, 50, !slots, slots, 0, 0);
+    cycle();
+    for (int q = 0; q < NUM_Q; q++) begin
+      if (q != probe) pending[q] = 2 * NUM_TAGS;
+      work_count[q] = pending[q];
+    end
+    repeat (NUM_TAGS + 300) cycle();
+    if (tag_avail(CRD_NORMAL) > 0 && slot_avail(CRD_NORMAL) > 0) begin
+      $error("the shared pool is not used up: %0d tags, %0d slots", tag_avail(CRD_NORMAL),
+             slot_avail(CRD_NORMAL));
+      errors++;
+    end
+    pending[probe] += 4;
+    work_count[probe] = pending[probe];
+    repeat (50) cycle();
+    // a held slot allows one grant of one SQE, held tags TAG_RESERVE SQEs
+    if (pending[probe] != 4 - (slots ? 1 : (TAG_RESERVE < 4 ? TAG_RESERVE : 4))) begin
+      $error("probe SQ %0d still holds %0d entries", probe, pending[probe]);
+      errors++;
+    end
+  endtask
+
+  // many queues always eligible and credits returned fast: a grant in
+  // nearly every cycle
+  task automatic rate_test();
+    int start_grants;
+    quiesce_and_clear(0);
+    regs_arb_ab = 3'd0;
+    set_phase(100, 100, 10, 0, 0, 1, NUM_Q - 1);
+    for (int q = 1; q < NUM_Q; q++) begin
+      pending[q] = 1000;
+      work_count[q] = pending[q];
+    end
+    repeat (20) cycle();
+    start_grants = decisions;
+    repeat (1000) cycle();
+    if (NUM_IOQ >= 8 && decisions - start_grants < 900) begin
+      $error("%0d grants in 1000 cycles with every queue ringing", decisions - start_grants);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    ctl_clear = 0;
+    ctl_stop_all = 0;
+    ctl_stop_io = 0;
+    regs_cc = '0;
+    regs_arb_ab = 3'd3;
+    regs_arb_hpw = 0;
+    regs_arb_mpw = 0;
+    regs_arb_lpw = 0;
+    qctx_sq_work = '0;
+    qctx_sq_class = '0;
+    sqarb_gnt_ready = 0;
+    sqfetch_done_valid = 0;
+    sqfetch_rfd_valid = 0;
+    sqfetch_slot_free_valid = 0;
+    tags_free_valid = 0;
+    prev_valid = 0;
+    prev_take = 0;
+    for (int q = 0; q < NUM_Q; q++) begin
+      pending[q] = 0;
+      work_count[q] = 0;
+      prio[q] = QPRIO_URGENT;
+    end
+    wrr = 0;
+    reset_model();
+    set_phase(0, 100, 50, 0, 0, 0, NUM_Q - 1);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    quiesce_and_clear(0);
+    traffic(CYCLES / 2);
+    rate_test();
+    quiesce_and_clear(1);
+    traffic(CYCLES / 2);
+    reserve_test(0, 0, 1);
+    reserve_test(1, 0, 1);
+    reserve_test(0, 1, 1);
+    reserve_test(1, 1, 1);
+    reserve_test(1, 0, 0);
+    reserve_test(1, 1, 0);
+    quiesce_and_clear(1);
+
+    $display(
+        "sqarb: %0d decisions, %0d of %0d busy cycles granted, %0d urgent and %0d admin grants on reserves",
+        decisions, busy_grants, busy_cycles, urgent_reserve_grants, admin_reserve_grants);
+    if (decisions < CYCLES / 10) begin
+      $error("only %0d decisions", decisions);
+      errors++;
+    end
+    if (urgent_reserve_grants == 0 || admin_reserve_grants == 0) begin
+      $error("no grant on a reserve while the shared pool was used up");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(20 * (CYCLES + 40000));
+    $fatal(1, "watchdog: the test did not finish");
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+UNIT_TESTS += sqarb
+sqarb_SEEDS := 1 2 3
+sqarb_PARAMS := NUM_IOQ=128 NUM_TAGS=64 NUM_IOQ=1

@@ -1,0 +1,5 @@
+`verilator_config
+// shared include files declare more constants than one unit uses
+lint_off -rule UNUSEDPARAM -file "*rtl/include/*"
+// only CC.AMS is used
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sqarb/nd_sqarb.v" -match "*regs_cc*"

@@ -1,0 +1,2 @@
+rtl/qctx/nd_qctx_ptrs.v
+rtl/qctx/nd_qctx.v

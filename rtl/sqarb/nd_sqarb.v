@@ -1,0 +1,437 @@
+// SQ fetch arbiter. Stage 1 registers one candidate per group (admin,
+// urgent, high, medium, low, or all I/O queues in plain round robin) from the
+// registered work vector, and stage 2 picks a group, checks the tag and slot
+// credits of its class and registers the grant. Stage 1 also finds the
+// candidate that follows the one being granted, so a group can win every cycle.
+
+module nd_sqarb (
+    clk,
+    rst_n,
+    ctl_clear,
+    ctl_stop_all,
+    ctl_stop_io,
+    regs_cc,
+    regs_arb_ab,
+    regs_arb_hpw,
+    regs_arb_mpw,
+    regs_arb_lpw,
+    qctx_sq_work,
+    qctx_sq_class,
+    sqarb_gnt_valid,
+    sqarb_gnt_ready,
+    sqarb_gnt_qid,
+    sqarb_gnt_burst,
+    sqarb_gnt_cls,
+    sqfetch_done_valid,
+    sqfetch_done_qid,
+    sqfetch_rfd_valid,
+    sqfetch_rfd_cls,
+    sqfetch_rfd_cnt,
+    sqfetch_slot_free_valid,
+    sqfetch_slot_free_cls,
+    tags_free_valid,
+    tags_free_cls
+);
+
+  parameter NUM_IOQ = 128;
+  parameter NUM_TAGS = 1024;
+  parameter NUM_RD = 48;
+
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+  `include "nd_regmap.vh"
+
+  localparam PICK_W = (NUM_Q > 1) ? $clog2(NUM_Q) : 1;
+  localparam [PICK_W-1:0] LAST_Q = NUM_IOQ[PICK_W-1:0];
+  localparam IO_GROUPS = 4;
+  localparam NUM_CLS = 3;
+  localparam WEIGHT_W = 8;
+  localparam WRR_W = 2;
+
+  // credit arithmetic carries one bit beyond the counts as a sign
+  localparam TAG_SUM_W = TAGCNT_W + 1;
+  localparam SLOT_CNT_W = $clog2(FETCH_SLOTS + 1);
+  localparam SLOT_SUM_W = SLOT_CNT_W + 1;
+  localparam [TAG_SUM_W-1:0] TAG_TOTAL = NUM_TAGS[TAG_SUM_W-1:0];
+  localparam [TAG_SUM_W-1:0] TAG_RSV = TAG_RESERVE[TAG_SUM_W-1:0];
+  localparam [SLOT_SUM_W-1:0] SLOT_TOTAL = FETCH_SLOTS;
+  localparam [SLOT_SUM_W-1:0] SLOT_RSV = 1;
+  localparam [BURST_W-1:0] BURST_CAP = SQ_BURST_MAX;
+  localparam [CLS_W-1:0] RR_GROUP = QPRIO_HIGH;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ctl_clear;
+  input wire ctl_stop_all;
+  input wire ctl_stop_io;
+  input wire [31:0] regs_cc;
+  input wire [2:0] regs_arb_ab;
+  input wire [WEIGHT_W-1:0] regs_arb_hpw;
+  input wire [WEIGHT_W-1:0] regs_arb_mpw;
+  input wire [WEIGHT_W-1:0] regs_arb_lpw;
+  input wire [NUM_Q-1:0] qctx_sq_work;
+  input wire [CLS_W*NUM_Q-1:0] qctx_sq_class;
+  output reg sqarb_gnt_valid;
+  input wire sqarb_gnt_ready;
+  output reg [QID_W-1:0] sqarb_gnt_qid;
+  output reg [BURST_W-1:0] sqarb_gnt_burst;
+  output reg [CREDIT_CLS_W-1:0] sqarb_gnt_cls;
+  input wire sqfetch_done_valid;
+  input wire [QID_W-1:0] sqfetch_done_qid;
+  input wire sqfetch_rfd_valid;
+  input wire [CREDIT_CLS_W-1:0] sqfetch_rfd_cls;
+  input wire [BURST_W-1:0] sqfetch_rfd_cnt;
+  input wire sqfetch_slot_free_valid;
+  input wire [CREDIT_CLS_W-1:0] sqfetch_slot_free_cls;
+  input wire tags_free_valid;
+  input wire [CREDIT_CLS_W-1:0] tags_free_cls;
+
+  integer k;
+  genvar g;
+
+  // Mode and classes change only while the controller is disabled or the
+  // queue is empty, so they are registered here to take them off the
+  // candidate search.
+  reg wrr_mode;
+  reg [CLS_W*NUM_Q-1:0] class_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrr_mode <= 1'b0;
+      class_q  <= {CLS_W * NUM_Q{1'b0}};
+    end else begin
+      wrr_mode <= regs_cc[CC_AMS_LSB+:CC_AMS_W] == CC_AMS_WRR;
+      class_q  <= qctx_sq_class;
+    end
+  end
+
+  // grant of this cycle, decided in stage 2 below
+  wire grant;
+  wire grant_admin;
+  wire [IO_GROUPS-1:0] grant_group;
+  wire [PICK_W-1:0] grant_index;
+
+  // per-queue mask from grant to done
+  reg [NUM_Q-1:0] mask_q;
+  wire [NUM_Q-1:0] done_dec;
+  wire [NUM_Q-1:0] grant_dec;
+
+  generate
+    for (g = 0; g < NUM_Q; g = g + 1) begin : g_mask
+      localparam [QID_W-1:0] QID = g;
+      localparam [PICK_W-1:0] IDX = g;
+      assign done_dec[g]  = sqfetch_done_valid && (sqfetch_done_qid == QID);
+      assign grant_dec[g] = grant && (grant_index == IDX);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_q <= {NUM_Q{1'b0}};
+    end else if (ctl_clear) begin
+      mask_q <= {NUM_Q{1'b0}};
+    end else begin
+      mask_q <= (mask_q & ~done_dec) | grant_dec;
+    end
+  end
+
+  // stage 1: group membership and candidates
+  wire [NUM_Q-1:0] eligible = qctx_sq_work & ~mask_q;
+  reg [NUM_Q-1:0] member[0:IO_GROUPS-1];
+
+  always @(*) begin
+    for (k = 0; k < IO_GROUPS; k = k + 1) begin
+      member[k] = {NUM_Q{1'b0}};
+    end
+    for (k = 1; k < NUM_Q; k = k + 1) begin
+      if (wrr_mode) begin
+        member[class_q[k*CLS_W+:CLS_W]][k] = 1'b1;
+      end else begin
+        member[RR_GROUP][k] = 1'b1;
+      end
+    end
+  end
+
+  reg adm_cand_q;
+  reg [IO_GROUPS-1:0] cand_valid_q;
+  reg [PICK_W-1:0] cand_index_q[0:IO_GROUPS-1];
+  reg [PICK_W-1:0] rr_ptr_q[0:IO_GROUPS-1];
+  wire [IO_GROUPS-1:0] hold_found;
+  wire [IO_GROUPS-1:0] next_found;
+  wire [PICK_W-1:0] hold_index[0:IO_GROUPS-1];
+  wire [PICK_W-1:0] next_index[0:IO_GROUPS-1];
+  wire [PICK_W-1:0] after_cand[0:IO_GROUPS-1];
+
+  generate
+    for (g = 0; g < IO_GROUPS; g = g + 1) begin : g_group
+      wire [NUM_Q-1:0] group_eligible = eligible & member[g];
+      wire [NUM_Q-1:0] cand_dec;
+      genvar b;
+      for (b = 0; b < NUM_Q; b = b + 1) begin : g_dec
+        localparam [PICK_W-1:0] IDX = b;
+        assign cand_dec[b] = cand_valid_q[g] && (cand_index_q[g] == IDX);
+      end
+
+      assign after_cand[g] = (cand_index_q[g] == LAST_Q) ? {PICK_W{1'b0}} : cand_index_q[g] + 1'b1;
+
+      // candidate if this group is not granted now
+      nd_rr_pick #(
+          .WIDTH(NUM_Q)
+      ) u_hold (
+          .req  (group_eligible),
+          .ptr  (rr_ptr_q[g]),
+          .found(hold_found[g]),
+          .index(hold_index[g])
+      );
+
+      // candidate if the current one is granted now
+      nd_rr_pick #(
+          .WIDTH(NUM_Q)
+      ) u_next (
+          .req  (group_eligible & ~cand_dec),
+          .ptr  (after_cand[g]),
+          .found(next_found[g]),
+          .index(next_index[g])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_cand_q   <= 1'b0;
+      cand_valid_q <= {IO_GROUPS{1'b0}};
+      for (k = 0; k < IO_GROUPS; k = k + 1) begin
+        cand_index_q[k] <= {PICK_W{1'b0}};
+        rr_ptr_q[k] <= {PICK_W{1'b0}};
+      end
+    end else if (ctl_clear) begin
+      adm_cand_q   <= 1'b0;
+      cand_valid_q <= {IO_GROUPS{1'b0}};
+      for (k = 0; k < IO_GROUPS; k = k + 1) begin
+        rr_ptr_q[k] <= {PICK_W{1'b0}};
+      end
+    end else begin
+      adm_cand_q <= eligible[0] && !grant_admin;
+      for (k = 0; k < IO_GROUPS; k = k + 1) begin
+        if (grant_group[k]) begin
+          cand_valid_q[k] <= next_found[k];
+          cand_index_q[k] <= next_index[k];
+          rr_ptr_q[k] <= after_cand[k];
+        end else begin
+          cand_valid_q[k] <= hold_found[k];
+          cand_index_q[k] <= hold_index[k];
+        end
+      end
+    end
+  end
+
+  // credits in use, per class and in total
+  reg [TAGCNT_W-1:0] tag_used_q[0:NUM_CLS-1];
+  reg [SLOT_CNT_W-1:0] slot_used_q[0:NUM_CLS-1];
+  reg [TAGCNT_W-1:0] tag_total_q;
+  reg [SLOT_CNT_W-1:0] slot_total_q;
+
+  // unused part of each reserve
+  wire [TAG_SUM_W-1:0] tag_adm_used = {1'b0, tag_used_q[CRD_ADMIN]};
+  wire [TAG_SUM_W-1:0] tag_urg_used = {1'b0, tag_used_q[CRD_URGENT]};
+  wire [SLOT_SUM_W-1:0] slot_adm_used = {1'b0, slot_used_q[CRD_ADMIN]};
+  wire [SLOT_SUM_W-1:0] slot_urg_used = {1'b0, slot_used_q[CRD_URGENT]};
+  wire [TAG_SUM_W-1:0] tag_adm_rsv = (tag_adm_used < TAG_RSV) ? TAG_RSV - tag_adm_used : {TAG_SUM_W{1'b0}};
+  wire [TAG_SUM_W-1:0] tag_urg_rsv = (tag_urg_used < TAG_RSV) ? TAG_RSV - tag_urg_used : {TAG_SUM_W{1'b0}};
+  wire [SLOT_SUM_W-1:0] slot_adm_rsv = (slot_adm_used < SLOT_RSV) ? SLOT_RSV - slot_adm_used :
+                                                                  {SLOT_SUM_W{1'b0}};
+  wire [SLOT_SUM_W-1:0] slot_urg_rsv = (slot_urg_used < SLOT_RSV) ? SLOT_RSV - slot_urg_used :
+                                                                  {SLOT_SUM_W{1'b0}};
+
+  // In round-robin mode nothing is granted as urgent, so the urgent reserve
+  // is held back from no one and the I/O queues can use it.
+  wire [TAG_SUM_W-1:0] tag_free = TAG_TOTAL - {1'b0, tag_total_q};
+  wire [SLOT_SUM_W-1:0] slot_free = SLOT_TOTAL - {1'b0, slot_total_q};
+  wire [TAG_SUM_W-1:0] tag_held_urg = wrr_mode ? tag_urg_rsv : {TAG_SUM_W{1'b0}};
+  wire [SLOT_SUM_W-1:0] slot_held_urg = wrr_mode ? slot_urg_rsv : {SLOT_SUM_W{1'b0}};
+  wire [TAG_SUM_W-1:0] tag_avail_adm = tag_free - tag_held_urg;
+  wire [TAG_SUM_W-1:0] tag_avail_urg = tag_free - tag_adm_rsv;
+  wire [TAG_SUM_W-1:0] tag_avail_io = tag_free - tag_adm_rsv - tag_held_urg;
+  wire [SLOT_SUM_W-1:0] slot_avail_adm = slot_free - slot_held_urg;
+  wire [SLOT_SUM_W-1:0] slot_avail_urg = slot_free - slot_adm_rsv;
+  wire [SLOT_SUM_W-1:0] slot_avail_io = slot_free - slot_adm_rsv - slot_held_urg;
+
+  // a class may be granted with at least one tag and one slot
+  wire credit_adm = !tag_avail_adm[TAG_SUM_W-1] && (tag_avail_adm != 0) &&
+      !slot_avail_adm[SLOT_SUM_W-1] && (slot_avail_adm != 0);
+  wire credit_urg = !tag_avail_urg[TAG_SUM_W-1] && (tag_avail_urg != 0) &&
+      !slot_avail_urg[SLOT_SUM_W-1] && (slot_avail_urg != 0);
+  wire credit_io = !tag_avail_io[TAG_SUM_W-1] && (tag_avail_io != 0) &&
+      !slot_avail_io[SLOT_SUM_W-1] && (slot_avail_io != 0);
+
+  // stage 2: group pick
+  wire out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
+  wire allow_any = out_free && !ctl_stop_all;
+  wire allow_io = allow_any && !ctl_stop_io;
+  wire ok_admin = allow_any && adm_cand_q && credit_adm;
+  wire ok_rr = allow_io && !wrr_mode && cand_valid_q[RR_GROUP] && credit_io;
+  wire ok_urgent = allow_io && wrr_mode && cand_valid_q[QPRIO_URGENT] && credit_urg;
+  // the turn register never holds 3, the top bit only pads the index range
+  wire [3:0] ok_weighted = {
+    1'b0,
+    {cand_valid_q[QPRIO_LOW], cand_valid_q[QPRIO_MEDIUM], cand_valid_q[QPRIO_HIGH]} &
+        {3{allow_io && wrr_mode && credit_io}}
+  };
+
+  // weighted round robin over high, medium and low
+  reg [WRR_W-1:0] wrr_cur_q;
+  reg [WEIGHT_W-1:0] wrr_left_q;
+  reg [WRR_W-1:0] wrr_pick;
+  reg [WEIGHT_W-1:0] wrr_weight;
+  wire [WRR_W-1:0] wrr_after1 = (wrr_cur_q == 2'd2) ? 2'd0 : wrr_cur_q + 1'b1;
+  wire [WRR_W-1:0] wrr_after2 = (wrr_after1 == 2'd2) ? 2'd0 : wrr_after1 + 1'b1;
+  wire wrr_stay = ok_weighted[wrr_cur_q] && (wrr_left_q != 0);
+
+  always @(*) begin
+    if (wrr_stay) begin
+      wrr_pick = wrr_cur_q;
+    end else if (ok_weighted[wrr_after1]) begin
+      wrr_pick = wrr_after1;
+    end else if (ok_weighted[wrr_after2]) begin
+      wrr_pick = wrr_after2;
+    end else begin
+      wrr_pick = wrr_cur_q;
+    end
+    case (wrr_pick)
+      2'd0: wrr_weight = regs_arb_hpw;
+      2'd1: wrr_weight = regs_arb_mpw;
+      default: wrr_weight = regs_arb_lpw;
+    endcase
+  end
+
+  wire wrr_grant = !ok_admin && !ok_urgent && (|ok_weighted);
+
+  assign grant_admin = ok_admin;
+  assign grant_group[QPRIO_URGENT] = !ok_admin && ok_urgent;
+  assign grant_group[QPRIO_HIGH] = !ok_admin && (ok_rr || (wrr_grant && (wrr_pick == 2'd0)));
+  assign grant_group[QPRIO_MEDIUM] = wrr_grant && (wrr_pick == 2'd1);
+  assign grant_group[QPRIO_LOW] = wrr_grant && (wrr_pick == 2'd2);
+  assign grant = grant_admin || (|grant_group);
+
+  reg [PICK_W-1:0] group_index;
+  always @(*) begin
+    group_index = {PICK_W{1'b0}};
+    for (k = 0; k < IO_GROUPS; k = k + 1) begin
+      if (grant_group[k]) begin
+        group_index = cand_index_q[k];
+      end
+    end
+  end
+  assign grant_index = grant_admin ? {PICK_W{1'b0}} : group_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrr_cur_q  <= 2'd2;
+      wrr_left_q <= {WEIGHT_W{1'b0}};
+    end else if (ctl_clear) begin
+      wrr_cur_q  <= 2'd2;
+      wrr_left_q <= {WEIGHT_W{1'b0}};
+    end else if (wrr_grant) begin
+      wrr_cur_q  <= wrr_pick;
+      wrr_left_q <= wrr_stay ? wrr_left_q - 1'b1 : wrr_weight;
+    end
+  end
+
+  // burst and class of the grant
+  wire [CREDIT_CLS_W-1:0] grant_cls = grant_admin ? CRD_ADMIN :
+                                      grant_group[QPRIO_URGENT] ? CRD_URGENT : CRD_NORMAL;
+  wire [TAG_SUM_W-1:0] grant_avail = grant_admin ? tag_avail_adm :
+                                     grant_group[QPRIO_URGENT] ? tag_avail_urg : tag_avail_io;
+  wire [BURST_W-1:0] burst_limit = (regs_arb_ab >= 3'd3) ? BURST_CAP : (4'd1 << regs_arb_ab);
+  wire [BURST_W-1:0] grant_burst = (grant_avail < {{(TAG_SUM_W - BURST_W) {1'b0}}, burst_limit}) ?
+      grant_avail[BURST_W-1:0] : burst_limit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sqarb_gnt_valid <= 1'b0;
+      sqarb_gnt_qid   <= {QID_W{1'b0}};
+      sqarb_gnt_burst <= {BURST_W{1'b0}};
+      sqarb_gnt_cls   <= {CREDIT_CLS_W{1'b0}};
+    end else if (ctl_clear) begin
+      sqarb_gnt_valid <= 1'b0;
+    end else if (out_free) begin
+      sqarb_gnt_valid <= grant;
+      if (grant) begin
+        sqarb_gnt_qid   <= {{(QID_W - PICK_W) {1'b0}}, grant_index};
+        sqarb_gnt_burst <= grant_burst;
+        sqarb_gnt_cls   <= grant_cls;
+      end
+    end
+  end
+
+  // credit counters: debit at grant, credit on every return
+  wire [NUM_CLS-1:0] cls_dec;
+  wire [NUM_CLS-1:0] rfd_dec;
+  wire [NUM_CLS-1:0] tfree_dec;
+  wire [NUM_CLS-1:0] sfree_dec;
+
+  generate
+    for (g = 0; g < NUM_CLS; g = g + 1) begin : g_cls
+      localparam [CREDIT_CLS_W-1:0] CLS = g;
+      assign cls_dec[g]   = grant_cls == CLS;
+      assign rfd_dec[g]   = sqfetch_rfd_cls == CLS;
+      assign tfree_dec[g] = tags_free_cls == CLS;
+      assign sfree_dec[g] = sqfetch_slot_free_cls == CLS;
+    end
+  endgenerate
+
+  reg [TAGCNT_W-1:0] tag_debit[0:NUM_CLS-1];
+  reg [TAGCNT_W-1:0] tag_credit[0:NUM_CLS-1];
+  reg [SLOT_CNT_W-1:0] slot_debit[0:NUM_CLS-1];
+  reg [SLOT_CNT_W-1:0] slot_credit[0:NUM_CLS-1];
+  reg [TAGCNT_W-1:0] tag_debit_total;
+  reg [TAGCNT_W-1:0] tag_credit_total;
+  reg [SLOT_CNT_W-1:0] slot_debit_total;
+  reg [SLOT_CNT_W-1:0] slot_credit_total;
+
+  always @(*) begin
+    tag_debit_total   = {TAGCNT_W{1'b0}};
+    tag_credit_total  = {TAGCNT_W{1'b0}};
+    slot_debit_total  = {SLOT_CNT_W{1'b0}};
+    slot_credit_total = {SLOT_CNT_W{1'b0}};
+    for (k = 0; k < NUM_CLS; k = k + 1) begin
+      tag_debit[k] = (grant && cls_dec[k]) ?
+          {{(TAGCNT_W - BURST_W) {1'b0}}, grant_burst} : {TAGCNT_W{1'b0}};
+      tag_credit[k] = ((sqfetch_rfd_valid && rfd_dec[k]) ?
+          {{(TAGCNT_W - BURST_W) {1'b0}}, sqfetch_rfd_cnt} : {TAGCNT_W{1'b0}}) +
+          {{(TAGCNT_W - 1) {1'b0}}, tags_free_valid && tfree_dec[k]};
+      slot_debit[k] = {{(SLOT_CNT_W - 1) {1'b0}}, grant && cls_dec[k]};
+      slot_credit[k] = {{(SLOT_CNT_W - 1) {1'b0}}, sqfetch_slot_free_valid && sfree_dec[k]};
+      tag_debit_total = tag_debit_total | tag_debit[k];
+      tag_credit_total = tag_credit_total + tag_credit[k];
+      slot_debit_total = slot_debit_total | slot_debit[k];
+      slot_credit_total = slot_credit_total + slot_credit[k];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_total_q  <= {TAGCNT_W{1'b0}};
+      slot_total_q <= {SLOT_CNT_W{1'b0}};
+      for (k = 0; k < NUM_CLS; k = k + 1) begin
+        tag_used_q[k]  <= {TAGCNT_W{1'b0}};
+        slot_used_q[k] <= {SLOT_CNT_W{1'b0}};
+      end
+    end else if (ctl_clear) begin
+      tag_total_q  <= {TAGCNT_W{1'b0}};
+      slot_total_q <= {SLOT_CNT_W{1'b0}};
+      for (k = 0; k < NUM_CLS; k = k + 1) begin
+        tag_used_q[k]  <= {TAGCNT_W{1'b0}};
+        slot_used_q[k] <= {SLOT_CNT_W{1'b0}};
+      end
+    end else begin
+      tag_total_q  <= tag_total_q + tag_debit_total - tag_credit_total;
+      slot_total_q <= slot_total_q + slot_debit_total - slot_credit_total;
+      for (k = 0; k < NUM_CLS; k = k + 1) begin
+        tag_used_q[k]  <= tag_used_q[k] + tag_debit[k] - tag_credit[k];
+        slot_used_q[k] <= slot_used_q[k] + slot_debit[k] - slot_credit[k];
+      end
+    end
+  end
+
+endmodule

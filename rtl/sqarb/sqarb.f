@@ -1,0 +1,1 @@
+rtl/sqarb/nd_sqarb.v

@@ -1,0 +1,1 @@
+rtl/sqfetch/nd_sqfetch.v
