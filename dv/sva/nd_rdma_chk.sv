@@ -1,0 +1,190 @@
+// Host-to-device mover checks: handshakes, read shape and IDs, slot ring in
+// range, returning beats only for slots in use, H2D packet rules
+
+module nd_rdma_chk #(
+    parameter int NUM_TAGS = 1024,
+    parameter int NUM_RD = 48,
+    localparam int TAG_W = $clog2(NUM_TAGS),
+    localparam int SLOT_W = (NUM_RD > 1) ? $clog2(NUM_RD) : 1,
+    localparam int SLOT_CNT_W = $clog2(NUM_RD + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic tags_rjob_valid,
+    input logic tags_rjob_ready,
+    input logic [TAG_W-1:0] tags_rjob_tag,
+    input logic [18:0] tags_rjob_len,
+    input logic regs_rjob_valid,
+    input logic regs_rjob_ready,
+    input logic [TAG_W-1:0] regs_rjob_tag,
+    input logic [18:0] regs_rjob_len,
+    input logic [11:0] regs_rjob_off,
+    input logic rdma_seg_req_valid,
+    input logic rdma_seg_req_ready,
+    input logic [TAG_W-1:0] rdma_seg_req_tag,
+    input logic [12:0] rdma_seg_req_max,
+    input logic rdma_seg_rsp_valid,
+    input logic rdma_seg_rsp_ready,
+    input logic rdma_arvalid,
+    input logic rdma_arready,
+    input logic [7:0] rdma_arid,
+    input logic [63:0] rdma_araddr,
+    input logic [7:0] rdma_arlen,
+    input logic h2d_tvalid,
+    input logic h2d_tready,
+    input logic [255:0] h2d_tdata,
+    input logic [31:0] h2d_tkeep,
+    input logic h2d_tlast,
+    input logic [9:0] h2d_tid,
+    input logic h2d_tuser,
+    input logic rdma_fwb_wr_valid,
+    input logic [31:0] rdma_fwb_wr_strb,
+    input logic rdma_fin_valid,
+    input logic [TAG_W-1:0] rdma_fin_tag,
+    input logic rdma_fin_err,
+    input logic [7:0] rdma_fin_sc,
+    input logic rdma_idle,
+    input logic [SLOT_CNT_W-1:0] slot_count_q,
+    input logic [SLOT_W-1:0] drain_ptr_q,
+    input logic [SLOT_W-1:0] alloc_ptr_q,
+    input logic r_valid_q,
+    input logic [SLOT_W-1:0] r_slot_q,
+    input logic [3:0] r_beat,
+    input logic [3:0] r_beats_m1,
+    input logic r_slot_null
+);
+
+  // handshakes
+  nd_hs_chk #(
+      .WIDTH(TAG_W + 19),
+      .CHECK_KNOWN(0)
+  ) u_tags_rjob (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(tags_rjob_valid),
+      .ready(tags_rjob_ready),
+      .data ({tags_rjob_tag, tags_rjob_len})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W + 19 + 12),
+      .CHECK_KNOWN(0)
+  ) u_regs_rjob (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_rjob_valid),
+      .ready(regs_rjob_ready),
+      .data ({regs_rjob_tag, regs_rjob_len, regs_rjob_off})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W + 13)
+  ) u_seg_req (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(rdma_seg_req_valid),
+      .ready(rdma_seg_req_ready),
+      .data ({rdma_seg_req_tag, rdma_seg_req_max})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(8 + 64 + 8)
+  ) u_ar (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(rdma_arvalid),
+      .ready(rdma_arready),
+      .data ({rdma_arid, rdma_araddr, rdma_arlen})
+  );
+
+  // lanes past the end of a partial last beat may be unknown
+  nd_hs_chk #(
+      .WIDTH(256 + 32 + 1 + 10 + 1),
+      .CHECK_KNOWN(0)
+  ) u_h2d (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(h2d_tvalid),
+      .ready(h2d_tready),
+      .data ({h2d_tdata, h2d_tkeep, h2d_tlast, h2d_tid, h2d_tuser})
+  );
+
+  fwb_offset_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_rjob_valid |-> regs_rjob_off[4:0] == 5'd0)
+  else $error("%m: firmware-buffer offset %h not 32-byte aligned", regs_rjob_off);
+
+  seg_req_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdma_seg_req_valid |-> (rdma_seg_req_max != 13'd0) && (rdma_seg_req_max <= 13'd4096))
+  else $error("%m: segment request of %0d bytes", rdma_seg_req_max);
+
+  // reads
+  ar_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdma_arvalid |-> (rdma_arid[7:6] == 2'd2) && (rdma_arid[5:0] < NUM_RD))
+  else $error("%m: ARID %h", rdma_arid);
+
+  ar_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdma_arvalid |-> (rdma_arlen <= 8'd15) &&
+        (({1'b0, rdma_araddr[8:5]} + {1'b0, rdma_arlen[3:0]}) <= 5'd15))
+  else $error("%m: read at %h of %0d beats crosses 512 bytes", rdma_araddr, rdma_arlen + 1);
+
+  slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (slot_count_q <= NUM_RD) && (drain_ptr_q < NUM_RD) && (alloc_ptr_q < NUM_RD) &&
+        (((int'(alloc_ptr_q) - int'(drain_ptr_q) + NUM_RD) % NUM_RD) == (slot_count_q % NUM_RD)))
+  else
+    $error("%m: slot ring count %0d, pointers %0d and %0d", slot_count_q, drain_ptr_q, alloc_ptr_q);
+
+  // a beat lands in a slot that is in use, holds a read and has room left
+  wire [SLOT_W:0] r_slot_age = (r_slot_q >= drain_ptr_q) ? r_slot_q - drain_ptr_q :
+      r_slot_q + NUM_RD - drain_ptr_q;
+
+  r_slot_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r_valid_q |-> (r_slot_age < slot_count_q) && !r_slot_null && (r_beat <= r_beats_m1))
+  else $error("%m: read beat for slot %0d that expects none", r_slot_q);
+
+  // packets
+  keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    h2d_tvalid && !h2d_tlast |-> h2d_tkeep == 32'hffff_ffff)
+  else $error("%m: TKEEP %h ahead of TLAST", h2d_tkeep);
+
+  keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    h2d_tvalid |-> ((h2d_tkeep + 32'd1) & h2d_tkeep) == 32'd0)
+  else $error("%m: TKEEP %h is not contiguous from lane 0", h2d_tkeep);
+
+  user_on_last :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_tvalid && h2d_tuser |-> h2d_tlast)
+  else $error("%m: TUSER away from TLAST");
+
+  fin_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rdma_fin_valid))
+  else $error("%m: unknown finish valid");
+
+  fin_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rdma_fin_valid |-> !$isunknown(
+      {rdma_fin_tag, rdma_fin_err, rdma_fin_sc}
+  ))
+  else $error("%m: unknown finish");
+
+  idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdma_idle |-> !rdma_arvalid && !h2d_tvalid && !rdma_fwb_wr_valid && !rdma_seg_req_valid &&
+        (slot_count_q == 0))
+  else $error("%m: idle with work pending");
+
+endmodule
+
+bind nd_rdma nd_rdma_chk #(
+    .NUM_TAGS(NUM_TAGS),
+    .NUM_RD  (NUM_RD)
+) u_nd_rdma_chk (
+    .*,
+    .r_beats_m1 (slot_beats_m1_q[r_slot_q]),
+    .r_slot_null(slot_null_q[r_slot_q])
+);

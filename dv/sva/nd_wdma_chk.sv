@@ -1,0 +1,246 @@
+// Device-to-host mover checks: handshakes, burst shape, AW behind its
+// buffered beats, counters in range, nothing written for a stopped command
+
+module nd_wdma_chk #(
+    parameter int NUM_TAGS = 1024,
+    localparam int TAG_W = $clog2(NUM_TAGS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic d2h_tvalid,
+    input logic d2h_tready,
+    input logic [255:0] d2h_tdata,
+    input logic d2h_tlast,
+    input logic [9:0] d2h_tid,
+    input logic regs_fws_tvalid,
+    input logic regs_fws_tready,
+    input logic [255:0] regs_fws_tdata,
+    input logic regs_fws_tlast,
+    input logic [TAG_W-1:0] regs_fws_tid,
+    input logic wdma_seg_req_valid,
+    input logic wdma_seg_req_ready,
+    input logic [TAG_W-1:0] wdma_seg_req_tag,
+    input logic [12:0] wdma_seg_req_max,
+    input logic wdma_seg_rsp_valid,
+    input logic wdma_seg_rsp_ready,
+    input logic wdma_awvalid,
+    input logic wdma_awready,
+    input logic [63:0] wdma_awaddr,
+    input logic [7:0] wdma_awlen,
+    input logic wdma_wvalid,
+    input logic wdma_wready,
+    input logic [255:0] wdma_wdata,
+    input logic [31:0] wdma_wstrb,
+    input logic wdma_wlast,
+    input logic wdma_fin_valid,
+    input logic [TAG_W-1:0] wdma_fin_tag,
+    input logic wdma_fin_err,
+    input logic [7:0] wdma_fin_sc,
+    input logic wdma_idle,
+    input logic bb_wr_en
+);
+
+  // handshakes
+  nd_hs_chk #(
+      .WIDTH(256 + 1 + 10),
+      .CHECK_KNOWN(0)
+  ) u_d2h (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(d2h_tvalid),
+      .ready(d2h_tready),
+      .data ({d2h_tdata, d2h_tlast, d2h_tid})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(256 + 1 + TAG_W),
+      .CHECK_KNOWN(0)
+  ) u_fws (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_fws_tvalid),
+      .ready(regs_fws_tready),
+      .data ({regs_fws_tdata, regs_fws_tlast, regs_fws_tid})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W + 13)
+  ) u_seg_req (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(wdma_seg_req_valid),
+      .ready(wdma_seg_req_ready),
+      .data ({wdma_seg_req_tag, wdma_seg_req_max})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(64 + 8)
+  ) u_aw (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(wdma_awvalid),
+      .ready(wdma_awready),
+      .data ({wdma_awaddr, wdma_awlen})
+  );
+
+  // unwritten lanes of the burst buffer may be unknown behind a zero strobe
+  nd_hs_chk #(
+      .WIDTH(256 + 32 + 1),
+      .CHECK_KNOWN(0)
+  ) u_w (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(wdma_wvalid),
+      .ready(wdma_wready),
+      .data ({wdma_wdata, wdma_wstrb, wdma_wlast})
+  );
+
+  seg_req_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdma_seg_req_valid |-> (wdma_seg_req_max != 13'd0) && (wdma_seg_req_max <= 13'd4096))
+  else $error("%m: segment request of %0d bytes", wdma_seg_req_max);
+
+  // one request at a time, so a response always has its request
+  int seg_out;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seg_out <= 0;
+    else
+      seg_out <= seg_out + int'(wdma_seg_req_valid && wdma_seg_req_ready) -
+          int'(wdma_seg_rsp_valid && wdma_seg_rsp_ready);
+  end
+
+  seg_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (seg_out >= 0) && (seg_out <= 1) && !(wdma_seg_rsp_ready && seg_out == 0))
+  else $error("%m: %0d segment requests outstanding", seg_out);
+
+  // bursts stay in one 512-byte block
+  burst_len :
+  assert property (@(posedge clk) disable iff (!rst_n) wdma_awvalid |-> wdma_awlen <= 8'd15)
+  else $error("%m: AWLEN %0d", wdma_awlen);
+
+  burst_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdma_awvalid |-> ({1'b0, wdma_awaddr[8:5]} + {1'b0, wdma_awlen[3:0]}) <= 5'd15)
+  else $error("%m: burst at %h of %0d beats crosses 512 bytes", wdma_awaddr, wdma_awlen + 1);
+
+  // AW is shown only once every beat of its burst has been written into
+  // the burst buffer, counted over all bursts
+  longint beats_buffered;
+  longint beats_addressed;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_buffered  <= 0;
+      beats_addressed <= 0;
+    end else begin
+      beats_buffered <= beats_buffered + longint'(bb_wr_en);
+      if (wdma_awvalid && wdma_awready) beats_addressed <= beats_addressed + wdma_awlen + 1;
+    end
+  end
+
+  aw_buffered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdma_awvalid |-> beats_buffered >= beats_addressed + wdma_awlen + 1)
+  else $error("%m: AW ahead of its buffered beats");
+
+  // a burst's beats follow without gaps once it has started
+  logic w_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) w_open <= 1'b0;
+    else if (wdma_wvalid && wdma_wready) w_open <= !wdma_wlast;
+  end
+
+  w_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) w_open |-> wdma_wvalid)
+  else $error("%m: gap inside a W burst");
+
+  fin_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(wdma_fin_valid))
+  else $error("%m: unknown finish valid");
+
+  fin_known :
+  assert property (@(posedge clk) disable iff (!rst_n) wdma_fin_valid |-> !$isunknown(
+      {wdma_fin_tag, wdma_fin_err, wdma_fin_sc}
+  ))
+  else $error("%m: unknown finish");
+
+  idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdma_idle |-> !wdma_awvalid && !wdma_wvalid && !wdma_seg_req_valid)
+  else $error("%m: idle with a transaction pending");
+
+endmodule
+
+// Packing: bytes of a command that is aborted or failed stop being buffered
+module nd_wdma_pack_chk #(
+    parameter int NUM_TAGS = 1024,
+    parameter int BB_DEPTH = 64,
+    localparam int TAG_W = $clog2(NUM_TAGS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic go_write,
+    input logic [TAG_W-1:0] sg_tag_q,
+    input logic [NUM_TAGS-1:0] abort_vec,
+    input logic [NUM_TAGS-1:0] wr_err_vec,
+    input logic [$clog2(BB_DEPTH+1)-1:0] bb_used_q,
+    input logic bb_free
+);
+
+  // a mark seen on the active tag stops its beats from the next cycle on
+  logic stop_seen_q;
+  logic [TAG_W-1:0] tag_seen_q;
+  always_ff @(posedge clk) begin
+    stop_seen_q <= abort_vec[sg_tag_q] || wr_err_vec[sg_tag_q];
+    tag_seen_q  <= sg_tag_q;
+  end
+
+  no_write_when_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stop_seen_q && (tag_seen_q == sg_tag_q) |-> !go_write)
+  else $error("%m: beat buffered for stopped tag %0d", sg_tag_q);
+
+  buffer_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bb_used_q <= BB_DEPTH) && !(go_write && bb_used_q == BB_DEPTH) &&
+        !(bb_free && bb_used_q == 0 && !go_write))
+  else $error("%m: burst buffer count %0d out of range", bb_used_q);
+
+endmodule
+
+// Write side: tracker and response queue within range
+module nd_wdma_wr_chk #(
+    parameter int NUM_TAGS = 1024,
+    localparam int CNT_W = 7
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [CNT_W-1:0] trk_count,
+    input logic [CNT_W-1:0] bq_count,
+    input logic trk_valid,
+    input logic trk_dataless,
+    input logic wdma_bvalid
+);
+
+  tracker_range :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_count <= 7'd64)
+  else $error("%m: tracker holds %0d entries", trk_count);
+
+  responses_within_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n) bq_count <= trk_count)
+  else $error("%m: more waiting responses than tracker entries");
+
+  response_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) wdma_bvalid |-> trk_valid)
+  else $error("%m: write response with no tracker entry");
+
+endmodule
+
+bind nd_wdma nd_wdma_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_wdma_chk (.*);
+
+bind nd_wdma_pack nd_wdma_pack_chk #(
+    .NUM_TAGS(NUM_TAGS),
+    .BB_DEPTH(BB_DEPTH)
+) u_nd_wdma_pack_chk (.*);
+
+bind nd_wdma_wr nd_wdma_wr_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_wdma_wr_chk (.*);

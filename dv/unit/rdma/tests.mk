@@ -1,0 +1,3 @@
+UNIT_TESTS += rdma
+rdma_SEEDS := 1 2 3
+rdma_PARAMS := NUM_TAGS=64 NUM_TAGS=1024 NUM_RD=4

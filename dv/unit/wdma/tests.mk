@@ -1,0 +1,3 @@
+UNIT_TESTS += wdma
+wdma_SEEDS := 1 2 3
+wdma_PARAMS := NUM_TAGS=64 NUM_TAGS=1024

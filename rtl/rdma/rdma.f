@@ -1,0 +1,2 @@
+rtl/rdma/nd_rdma_pack.v
+rtl/rdma/nd_rdma.v

@@ -1,0 +1,3 @@
+rtl/wdma/nd_wdma_pack.v
+rtl/wdma/nd_wdma_wr.v
+rtl/wdma/nd_wdma.v
