@@ -1,0 +1,241 @@
+// Completion engine invariants: handshakes, one free per record, posting
+// order, slot ownership against the newest head and tail, and interrupts only
+// after a good CQE response
+
+module nd_cq_chk #(
+    parameter int NUM_IOQ  = 128,
+    parameter int NUM_TAGS = 1024,
+    parameter int NUM_RD   = 48
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_clear,
+    input logic ctl_discard,
+    input logic tags_rec_valid,
+    input logic tags_rec_ready,
+    input logic tags_rec_replay,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_rec_tag,
+    input logic [7:0] tags_rec_cqid,
+    input logic cq_rpl_valid,
+    input logic cq_rpl_ready,
+    input logic [$clog2(NUM_TAGS)-1:0] cq_rpl_tag,
+    input logic cq_free_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] cq_free_tag,
+    input logic cq_tail_wr_valid,
+    input logic [7:0] cq_tail_wr_cqid,
+    input logic [15:0] cq_tail_wr_tail,
+    input logic cq_tail_wr_phase,
+    input logic regs_db_cq_wr,
+    input logic [7:0] regs_db_wr_qid,
+    input logic [15:0] regs_db_wr_value,
+    input logic cq_awvalid,
+    input logic cq_awready,
+    input logic [63:0] cq_awaddr,
+    input logic cq_wvalid,
+    input logic cq_wready,
+    input logic [255:0] cq_wdata,
+    input logic [31:0] cq_wstrb,
+    input logic cq_bvalid,
+    input logic [1:0] cq_bresp,
+    input logic cq_irq_valid,
+    input logic cq_idle,
+    input logic cq_post_c2,
+    input logic cq_park_c2,
+    input logic cq_leave_c2,
+    input logic cq_replay_c2,
+    input logic [$clog2(NUM_TAGS)-1:0] cq_tag_c2,
+    input logic [7:0] cq_cqid_c2,
+    input logic [15:0] cq_tail_c2,
+    input logic cq_phase_c2,
+    input logic [15:0] cq_live_head_c2,
+    input logic cq_full_c2,
+    input logic [6:0] cq_out_count
+);
+
+  localparam int NUM_Q = NUM_IOQ + 1;
+  localparam int TAG_W = $clog2(NUM_TAGS);
+
+  // handshakes
+  nd_hs_chk #(
+      .WIDTH(1 + TAG_W + 8)
+  ) u_rec_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(tags_rec_valid),
+      .ready(tags_rec_ready),
+      .data ({tags_rec_replay, tags_rec_tag, tags_rec_cqid})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W)
+  ) u_rpl_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cq_rpl_valid),
+      .ready(cq_rpl_ready),
+      .data (cq_rpl_tag)
+  );
+
+  nd_hs_chk #(
+      .WIDTH(64)
+  ) u_aw_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cq_awvalid),
+      .ready(cq_awready),
+      .data (cq_awaddr)
+  );
+
+  nd_hs_chk #(
+      .WIDTH(256 + 32)
+  ) u_w_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cq_wvalid),
+      .ready(cq_wready),
+      .data ({cq_wdata, cq_wstrb})
+  );
+
+  b_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_bvalid |-> cq_out_count != 0)
+  else $error("%m: CQE response without an outstanding write");
+
+  irq_after_response :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_irq_valid |-> $past(
+      cq_bvalid && !cq_bresp[1]
+  ))
+  else $error("%m: interrupt without a good CQE response");
+
+  post_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_post_c2 |-> !cq_full_c2)
+  else $error("%m: CQE posted on a full CQ");
+
+  idle_means_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_idle |-> cq_out_count == 0)
+  else $error("%m: idle with CQE writes outstanding");
+
+  // shadow state of records, heads and tails
+  logic in_engine[NUM_TAGS];
+  int tag_cq[NUM_TAGS];
+  int arrival[NUM_Q][$];
+  int rpl_out[NUM_Q];
+  logic head_known[NUM_Q];
+  logic [15:0] head[NUM_Q];
+  logic tail_known[NUM_Q];
+  logic [15:0] tail[NUM_Q];
+  logic phase[NUM_Q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_TAGS; t++) in_engine[t] = 1'b0;
+      for (int q = 0; q < NUM_Q; q++) begin
+        arrival[q].delete();
+        rpl_out[q] = 0;
+        head_known[q] = 1'b0;
+        tail_known[q] = 1'b0;
+      end
+    end else if (ctl_clear) begin
+      for (int q = 0; q < NUM_Q; q++) begin
+        arrival[q].delete();
+        rpl_out[q] = 0;
+        head_known[q] = 1'b0;
+        tail_known[q] = 1'b0;
+      end
+    end else begin
+      // A post must use the tail last written and the newest head, and the
+      // phase of its slot's wrap.
+      if (cq_post_c2) begin
+        if (tail_known[cq_cqid_c2]) begin
+          post_tail_current :
+          assert (cq_tail_c2 == tail[cq_cqid_c2] && cq_phase_c2 == phase[cq_cqid_c2])
+          else
+            $error(
+                "%m: CQ %0d posts at %0d/%0b, last tail written %0d/%0b",
+                cq_cqid_c2,
+                cq_tail_c2,
+                cq_phase_c2,
+                tail[cq_cqid_c2],
+                phase[cq_cqid_c2]
+            );
+        end
+        if (head_known[cq_cqid_c2]) begin
+          post_head_current :
+          assert (cq_live_head_c2 == head[cq_cqid_c2] ||
+                  (regs_db_cq_wr && regs_db_wr_qid == cq_cqid_c2 &&
+                   cq_live_head_c2 == regs_db_wr_value))
+          else
+            $error(
+                "%m: CQ %0d decides with head %0d, newest is %0d",
+                cq_cqid_c2,
+                cq_live_head_c2,
+                head[cq_cqid_c2]
+            );
+        end
+        post_in_order :
+        assert (!ctl_discard && arrival[cq_cqid_c2].size() > 0 &&
+                arrival[cq_cqid_c2][0] == int'(cq_tag_c2))
+        else $error("%m: CQ %0d posts tag %0d out of arrival order", cq_cqid_c2, cq_tag_c2);
+        if (arrival[cq_cqid_c2].size() > 0 && arrival[cq_cqid_c2][0] == int'(cq_tag_c2))
+          void'(arrival[cq_cqid_c2].pop_front());
+      end
+      if (cq_tail_wr_valid) begin
+        tail_known[cq_tail_wr_cqid] = 1'b1;
+        tail[cq_tail_wr_cqid] = cq_tail_wr_tail;
+        phase[cq_tail_wr_cqid] = cq_tail_wr_phase;
+      end
+      if (regs_db_cq_wr) begin
+        head_known[regs_db_wr_qid] = 1'b1;
+        head[regs_db_wr_qid] = regs_db_wr_value;
+      end
+
+      // replays: at most one in flight per CQ, only of parked tags
+      if (cq_leave_c2 && cq_replay_c2) rpl_out[cq_cqid_c2]--;
+      if (cq_rpl_valid && cq_rpl_ready) begin
+        replay_of_engine_tag :
+        assert (in_engine[cq_rpl_tag])
+        else $error("%m: replay request for tag %0d, not in the engine", cq_rpl_tag);
+        rpl_out[tag_cq[cq_rpl_tag]]++;
+        one_replay_per_cq :
+        assert (rpl_out[tag_cq[cq_rpl_tag]] == 1)
+        else $error("%m: two replays in flight on CQ %0d", tag_cq[cq_rpl_tag]);
+      end
+
+      // exactly one free per record
+      if (tags_rec_valid && tags_rec_ready) begin
+        if (tags_rec_replay) begin
+          replay_known :
+          assert (in_engine[tags_rec_tag])
+          else $error("%m: replay record for tag %0d, not in the engine", tags_rec_tag);
+        end else begin
+          fresh_once :
+          assert (!in_engine[tags_rec_tag])
+          else $error("%m: tag %0d enters the engine twice", tags_rec_tag);
+          in_engine[tags_rec_tag] = 1'b1;
+          tag_cq[tags_rec_tag] = int'(tags_rec_cqid);
+          arrival[tags_rec_cqid].push_back(int'(tags_rec_tag));
+        end
+      end
+      if (cq_free_valid) begin
+        free_once :
+        assert (in_engine[cq_free_tag])
+        else $error("%m: free of tag %0d, which holds no record", cq_free_tag);
+        in_engine[cq_free_tag] = 1'b0;
+        if (ctl_discard) begin
+          for (int i = 0; i < arrival[tag_cq[cq_free_tag]].size(); i++) begin
+            if (arrival[tag_cq[cq_free_tag]][i] == int'(cq_free_tag)) begin
+              arrival[tag_cq[cq_free_tag]].delete(i);
+              break;
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind nd_cq nd_cq_chk #(
+    .NUM_IOQ (NUM_IOQ),
+    .NUM_TAGS(NUM_TAGS),
+    .NUM_RD  (NUM_RD)
+) u_nd_cq_chk (.*);

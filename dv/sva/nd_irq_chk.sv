@@ -1,0 +1,96 @@
+// MSI-X engine invariants: handshakes, reserved message room, a message only
+// for a vector that had a CQE event, never for a masked vector
+
+module nd_irq_chk #(
+    parameter int NUM_IOQ  = 128,
+    parameter int NUM_TAGS = 1024,
+    parameter int NUM_RD   = 48,
+    parameter int PRESCALE = 48000
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cq_irq_valid,
+    input logic [7:0] cq_irq_vec,
+    input logic irq_tbl_rd_valid,
+    input logic [7:0] irq_tbl_rd_vec,
+    input logic [NUM_IOQ:0] irq_masked,
+    input logic irq_awvalid,
+    input logic irq_awready,
+    input logic [63:0] irq_awaddr,
+    input logic irq_wvalid,
+    input logic irq_wready,
+    input logic [255:0] irq_wdata,
+    input logic [31:0] irq_wstrb,
+    input logic irq_bvalid,
+    input logic irq_rd_pend,
+    input logic irq_msg_in_ready,
+    input logic irq_sweep_act
+);
+
+  localparam int NUM_Q = NUM_IOQ + 1;
+
+  nd_hs_chk #(
+      .WIDTH(64)
+  ) u_aw_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(irq_awvalid),
+      .ready(irq_awready),
+      .data (irq_awaddr)
+  );
+
+  nd_hs_chk #(
+      .WIDTH(256 + 32)
+  ) u_w_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(irq_wvalid),
+      .ready(irq_wready),
+      .data ({irq_wdata, irq_wstrb})
+  );
+
+  message_room :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_rd_pend |-> irq_msg_in_ready)
+  else $error("%m: table answer with no room in the message queue");
+
+  read_unmasked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_tbl_rd_valid |-> irq_tbl_rd_vec < NUM_Q && !irq_masked[irq_tbl_rd_vec])
+  else $error("%m: message for a masked vector");
+
+  // A sweep of every vector ends well inside one prescaler period.
+  sweep_in_period :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_sweep_act && !$past(
+      irq_sweep_act
+  ) |-> ##[1:NUM_Q] !irq_sweep_act)
+  else $error("%m: timer sweep longer than the vector count");
+
+  // MSI-X only after a CQE response: never more messages than CQE events
+  int events[NUM_Q];
+  int reads [NUM_Q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int v = 0; v < NUM_Q; v++) begin
+        events[v] = 0;
+        reads[v]  = 0;
+      end
+    end else begin
+      if (cq_irq_valid && cq_irq_vec < NUM_Q) events[cq_irq_vec]++;
+      if (irq_tbl_rd_valid && irq_tbl_rd_vec < NUM_Q) begin
+        reads[irq_tbl_rd_vec]++;
+        msix_after_cqe :
+        assert (reads[irq_tbl_rd_vec] <= events[irq_tbl_rd_vec])
+        else $error("%m: vector %0d sends more messages than it had CQE events", irq_tbl_rd_vec);
+      end
+    end
+  end
+
+endmodule
+
+bind nd_irq nd_irq_chk #(
+    .NUM_IOQ (NUM_IOQ),
+    .NUM_TAGS(NUM_TAGS),
+    .NUM_RD  (NUM_RD),
+    .PRESCALE(PRESCALE)
+) u_nd_irq_chk (.*);

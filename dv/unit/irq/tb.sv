@@ -1,0 +1,458 @@
+// nd_irq with a model of the MSI-X table, the host write channel and the
+// mask inputs: masks, pending bits, coalescing, errors and latency
+
+module tb;
+
+  parameter int NUM_IOQ = 7;
+  parameter int NUM_TAGS = 64;
+  parameter int NUM_RD = 4;
+  parameter int PRESCALE = 200;
+
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic ctl_clear;
+  logic cq_irq_valid;
+  logic [VEC_W-1:0] cq_irq_vec;
+  logic irq_tbl_rd_valid;
+  logic [VEC_W-1:0] irq_tbl_rd_vec;
+  logic [ADDR_W-1:0] regs_tbl_rd_addr;
+  logic [31:0] regs_tbl_rd_data;
+  logic [NUM_Q-1:0] regs_msix_mask;
+  logic [NUM_Q-1:0] irq_pba;
+  logic pcie_msix_enable;
+  logic pcie_msix_func_mask;
+  logic regs_coal_wr_valid;
+  logic [VEC_W-1:0] regs_coal_vec;
+  logic [7:0] regs_coal_thr;
+  logic [7:0] regs_coal_time;
+  logic regs_coal_cd;
+  logic irq_awvalid;
+  logic irq_awready;
+  logic [ADDR_W-1:0] irq_awaddr;
+  logic [AXI_LEN_W-1:0] irq_awlen;
+  logic irq_wvalid;
+  logic irq_wready;
+  logic [DATA_W-1:0] irq_wdata;
+  logic [STRB_W-1:0] irq_wstrb;
+  logic irq_wlast;
+  logic irq_bvalid;
+  logic [1:0] irq_bresp;
+  logic irq_cfs_set;
+  logic irq_ev_valid;
+  logic [EV_W-1:0] irq_ev_data;
+  logic irq_idle;
+
+  nd_irq #(
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_RD  (NUM_RD),
+      .PRESCALE(PRESCALE)
+  ) u_dut (
+      .*
+  );
+
+  int cycle;
+  int errors;
+
+  // MSI-X table
+  logic [ADDR_W-1:0] tbl_addr[NUM_Q];
+  logic [31:0] tbl_data[NUM_Q];
+
+  // model: a vector owes a message from its fire until its table read
+  logic owed[NUM_Q];
+  logic exact;  // fires are known to the model (no coalescing)
+  int reads[NUM_Q];
+  int read_cycle[NUM_Q][$];
+  int events[NUM_Q];
+  int msgs[NUM_Q];
+
+  // host write channel
+  logic [ADDR_W-1:0] aw_q[$];
+  int aw_at[$];
+  logic [DATA_W-1:0] w_data_q[$];
+  logic [STRB_W-1:0] w_strb_q[$];
+  int b_vec_q[$];
+  int b_due_q[$];
+  logic b_err_q[$];
+  int b_vec;
+  logic b_err;
+  int exp_err_vec[$];
+  int exp_err_due[$];
+  int aw_pct;
+  int w_pct;
+  int b_lat_max;
+  int err_pct;
+  int last_read_cycle;
+  int last_aw[NUM_Q];
+  int last_event_cycle;
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic logic [NUM_Q-1:0] owed_vec();
+    for (int v = 0; v < NUM_Q; v++) owed_vec[v] = owed[v];
+  endfunction
+
+  function automatic logic masked(int v);
+    return regs_msix_mask[v] || pcie_msix_func_mask || !pcie_msix_enable;
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  // observation at the clock edge
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+
+      if (exact) begin
+        for (int v = 0; v < NUM_Q; v++) begin
+          if (irq_pba[v] !== (owed[v] && masked(v)))
+            fail($sformatf(
+                 "vector %0d: pending bit %0b, expected %0b", v, irq_pba[v], owed[v] && masked(v)));
+        end
+      end
+
+      if (cq_irq_valid) begin
+        events[cq_irq_vec]++;
+        last_event_cycle = cycle;
+        if (exact) owed[cq_irq_vec] = 1'b1;
+      end
+
+      // table port
+      if (irq_tbl_rd_valid) begin
+        int v;
+        v = int'(irq_tbl_rd_vec);
+        if (v >= NUM_Q) fail($sformatf("table read of vector %0d", v));
+        else begin
+          if (masked(v)) fail($sformatf("table read of masked vector %0d", v));
+          if (exact && !owed[v]) fail($sformatf("message for vector %0d without a fire", v));
+          if (reads[v] >= events[v]) fail($sformatf("vector %0d: more messages than CQEs", v));
+          owed[v] = 1'b0;
+          reads[v]++;
+          read_cycle[v].push_back(cycle);
+          last_read_cycle = cycle;
+        end
+        regs_tbl_rd_addr <= tbl_addr[v];
+        regs_tbl_rd_data <= tbl_data[v];
+      end else begin
+        regs_tbl_rd_addr <= {$urandom, $urandom};
+        regs_tbl_rd_data <= $urandom;
+      end
+
+      // message writes
+      if (irq_awvalid && irq_awready) begin
+        aw_q.push_back(irq_awaddr);
+        aw_at.push_back(cycle);
+        if (irq_awlen != 0) fail("MSI-X write with more than one beat");
+      end
+      if (irq_wvalid && irq_wready) begin
+        w_data_q.push_back(irq_wdata);
+        w_strb_q.push_back(irq_wstrb);
+        if (!irq_wlast) fail("MSI-X beat without WLAST");
+      end
+      while (aw_q.size() > 0 && w_data_q.size() > 0) begin
+        logic [ADDR_W-1:0] addr;
+        logic [DATA_W-1:0] data;
+        logic [STRB_W-1:0] strb;
+        int v;
+        int at;
+        addr = aw_q.pop_front();
+        at = aw_at.pop_front();
+        data = w_data_q.pop_front();
+        strb = w_strb_q.pop_front();
+        v = -1;
+        for (int i = 0; i < NUM_Q; i++) if (tbl_addr[i] == addr) v = i;
+        if (v < 0) fail($sformatf("MSI-X write to %h, no table entry", addr));
+        else begin
+          msgs[v]++;
+          last_aw[v] = at;
+          if (msgs[v] > reads[v]) fail($sformatf("vector %0d: write without a table read", v));
+          if (strb !== (32'hF << (addr[4:2] * 4)))
+            fail($sformatf("vector %0d: strobes %h for address %h", v, strb, addr));
+          if (data[addr[4:2]*32+:32] !== tbl_data[v])
+            fail($sformatf("vector %0d: message data %h", v, data[addr[4:2]*32+:32]));
+          b_vec_q.push_back(v);
+          b_due_q.push_back(cycle + $urandom_range(b_lat_max, 1));
+          b_err_q.push_back(chance(err_pct));
+        end
+      end
+
+      if (irq_bvalid && b_err) begin
+        exp_err_vec.push_back(b_vec);
+        exp_err_due.push_back(cycle + 1);
+      end
+      if (exp_err_due.size() > 0 && exp_err_due[0] == cycle) begin
+        int v;
+        v = exp_err_vec.pop_front();
+        void'(exp_err_due.pop_front());
+        if (!irq_cfs_set || !irq_ev_valid || irq_ev_data[EV_CODE_LSB+:EV_CODE_W] != EV_MSIX_WR_ERR ||
+            int'(irq_ev_data[VEC_W-1:0]) != v)
+          fail($sformatf("expected CFS and an event for the failed message of vector %0d", v));
+      end else if (irq_cfs_set || irq_ev_valid) fail("CFS or event without a failed message");
+    end
+  end
+
+  // channel ready and responses between edges
+  always @(negedge clk) begin
+    if (rst_n) begin
+      irq_awready = chance(aw_pct);
+      irq_wready  = chance(w_pct);
+      irq_bvalid  = 1'b0;
+      irq_bresp   = AXI_RESP_OKAY;
+      if (b_vec_q.size() > 0 && b_due_q[0] <= cycle) begin
+        b_vec = b_vec_q.pop_front();
+        void'(b_due_q.pop_front());
+        b_err = b_err_q.pop_front();
+        irq_bvalid = 1'b1;
+        irq_bresp = b_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end
+    end
+  end
+
+  task automatic cqe(int v);
+    @(negedge clk);
+    cq_irq_valid = 1'b1;
+    cq_irq_vec   = VEC_W'(v);
+    @(negedge clk);
+    cq_irq_valid = 1'b0;
+    cq_irq_vec   = VEC_W'($urandom);
+  endtask
+
+  task automatic coal(int v, int thr, int time_units, bit disable_coal);
+    @(negedge clk);
+    regs_coal_wr_valid = 1'b1;
+    regs_coal_vec = VEC_W'(v);
+    regs_coal_thr = 8'(thr);
+    regs_coal_time = 8'(time_units);
+    regs_coal_cd = disable_coal;
+    @(negedge clk);
+    regs_coal_wr_valid = 1'b0;
+  endtask
+
+  task automatic setup();
+    rst_n = 1'b0;
+    ctl_clear = 1'b0;
+    cq_irq_valid = 1'b0;
+    cq_irq_vec = '0;
+    regs_msix_mask = '0;
+    pcie_msix_enable = 1'b1;
+    pcie_msix_func_mask = 1'b0;
+    regs_coal_wr_valid = 1'b0;
+    regs_coal_vec = '0;
+    regs_coal_thr = '0;
+    regs_coal_time = '0;
+    regs_coal_cd = 1'b0;
+    irq_awready = 1'b0;
+    irq_wready = 1'b0;
+    irq_bvalid = 1'b0;
+    irq_bresp = AXI_RESP_OKAY;
+    aw_q.delete();
+    aw_at.delete();
+    w_data_q.delete();
+    w_strb_q.delete();
+    b_vec_q.delete();
+    b_due_q.delete();
+    b_err_q.delete();
+    exp_err_vec.delete();
+    exp_err_due.delete();
+    aw_pct = 100;
+    w_pct = 100;
+    b_lat_max = 1;
+    err_pct = 0;
+    exact = 1'b1;
+    for (int v = 0; v < NUM_Q; v++) begin
+      tbl_addr[v] = {32'hFEE0_0000 + 32'(v), 32'h0000_1000} + 64'(v * 12);
+      tbl_addr[v][1:0] = 2'b00;
+      tbl_data[v] = $urandom;
+      owed[v] = 1'b0;
+      reads[v] = 0;
+      events[v] = 0;
+      msgs[v] = 0;
+      read_cycle[v].delete();
+    end
+    repeat (3) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic settle(string name);
+    repeat (120) @(posedge clk);
+    if (!irq_idle) fail($sformatf("%s: not idle", name));
+    for (int v = 0; v < NUM_Q; v++) begin
+      if (msgs[v] != reads[v])
+        fail($sformatf("%s: vector %0d read %0d, wrote %0d", name, v, reads[v], msgs[v]));
+    end
+  endtask
+
+  // unmasked, no coalescing: table read in the CQE cycle, AW two cycles on
+  task automatic phase_latency();
+    int start;
+    setup();
+    for (int v = 0; v < NUM_Q; v++) begin
+      @(negedge clk);
+      start = cycle;
+      cqe(v);
+      repeat (6) @(posedge clk);
+      if (read_cycle[v].size() != 1 || read_cycle[v][0] != start + 1)
+        fail($sformatf("vector %0d: table read not in the CQE cycle", v));
+      else if (last_aw[v] - read_cycle[v][0] > 2)
+        fail($sformatf(
+             "vector %0d: AW %0d cycles after the table read", v, last_aw[v] - read_cycle[v][0]));
+    end
+    settle("latency");
+    $display("latency: CQE event to table read 0 cycles, to AW 2 cycles");
+  endtask
+
+  // vector mask, function mask and MSI-X enable
+  task automatic phase_masks();
+    setup();
+    regs_msix_mask[2] = 1'b1;
+    cqe(2);
+    cqe(2);
+    cqe(3);
+    repeat (10) @(posedge clk);
+    if (reads[2] != 0 || !irq_pba[2]) fail("masked vector 2 sent or no pending bit");
+    regs_msix_mask[2] = 1'b0;
+    repeat (10) @(posedge clk);
+    if (reads[2] != 1 || irq_pba[2]) fail("unmasked vector 2: expected one message");
+    pcie_msix_func_mask = 1'b1;
+    for (int v = 0; v < NUM_Q; v++) cqe(v);
+    repeat (10) @(posedge clk);
+    if (irq_pba != {NUM_Q{1'b1}}) fail("function mask: every vector should be pending");
+    pcie_msix_func_mask = 1'b0;
+    pcie_msix_enable = 1'b0;
+    repeat (10) @(posedge clk);
+    if (irq_pba != {NUM_Q{1'b1}}) fail("MSI-X disabled: every vector should stay pending");
+    pcie_msix_enable = 1'b1;
+    repeat (NUM_Q + 10) @(posedge clk);
+    if (irq_pba != 0) fail("pending bits left after the masks cleared");
+    settle("masks");
+  endtask
+
+  // threshold, timer and the vector that is never coalesced
+  task automatic phase_coalescing();
+    int first;
+    setup();
+    exact  = 1'b0;
+    aw_pct = 50;
+
+    // threshold 4 (five CQEs), timer far away
+    coal(3, 4, 255, 0);
+    for (int i = 1; i <= 12; i++) begin
+      cqe(3);
+      repeat (3) @(posedge clk);
+      if (reads[3] != i / 5) fail($sformatf("threshold: %0d messages after %0d CQEs", reads[3], i));
+    end
+
+    // the clear drops the two counted CQEs
+    @(negedge clk);
+    ctl_clear = 1'b1;
+    @(negedge clk);
+    ctl_clear = 1'b0;
+    repeat (3 * PRESCALE) @(posedge clk);
+    if (reads[3] != 2) fail("threshold: message after the clear");
+
+    // timer of 3 ticks with a threshold never reached
+    for (int ticks = 0; ticks <= 3; ticks++) begin
+      int lo;
+      int hi;
+      int got;
+      coal(4, 255, ticks, 0);
+      first = cycle;
+      cqe(4);
+      cqe(4);
+      got = reads[4];
+      lo  = ticks > 1 ? (ticks - 1) * PRESCALE : 0;
+      hi  = (ticks > 1 ? ticks : 1) * PRESCALE + NUM_Q + 8;
+      repeat (hi + 4) @(posedge clk);
+      if (reads[4] != got + 1) fail($sformatf("timer %0d: %0d messages", ticks, reads[4] - got));
+      else if (read_cycle[4][$] - first < lo || read_cycle[4][$] - first > hi)
+        fail($sformatf(
+             "timer %0d: message %0d cycles after the first CQE", ticks, read_cycle[4][$] - first));
+    end
+
+    // threshold reached first stops the timer
+    coal(5, 2, 2, 0);
+    cqe(5);
+    cqe(5);
+    cqe(5);
+    repeat (4 * PRESCALE) @(posedge clk);
+    if (reads[5] != 1) fail($sformatf("threshold then timer: %0d messages", reads[5]));
+
+    // vector 0 and a disabled vector fire on every CQE; the channel is kept
+    // open so that no two fires of one vector merge while they wait
+    aw_pct = 100;
+    coal(0, 9, 9, 0);
+    coal(6, 9, 9, 1);
+    for (int i = 0; i < 4; i++) begin
+      cqe(0);
+      cqe(6);
+    end
+    repeat (20) @(posedge clk);
+    if (reads[0] != 4 || reads[6] != 4) fail("vector 0 or a disabled vector was coalesced");
+    settle("coalescing");
+  endtask
+
+  // random events and masks without coalescing, with back-pressure and SLVERR
+  task automatic phase_random(int count);
+    setup();
+    aw_pct = $urandom_range(100, 20);
+    w_pct = $urandom_range(100, 20);
+    b_lat_max = $urandom_range(40, 1);
+    err_pct = 5;
+    for (int i = 0; i < count; i++) begin
+      @(negedge clk);
+      if (chance(40)) begin
+        cq_irq_valid = 1'b1;
+        cq_irq_vec   = VEC_W'($urandom_range(NUM_Q - 1));
+      end else begin
+        cq_irq_valid = 1'b0;
+      end
+      if (chance(3)) regs_msix_mask[$urandom_range(NUM_Q-1)] = 1'($urandom);
+      if (chance(1)) pcie_msix_func_mask = chance(30);
+      if (chance(1)) pcie_msix_enable = chance(85);
+    end
+    @(negedge clk);
+    cq_irq_valid = 1'b0;
+    regs_msix_mask = '0;
+    pcie_msix_func_mask = 1'b0;
+    pcie_msix_enable = 1'b1;
+    // pending vectors drain one per cycle at most, slower under back-pressure
+    for (int i = 0; i < 200 + 30 * NUM_Q; i++) begin
+      @(posedge clk);
+      if (!(|owed_vec())) break;
+    end
+    for (int v = 0; v < NUM_Q; v++) begin
+      if (owed[v]) fail($sformatf("vector %0d: fire never sent", v));
+    end
+    settle("random");
+  endtask
+
+  initial begin
+    errors = 0;
+    phase_latency();
+    phase_masks();
+    phase_coalescing();
+    phase_random(3000);
+    phase_random(3000);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $fatal(1, "watchdog: the test did not finish");
+  end
+
+endmodule

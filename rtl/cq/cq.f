@@ -1,0 +1,2 @@
+rtl/cq/nd_cq_hold.v
+rtl/cq/nd_cq.v

@@ -1,0 +1,548 @@
+// Records from nd_tags run through four stages. C0 registers the record, C1
+// holds the CQ context read from nd_qctx, C2 decides full against the live
+// head and takes slot tail or parks the tag, and C3 issues the one-beat CQE
+// write. The B response frees the tag and passes the vector to nd_irq, and
+// parked tags come back as replays when nd_cq_hold drains their CQ.
+module nd_cq (
+    clk,
+    rst_n,
+    ctl_clear,
+    ctl_discard,
+    tags_rec_valid,
+    tags_rec_ready,
+    tags_rec_replay,
+    tags_rec_tag,
+    tags_rec_sqid,
+    tags_rec_cqid,
+    tags_rec_cid,
+    tags_rec_status,
+    tags_rec_dw0,
+    tags_rec_dw1,
+    cq_rpl_valid,
+    cq_rpl_ready,
+    cq_rpl_tag,
+    cq_free_valid,
+    cq_free_tag,
+    cq_ctx_rd_valid,
+    cq_ctx_rd_cqid,
+    cq_ctx_rd_sqid,
+    qctx_cq_base,
+    qctx_cq_size,
+    qctx_cq_head,
+    qctx_cq_tail,
+    qctx_cq_phase,
+    qctx_cq_vec,
+    qctx_cq_ien,
+    qctx_cq_sq_chead,
+    cq_tail_wr_valid,
+    cq_tail_wr_cqid,
+    cq_tail_wr_tail,
+    cq_tail_wr_phase,
+    regs_db_cq_wr,
+    regs_db_wr_qid,
+    regs_db_wr_value,
+    cq_awvalid,
+    cq_awready,
+    cq_awaddr,
+    cq_awlen,
+    cq_wvalid,
+    cq_wready,
+    cq_wdata,
+    cq_wstrb,
+    cq_wlast,
+    cq_bvalid,
+    cq_bresp,
+    cq_irq_valid,
+    cq_irq_vec,
+    cq_cfs_set,
+    cq_ev_valid,
+    cq_ev_data,
+    cq_busy,
+    cq_idle
+);
+  parameter NUM_IOQ = 128;
+  parameter NUM_TAGS = 1024;
+  parameter NUM_RD = 48;
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+
+  // outstanding CQE writes
+  localparam OUT_DEPTH = 64;
+  localparam OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam INFL_W = $clog2(OUT_DEPTH + 2);
+  localparam Q_IDX_W = (NUM_Q > 1) ? $clog2(NUM_Q) : 1;
+
+  // record fields
+  localparam REC_TAG_LSB = 0;
+  localparam REC_SQID_LSB = REC_TAG_LSB + TAG_W;
+  localparam REC_CQID_LSB = REC_SQID_LSB + QID_W;
+  localparam REC_CID_LSB = REC_CQID_LSB + QID_W;
+  localparam REC_STATUS_LSB = REC_CID_LSB + 16;
+  localparam REC_DW0_LSB = REC_STATUS_LSB + STATUS_W;
+  localparam REC_DW1_LSB = REC_DW0_LSB + 32;
+  localparam REC_W = REC_DW1_LSB + 32;
+
+  // outstanding write entry fields
+  localparam OUT_TAG_LSB = 0;
+  localparam OUT_CQID_LSB = OUT_TAG_LSB + TAG_W;
+  localparam OUT_VEC_LSB = OUT_CQID_LSB + QID_W;
+  localparam OUT_IEN_BIT = OUT_VEC_LSB + VEC_W;
+  localparam OUT_W = OUT_IEN_BIT + 1;
+
+  localparam EV_TAG_LSB = 16;
+  localparam SLOT_LO_W = PAGE_SHIFT - CQE_SHIFT;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ctl_clear;
+  input wire ctl_discard;
+  input wire tags_rec_valid;
+  output wire tags_rec_ready;
+  input wire tags_rec_replay;
+  input wire [TAG_W-1:0] tags_rec_tag;
+  input wire [QID_W-1:0] tags_rec_sqid;
+  input wire [QID_W-1:0] tags_rec_cqid;
+  input wire [15:0] tags_rec_cid;
+  input wire [STATUS_W-1:0] tags_rec_status;
+  input wire [31:0] tags_rec_dw0;
+  input wire [31:0] tags_rec_dw1;
+  output wire cq_rpl_valid;
+  input wire cq_rpl_ready;
+  output wire [TAG_W-1:0] cq_rpl_tag;
+  output reg cq_free_valid;
+  output reg [TAG_W-1:0] cq_free_tag;
+  output wire cq_ctx_rd_valid;
+  output wire [QID_W-1:0] cq_ctx_rd_cqid;
+  output wire [QID_W-1:0] cq_ctx_rd_sqid;
+  input wire [ADDR_W-1:0] qctx_cq_base;
+  input wire [QPTR_W-1:0] qctx_cq_size;
+  input wire [QPTR_W-1:0] qctx_cq_head;
+  input wire [QPTR_W-1:0] qctx_cq_tail;
+  input wire qctx_cq_phase;
+  input wire [VEC_W-1:0] qctx_cq_vec;
+  input wire qctx_cq_ien;
+  input wire [QPTR_W-1:0] qctx_cq_sq_chead;
+  output wire cq_tail_wr_valid;
+  output wire [QID_W-1:0] cq_tail_wr_cqid;
+  output wire [QPTR_W-1:0] cq_tail_wr_tail;
+  output wire cq_tail_wr_phase;
+  input wire regs_db_cq_wr;
+  input wire [QID_W-1:0] regs_db_wr_qid;
+  input wire [QPTR_W-1:0] regs_db_wr_value;
+  output wire cq_awvalid;
+  input wire cq_awready;
+  output wire [ADDR_W-1:0] cq_awaddr;
+  output wire [AXI_LEN_W-1:0] cq_awlen;
+  output wire cq_wvalid;
+  input wire cq_wready;
+  output wire [DATA_W-1:0] cq_wdata;
+  output wire [STRB_W-1:0] cq_wstrb;
+  output wire cq_wlast;
+  input wire cq_bvalid;
+  input wire [1:0] cq_bresp;
+  output reg cq_irq_valid;
+  output reg [VEC_W-1:0] cq_irq_vec;
+  output reg cq_cfs_set;
+  output reg cq_ev_valid;
+  output reg [EV_W-1:0] cq_ev_data;
+  output wire [NUM_Q-1:0] cq_busy;
+  output wire cq_idle;
+
+  // C0
+  reg cq_valid_c0;
+  reg cq_replay_c0;
+  reg [REC_W-1:0] cq_rec_c0;
+
+  // C1
+  reg cq_valid_c1;
+  reg cq_replay_c1;
+  reg cq_first_c1;
+  reg [REC_W-1:0] cq_rec_c1;
+  reg [ADDR_W-1:0] cq_base_c1;
+  reg [QPTR_W-1:0] cq_size_c1;
+  reg [QPTR_W-1:0] cq_head_c1;
+  reg [QPTR_W-1:0] cq_tail_c1;
+  reg cq_phase_c1;
+  reg [VEC_W-1:0] cq_vec_c1;
+  reg cq_ien_c1;
+  reg [QPTR_W-1:0] cq_sqhd_c1;
+
+  // C2
+  reg cq_valid_c2;
+  reg cq_replay_c2;
+  reg [REC_W-1:0] cq_rec_c2;
+  reg [ADDR_W-1:0] cq_base_c2;
+  reg [QPTR_W-1:0] cq_head_c2;
+  reg [QPTR_W-1:0] cq_tail_c2;
+  reg [QPTR_W-1:0] cq_tail_next_c2;
+  reg cq_phase_c2;
+  reg cq_phase_next_c2;
+  reg [VEC_W-1:0] cq_vec_c2;
+  reg cq_ien_c2;
+  reg [QPTR_W-1:0] cq_sqhd_c2;
+
+  // C3
+  reg cq_valid_c3;
+  reg cq_aw_done_c3;
+  reg cq_w_done_c3;
+  reg [ADDR_W-1:0] cq_addr_c3;
+  reg [CQE_W-1:0] cq_cqe_c3;
+  reg [OUT_W-1:0] cq_out_c3;
+
+  // per-CQ CQE writes from the slot decision to the B response
+  reg [INFL_W-1:0] cq_infl[0:NUM_Q-1];
+  reg [NUM_Q-1:0] cq_infl_busy;
+  reg [NUM_Q-1:0] cq_stage_busy;
+
+  wire [NUM_Q-1:0] cq_hold_busy;
+  wire cq_hold_idle;
+  wire cq_out_in_ready;
+  // The checker asserts that every B response finds its entry.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cq_out_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [OUT_W-1:0] cq_out_data;
+  wire [OUT_CNT_W-1:0] cq_out_count;
+
+  integer q;
+
+  function [NUM_Q-1:0] q_onehot;
+    input [Q_IDX_W-1:0] qid;
+    begin
+      q_onehot = {{(NUM_Q - 1) {1'b0}}, 1'b1} << qid;
+    end
+  endfunction
+
+  // record fields by stage
+  wire [QID_W-1:0] cq_cqid_c0 = cq_rec_c0[REC_CQID_LSB+:QID_W];
+  wire [QID_W-1:0] cq_sqid_c0 = cq_rec_c0[REC_SQID_LSB+:QID_W];
+  wire [QID_W-1:0] cq_cqid_c1 = cq_rec_c1[REC_CQID_LSB+:QID_W];
+  wire [TAG_W-1:0] cq_tag_c2 = cq_rec_c2[REC_TAG_LSB+:TAG_W];
+  wire [QID_W-1:0] cq_sqid_c2 = cq_rec_c2[REC_SQID_LSB+:QID_W];
+  wire [QID_W-1:0] cq_cqid_c2 = cq_rec_c2[REC_CQID_LSB+:QID_W];
+  wire [15:0] cq_cid_c2 = cq_rec_c2[REC_CID_LSB+:16];
+  wire [STATUS_W-1:0] cq_status_c2 = cq_rec_c2[REC_STATUS_LSB+:STATUS_W];
+  wire [31:0] cq_dw0_c2 = cq_rec_c2[REC_DW0_LSB+:32];
+  wire [31:0] cq_dw1_c2 = cq_rec_c2[REC_DW1_LSB+:32];
+  wire [Q_IDX_W-1:0] cq_qidx_c2 = cq_cqid_c2[Q_IDX_W-1:0];
+
+  // C3 issue and retire
+  wire cq_aw_fire_c3 = cq_awvalid && cq_awready;
+  wire cq_w_fire_c3 = cq_wvalid && cq_wready;
+  wire cq_done_c3 = cq_valid_c3 && cq_out_in_ready && (cq_aw_done_c3 || cq_aw_fire_c3) &&
+      (cq_w_done_c3 || cq_w_fire_c3);
+  wire cq_free_c3 = !cq_valid_c3 || cq_done_c3;
+
+  // B response
+  wire cq_b_err = cq_bresp[1];
+  wire [TAG_W-1:0] cq_b_tag = cq_out_data[OUT_TAG_LSB+:TAG_W];
+  wire [QID_W-1:0] cq_b_cqid = cq_out_data[OUT_CQID_LSB+:QID_W];
+  wire [VEC_W-1:0] cq_b_vec = cq_out_data[OUT_VEC_LSB+:VEC_W];
+  wire cq_b_ien = cq_out_data[OUT_IEN_BIT];
+
+  // C2 decision against the live head
+  wire cq_db_hit_c2 = regs_db_cq_wr && (regs_db_wr_qid == cq_cqid_c2);
+  wire [QPTR_W-1:0] cq_live_head_c2 = cq_db_hit_c2 ? regs_db_wr_value : cq_head_c2;
+  wire cq_full_c2 = (cq_tail_next_c2 == cq_live_head_c2);
+  wire cq_held_c2 = |(cq_hold_busy & q_onehot(cq_qidx_c2));
+  wire cq_park_c2 = cq_valid_c2 && !ctl_discard && (cq_full_c2 || (!cq_replay_c2 && cq_held_c2));
+  wire cq_post_c2 = cq_valid_c2 && !ctl_discard && !cq_park_c2 && cq_free_c3;
+  // the free channel belongs to B responses first
+  wire cq_drop_c2 = cq_valid_c2 && ctl_discard && !cq_bvalid;
+  wire cq_leave_c2 = cq_park_c2 || cq_post_c2 || cq_drop_c2;
+
+  // CQE address: base is page aligned, so only the bits above the page add
+  wire [ADDR_W-PAGE_SHIFT-1:0] cq_addr_page_c2 = cq_base_c2[ADDR_W-1:PAGE_SHIFT] +
+      {{(ADDR_W - PAGE_SHIFT - (QPTR_W - SLOT_LO_W)) {1'b0}}, cq_tail_c2[QPTR_W-1:SLOT_LO_W]};
+  wire [ADDR_W-1:0] cq_addr_c2 = {cq_addr_page_c2, cq_tail_c2[SLOT_LO_W-1:0], {CQE_SHIFT{1'b0}}};
+
+  reg [CQE_W-1:0] cq_cqe_c2;
+  always @(*) begin
+    cq_cqe_c2 = {CQE_W{1'b0}};
+    cq_cqe_c2[CQE_DW0_LSB+:32] = cq_dw0_c2;
+    cq_cqe_c2[CQE_DW1_LSB+:32] = cq_dw1_c2;
+    cq_cqe_c2[CQE_SQHD_LSB+:QPTR_W] = cq_sqhd_c2;
+    cq_cqe_c2[CQE_SQID_LSB+:QID_W] = cq_sqid_c2;
+    cq_cqe_c2[CQE_CID_LSB+:16] = cq_cid_c2;
+    cq_cqe_c2[CQE_PHASE_BIT] = cq_phase_c2;
+    cq_cqe_c2[CQE_STATUS_LSB+:STATUS_W] = cq_status_c2;
+  end
+
+  // C1 context: the read port answers on the first cycle, and we follow head
+  // doorbells and our own tail writes after that
+  wire cq_db_hit_c1 = regs_db_cq_wr && (regs_db_wr_qid == cq_cqid_c1);
+  wire cq_tail_hit_c1 = cq_post_c2 && (cq_cqid_c2 == cq_cqid_c1);
+  wire [ADDR_W-1:0] cq_base_eff_c1 = cq_first_c1 ? qctx_cq_base : cq_base_c1;
+  wire [QPTR_W-1:0] cq_size_eff_c1 = cq_first_c1 ? qctx_cq_size : cq_size_c1;
+  wire [QPTR_W-1:0] cq_head_read_c1 = cq_first_c1 ? qctx_cq_head : cq_head_c1;
+  wire [QPTR_W-1:0] cq_tail_read_c1 = cq_first_c1 ? qctx_cq_tail : cq_tail_c1;
+  wire cq_phase_read_c1 = cq_first_c1 ? qctx_cq_phase : cq_phase_c1;
+  wire [VEC_W-1:0] cq_vec_eff_c1 = cq_first_c1 ? qctx_cq_vec : cq_vec_c1;
+  wire cq_ien_eff_c1 = cq_first_c1 ? qctx_cq_ien : cq_ien_c1;
+  wire [QPTR_W-1:0] cq_sqhd_eff_c1 = cq_first_c1 ? qctx_cq_sq_chead : cq_sqhd_c1;
+  wire [QPTR_W-1:0] cq_head_eff_c1 = cq_db_hit_c1 ? regs_db_wr_value : cq_head_read_c1;
+
+  // Both successors of the tail are formed before the late tail select, to
+  // keep the C2 decision off the increment path.
+  wire cq_wrap_read_c1 = (cq_tail_read_c1 == cq_size_eff_c1);
+  wire cq_wrap_byp_c1 = (cq_tail_next_c2 == cq_size_eff_c1);
+  wire [QPTR_W-1:0] cq_succ_read_c1 = cq_wrap_read_c1 ? {QPTR_W{1'b0}} : cq_tail_read_c1 + 1'b1;
+  wire [QPTR_W-1:0] cq_succ_byp_c1 = cq_wrap_byp_c1 ? {QPTR_W{1'b0}} : cq_tail_next_c2 + 1'b1;
+  wire [QPTR_W-1:0] cq_tail_eff_c1 = cq_tail_hit_c1 ? cq_tail_next_c2 : cq_tail_read_c1;
+  wire cq_phase_eff_c1 = cq_tail_hit_c1 ? cq_phase_next_c2 : cq_phase_read_c1;
+  wire [QPTR_W-1:0] cq_tail_next_c1 = cq_tail_hit_c1 ? cq_succ_byp_c1 : cq_succ_read_c1;
+  wire cq_phase_next_c1 = cq_tail_hit_c1 ? (cq_phase_next_c2 ^ cq_wrap_byp_c1) :
+      (cq_phase_read_c1 ^ cq_wrap_read_c1);
+
+  wire cq_leave_c1 = cq_valid_c1 && (!cq_valid_c2 || cq_leave_c2);
+  wire cq_leave_c0 = cq_valid_c0 && (!cq_valid_c1 || cq_leave_c1);
+  assign tags_rec_ready = !cq_valid_c0 || cq_leave_c0;
+  wire cq_accept = tags_rec_valid && tags_rec_ready;
+
+  // The context read goes out every cycle that C0 holds a record. Only the
+  // answer to the cycle in which the record moves into C1 is used.
+  assign cq_ctx_rd_valid  = cq_valid_c0;
+  assign cq_ctx_rd_cqid   = cq_cqid_c0;
+  assign cq_ctx_rd_sqid   = cq_sqid_c0;
+
+  assign cq_tail_wr_valid = cq_post_c2;
+  assign cq_tail_wr_cqid  = cq_cqid_c2;
+  assign cq_tail_wr_tail  = cq_tail_next_c2;
+  assign cq_tail_wr_phase = cq_phase_next_c2;
+
+  // pipeline registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_valid_c0   <= 1'b0;
+      cq_valid_c1   <= 1'b0;
+      cq_valid_c2   <= 1'b0;
+      cq_valid_c3   <= 1'b0;
+      cq_first_c1   <= 1'b0;
+      cq_aw_done_c3 <= 1'b0;
+      cq_w_done_c3  <= 1'b0;
+    end else if (ctl_clear) begin
+      cq_valid_c0   <= 1'b0;
+      cq_valid_c1   <= 1'b0;
+      cq_valid_c2   <= 1'b0;
+      cq_valid_c3   <= 1'b0;
+      cq_aw_done_c3 <= 1'b0;
+      cq_w_done_c3  <= 1'b0;
+    end else begin
+      if (cq_accept) begin
+        cq_valid_c0 <= 1'b1;
+      end else if (cq_leave_c0) begin
+        cq_valid_c0 <= 1'b0;
+      end
+
+      if (cq_leave_c0) begin
+        cq_valid_c1 <= 1'b1;
+        cq_first_c1 <= 1'b1;
+      end else begin
+        cq_first_c1 <= 1'b0;
+        if (cq_leave_c1) begin
+          cq_valid_c1 <= 1'b0;
+        end
+      end
+
+      if (cq_leave_c1) begin
+        cq_valid_c2 <= 1'b1;
+      end else if (cq_leave_c2) begin
+        cq_valid_c2 <= 1'b0;
+      end
+
+      if (cq_post_c2) begin
+        cq_valid_c3   <= 1'b1;
+        cq_aw_done_c3 <= 1'b0;
+        cq_w_done_c3  <= 1'b0;
+      end else if (cq_done_c3) begin
+        cq_valid_c3   <= 1'b0;
+        cq_aw_done_c3 <= 1'b0;
+        cq_w_done_c3  <= 1'b0;
+      end else begin
+        if (cq_aw_fire_c3) begin
+          cq_aw_done_c3 <= 1'b1;
+        end
+        if (cq_w_fire_c3) begin
+          cq_w_done_c3 <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // pipeline data, not reset
+  always @(posedge clk) begin
+    if (cq_accept) begin
+      cq_replay_c0 <= tags_rec_replay;
+      cq_rec_c0 <= {
+        tags_rec_dw1,
+        tags_rec_dw0,
+        tags_rec_status,
+        tags_rec_cid,
+        tags_rec_cqid,
+        tags_rec_sqid,
+        tags_rec_tag
+      };
+    end
+
+    if (cq_leave_c0) begin
+      cq_replay_c1 <= cq_replay_c0;
+      cq_rec_c1 <= cq_rec_c0;
+    end else if (cq_valid_c1) begin
+      cq_base_c1  <= cq_base_eff_c1;
+      cq_size_c1  <= cq_size_eff_c1;
+      cq_head_c1  <= cq_head_eff_c1;
+      cq_tail_c1  <= cq_tail_eff_c1;
+      cq_phase_c1 <= cq_phase_eff_c1;
+      cq_vec_c1   <= cq_vec_eff_c1;
+      cq_ien_c1   <= cq_ien_eff_c1;
+      cq_sqhd_c1  <= cq_sqhd_eff_c1;
+    end
+
+    if (cq_leave_c1) begin
+      cq_replay_c2 <= cq_replay_c1;
+      cq_rec_c2 <= cq_rec_c1;
+      cq_base_c2 <= cq_base_eff_c1;
+      cq_head_c2 <= cq_head_eff_c1;
+      cq_tail_c2 <= cq_tail_eff_c1;
+      cq_tail_next_c2 <= cq_tail_next_c1;
+      cq_phase_c2 <= cq_phase_eff_c1;
+      cq_phase_next_c2 <= cq_phase_next_c1;
+      cq_vec_c2 <= cq_vec_eff_c1;
+      cq_ien_c2 <= cq_ien_eff_c1;
+      cq_sqhd_c2 <= cq_sqhd_eff_c1;
+    end else if (cq_valid_c2) begin
+      // a stalled decision is taken again with the newest head
+      cq_head_c2 <= cq_live_head_c2;
+    end
+
+    if (cq_post_c2) begin
+      cq_addr_c3 <= cq_addr_c2;
+      cq_cqe_c3  <= cq_cqe_c2;
+      cq_out_c3  <= {cq_ien_c2, cq_vec_c2, cq_cqid_c2, cq_tag_c2};
+    end
+  end
+
+  // CQE write: 16 bytes in one half of a 32-byte beat
+  localparam HALF_W = DATA_W / 2;
+  localparam HALF_STRB = STRB_W / 2;
+  wire cq_upper_c3 = cq_addr_c3[CQE_SHIFT];
+  assign cq_awvalid = cq_valid_c3 && !cq_aw_done_c3 && cq_out_in_ready;
+  assign cq_awaddr = cq_addr_c3;
+  assign cq_awlen = {AXI_LEN_W{1'b0}};
+  assign cq_wvalid = cq_valid_c3 && !cq_w_done_c3 && cq_out_in_ready;
+  assign cq_wdata = cq_upper_c3 ? {cq_cqe_c3, {HALF_W{1'b0}}} : {{HALF_W{1'b0}}, cq_cqe_c3};
+  assign cq_wstrb = cq_upper_c3 ? {{HALF_STRB{1'b1}}, {HALF_STRB{1'b0}}} :
+      {{HALF_STRB{1'b0}}, {HALF_STRB{1'b1}}};
+  assign cq_wlast = 1'b1;
+
+  nd_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cq_done_c3),
+      .in_ready (cq_out_in_ready),
+      .in_data  (cq_out_c3),
+      .out_valid(cq_out_valid),
+      .out_ready(cq_bvalid),
+      .out_data (cq_out_data),
+      .count    (cq_out_count)
+  );
+
+  // free, interrupt and error on the B response
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_free_valid <= 1'b0;
+      cq_free_tag <= {TAG_W{1'b0}};
+      cq_irq_valid <= 1'b0;
+      cq_irq_vec <= {VEC_W{1'b0}};
+      cq_cfs_set <= 1'b0;
+      cq_ev_valid <= 1'b0;
+      cq_ev_data <= {EV_W{1'b0}};
+    end else begin
+      cq_free_valid <= cq_bvalid || cq_drop_c2;
+      cq_free_tag <= cq_bvalid ? cq_b_tag : cq_tag_c2;
+      cq_irq_valid <= cq_bvalid && cq_b_ien && !cq_b_err;
+      cq_irq_vec <= cq_b_vec;
+      cq_cfs_set <= cq_bvalid && cq_b_err;
+      cq_ev_valid <= cq_bvalid && cq_b_err;
+      cq_ev_data <= {EV_W{1'b0}};
+      cq_ev_data[EV_CODE_LSB+:EV_CODE_W] <= EV_CQE_WR_ERR;
+      cq_ev_data[QID_W-1:0] <= cq_b_cqid;
+      cq_ev_data[EV_TAG_LSB+:TAG_W] <= cq_b_tag;
+    end
+  end
+
+  // holding lists and drain
+  nd_cq_hold #(
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_RD  (NUM_RD)
+  ) u_hold (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl_clear     (ctl_clear),
+      .ctl_discard   (ctl_discard),
+      .park_valid    (cq_park_c2),
+      .park_cqid     (cq_qidx_c2),
+      .park_tag      (cq_tag_c2),
+      .park_replay   (cq_replay_c2),
+      .park_room     (!cq_full_c2),
+      .rpl_end_valid (cq_replay_c2 && cq_leave_c2),
+      .rpl_end_cqid  (cq_qidx_c2),
+      .rpl_end_posted(cq_post_c2),
+      .db_valid      (regs_db_cq_wr),
+      .db_qid        (regs_db_wr_qid[Q_IDX_W-1:0]),
+      .cq_rpl_valid  (cq_rpl_valid),
+      .cq_rpl_ready  (cq_rpl_ready),
+      .cq_rpl_tag    (cq_rpl_tag),
+      .hold_busy     (cq_hold_busy),
+      .hold_idle     (cq_hold_idle)
+  );
+
+  // per-CQ CQE writes in flight, for queue deletion
+  wire [NUM_Q-1:0] cq_post_dec = cq_post_c2 ? q_onehot(cq_cqid_c2[Q_IDX_W-1:0]) : {NUM_Q{1'b0}};
+  wire [NUM_Q-1:0] cq_b_dec = cq_bvalid ? q_onehot(cq_b_cqid[Q_IDX_W-1:0]) : {NUM_Q{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < NUM_Q; q = q + 1) begin
+        cq_infl[q] <= {INFL_W{1'b0}};
+      end
+    end else if (ctl_clear) begin
+      for (q = 0; q < NUM_Q; q = q + 1) begin
+        cq_infl[q] <= {INFL_W{1'b0}};
+      end
+    end else begin
+      for (q = 0; q < NUM_Q; q = q + 1) begin
+        cq_infl[q] <= cq_infl[q]
+            + {{(INFL_W - 1) {1'b0}}, cq_post_dec[q]}
+            - {{(INFL_W - 1) {1'b0}}, cq_b_dec[q]};
+      end
+    end
+  end
+
+  always @(*) begin
+    for (q = 0; q < NUM_Q; q = q + 1) begin
+      cq_infl_busy[q] = (cq_infl[q] != {INFL_W{1'b0}});
+    end
+  end
+
+  always @(*) begin
+    cq_stage_busy = {NUM_Q{1'b0}};
+    if (cq_valid_c0) begin
+      cq_stage_busy = cq_stage_busy | q_onehot(cq_cqid_c0[Q_IDX_W-1:0]);
+    end
+    if (cq_valid_c1) begin
+      cq_stage_busy = cq_stage_busy | q_onehot(cq_cqid_c1[Q_IDX_W-1:0]);
+    end
+    if (cq_valid_c2) begin
+      cq_stage_busy = cq_stage_busy | q_onehot(cq_cqid_c2[Q_IDX_W-1:0]);
+    end
+  end
+
+  assign cq_busy = cq_hold_busy | cq_infl_busy | cq_stage_busy;
+  assign cq_idle = !cq_valid_c0 && !cq_valid_c1 && !cq_valid_c2 && !cq_valid_c3 &&
+      (cq_out_count == {OUT_CNT_W{1'b0}}) && cq_hold_idle;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/irq/nd_irq.v

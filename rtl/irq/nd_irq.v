@@ -1,0 +1,402 @@
+// Each CQE response with IEN set counts on its vector and starts the vector's
+// timer, and the vector fires when the count passes the threshold or a sweep
+// finds the timer expired. A masked vector sets its pending bit when it fires,
+// an unmasked one reads its MSI-X table entry and sends one 4-byte write.
+// Pending bits of unmasked vectors are sent one per cycle when the table port
+// is free.
+module nd_irq (
+    clk,
+    rst_n,
+    ctl_clear,
+    cq_irq_valid,
+    cq_irq_vec,
+    irq_tbl_rd_valid,
+    irq_tbl_rd_vec,
+    regs_tbl_rd_addr,
+    regs_tbl_rd_data,
+    regs_msix_mask,
+    irq_pba,
+    pcie_msix_enable,
+    pcie_msix_func_mask,
+    regs_coal_wr_valid,
+    regs_coal_vec,
+    regs_coal_thr,
+    regs_coal_time,
+    regs_coal_cd,
+    irq_awvalid,
+    irq_awready,
+    irq_awaddr,
+    irq_awlen,
+    irq_wvalid,
+    irq_wready,
+    irq_wdata,
+    irq_wstrb,
+    irq_wlast,
+    irq_bvalid,
+    irq_bresp,
+    irq_cfs_set,
+    irq_ev_valid,
+    irq_ev_data,
+    irq_idle
+);
+  parameter NUM_IOQ = 128;
+  parameter NUM_TAGS = 1024;
+  parameter NUM_RD = 48;
+  // clock cycles per 100 us coalescing tick
+  parameter PRESCALE = 48000;
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+
+  localparam Q_IDX_W = (NUM_Q > 1) ? $clog2(NUM_Q) : 1;
+  localparam [Q_IDX_W-1:0] Q_LAST = NUM_Q[Q_IDX_W-1:0] - 1'b1;
+  localparam [VEC_W-1:0] VEC_COUNT = NUM_Q[VEC_W-1:0];
+  localparam COAL_W = 8;
+  localparam PRE_W = (PRESCALE > 1) ? $clog2(PRESCALE) : 1;
+  localparam [PRE_W-1:0] PRE_LAST = PRESCALE[PRE_W-1:0] - 1'b1;
+  localparam MSG_DEPTH = 2;
+  localparam MSG_CNT_W = $clog2(MSG_DEPTH + 1);
+  localparam MSG_W = VEC_W + 32 + ADDR_W;
+  localparam [MSG_CNT_W:0] MSG_ROOM = MSG_DEPTH;
+  localparam TRK_DEPTH = 16;
+  localparam TRK_CNT_W = $clog2(TRK_DEPTH + 1);
+  localparam LANE_SHIFT = 2;
+  localparam LANE_W = $clog2(STRB_W) - LANE_SHIFT;
+  localparam LANES = DATA_W / 32;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ctl_clear;
+  input wire cq_irq_valid;
+  input wire [VEC_W-1:0] cq_irq_vec;
+  output wire irq_tbl_rd_valid;
+  output wire [VEC_W-1:0] irq_tbl_rd_vec;
+  input wire [ADDR_W-1:0] regs_tbl_rd_addr;
+  input wire [31:0] regs_tbl_rd_data;
+  input wire [NUM_Q-1:0] regs_msix_mask;
+  output wire [NUM_Q-1:0] irq_pba;
+  input wire pcie_msix_enable;
+  input wire pcie_msix_func_mask;
+  input wire regs_coal_wr_valid;
+  input wire [VEC_W-1:0] regs_coal_vec;
+  input wire [7:0] regs_coal_thr;
+  input wire [7:0] regs_coal_time;
+  input wire regs_coal_cd;
+  output wire irq_awvalid;
+  input wire irq_awready;
+  output wire [ADDR_W-1:0] irq_awaddr;
+  output wire [AXI_LEN_W-1:0] irq_awlen;
+  output wire irq_wvalid;
+  input wire irq_wready;
+  output wire [DATA_W-1:0] irq_wdata;
+  output wire [STRB_W-1:0] irq_wstrb;
+  output wire irq_wlast;
+  input wire irq_bvalid;
+  input wire [1:0] irq_bresp;
+  output reg irq_cfs_set;
+  output reg irq_ev_valid;
+  output reg [EV_W-1:0] irq_ev_data;
+  output wire irq_idle;
+
+  // coalescing configuration
+  reg [COAL_W-1:0] irq_thr[0:NUM_Q-1];
+  reg [COAL_W-1:0] irq_time[0:NUM_Q-1];
+  reg [NUM_Q-1:0] irq_cd;
+
+  // per-vector count and timer
+  reg [COAL_W-1:0] irq_cnt[0:NUM_Q-1];
+  reg [COAL_W-1:0] irq_timer[0:NUM_Q-1];
+  reg [NUM_Q-1:0] irq_run;
+  reg [NUM_Q-1:0] irq_want;
+
+  reg [PRE_W-1:0] irq_pre;
+  reg irq_sweep_act;
+  reg [Q_IDX_W-1:0] irq_sweep_idx;
+
+  reg irq_rd_pend;
+  reg irq_aw_done;
+  reg irq_w_done;
+
+  // Room in the message queue is reserved at the table read, and every B
+  // response has its tracker entry. The checker asserts both.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire irq_msg_in_ready;
+  wire irq_trk_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire irq_msg_valid;
+  wire [MSG_W-1:0] irq_msg_data;
+  wire [MSG_CNT_W-1:0] irq_msg_count;
+  wire irq_trk_in_ready;
+  wire [VEC_W-1:0] irq_trk_vec;
+  wire [TRK_CNT_W-1:0] irq_trk_count;
+
+  integer q;
+
+  function [NUM_Q-1:0] q_onehot;
+    input [Q_IDX_W-1:0] qid;
+    begin
+      q_onehot = {{(NUM_Q - 1) {1'b0}}, 1'b1} << qid;
+    end
+  endfunction
+
+  wire [NUM_Q-1:0] irq_masked = regs_msix_mask | {NUM_Q{pcie_msix_func_mask || !pcie_msix_enable}};
+  assign irq_pba = irq_want & irq_masked;
+
+  // CQE event: fire now or count
+  wire [Q_IDX_W-1:0] irq_ev_q = cq_irq_vec[Q_IDX_W-1:0];
+  wire irq_ev = cq_irq_valid && (cq_irq_vec < VEC_COUNT);
+  wire [NUM_Q-1:0] irq_ev_sel = q_onehot(irq_ev_q);
+  reg [COAL_W-1:0] irq_ev_cnt;
+  reg [COAL_W-1:0] irq_ev_timer;
+  reg [COAL_W-1:0] irq_ev_thr;
+  reg [COAL_W-1:0] irq_ev_time;
+
+  // State of the event's vector as an AND-OR mux, so that no read passes the
+  // end of the 129-entry arrays.
+  always @(*) begin
+    irq_ev_cnt   = {COAL_W{1'b0}};
+    irq_ev_timer = {COAL_W{1'b0}};
+    irq_ev_thr   = {COAL_W{1'b0}};
+    irq_ev_time  = {COAL_W{1'b0}};
+    for (q = 0; q < NUM_Q; q = q + 1) begin
+      irq_ev_cnt   = irq_ev_cnt | (irq_cnt[q] & {COAL_W{irq_ev_sel[q]}});
+      irq_ev_timer = irq_ev_timer | (irq_timer[q] & {COAL_W{irq_ev_sel[q]}});
+      irq_ev_thr   = irq_ev_thr | (irq_thr[q] & {COAL_W{irq_ev_sel[q]}});
+      irq_ev_time  = irq_ev_time | (irq_time[q] & {COAL_W{irq_ev_sel[q]}});
+    end
+  end
+
+  wire irq_ev_coal = !(|(irq_cd & irq_ev_sel)) && (irq_ev_q != {Q_IDX_W{1'b0}});
+  wire irq_ev_run = |(irq_run & irq_ev_sel);
+  wire irq_ev_masked = |(irq_masked & irq_ev_sel);
+
+  // timer sweep
+  wire [Q_IDX_W-1:0] irq_sw_q = irq_sweep_idx;
+  wire [NUM_Q-1:0] irq_sw_sel = q_onehot(irq_sw_q);
+  wire irq_sw_run = |(irq_run & irq_sw_sel);
+  reg [COAL_W-1:0] irq_sw_timer;
+
+  always @(*) begin
+    irq_sw_timer = {COAL_W{1'b0}};
+    for (q = 0; q < NUM_Q; q = q + 1) begin
+      irq_sw_timer = irq_sw_timer | (irq_timer[q] & {COAL_W{irq_sw_sel[q]}});
+    end
+  end
+  wire irq_sw_expire = irq_sweep_act && irq_sw_run && (irq_sw_timer <= {{(COAL_W - 1) {1'b0}}, 1'b1});
+  wire irq_same = irq_ev && irq_sweep_act && (irq_ev_q == irq_sw_q);
+
+  wire irq_fire_ev = irq_ev && (!irq_ev_coal || (irq_ev_cnt >= irq_ev_thr) ||
+      (irq_same && irq_sw_expire));
+  wire irq_fire_sw = irq_sw_expire && !irq_same;
+
+  wire [COAL_W-1:0] irq_ev_timer_next = !irq_ev_run ? irq_ev_time :
+      (irq_same ? irq_ev_timer - 1'b1 : irq_ev_timer);
+
+  // table port: the CQE event first, then the lowest pending unmasked vector
+  wire irq_port_free = ({1'b0, irq_msg_count} + {{MSG_CNT_W{1'b0}}, irq_rd_pend}) < MSG_ROOM;
+  wire irq_fast = irq_fire_ev && !irq_ev_masked && irq_port_free;
+  wire [NUM_Q-1:0] irq_ready_vec = irq_want & ~irq_masked;
+  wire irq_scan_found;
+  wire [Q_IDX_W-1:0] irq_scan_q;
+
+  nd_ffs #(
+      .WIDTH(NUM_Q)
+  ) u_scan (
+      .in_vec(irq_ready_vec),
+      .found (irq_scan_found),
+      .index (irq_scan_q)
+  );
+
+  wire irq_serve = !irq_fast && irq_scan_found && irq_port_free;
+  wire [Q_IDX_W-1:0] irq_rd_q = irq_fast ? irq_ev_q : irq_scan_q;
+  assign irq_tbl_rd_valid = irq_fast || irq_serve;
+  assign irq_tbl_rd_vec   = {{(VEC_W - Q_IDX_W) {1'b0}}, irq_rd_q};
+
+  wire [NUM_Q-1:0] irq_ev_dec = irq_ev ? q_onehot(irq_ev_q) : {NUM_Q{1'b0}};
+  wire [NUM_Q-1:0] irq_sw_dec = irq_sweep_act ? q_onehot(irq_sw_q) : {NUM_Q{1'b0}};
+  wire [NUM_Q-1:0] irq_serve_dec = irq_tbl_rd_valid ? q_onehot(irq_rd_q) : {NUM_Q{1'b0}};
+  wire [NUM_Q-1:0] irq_set_want = (irq_fire_ev && !irq_fast ? irq_ev_dec : {NUM_Q{1'b0}}) |
+      (irq_fire_sw ? irq_sw_dec : {NUM_Q{1'b0}});
+  wire [Q_IDX_W-1:0] irq_coal_q = regs_coal_vec[Q_IDX_W-1:0];
+  wire [NUM_Q-1:0] irq_coal_dec = (regs_coal_wr_valid && (regs_coal_vec < VEC_COUNT)) ? q_onehot(
+      irq_coal_q
+  ) : {NUM_Q{1'b0}};
+
+  // configuration, kept over the controller reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < NUM_Q; q = q + 1) begin
+        irq_thr[q]  <= {COAL_W{1'b0}};
+        irq_time[q] <= {COAL_W{1'b0}};
+      end
+      irq_cd <= {NUM_Q{1'b0}};
+    end else begin
+      for (q = 0; q < NUM_Q; q = q + 1) begin
+        if (irq_coal_dec[q]) begin
+          irq_thr[q]  <= regs_coal_thr;
+          irq_time[q] <= regs_coal_time;
+          irq_cd[q]   <= regs_coal_cd;
+        end
+      end
+    end
+  end
+
+  // vector state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < NUM_Q; q = q + 1) begin
+        irq_cnt[q]   <= {COAL_W{1'b0}};
+        irq_timer[q] <= {COAL_W{1'b0}};
+      end
+      irq_run  <= {NUM_Q{1'b0}};
+      irq_want <= {NUM_Q{1'b0}};
+    end else if (ctl_clear) begin
+      for (q = 0; q < NUM_Q; q = q + 1) begin
+        irq_cnt[q] <= {COAL_W{1'b0}};
+      end
+      irq_run  <= {NUM_Q{1'b0}};
+      irq_want <= {NUM_Q{1'b0}};
+    end else begin
+      for (q = 0; q < NUM_Q; q = q + 1) begin
+        if (irq_ev_dec[q]) begin
+          if (irq_fire_ev) begin
+            irq_cnt[q] <= {COAL_W{1'b0}};
+            irq_run[q] <= 1'b0;
+          end else begin
+            irq_cnt[q]   <= irq_ev_cnt + 1'b1;
+            irq_run[q]   <= 1'b1;
+            irq_timer[q] <= irq_ev_timer_next;
+          end
+        end else if (irq_sw_dec[q] && irq_sw_run) begin
+          if (irq_sw_expire) begin
+            irq_cnt[q] <= {COAL_W{1'b0}};
+            irq_run[q] <= 1'b0;
+          end else begin
+            irq_timer[q] <= irq_sw_timer - 1'b1;
+          end
+        end
+      end
+      // A read for a vector also covers its pending bit. A fire in the cycle a
+      // vector is served wins, so no event is lost.
+      irq_want <= (irq_want & ~irq_serve_dec) | irq_set_want;
+    end
+  end
+
+  // 100 us prescaler and the sweep it starts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_pre <= {PRE_W{1'b0}};
+      irq_sweep_act <= 1'b0;
+      irq_sweep_idx <= {Q_IDX_W{1'b0}};
+    end else begin
+      irq_pre <= (irq_pre == PRE_LAST) ? {PRE_W{1'b0}} : irq_pre + 1'b1;
+      if (irq_pre == PRE_LAST) begin
+        irq_sweep_act <= 1'b1;
+        irq_sweep_idx <= {Q_IDX_W{1'b0}};
+      end else if (irq_sweep_act) begin
+        irq_sweep_act <= (irq_sweep_idx != Q_LAST);
+        irq_sweep_idx <= irq_sweep_idx + 1'b1;
+      end
+    end
+  end
+
+  // The table answers one cycle after the read, and room for the answer was
+  // taken when the read went out.
+  reg [VEC_W-1:0] irq_rd_vec_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_rd_pend  <= 1'b0;
+      irq_rd_vec_q <= {VEC_W{1'b0}};
+    end else begin
+      irq_rd_pend  <= irq_tbl_rd_valid;
+      irq_rd_vec_q <= irq_tbl_rd_vec;
+    end
+  end
+
+  wire irq_msg_take;
+
+  nd_fifo #(
+      .WIDTH(MSG_W),
+      .DEPTH(MSG_DEPTH)
+  ) u_msg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (irq_rd_pend),
+      .in_ready (irq_msg_in_ready),
+      .in_data  ({irq_rd_vec_q, regs_tbl_rd_data, regs_tbl_rd_addr}),
+      .out_valid(irq_msg_valid),
+      .out_ready(irq_msg_take),
+      .out_data (irq_msg_data),
+      .count    (irq_msg_count)
+  );
+
+  // message write: one dword lane of a 32-byte beat
+  wire [ADDR_W-1:0] irq_msg_addr = irq_msg_data[ADDR_W-1:0];
+  wire [31:0] irq_msg_word = irq_msg_data[ADDR_W+:32];
+  wire [VEC_W-1:0] irq_msg_vec = irq_msg_data[ADDR_W+32+:VEC_W];
+  wire [LANE_W-1:0] irq_msg_lane = irq_msg_addr[LANE_SHIFT+:LANE_W];
+  wire irq_aw_fire = irq_awvalid && irq_awready;
+  wire irq_w_fire = irq_wvalid && irq_wready;
+  assign irq_msg_take = irq_msg_valid && irq_trk_in_ready && (irq_aw_done || irq_aw_fire) &&
+      (irq_w_done || irq_w_fire);
+
+  assign irq_awvalid = irq_msg_valid && irq_trk_in_ready && !irq_aw_done;
+  assign irq_awaddr = irq_msg_addr;
+  assign irq_awlen = {AXI_LEN_W{1'b0}};
+  assign irq_wvalid = irq_msg_valid && irq_trk_in_ready && !irq_w_done;
+  assign irq_wdata = {LANES{irq_msg_word}};
+  assign irq_wstrb = {{(STRB_W - 4) {1'b0}}, 4'hF} << {irq_msg_lane, {LANE_SHIFT{1'b0}}};
+  assign irq_wlast = 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_aw_done <= 1'b0;
+      irq_w_done  <= 1'b0;
+    end else if (irq_msg_take) begin
+      irq_aw_done <= 1'b0;
+      irq_w_done  <= 1'b0;
+    end else begin
+      if (irq_aw_fire) begin
+        irq_aw_done <= 1'b1;
+      end
+      if (irq_w_fire) begin
+        irq_w_done <= 1'b1;
+      end
+    end
+  end
+
+  // vectors of messages waiting for their B response
+  nd_fifo #(
+      .WIDTH(VEC_W),
+      .DEPTH(TRK_DEPTH)
+  ) u_trk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (irq_msg_take),
+      .in_ready (irq_trk_in_ready),
+      .in_data  (irq_msg_vec),
+      .out_valid(irq_trk_valid),
+      .out_ready(irq_bvalid),
+      .out_data (irq_trk_vec),
+      .count    (irq_trk_count)
+  );
+
+  // write errors
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_cfs_set  <= 1'b0;
+      irq_ev_valid <= 1'b0;
+      irq_ev_data  <= {EV_W{1'b0}};
+    end else begin
+      irq_cfs_set <= irq_bvalid && irq_bresp[1];
+      irq_ev_valid <= irq_bvalid && irq_bresp[1];
+      irq_ev_data <= {EV_W{1'b0}};
+      irq_ev_data[EV_CODE_LSB+:EV_CODE_W] <= EV_MSIX_WR_ERR;
+      irq_ev_data[VEC_W-1:0] <= irq_trk_vec;
+    end
+  end
+
+  assign irq_idle = !irq_rd_pend && (irq_msg_count == {MSG_CNT_W{1'b0}}) &&
+      (irq_trk_count == {TRK_CNT_W{1'b0}}) && !(|irq_ready_vec);
+
+endmodule
