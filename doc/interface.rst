@@ -328,6 +328,15 @@ that is masked (its vector control mask bit, the function mask, or MSI-X
 disabled) sets its pending bit instead, and clearing the mask sends the
 message and clears the bit.
 
+A message tells the host to look at its CQs, so what counts is that a
+message of the vector is written after the CQE. With coalescing off, every
+CQE write response of an unmasked vector is followed, within 6 cycles, by the
+write address of a message of that vector issued after the response. Events
+of one vector that are waiting for the same message merge into it, so a
+burst of CQEs on one vector may raise fewer messages than CQEs. A message is
+never issued for a vector that has no CQE response, timer expiry or unmask
+behind it.
+
 Controller reset, shutdown and queue deletion
 ---------------------------------------------
 
