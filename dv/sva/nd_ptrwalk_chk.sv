@@ -1,0 +1,344 @@
+// Pointer walker checks: handshakes, answers in request order, list reads
+
+module nd_ptrwalk_chk #(
+    parameter int NUM_TAGS = 1024,
+    localparam int TAG_W = $clog2(NUM_TAGS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_clear,
+    input logic tags_pwl_valid,
+    input logic tags_pwl_ready,
+    input logic [TAG_W-1:0] tags_pwl_tag,
+    input logic [127:0] tags_pwl_dptr,
+    input logic tags_pwl_sgl,
+    input logic [18:0] tags_pwl_len,
+    input logic regs_pwl_valid,
+    input logic regs_pwl_ready,
+    input logic [TAG_W-1:0] regs_pwl_tag,
+    input logic [127:0] regs_pwl_dptr,
+    input logic regs_pwl_sgl,
+    input logic [18:0] regs_pwl_len,
+    input logic rdma_seg_req_valid,
+    input logic rdma_seg_req_ready,
+    input logic [TAG_W-1:0] rdma_seg_req_tag,
+    input logic [12:0] rdma_seg_req_max,
+    input logic rdma_seg_rsp_valid,
+    input logic rdma_seg_rsp_ready,
+    input logic [63:0] rdma_seg_rsp_addr,
+    input logic [12:0] rdma_seg_rsp_len,
+    input logic rdma_seg_rsp_last,
+    input logic rdma_seg_rsp_bucket,
+    input logic rdma_seg_rsp_err,
+    input logic [7:0] rdma_seg_rsp_sc,
+    input logic wdma_seg_req_valid,
+    input logic wdma_seg_req_ready,
+    input logic [TAG_W-1:0] wdma_seg_req_tag,
+    input logic [12:0] wdma_seg_req_max,
+    input logic wdma_seg_rsp_valid,
+    input logic wdma_seg_rsp_ready,
+    input logic [63:0] wdma_seg_rsp_addr,
+    input logic [12:0] wdma_seg_rsp_len,
+    input logic wdma_seg_rsp_last,
+    input logic wdma_seg_rsp_bucket,
+    input logic wdma_seg_rsp_err,
+    input logic [7:0] wdma_seg_rsp_sc,
+    input logic ptrwalk_arvalid,
+    input logic ptrwalk_arready,
+    input logic [7:0] ptrwalk_arid,
+    input logic [63:0] ptrwalk_araddr,
+    input logic [7:0] ptrwalk_arlen,
+    input logic ptrwalk_rvalid,
+    input logic [7:0] rd_rid,
+    input logic rd_rlast,
+    input logic ptrwalk_idle
+);
+
+  localparam int RSP_W = 64 + 13 + 3 + 8;
+
+  // handshakes
+  nd_hs_chk #(
+      .WIDTH(TAG_W + 128 + 1 + 19)
+  ) u_tags_pwl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(tags_pwl_valid),
+      .ready(tags_pwl_ready),
+      .data ({tags_pwl_tag, tags_pwl_dptr, tags_pwl_sgl, tags_pwl_len})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W + 128 + 1 + 19)
+  ) u_regs_pwl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_pwl_valid),
+      .ready(regs_pwl_ready),
+      .data ({regs_pwl_tag, regs_pwl_dptr, regs_pwl_sgl, regs_pwl_len})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W + 13)
+  ) u_rdma_req (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(rdma_seg_req_valid),
+      .ready(rdma_seg_req_ready),
+      .data ({rdma_seg_req_tag, rdma_seg_req_max})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W + 13)
+  ) u_wdma_req (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(wdma_seg_req_valid),
+      .ready(wdma_seg_req_ready),
+      .data ({wdma_seg_req_tag, wdma_seg_req_max})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(RSP_W)
+  ) u_rdma_rsp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(rdma_seg_rsp_valid),
+      .ready(rdma_seg_rsp_ready),
+      .data({
+        rdma_seg_rsp_addr,
+        rdma_seg_rsp_len,
+        rdma_seg_rsp_last,
+        rdma_seg_rsp_bucket,
+        rdma_seg_rsp_err,
+        rdma_seg_rsp_sc
+      })
+  );
+
+  nd_hs_chk #(
+      .WIDTH(RSP_W)
+  ) u_wdma_rsp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(wdma_seg_rsp_valid),
+      .ready(wdma_seg_rsp_ready),
+      .data({
+        wdma_seg_rsp_addr,
+        wdma_seg_rsp_len,
+        wdma_seg_rsp_last,
+        wdma_seg_rsp_bucket,
+        wdma_seg_rsp_err,
+        wdma_seg_rsp_sc
+      })
+  );
+
+  nd_hs_chk #(
+      .WIDTH(8 + 64 + 8)
+  ) u_ar (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(ptrwalk_arvalid),
+      .ready(ptrwalk_arready),
+      .data ({ptrwalk_arid, ptrwalk_araddr, ptrwalk_arlen})
+  );
+
+  // requests waiting for their answer, oldest first
+  localparam int PEND_MAX = 4;
+  logic [12:0] rdma_max_q[PEND_MAX];
+  logic [12:0] wdma_max_q[PEND_MAX];
+  int rdma_count;
+  int wdma_count;
+  logic [12:0] rdma_oldest;
+  logic [12:0] wdma_oldest;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdma_count <= 0;
+      wdma_count <= 0;
+    end else if (ctl_clear) begin
+      rdma_count <= 0;
+      wdma_count <= 0;
+    end else begin
+      automatic int rdma_next = rdma_count;
+      automatic int wdma_next = wdma_count;
+      if (rdma_seg_rsp_valid && rdma_seg_rsp_ready && rdma_next != 0) begin
+        for (int i = 0; i < PEND_MAX - 1; i++) rdma_max_q[i] = rdma_max_q[i+1];
+        rdma_next--;
+      end
+      if (wdma_seg_rsp_valid && wdma_seg_rsp_ready && wdma_next != 0) begin
+        for (int i = 0; i < PEND_MAX - 1; i++) wdma_max_q[i] = wdma_max_q[i+1];
+        wdma_next--;
+      end
+      if (rdma_seg_req_valid && rdma_seg_req_ready && rdma_next < PEND_MAX) begin
+        rdma_max_q[rdma_next] = rdma_seg_req_max;
+        rdma_next++;
+      end
+      if (wdma_seg_req_valid && wdma_seg_req_ready && wdma_next < PEND_MAX) begin
+        wdma_max_q[wdma_next] = wdma_seg_req_max;
+        wdma_next++;
+      end
+      rdma_count <= rdma_next;
+      wdma_count <= wdma_next;
+    end
+  end
+
+  assign rdma_oldest = rdma_max_q[0];
+  assign wdma_oldest = wdma_max_q[0];
+
+  rdma_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rdma_count < PEND_MAX)
+  else $error("%m: rdma requests pile up without answers");
+
+  wdma_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wdma_count < PEND_MAX)
+  else $error("%m: wdma requests pile up without answers");
+
+  rdma_rsp_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) rdma_seg_rsp_valid |-> rdma_count != 0)
+  else $error("%m: rdma answer with no request waiting");
+
+  wdma_rsp_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) wdma_seg_rsp_valid |-> wdma_count != 0)
+  else $error("%m: wdma answer with no request waiting");
+
+  rdma_rsp_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdma_seg_rsp_valid |-> rdma_seg_rsp_len != 0 && rdma_seg_rsp_len <= rdma_oldest)
+  else $error("%m: rdma segment length %0d for max %0d", rdma_seg_rsp_len, rdma_oldest);
+
+  wdma_rsp_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdma_seg_rsp_valid |-> wdma_seg_rsp_len != 0 && wdma_seg_rsp_len <= wdma_oldest)
+  else $error("%m: wdma segment length %0d for max %0d", wdma_seg_rsp_len, wdma_oldest);
+
+  // a segment that touches the host stays in one page, an error one touches nothing
+  rdma_rsp_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdma_seg_rsp_valid && !rdma_seg_rsp_bucket |-> {1'b0, rdma_seg_rsp_addr[11:0]} + rdma_seg_rsp_len <= 13'h1000)
+  else $error("%m: rdma segment crosses a page");
+
+  wdma_rsp_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdma_seg_rsp_valid && !wdma_seg_rsp_bucket |-> {1'b0, wdma_seg_rsp_addr[11:0]} + wdma_seg_rsp_len <= 13'h1000)
+  else $error("%m: wdma segment crosses a page");
+
+  rdma_err_bucket :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdma_seg_rsp_valid && rdma_seg_rsp_err |-> rdma_seg_rsp_bucket && rdma_seg_rsp_sc != 8'h00)
+  else $error("%m: rdma error segment without bucket or status");
+
+  wdma_err_bucket :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdma_seg_rsp_valid && wdma_seg_rsp_err |-> wdma_seg_rsp_bucket && wdma_seg_rsp_sc != 8'h00)
+  else $error("%m: wdma error segment without bucket or status");
+
+  // list reads: one line, own source, an ID is never reused while it is out
+  logic [63:0] ids_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ids_out <= '0;
+    end else begin
+      if (ptrwalk_rvalid && rd_rlast) ids_out[rd_rid[5:0]] <= 1'b0;
+      if (ptrwalk_arvalid && ptrwalk_arready) ids_out[ptrwalk_arid[5:0]] <= 1'b1;
+    end
+  end
+
+  ar_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ptrwalk_arvalid |-> ptrwalk_arlen == 8'd1 && ptrwalk_araddr[5:0] == 6'd0 && ptrwalk_arid[7:6] == 2'd1)
+  else $error("%m: list read is not one aligned 64-byte line of this source");
+
+  ar_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ptrwalk_arvalid && ptrwalk_arready |-> !ids_out[ptrwalk_arid[5:0]])
+  else $error("%m: list read ID %h reused while outstanding", ptrwalk_arid);
+
+  r_id_out :
+  assert property (@(posedge clk) disable iff (!rst_n) ptrwalk_rvalid |-> ids_out[rd_rid[5:0]])
+  else $error("%m: list read data for ID %h that is not outstanding", rd_rid);
+
+  idle_means_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ptrwalk_idle |-> ids_out == '0 && !ptrwalk_arvalid)
+  else $error("%m: idle with list reads outstanding");
+
+  // a clear comes only once the list reads have drained
+  clear_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |-> ptrwalk_idle)
+  else $error("%m: clear with list reads outstanding");
+
+  // a mover asks only for tags that have been loaded since reset
+  logic [NUM_TAGS-1:0] loaded;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded <= '0;
+    end else begin
+      if (tags_pwl_valid && tags_pwl_ready) loaded[tags_pwl_tag] <= 1'b1;
+      if (regs_pwl_valid && regs_pwl_ready) loaded[regs_pwl_tag] <= 1'b1;
+    end
+  end
+
+  rdma_req_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdma_seg_req_valid |-> loaded[rdma_seg_req_tag])
+  else $error("%m: rdma request for tag %0d that was never loaded", rdma_seg_req_tag);
+
+  wdma_req_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdma_seg_req_valid |-> loaded[wdma_seg_req_tag])
+  else $error("%m: wdma request for tag %0d that was never loaded", wdma_seg_req_tag);
+
+endmodule
+
+bind nd_ptrwalk nd_ptrwalk_chk #(
+    .NUM_TAGS(NUM_TAGS)
+) u_ptrwalk_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctl_clear          (ctl_clear),
+    .tags_pwl_valid     (tags_pwl_valid),
+    .tags_pwl_ready     (tags_pwl_ready),
+    .tags_pwl_tag       (tags_pwl_tag),
+    .tags_pwl_dptr      (tags_pwl_dptr),
+    .tags_pwl_sgl       (tags_pwl_sgl),
+    .tags_pwl_len       (tags_pwl_len),
+    .regs_pwl_valid     (regs_pwl_valid),
+    .regs_pwl_ready     (regs_pwl_ready),
+    .regs_pwl_tag       (regs_pwl_tag),
+    .regs_pwl_dptr      (regs_pwl_dptr),
+    .regs_pwl_sgl       (regs_pwl_sgl),
+    .regs_pwl_len       (regs_pwl_len),
+    .rdma_seg_req_valid (rdma_seg_req_valid),
+    .rdma_seg_req_ready (rdma_seg_req_ready),
+    .rdma_seg_req_tag   (rdma_seg_req_tag),
+    .rdma_seg_req_max   (rdma_seg_req_max),
+    .rdma_seg_rsp_valid (rdma_seg_rsp_valid),
+    .rdma_seg_rsp_ready (rdma_seg_rsp_ready),
+    .rdma_seg_rsp_addr  (rdma_seg_rsp_addr),
+    .rdma_seg_rsp_len   (rdma_seg_rsp_len),
+    .rdma_seg_rsp_last  (rdma_seg_rsp_last),
+    .rdma_seg_rsp_bucket(rdma_seg_rsp_bucket),
+    .rdma_seg_rsp_err   (rdma_seg_rsp_err),
+    .rdma_seg_rsp_sc    (rdma_seg_rsp_sc),
+    .wdma_seg_req_valid (wdma_seg_req_valid),
+    .wdma_seg_req_ready (wdma_seg_req_ready),
+    .wdma_seg_req_tag   (wdma_seg_req_tag),
+    .wdma_seg_req_max   (wdma_seg_req_max),
+    .wdma_seg_rsp_valid (wdma_seg_rsp_valid),
+    .wdma_seg_rsp_ready (wdma_seg_rsp_ready),
+    .wdma_seg_rsp_addr  (wdma_seg_rsp_addr),
+    .wdma_seg_rsp_len   (wdma_seg_rsp_len),
+    .wdma_seg_rsp_last  (wdma_seg_rsp_last),
+    .wdma_seg_rsp_bucket(wdma_seg_rsp_bucket),
+    .wdma_seg_rsp_err   (wdma_seg_rsp_err),
+    .wdma_seg_rsp_sc    (wdma_seg_rsp_sc),
+    .ptrwalk_arvalid    (ptrwalk_arvalid),
+    .ptrwalk_arready    (ptrwalk_arready),
+    .ptrwalk_arid       (ptrwalk_arid),
+    .ptrwalk_araddr     (ptrwalk_araddr),
+    .ptrwalk_arlen      (ptrwalk_arlen),
+    .ptrwalk_rvalid     (ptrwalk_rvalid),
+    .rd_rid             (rd_rid),
+    .rd_rlast           (rd_rlast),
+    .ptrwalk_idle       (ptrwalk_idle)
+);

@@ -1,0 +1,415 @@
+// PRP and SGL walker. Each tag keeps its data pointer and walk position in a
+// state RAM and two 64-byte list lines in a line store, and one walk pipeline
+// serves loads, the segment requests of both movers and arriving list lines.
+// A line is fetched as soon as the tag's older line slot is free, so a walk
+// at full rate always has the next eight PRP entries or four SGL descriptors
+// on chip, however many commands interleave.
+
+module nd_ptrwalk (
+    clk,
+    rst_n,
+    ctl_clear,
+    tags_pwl_valid,
+    tags_pwl_ready,
+    tags_pwl_tag,
+    tags_pwl_dptr,
+    tags_pwl_sgl,
+    tags_pwl_len,
+    regs_pwl_valid,
+    regs_pwl_ready,
+    regs_pwl_tag,
+    regs_pwl_dptr,
+    regs_pwl_sgl,
+    regs_pwl_len,
+    tags_abort_vec,
+    rdma_seg_req_valid,
+    rdma_seg_req_ready,
+    rdma_seg_req_tag,
+    rdma_seg_req_max,
+    rdma_seg_rsp_valid,
+    rdma_seg_rsp_ready,
+    rdma_seg_rsp_addr,
+    rdma_seg_rsp_len,
+    rdma_seg_rsp_last,
+    rdma_seg_rsp_bucket,
+    rdma_seg_rsp_err,
+    rdma_seg_rsp_sc,
+    wdma_seg_req_valid,
+    wdma_seg_req_ready,
+    wdma_seg_req_tag,
+    wdma_seg_req_max,
+    wdma_seg_rsp_valid,
+    wdma_seg_rsp_ready,
+    wdma_seg_rsp_addr,
+    wdma_seg_rsp_len,
+    wdma_seg_rsp_last,
+    wdma_seg_rsp_bucket,
+    wdma_seg_rsp_err,
+    wdma_seg_rsp_sc,
+    ptrwalk_arvalid,
+    ptrwalk_arready,
+    ptrwalk_arid,
+    ptrwalk_araddr,
+    ptrwalk_arlen,
+    ptrwalk_rvalid,
+    rd_rid,
+    rd_rdata,
+    rd_rresp,
+    rd_rlast,
+    ptrwalk_idle
+);
+
+  parameter NUM_IOQ = 128;
+  parameter NUM_TAGS = 1024;
+  parameter NUM_RD = 48;
+
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+  `include "nd_ptrwalk_defs.vh"
+
+  localparam NUM_IDS = 32;
+  localparam STAGES = 4;
+  localparam LINE_AW = TAG_W + 2;
+  localparam RSP_W = ADDR_W + SEG_W + 3 + SC_W;
+  localparam LOAD_W = TAG_W + DPTR_W + 1 + LEN_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ctl_clear;
+  input wire tags_pwl_valid;
+  output wire tags_pwl_ready;
+  input wire [TAG_W-1:0] tags_pwl_tag;
+  input wire [DPTR_W-1:0] tags_pwl_dptr;
+  input wire tags_pwl_sgl;
+  input wire [LEN_W-1:0] tags_pwl_len;
+  input wire regs_pwl_valid;
+  output wire regs_pwl_ready;
+  input wire [TAG_W-1:0] regs_pwl_tag;
+  input wire [DPTR_W-1:0] regs_pwl_dptr;
+  input wire regs_pwl_sgl;
+  input wire [LEN_W-1:0] regs_pwl_len;
+  input wire [NUM_TAGS-1:0] tags_abort_vec;
+  input wire rdma_seg_req_valid;
+  output wire rdma_seg_req_ready;
+  input wire [TAG_W-1:0] rdma_seg_req_tag;
+  input wire [SEG_W-1:0] rdma_seg_req_max;
+  output wire rdma_seg_rsp_valid;
+  input wire rdma_seg_rsp_ready;
+  output wire [ADDR_W-1:0] rdma_seg_rsp_addr;
+  output wire [SEG_W-1:0] rdma_seg_rsp_len;
+  output wire rdma_seg_rsp_last;
+  output wire rdma_seg_rsp_bucket;
+  output wire rdma_seg_rsp_err;
+  output wire [SC_W-1:0] rdma_seg_rsp_sc;
+  input wire wdma_seg_req_valid;
+  output wire wdma_seg_req_ready;
+  input wire [TAG_W-1:0] wdma_seg_req_tag;
+  input wire [SEG_W-1:0] wdma_seg_req_max;
+  output wire wdma_seg_rsp_valid;
+  input wire wdma_seg_rsp_ready;
+  output wire [ADDR_W-1:0] wdma_seg_rsp_addr;
+  output wire [SEG_W-1:0] wdma_seg_rsp_len;
+  output wire wdma_seg_rsp_last;
+  output wire wdma_seg_rsp_bucket;
+  output wire wdma_seg_rsp_err;
+  output wire [SC_W-1:0] wdma_seg_rsp_sc;
+  output wire ptrwalk_arvalid;
+  input wire ptrwalk_arready;
+  output wire [AXI_ID_W-1:0] ptrwalk_arid;
+  output wire [ADDR_W-1:0] ptrwalk_araddr;
+  output wire [AXI_LEN_W-1:0] ptrwalk_arlen;
+  input wire ptrwalk_rvalid;
+  input wire [AXI_ID_W-1:0] rd_rid;
+  input wire [DATA_W-1:0] rd_rdata;
+  input wire [1:0] rd_rresp;
+  input wire rd_rlast;
+  output wire ptrwalk_idle;
+
+  // ports
+  wire rdma_send_valid;
+  wire rdma_send_take;
+  wire [TAG_W-1:0] rdma_send_tag;
+  wire [SEG_W-1:0] rdma_send_max;
+  wire wdma_send_valid;
+  wire wdma_send_take;
+  wire [TAG_W-1:0] wdma_send_tag;
+  wire [SEG_W-1:0] wdma_send_max;
+  wire [RSP_W-1:0] rdma_rsp_data;
+  wire [RSP_W-1:0] wdma_rsp_data;
+
+  // pipeline
+  wire [STAGES-1:0] busy_valid;
+  wire [STAGES*TAG_W-1:0] busy_tags;
+  wire res_valid;
+  wire res_port;
+  wire [ACT_W-1:0] res_action;
+  wire [ADDR_W-1:0] res_addr;
+  wire [SEG_W-1:0] res_len;
+  wire res_last;
+  wire res_bucket;
+  wire res_err;
+  wire [SC_W-1:0] res_sc;
+  wire wake;
+  wire line_rd_en;
+  wire [LINE_AW-1:0] line_rd_addr;
+  wire [DATA_W-1:0] line_rd_data;
+
+  // fetch
+  wire alloc_valid;
+  wire alloc_ready;
+  wire [TAG_W-1:0] alloc_tag;
+  wire alloc_slot;
+  wire [LINE_ADDR_W-1:0] alloc_line;
+  wire fill_valid;
+  wire fill_take;
+  wire [TAG_W-1:0] fill_tag;
+  wire fill_slot;
+  wire fill_err;
+  wire line_wr_en;
+  wire [LINE_AW-1:0] line_wr_addr;
+  wire [DATA_W-1:0] line_wr_data;
+  wire fetch_idle;
+
+  wire [RSP_W-1:0] res_data = {res_addr, res_len, res_last, res_bucket, res_err, res_sc};
+
+  // Loads pass a register slice first, so their ready does not depend on
+  // the tag comparisons of the pick.
+  wire tags_load_valid;
+  wire tags_load_take;
+  wire [TAG_W-1:0] tags_load_tag;
+  wire [DPTR_W-1:0] tags_load_dptr;
+  wire tags_load_sgl;
+  wire [LEN_W-1:0] tags_load_len;
+  wire regs_load_valid;
+  wire regs_load_take;
+  wire [TAG_W-1:0] regs_load_tag;
+  wire [DPTR_W-1:0] regs_load_dptr;
+  wire regs_load_sgl;
+  wire [LEN_W-1:0] regs_load_len;
+
+  nd_skid #(
+      .WIDTH(LOAD_W)
+  ) u_tags_load (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (tags_pwl_valid),
+      .in_ready (tags_pwl_ready),
+      .in_data  ({tags_pwl_tag, tags_pwl_dptr, tags_pwl_sgl, tags_pwl_len}),
+      .out_valid(tags_load_valid),
+      .out_ready(tags_load_take),
+      .out_data ({tags_load_tag, tags_load_dptr, tags_load_sgl, tags_load_len})
+  );
+
+  nd_skid #(
+      .WIDTH(LOAD_W)
+  ) u_regs_load (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (regs_pwl_valid),
+      .in_ready (regs_pwl_ready),
+      .in_data  ({regs_pwl_tag, regs_pwl_dptr, regs_pwl_sgl, regs_pwl_len}),
+      .out_valid(regs_load_valid),
+      .out_ready(regs_load_take),
+      .out_data ({regs_load_tag, regs_load_dptr, regs_load_sgl, regs_load_len})
+  );
+
+  nd_ptrwalk_port #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_rdma_port (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctl_clear),
+      .req_valid (rdma_seg_req_valid),
+      .req_ready (rdma_seg_req_ready),
+      .req_tag   (rdma_seg_req_tag),
+      .req_max   (rdma_seg_req_max),
+      .send_valid(rdma_send_valid),
+      .send_take (rdma_send_take),
+      .send_tag  (rdma_send_tag),
+      .send_max  (rdma_send_max),
+      .res_valid (res_valid && res_port == PORT_RDMA),
+      .res_action(res_action),
+      .res_data  (res_data),
+      .wake      (wake),
+      .rsp_valid (rdma_seg_rsp_valid),
+      .rsp_ready (rdma_seg_rsp_ready),
+      .rsp_data  (rdma_rsp_data)
+  );
+
+  nd_ptrwalk_port #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_wdma_port (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctl_clear),
+      .req_valid (wdma_seg_req_valid),
+      .req_ready (wdma_seg_req_ready),
+      .req_tag   (wdma_seg_req_tag),
+      .req_max   (wdma_seg_req_max),
+      .send_valid(wdma_send_valid),
+      .send_take (wdma_send_take),
+      .send_tag  (wdma_send_tag),
+      .send_max  (wdma_send_max),
+      .res_valid (res_valid && res_port == PORT_WDMA),
+      .res_action(res_action),
+      .res_data  (res_data),
+      .wake      (wake),
+      .rsp_valid (wdma_seg_rsp_valid),
+      .rsp_ready (wdma_seg_rsp_ready),
+      .rsp_data  (wdma_rsp_data)
+  );
+
+  assign {rdma_seg_rsp_addr, rdma_seg_rsp_len, rdma_seg_rsp_last, rdma_seg_rsp_bucket,
+          rdma_seg_rsp_err, rdma_seg_rsp_sc} = rdma_rsp_data;
+  assign {wdma_seg_rsp_addr, wdma_seg_rsp_len, wdma_seg_rsp_last, wdma_seg_rsp_bucket,
+          wdma_seg_rsp_err, wdma_seg_rsp_sc} = wdma_rsp_data;
+
+  // ---------------------------------------------------------------------
+  // w0: pick one operation whose tag is not in the pipeline
+
+  function tag_in_pipe;
+    input [TAG_W-1:0] tag;
+    input [STAGES-1:0] valid;
+    input [STAGES*TAG_W-1:0] tags;
+    integer stage;
+    begin
+      tag_in_pipe = 1'b0;
+      for (stage = 0; stage < STAGES; stage = stage + 1) begin
+        if (valid[stage] && tags[stage*TAG_W+:TAG_W] == tag) begin
+          tag_in_pipe = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  wire open_w0 = !ctl_clear;
+  wire fill_ok_w0 = open_w0 && fill_valid && !tag_in_pipe(fill_tag, busy_valid, busy_tags);
+  wire tags_ok_w0 = open_w0 && tags_load_valid && !tag_in_pipe(
+      tags_load_tag, busy_valid, busy_tags
+  );
+  wire regs_ok_w0 = open_w0 && regs_load_valid && !tag_in_pipe(
+      regs_load_tag, busy_valid, busy_tags
+  );
+
+  // A request must never overtake the load of its tag. Loads win over
+  // requests, and a load whose tag is in the pipeline holds back requests of
+  // that tag as well. Only a load in the second entry of a full slice could
+  // be passed, so requests wait while a slice is full.
+  wire load_hold = (tags_load_valid && !tags_pwl_ready) || (regs_load_valid && !regs_pwl_ready);
+  wire rdma_ok_w0 = open_w0 && rdma_send_valid && !load_hold && !tag_in_pipe(
+      rdma_send_tag, busy_valid, busy_tags
+  );
+  wire wdma_ok_w0 = open_w0 && wdma_send_valid && !load_hold && !tag_in_pipe(
+      wdma_send_tag, busy_valid, busy_tags
+  );
+
+  // Fills go first because they free read IDs, then loads, which dispatch
+  // sends at most every other cycle, then the two ports.
+  wire load_w0 = tags_ok_w0 || regs_ok_w0;
+
+  assign fill_take = fill_ok_w0;
+  assign tags_load_take = tags_ok_w0 && !fill_ok_w0;
+  assign regs_load_take = regs_ok_w0 && !fill_ok_w0 && !tags_ok_w0;
+  assign rdma_send_take = rdma_ok_w0 && !fill_ok_w0 && !load_w0;
+  assign wdma_send_take = wdma_ok_w0 && !fill_ok_w0 && !load_w0 && !rdma_ok_w0;
+
+  wire op_valid_w0 = fill_ok_w0 || load_w0 || rdma_ok_w0 || wdma_ok_w0;
+  wire [OP_W-1:0] op_type_w0 = fill_ok_w0 ? OP_FILL : load_w0 ? OP_LOAD : OP_SEG;
+  wire [TAG_W-1:0] op_tag_w0 = fill_ok_w0 ? fill_tag : tags_ok_w0 ? tags_load_tag :
+      regs_ok_w0 ? regs_load_tag : rdma_ok_w0 ? rdma_send_tag : wdma_send_tag;
+  wire op_port_w0 = rdma_ok_w0 ? PORT_RDMA : PORT_WDMA;
+  wire [SEG_W-1:0] op_max_w0 = rdma_ok_w0 ? rdma_send_max : wdma_send_max;
+  wire [DPTR_W-1:0] op_dptr_w0 = tags_ok_w0 ? tags_load_dptr : regs_load_dptr;
+  wire op_sgl_w0 = tags_ok_w0 ? tags_load_sgl : regs_load_sgl;
+  wire [LEN_W-1:0] op_len_w0 = tags_ok_w0 ? tags_load_len : regs_load_len;
+
+  nd_ptrwalk_pipe #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_pipe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (ctl_clear),
+      .op_valid_w0 (op_valid_w0),
+      .op_type_w0  (op_type_w0),
+      .op_tag_w0   (op_tag_w0),
+      .op_port_w0  (op_port_w0),
+      .op_max_w0   (op_max_w0),
+      .op_slot_w0  (fill_slot),
+      .op_err_w0   (fill_err),
+      .op_dptr_w0  (op_dptr_w0),
+      .op_sgl_w0   (op_sgl_w0),
+      .op_len_w0   (op_len_w0),
+      .busy_valid  (busy_valid),
+      .busy_tags   (busy_tags),
+      .abort_vec   (tags_abort_vec),
+      .line_rd_en  (line_rd_en),
+      .line_rd_addr(line_rd_addr),
+      .line_rd_data(line_rd_data),
+      .res_valid   (res_valid),
+      .res_port    (res_port),
+      .res_action  (res_action),
+      .res_addr    (res_addr),
+      .res_len     (res_len),
+      .res_last    (res_last),
+      .res_bucket  (res_bucket),
+      .res_err     (res_err),
+      .res_sc      (res_sc),
+      .wake        (wake),
+      .alloc_valid (alloc_valid),
+      .alloc_ready (alloc_ready),
+      .alloc_tag   (alloc_tag),
+      .alloc_slot  (alloc_slot),
+      .alloc_line  (alloc_line)
+  );
+
+  // two 64-byte lines per tag, 32 bytes a word
+  nd_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(4 * NUM_TAGS)
+  ) u_lines (
+      .clk    (clk),
+      .wr_en  (line_wr_en),
+      .wr_addr(line_wr_addr),
+      .wr_data(line_wr_data),
+      .wr_mask({DATA_W{1'b1}}),
+      .rd_en  (line_rd_en),
+      .rd_addr(line_rd_addr),
+      .rd_data(line_rd_data)
+  );
+
+  nd_ptrwalk_fetch #(
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_IDS (NUM_IDS)
+  ) u_fetch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (ctl_clear),
+      .alloc_valid    (alloc_valid),
+      .alloc_ready    (alloc_ready),
+      .alloc_tag      (alloc_tag),
+      .alloc_slot     (alloc_slot),
+      .alloc_line     (alloc_line),
+      .fill_valid     (fill_valid),
+      .fill_take      (fill_take),
+      .fill_tag       (fill_tag),
+      .fill_slot      (fill_slot),
+      .fill_err       (fill_err),
+      .ptrwalk_arvalid(ptrwalk_arvalid),
+      .ptrwalk_arready(ptrwalk_arready),
+      .ptrwalk_arid   (ptrwalk_arid),
+      .ptrwalk_araddr (ptrwalk_araddr),
+      .ptrwalk_arlen  (ptrwalk_arlen),
+      .ptrwalk_rvalid (ptrwalk_rvalid),
+      .rd_rid         (rd_rid),
+      .rd_rdata       (rd_rdata),
+      .rd_rresp       (rd_rresp),
+      .rd_rlast       (rd_rlast),
+      .line_wr_en     (line_wr_en),
+      .line_wr_addr   (line_wr_addr),
+      .line_wr_data   (line_wr_data),
+      .fetch_idle     (fetch_idle)
+  );
+
+  assign ptrwalk_idle = fetch_idle;
+
+endmodule
