@@ -1,8 +1,551 @@
 Nanded-NVMe microarchitecture
 =============================
 
-.. The overview sections are filled in as the units land; the unit
-   interfaces below are fixed first and every unit is built against them.
+Nanded-NVMe is built from eleven units, the two host bus multiplexers and a
+reset synchronizer, all on the one clock ``clk`` and wired together in
+``rtl/top/nd_top.v``. A command passes the units in a fixed order. nd_regs
+checks a doorbell and commits it to nd_qctx, nd_sqarb picks an SQ that has
+work, nd_sqfetch reads a burst of SQEs into its fetch buffer, and nd_tags
+gives each SQE a tag, decodes it and dispatches it to the back end or to the
+firmware mailbox. The data of a Write is read from host memory by nd_rdma and
+the data of a Read is written by nd_wdma, and both movers get their host
+addresses from the pointer walker nd_ptrwalk. When every event a command waits
+for has arrived, nd_tags hands its completion record to nd_cq, which writes
+the CQE or parks the tag until the CQ has room, and nd_irq sends the MSI-X
+message once the CQE write has its response. nd_ctl runs enable, controller
+reset, shutdown and queue deletion.
+
+=========== ===================================== ==============================
+Unit        Job                                   Main storage
+=========== ===================================== ==============================
+nd_regs     BAR0 and firmware registers, doorbell MSI-X table, mailbox, data
+            check, MSI-X table, firmware mailbox, buffer, event queue
+            transfers and events
+nd_qctx     context of every SQ and CQ            static fields in RAM, pointers
+                                                  in flops
+nd_sqarb    one SQ grant per cycle, credits       candidates, credit counters
+nd_sqfetch  SQE bursts, in-order retire           16 x 512 B fetch buffer
+nd_tags     tags, decode, dispatch, join, aborts  command table, join vectors
+nd_ptrwalk  PRP and SGL walk                      walk state and two list lines
+                                                  per tag
+nd_rdma     host-to-device data                   reorder buffer
+nd_wdma     device-to-host data                   beat queue, burst buffer,
+                                                  write tracker
+nd_cq       CQE posting, holding lists, drain     link RAM, outstanding writes
+nd_irq      coalescing, MSI-X writes, pending     per-vector counts and timers
+nd_ctl      CSTS, enable, drain, shutdown,        two state machines
+            queue deletion
+=========== ===================================== ==============================
+
+Control state is reset and RAM contents are not. At the end of a controller
+reset ``ctl_clear`` puts the control state of every unit back to its reset
+value, except AQA, ASQ, ACQ, the MSI-X table and the firmware configuration.
+Wherever two requests can meet on one resource the RTL fixes the winner, and
+:doc:`interface` lists the outcomes seen at the ports.
+
+Registers and doorbells
+-----------------------
+
+nd_regs serves both AXI4-Lite slaves, whose maps are in :doc:`regmap`. On each
+slave AW and W have a holding register of their own, so both are ready outside
+reset whatever the other channel does, and a write fires as soon as both
+halves are present and the B register is free. The host can therefore ring a
+doorbell every cycle as long as it takes the B responses. Reads run one at a
+time.
+
+A doorbell passes two stages in ``nd_regs_db``.
+
+===== ======================================================================
+Stage Work
+===== ======================================================================
+L     register the decoded doorbell and look the queue up in nd_qctx
+      (exists, size, CQ head and tail)
+C     check the answer, then commit the value to nd_qctx or drop it with an
+      event
+===== ======================================================================
+
+A doorbell is dropped with EV_DB_REG while CSTS.RDY is 0 or when the queue
+does not exist, and with EV_DB_VALUE when the value is above the size or a CQ
+head lies outside the posted range, which runs from the current head to the
+tail along the ring. The commit of one doorbell falls in the lookup cycle of
+the next, and nd_qctx includes same-cycle writes in its answer, so two
+doorbells to one queue in consecutive cycles see each other.
+
+The MSI-X table keeps the address and data dwords of each vector in one RAM
+and the mask bits in flops. nd_irq needs every mask at once, and vector
+control reads then need no RAM slot. nd_irq owns the table read port whenever
+it asks, and BAR0 reads take the cycles it leaves free.
+
+On the firmware side nd_regs holds the mailbox (a RAM FIFO of 32 SQEs with
+their tag and SQID), the completion post into nd_tags, the event queue (32
+events in flops, up to five sources packed in a fixed order per cycle, a
+sticky overflow bit), queue creation, deletion and abort requests, the
+configuration registers, and the transfer engine with its 4 KiB data buffer. A
+transfer loads the walker through ``regs_pwl`` and then either queues an H2D
+job for nd_rdma or streams the buffer to nd_wdma as one packet. nd_rdma owns
+the buffer write port and the stream owns its read port whenever they need
+them, and firmware dword accesses take the cycles left over.
+
+Queue context
+-------------
+
+nd_qctx keeps the admin pair in flops, loaded from AQA, ASQ and ACQ by
+``ctl_load_admin``, so the I/O tables are exactly NUM_IOQ deep. Static fields
+are written only at creation. Each client that reads them has a RAM of its
+own, so a doorbell check never delays a CQ lookup. The dynamic pointers have
+one writer each and live in flop arrays (``nd_qctx_ptrs``).
+
+======================== ================================ ==================
+Field                    Held in                          Written by
+======================== ================================ ==================
+SQ and CQ size           RAM of the doorbell check        creation
+SQ base, size, CQID      RAM of nd_sqfetch                creation
+CQ base, size, vector,   RAM of nd_cq                     creation
+IEN
+SQ class                 flops                            creation
+valid bits               flops                            creation, deletion,
+                                                          controller reset
+SQ tail                  flops                            doorbell
+SQ fetch head            flops                            nd_sqfetch
+SQ consumed head         flops                            nd_sqfetch
+CQ head                  flops                            doorbell
+CQ tail and phase        flops                            nd_cq
+======================== ================================ ==================
+
+Every read port registers its entry with the writes of the request cycle
+already applied. A RAM returns old data on a same-address write, so a read of
+the admin pair or of a queue created in the same cycle is answered from an
+override register instead. The SQ work vector is registered from the
+next-state tail and fetch head of every valid SQ. A creation wins over a
+same-cycle pointer write or disable of the same queue, and ``ctl_clear`` wins
+over everything.
+
+Arbitration and credits
+-----------------------
+
+nd_sqarb has two stages and makes one decision per cycle. Stage 1 removes the
+queues that have a grant in flight from the work vector and registers one
+candidate per group with a round-robin pick from the group's pointer. The
+groups are the admin SQ and either all I/O SQs together (CC.AMS = 0) or the
+urgent, high, medium and low classes (CC.AMS = 1). Stage 1 also finds the
+candidate that follows the one being granted, so a group can win every cycle.
+Stage 2 takes admin first, then urgent, then the weighted round robin over
+high, medium and low, checks the credits of the winner's class and registers
+the grant. ``ctl_stop_all`` holds back every grant and ``ctl_stop_io`` every
+grant but admin. The weights are 0's based, so a class takes weight + 1 grants
+before it passes the turn. The burst granted is 2^AB SQEs (8 for AB = 3 or
+more), cut to the tags the class may take.
+
+A work-vector change reaches the grant in 2 cycles. The queue stays masked
+from the grant until ``sqfetch_done`` names it, which keeps one SQ from
+getting two fetch decisions computed from one head. nd_sqarb registers CC.AMS
+and the SQ classes, so a change takes effect one cycle later. They change only
+while the controller is disabled or the queue is empty, and the register takes
+them off the candidate search.
+
+Two credits gate the grant, tags and fetch slots. Admin and urgent each have a
+reserve of their own, ``max(1, NUM_TAGS / 128)`` tags and one fetch slot, and
+every class draws on the shared pool first. A class may take tags (or fetch
+slots) only if the free count minus what is left of each other class's reserve
+is above zero. In round-robin mode nothing is granted as urgent, so the urgent
+reserve is open to every I/O queue. The counters take a grant's whole burst
+and one slot at the grant, and get them back from the refund of SQEs that were
+not fetched (``sqfetch_rfd``), from every tag free and from every slot
+release.
+
+As an example take 1,024 tags (a reserve of 8) with 12 tags free, admin
+holding 3 tags and urgent holding none. What is left of the reserves is 5 for
+admin and 8 for urgent.
+
+===================== ================ =========================
+Class                 Free minus       Outcome
+                      reserves left
+===================== ================ =========================
+normal, weighted      12 - 5 - 8 = -1  waits
+urgent                12 - 5 = 7       burst of up to 7
+admin                 12 - 8 = 4       burst of up to 4
+normal, round robin   12 - 5 = 7       burst of up to 7
+===================== ================ =========================
+
+SQE fetch
+---------
+
+nd_sqfetch turns a grant into one host read of up to 8 SQEs.
+
+===== =====================================================================
+Stage Work
+===== =====================================================================
+F0    take the grant, read the SQ context (base, size, tail, fetch head)
+F1    size the burst from the answer
+F2    count the SQEs into the queue's count in nd_tags, take the next slot
+      of the 16-slot ring, present AR (or queue it), refund unused credits
+F3    write the new fetch head to nd_qctx from a register
+F4    pulse ``sqfetch_done``
+===== =====================================================================
+
+The burst is the smallest of the granted burst, 8 - (head mod 8), the entries
+present and the entries before the wrap. The second term keeps every read
+inside one 512-byte block, so no read crosses a 4 KiB page either. Take head
+60 of a 64-entry SQ with the tail at 3 and a granted burst of 8. There are 7
+entries present, 4 to the end of the block and 4 before the wrap, so we read 4
+SQEs at offsets 0xF00 to 0xFFF of the queue and the new fetch head is 0. The
+next grant reads the 3 entries at 0 to 2. With head 1 and tail 9 the first
+read takes 7 SQEs (offsets 0x040 to 0x1FF) and the second takes 1.
+
+The fetch head is written at grant + 3 from a register, because in nd_qctx it
+feeds the work compare of every SQ, and done follows at grant + 4. With the
+two arbiter stages in front, one queue can be re-granted every 7 cycles. The
+grant to AR takes 2 cycles. AR leaves straight from F2 when nothing waits in
+front of it, and a grant is taken only while the 4-entry AR queue has room for
+every grant in flight.
+
+Read data lands in the fetch buffer at slot x 16 + beat, in any order. Slots
+retire in ring order, so every queue's SQEs reach nd_tags in order. Retire
+reads the low and then the high half of an SQE, and hands one SQE to nd_tags
+per two cycles. When the last SQE of a slot is taken, the slot is freed and
+the queue's consumed head is written. That is the head CQEs report, so the
+host never gets back a slot whose entry has not been read. A read that returns
+SLVERR or DECERR is dropped when its slot reaches the front of the ring, so
+its side effects keep ring order. Its SQEs leave the queue count, their
+credits come back, CSTS.CFS is set and EV_SQ_FETCH_ERR is posted. Credit
+returns wait in per-class counters, because a refund, a dropped read and a
+retiring slot can fall in one cycle.
+
+Command table
+-------------
+
+nd_tags owns the NUM_TAGS tags. Fresh tags are counted out of a counter after
+reset, so no initialization pass is needed, and freed tags come back through a
+RAM FIFO. Dispatch has two stages.
+
+===== ======================================================================
+Stage Work
+===== ======================================================================
+S1    decode the SQE as it is taken, write the table entry, then either put
+      the SQE in the firmware mailbox or load its data pointer into
+      nd_ptrwalk
+S2    queue the H2D job in nd_rdma if the command is a Write, then present
+      the back end command
+===== ======================================================================
+
+The back end thus never sees a tag before its data pointer is loaded, and the
+H2D job of a Write is queued before the back end sees the command. Read, Write
+and Flush on an I/O queue with an active NSID (Flush also FFFFFFFFh), a length
+within MDTS, PSDT 00b, 01b or 10b and FUSE 00b go to the back end. Everything
+else goes to the mailbox unchanged.
+
+The command table is three RAMs read together with one address. One holds
+SQID, CQID, CID, the firmware flag and the error code of nd_rdma, one the back
+end or firmware status with DW0 and DW1, and one the error code of nd_wdma.
+Each has a write bypass, so the join can read a tag in the cycle its last
+status lands. Where two writers share a RAM port one waits a cycle. An nd_rdma
+error holds back a new entry, and a back end done holds back a firmware post,
+because ``be_done_ready`` is always high.
+
+Flop vectors hold what each tag still waits for: the back end done, the finish
+of its mover, the firmware post, and the finish of each firmware transfer that
+has started on it. The join therefore needs no RAM read. In the cycle the last
+awaited event arrives the table read starts with that tag, and the table
+output register is the completion record. Replay requests of nd_cq take the
+read port first. Tags that finish while the port is taken wait in a pending
+vector and leave in round-robin order, picked in groups of 32 because a flat
+find-first over 1,024 bits would not fit one cycle. The status of the record
+is a transfer error of the walker or a mover, else an abort (07h, or 08h for
+SQ deletion), else the back end or firmware status.
+
+A second copy of each tag's SQID, CID and credit class sits in a queue table.
+Its read port serves tag frees first, which return the credit class to
+nd_sqarb and lower the queue count, and the abort scan in every other cycle.
+The scan walks the table one entry per free cycle and marks live tags of the
+target (SQID and CID, or SQID). New entries written while a scan runs, or for
+an SQ being deleted, are matched as they go in. A controller reset marks every
+tag at once. The per-queue count rises by the SQEs of each fetch when it is
+issued, falls by the SQEs of a failed read and by one at every tag free, and
+so covers SQEs still in the fetch buffer.
+
+Pointer walker
+--------------
+
+nd_ptrwalk returns, in order, the segments of a tag's transfer. Each tag has a
+walk state word in RAM (remaining length, the current data source, the next
+list address and length, two list line slots and the failure code) and two
+64-byte list lines in a line store, which in the default build is 1,024 x 128
+bytes (128 KiB). The Nanded-NVMe architecture (section Pointer walker) planned
+16 shared list windows instead. They thrash as soon as more than 16 large
+Reads interleave packet by packet, so every tag now has its own lines. A line
+is refilled as soon as the walk leaves it, so a walk at full rate always has
+the next eight PRP entries or four SGL descriptors on chip, however many
+commands interleave.
+
+One five-stage pipeline serves data pointer loads, the segment requests of
+both movers and returning list lines.
+
+===== ======================================================================
+Stage Work
+===== ======================================================================
+w0    pick one operation whose tag is not in w1 to w4, read its walk state
+w1    read the line-store word of the entry the walk is at
+w2    decode a load, place an arrived line, or pick the segment kind (data,
+      bucket, error, skip, wait)
+w3    size the segment, add the low address halves, find the next line to
+      fetch
+w4    add the high halves, start a list fetch, write the state back, answer
+      the port
+===== ======================================================================
+
+Fills go first at w0 because they free read IDs, then loads, then the nd_rdma
+and nd_wdma ports. A request never overtakes the load of its tag. Each port
+has one request in flight and answers about 6 cycles after the request. A
+request that meets a line still on the bus parks until a fill arrives and is
+then sent again, and one that meets a descriptor to skip is sent again at
+once.
+
+A segment ends at the request's maximum, the end of the transfer, the end of
+the current descriptor or, for data, the end of a 4 KiB page. The first PRP
+segment starts at the PRP1 offset. PRP2 is the second page for a transfer
+within two pages and a list pointer otherwise. When a list line is the last
+one of its page and more entries remain than the line holds, its last entry
+chains to the next list page. With PRP2 at 0x5000FC0 and 20 entries still to
+go, the line holds seven data entries and a chain pointer, and the next line
+comes from the page the pointer names. For an SGL, a Segment or Last Segment
+descriptor redirects the list, an SGL longer than the transfer is cut at the
+transfer length, and a bit bucket in a Read becomes a bucket segment. A bit
+bucket in a Write is skipped as length 0, which is what the NVMe base
+specification gives for a source buffer (see :doc:`interface`), rather than
+failed with 11h as the Nanded-NVMe architecture (section Errors) had it.
+
+List reads use 32 read IDs. A fetch takes an ID and the tag's free line slot
+before its AR goes out. It keeps the ID until the walk pipeline takes the
+fill, and the slot until the walk has left the line. Once a walk has failed (a
+bad offset, a bad descriptor, a short SGL or an error on a list read) every
+later segment of the tag is an error segment with the code, and a tag with its
+abort mark set gets bucket segments, so a mover always reaches the last byte.
+
+Host-to-device mover
+--------------------
+
+nd_rdma serves one job queue, holding the Writes of nd_tags and the firmware
+transfers in the order it accepted them. For the oldest job it asks the walker
+for up to 4 KiB at a time and cuts each segment into reads that stay inside a
+512-byte block. A segment of 0x300 bytes at 0x80170, for example, becomes
+reads of 5, 16 and 4 beats. Each read takes the next slot of the reorder ring
+and is issued only when one is free, and the slot number is its ARID[5:0].
+Returning beats are written at slot x 16 + beat.
+
+Slots leave in issue order once all their beats are back, one beat per cycle,
+into a realigner (``nd_rdma_pack``) that packs the bytes from byte 0 of the
+H2D packet and sets TKEEP on the last beat. A firmware job writes firmware
+buffer words with byte strobes instead. A bucket or error segment, an abort
+mark or an earlier read error of the job makes the issue stage take a slot
+without a read, so the end of the job still reaches the realigner in order.
+The realigner then ends the packet with TLAST and TUSER, swallows the rest of
+the job and reports the finish with the error code. The last slot of a job
+waits while the job's walk is still being asked for, so the finish never lets
+the tag go ahead of a segment request.
+
+Device-to-host mover
+--------------------
+
+nd_wdma takes whole packets from one source at a time, the back end or the
+firmware buffer, and queues their beats in a 64-beat RAM FIFO. It asks the
+walker only for bytes that have arrived. While a packet is still coming in it
+asks each time 1 KiB has arrived that it has not asked for yet, and for the
+rest when the last beat is in. The position of each tag lives in the walker's
+state, so nd_wdma keeps no per-tag offset.
+
+``nd_wdma_pack`` holds the current input beat in a register and looks at the
+queue head as the next one, so every output beat is one rotate of the two.
+Each segment becomes bursts that end at 512-byte host boundaries, and a burst
+is written whole into the 2 KiB burst buffer before it is queued. AW is
+presented only with a whole burst in the buffer, and its beats are read into a
+short W queue ahead of the AW handshake, so W follows AW without gaps. At most
+two bursts wait for their W beats, so data AWs never fill the write
+multiplexer's order queue and a CQE or MSI-X address behind them is taken at
+once. Dropped segments (bucket, error, abort, or a tag whose earlier write
+failed) are consumed at one beat per cycle.
+
+Every AW enters a 64-entry in-order tracker with its tag and a flag for the
+command's last burst. When a command's last byte is consumed without a write
+of its own, nd_wdma pushes a data-less last entry, which retires as soon as
+the responses ahead of it have returned. B responses that arrive while such an
+entry is at the head wait in a queue. The in-order responses give each
+command's finish and error, and a command with no write at all still finishes.
+
+Completion engine
+-----------------
+
+nd_cq runs the records of nd_tags, which sends replays ahead of fresh records,
+through four stages.
+
+===== ======================================================================
+Stage Work
+===== ======================================================================
+C0    register the record, read the CQ context and the consumed head of the
+      record's SQ
+C1    hold the context and apply the head doorbells and own tail writes
+      that commit while the record waits here
+C2    decide with the live head, which includes a head doorbell committing
+      in that cycle. Park if the CQ is full, or if the record is fresh and
+      the CQ has parked tags or a replay in flight. Otherwise take slot tail
+      with the current phase and write tail + 1 back (0 with the phase
+      inverted at the wrap)
+C3    present the CQE write address, and push the beat into a W queue and
+      the entry into the outstanding FIFO
+===== ======================================================================
+
+A stalled C2 decision is taken again every cycle with the newest head. Both
+successors of the tail are formed in C1, so back-to-back records to one CQ
+take consecutive slots. The CQE address adds the slot into bit 12 and up only,
+because the base is page aligned. The outstanding FIFO holds 64 CQE writes. On
+each B response the tag is freed, and with IEN set and an OKAY response the
+vector goes to nd_irq one cycle later. An error response sets CSTS.CFS and
+posts EV_CQE_WR_ERR instead.
+
+A parked tag joins its CQ's holding list. Head, tail and count of each list
+are flops and the links sit in a RAM of NUM_TAGS entries, so the lists hold
+every tag and never back-pressure the join. A CQ is marked for draining when a
+head doorbell commits on it while it has parked tags or a replay in flight,
+and when a fresh record parks although the live head leaves room. The drain
+engine picks a marked CQ round robin, takes its list head and asks nd_tags to
+replay that tag. It keeps one replay in flight per CQ, from the request until
+the record leaves C2, and the pick skips the CQ popped that cycle, whose new
+list head arrives from the link RAM a cycle later. A replay that still finds
+the CQ full goes back on the front of its list. The rules and the cases they
+cover are in :doc:`protocol`.
+
+Interrupts
+----------
+
+nd_irq counts CQE responses per vector. A vector with coalescing on fires when
+its count passes the threshold or its timer expires. Vector 0 and vectors with
+coalescing disabled fire on every CQE. The timers are swept from a 100 us
+prescaler, one vector per cycle. The configuration survives a controller
+reset.
+
+When an unmasked vector fires and the message queue has room, nd_irq reads its
+MSI-X table entry in the same cycle, addressed from the vector that nd_cq
+registered. The answer goes into a 4-entry message queue whose room was taken
+when the read went out. The message AW leaves from that queue, and its single
+beat waits apart in a W queue. A fire that cannot be served at once, or any
+fire on a masked vector, sets the vector's pending bit, and events of a vector
+that wait for the same message merge into it. Pending bits of unmasked vectors
+are scanned lowest vector first and served one per cycle when the table port
+is free. The PBA shows the pending bits of masked vectors. A 64-entry tracker
+keeps the vector of every message until its B response, and an error response
+sets CSTS.CFS and posts EV_MSIX_WR_ERR.
+
+Control
+-------
+
+nd_ctl has one state machine for enable, controller reset and shutdown, and a
+second one for queue deletions, so a deletion can finish while the host resets
+or shuts down the controller.
+
+========== ================================== ==============================
+State      Entered                            Action
+========== ================================== ==============================
+IDLE       after reset or a drain             nothing is granted
+FAIL       CC.EN set with a bad setting       CSTS.CFS set, RDY stays 0
+READY      CC.EN set with good settings       admin pair loaded, RDY set a
+                                              cycle later
+SHN_WAIT   CC.SHN written                     SHST 01b, I/O fetch stopped,
+                                              firmware asked, then a wait for
+                                              its acknowledge and for every
+                                              tag in use to sit with
+                                              firmware
+SHN_DONE   shutdown finished                  SHST 10b
+DRAIN      CC.EN cleared while running        every tag aborted, completions
+                                              discarded, firmware asked to
+                                              release its tags, then a wait
+                                              until every unit is idle,
+                                              ``ctl_clear`` and RDY 0
+========== ================================== ==============================
+
+An SQ deletion disables the SQ and marks its tags with 08h at once, then waits
+for the queue count in nd_tags to reach 0. A CQ deletion waits until the CQ
+has no parked tag, no record in nd_cq and no CQE write outstanding, then
+disables it. Every wait starts 16 cycles after the stop, because a grant made
+just before a stop shows in the fetch count only about six cycles later.
+
+Host bus
+--------
+
+The read multiplexer passes AR in fixed priority (nd_sqfetch, nd_ptrwalk,
+nd_rdma) through a register slice. nd_sqfetch and nd_ptrwalk are bounded by 16
+and 32 reads outstanding, so nd_rdma cannot starve. R comes back through one
+register and is steered by RID[7:6]. The write multiplexer passes AW in fixed
+priority (nd_irq, nd_cq, nd_wdma) through a register slice and queues the
+source of every AW, so W follows AW order one whole burst at a time. Each
+source may have a share of bursts whose AW has gone ahead of their last W beat
+(16 for nd_irq, 8 for nd_cq, 4 for nd_wdma). nd_cq and nd_irq keep their
+single beat in a W queue apart from the address, so their next AW never waits
+for data bursts that the W channel still owes. B is steered by BID, and each
+source has one write ID, so its responses return in issue order.
+
+Four rules keep the block free of deadlock.
+
+#. A read master reserves room for every beat before its AR (a fetch slot,
+   the tag's line slot, a reorder slot), and RREADY is high outside reset.
+#. A write master presents AW only with its whole burst buffered, and BREADY
+   is high outside reset.
+#. ``be_done_ready`` is high outside reset, because the table already holds
+   the tag. D2H back-pressure waits only on host writes.
+#. The holding lists and the join hold every tag, so neither back-pressures,
+   and every tag has list line slots of its own.
+
+RAMs
+----
+
+Every RAM sits behind ``nd_ram_1r1w``. Arrays of 4,096 bits or less become
+flops, larger ones are tiled from the ASAP7 register-file macros.
+
+======================= ========== ============== ===========================
+RAM                     Unit       Words x bits   Content
+======================= ========== ============== ===========================
+fetch buffer            nd_sqfetch 256 x 256      16 slots of 512 B
+static SQ context       nd_qctx    128 x 76       base, size, CQID
+static CQ context       nd_qctx    128 x 77       base, size, vector, IEN
+queue sizes             nd_qctx    128 x 32       for the doorbell check
+record table            nd_tags    1024 x 41      SQID, CQID, CID, firmware
+                                                  flag, nd_rdma error
+status table            nd_tags    1024 x 79      status, DW0, DW1
+write error table       nd_tags    1024 x 8       nd_wdma error
+queue table             nd_tags    1024 x 26      SQID, CID, credit class
+free tags               nd_tags    1024 x 10      FIFO
+walk state              nd_ptrwalk 1024 x 263     walk position per tag
+line store              nd_ptrwalk 4096 x 256     two 64 B lines per tag
+reorder buffer          nd_rdma    768 x 256      NUM_RD slots of 512 B
+beat queue              nd_wdma    64 x 257       D2H beats and TLAST
+burst buffer            nd_wdma    64 x 256       2 KiB
+holding links           nd_cq      1024 x 10      next tag of each list
+MSI-X table             nd_regs    129 x 96       address, data
+mailbox                 nd_regs    32 x 530       SQE, tag, SQID
+data buffer             nd_regs    128 x 256      4 KiB
+======================= ========== ============== ===========================
+
+Latency paths
+-------------
+
+The registers on the path of each latency target are listed below, one cycle
+each. The measured results are in the README and in :doc:`verification`.
+
+======================== ==================================================
+Path                     Registers
+======================== ==================================================
+doorbell handshake to    nd_regs L and C, the work vector in nd_qctx, the
+first SQE AR             two nd_sqarb stages, the F1 and F2 registers of
+                         nd_sqfetch, the read multiplexer slice
+last data B to CQE AW    the finish register of nd_wdma, the record register
+                         of nd_tags, C0 to C3 of nd_cq (four), the write
+                         multiplexer slice
+CQE B to MSI-X AW        the vector register of nd_cq, the table answer,
+                         the message queue, the write multiplexer slice
+======================== ==================================================
+
+Timing at the slow corner allows about one 32-bit add per stage. SQE and CQE
+addresses add at most 20 bits into bit 12 and up, data read addresses in
+nd_rdma are concatenations, and the walker adds addresses in two 32-bit halves
+over w3 and w4.
 
 Unit interfaces
 ---------------
@@ -29,17 +572,17 @@ Conventions
   and an SQE's dword n is ``[32n+31:32n]``.
 * Event words are 64 bits with the code in ``[63:56]``. Payloads:
 
-  ============== =========================================================
-  Code           Payload
-  ============== =========================================================
-  EV_DB_REG      ``[7:0]`` QID, ``[8]`` 1 for a CQ head doorbell
-  EV_DB_VALUE    ``[7:0]`` QID, ``[8]`` CQ, ``[31:16]`` written value
+  =============== ========================================================
+  Code            Payload
+  =============== ========================================================
+  EV_DB_REG       ``[7:0]`` QID, ``[8]`` 1 for a CQ head doorbell
+  EV_DB_VALUE     ``[7:0]`` QID, ``[8]`` CQ, ``[31:16]`` written value
   EV_SQ_FETCH_ERR ``[7:0]`` SQID, ``[9:8]`` RRESP
-  EV_CMD_ERR     ``[9:0]`` tag, ``[23:16]`` SQID, ``[39:24]`` CID,
-                 ``[54:40]`` status
-  EV_CQE_WR_ERR  ``[7:0]`` CQID, ``[25:16]`` tag
-  EV_MSIX_WR_ERR ``[7:0]`` vector
-  ============== =========================================================
+  EV_CMD_ERR      ``[9:0]`` tag, ``[23:16]`` SQID, ``[39:24]`` CID,
+                  ``[54:40]`` status
+  EV_CQE_WR_ERR   ``[7:0]`` CQID, ``[25:16]`` tag
+  EV_MSIX_WR_ERR  ``[7:0]`` vector
+  =============== ========================================================
 
 Controller state and sequencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -170,7 +713,7 @@ Completion
 * ``cq_free`` pulses when a tag's CQE write has its response, or the
   completion was discarded. nd_tags then frees the tag.
 * ``cq_irq`` pulses with the CQ's vector when a CQE write of a CQ with IEN
-  set has its response.
+  set has an OKAY response.
 * ``irq_tbl_rd`` reads an MSI-X table entry. ``regs_tbl_rd_addr`` and
   ``regs_tbl_rd_data`` answer in the next cycle; the read never stalls.
 * ``regs_msix_mask`` holds each vector's mask bit, ``irq_pba`` each pending
@@ -193,14 +736,18 @@ an index width written ``IW`` below is ``max(1, $clog2(N))``.
   bypasses. Contents are not reset. Arrays of 4,096 bits or less become
   flops, larger ones ASAP7 fakeregfile tiles.
 * ``nd_ram_sp #(WIDTH, DEPTH)``: ``clk``, ``en``, ``we``, ``addr``,
-  ``wr_data``, ``rd_data``, one port with a registered read.
-* ``nd_fifo #(WIDTH, DEPTH)`` in flops: ``clk``, ``rst_n``, ``in_valid``, ``in_ready``, ``in_data``,
-  ``out_valid``, ``out_ready``, ``out_data``, ``count[CW-1:0]`` with
+  ``wr_data``, ``rd_data``, one port with a registered read. Arrays above
+  4,096 bits use the single-port SRAM macros, or ``nd_ram_1r1w`` where no
+  macro divides the array.
+* ``nd_fifo #(WIDTH, DEPTH)`` in flops: ``clk``, ``rst_n``, ``in_valid``,
+  ``in_ready``, ``in_data``, ``out_valid``, ``out_ready``, ``out_data``,
+  ``count[CW-1:0]`` with
   ``CW = $clog2(DEPTH+1)``. ``out_data`` is the head entry whenever
-  ``out_valid`` is high, a push shows at the output the next cycle, and the
-  FIFO runs at full throughput.
+  ``out_valid`` is high and a push shows at the output the next cycle.
+  ``in_ready`` is low while the FIFO is full, even in a cycle with a pop.
 * ``nd_fifo_ram #(WIDTH, DEPTH)``: the same ports, held in ``nd_ram_1r1w``
-  with an output prefetch stage, at full throughput.
+  with a two-entry output stage that is read ahead, so entries leave at one
+  per cycle once DEPTH is 4 or more.
 * ``nd_skid #(WIDTH)``: ``clk``, ``rst_n``, ``in_valid``, ``in_ready``,
   ``in_data``, ``out_valid``, ``out_ready``, ``out_data``, registered in both
   directions.
@@ -211,15 +758,19 @@ an index width written ``IW`` below is ``max(1, $clog2(N))``.
   output as well.
 * ``nd_rr_pick #(WIDTH)``: ``req[WIDTH-1:0]``, ``ptr[IW-1:0]``, ``found``,
   ``index[IW-1:0]``, the first set bit at or above ``ptr``, wrapping.
-  ``nd_rr_arb`` keeps its own pointer and moves it past the grant on
-  ``advance``.
+* ``nd_rr_arb #(WIDTH)``: ``clk``, ``rst_n``, ``req``, ``advance``,
+  ``gnt_valid``, ``gnt_onehot``, ``gnt_index``. The grant is combinational
+  from ``req``, and the arbiter keeps its own pointer and moves it past the
+  grant on ``advance``.
 * ``nd_axi_rd_mux`` and ``nd_axi_wr_mux``: the host multiplexers, with the
   ports used in ``nd_top``. RREADY and BREADY are high outside reset, so a
   read master must have room for every beat it asks for and a write master
-  takes every B response. R beats are routed by ARID[7:6] and B responses by
-  BID. The write mux grants whole bursts in fixed priority (irq, cq, wdma)
-  and W follows AW order. A master presents AW only with its whole burst
-  buffered and then sends its W beats without gaps.
+  takes every B response. R beats are routed by RID[7:6] and B responses by
+  BID. The write mux grants AW in fixed priority (irq, cq, wdma), and W
+  follows AW order one whole burst at a time. Each source may have up to
+  ``S0_AHEAD``, ``S1_AHEAD`` or ``S2_AHEAD`` bursts (16, 8, 4) whose AW has
+  gone ahead of their last W beat. A master presents AW only with its whole
+  burst buffered and then sends its W beats without gaps.
 * ``nd_hs_chk #(WIDTH)`` (testbench side, ``dv/sva``): ``clk``, ``rst_n``,
   ``valid``, ``ready``, ``data``, a generic handshake checker that bound
   checkers instantiate.

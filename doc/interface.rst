@@ -282,8 +282,9 @@ SLVERR or DECERR on a list fetch, data read or    Data Transfer     04h
 data write                                        Error
 ================================================= ================= ======
 
-Every command error found by the hardware also posts an event with the tag,
-SQID, CID and status, for the firmware's error log.
+Every transfer error in the table above also posts an event with the tag,
+SQID, CID and status, for the firmware's error log. Aborts post no event,
+because firmware or the controller itself asked for them.
 
 Data pointers
 ~~~~~~~~~~~~~
