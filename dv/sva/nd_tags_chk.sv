@@ -1,0 +1,360 @@
+// Checker of nd_tags: channel handshakes, tag ownership, one record per
+// completion and per-queue counts
+
+module nd_tags_chk #(
+    parameter int NUM_IOQ  = 128,
+    parameter int NUM_TAGS = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_clear,
+    input logic sqfetch_sqe_valid,
+    input logic sqfetch_sqe_ready,
+    input logic [7:0] sqfetch_sqe_qid,
+    input logic sqfetch_cnt_inc_valid,
+    input logic [7:0] sqfetch_cnt_inc_qid,
+    input logic [3:0] sqfetch_cnt_inc_cnt,
+    input logic sqfetch_cnt_dec_valid,
+    input logic [7:0] sqfetch_cnt_dec_qid,
+    input logic [3:0] sqfetch_cnt_dec_cnt,
+    input logic alloc_avail,
+    input logic alloc_take,
+    input logic [$clog2(NUM_TAGS)-1:0] alloc_tag,
+    input logic s1_busy,
+    input logic tags_pwl_valid,
+    input logic tags_pwl_ready,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_pwl_tag,
+    input logic [18:0] tags_pwl_len,
+    input logic tags_rjob_valid,
+    input logic tags_rjob_ready,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_rjob_tag,
+    input logic [18:0] tags_rjob_len,
+    input logic tags_mb_valid,
+    input logic tags_mb_ready,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_mb_tag,
+    input logic regs_xfer_start_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] regs_xfer_start_tag,
+    input logic be_cmd_valid,
+    input logic be_cmd_ready,
+    input logic [9:0] be_cmd_tag,
+    input logic be_cmd_read,
+    input logic be_cmd_write,
+    input logic be_cmd_flush,
+    input logic be_done_valid,
+    input logic be_done_ready,
+    input logic [9:0] be_done_tag,
+    input logic regs_post_valid,
+    input logic regs_post_ready,
+    input logic [$clog2(NUM_TAGS)-1:0] regs_post_tag,
+    input logic regs_abort_valid,
+    input logic regs_abort_ready,
+    input logic tags_rec_valid,
+    input logic tags_rec_ready,
+    input logic tags_rec_replay,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_rec_tag,
+    input logic [14:0] tags_rec_status,
+    input logic cq_rpl_valid,
+    input logic cq_rpl_ready,
+    input logic [$clog2(NUM_TAGS)-1:0] cq_rpl_tag,
+    input logic cq_free_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] cq_free_tag,
+    input logic tags_free_valid,
+    input logic tags_idle,
+    input logic [NUM_IOQ:0] tags_qidle
+);
+
+  localparam int TAG_W = $clog2(NUM_TAGS);
+  localparam int NUM_Q = NUM_IOQ + 1;
+
+  // handshakes
+  nd_hs_chk #(
+      .WIDTH(1)
+  ) u_sqe_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(sqfetch_sqe_valid),
+      .ready(sqfetch_sqe_ready),
+      .data (1'b0)
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W + 19)
+  ) u_pwl_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(tags_pwl_valid),
+      .ready(tags_pwl_ready),
+      .data ({tags_pwl_tag, tags_pwl_len})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W + 19)
+  ) u_rjob_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(tags_rjob_valid),
+      .ready(tags_rjob_ready),
+      .data ({tags_rjob_tag, tags_rjob_len})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W)
+  ) u_mb_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(tags_mb_valid),
+      .ready(tags_mb_ready),
+      .data (tags_mb_tag)
+  );
+
+  nd_hs_chk #(
+      .WIDTH(13)
+  ) u_be_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(be_cmd_valid),
+      .ready(be_cmd_ready),
+      .data ({be_cmd_tag, be_cmd_read, be_cmd_write, be_cmd_flush})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W)
+  ) u_post_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_post_valid),
+      .ready(regs_post_ready),
+      .data (regs_post_tag)
+  );
+
+  nd_hs_chk #(
+      .WIDTH(1)
+  ) u_abort_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(regs_abort_valid),
+      .ready(regs_abort_ready),
+      .data (1'b0)
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W + 16)
+  ) u_rec_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(tags_rec_valid),
+      .ready(tags_rec_ready),
+      .data ({tags_rec_tag, tags_rec_replay, tags_rec_status})
+  );
+
+  nd_hs_chk #(
+      .WIDTH(TAG_W)
+  ) u_rpl_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cq_rpl_valid),
+      .ready(cq_rpl_ready),
+      .data (cq_rpl_tag)
+  );
+
+  done_always_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) be_done_ready)
+  else $error("%m: be_done_ready low outside reset");
+
+  be_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) be_cmd_valid |-> $onehot(
+      {be_cmd_read, be_cmd_write, be_cmd_flush}
+  ))
+  else $error("%m: back end command is not one-hot");
+
+  // An SQE only comes with a tag credit, so a free tag is always there.
+  alloc_never_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqfetch_sqe_valid && !s1_busy && !ctl_clear |-> alloc_avail)
+  else $error("%m: SQE offered with no free tag");
+
+  // tag ownership and records
+  logic [NUM_TAGS-1:0] in_use;
+  logic [NUM_TAGS-1:0] at_back_end;
+  logic [NUM_TAGS-1:0] pointer_loaded;
+  logic [NUM_TAGS-1:0] record_taken;
+  logic [NUM_TAGS-1:0] replay_asked;
+  logic [NUM_TAGS-1:0] with_firmware;
+  int unsigned queue_count[NUM_Q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_use <= '0;
+      at_back_end <= '0;
+      pointer_loaded <= '0;
+      record_taken <= '0;
+      replay_asked <= '0;
+      with_firmware <= '0;
+    end else if (ctl_clear) begin
+      assert (in_use == '0)
+      else $error("%m: clear with tags in use");
+    end else begin
+      if (alloc_take) begin
+        assert (!in_use[alloc_tag])
+        else $error("%m: tag %0d allocated twice", alloc_tag);
+        in_use[alloc_tag] <= 1'b1;
+      end
+      if (tags_pwl_valid && tags_pwl_ready) begin
+        assert (in_use[tags_pwl_tag])
+        else $error("%m: pointer load for free tag %0d", tags_pwl_tag);
+        pointer_loaded[tags_pwl_tag] <= 1'b1;
+      end
+      // firmware transfers start before the post of their command
+      if (tags_mb_valid && tags_mb_ready) with_firmware[tags_mb_tag] <= 1'b1;
+      if (regs_xfer_start_valid) begin
+        assert (with_firmware[regs_xfer_start_tag])
+        else $error("%m: transfer start for tag %0d not held by firmware", regs_xfer_start_tag);
+      end
+      if (regs_post_valid && regs_post_ready) begin
+        assert (with_firmware[regs_post_tag])
+        else $error("%m: post for tag %0d not held by firmware", regs_post_tag);
+        with_firmware[regs_post_tag] <= 1'b0;
+      end
+      if (be_cmd_valid && be_cmd_ready) begin
+        assert (in_use[be_cmd_tag[TAG_W-1:0]] && !at_back_end[be_cmd_tag[TAG_W-1:0]])
+        else $error("%m: back end command for tag %0d not in use or already there", be_cmd_tag);
+        assert (be_cmd_flush || pointer_loaded[be_cmd_tag[TAG_W-1:0]])
+        else $error("%m: back end command for tag %0d before its pointer", be_cmd_tag);
+        at_back_end[be_cmd_tag[TAG_W-1:0]] <= 1'b1;
+      end
+      if (be_done_valid) begin
+        assert (at_back_end[be_done_tag[TAG_W-1:0]])
+        else $error("%m: done for tag %0d not at the back end", be_done_tag);
+        at_back_end[be_done_tag[TAG_W-1:0]] <= 1'b0;
+      end
+      if (tags_rec_valid && tags_rec_ready) begin
+        if (tags_rec_replay) begin
+          assert (record_taken[tags_rec_tag] && replay_asked[tags_rec_tag])
+          else $error("%m: replay of tag %0d that was not asked for", tags_rec_tag);
+          replay_asked[tags_rec_tag] <= 1'b0;
+        end else begin
+          assert (in_use[tags_rec_tag] && !record_taken[tags_rec_tag])
+          else $error("%m: second record for tag %0d", tags_rec_tag);
+          record_taken[tags_rec_tag] <= 1'b1;
+        end
+      end
+      if (cq_rpl_valid && cq_rpl_ready) begin
+        assert (record_taken[cq_rpl_tag])
+        else $error("%m: replay asked for tag %0d with no record", cq_rpl_tag);
+        replay_asked[cq_rpl_tag] <= 1'b1;
+      end
+      if (cq_free_valid) begin
+        assert (in_use[cq_free_tag] && record_taken[cq_free_tag] && !at_back_end[cq_free_tag])
+        else $error("%m: free of tag %0d before its record", cq_free_tag);
+        in_use[cq_free_tag] <= 1'b0;
+        record_taken[cq_free_tag] <= 1'b0;
+        pointer_loaded[cq_free_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // A tag freed in cycle t is already free in t + 1, but still counted.
+  idle_means_no_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_idle |-> in_use == '0)
+  else $error("%m: tags_idle with tags in use");
+
+  // per-queue counts, lowered one cycle after the free that releases them
+  logic free_late;
+  logic [7:0] free_late_qid;
+  logic [7:0] tag_sqid[NUM_TAGS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_late <= 1'b0;
+    end else begin
+      free_late <= cq_free_valid && !ctl_clear;
+      free_late_qid <= tag_sqid[cq_free_tag];
+      if (sqfetch_sqe_valid && sqfetch_sqe_ready) tag_sqid[alloc_tag] <= sqfetch_sqe_qid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_Q; q++) queue_count[q] <= 0;
+    end else if (ctl_clear) begin
+      for (int q = 0; q < NUM_Q; q++) queue_count[q] <= 0;
+    end else begin
+      for (int q = 0; q < NUM_Q; q++) begin
+        automatic int next = queue_count[q];
+        if (sqfetch_cnt_inc_valid && sqfetch_cnt_inc_qid == q) next += sqfetch_cnt_inc_cnt;
+        if (sqfetch_cnt_dec_valid && sqfetch_cnt_dec_qid == q) next -= sqfetch_cnt_dec_cnt;
+        if (free_late && free_late_qid == q) next -= 1;
+        assert (next >= 0)
+        else $error("%m: count of queue %0d below zero", q);
+        queue_count[q] <= (next < 0) ? 0 : next;
+        assert (tags_qidle[q] == (queue_count[q] == 0))
+        else $error("%m: tags_qidle[%0d] is %0b with count %0d", q, tags_qidle[q], queue_count[q]);
+      end
+      assert (tags_free_valid == free_late)
+      else $error("%m: tags_free does not follow the free");
+    end
+  end
+
+endmodule
+
+bind nd_tags nd_tags_chk #(
+    .NUM_IOQ (NUM_IOQ),
+    .NUM_TAGS(NUM_TAGS)
+) u_nd_tags_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ctl_clear            (ctl_clear),
+    .sqfetch_sqe_valid    (sqfetch_sqe_valid),
+    .sqfetch_sqe_ready    (sqfetch_sqe_ready),
+    .sqfetch_sqe_qid      (sqfetch_sqe_qid),
+    .sqfetch_cnt_inc_valid(sqfetch_cnt_inc_valid),
+    .sqfetch_cnt_inc_qid  (sqfetch_cnt_inc_qid),
+    .sqfetch_cnt_inc_cnt  (sqfetch_cnt_inc_cnt),
+    .sqfetch_cnt_dec_valid(sqfetch_cnt_dec_valid),
+    .sqfetch_cnt_dec_qid  (sqfetch_cnt_dec_qid),
+    .sqfetch_cnt_dec_cnt  (sqfetch_cnt_dec_cnt),
+    .alloc_avail          (tags_alloc_avail),
+    .alloc_take           (tags_alloc_take),
+    .alloc_tag            (tags_alloc_tag),
+    .s1_busy              (tags_s1_busy),
+    .tags_pwl_valid       (tags_pwl_valid),
+    .tags_pwl_ready       (tags_pwl_ready),
+    .tags_pwl_tag         (tags_pwl_tag),
+    .tags_pwl_len         (tags_pwl_len),
+    .tags_rjob_valid      (tags_rjob_valid),
+    .tags_rjob_ready      (tags_rjob_ready),
+    .tags_rjob_tag        (tags_rjob_tag),
+    .tags_rjob_len        (tags_rjob_len),
+    .tags_mb_valid        (tags_mb_valid),
+    .tags_mb_ready        (tags_mb_ready),
+    .tags_mb_tag          (tags_mb_tag),
+    .regs_xfer_start_valid(regs_xfer_start_valid),
+    .regs_xfer_start_tag  (regs_xfer_start_tag),
+    .be_cmd_valid         (be_cmd_valid),
+    .be_cmd_ready         (be_cmd_ready),
+    .be_cmd_tag           (be_cmd_tag),
+    .be_cmd_read          (be_cmd_read),
+    .be_cmd_write         (be_cmd_write),
+    .be_cmd_flush         (be_cmd_flush),
+    .be_done_valid        (be_done_valid),
+    .be_done_ready        (be_done_ready),
+    .be_done_tag          (be_done_tag),
+    .regs_post_valid      (regs_post_valid),
+    .regs_post_ready      (regs_post_ready),
+    .regs_post_tag        (regs_post_tag),
+    .regs_abort_valid     (regs_abort_valid),
+    .regs_abort_ready     (regs_abort_ready),
+    .tags_rec_valid       (tags_rec_valid),
+    .tags_rec_ready       (tags_rec_ready),
+    .tags_rec_replay      (tags_rec_replay),
+    .tags_rec_tag         (tags_rec_tag),
+    .tags_rec_status      (tags_rec_status),
+    .cq_rpl_valid         (cq_rpl_valid),
+    .cq_rpl_ready         (cq_rpl_ready),
+    .cq_rpl_tag           (cq_rpl_tag),
+    .cq_free_valid        (cq_free_valid),
+    .cq_free_tag          (cq_free_tag),
+    .tags_free_valid      (tags_free_valid),
+    .tags_idle            (tags_idle),
+    .tags_qidle           (tags_qidle)
+);

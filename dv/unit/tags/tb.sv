@@ -1,0 +1,1367 @@
+// nd_tags with models of its neighbours and a reference model of decode,
+// join and status priority
+
+module tb;
+
+  parameter int NUM_IOQ = 8;
+  parameter int NUM_TAGS = 64;
+  parameter int NUM_RD = 48;
+  parameter int RANDOM_COMMANDS = 0;
+  parameter int MAX_CYCLES = 2000000;
+
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+
+  // routes
+  localparam int ROUTE_MB = 0;
+  localparam int ROUTE_READ = 1;
+  localparam int ROUTE_WRITE = 2;
+  localparam int ROUTE_FLUSH = 3;
+
+  // events a command waits for
+  localparam int NEED_BE = 1;
+  localparam int NEED_MOVER = 2;
+  localparam int NEED_POST = 4;
+  localparam int NEED_H2D = 8;
+  localparam int NEED_D2H = 16;
+
+  // event kinds
+  localparam int KIND_BE = 0;
+  localparam int KIND_RDMA = 1;
+  localparam int KIND_WDMA = 2;
+  localparam int KIND_POST = 3;
+  localparam int KIND_XFER = 4;
+
+  // the abort scan may be stalled by frees, so allow several passes
+  localparam int SCAN_WAIT = 4 * NUM_TAGS + 100;
+
+  localparam int IO_QUEUES = (NUM_IOQ < 7) ? NUM_IOQ : 7;
+  localparam int COMMANDS = (RANDOM_COMMANDS != 0) ? RANDOM_COMMANDS :
+      ((NUM_TAGS * 6 > 3000) ? NUM_TAGS * 3 : NUM_TAGS * 6);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // ports
+  logic ctl_clear;
+  logic ctl_abort_all;
+  logic ctl_sq_abort_valid;
+  logic [QID_W-1:0] ctl_sq_abort_qid;
+  logic ctl_sq_abort_clear;
+  logic [NS_MAX-1:0] regs_ns_active;
+  logic sqfetch_sqe_valid;
+  logic sqfetch_sqe_ready;
+  logic [QID_W-1:0] sqfetch_sqe_qid;
+  logic [QID_W-1:0] sqfetch_sqe_cqid;
+  logic [CREDIT_CLS_W-1:0] sqfetch_sqe_cls;
+  logic [SQE_W-1:0] sqfetch_sqe_data;
+  logic sqfetch_cnt_inc_valid;
+  logic [QID_W-1:0] sqfetch_cnt_inc_qid;
+  logic [BURST_W-1:0] sqfetch_cnt_inc_cnt;
+  logic sqfetch_cnt_dec_valid;
+  logic [QID_W-1:0] sqfetch_cnt_dec_qid;
+  logic [BURST_W-1:0] sqfetch_cnt_dec_cnt;
+  logic be_cmd_valid;
+  logic be_cmd_ready;
+  logic [BE_TAG_W-1:0] be_cmd_tag;
+  logic be_cmd_read;
+  logic be_cmd_write;
+  logic be_cmd_flush;
+  logic [NSID_W-1:0] be_cmd_nsid;
+  logic [LBA_W-1:0] be_cmd_slba;
+  logic [NLB_W-1:0] be_cmd_nlb;
+  logic be_cmd_fua;
+  logic [LEN_W-1:0] be_cmd_bytes;
+  logic be_done_valid;
+  logic be_done_ready;
+  logic [BE_TAG_W-1:0] be_done_tag;
+  logic [STATUS_W-1:0] be_done_status;
+  logic tags_pwl_valid;
+  logic tags_pwl_ready;
+  logic [TAG_W-1:0] tags_pwl_tag;
+  logic [DPTR_W-1:0] tags_pwl_dptr;
+  logic tags_pwl_sgl;
+  logic [LEN_W-1:0] tags_pwl_len;
+  logic tags_rjob_valid;
+  logic tags_rjob_ready;
+  logic [TAG_W-1:0] tags_rjob_tag;
+  logic [LEN_W-1:0] tags_rjob_len;
+  logic [NUM_TAGS-1:0] tags_abort_vec;
+  logic tags_mb_valid;
+  logic tags_mb_ready;
+  logic [TAG_W-1:0] tags_mb_tag;
+  logic [QID_W-1:0] tags_mb_sqid;
+  logic [SQE_W-1:0] tags_mb_sqe;
+  logic regs_post_valid;
+  logic regs_post_ready;
+  logic [TAG_W-1:0] regs_post_tag;
+  logic [31:0] regs_post_dw0;
+  logic [31:0] regs_post_dw1;
+  logic [STATUS_W-1:0] regs_post_status;
+  logic regs_xfer_start_valid;
+  logic [TAG_W-1:0] regs_xfer_start_tag;
+  logic regs_xfer_start_d2h;
+  logic regs_abort_valid;
+  logic regs_abort_ready;
+  logic regs_abort_by_cid;
+  logic [QID_W-1:0] regs_abort_sqid;
+  logic [15:0] regs_abort_cid;
+  logic rdma_fin_valid;
+  logic [TAG_W-1:0] rdma_fin_tag;
+  logic rdma_fin_fw;
+  logic rdma_fin_err;
+  logic [SC_W-1:0] rdma_fin_sc;
+  logic wdma_fin_valid;
+  logic [TAG_W-1:0] wdma_fin_tag;
+  logic wdma_fin_fw;
+  logic wdma_fin_err;
+  logic [SC_W-1:0] wdma_fin_sc;
+  logic tags_rec_valid;
+  logic tags_rec_ready;
+  logic tags_rec_replay;
+  logic [TAG_W-1:0] tags_rec_tag;
+  logic [QID_W-1:0] tags_rec_sqid;
+  logic [QID_W-1:0] tags_rec_cqid;
+  logic [15:0] tags_rec_cid;
+  logic [STATUS_W-1:0] tags_rec_status;
+  logic [31:0] tags_rec_dw0;
+  logic [31:0] tags_rec_dw1;
+  logic cq_rpl_valid;
+  logic cq_rpl_ready;
+  logic [TAG_W-1:0] cq_rpl_tag;
+  logic cq_free_valid;
+  logic [TAG_W-1:0] cq_free_tag;
+  logic tags_free_valid;
+  logic [CREDIT_CLS_W-1:0] tags_free_cls;
+  logic tags_idle;
+  logic tags_hw_idle;
+  logic [NUM_Q-1:0] tags_qidle;
+  logic tags_ev_valid;
+  logic [EV_W-1:0] tags_ev_data;
+
+  nd_tags #(
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_RD  (NUM_RD)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctl_clear            (ctl_clear),
+      .ctl_abort_all        (ctl_abort_all),
+      .ctl_sq_abort_valid   (ctl_sq_abort_valid),
+      .ctl_sq_abort_qid     (ctl_sq_abort_qid),
+      .ctl_sq_abort_clear   (ctl_sq_abort_clear),
+      .regs_ns_active       (regs_ns_active),
+      .sqfetch_sqe_valid    (sqfetch_sqe_valid),
+      .sqfetch_sqe_ready    (sqfetch_sqe_ready),
+      .sqfetch_sqe_qid      (sqfetch_sqe_qid),
+      .sqfetch_sqe_cqid     (sqfetch_sqe_cqid),
+      .sqfetch_sqe_cls      (sqfetch_sqe_cls),
+      .sqfetch_sqe_data     (sqfetch_sqe_data),
+      .sqfetch_cnt_inc_valid(sqfetch_cnt_inc_valid),
+      .sqfetch_cnt_inc_qid  (sqfetch_cnt_inc_qid),
+      .sqfetch_cnt_inc_cnt  (sqfetch_cnt_inc_cnt),
+      .sqfetch_cnt_dec_valid(sqfetch_cnt_dec_valid),
+      .sqfetch_cnt_dec_qid  (sqfetch_cnt_dec_qid),
+      .sqfetch_cnt_dec_cnt  (sqfetch_cnt_dec_cnt),
+      .be_cmd_valid         (be_cmd_valid),
+      .be_cmd_ready         (be_cmd_ready),
+      .be_cmd_tag           (be_cmd_tag),
+      .be_cmd_read          (be_cmd_read),
+      .be_cmd_write         (be_cmd_write),
+      .be_cmd_flush         (be_cmd_flush),
+      .be_cmd_nsid          (be_cmd_nsid),
+      .be_cmd_slba          (be_cmd_slba),
+      .be_cmd_nlb           (be_cmd_nlb),
+      .be_cmd_fua           (be_cmd_fua),
+      .be_cmd_bytes         (be_cmd_bytes),
+      .be_done_valid        (be_done_valid),
+      .be_done_ready        (be_done_ready),
+      .be_done_tag          (be_done_tag),
+      .be_done_status       (be_done_status),
+      .tags_pwl_valid       (tags_pwl_valid),
+      .tags_pwl_ready       (tags_pwl_ready),
+      .tags_pwl_tag         (tags_pwl_tag),
+      .tags_pwl_dptr        (tags_pwl_dptr),
+      .tags_pwl_sgl         (tags_pwl_sgl),
+      .tags_pwl_len         (tags_pwl_len),
+      .tags_rjob_valid      (tags_rjob_valid),
+      .tags_rjob_ready      (tags_rjob_ready),
+      .tags_rjob_tag        (tags_rjob_tag),
+      .tags_rjob_len        (tags_rjob_len),
+      .tags_abort_vec       (tags_abort_vec),
+      .tags_mb_valid        (tags_mb_valid),
+      .tags_mb_ready        (tags_mb_ready),
+      .tags_mb_tag          (tags_mb_tag),
+      .tags_mb_sqid         (tags_mb_sqid),
+      .tags_mb_sqe          (tags_mb_sqe),
+      .regs_post_valid      (regs_post_valid),
+      .regs_post_ready      (regs_post_ready),
+      .regs_post_tag        (regs_post_tag),
+      .regs_post_dw0        (regs_post_dw0),
+      .regs_post_dw1        (regs_post_dw1),
+      .regs_post_status     (regs_post_status),
+      .regs_xfer_start_valid(regs_xfer_start_valid),
+      .regs_xfer_start_tag  (regs_xfer_start_tag),
+      .regs_xfer_start_d2h  (regs_xfer_start_d2h),
+      .regs_abort_valid     (regs_abort_valid),
+      .regs_abort_ready     (regs_abort_ready),
+      .regs_abort_by_cid    (regs_abort_by_cid),
+      .regs_abort_sqid      (regs_abort_sqid),
+      .regs_abort_cid       (regs_abort_cid),
+      .rdma_fin_valid       (rdma_fin_valid),
+      .rdma_fin_tag         (rdma_fin_tag),
+      .rdma_fin_fw          (rdma_fin_fw),
+      .rdma_fin_err         (rdma_fin_err),
+      .rdma_fin_sc          (rdma_fin_sc),
+      .wdma_fin_valid       (wdma_fin_valid),
+      .wdma_fin_tag         (wdma_fin_tag),
+      .wdma_fin_fw          (wdma_fin_fw),
+      .wdma_fin_err         (wdma_fin_err),
+      .wdma_fin_sc          (wdma_fin_sc),
+      .tags_rec_valid       (tags_rec_valid),
+      .tags_rec_ready       (tags_rec_ready),
+      .tags_rec_replay      (tags_rec_replay),
+      .tags_rec_tag         (tags_rec_tag),
+      .tags_rec_sqid        (tags_rec_sqid),
+      .tags_rec_cqid        (tags_rec_cqid),
+      .tags_rec_cid         (tags_rec_cid),
+      .tags_rec_status      (tags_rec_status),
+      .tags_rec_dw0         (tags_rec_dw0),
+      .tags_rec_dw1         (tags_rec_dw1),
+      .cq_rpl_valid         (cq_rpl_valid),
+      .cq_rpl_ready         (cq_rpl_ready),
+      .cq_rpl_tag           (cq_rpl_tag),
+      .cq_free_valid        (cq_free_valid),
+      .cq_free_tag          (cq_free_tag),
+      .tags_free_valid      (tags_free_valid),
+      .tags_free_cls        (tags_free_cls),
+      .tags_idle            (tags_idle),
+      .tags_hw_idle         (tags_hw_idle),
+      .tags_qidle           (tags_qidle),
+      .tags_ev_valid        (tags_ev_valid),
+      .tags_ev_data         (tags_ev_data)
+  );
+
+  // ---------------------------------------------------------------------
+  // reference model state
+
+  typedef struct {
+    logic [SQE_W-1:0] sqe;
+    logic [QID_W-1:0] sqid;
+    logic [QID_W-1:0] cqid;
+    logic [CREDIT_CLS_W-1:0] cls;
+    int route;
+    int alloc_index;
+    int tag;
+    bit accepted;
+    bit pwl_done;
+    bit rjob_done;
+    bit dispatched;
+    int need;
+    int xfers_left;
+    bit err;
+    logic [SC_W-1:0] err_sc;
+    logic [STATUS_W-1:0] be_status;
+    logic [STATUS_W-1:0] post_status;
+    logic [31:0] dw0;
+    logic [31:0] dw1;
+    int abort_code;
+    bit finished;
+    bit recorded;
+    bit evented;
+    bit freed;
+    bit hold;
+    longint abort_seen;
+    bit abort_maybe;
+    logic [STATUS_W-1:0] first_status;
+  } cmd_t;
+
+  typedef struct {
+    int sqid;
+    bit by_cid;
+    int cid;
+    longint start;
+  } window_t;
+
+  typedef struct {
+    int kind;
+    int id;
+    longint due;
+    bit fw;
+    bit d2h;
+    bit err;
+    logic [SC_W-1:0] sc;
+  } event_t;
+
+  cmd_t cmds[$];
+  int tag_cmd[NUM_TAGS];
+  int send_list[$];
+  int exp_mb[$];
+  int exp_pwl[$];
+  int exp_rjob[$];
+  int exp_be[$];
+  event_t be_events[$];
+  event_t rdma_events[$];
+  event_t wdma_events[$];
+  event_t post_events[$];
+  event_t xfer_events[$];
+  int free_list_id[$];
+  longint free_list_due[$];
+  int park_list[$];
+  longint park_due[$];
+  logic [CREDIT_CLS_W-1:0] exp_free_cls[$];
+  int touched[$];
+  window_t windows[$];
+  bit storm = 1'b0;
+  bit storm_pending = 1'b0;
+  int raced_aborts = 0;
+
+  longint cycle = 0;
+  int errors = 0;
+  int alloc_count = 0;
+  int credits_used = 0;
+  int in_use_count = 0;
+  int untagged_count = 0;
+  int unrecorded = 0;
+  int finished_now = 0;
+  int last_finished = -1;
+  int fast_expect = -1;
+  int fast_checks = 0;
+  int queue_count[NUM_Q];
+  bit hold_sq[NUM_Q];
+  bit hold_all = 1'b0;
+  int replay_expect = -1;
+  int records = 0;
+  int replays = 0;
+  int error_events = 0;
+  int aborted_records = 0;
+  int fresh_dispatch_checks = 0;
+  int next_cid = 1;
+  int fake_dec_qid = -1;
+  longint fake_dec_due = 0;
+  int fake_dec_cnt = 0;
+
+  // directed done meeting ctl_abort_all
+  int meet_id = -1;
+  int pair_id = -2;
+  longint pair_cycle = 0;
+  longint meet_done_cycle = 0;
+  longint meet_abort_cycle = 0;
+
+  // stimulus knobs
+  int ready_pct = 70;
+  int rec_ready_pct = 60;
+  int send_pct = 60;
+  int max_delay = 40;
+  bit allow_park = 1'b1;
+  bit allow_fake = 1'b1;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic int rand_range(input int low, input int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(input int pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  // decode rule of the specification
+  function automatic int predict_route(input logic [SQE_W-1:0] sqe, input logic [QID_W-1:0] sqid);
+    logic [7:0] opc = sqe[7:0];
+    logic [1:0] fuse = sqe[9:8];
+    logic [1:0] psdt = sqe[15:14];
+    logic [31:0] nsid = sqe[63:32];
+    logic [15:0] nlb = sqe[399:384];
+    bit ns_active = (nsid >= 1) && (nsid <= NS_MAX) && regs_ns_active[nsid-1];
+    bit length_ok = ((nlb + 32'd1) * 512) <= 262144;
+    if (sqid == 0 || fuse != 2'b00 || psdt == 2'b11) return ROUTE_MB;
+    if (opc == 8'h02 && ns_active && length_ok) return ROUTE_READ;
+    if (opc == 8'h01 && ns_active && length_ok) return ROUTE_WRITE;
+    if (opc == 8'h00 && (ns_active || nsid == 32'hFFFF_FFFF)) return ROUTE_FLUSH;
+    return ROUTE_MB;
+  endfunction
+
+  function automatic logic [STATUS_W-1:0] expected_status(input int id);
+    if (cmds[id].err) return {7'd0, cmds[id].err_sc};
+    if (cmds[id].abort_code != 0) return STATUS_W'(cmds[id].abort_code);
+    if (cmds[id].route == ROUTE_MB) return cmds[id].post_status;
+    return cmds[id].be_status;
+  endfunction
+
+  function automatic bit window_match(input window_t w, input int id);
+    return (cmds[id].sqid == w.sqid) && (!w.by_cid || cmds[id].sqe[31:16] == w.cid);
+  endfunction
+
+  function automatic logic [SC_W-1:0] random_error_code();
+    case ($urandom % 5)
+      0: return 8'h04;
+      1: return 8'h13;
+      2: return 8'h11;
+      3: return 8'h0E;
+      default: return 8'h0F;
+    endcase
+  endfunction
+
+  // one random SQE on queue qid, qid < 0 picks one
+  function automatic int new_command(input int qid, input bit hold);
+    cmd_t c;
+    logic [SQE_W-1:0] sqe;
+    int pick;
+    logic [31:0] nsid;
+    logic [15:0] nlb;
+    for (int w = 0; w < SQE_W / 32; w++) sqe[w*32+:32] = $urandom;
+    if (qid < 0) qid = chance(20) ? 0 : rand_range(1, IO_QUEUES);
+    pick = $urandom % 100;
+    if (pick < 30) sqe[7:0] = 8'h02;
+    else if (pick < 60) sqe[7:0] = 8'h01;
+    else if (pick < 72) sqe[7:0] = 8'h00;
+    else begin
+      case ($urandom % 6)
+        0: sqe[7:0] = 8'h04;
+        1: sqe[7:0] = 8'h05;
+        2: sqe[7:0] = 8'h09;
+        3: sqe[7:0] = 8'h0C;
+        4: sqe[7:0] = 8'h7F;
+        default: sqe[7:0] = 8'h81;
+      endcase
+    end
+    sqe[9:8] = chance(95) ? 2'b00 : 2'($urandom % 3 + 1);
+    sqe[13:10] = 4'd0;
+    pick = $urandom % 100;
+    sqe[15:14] = (pick < 80) ? 2'b00 : (pick < 88) ? 2'b01 : (pick < 95) ? 2'b10 : 2'b11;
+    sqe[31:16] = 16'(next_cid);
+    next_cid++;
+    pick = $urandom % 100;
+    if (pick < 80) nsid = rand_range(1, NS_MAX);
+    else if (pick < 86) nsid = 0;
+    else if (pick < 93) nsid = 32'hFFFF_FFFF;
+    else nsid = rand_range(NS_MAX + 1, 300);
+    sqe[63:32] = nsid;
+    pick = $urandom % 100;
+    if (pick < 65) nlb = 16'(rand_range(0, 15));
+    else if (pick < 80) nlb = 16'(rand_range(16, 511));
+    else if (pick < 92) nlb = 16'd511;
+    else if (pick < 96) nlb = 16'd512;
+    else nlb = 16'(rand_range(513, 65535));
+    sqe[399:384] = nlb;
+    c = '{default: 0};
+    c.sqe = sqe;
+    c.sqid = 8'(qid);
+    c.cqid = 8'($urandom);
+    c.cls = (qid == 0) ? CRD_ADMIN : (chance(20) ? CRD_URGENT : CRD_NORMAL);
+    c.route = predict_route(sqe, 8'(qid));
+    c.tag = -1;
+    c.hold = hold || hold_sq[qid];
+    cmds.push_back(c);
+    send_list.push_back(cmds.size() - 1);
+    return cmds.size() - 1;
+  endfunction
+
+  // a command with a given opcode on a given queue, other fields valid
+  function automatic int directed_command(input int qid, input logic [7:0] opc, input bit hold);
+    int id = new_command(qid, hold);
+    cmds[id].sqe[7:0] = opc;
+    cmds[id].sqe[15:8] = 8'h00;
+    cmds[id].sqe[63:32] = 32'hFFFF_FFFF;
+    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].sqid);
+    return id;
+  endfunction
+
+  function automatic event_t make_event(input int kind, input int id, input int delay);
+    event_t e;
+    e = '{default: 0};
+    e.kind = kind;
+    e.id = id;
+    e.due = cycle + delay;
+    return e;
+  endfunction
+
+  // first event of a list that may go now
+  function automatic int ready_event(ref event_t list[$]);
+    foreach (list[i]) begin
+      if (list[i].due <= cycle && !cmds[list[i].id].hold && !hold_all) return i;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // checks of the dispatch channels
+
+  task automatic take_tag(input int id, input int tag);
+    if (cmds[id].tag >= 0) begin
+      if (cmds[id].tag != tag)
+        fail($sformatf("command %0d moved from tag %0d to %0d", id, cmds[id].tag, tag));
+      return;
+    end
+    if (tag_cmd[tag] >= 0)
+      fail($sformatf(
+           "tag %0d given to command %0d while command %0d holds it", tag, id, tag_cmd[tag]));
+    if (cmds[id].alloc_index < NUM_TAGS) begin
+      fresh_dispatch_checks++;
+      if (tag != cmds[id].alloc_index)
+        fail($sformatf("fresh tag %0d for allocation %0d", tag, cmds[id].alloc_index));
+    end
+    cmds[id].tag = tag;
+    tag_cmd[tag] = id;
+    untagged_count--;
+  endtask
+
+  task automatic check_pwl();
+    int id;
+    logic [15:0] nlb;
+    if (exp_pwl.size() == 0) begin
+      fail("unexpected pointer load");
+      return;
+    end
+    id = exp_pwl.pop_front();
+    take_tag(id, int'(tags_pwl_tag));
+    nlb = cmds[id].sqe[399:384];
+    if (tags_pwl_dptr !== cmds[id].sqe[319:192]) fail("pointer load DPTR");
+    if (tags_pwl_sgl !== (cmds[id].sqe[15:14] != 2'b00)) fail("pointer load SGL flag");
+    if (tags_pwl_len !== LEN_W'((nlb + 1) * 512)) fail("pointer load length");
+    cmds[id].pwl_done = 1'b1;
+  endtask
+
+  task automatic check_rjob();
+    int id;
+    if (exp_rjob.size() == 0) begin
+      fail("unexpected H2D job");
+      return;
+    end
+    id = exp_rjob.pop_front();
+    if (!cmds[id].pwl_done) fail("H2D job before the pointer load");
+    if (int'(tags_rjob_tag) != cmds[id].tag) fail("H2D job tag");
+    if (tags_rjob_len !== LEN_W'((cmds[id].sqe[399:384] + 1) * 512)) fail("H2D job length");
+    cmds[id].rjob_done = 1'b1;
+    rdma_events.push_back(make_event(KIND_RDMA, id, rand_range(1, max_delay)));
+  endtask
+
+  task automatic check_be();
+    int id;
+    event_t e;
+    if (exp_be.size() == 0) begin
+      fail("unexpected back end command");
+      return;
+    end
+    id = exp_be.pop_front();
+    if ((be_cmd_tag >> TAG_W) != 0) fail("back end tag has high bits set");
+    if (cmds[id].route == ROUTE_FLUSH) take_tag(id, int'(be_cmd_tag[TAG_W-1:0]));
+    else if (int'(be_cmd_tag[TAG_W-1:0]) != cmds[id].tag) fail("back end tag");
+    if (cmds[id].route != ROUTE_FLUSH && !cmds[id].pwl_done)
+      fail("back end command before its pointer");
+    if (cmds[id].route == ROUTE_WRITE && !cmds[id].rjob_done)
+      fail("back end Write before its H2D job");
+    if ({be_cmd_read, be_cmd_write, be_cmd_flush} !==
+        {cmds[id].route == ROUTE_READ, cmds[id].route == ROUTE_WRITE, cmds[id].route == ROUTE_FLUSH})
+      fail($sformatf("back end opcode for route %0d", cmds[id].route));
+    if (be_cmd_nsid !== cmds[id].sqe[63:32]) fail("back end NSID");
+    if (be_cmd_slba !== cmds[id].sqe[383:320]) fail("back end SLBA");
+    if (be_cmd_nlb !== cmds[id].sqe[399:384]) fail("back end NLB");
+    if (be_cmd_fua !== cmds[id].sqe[414]) fail("back end FUA");
+    if (cmds[id].route == ROUTE_FLUSH) begin
+      if (be_cmd_bytes !== 0) fail("Flush with a length");
+    end else if (be_cmd_bytes !== LEN_W'((cmds[id].sqe[399:384] + 1) * 512))
+      fail("back end length");
+    cmds[id].dispatched = 1'b1;
+    be_events.push_back(make_event(KIND_BE, id, rand_range(1, max_delay)));
+    if (cmds[id].route == ROUTE_READ) begin
+      e = make_event(KIND_WDMA, id, rand_range(1, max_delay));
+      wdma_events.push_back(e);
+    end
+  endtask
+
+  task automatic check_mb();
+    int id;
+    int xfers;
+    event_t e;
+    if (exp_mb.size() == 0) begin
+      fail("unexpected mailbox entry");
+      return;
+    end
+    id = exp_mb.pop_front();
+    take_tag(id, int'(tags_mb_tag));
+    if (tags_mb_sqid !== cmds[id].sqid) fail("mailbox SQID");
+    if (tags_mb_sqe !== cmds[id].sqe) fail("mailbox SQE changed");
+    cmds[id].dispatched = 1'b1;
+    // firmware transfers first, the post once they have started
+    xfers = (id == pair_id) ? 9 : $urandom % 10;
+    if (xfers < 2 || xfers == 9) begin
+      e = make_event(KIND_XFER, id, rand_range(1, max_delay));
+      xfer_events.push_back(e);
+      cmds[id].xfers_left++;
+    end
+    if ((xfers >= 2 && xfers < 4) || xfers == 9) begin
+      e = make_event(KIND_XFER, id, rand_range(1, max_delay));
+      e.d2h = 1'b1;
+      xfer_events.push_back(e);
+      cmds[id].xfers_left++;
+    end
+    if (cmds[id].xfers_left == 0)
+      post_events.push_back(make_event(KIND_POST, id, rand_range(1, max_delay)));
+  endtask
+
+  // ---------------------------------------------------------------------
+  // checks of the completion side
+
+  task automatic check_record();
+    int id = tag_cmd[tags_rec_tag];
+    logic [STATUS_W-1:0] status;
+    if (id < 0) begin
+      fail($sformatf("record for free tag %0d", tags_rec_tag));
+      return;
+    end
+    if (replay_expect >= 0) begin
+      if (!tags_rec_replay || int'(tags_rec_tag) != replay_expect)
+        fail($sformatf("replay of tag %0d not answered first", replay_expect));
+      replay_expect = -1;
+    end
+    if (!cmds[id].finished)
+      fail($sformatf("record for tag %0d before its last event", tags_rec_tag));
+    if (tags_rec_replay) begin
+      if (!cmds[id].recorded) fail("replay before the first record");
+      replays++;
+    end else begin
+      if (cmds[id].recorded) fail($sformatf("second record for tag %0d", tags_rec_tag));
+      cmds[id].recorded = 1'b1;
+      records++;
+      if (cmds[id].err && !cmds[id].evented) fail("transfer error without its event");
+    end
+    status = expected_status(id);
+    // an abort that raced with the command's end may or may not have marked it
+    if (cmds[id].abort_maybe && !cmds[id].err && cmds[id].abort_code == 0) begin
+      if (tags_rec_replay) status = cmds[id].first_status;
+      else if (tags_rec_status === STATUS_W'(SC_ABORT_REQ)) begin
+        status = tags_rec_status;
+        raced_aborts++;
+      end
+    end
+    if (!tags_rec_replay) cmds[id].first_status = tags_rec_status;
+    if (cmds[id].abort_code != 0 && !cmds[id].err) aborted_records++;
+    if (tags_rec_status !== status)
+      fail($sformatf(
+           "tag %0d status %h expected %h (route %0d err %0d abort %0d)",
+           tags_rec_tag,
+           tags_rec_status,
+           status,
+           cmds[id].route,
+           cmds[id].err,
+           cmds[id].abort_code
+           ));
+    if (tags_rec_sqid !== cmds[id].sqid) fail("record SQID");
+    if (tags_rec_cqid !== cmds[id].cqid) fail("record CQID");
+    if (tags_rec_cid !== cmds[id].sqe[31:16]) fail("record CID");
+    if (cmds[id].route == ROUTE_MB) begin
+      if (tags_rec_dw0 !== cmds[id].dw0 || tags_rec_dw1 !== cmds[id].dw1) fail("record DW0 or DW1");
+    end else if (tags_rec_dw0 !== 0 || tags_rec_dw1 !== 0) fail("back end record with DW0 or DW1");
+    // park some, free the rest
+    if (allow_park && chance(15)) begin
+      park_list.push_back(int'(tags_rec_tag));
+      park_due.push_back(cycle + rand_range(1, 30));
+    end else begin
+      free_list_id.push_back(int'(tags_rec_tag));
+      free_list_due.push_back(cycle + rand_range(1, 20));
+    end
+  endtask
+
+  task automatic check_event();
+    int tag = int'(tags_ev_data[TAG_W-1:0]);
+    int id = tag_cmd[tag];
+    error_events++;
+    if (tags_ev_data[63:56] != EV_CMD_ERR) fail("event code");
+    if (id < 0 || !cmds[id].err || !cmds[id].finished || cmds[id].evented) begin
+      fail($sformatf("command error event for tag %0d not expected", tag));
+      return;
+    end
+    cmds[id].evented = 1'b1;
+    if (tags_ev_data[23:16] !== cmds[id].sqid) fail("event SQID");
+    if (tags_ev_data[39:24] !== cmds[id].sqe[31:16]) fail("event CID");
+    if (tags_ev_data[54:40] !== expected_status(id)) fail("event status");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // event effects in the model
+
+  task automatic apply_be(input int tag, input logic [STATUS_W-1:0] status);
+    int id = tag_cmd[tag];
+    if (id < 0 || !(cmds[id].need & NEED_BE)) begin
+      fail($sformatf("done for tag %0d not at the back end", tag));
+      return;
+    end
+    cmds[id].be_status = status;
+    cmds[id].need &= ~NEED_BE;
+    touched.push_back(id);
+  endtask
+
+  task automatic apply_fin(input int tag, input bit fw, input bit d2h, input bit err,
+                           input logic [SC_W-1:0] sc);
+    int id = tag_cmd[tag];
+    int bit_needed = fw ? (d2h ? NEED_D2H : NEED_H2D) : NEED_MOVER;
+    if (id < 0 || !(cmds[id].need & bit_needed)) begin
+      fail($sformatf("mover finish for tag %0d not expected", tag));
+      return;
+    end
+    cmds[id].need &= ~bit_needed;
+    if (err && !cmds[id].err) begin
+      cmds[id].err = 1'b1;
+      cmds[id].err_sc = sc;
+    end
+    touched.push_back(id);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // cycle model: sample every channel, update the model, drive the next cycle
+
+  int meet_event_index;
+
+  always @(posedge clk) begin
+    int id;
+    event_t e;
+    cycle++;
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
+    if (rst_n) begin
+      touched.delete();
+
+      // idle outputs against the model state of the previous cycle
+      if (tags_idle && in_use_count != 0) fail("tags_idle with tags in use");
+      if (tags_hw_idle) begin
+        if (untagged_count != 0) fail("tags_hw_idle with an SQE in dispatch");
+        foreach (tag_cmd[t]) begin
+          if (tag_cmd[t] >= 0 && !(cmds[tag_cmd[t]].route == ROUTE_MB &&
+              cmds[tag_cmd[t]].dispatched && (cmds[tag_cmd[t]].need & NEED_POST)))
+            fail($sformatf("tags_hw_idle while tag %0d is with the hardware", t));
+        end
+      end
+
+      // abort marks from a controller reset, before this cycle's joins
+      if (ctl_abort_all) begin
+        foreach (cmds[i]) begin
+          if (cmds[i].accepted && !cmds[i].finished && !cmds[i].freed && cmds[i].abort_code == 0)
+            cmds[i].abort_code = 8;
+        end
+      end
+
+      // firmware aborts during traffic
+      if (storm_pending && regs_abort_valid && regs_abort_ready) begin
+        window_t w;
+        w.sqid = int'(regs_abort_sqid);
+        w.by_cid = regs_abort_by_cid;
+        w.cid = int'(regs_abort_cid);
+        w.start = cycle;
+        windows.push_back(w);
+        foreach (cmds[i]) begin
+          if (cmds[i].accepted && !cmds[i].finished && cmds[i].abort_seen == 0 && window_match(
+                  w, i
+              ))
+            cmds[i].abort_seen = cycle;
+        end
+      end
+
+      // SQE taken
+      if (sqfetch_sqe_valid && sqfetch_sqe_ready) begin
+        id = send_list.pop_front();
+        untagged_count++;
+        cmds[id].accepted = 1'b1;
+        cmds[id].alloc_index = alloc_count++;
+        foreach (windows[w]) begin
+          if (cycle <= windows[w].start + SCAN_WAIT && window_match(windows[w], id))
+            cmds[id].abort_maybe = 1'b1;
+        end
+        in_use_count++;
+        case (cmds[id].route)
+          ROUTE_MB: begin
+            cmds[id].need = NEED_POST;
+            exp_mb.push_back(id);
+          end
+          ROUTE_FLUSH: begin
+            cmds[id].need = NEED_BE;
+            exp_be.push_back(id);
+          end
+          ROUTE_WRITE: begin
+            cmds[id].need = NEED_BE | NEED_MOVER;
+            exp_pwl.push_back(id);
+            exp_rjob.push_back(id);
+            exp_be.push_back(id);
+          end
+          default: begin
+            cmds[id].need = NEED_BE | NEED_MOVER;
+            exp_pwl.push_back(id);
+            exp_be.push_back(id);
+          end
+        endcase
+      end
+
+      // dispatch channels
+      if (tags_pwl_valid && tags_pwl_ready) check_pwl();
+      if (tags_mb_valid && tags_mb_ready) check_mb();
+      if (tags_rjob_valid && tags_rjob_ready) check_rjob();
+      if (be_cmd_valid && be_cmd_ready) check_be();
+
+      // events into the join
+      if (regs_xfer_start_valid) begin
+        id = tag_cmd[regs_xfer_start_tag];
+        cmds[id].need |= regs_xfer_start_d2h ? NEED_D2H : NEED_H2D;
+        cmds[id].xfers_left--;
+        e = make_event(
+          regs_xfer_start_d2h ? KIND_WDMA : KIND_RDMA,
+          id,
+          (id == pair_id) ? 1000000 : rand_range(
+            1, max_delay)
+        );
+        e.fw = 1'b1;
+        e.d2h = regs_xfer_start_d2h;
+        if (regs_xfer_start_d2h) wdma_events.push_back(e);
+        else rdma_events.push_back(e);
+        if (cmds[id].xfers_left == 0)
+          post_events.push_back(make_event(KIND_POST, id, rand_range(1, max_delay)));
+      end
+      if (be_done_valid && be_done_ready) apply_be(int'(be_done_tag), be_done_status);
+      if (rdma_fin_valid)
+        apply_fin(int'(rdma_fin_tag), rdma_fin_fw, 1'b0, rdma_fin_err, rdma_fin_sc);
+      if (wdma_fin_valid)
+        apply_fin(int'(wdma_fin_tag), wdma_fin_fw, 1'b1, wdma_fin_err, wdma_fin_sc);
+      if (regs_post_valid && regs_post_ready) begin
+        id = tag_cmd[regs_post_tag];
+        if (id < 0 || !(cmds[id].need & NEED_POST)) fail("post not expected");
+        else begin
+          cmds[id].post_status = regs_post_status;
+          cmds[id].dw0 = regs_post_dw0;
+          cmds[id].dw1 = regs_post_dw1;
+          cmds[id].need &= ~NEED_POST;
+          touched.push_back(id);
+        end
+      end
+      finished_now = 0;
+      foreach (touched[i]) begin
+        if (cmds[touched[i]].need == 0 && !cmds[touched[i]].finished) begin
+          cmds[touched[i]].finished = 1'b1;
+          if (cmds[touched[i]].abort_seen != 0) begin
+            if (cycle > cmds[touched[i]].abort_seen + SCAN_WAIT) cmds[touched[i]].abort_code = 7;
+            else cmds[touched[i]].abort_maybe = 1'b1;
+          end
+          finished_now++;
+          unrecorded++;
+          last_finished = touched[i];
+        end
+      end
+
+      // completion side
+      if (fast_expect >= 0) begin
+        fast_checks++;
+        if (!tags_rec_valid || tags_rec_replay || int'(tags_rec_tag) != cmds[fast_expect].tag)
+          fail($sformatf(
+               "record of tag %0d not in the cycle after its last event", cmds[fast_expect].tag));
+        fast_expect = -1;
+      end
+      if (tags_ev_valid) check_event();
+      if (tags_rec_valid && tags_rec_ready) begin
+        if (!tags_rec_replay) unrecorded--;
+        check_record();
+      end
+      // with nothing ahead of it, the record follows the last event at once
+      if (finished_now == 1 && unrecorded == 1 && (!tags_rec_valid || tags_rec_ready) && !cq_rpl_valid)
+        fast_expect = last_finished;
+      if (cq_rpl_valid && cq_rpl_ready) replay_expect = int'(cq_rpl_tag);
+      if (cq_free_valid) begin
+        id = tag_cmd[cq_free_tag];
+        cmds[id].freed = 1'b1;
+        tag_cmd[cq_free_tag] = -1;
+        in_use_count--;
+        exp_free_cls.push_back(cmds[id].cls);
+        queue_count[cmds[id].sqid]--;
+      end
+      if (tags_free_valid) begin
+        if (exp_free_cls.size() == 0) fail("tag credit returned with no free");
+        else if (tags_free_cls !== exp_free_cls.pop_front()) fail("credit class of a freed tag");
+        credits_used--;
+      end
+      if (sqfetch_cnt_inc_valid) queue_count[sqfetch_cnt_inc_qid] += sqfetch_cnt_inc_cnt;
+      if (sqfetch_cnt_dec_valid) queue_count[sqfetch_cnt_dec_qid] -= sqfetch_cnt_dec_cnt;
+
+    end
+    drive_next();
+  end
+
+  // ---------------------------------------------------------------------
+  // drivers for the next cycle
+
+  bit sqe_pending = 1'b0;
+
+  task automatic drive_next();
+    int index;
+    // SQE source with tag credits
+    sqfetch_cnt_inc_valid <= 1'b0;
+    sqfetch_cnt_dec_valid <= 1'b0;
+    if (sqfetch_sqe_valid && sqfetch_sqe_ready) sqe_pending = 1'b0;
+    if (!sqe_pending && rst_n && send_list.size() != 0 && credits_used < NUM_TAGS && chance(
+            send_pct
+        )) begin
+      int id = send_list[0];
+      sqe_pending = 1'b1;
+      credits_used++;
+      sqfetch_sqe_qid <= cmds[id].sqid;
+      sqfetch_sqe_cqid <= cmds[id].cqid;
+      sqfetch_sqe_cls <= cmds[id].cls;
+      sqfetch_sqe_data <= cmds[id].sqe;
+      sqfetch_cnt_inc_valid <= 1'b1;
+      sqfetch_cnt_inc_qid <= cmds[id].sqid;
+      sqfetch_cnt_inc_cnt <= 4'd1;
+    end else if (rst_n && allow_fake && fake_dec_qid < 0 && chance(1)) begin
+      // a failed fetch raises and then lowers a count
+      fake_dec_qid = rand_range(0, IO_QUEUES);
+      fake_dec_cnt = rand_range(1, 8);
+      fake_dec_due = cycle + rand_range(1, 10);
+      sqfetch_cnt_inc_valid <= 1'b1;
+      sqfetch_cnt_inc_qid   <= 8'(fake_dec_qid);
+      sqfetch_cnt_inc_cnt   <= 4'(fake_dec_cnt);
+    end else if (fake_dec_qid >= 0 && cycle >= fake_dec_due) begin
+      sqfetch_cnt_dec_valid <= 1'b1;
+      sqfetch_cnt_dec_qid   <= 8'(fake_dec_qid);
+      sqfetch_cnt_dec_cnt   <= 4'(fake_dec_cnt);
+      fake_dec_qid = -1;
+    end
+    sqfetch_sqe_valid <= sqe_pending;
+
+    // ready of the dispatch channels
+    tags_pwl_ready <= chance(ready_pct);
+    tags_rjob_ready <= chance(ready_pct);
+    tags_mb_ready <= chance(ready_pct);
+    be_cmd_ready <= chance(ready_pct);
+    tags_rec_ready <= chance(
+        rec_ready_pct
+    ) && !(meet_id >= 0 && cycle + 1 >= meet_done_cycle && cycle + 1 <= meet_done_cycle + 4);
+
+    // back end done, one per cycle, in any order
+    be_done_valid <= 1'b0;
+    if (meet_id >= 0 && cycle + 1 == meet_done_cycle) begin
+      foreach (be_events[i]) if (be_events[i].id == meet_id) meet_event_index = i;
+      be_done_valid <= 1'b1;
+      be_done_tag <= BE_TAG_W'(cmds[meet_id].tag);
+      be_done_status <= 15'h0000;
+      be_events.delete(meet_event_index);
+    end else begin
+      index = ready_event(be_events);
+      if (index >= 0 && chance(80)) begin
+        e_take(be_events, index, KIND_BE);
+      end
+    end
+    ctl_abort_all  <= (meet_id >= 0 && cycle + 1 == meet_abort_cycle);
+
+    // mover finishes
+    rdma_fin_valid <= 1'b0;
+    wdma_fin_valid <= 1'b0;
+    if (pair_id >= 0 && cycle + 1 == pair_cycle) begin
+      // both firmware transfers of one tag fail in the same cycle
+      foreach (rdma_events[i]) if (rdma_events[i].id == pair_id) index = i;
+      rdma_events.delete(index);
+      foreach (wdma_events[i]) if (wdma_events[i].id == pair_id) index = i;
+      wdma_events.delete(index);
+      rdma_fin_valid <= 1'b1;
+      rdma_fin_tag <= TAG_W'(cmds[pair_id].tag);
+      rdma_fin_fw <= 1'b1;
+      rdma_fin_err <= 1'b1;
+      rdma_fin_sc <= SC_DATA_XFER_ERR;
+      wdma_fin_valid <= 1'b1;
+      wdma_fin_tag <= TAG_W'(cmds[pair_id].tag);
+      wdma_fin_fw <= 1'b1;
+      wdma_fin_err <= 1'b1;
+      wdma_fin_sc <= SC_PRP_OFFSET;
+    end else begin
+      index = ready_event(rdma_events);
+      if (index >= 0 && chance(80)) e_take(rdma_events, index, KIND_RDMA);
+      index = ready_event(wdma_events);
+      if (index >= 0 && chance(80)) e_take(wdma_events, index, KIND_WDMA);
+    end
+    regs_xfer_start_valid <= 1'b0;
+    index = ready_event(xfer_events);
+    if (index >= 0 && chance(80)) e_take(xfer_events, index, KIND_XFER);
+
+    // firmware post, held until taken
+    if (!(regs_post_valid && !regs_post_ready)) begin
+      regs_post_valid <= 1'b0;
+      index = ready_event(post_events);
+      if (index >= 0 && chance(70)) e_take(post_events, index, KIND_POST);
+    end
+
+    // replay requests for parked tags
+    if (!(cq_rpl_valid && !cq_rpl_ready)) begin
+      cq_rpl_valid <= 1'b0;
+      if (park_list.size() != 0 && park_due[0] <= cycle && replay_expect < 0 &&
+          !(cq_rpl_valid && cq_rpl_ready)) begin
+        cq_rpl_valid <= 1'b1;
+        cq_rpl_tag   <= TAG_W'(park_list.pop_front());
+        void'(park_due.pop_front());
+      end
+    end
+
+    // firmware aborts by SQID or by a recent CID
+    if (storm_pending && regs_abort_valid && regs_abort_ready) begin
+      storm_pending = 1'b0;
+      regs_abort_valid <= 1'b0;
+    end
+    if (storm && !storm_pending && chance(10)) begin
+      int pick = cmds.size() - 1 - int'($urandom % 40);
+      if (pick < 0) pick = 0;
+      storm_pending = 1'b1;
+      regs_abort_valid <= 1'b1;
+      regs_abort_by_cid <= chance(50);
+      regs_abort_sqid <= cmds[pick].sqid;
+      regs_abort_cid <= cmds[pick].sqe[31:16];
+    end
+
+    // tag release
+    cq_free_valid <= 1'b0;
+    if (free_list_id.size() != 0 && free_list_due[0] <= cycle && chance(70)) begin
+      cq_free_valid <= 1'b1;
+      cq_free_tag   <= TAG_W'(free_list_id.pop_front());
+      void'(free_list_due.pop_front());
+    end
+  endtask
+
+  task automatic e_take(ref event_t list[$], input int index, input int kind);
+    event_t e = list[index];
+    int tag = cmds[e.id].tag;
+    list.delete(index);
+    case (kind)
+      KIND_BE: begin
+        be_done_valid <= 1'b1;
+        be_done_tag <= BE_TAG_W'(tag);
+        be_done_status <= chance(85) ? 15'h0000 : 15'($urandom);
+      end
+      KIND_RDMA: begin
+        rdma_fin_valid <= 1'b1;
+        rdma_fin_tag <= TAG_W'(tag);
+        rdma_fin_fw <= e.fw;
+        rdma_fin_err <= chance(8);
+        rdma_fin_sc <= random_error_code();
+      end
+      KIND_WDMA: begin
+        wdma_fin_valid <= 1'b1;
+        wdma_fin_tag <= TAG_W'(tag);
+        wdma_fin_fw <= e.fw;
+        wdma_fin_err <= chance(8);
+        wdma_fin_sc <= random_error_code();
+      end
+      KIND_XFER: begin
+        regs_xfer_start_valid <= 1'b1;
+        regs_xfer_start_tag   <= TAG_W'(tag);
+        regs_xfer_start_d2h   <= e.d2h;
+      end
+      default: begin
+        regs_post_valid <= 1'b1;
+        regs_post_tag <= TAG_W'(tag);
+        regs_post_status <= chance(70) ? 15'h0000 : 15'($urandom);
+        regs_post_dw0 <= $urandom;
+        regs_post_dw1 <= $urandom;
+      end
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------
+  // test sequence
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    int guard = 0;
+    while (send_list.size() != 0 || in_use_count != 0 || sqe_pending || exp_free_cls.size() != 0) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 200000)
+        $fatal(1, "no drain: %0d tags in use, %0d to send", in_use_count, send_list.size());
+    end
+    wait_cycles(10);
+  endtask
+
+  task automatic wait_dispatched(input int ids[$]);
+    bit done = 1'b0;
+    while (!done) begin
+      @(posedge clk);
+      done = 1'b1;
+      foreach (ids[i]) if (!cmds[ids[i]].dispatched) done = 1'b0;
+    end
+  endtask
+
+  task automatic check_idle(input string where);
+    @(negedge clk);
+    if (!tags_idle) fail({"tags_idle low at ", where});
+    if (!tags_hw_idle) fail({"tags_hw_idle low at ", where});
+    for (int q = 0; q < NUM_Q; q++) begin
+      if (tags_qidle[q] !== (queue_count[q] == 0))
+        fail($sformatf("tags_qidle[%0d] at %s, count %0d", q, where, queue_count[q]));
+    end
+  endtask
+
+  task automatic firmware_abort(input bit by_cid, input int sqid, input int cid);
+    @(negedge clk);
+    regs_abort_valid = 1'b1;
+    regs_abort_by_cid = by_cid;
+    regs_abort_sqid = 8'(sqid);
+    regs_abort_cid = 16'(cid);
+    @(posedge clk);
+    while (!regs_abort_ready) @(posedge clk);
+    @(negedge clk);
+    regs_abort_valid = 1'b0;
+  endtask
+
+  task automatic release_holds();
+    @(negedge clk);
+    for (int q = 0; q < NUM_Q; q++) hold_sq[q] = 1'b0;
+    foreach (cmds[i]) cmds[i].hold = 1'b0;
+  endtask
+
+
+  task automatic abort_phase(input int mode);
+    int ids[$];
+    int sqid = (mode == 2) ? 3 : 2;
+    int target;
+    wait_quiet();
+    hold_sq[sqid] = 1'b1;
+    for (int i = 0; i < 6; i++) ids.push_back(new_command(sqid, 1'b1));
+    for (int i = 0; i < 10; i++) void'(new_command(1, 1'b0));
+    wait_dispatched(ids);
+    target = ids[$urandom%ids.size()];
+    if (mode == 0) firmware_abort(1'b1, sqid, int'(cmds[target].sqe[31:16]));
+    else if (mode == 1) firmware_abort(1'b0, sqid, 0);
+    else begin
+      @(negedge clk);
+      ctl_sq_abort_valid = 1'b1;
+      ctl_sq_abort_qid   = 8'(sqid);
+      @(negedge clk);
+      ctl_sq_abort_valid = 1'b0;
+      // SQEs already fetched for the SQ are still dispatched, and marked,
+      // during the scan and after it
+      for (int i = 0; i < 3; i++) ids.push_back(new_command(sqid, 1'b1));
+      wait_dispatched(ids);
+      wait_cycles(SCAN_WAIT);
+      for (int i = 0; i < 3; i++) ids.push_back(new_command(sqid, 1'b1));
+      wait_dispatched(ids);
+    end
+    wait_cycles(SCAN_WAIT);
+    @(negedge clk);
+    foreach (ids[i]) begin
+      bit marked = (mode != 0) || (ids[i] == target);
+      if (tags_abort_vec[cmds[ids[i]].tag] !== marked)
+        fail($sformatf(
+             "abort mark of tag %0d is %0b, mode %0d",
+             cmds[ids[i]].tag,
+             tags_abort_vec[cmds[ids[i]].tag],
+             mode
+             ));
+      if (marked) cmds[ids[i]].abort_code = (mode == 2) ? 8 : 7;
+    end
+    release_holds();
+    wait_quiet();
+    if (mode == 2) begin
+      // a failed fetch in flight on the queue would hold its count up
+      while (fake_dec_qid == sqid) @(posedge clk);
+      wait_cycles(3);
+      if (!tags_qidle[sqid]) fail("deleted SQ count not zero");
+      @(negedge clk);
+      ctl_sq_abort_clear = 1'b1;
+      @(negedge clk);
+      ctl_sq_abort_clear = 1'b0;
+      for (int i = 0; i < 3; i++) void'(new_command(sqid, 1'b0));
+      wait_quiet();
+    end
+  endtask
+
+  // a done and ctl_abort_all in cycles offset by -1, 0 or +1
+  task automatic meet_phase(input int offset);
+    int id;
+    int ids[$];
+    wait_quiet();
+    id = directed_command(1, 8'h00, 1'b1);
+    ids.push_back(id);
+    wait_dispatched(ids);
+    wait_cycles(2);
+    @(negedge clk);
+    meet_done_cycle = cycle + 5;
+    meet_abort_cycle = meet_done_cycle + offset;
+    meet_id = id;
+    wait_cycles(10);
+    if ((offset <= 0) != (cmds[id].abort_code == 8))
+      fail($sformatf("abort mark in the model for offset %0d", offset));
+    meet_id = -1;
+    cmds[id].hold = 1'b0;
+    wait_quiet();
+  endtask
+
+  // a firmware command whose two transfers fail in one cycle
+  task automatic pair_phase();
+    int id;
+    bit queued = 1'b0;
+    wait_quiet();
+    @(negedge clk);
+    id = directed_command(0, 8'hC1, 1'b0);
+    pair_id = id;
+    while (!queued) begin
+      @(negedge clk);
+      queued = 1'b0;
+      foreach (wdma_events[i]) if (wdma_events[i].id == id) queued = 1'b1;
+      if (queued) begin
+        queued = 1'b0;
+        foreach (rdma_events[i]) if (rdma_events[i].id == id) queued = 1'b1;
+      end
+    end
+    pair_cycle = cycle + 3;
+    wait_cycles(6);
+    if (!cmds[id].err || cmds[id].err_sc != SC_DATA_XFER_ERR)
+      fail("double transfer error not applied");
+    wait_quiet();
+    pair_id = -2;
+  endtask
+
+  initial begin
+    int aer;
+    int ids [$];
+    foreach (tag_cmd[i]) tag_cmd[i] = -1;
+    foreach (queue_count[i]) queue_count[i] = 0;
+    foreach (hold_sq[i]) hold_sq[i] = 1'b0;
+    regs_ns_active = $urandom | 32'h0000_0001;
+    ctl_clear = 1'b0;
+    ctl_abort_all = 1'b0;
+    ctl_sq_abort_valid = 1'b0;
+    ctl_sq_abort_qid = '0;
+    ctl_sq_abort_clear = 1'b0;
+    sqfetch_sqe_valid = 1'b0;
+    sqfetch_sqe_qid = '0;
+    sqfetch_sqe_cqid = '0;
+    sqfetch_sqe_cls = '0;
+    sqfetch_sqe_data = '0;
+    sqfetch_cnt_inc_valid = 1'b0;
+    sqfetch_cnt_inc_qid = '0;
+    sqfetch_cnt_inc_cnt = '0;
+    sqfetch_cnt_dec_valid = 1'b0;
+    sqfetch_cnt_dec_qid = '0;
+    sqfetch_cnt_dec_cnt = '0;
+    be_cmd_ready = 1'b0;
+    be_done_valid = 1'b0;
+    be_done_tag = '0;
+    be_done_status = '0;
+    tags_pwl_ready = 1'b0;
+    tags_rjob_ready = 1'b0;
+    tags_mb_ready = 1'b0;
+    regs_post_valid = 1'b0;
+    regs_post_tag = '0;
+    regs_post_dw0 = '0;
+    regs_post_dw1 = '0;
+    regs_post_status = '0;
+    regs_xfer_start_valid = 1'b0;
+    regs_xfer_start_tag = '0;
+    regs_xfer_start_d2h = 1'b0;
+    regs_abort_valid = 1'b0;
+    regs_abort_by_cid = 1'b0;
+    regs_abort_sqid = '0;
+    regs_abort_cid = '0;
+    rdma_fin_valid = 1'b0;
+    rdma_fin_tag = '0;
+    rdma_fin_fw = 1'b0;
+    rdma_fin_err = 1'b0;
+    rdma_fin_sc = '0;
+    wdma_fin_valid = 1'b0;
+    wdma_fin_tag = '0;
+    wdma_fin_fw = 1'b0;
+    wdma_fin_err = 1'b0;
+    wdma_fin_sc = '0;
+    tags_rec_ready = 1'b0;
+    cq_rpl_valid = 1'b0;
+    cq_rpl_tag = '0;
+    cq_free_valid = 1'b0;
+    cq_free_tag = '0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // random traffic
+    for (int i = 0; i < COMMANDS; i++) void'(new_command(-1, 1'b0));
+    wait_quiet();
+    check_idle("end of random traffic");
+    $display("random traffic: %0d commands, %0d records, %0d replays, %0d error events", COMMANDS,
+             records, replays, error_events);
+
+    // firmware aborts racing with traffic
+    storm = 1'b1;
+    for (int i = 0; i < COMMANDS; i++) void'(new_command(-1, 1'b0));
+    wait_quiet();
+    storm = 1'b0;
+    while (storm_pending) @(posedge clk);
+    wait_quiet();
+    $display("abort storm: %0d aborts, %0d commands aborted in a race", windows.size(),
+             raced_aborts);
+
+    // every tag in flight, then all events released at once
+    hold_all = 1'b1;
+    for (int i = 0; i < NUM_TAGS + 16; i++) void'(new_command(-1, 1'b0));
+    while (credits_used < NUM_TAGS) @(posedge clk);
+    wait_cycles(2 * max_delay + 50);
+    @(negedge clk);
+    hold_all = 1'b0;
+    wait_quiet();
+    check_idle("end of the full table");
+
+    // aborts: firmware by CID and by SQID, then SQ deletion
+    abort_phase(0);
+    abort_phase(1);
+    abort_phase(2);
+    check_idle("end of aborts");
+
+    // a done meeting ctl_abort_all
+    meet_phase(-1);
+    meet_phase(0);
+    meet_phase(1);
+
+    pair_phase();
+
+    // shutdown with a firmware-held tag: hw idle, but not idle
+    aer = directed_command(0, 8'h0C, 1'b1);
+    for (int i = 0; i < 40; i++) void'(new_command(-1, 1'b0));
+    ids.push_back(aer);
+    wait_dispatched(ids);
+    while (send_list.size() != 0 || in_use_count != 1 || exp_free_cls.size() != 0) @(posedge clk);
+    wait_cycles(5);
+    @(negedge clk);
+    if (!tags_hw_idle) fail("tags_hw_idle low with only a firmware-held tag");
+    if (tags_idle) fail("tags_idle high with a firmware-held tag");
+    release_holds();
+    wait_quiet();
+    check_idle("after the held command");
+
+    // controller clear: fresh tags from 0 again, with no fetch in flight
+    allow_fake = 1'b0;
+    while (fake_dec_qid >= 0) @(posedge clk);
+    wait_cycles(2);
+    @(negedge clk);
+    ctl_clear = 1'b1;
+    @(negedge clk);
+    ctl_clear   = 1'b0;
+    allow_fake  = 1'b1;
+    alloc_count = 0;
+    for (int i = 0; i < NUM_TAGS + 8; i++) void'(new_command(-1, 1'b0));
+    wait_quiet();
+    check_idle("end");
+
+    $display(
+        "%0d records, %0d replays, %0d error events, %0d aborted, %0d fresh tag checks, %0d latency checks",
+        records, replays, error_events, aborted_records, fresh_dispatch_checks, fast_checks);
+    if (fast_checks == 0) fail("no record latency was checked");
+    if (exp_mb.size() || exp_pwl.size() || exp_rjob.size() || exp_be.size())
+      fail("dispatches expected but not seen");
+    foreach (cmds[i]) begin
+      if (!cmds[i].recorded || !cmds[i].freed) fail($sformatf("command %0d never completed", i));
+    end
+    if (aborted_records == 0) fail("no aborted record was seen");
+    if (errors == 0) $display("TEST PASSED");
+    else $error("%0d errors", errors);
+    $finish;
+  end
+
+endmodule

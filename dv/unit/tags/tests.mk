@@ -1,0 +1,3 @@
+UNIT_TESTS += tags
+tags_SEEDS := 1 2 3
+tags_PARAMS := NUM_TAGS=64 NUM_TAGS=1024

@@ -1,0 +1,69 @@
+// Per-queue count of SQEs and tags in flight, raised when nd_sqfetch issues a
+// read and lowered for dropped SQEs and at every tag free
+
+module nd_tags_count (
+    clk,
+    rst_n,
+    ctl_clear,
+    sqfetch_cnt_inc_valid,
+    sqfetch_cnt_inc_qid,
+    sqfetch_cnt_inc_cnt,
+    sqfetch_cnt_dec_valid,
+    sqfetch_cnt_dec_qid,
+    sqfetch_cnt_dec_cnt,
+    free_valid,
+    free_sqid,
+    tags_qidle
+);
+
+  parameter NUM_IOQ = 128;
+  parameter NUM_TAGS = 1024;
+  parameter NUM_RD = 48;
+
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire ctl_clear;
+  input wire sqfetch_cnt_inc_valid;
+  input wire [QID_W-1:0] sqfetch_cnt_inc_qid;
+  input wire [BURST_W-1:0] sqfetch_cnt_inc_cnt;
+  input wire sqfetch_cnt_dec_valid;
+  input wire [QID_W-1:0] sqfetch_cnt_dec_qid;
+  input wire [BURST_W-1:0] sqfetch_cnt_dec_cnt;
+  input wire free_valid;
+  input wire [QID_W-1:0] free_sqid;
+  output wire [NUM_Q-1:0] tags_qidle;
+
+  localparam [TAGCNT_W-1:0] COUNT_ZERO = {TAGCNT_W{1'b0}};
+
+  wire [TAGCNT_W-1:0] tags_count_inc = {{(TAGCNT_W - BURST_W) {1'b0}}, sqfetch_cnt_inc_cnt};
+  wire [TAGCNT_W-1:0] tags_count_dec = {{(TAGCNT_W - BURST_W) {1'b0}}, sqfetch_cnt_dec_cnt};
+
+  genvar q;
+  generate
+    for (q = 0; q < NUM_Q; q = q + 1) begin : g_queue
+      reg [TAGCNT_W-1:0] tags_count_q;
+      wire tags_inc_hit = sqfetch_cnt_inc_valid && (sqfetch_cnt_inc_qid == q);
+      wire tags_dec_hit = sqfetch_cnt_dec_valid && (sqfetch_cnt_dec_qid == q);
+      wire tags_free_hit = free_valid && (free_sqid == q);
+      wire [TAGCNT_W-1:0] tags_count_up = tags_count_q + (tags_inc_hit ? tags_count_inc : COUNT_ZERO);
+      wire [TAGCNT_W-1:0] tags_count_down = (tags_dec_hit ? tags_count_dec : COUNT_ZERO) +
+          {{(TAGCNT_W - 1) {1'b0}}, tags_free_hit};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tags_count_q <= COUNT_ZERO;
+        end else if (ctl_clear) begin
+          tags_count_q <= COUNT_ZERO;
+        end else if (tags_inc_hit || tags_dec_hit || tags_free_hit) begin
+          tags_count_q <= tags_count_up - tags_count_down;
+        end
+      end
+
+      assign tags_qidle[q] = (tags_count_q == COUNT_ZERO);
+    end
+  endgenerate
+
+endmodule

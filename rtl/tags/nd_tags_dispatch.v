@@ -1,0 +1,323 @@
+// SQE decode and dispatch. An SQE is decoded as it is taken from the fetch
+// buffer and waits in the first stage until its table entry is written and it
+// has gone to the firmware mailbox or loaded its data pointer. The second
+// stage queues a Write's H2D job and then presents the back end command, so
+// the back end never sees a tag before its pointer is loaded.
+
+module nd_tags_dispatch (
+    clk,
+    rst_n,
+    ctl_clear,
+    regs_ns_active,
+    sqfetch_sqe_valid,
+    sqfetch_sqe_ready,
+    sqfetch_sqe_qid,
+    sqfetch_sqe_cqid,
+    sqfetch_sqe_cls,
+    sqfetch_sqe_data,
+    alloc_avail,
+    alloc_take,
+    alloc_tag,
+    new_valid,
+    new_grant,
+    new_tag,
+    new_sqid,
+    new_cqid,
+    new_cid,
+    new_cls,
+    new_mb,
+    new_be,
+    new_mover,
+    s1_busy,
+    tags_pwl_valid,
+    tags_pwl_ready,
+    tags_pwl_tag,
+    tags_pwl_dptr,
+    tags_pwl_sgl,
+    tags_pwl_len,
+    tags_rjob_valid,
+    tags_rjob_ready,
+    tags_rjob_tag,
+    tags_rjob_len,
+    tags_mb_valid,
+    tags_mb_ready,
+    tags_mb_tag,
+    tags_mb_sqid,
+    tags_mb_sqe,
+    be_cmd_valid,
+    be_cmd_ready,
+    be_cmd_tag,
+    be_cmd_read,
+    be_cmd_write,
+    be_cmd_flush,
+    be_cmd_nsid,
+    be_cmd_slba,
+    be_cmd_nlb,
+    be_cmd_fua,
+    be_cmd_bytes
+);
+
+  parameter NUM_IOQ = 128;
+  parameter NUM_TAGS = 1024;
+  parameter NUM_RD = 48;
+
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire ctl_clear;
+  input wire [NS_MAX-1:0] regs_ns_active;
+  input wire sqfetch_sqe_valid;
+  output wire sqfetch_sqe_ready;
+  input wire [QID_W-1:0] sqfetch_sqe_qid;
+  input wire [QID_W-1:0] sqfetch_sqe_cqid;
+  input wire [CREDIT_CLS_W-1:0] sqfetch_sqe_cls;
+  input wire [SQE_W-1:0] sqfetch_sqe_data;
+  input wire alloc_avail;
+  output wire alloc_take;
+  input wire [TAG_W-1:0] alloc_tag;
+  output wire new_valid;
+  input wire new_grant;
+  output wire [TAG_W-1:0] new_tag;
+  output wire [QID_W-1:0] new_sqid;
+  output wire [QID_W-1:0] new_cqid;
+  output wire [SQE_CID_W-1:0] new_cid;
+  output wire [CREDIT_CLS_W-1:0] new_cls;
+  output wire new_mb;
+  output wire new_be;
+  output wire new_mover;
+  output wire s1_busy;
+  output wire tags_pwl_valid;
+  input wire tags_pwl_ready;
+  output wire [TAG_W-1:0] tags_pwl_tag;
+  output wire [DPTR_W-1:0] tags_pwl_dptr;
+  output wire tags_pwl_sgl;
+  output wire [LEN_W-1:0] tags_pwl_len;
+  output wire tags_rjob_valid;
+  input wire tags_rjob_ready;
+  output wire [TAG_W-1:0] tags_rjob_tag;
+  output wire [LEN_W-1:0] tags_rjob_len;
+  output wire tags_mb_valid;
+  input wire tags_mb_ready;
+  output wire [TAG_W-1:0] tags_mb_tag;
+  output wire [QID_W-1:0] tags_mb_sqid;
+  output wire [SQE_W-1:0] tags_mb_sqe;
+  output wire be_cmd_valid;
+  input wire be_cmd_ready;
+  output wire [BE_TAG_W-1:0] be_cmd_tag;
+  output wire be_cmd_read;
+  output wire be_cmd_write;
+  output wire be_cmd_flush;
+  output wire [NSID_W-1:0] be_cmd_nsid;
+  output wire [LBA_W-1:0] be_cmd_slba;
+  output wire [NLB_W-1:0] be_cmd_nlb;
+  output wire be_cmd_fua;
+  output wire [LEN_W-1:0] be_cmd_bytes;
+
+  // NLB values within MDTS use the low bits only
+  localparam MDTS_NLB_W = $clog2(MDTS_BYTES) - LBA_SHIFT;
+  localparam NS_IDX_W = $clog2(NS_MAX);
+  localparam [NSID_W-1:0] NSID_ALL = {NSID_W{1'b1}};
+  localparam [NSID_W-1:0] NSID_LAST = NS_MAX;
+
+  // route of a decoded SQE
+  localparam ROUTE_W = 2;
+  localparam [ROUTE_W-1:0] ROUTE_MB = 2'd0;
+  localparam [ROUTE_W-1:0] ROUTE_READ = 2'd1;
+  localparam [ROUTE_W-1:0] ROUTE_WRITE = 2'd2;
+  localparam [ROUTE_W-1:0] ROUTE_FLUSH = 2'd3;
+
+  // decode of the incoming SQE
+  wire [SQE_OPC_W-1:0] tags_dec_opc = sqfetch_sqe_data[SQE_OPC_LSB+:SQE_OPC_W];
+  wire [SQE_FUSE_W-1:0] tags_dec_fuse = sqfetch_sqe_data[SQE_FUSE_LSB+:SQE_FUSE_W];
+  wire [SQE_PSDT_W-1:0] tags_dec_psdt = sqfetch_sqe_data[SQE_PSDT_LSB+:SQE_PSDT_W];
+  wire [NSID_W-1:0] tags_dec_nsid = sqfetch_sqe_data[SQE_NSID_LSB+:NSID_W];
+  wire [NLB_W-MDTS_NLB_W-1:0] tags_dec_nlb_high =
+      sqfetch_sqe_data[SQE_NLB_LSB+MDTS_NLB_W+:NLB_W-MDTS_NLB_W];
+  wire [NS_IDX_W-1:0] tags_dec_nsid_index = tags_dec_nsid[NS_IDX_W-1:0] - 1'b1;
+  wire tags_dec_ns_in_range = (tags_dec_nsid != {NSID_W{1'b0}}) && (tags_dec_nsid <= NSID_LAST);
+  wire tags_dec_ns_ok = tags_dec_ns_in_range && regs_ns_active[tags_dec_nsid_index];
+  wire tags_dec_len_ok = (tags_dec_nlb_high == {(NLB_W - MDTS_NLB_W) {1'b0}});
+  wire tags_dec_common_ok = (sqfetch_sqe_qid != {QID_W{1'b0}}) && (tags_dec_fuse == 2'b00) &&
+      (tags_dec_psdt != PSDT_RSVD);
+  wire tags_dec_rw_ok = tags_dec_common_ok && tags_dec_ns_ok && tags_dec_len_ok;
+  wire tags_dec_flush_ok = tags_dec_common_ok && (tags_dec_ns_ok || tags_dec_nsid == NSID_ALL);
+  reg [ROUTE_W-1:0] tags_dec_route;
+
+  always @(*) begin
+    tags_dec_route = ROUTE_MB;
+    if (tags_dec_opc == OPC_READ && tags_dec_rw_ok) begin
+      tags_dec_route = ROUTE_READ;
+    end else if (tags_dec_opc == OPC_WRITE && tags_dec_rw_ok) begin
+      tags_dec_route = ROUTE_WRITE;
+    end else if (tags_dec_opc == OPC_FLUSH && tags_dec_flush_ok) begin
+      tags_dec_route = ROUTE_FLUSH;
+    end
+  end
+
+  // stage 1: table write, mailbox or pointer load
+  reg tags_s1_valid_q;
+  reg tags_s1_written_q;
+  reg tags_s1_pwl_done_q;
+  reg [ROUTE_W-1:0] tags_s1_route_q;
+  reg [TAG_W-1:0] tags_s1_tag_q;
+  reg [QID_W-1:0] tags_s1_qid_q;
+  reg [QID_W-1:0] tags_s1_cqid_q;
+  reg [CREDIT_CLS_W-1:0] tags_s1_cls_q;
+  reg [SQE_W-1:0] tags_s1_sqe_q;
+
+  // stage 2: H2D job and back end command
+  reg tags_s2_valid_q;
+  reg tags_s2_rjob_done_q;
+  reg [ROUTE_W-1:0] tags_s2_route_q;
+  reg [TAG_W-1:0] tags_s2_tag_q;
+  reg [NSID_W-1:0] tags_s2_nsid_q;
+  reg [LBA_W-1:0] tags_s2_slba_q;
+  reg [NLB_W-1:0] tags_s2_nlb_q;
+  reg tags_s2_fua_q;
+  reg [LEN_W-1:0] tags_s2_len_q;
+
+  reg tags_run_q;
+  reg [BE_TAG_W-1:0] tags_s2_tag_wide;
+
+  wire tags_sqe_take = sqfetch_sqe_valid && sqfetch_sqe_ready;
+  wire tags_s1_mb = (tags_s1_route_q == ROUTE_MB);
+  wire tags_s1_mover = (tags_s1_route_q == ROUTE_READ) || (tags_s1_route_q == ROUTE_WRITE);
+  wire tags_s1_write_now = new_valid && new_grant;
+  wire tags_s1_written = tags_s1_written_q || tags_s1_write_now;
+  wire [NLB_W-1:0] tags_s1_nlb = tags_s1_sqe_q[SQE_NLB_LSB+:NLB_W];
+  wire [MDTS_NLB_W:0] tags_s1_blocks = {1'b0, tags_s1_nlb[MDTS_NLB_W-1:0]} + 1'b1;
+  wire [LEN_W-1:0] tags_s1_len = {tags_s1_blocks, {LBA_SHIFT{1'b0}}};
+  wire tags_mb_fire = tags_mb_valid && tags_mb_ready;
+  wire tags_pwl_fire = tags_pwl_valid && tags_pwl_ready;
+  wire tags_rjob_fire = tags_rjob_valid && tags_rjob_ready;
+  wire tags_be_fire = be_cmd_valid && be_cmd_ready;
+  wire tags_s2_free = !tags_s2_valid_q || tags_be_fire;
+  wire tags_s1_to_s2 = tags_s1_valid_q && !tags_s1_mb && tags_s2_free && tags_s1_written &&
+      (!tags_s1_mover || tags_s1_pwl_done_q || tags_pwl_fire);
+  wire tags_s1_leave = tags_mb_fire || tags_s1_to_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_run_q <= 1'b0;
+    end else begin
+      tags_run_q <= 1'b1;
+    end
+  end
+
+  // stage 1 control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_s1_valid_q    <= 1'b0;
+      tags_s1_written_q  <= 1'b0;
+      tags_s1_pwl_done_q <= 1'b0;
+    end else if (ctl_clear) begin
+      tags_s1_valid_q    <= 1'b0;
+      tags_s1_written_q  <= 1'b0;
+      tags_s1_pwl_done_q <= 1'b0;
+    end else if (tags_sqe_take) begin
+      tags_s1_valid_q    <= 1'b1;
+      tags_s1_written_q  <= 1'b0;
+      tags_s1_pwl_done_q <= 1'b0;
+    end else if (tags_s1_leave) begin
+      tags_s1_valid_q <= 1'b0;
+    end else begin
+      tags_s1_written_q  <= tags_s1_written_q || tags_s1_write_now;
+      tags_s1_pwl_done_q <= tags_s1_pwl_done_q || tags_pwl_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tags_sqe_take) begin
+      tags_s1_route_q <= tags_dec_route;
+      tags_s1_tag_q   <= alloc_tag;
+      tags_s1_qid_q   <= sqfetch_sqe_qid;
+      tags_s1_cqid_q  <= sqfetch_sqe_cqid;
+      tags_s1_cls_q   <= sqfetch_sqe_cls;
+      tags_s1_sqe_q   <= sqfetch_sqe_data;
+    end
+  end
+
+  // stage 2 control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_s2_valid_q     <= 1'b0;
+      tags_s2_rjob_done_q <= 1'b0;
+    end else if (ctl_clear) begin
+      tags_s2_valid_q     <= 1'b0;
+      tags_s2_rjob_done_q <= 1'b0;
+    end else if (tags_s1_to_s2) begin
+      tags_s2_valid_q     <= 1'b1;
+      tags_s2_rjob_done_q <= 1'b0;
+    end else if (tags_be_fire) begin
+      tags_s2_valid_q <= 1'b0;
+    end else if (tags_rjob_fire) begin
+      tags_s2_rjob_done_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tags_s1_to_s2) begin
+      tags_s2_route_q <= tags_s1_route_q;
+      tags_s2_tag_q   <= tags_s1_tag_q;
+      tags_s2_nsid_q  <= tags_s1_sqe_q[SQE_NSID_LSB+:NSID_W];
+      tags_s2_slba_q  <= tags_s1_sqe_q[SQE_SLBA_LSB+:LBA_W];
+      tags_s2_nlb_q   <= tags_s1_nlb;
+      tags_s2_fua_q   <= tags_s1_sqe_q[SQE_FUA_BIT];
+      tags_s2_len_q   <= (tags_s1_route_q == ROUTE_FLUSH) ? {LEN_W{1'b0}} : tags_s1_len;
+    end
+  end
+
+  // allocation
+  assign sqfetch_sqe_ready = tags_run_q && !tags_s1_valid_q && alloc_avail && !ctl_clear;
+  assign alloc_take = tags_sqe_take;
+
+  // table write request
+  assign new_valid = tags_s1_valid_q && !tags_s1_written_q;
+  assign new_tag = tags_s1_tag_q;
+  assign new_sqid = tags_s1_qid_q;
+  assign new_cqid = tags_s1_cqid_q;
+  assign new_cid = tags_s1_sqe_q[SQE_CID_LSB+:SQE_CID_W];
+  assign new_cls = tags_s1_cls_q;
+  assign new_mb = tags_s1_mb;
+  assign new_be = !tags_s1_mb;
+  assign new_mover = tags_s1_mover;
+  assign s1_busy = tags_s1_valid_q;
+
+  // mailbox
+  assign tags_mb_valid = tags_s1_valid_q && tags_s1_mb && tags_s1_written;
+  assign tags_mb_tag = tags_s1_tag_q;
+  assign tags_mb_sqid = tags_s1_qid_q;
+  assign tags_mb_sqe = tags_s1_sqe_q;
+
+  // data pointer load
+  assign tags_pwl_valid = tags_s1_valid_q && tags_s1_mover && tags_s1_written && !tags_s1_pwl_done_q;
+  assign tags_pwl_tag = tags_s1_tag_q;
+  assign tags_pwl_dptr = tags_s1_sqe_q[SQE_DPTR_LSB+:DPTR_W];
+  assign tags_pwl_sgl = (tags_s1_sqe_q[SQE_PSDT_LSB+:SQE_PSDT_W] != PSDT_PRP);
+  assign tags_pwl_len = tags_s1_len;
+
+  // H2D job of a Write
+  assign tags_rjob_valid = tags_s2_valid_q && (tags_s2_route_q == ROUTE_WRITE) && !tags_s2_rjob_done_q;
+  assign tags_rjob_tag = tags_s2_tag_q;
+  assign tags_rjob_len = tags_s2_len_q;
+
+  // back end command
+  always @(*) begin
+    tags_s2_tag_wide = {BE_TAG_W{1'b0}};
+    tags_s2_tag_wide[TAG_W-1:0] = tags_s2_tag_q;
+  end
+
+  assign be_cmd_valid = tags_s2_valid_q && ((tags_s2_route_q != ROUTE_WRITE) || tags_s2_rjob_done_q);
+  assign be_cmd_tag = tags_s2_tag_wide;
+  assign be_cmd_read = (tags_s2_route_q == ROUTE_READ);
+  assign be_cmd_write = (tags_s2_route_q == ROUTE_WRITE);
+  assign be_cmd_flush = (tags_s2_route_q == ROUTE_FLUSH);
+  assign be_cmd_nsid = tags_s2_nsid_q;
+  assign be_cmd_slba = tags_s2_slba_q;
+  assign be_cmd_nlb = tags_s2_nlb_q;
+  assign be_cmd_fua = tags_s2_fua_q;
+  assign be_cmd_bytes = tags_s2_len_q;
+
+endmodule

@@ -1,0 +1,488 @@
+// Command table and completion join. Flop vectors hold what each tag still
+// waits for, so the join needs no table read: the cycle the last awaited
+// event arrives, the table read starts with that tag and its output register
+// is the completion record. Tags that finish while the read port is taken
+// wait in a pending vector and leave in round-robin order, replays first.
+
+module nd_tags_join (
+    clk,
+    rst_n,
+    ctl_clear,
+    ctl_abort_all,
+    new_valid,
+    new_grant,
+    new_tag,
+    new_sqid,
+    new_cqid,
+    new_cid,
+    new_mb,
+    new_be,
+    new_mover,
+    new_mark,
+    new_mark_del,
+    be_done_valid,
+    be_done_ready,
+    be_done_tag,
+    be_done_status,
+    regs_post_valid,
+    regs_post_ready,
+    regs_post_tag,
+    regs_post_dw0,
+    regs_post_dw1,
+    regs_post_status,
+    regs_xfer_start_valid,
+    regs_xfer_start_tag,
+    regs_xfer_start_d2h,
+    rdma_fin_valid,
+    rdma_fin_tag,
+    rdma_fin_fw,
+    rdma_fin_err,
+    rdma_fin_sc,
+    wdma_fin_valid,
+    wdma_fin_tag,
+    wdma_fin_fw,
+    wdma_fin_err,
+    wdma_fin_sc,
+    mark_valid,
+    mark_tag,
+    mark_del,
+    free_valid,
+    free_tag,
+    tags_rec_valid,
+    tags_rec_ready,
+    tags_rec_replay,
+    tags_rec_tag,
+    tags_rec_sqid,
+    tags_rec_cqid,
+    tags_rec_cid,
+    tags_rec_status,
+    tags_rec_dw0,
+    tags_rec_dw1,
+    cq_rpl_valid,
+    cq_rpl_ready,
+    cq_rpl_tag,
+    tags_abort_vec,
+    active_vec,
+    live_any,
+    hw_busy,
+    tags_ev_valid,
+    tags_ev_data
+);
+
+  parameter NUM_IOQ = 128;
+  parameter NUM_TAGS = 1024;
+  parameter NUM_RD = 48;
+
+  `include "nd_defs.vh"
+  `include "nd_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire ctl_clear;
+  input wire ctl_abort_all;
+  input wire new_valid;
+  output wire new_grant;
+  input wire [TAG_W-1:0] new_tag;
+  input wire [QID_W-1:0] new_sqid;
+  input wire [QID_W-1:0] new_cqid;
+  input wire [SQE_CID_W-1:0] new_cid;
+  input wire new_mb;
+  input wire new_be;
+  input wire new_mover;
+  input wire new_mark;
+  input wire new_mark_del;
+  input wire be_done_valid;
+  output wire be_done_ready;
+  input wire [TAG_W-1:0] be_done_tag;
+  input wire [STATUS_W-1:0] be_done_status;
+  input wire regs_post_valid;
+  output wire regs_post_ready;
+  input wire [TAG_W-1:0] regs_post_tag;
+  input wire [31:0] regs_post_dw0;
+  input wire [31:0] regs_post_dw1;
+  input wire [STATUS_W-1:0] regs_post_status;
+  input wire regs_xfer_start_valid;
+  input wire [TAG_W-1:0] regs_xfer_start_tag;
+  input wire regs_xfer_start_d2h;
+  input wire rdma_fin_valid;
+  input wire [TAG_W-1:0] rdma_fin_tag;
+  input wire rdma_fin_fw;
+  input wire rdma_fin_err;
+  input wire [SC_W-1:0] rdma_fin_sc;
+  input wire wdma_fin_valid;
+  input wire [TAG_W-1:0] wdma_fin_tag;
+  input wire wdma_fin_fw;
+  input wire wdma_fin_err;
+  input wire [SC_W-1:0] wdma_fin_sc;
+  input wire mark_valid;
+  input wire [TAG_W-1:0] mark_tag;
+  input wire mark_del;
+  input wire free_valid;
+  input wire [TAG_W-1:0] free_tag;
+  output wire tags_rec_valid;
+  input wire tags_rec_ready;
+  output wire tags_rec_replay;
+  output wire [TAG_W-1:0] tags_rec_tag;
+  output wire [QID_W-1:0] tags_rec_sqid;
+  output wire [QID_W-1:0] tags_rec_cqid;
+  output wire [SQE_CID_W-1:0] tags_rec_cid;
+  output wire [STATUS_W-1:0] tags_rec_status;
+  output wire [31:0] tags_rec_dw0;
+  output wire [31:0] tags_rec_dw1;
+  input wire cq_rpl_valid;
+  output wire cq_rpl_ready;
+  input wire [TAG_W-1:0] cq_rpl_tag;
+  output wire [NUM_TAGS-1:0] tags_abort_vec;
+  output wire [NUM_TAGS-1:0] active_vec;
+  output wire live_any;
+  output wire hw_busy;
+  output wire tags_ev_valid;
+  output reg [EV_W-1:0] tags_ev_data;
+
+  // command error event payload
+  localparam EVC_SQID_LSB = 16;
+  localparam EVC_CID_LSB = 24;
+  localparam EVC_STATUS_LSB = 40;
+
+  localparam [NUM_TAGS-1:0] TAG_NONE = {NUM_TAGS{1'b0}};
+
+  // record table: SQID, CQID, CID, firmware flag, rdma error code
+  localparam RA_SQID_LSB = 0;
+  localparam RA_CQID_LSB = RA_SQID_LSB + QID_W;
+  localparam RA_CID_LSB = RA_CQID_LSB + QID_W;
+  localparam RA_FW_BIT = RA_CID_LSB + SQE_CID_W;
+  localparam RA_SC_LSB = RA_FW_BIT + 1;
+  localparam RA_W = RA_SC_LSB + SC_W;
+  localparam [RA_W-1:0] RA_STATIC_MASK = {{SC_W{1'b0}}, {(RA_SC_LSB) {1'b1}}};
+  localparam [RA_W-1:0] RA_SC_MASK = {{SC_W{1'b1}}, {(RA_SC_LSB) {1'b0}}};
+
+  // status table: back end or firmware status, DW0, DW1
+  localparam RB_STATUS_LSB = 0;
+  localparam RB_DW0_LSB = RB_STATUS_LSB + STATUS_W;
+  localparam RB_DW1_LSB = RB_DW0_LSB + 32;
+  localparam RB_W = RB_DW1_LSB + 32;
+  localparam [RB_W-1:0] RB_STATUS_MASK = {{64{1'b0}}, {STATUS_W{1'b1}}};
+
+  // one-hot decode of a tag, as a plain decoder rather than a shifter
+  function [NUM_TAGS-1:0] tag_dec;
+    input en;
+    input [TAG_W-1:0] tag;
+    integer index;
+    begin
+      for (index = 0; index < NUM_TAGS; index = index + 1) begin
+        tag_dec[index] = en && (tag == index[TAG_W-1:0]);
+      end
+    end
+  endfunction
+
+  function [STATUS_W-1:0] generic_status;
+    input [SC_W-1:0] sc;
+    begin
+      generic_status = {{(STATUS_W - SC_W) {1'b0}}, sc};
+    end
+  endfunction
+
+  reg tags_run_q;
+
+  // per-tag state
+  reg [NUM_TAGS-1:0] tags_join_live_q;
+  reg [NUM_TAGS-1:0] tags_join_wait_be_q;
+  reg [NUM_TAGS-1:0] tags_join_wait_mover_q;
+  reg [NUM_TAGS-1:0] tags_join_wait_post_q;
+  reg [NUM_TAGS-1:0] tags_join_xfer_h2d_q;
+  reg [NUM_TAGS-1:0] tags_join_xfer_d2h_q;
+  reg [NUM_TAGS-1:0] tags_join_abort_q;
+  reg [NUM_TAGS-1:0] tags_join_abort_del_q;
+  reg [NUM_TAGS-1:0] tags_join_err_q;
+  reg [NUM_TAGS-1:0] tags_join_err_wdma_q;
+  reg [NUM_TAGS-1:0] tags_join_pend_q;
+
+  // record output
+  reg tags_rec_valid_q;
+  reg tags_rec_replay_q;
+  reg tags_rec_first_q;
+  reg [TAG_W-1:0] tags_rec_tag_q;
+
+  // event strobes
+  wire tags_post_fire = regs_post_valid && regs_post_ready;
+  wire tags_new_write = new_valid && new_grant;
+  wire tags_rdma_err_write = rdma_fin_valid && rdma_fin_err && !tags_join_err_q[rdma_fin_tag];
+  wire tags_wdma_err_write = wdma_fin_valid && wdma_fin_err && !tags_join_err_q[wdma_fin_tag];
+
+  wire [NUM_TAGS-1:0] tags_new_dec = tag_dec(tags_new_write, new_tag);
+  wire [NUM_TAGS-1:0] tags_be_dec = tag_dec(be_done_valid, be_done_tag);
+  wire [NUM_TAGS-1:0] tags_post_dec = tag_dec(tags_post_fire, regs_post_tag);
+  wire [NUM_TAGS-1:0] tags_rdma_dec = tag_dec(rdma_fin_valid && !rdma_fin_fw, rdma_fin_tag);
+  wire [NUM_TAGS-1:0] tags_rdma_fw_dec = tag_dec(rdma_fin_valid && rdma_fin_fw, rdma_fin_tag);
+  wire [NUM_TAGS-1:0] tags_wdma_dec = tag_dec(wdma_fin_valid && !wdma_fin_fw, wdma_fin_tag);
+  wire [NUM_TAGS-1:0] tags_wdma_fw_dec = tag_dec(wdma_fin_valid && wdma_fin_fw, wdma_fin_tag);
+  wire [NUM_TAGS-1:0] tags_xfer_h2d_dec = tag_dec(
+      regs_xfer_start_valid && !regs_xfer_start_d2h, regs_xfer_start_tag
+  );
+  wire [NUM_TAGS-1:0] tags_xfer_d2h_dec = tag_dec(
+      regs_xfer_start_valid && regs_xfer_start_d2h, regs_xfer_start_tag
+  );
+  wire [NUM_TAGS-1:0] tags_rdma_err_dec = tag_dec(rdma_fin_valid && rdma_fin_err, rdma_fin_tag);
+  wire [NUM_TAGS-1:0] tags_wdma_err_dec = tag_dec(wdma_fin_valid && wdma_fin_err, wdma_fin_tag);
+  wire [NUM_TAGS-1:0] tags_mark_dec = tag_dec(mark_valid, mark_tag);
+  wire [NUM_TAGS-1:0] tags_keep = ~tag_dec(free_valid, free_tag);
+
+  // join
+  wire [NUM_TAGS-1:0] tags_wait_be_next = ((tags_join_wait_be_q & ~tags_be_dec) |
+      (tags_new_dec & {NUM_TAGS{new_be}})) & tags_keep;
+  wire [NUM_TAGS-1:0] tags_wait_mover_next = ((tags_join_wait_mover_q & ~tags_rdma_dec &
+      ~tags_wdma_dec) | (tags_new_dec & {NUM_TAGS{new_mover}})) & tags_keep;
+  wire [NUM_TAGS-1:0] tags_wait_post_next = ((tags_join_wait_post_q & ~tags_post_dec) |
+      (tags_new_dec & {NUM_TAGS{new_mb}})) & tags_keep;
+  wire [NUM_TAGS-1:0] tags_xfer_h2d_next = ((tags_join_xfer_h2d_q & ~tags_rdma_fw_dec) |
+      tags_xfer_h2d_dec) & tags_keep;
+  wire [NUM_TAGS-1:0] tags_xfer_d2h_next = ((tags_join_xfer_d2h_q & ~tags_wdma_fw_dec) |
+      tags_xfer_d2h_dec) & tags_keep;
+  wire [NUM_TAGS-1:0] tags_live_next = (tags_join_live_q | tags_new_dec) & tags_keep;
+  wire [NUM_TAGS-1:0] tags_waiting = tags_join_wait_be_q | tags_join_wait_mover_q |
+      tags_join_wait_post_q | tags_join_xfer_h2d_q | tags_join_xfer_d2h_q;
+  wire [NUM_TAGS-1:0] tags_waiting_next = tags_wait_be_next | tags_wait_mover_next |
+      tags_wait_post_next | tags_xfer_h2d_next | tags_xfer_d2h_next;
+  wire [NUM_TAGS-1:0] tags_active = tags_join_live_q & tags_waiting;
+  wire [NUM_TAGS-1:0] tags_finish = tags_active & ~tags_waiting_next & tags_keep;
+
+  // error and abort marks
+  wire [NUM_TAGS-1:0] tags_err_set = (tags_rdma_err_dec | tags_wdma_err_dec) & tags_active & ~tags_join_err_q;
+  wire [NUM_TAGS-1:0] tags_err_next = (tags_join_err_q | tags_err_set) & tags_keep;
+  wire [NUM_TAGS-1:0] tags_err_wdma_next = ((tags_join_err_q & tags_join_err_wdma_q) |
+      (tags_err_set & tags_wdma_err_dec & ~tags_rdma_err_dec)) & tags_keep;
+  wire [NUM_TAGS-1:0] tags_abort_all_set = {NUM_TAGS{ctl_abort_all}} & tags_active;
+  wire [NUM_TAGS-1:0] tags_abort_scan_set = tags_mark_dec & tags_active;
+  wire [NUM_TAGS-1:0] tags_abort_new_set = tags_new_dec & {NUM_TAGS{new_mark}};
+  wire [NUM_TAGS-1:0] tags_abort_del_set = tags_abort_all_set |
+      (tags_abort_scan_set & {NUM_TAGS{mark_del}}) |
+      (tags_abort_new_set & {NUM_TAGS{new_mark_del}});
+  wire [NUM_TAGS-1:0] tags_abort_next = (tags_join_abort_q | tags_abort_all_set |
+      tags_abort_scan_set | tags_abort_new_set) & tags_keep;
+  wire [NUM_TAGS-1:0] tags_abort_del_next = ((tags_join_abort_q & tags_join_abort_del_q) |
+      (~tags_join_abort_q & tags_abort_del_set)) & tags_keep;
+
+  // finishing event that can take the read port at once
+  wire tags_finish_be = be_done_valid && tags_finish[be_done_tag];
+  wire tags_finish_rdma = rdma_fin_valid && tags_finish[rdma_fin_tag];
+  wire tags_finish_wdma = wdma_fin_valid && tags_finish[wdma_fin_tag];
+  wire tags_finish_post = tags_post_fire && tags_finish[regs_post_tag];
+  wire tags_fast_found = tags_finish_be || tags_finish_rdma || tags_finish_wdma || tags_finish_post;
+  wire [TAG_W-1:0] tags_fast_tag = tags_finish_be ? be_done_tag :
+      tags_finish_rdma ? rdma_fin_tag : tags_finish_wdma ? wdma_fin_tag : regs_post_tag;
+
+  // The fast tag is cleared from the pending vector through the event decoders,
+  // to keep a decoder off the end of the finish path.
+  wire [NUM_TAGS-1:0] tags_fast_dec = tags_finish_be ? tags_be_dec :
+      tags_finish_rdma ? (tags_rdma_dec | tags_rdma_fw_dec) :
+      tags_finish_wdma ? (tags_wdma_dec | tags_wdma_fw_dec) : tags_post_dec;
+
+  // pending records
+  wire tags_pick_found;
+  wire [TAG_W-1:0] tags_pick_tag;
+  wire tags_pick_take;
+
+  nd_tags_pick #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr  (ctl_clear),
+      .req  (tags_join_pend_q),
+      .take (tags_pick_take),
+      .found(tags_pick_found),
+      .index(tags_pick_tag)
+  );
+
+  // table read arbitration
+  wire tags_out_free = !tags_rec_valid_q || tags_rec_ready;
+  wire tags_rpl_take = cq_rpl_valid && tags_out_free;
+  wire tags_fresh_slot = tags_out_free && !cq_rpl_valid;
+  assign tags_pick_take = tags_fresh_slot && tags_pick_found;
+  wire tags_fast_take = tags_fresh_slot && !tags_pick_found && tags_fast_found;
+  wire tags_read_en = tags_rpl_take || tags_pick_take || tags_fast_take;
+  wire [TAG_W-1:0] tags_read_tag = tags_rpl_take ? cq_rpl_tag :
+      tags_pick_take ? tags_pick_tag : tags_fast_tag;
+  wire [NUM_TAGS-1:0] tags_take_dec = tag_dec(
+      tags_pick_take, tags_pick_tag
+  ) | (tags_fast_take ? tags_fast_dec : TAG_NONE);
+  wire [NUM_TAGS-1:0] tags_pend_next = (tags_join_pend_q | tags_finish) & ~tags_take_dec & tags_keep;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_run_q <= 1'b0;
+    end else begin
+      tags_run_q <= 1'b1;
+    end
+  end
+
+  // per-tag state update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_join_live_q       <= TAG_NONE;
+      tags_join_wait_be_q    <= TAG_NONE;
+      tags_join_wait_mover_q <= TAG_NONE;
+      tags_join_wait_post_q  <= TAG_NONE;
+      tags_join_xfer_h2d_q   <= TAG_NONE;
+      tags_join_xfer_d2h_q   <= TAG_NONE;
+      tags_join_abort_q      <= TAG_NONE;
+      tags_join_abort_del_q  <= TAG_NONE;
+      tags_join_err_q        <= TAG_NONE;
+      tags_join_err_wdma_q   <= TAG_NONE;
+      tags_join_pend_q       <= TAG_NONE;
+    end else if (ctl_clear) begin
+      tags_join_live_q       <= TAG_NONE;
+      tags_join_wait_be_q    <= TAG_NONE;
+      tags_join_wait_mover_q <= TAG_NONE;
+      tags_join_wait_post_q  <= TAG_NONE;
+      tags_join_xfer_h2d_q   <= TAG_NONE;
+      tags_join_xfer_d2h_q   <= TAG_NONE;
+      tags_join_abort_q      <= TAG_NONE;
+      tags_join_abort_del_q  <= TAG_NONE;
+      tags_join_err_q        <= TAG_NONE;
+      tags_join_err_wdma_q   <= TAG_NONE;
+      tags_join_pend_q       <= TAG_NONE;
+    end else begin
+      tags_join_live_q       <= tags_live_next;
+      tags_join_wait_be_q    <= tags_wait_be_next;
+      tags_join_wait_mover_q <= tags_wait_mover_next;
+      tags_join_wait_post_q  <= tags_wait_post_next;
+      tags_join_xfer_h2d_q   <= tags_xfer_h2d_next;
+      tags_join_xfer_d2h_q   <= tags_xfer_d2h_next;
+      tags_join_abort_q      <= tags_abort_next;
+      tags_join_abort_del_q  <= tags_abort_del_next;
+      tags_join_err_q        <= tags_err_next;
+      tags_join_err_wdma_q   <= tags_err_wdma_next;
+      tags_join_pend_q       <= tags_pend_next;
+    end
+  end
+
+  // record tables
+  wire tags_ra_wr_en = tags_rdma_err_write || tags_new_write;
+  wire [RA_W-1:0] tags_ra_wr_data = {rdma_fin_sc, new_mb, new_cid, new_cqid, new_sqid};
+  wire [RA_W-1:0] tags_ra_wr_mask = tags_rdma_err_write ? RA_SC_MASK : RA_STATIC_MASK;
+  wire [TAG_W-1:0] tags_ra_wr_addr = tags_rdma_err_write ? rdma_fin_tag : new_tag;
+  wire [RA_W-1:0] tags_ra_rd_data;
+  wire tags_rb_wr_en = be_done_valid || tags_post_fire;
+  wire [RB_W-1:0] tags_rb_wr_data = be_done_valid ? {64'd0, be_done_status} :
+      {regs_post_dw1, regs_post_dw0, regs_post_status};
+  wire [RB_W-1:0] tags_rb_wr_mask = be_done_valid ? RB_STATUS_MASK : {RB_W{1'b1}};
+  wire [TAG_W-1:0] tags_rb_wr_addr = be_done_valid ? be_done_tag : regs_post_tag;
+  wire [RB_W-1:0] tags_rb_rd_data;
+  wire [SC_W-1:0] tags_rc_rd_data;
+
+  nd_tags_table #(
+      .WIDTH(RA_W),
+      .DEPTH(NUM_TAGS)
+  ) u_table_a (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (tags_ra_wr_en),
+      .wr_addr(tags_ra_wr_addr),
+      .wr_data(tags_ra_wr_data),
+      .wr_mask(tags_ra_wr_mask),
+      .rd_en  (tags_read_en),
+      .rd_addr(tags_read_tag),
+      .rd_data(tags_ra_rd_data)
+  );
+
+  nd_tags_table #(
+      .WIDTH(RB_W),
+      .DEPTH(NUM_TAGS)
+  ) u_table_b (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (tags_rb_wr_en),
+      .wr_addr(tags_rb_wr_addr),
+      .wr_data(tags_rb_wr_data),
+      .wr_mask(tags_rb_wr_mask),
+      .rd_en  (tags_read_en),
+      .rd_addr(tags_read_tag),
+      .rd_data(tags_rb_rd_data)
+  );
+
+  nd_tags_table #(
+      .WIDTH(SC_W),
+      .DEPTH(NUM_TAGS)
+  ) u_table_c (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (tags_wdma_err_write),
+      .wr_addr(wdma_fin_tag),
+      .wr_data(wdma_fin_sc),
+      .wr_mask({SC_W{1'b1}}),
+      .rd_en  (tags_read_en),
+      .rd_addr(tags_read_tag),
+      .rd_data(tags_rc_rd_data)
+  );
+
+  // record register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_rec_valid_q  <= 1'b0;
+      tags_rec_replay_q <= 1'b0;
+      tags_rec_first_q  <= 1'b0;
+      tags_rec_tag_q    <= {TAG_W{1'b0}};
+    end else if (ctl_clear) begin
+      tags_rec_valid_q <= 1'b0;
+      tags_rec_first_q <= 1'b0;
+    end else if (tags_read_en) begin
+      tags_rec_valid_q  <= 1'b1;
+      tags_rec_replay_q <= tags_rpl_take;
+      tags_rec_first_q  <= 1'b1;
+      tags_rec_tag_q    <= tags_read_tag;
+    end else begin
+      tags_rec_first_q <= 1'b0;
+      if (tags_rec_ready) begin
+        tags_rec_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // final status: transfer error, then abort, then back end or firmware
+  wire tags_rec_err = tags_join_err_q[tags_rec_tag_q];
+  wire tags_rec_err_wdma = tags_join_err_wdma_q[tags_rec_tag_q];
+  wire tags_rec_abort = tags_join_abort_q[tags_rec_tag_q];
+  wire tags_rec_abort_del = tags_join_abort_del_q[tags_rec_tag_q];
+  wire tags_rec_fw = tags_ra_rd_data[RA_FW_BIT];
+  wire [SC_W-1:0] tags_rec_err_sc = tags_rec_err_wdma ? tags_rc_rd_data : tags_ra_rd_data[RA_SC_LSB+:SC_W];
+  wire [SC_W-1:0] tags_rec_abort_sc = tags_rec_abort_del ? SC_ABORT_SQ_DEL : SC_ABORT_REQ;
+  wire [STATUS_W-1:0] tags_rec_err_status = generic_status(tags_rec_err_sc);
+  wire [STATUS_W-1:0] tags_rec_abort_status = generic_status(tags_rec_abort_sc);
+  wire [STATUS_W-1:0] tags_rec_done_status = tags_rb_rd_data[RB_STATUS_LSB+:STATUS_W];
+  wire [STATUS_W-1:0] tags_rec_final_status = tags_rec_err ? tags_rec_err_status :
+      tags_rec_abort ? tags_rec_abort_status : tags_rec_done_status;
+
+  assign new_grant = !(rdma_fin_valid && rdma_fin_err);
+  assign be_done_ready = rst_n;
+  assign regs_post_ready = tags_run_q && !be_done_valid;
+  assign cq_rpl_ready = tags_out_free;
+
+  assign tags_rec_valid = tags_rec_valid_q;
+  assign tags_rec_replay = tags_rec_replay_q;
+  assign tags_rec_tag = tags_rec_tag_q;
+  assign tags_rec_sqid = tags_ra_rd_data[RA_SQID_LSB+:QID_W];
+  assign tags_rec_cqid = tags_ra_rd_data[RA_CQID_LSB+:QID_W];
+  assign tags_rec_cid = tags_ra_rd_data[RA_CID_LSB+:SQE_CID_W];
+  assign tags_rec_status = tags_rec_final_status;
+  assign tags_rec_dw0 = tags_rec_fw ? tags_rb_rd_data[RB_DW0_LSB+:32] : 32'd0;
+  assign tags_rec_dw1 = tags_rec_fw ? tags_rb_rd_data[RB_DW1_LSB+:32] : 32'd0;
+
+  // command error event on the first showing of a fresh record
+  assign tags_ev_valid = tags_rec_valid_q && tags_rec_first_q && !tags_rec_replay_q && tags_rec_err;
+
+  always @(*) begin
+    tags_ev_data = {EV_W{1'b0}};
+    tags_ev_data[EV_CODE_LSB+:EV_CODE_W] = EV_CMD_ERR;
+    tags_ev_data[TAG_W-1:0] = tags_rec_tag_q;
+    tags_ev_data[EVC_SQID_LSB+:QID_W] = tags_rec_sqid;
+    tags_ev_data[EVC_CID_LSB+:SQE_CID_W] = tags_rec_cid;
+    tags_ev_data[EVC_STATUS_LSB+:STATUS_W] = tags_rec_final_status;
+  end
+
+  assign tags_abort_vec = tags_join_abort_q;
+  assign active_vec = tags_active;
+  assign live_any = |tags_join_live_q;
+  assign hw_busy = |(tags_join_live_q & ~tags_join_wait_post_q);
+
+endmodule
