@@ -110,6 +110,21 @@ module nd_cq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cq_post_c2 |-> !cq_full_c2)
   else $error("%m: CQE posted on a full CQ");
 
+  // CQE beats follow their addresses, in order and never ahead
+  int aw_ahead;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ahead <= 0;
+    end else begin
+      if (cq_wvalid && cq_wready) begin
+        beat_after_aw :
+        assert (aw_ahead > 0)
+        else $error("%m: CQE beat with no CQE address ahead of it");
+      end
+      aw_ahead <= aw_ahead + int'(cq_awvalid && cq_awready) - int'(cq_wvalid && cq_wready);
+    end
+  end
+
   idle_means_empty :
   assert property (@(posedge clk) disable iff (!rst_n) cq_idle |-> cq_out_count == 0)
   else $error("%m: idle with CQE writes outstanding");

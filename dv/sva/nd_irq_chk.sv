@@ -65,6 +65,21 @@ module nd_irq_chk #(
   ) |-> ##[1:NUM_Q] !irq_sweep_act)
   else $error("%m: timer sweep longer than the vector count");
 
+  // message beats follow their addresses, in order and never ahead
+  int aw_ahead;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ahead <= 0;
+    end else begin
+      if (irq_wvalid && irq_wready) begin
+        beat_after_aw :
+        assert (aw_ahead > 0)
+        else $error("%m: MSI-X beat with no message address ahead of it");
+      end
+      aw_ahead <= aw_ahead + int'(irq_awvalid && irq_awready) - int'(irq_wvalid && irq_wready);
+    end
+  end
+
   // MSI-X only after a CQE response: never more messages than CQE events
   int events[NUM_Q];
   int reads [NUM_Q];

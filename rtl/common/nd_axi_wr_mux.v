@@ -1,8 +1,8 @@
 // Host write multiplexer. AW goes to the host in fixed priority (s0, then
 // s1, then s2) through a register slice, and the source of every accepted
 // AW is queued so that W beats follow in AW order, one whole burst at a
-// time. Each source has its own AWID, and B is steered back by BID. Sources
-// present AW only with the whole burst buffered, so W never waits on them.
+// time. Each source has its own share of that queue, so a later AW can go
+// ahead while W of earlier bursts still streams. B is steered back by BID.
 
 module nd_axi_wr_mux (
     clk,
@@ -63,12 +63,22 @@ module nd_axi_wr_mux (
   parameter [AXI_ID_W-1:0] S0_ID = 8'h01;
   parameter [AXI_ID_W-1:0] S1_ID = 8'h02;
   parameter [AXI_ID_W-1:0] S2_ID = 8'h03;
-  // bursts whose AW has gone ahead of their W
-  parameter ORDER_DEPTH = 4;
+  // Bursts of each source whose AW has gone ahead of their last W beat. The
+  // first two match the W queues of nd_irq and nd_cq.
+  parameter S0_AHEAD = 16;
+  parameter S1_AHEAD = 8;
+  parameter S2_AHEAD = 4;
 
   localparam AW_W = AXI_ID_W + ADDR_W + AXI_LEN_W;
   localparam W_W = DATA_W + STRB_W + 1;
+  localparam ORDER_DEPTH = S0_AHEAD + S1_AHEAD + S2_AHEAD;
   localparam ORDER_CNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam S0_CNT_W = $clog2(S0_AHEAD + 1);
+  localparam S1_CNT_W = $clog2(S1_AHEAD + 1);
+  localparam S2_CNT_W = $clog2(S2_AHEAD + 1);
+  localparam [S0_CNT_W-1:0] S0_FULL = S0_AHEAD[S0_CNT_W-1:0];
+  localparam [S1_CNT_W-1:0] S1_FULL = S1_AHEAD[S1_CNT_W-1:0];
+  localparam [S2_CNT_W-1:0] S2_FULL = S2_AHEAD[S2_CNT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -123,6 +133,9 @@ module nd_axi_wr_mux (
   input wire [1:0] m_bresp;
 
   reg ready_q;
+  reg [S0_CNT_W-1:0] s0_ahead_q;
+  reg [S1_CNT_W-1:0] s1_ahead_q;
+  reg [S2_CNT_W-1:0] s2_ahead_q;
   wire aw_ready;
   wire [AW_W-1:0] aw_out;
   wire order_in_ready;
@@ -132,11 +145,16 @@ module nd_axi_wr_mux (
   wire w_ready;
   wire [W_W-1:0] w_out;
 
-  // address arbitration, held off while the order queue is full
+  wire s0_room = (s0_ahead_q != S0_FULL);
+  wire s1_room = (s1_ahead_q != S1_FULL);
+  wire s2_room = (s2_ahead_q != S2_FULL);
+
+  // Address arbitration. A source at its share holds the lower ones off. The
+  // order queue is as deep as the three shares, so it is full only if they are.
   wire gnt0 = s0_awvalid;
   wire gnt1 = s1_awvalid && !s0_awvalid;
   wire gnt2 = s2_awvalid && !s0_awvalid && !s1_awvalid;
-  wire aw_valid = (s0_awvalid || s1_awvalid || s2_awvalid) && order_in_ready;
+  wire aw_valid = order_in_ready && ((gnt0 && s0_room) || (gnt1 && s1_room) || (gnt2 && s2_room));
   wire aw_take = aw_valid && aw_ready;
 
   wire [AW_W-1:0] aw_in = gnt0 ? {S0_ID, s0_awaddr, s0_awlen} :
@@ -157,9 +175,9 @@ module nd_axi_wr_mux (
       .out_data (aw_out)
   );
 
-  assign s0_awready = aw_ready && order_in_ready && gnt0;
-  assign s1_awready = aw_ready && order_in_ready && gnt1;
-  assign s2_awready = aw_ready && order_in_ready && gnt2;
+  assign s0_awready = aw_ready && aw_valid && gnt0;
+  assign s1_awready = aw_ready && aw_valid && gnt1;
+  assign s2_awready = aw_ready && aw_valid && gnt2;
   assign {m_awid, m_awaddr, m_awlen} = aw_out;
   assign m_awsize = AXI_SIZE_32B;
   assign m_awburst = AXI_BURST_INCR;
@@ -173,6 +191,40 @@ module nd_axi_wr_mux (
                         w_sel1 ? {s1_wdata, s1_wstrb, s1_wlast} :
                                  {s2_wdata, s2_wstrb, s2_wlast};
   wire w_last_take = w_valid && w_ready && w_in[0];
+
+  // bursts of each source between AW and the last W beat
+  wire s0_aw_take = aw_take && gnt0;
+  wire s1_aw_take = aw_take && gnt1;
+  wire s2_aw_take = aw_take && gnt2;
+  wire s0_w_done = w_last_take && w_sel0;
+  wire s1_w_done = w_last_take && w_sel1;
+  wire s2_w_done = w_last_take && w_sel2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_ahead_q <= {S0_CNT_W{1'b0}};
+      s1_ahead_q <= {S1_CNT_W{1'b0}};
+      s2_ahead_q <= {S2_CNT_W{1'b0}};
+    end else begin
+      if (s0_aw_take && !s0_w_done) begin
+        s0_ahead_q <= s0_ahead_q + 1'b1;
+      end else if (!s0_aw_take && s0_w_done) begin
+        s0_ahead_q <= s0_ahead_q - 1'b1;
+      end
+
+      if (s1_aw_take && !s1_w_done) begin
+        s1_ahead_q <= s1_ahead_q + 1'b1;
+      end else if (!s1_aw_take && s1_w_done) begin
+        s1_ahead_q <= s1_ahead_q - 1'b1;
+      end
+
+      if (s2_aw_take && !s2_w_done) begin
+        s2_ahead_q <= s2_ahead_q + 1'b1;
+      end else if (!s2_aw_take && s2_w_done) begin
+        s2_ahead_q <= s2_ahead_q - 1'b1;
+      end
+    end
+  end
 
   // sources of accepted AWs, oldest first
   nd_fifo #(

@@ -1,8 +1,9 @@
 // Records from nd_tags run through four stages. C0 registers the record, C1
 // holds the CQ context read from nd_qctx, C2 decides full against the live
-// head and takes slot tail or parks the tag, and C3 issues the one-beat CQE
-// write. The B response frees the tag and passes the vector to nd_irq, and
-// parked tags come back as replays when nd_cq_hold drains their CQ.
+// head and takes slot tail or parks the tag, and C3 issues the CQE write
+// address and queues its one beat for W. The B response frees the tag and
+// passes the vector to nd_irq, and parked tags come back as replays when
+// nd_cq_hold drains their CQ.
 module nd_cq (
     clk,
     rst_n,
@@ -70,6 +71,9 @@ module nd_cq (
   localparam OUT_DEPTH = 64;
   localparam OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam INFL_W = $clog2(OUT_DEPTH + 2);
+  // CQE beats whose AW has gone ahead of W
+  localparam WQ_DEPTH = 8;
+  localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam Q_IDX_W = (NUM_Q > 1) ? $clog2(NUM_Q) : 1;
 
   // record fields
@@ -183,8 +187,6 @@ module nd_cq (
 
   // C3
   reg cq_valid_c3;
-  reg cq_aw_done_c3;
-  reg cq_w_done_c3;
   reg [ADDR_W-1:0] cq_addr_c3;
   reg [CQE_W-1:0] cq_cqe_c3;
   reg [OUT_W-1:0] cq_out_c3;
@@ -203,6 +205,11 @@ module nd_cq (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [OUT_W-1:0] cq_out_data;
   wire [OUT_CNT_W-1:0] cq_out_count;
+  wire cq_wq_in_ready;
+  wire cq_wq_valid;
+  wire cq_wq_upper;
+  wire [CQE_W-1:0] cq_wq_cqe;
+  wire [WQ_CNT_W-1:0] cq_wq_count;
 
   integer q;
 
@@ -226,11 +233,8 @@ module nd_cq (
   wire [31:0] cq_dw1_c2 = cq_rec_c2[REC_DW1_LSB+:32];
   wire [Q_IDX_W-1:0] cq_qidx_c2 = cq_cqid_c2[Q_IDX_W-1:0];
 
-  // C3 issue and retire
-  wire cq_aw_fire_c3 = cq_awvalid && cq_awready;
-  wire cq_w_fire_c3 = cq_wvalid && cq_wready;
-  wire cq_done_c3 = cq_valid_c3 && cq_out_in_ready && (cq_aw_done_c3 || cq_aw_fire_c3) &&
-      (cq_w_done_c3 || cq_w_fire_c3);
+  // C3 retires on AW, and its beat waits in the W queue for its turn
+  wire cq_done_c3 = cq_awvalid && cq_awready;
   wire cq_free_c3 = !cq_valid_c3 || cq_done_c3;
 
   // B response
@@ -313,20 +317,16 @@ module nd_cq (
   // pipeline registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cq_valid_c0   <= 1'b0;
-      cq_valid_c1   <= 1'b0;
-      cq_valid_c2   <= 1'b0;
-      cq_valid_c3   <= 1'b0;
-      cq_first_c1   <= 1'b0;
-      cq_aw_done_c3 <= 1'b0;
-      cq_w_done_c3  <= 1'b0;
+      cq_valid_c0 <= 1'b0;
+      cq_valid_c1 <= 1'b0;
+      cq_valid_c2 <= 1'b0;
+      cq_valid_c3 <= 1'b0;
+      cq_first_c1 <= 1'b0;
     end else if (ctl_clear) begin
-      cq_valid_c0   <= 1'b0;
-      cq_valid_c1   <= 1'b0;
-      cq_valid_c2   <= 1'b0;
-      cq_valid_c3   <= 1'b0;
-      cq_aw_done_c3 <= 1'b0;
-      cq_w_done_c3  <= 1'b0;
+      cq_valid_c0 <= 1'b0;
+      cq_valid_c1 <= 1'b0;
+      cq_valid_c2 <= 1'b0;
+      cq_valid_c3 <= 1'b0;
     end else begin
       if (cq_accept) begin
         cq_valid_c0 <= 1'b1;
@@ -351,20 +351,9 @@ module nd_cq (
       end
 
       if (cq_post_c2) begin
-        cq_valid_c3   <= 1'b1;
-        cq_aw_done_c3 <= 1'b0;
-        cq_w_done_c3  <= 1'b0;
+        cq_valid_c3 <= 1'b1;
       end else if (cq_done_c3) begin
-        cq_valid_c3   <= 1'b0;
-        cq_aw_done_c3 <= 1'b0;
-        cq_w_done_c3  <= 1'b0;
-      end else begin
-        if (cq_aw_fire_c3) begin
-          cq_aw_done_c3 <= 1'b1;
-        end
-        if (cq_w_fire_c3) begin
-          cq_w_done_c3 <= 1'b1;
-        end
+        cq_valid_c3 <= 1'b0;
       end
     end
   end
@@ -422,16 +411,32 @@ module nd_cq (
     end
   end
 
+  // Each CQE beat waits in the W queue apart from its address, so the next
+  // CQE AW never waits for data bursts that the W channel still owes.
+  nd_fifo #(
+      .WIDTH(1 + CQE_W),
+      .DEPTH(WQ_DEPTH)
+  ) u_wq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cq_done_c3),
+      .in_ready (cq_wq_in_ready),
+      .in_data  ({cq_addr_c3[CQE_SHIFT], cq_cqe_c3}),
+      .out_valid(cq_wq_valid),
+      .out_ready(cq_wready),
+      .out_data ({cq_wq_upper, cq_wq_cqe}),
+      .count    (cq_wq_count)
+  );
+
   // CQE write: 16 bytes in one half of a 32-byte beat
   localparam HALF_W = DATA_W / 2;
   localparam HALF_STRB = STRB_W / 2;
-  wire cq_upper_c3 = cq_addr_c3[CQE_SHIFT];
-  assign cq_awvalid = cq_valid_c3 && !cq_aw_done_c3 && cq_out_in_ready;
+  assign cq_awvalid = cq_valid_c3 && cq_out_in_ready && cq_wq_in_ready;
   assign cq_awaddr = cq_addr_c3;
   assign cq_awlen = {AXI_LEN_W{1'b0}};
-  assign cq_wvalid = cq_valid_c3 && !cq_w_done_c3 && cq_out_in_ready;
-  assign cq_wdata = cq_upper_c3 ? {cq_cqe_c3, {HALF_W{1'b0}}} : {{HALF_W{1'b0}}, cq_cqe_c3};
-  assign cq_wstrb = cq_upper_c3 ? {{HALF_STRB{1'b1}}, {HALF_STRB{1'b0}}} :
+  assign cq_wvalid = cq_wq_valid;
+  assign cq_wdata = cq_wq_upper ? {cq_wq_cqe, {HALF_W{1'b0}}} : {{HALF_W{1'b0}}, cq_wq_cqe};
+  assign cq_wstrb = cq_wq_upper ? {{HALF_STRB{1'b1}}, {HALF_STRB{1'b0}}} :
       {{HALF_STRB{1'b0}}, {HALF_STRB{1'b1}}};
   assign cq_wlast = 1'b1;
 
@@ -543,6 +548,6 @@ module nd_cq (
 
   assign cq_busy = cq_hold_busy | cq_infl_busy | cq_stage_busy;
   assign cq_idle = !cq_valid_c0 && !cq_valid_c1 && !cq_valid_c2 && !cq_valid_c3 &&
-      (cq_out_count == {OUT_CNT_W{1'b0}}) && cq_hold_idle;
+      (cq_out_count == {OUT_CNT_W{1'b0}}) && (cq_wq_count == {WQ_CNT_W{1'b0}}) && cq_hold_idle;
 
 endmodule

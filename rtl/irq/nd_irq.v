@@ -53,12 +53,16 @@ module nd_irq (
   localparam COAL_W = 8;
   localparam PRE_W = (PRESCALE > 1) ? $clog2(PRESCALE) : 1;
   localparam [PRE_W-1:0] PRE_LAST = PRESCALE[PRE_W-1:0] - 1'b1;
-  localparam MSG_DEPTH = 2;
+  localparam MSG_DEPTH = 4;
   localparam MSG_CNT_W = $clog2(MSG_DEPTH + 1);
   localparam MSG_W = VEC_W + 32 + ADDR_W;
   localparam [MSG_CNT_W:0] MSG_ROOM = MSG_DEPTH;
-  localparam TRK_DEPTH = 16;
+  // messages from AW to B, as many as nd_cq has CQE writes in flight
+  localparam TRK_DEPTH = 64;
   localparam TRK_CNT_W = $clog2(TRK_DEPTH + 1);
+  // message beats whose AW has gone ahead of W
+  localparam WQ_DEPTH = 16;
+  localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam LANE_SHIFT = 2;
   localparam LANE_W = $clog2(STRB_W) - LANE_SHIFT;
   localparam LANES = DATA_W / 32;
@@ -113,8 +117,6 @@ module nd_irq (
   reg [Q_IDX_W-1:0] irq_sweep_idx;
 
   reg irq_rd_pend;
-  reg irq_aw_done;
-  reg irq_w_done;
 
   // Room in the message queue is reserved at the table read, and every B
   // response has its tracker entry. The checker asserts both.
@@ -128,6 +130,11 @@ module nd_irq (
   wire irq_trk_in_ready;
   wire [VEC_W-1:0] irq_trk_vec;
   wire [TRK_CNT_W-1:0] irq_trk_count;
+  wire irq_wq_in_ready;
+  wire irq_wq_valid;
+  wire [31:0] irq_wq_word;
+  wire [LANE_W-1:0] irq_wq_lane;
+  wire [WQ_CNT_W-1:0] irq_wq_count;
 
   integer q;
 
@@ -330,40 +337,39 @@ module nd_irq (
       .count    (irq_msg_count)
   );
 
-  // message write: one dword lane of a 32-byte beat
+  // message address, then its beat into the W queue
   wire [ADDR_W-1:0] irq_msg_addr = irq_msg_data[ADDR_W-1:0];
   wire [31:0] irq_msg_word = irq_msg_data[ADDR_W+:32];
   wire [VEC_W-1:0] irq_msg_vec = irq_msg_data[ADDR_W+32+:VEC_W];
   wire [LANE_W-1:0] irq_msg_lane = irq_msg_addr[LANE_SHIFT+:LANE_W];
-  wire irq_aw_fire = irq_awvalid && irq_awready;
-  wire irq_w_fire = irq_wvalid && irq_wready;
-  assign irq_msg_take = irq_msg_valid && irq_trk_in_ready && (irq_aw_done || irq_aw_fire) &&
-      (irq_w_done || irq_w_fire);
+  assign irq_msg_take = irq_awvalid && irq_awready;
 
-  assign irq_awvalid = irq_msg_valid && irq_trk_in_ready && !irq_aw_done;
+  assign irq_awvalid = irq_msg_valid && irq_trk_in_ready && irq_wq_in_ready;
   assign irq_awaddr = irq_msg_addr;
   assign irq_awlen = {AXI_LEN_W{1'b0}};
-  assign irq_wvalid = irq_msg_valid && irq_trk_in_ready && !irq_w_done;
-  assign irq_wdata = {LANES{irq_msg_word}};
-  assign irq_wstrb = {{(STRB_W - 4) {1'b0}}, 4'hF} << {irq_msg_lane, {LANE_SHIFT{1'b0}}};
-  assign irq_wlast = 1'b1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_aw_done <= 1'b0;
-      irq_w_done  <= 1'b0;
-    end else if (irq_msg_take) begin
-      irq_aw_done <= 1'b0;
-      irq_w_done  <= 1'b0;
-    end else begin
-      if (irq_aw_fire) begin
-        irq_aw_done <= 1'b1;
-      end
-      if (irq_w_fire) begin
-        irq_w_done <= 1'b1;
-      end
-    end
-  end
+  // The beat waits apart from the address, so the next message AW never
+  // waits for data bursts that the W channel still owes.
+  nd_fifo #(
+      .WIDTH(LANE_W + 32),
+      .DEPTH(WQ_DEPTH)
+  ) u_wq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (irq_msg_take),
+      .in_ready (irq_wq_in_ready),
+      .in_data  ({irq_msg_lane, irq_msg_word}),
+      .out_valid(irq_wq_valid),
+      .out_ready(irq_wready),
+      .out_data ({irq_wq_lane, irq_wq_word}),
+      .count    (irq_wq_count)
+  );
+
+  // one dword lane of a 32-byte beat
+  assign irq_wvalid = irq_wq_valid;
+  assign irq_wdata  = {LANES{irq_wq_word}};
+  assign irq_wstrb  = {{(STRB_W - 4) {1'b0}}, 4'hF} << {irq_wq_lane, {LANE_SHIFT{1'b0}}};
+  assign irq_wlast  = 1'b1;
 
   // vectors of messages waiting for their B response
   nd_fifo #(
@@ -397,6 +403,7 @@ module nd_irq (
   end
 
   assign irq_idle = !irq_rd_pend && (irq_msg_count == {MSG_CNT_W{1'b0}}) &&
-      (irq_trk_count == {TRK_CNT_W{1'b0}}) && !(|irq_ready_vec);
+      (irq_wq_count == {WQ_CNT_W{1'b0}}) && (irq_trk_count == {TRK_CNT_W{1'b0}}) &&
+      !(|irq_ready_vec);
 
 endmodule

@@ -378,6 +378,35 @@ module tb;
     end
   end
 
+  // A single-beat source below its share of the order queue gets AW at once
+  // when the address slice has room, whatever W still owes to earlier bursts.
+  localparam int SHARE[2] = '{16, 8};
+  int ahead[3];
+  logic aw_slice_free;
+  int ahead_checks = 0;
+  int behind_bursts = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_slice_free <= 1'b1;
+      for (int src = 0; src < 3; src++) ahead[src] <= 0;
+    end else begin
+      for (int src = 0; src < 2; src++) begin
+        if (s_awvalid[src] && (src == 0 || !s_awvalid[0]) && ahead[src] < SHARE[src] &&
+            aw_slice_free) begin
+          ahead_checks++;
+          if (ahead[2] != 0) behind_bursts++;
+          if (!s_awready[src])
+            fail($sformatf("source %0d AW held with %0d bursts of source 2 ahead", src, ahead[2]));
+        end
+      end
+      for (int src = 0; src < 3; src++)
+      ahead[src] <= ahead[src] + int'(s_awvalid[src] && s_awready[src]) -
+            int'(s_wvalid[src] && s_wready[src] && s_wlast[src]);
+      aw_slice_free <= !m_awvalid || m_awready;
+    end
+  end
+
   // ---------------------------------------------------------------------
   // host write side: AW and W matched in order, B in order per ID
 
@@ -483,6 +512,9 @@ module tb;
     $display("%0d R beats of another ID between beats of a burst, %0d W beats", interleaves,
              w_beats_total);
     if (interleaves == 0) fail("R beats never interleaved");
+    $display("%0d single-beat AWs checked, %0d of them behind bursts of source 2", ahead_checks,
+             behind_bursts);
+    if (behind_bursts == 0) fail("no single-beat AW met bursts of source 2 ahead of it");
     if (host_w.size() != 0 || host_aws.size() != 0) fail("W beats or AWs left unmatched");
 
     if (errors == 0) $display("TEST PASSED");

@@ -713,6 +713,28 @@ module tb;
     $display("latency: record to CQE AW %0d cycles, idle", max_latency);
   endtask
 
+  // CQE addresses keep going out while the W channel is stalled
+  task automatic phase_w_stall();
+    int sizes[NUM_Q];
+    foreach (sizes[q]) sizes[q] = 8;
+    setup(sizes);
+    check_latency = 1'b1;
+    max_latency = 0;
+    reap_pct = 100;
+    db_pct = 100;
+    w_pct = 0;
+    for (int i = 0; i < 6; i++) begin
+      @(negedge clk);
+      new_record(i % 2 + 1);
+      repeat (2) @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (aw_q.size() != 6) fail($sformatf("w stall: %0d of 6 CQE AWs without W", aw_q.size()));
+    w_pct = 100;
+    wait_done("w stall", 300);
+    $display("w stall: record to CQE AW %0d cycles with W stalled", max_latency);
+  endtask
+
   // back-to-back records on one CQ see each other's tail
   task automatic phase_burst();
     int sizes[NUM_Q];
@@ -906,6 +928,7 @@ module tb;
   initial begin
     errors = 0;
     phase_latency();
+    phase_w_stall();
     phase_burst();
     phase_rate();
     phase_db_offsets();

@@ -314,6 +314,48 @@ module tb;
     $display("latency: CQE event to table read 0 cycles, to AW 2 cycles");
   endtask
 
+  // CQE events one per cycle while the W channel is stalled: every event
+  // still reads the table in its own cycle and sends AW two cycles later
+  task automatic phase_w_stall();
+    int event_vec[12];
+    int event_at[12];
+    int seen[NUM_Q];
+    setup();
+    w_pct = 0;
+    foreach (event_vec[i]) begin
+      @(negedge clk);
+      event_vec[i] = (i * 5 + 1) % NUM_Q;
+      event_at[i]  = cycle;
+      cq_irq_valid = 1'b1;
+      cq_irq_vec   = VEC_W'(event_vec[i]);
+    end
+    @(negedge clk);
+    cq_irq_valid = 1'b0;
+    repeat (10) @(posedge clk);
+    if (aw_q.size() != 12) fail($sformatf("w stall: %0d of 12 MSI-X AWs without W", aw_q.size()));
+    w_pct = 100;
+    repeat (20) @(posedge clk);
+    foreach (seen[v]) seen[v] = 0;
+    foreach (event_vec[i]) begin
+      int v;
+      v = event_vec[i];
+      if (read_cycle[v].size() <= seen[v] || read_cycle[v][seen[v]] != event_at[i])
+        fail($sformatf("w stall: CQE %0d of vector %0d not read in its own cycle", i, v));
+      seen[v]++;
+    end
+    foreach (seen[v]) begin
+      if (read_cycle[v].size() != seen[v])
+        fail($sformatf("w stall: vector %0d read %0d times", v, read_cycle[v].size()));
+      else if (seen[v] != 0 && last_aw[v] - read_cycle[v][seen[v]-1] > 2)
+        fail($sformatf(
+             "w stall: vector %0d AW %0d cycles after the table read",
+             v,
+             last_aw[v] - read_cycle[v][seen[v]-1]
+             ));
+    end
+    settle("w stall");
+  endtask
+
   // vector mask, function mask and MSI-X enable
   task automatic phase_masks();
     setup();
@@ -442,6 +484,7 @@ module tb;
   initial begin
     errors = 0;
     phase_latency();
+    phase_w_stall();
     phase_masks();
     phase_coalescing();
     phase_random(3000);
