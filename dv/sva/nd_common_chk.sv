@@ -319,6 +319,8 @@ module nd_axi_wr_mux_chk #(
     input logic s0_bvalid,
     input logic s1_awvalid,
     input logic s1_awready,
+    input logic s1_waited_q,
+    input logic s1_room,
     input logic [7:0] s1_awlen,
     input logic s1_wvalid,
     input logic s1_wready,
@@ -382,8 +384,13 @@ module nd_axi_wr_mux_chk #(
 
   aw_priority :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!s1_awready || !s0_awvalid) && (!s2_awready || (!s0_awvalid && !s1_awvalid)))
+      (!s1_awready || !s0_awvalid || s1_waited_q) && (!s2_awready || (!s0_awvalid && !s1_awvalid)))
   else $error("%m: AW granted out of priority");
+
+  aw_cq_aged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s1_awvalid && s1_waited_q && s1_room) |-> !s0_awready)
+  else $error("%m: CQE address passed by a second MSI-X address");
 
   aw_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aw_take))

@@ -151,11 +151,24 @@ module nd_axi_wr_mux (
 
   // Address arbitration. A source at its share holds the lower ones off. The
   // order queue is as deep as the three shares, so it is full only if they are.
-  wire gnt0 = s0_awvalid;
-  wire gnt1 = s1_awvalid && !s0_awvalid;
+  // A CQE address that has already lost one cycle to an MSI-X address goes
+  // before the next one, so back-to-back MSI-X writes cost it one cycle only
+  // and the CQE budget of 8 holds.
+  reg s1_waited_q;
+  wire s1_aged = s1_awvalid && s1_waited_q && s1_room;
+  wire gnt0 = s0_awvalid && !s1_aged;
+  wire gnt1 = s1_awvalid && (!s0_awvalid || s1_aged);
   wire gnt2 = s2_awvalid && !s0_awvalid && !s1_awvalid;
   wire aw_valid = order_in_ready && ((gnt0 && s0_room) || (gnt1 && s1_room) || (gnt2 && s2_room));
   wire aw_take = aw_valid && aw_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_waited_q <= 1'b0;
+    end else begin
+      s1_waited_q <= s1_awvalid && !s1_awready;
+    end
+  end
 
   wire [AW_W-1:0] aw_in = gnt0 ? {S0_ID, s0_awaddr, s0_awlen} :
                           gnt1 ? {S1_ID, s1_awaddr, s1_awlen} :

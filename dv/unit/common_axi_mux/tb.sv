@@ -380,20 +380,26 @@ module tb;
 
   // A single-beat source below its share of the order queue gets AW at once
   // when the address slice has room, whatever W still owes to earlier bursts.
+  // Source 1 that already lost a cycle to source 0 goes ahead of it.
   localparam int SHARE[2] = '{16, 8};
   int ahead[3];
   logic aw_slice_free;
+  logic s1_waited;
+  logic s1_aged;
+
+  assign s1_aged = s1_waited && s_awvalid[1] && ahead[1] < SHARE[1];
   int ahead_checks = 0;
   int behind_bursts = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_slice_free <= 1'b1;
+      s1_waited <= 1'b0;
       for (int src = 0; src < 3; src++) ahead[src] <= 0;
     end else begin
       for (int src = 0; src < 2; src++) begin
-        if (s_awvalid[src] && (src == 0 || !s_awvalid[0]) && ahead[src] < SHARE[src] &&
-            aw_slice_free) begin
+        if (s_awvalid[src] && (src == 0 ? !s1_aged : (!s_awvalid[0] || s1_aged)) &&
+            ahead[src] < SHARE[src] && aw_slice_free) begin
           ahead_checks++;
           if (ahead[2] != 0) behind_bursts++;
           if (!s_awready[src])
@@ -404,6 +410,7 @@ module tb;
       ahead[src] <= ahead[src] + int'(s_awvalid[src] && s_awready[src]) -
             int'(s_wvalid[src] && s_wready[src] && s_wlast[src]);
       aw_slice_free <= !m_awvalid || m_awready;
+      s1_waited <= s_awvalid[1] && !s_awready[1];
     end
   end
 
