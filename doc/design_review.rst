@@ -4,9 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan added the
-cases R10 to R14. Each row gives the failing case, its severity, the fix now
+cases R10 to R14, and R15 came from a top-level test after the
+completion path had landed. Each row gives the failing case, its severity, the fix now
 in the design (or why there is none) and the test or run that covers it.
-A row whose last column says "planned" has no test in the suite yet.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +26,7 @@ A row whose last column says "planned" has no test in the suite yet.
      - high
      - Each SQ keeps a consumed head that advances when a fetch slot
        retires. CQEs report it. The fetch head only sizes bursts.
-     - planned
+     - top-level ``sq_reuse`` (the host refills every released slot while fetches wait on 1 µs reads; the model checks every SQHD)
    * - R2
      - A head doorbell commits in the cycle in which C2 decides "full" from
        the head read in C1. The completion parks, no drain mark is set
@@ -36,14 +36,14 @@ A row whose last column says "planned" has no test in the suite yet.
        in that cycle, on every stalled cycle. A record that parks on a CQ
        that is not full by the live head marks the CQ for draining, and so
        does a doorbell on a CQ with parked tags or a replay in flight.
-     - planned
+     - Murphi pipeline model (``make model``); ``dv/unit/cq`` head doorbells at every cycle offset; top-level ``db_offsets``; ``make formal``
    * - R3
      - SQE bursts were sized without alignment. Head 1 with tail 9 gives a
        burst over 0x040 to 0x23F, which crosses 512 bytes, and head 60 one
        that crosses a 4 KiB page.
      - high
      - The burst is capped at 8 - (head mod 8).
-     - planned
+     - ``dv/unit/sqfetch``; the 512-byte assertion in ``dv/sva/nd_top_inv_chk.sv`` on every top-level test
    * - R4
      - Admin and urgent shared one reserved fetch slot and 8 tags, admin
        first, so an urgent fetch could wait about 32 cycles behind admin
@@ -53,7 +53,7 @@ A row whose last column says "planned" has no test in the suite yet.
      - Admin and urgent each have a reserve of one fetch slot and
        max(1, NUM_TAGS / 128) tags. In round-robin mode the urgent reserve
        is open to the I/O queues.
-     - planned
+     - ``dv/unit/sqarb`` reserve cases; top-level ``urgent_latency``
    * - R5
      - A Read whose last bytes are never written (a bit bucket at the end, a
        list fetch error, a misaligned PRP1, an abort, a write error before
@@ -62,7 +62,7 @@ A row whose last column says "planned" has no test in the suite yet.
      - A mover reports a command finished when its last byte is consumed.
        nd_wdma pushes a data-less last entry into its in-order tracker,
        which retires behind the responses ahead of it.
-     - planned
+     - ``dv/unit/wdma``; top-level ``sgl_bucket``, ``prp_list_slverr``, ``prp_misaligned``, ``data_slverr``
    * - R6
      - The CQE latency was counted as 7 cycles but is 8 with stage C0, and
        more under traffic.
@@ -70,27 +70,27 @@ A row whose last column says "planned" has no test in the suite yet.
      - The command-table read starts in the join cycle, every context client
        has its own read port, and the write mux gives fixed priority to
        irq, cq, then wdma. The count is 7, or 8 behind one MSI-X write.
-     - planned
+     - top-level ``latency`` (idle) and ``latency_load``, ``tput_rd512`` (traffic)
    * - R7
      - The MSI-X budget gave nd_irq no stage of its own, and a round-robin
        write mux could add two turns (7 against 6).
      - medium
      - The table read is addressed from nd_cq's registered vector and the
        write mux puts nd_irq first. The count is 4.
-     - planned
+     - top-level ``latency``, ``latency_load``, ``msix_burst``
    * - R8
      - 16 outstanding CQE writes against 1 µs write responses capped the
        block at one CQE per 30 cycles.
      - medium
      - nd_cq keeps 64 CQE writes outstanding.
-     - planned
+     - top-level ``tput_rd512``
    * - R9
      - A one-stage weighted round robin over 128 queues takes about 2.3 ns
        against 2.083 ns, and a class read from RAM cannot feed it.
      - medium
      - Two-stage arbiter, class of every SQ in flops. The doorbell budget
        becomes 9 of 10 cycles.
-     - planned
+     - ``make synth`` (nd_sqarb at the slow corner); top-level ``latency``
    * - R10
      - The host keeps an Asynchronous Event Request pending and writes
        CC.SHN. The request holds a tag at firmware, so waiting for no tags
@@ -98,7 +98,7 @@ A row whose last column says "planned" has no test in the suite yet.
      - high
      - Shutdown waits only for tags not held by firmware, plus the
        firmware acknowledge.
-     - planned
+     - ``dv/unit/ctl`` shutdown case; top-level ``shutdown_aer``
    * - R11
      - rst_n in mid-traffic leaves the endpoint expecting the rest of a
        burst and the back end holding old tags, so old transactions are
@@ -106,23 +106,35 @@ A row whose last column says "planned" has no test in the suite yet.
      - high
      - The specification makes rst_n a reset of the neighbours too, and the
        testbench resets its models with it.
-     - planned
+     - top-level ``reset_traffic``
    * - R12
      - The queue-deletion done event is dropped when the event queue is
        full, and the firmware waits forever.
      - high
      - Deletion done is a sticky status register that firmware clears.
        Only error-log events may be dropped.
-     - planned
+     - ``dv/unit/regs`` event-queue overflow case; top-level ``qdel_overflow``
    * - R13
      - Sixteen shared list windows thrash when more than 16 large Reads
        interleave packet by packet, so each packet waits for a list fetch.
      - medium
-     - planned
-     - planned
+     - Two 64-byte list lines per tag are kept in RAM (1,024 x 128 B) and
+       refilled as soon as the walk leaves a line, in place of the shared
+       windows.
+     - ``dv/unit/ptrwalk`` (40 transfers of 128 KiB interleaving page by
+       page on both ports)
    * - R14
      - A valid Write whose SGL contains a bit bucket was failed with 11h.
        A bit bucket in a source buffer counts as length 0.
      - medium
      - The walker skips a bit bucket in a Write.
-     - planned
+     - ``dv/unit/ptrwalk``; top-level ``sgl_bucket``
+   * - R15
+     - Under 512-byte read traffic two MSI-X addresses in back-to-back
+       cycles went ahead of a waiting CQE address, which then came 9 cycles
+       after its last data response (target 8).
+     - medium
+     - In the write mux a CQE address that has lost one cycle to an MSI-X
+       address goes before the next one. An MSI-X address can now wait
+       behind one CQE address, so its worst case is 5 of 6 cycles.
+     - top-level ``tput_rd512``; ``dv/unit/common_axi_mux``
