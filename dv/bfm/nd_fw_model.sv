@@ -1,0 +1,344 @@
+// Firmware CPU on the firmware port: mailbox, admin commands, events
+
+module nd_fw_model
+  import nd_tb_pkg::*;
+#(
+    parameter int NUM_IOQ = 128
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic        awvalid,
+    input  logic        awready,
+    output logic [15:0] awaddr,
+    output logic        wvalid,
+    input  logic        wready,
+    output logic [31:0] wdata,
+    output logic [ 3:0] wstrb,
+    input  logic        bvalid,
+    output logic        bready,
+    input  logic [ 1:0] bresp,
+    output logic        arvalid,
+    input  logic        arready,
+    output logic [15:0] araddr,
+    input  logic        rvalid,
+    output logic        rready,
+    input  logic [31:0] rdata,
+    input  logic [ 1:0] rresp,
+    input  logic        irq
+);
+
+  `include "nd_regmap.vh"
+
+nd_axil_master #(
+      .ADDR_W(16)
+  ) bus (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(awvalid),
+      .awready(awready),
+      .awaddr (awaddr),
+      .wvalid (wvalid),
+      .wready (wready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .bvalid (bvalid),
+      .bready (bready),
+      .bresp  (bresp),
+      .arvalid(arvalid),
+      .arready(arready),
+      .araddr (araddr),
+      .rvalid (rvalid),
+      .rready (rready),
+      .rdata  (rdata),
+      .rresp  (rresp)
+  );
+
+  localparam bit [7:0] ADM_DELETE_SQ = 8'h00;
+  localparam bit [7:0] ADM_CREATE_SQ = 8'h01;
+  localparam bit [7:0] ADM_DELETE_CQ = 8'h04;
+  localparam bit [7:0] ADM_CREATE_CQ = 8'h05;
+  localparam bit [7:0] ADM_IDENTIFY = 8'h06;
+  localparam bit [7:0] ADM_ABORT = 8'h08;
+  localparam bit [7:0] ADM_SET_FEATURES = 8'h09;
+  localparam bit [7:0] ADM_AER = 8'h0C;
+
+  bit enabled = 1;
+  bit auto_shn_ack = 1;
+  bit drain_events_enabled = 1;
+  bit configured;
+  int unsigned poll_interval = 256;
+  bit [63:0] events[$];
+  bit event_overflow;
+  int unsigned mailbox_seen;
+  int unsigned posts;
+  int unsigned shn_requests;
+  int unsigned rst_requests;
+  int unsigned aer_held[$];  // tags of pending Asynchronous Event Requests
+  int unsigned xfer_errors;
+
+  class nd_deletion;
+    int tag;
+    int qid;
+    bit cq;
+  endclass
+  nd_deletion deletions[$];
+  bit deletion_running;
+  int unsigned deletions_done;
+
+  task automatic write(input bit [15:0] addr, input bit [31:0] data);
+    bus.write(addr, data);
+  endtask
+
+  task automatic read(input bit [15:0] addr, output bit [31:0] data);
+    logic [31:0] value;
+    bus.read(addr, value);
+    data = value;
+  endtask
+
+  task automatic post(input int tag, input bit [14:0] status, input bit [31:0] dw0 = 0,
+                      input bit [31:0] dw1 = 0);
+    logic [15:0] addrs[$];
+    logic [31:0] datas[$];
+    addrs = '{FW_POST_TAG, FW_POST_DW0, FW_POST_DW1, FW_POST_STATUS};
+    datas = '{tag, dw0, dw1, {17'd0, status}};
+    bus.write_burst(addrs, datas);
+    posts++;
+  endtask
+
+  task automatic configure();
+    logic [15:0] addrs[$];
+    logic [31:0] datas[$];
+    write(FW_IRQ_ENABLE, 32'h3F);
+    write(FW_NS_ACTIVE, 32'hFFFF_FFFF);
+    write(FW_COAL_CFG, 32'h0);
+    for (int v = 1; v <= NUM_IOQ; v++) begin
+      addrs.push_back(FW_COAL_VEC);
+      datas.push_back(32'(v) | (32'h1 << FW_COAL_CD_BIT));
+    end
+    bus.write_burst(addrs, datas);
+    configured = 1;
+  endtask
+
+  // Identify data through the buffer and a device-to-host transfer
+  task automatic identify(int tag, bit [31:0] sqe[16]);
+    logic [15:0] addrs[$];
+    logic [31:0] datas[$];
+    bit [31:0] status;
+    bit [31:0] previous;
+    int cns = sqe[10][7:0];
+    for (int off = 0; off < 4096; off += 4) begin
+      bit [31:0] word;
+      for (int b = 0; b < 4; b++) word[8*b+:8] = pattern_byte(SALT_IDENT + cns, off + b);
+      addrs.push_back(FW_BUF_BASE + off);
+      datas.push_back(word);
+    end
+    bus.write_burst(addrs, datas);
+    read(FW_XFER_STATUS, previous);
+    addrs = '{
+        FW_XFER_TAG,
+        FW_XFER_CTRL,
+        FW_XFER_LEN,
+        FW_XFER_OFF,
+        FW_XFER_DPTR0,
+        FW_XFER_DPTR1,
+        FW_XFER_DPTR2,
+        FW_XFER_DPTR3,
+        FW_XFER_START
+    };
+    datas = '{
+        tag,
+        32'h1 | (32'(sqe[0][15:14]) << FW_XFER_PSDT_LSB),
+        4096,
+        0,
+        sqe[6],
+        sqe[7],
+        sqe[8],
+        sqe[9],
+        1
+    };
+    bus.write_burst(addrs, datas);
+    do begin
+      repeat (16) @(posedge clk);
+      read(FW_XFER_STATUS, status);
+    end while (status[15:0] == previous[15:0]);
+    if (status[FW_XFER_ERR_BIT]) begin
+      xfer_errors++;
+      write(FW_XFER_STATUS, 1 << FW_XFER_ERR_BIT);
+    end
+    write(FW_IRQ_STATUS, 1 << FW_IRQ_XFER_BIT);
+  endtask
+
+  task automatic handle(int tag, int sqid, bit [31:0] sqe[16]);
+    bit [7:0] opcode = sqe[0][7:0];
+    logic [15:0] addrs[$];
+    logic [31:0] datas[$];
+    mailbox_seen++;
+    if (sqid != 0) begin
+      // I/O commands the hardware does not execute
+      post(tag, 15'h0001);
+      return;
+    end
+    case (opcode)
+      ADM_CREATE_CQ: begin
+        addrs = '{FW_QC_QID, FW_QC_BASE_LO, FW_QC_BASE_HI, FW_QC_SIZE, FW_QC_CQ_ATTR, FW_QC_CREATE};
+        datas = '{
+            sqe[10][15:0],
+            sqe[6],
+            sqe[7],
+            sqe[10][31:16],
+            32'(sqe[11][31:16]) | (32'(sqe[11][1]) << FW_QC_IEN_BIT),
+            1
+        };
+        bus.write_burst(addrs, datas);
+        post(tag, 15'h0000);
+      end
+      ADM_CREATE_SQ: begin
+        addrs = '{FW_QC_QID, FW_QC_BASE_LO, FW_QC_BASE_HI, FW_QC_SIZE, FW_QC_SQ_ATTR, FW_QC_CREATE};
+        datas = '{
+            sqe[10][15:0],
+            sqe[6],
+            sqe[7],
+            sqe[10][31:16],
+            32'(sqe[11][31:16]) | (32'(sqe[11][2:1]) << FW_QC_QPRIO_LSB),
+            0
+        };
+        bus.write_burst(addrs, datas);
+        post(tag, 15'h0000);
+      end
+      ADM_DELETE_SQ, ADM_DELETE_CQ: begin
+        nd_deletion d = new();
+        d.tag = tag;
+        d.qid = sqe[10][15:0];
+        d.cq  = (opcode == ADM_DELETE_CQ);
+        deletions.push_back(d);
+      end
+      ADM_IDENTIFY: begin
+        identify(tag, sqe);
+        post(tag, 15'h0000);
+      end
+      ADM_AER: aer_held.push_back(tag);
+      ADM_SET_FEATURES: post(tag, 15'h0000);
+      default: post(tag, 15'h0001);
+    endcase
+  endtask
+
+  task automatic drain_mailbox();
+    bit [31:0] count;
+    bit [31:0] entry;
+    bit [31:0] sqe[16];
+    read(FW_MB_STATUS, count);
+    repeat (count[5:0]) begin
+      read(FW_MB_ENTRY, entry);
+      for (int i = 0; i < 16; i++) read(FW_MB_SQE + 4 * i, sqe[i]);
+      write(FW_MB_POP, 1);
+      handle(entry[9:0], entry[23:16], sqe);
+    end
+  endtask
+
+  task automatic drain_events();
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    read(FW_EV_STATUS, status);
+    if (status[FW_EV_OVF_BIT]) begin
+      event_overflow = 1;
+      write(FW_EV_STATUS, 1 << FW_EV_OVF_BIT);
+    end
+    repeat (status[5:0]) begin
+      read(FW_EV_LO, low);
+      read(FW_EV_HI, high);
+      write(FW_EV_POP, 1);
+      events.push_back({high, low});
+    end
+  endtask
+
+  task automatic run_deletions();
+    bit [31:0] status;
+    if (deletions.size() == 0) return;
+    if (!deletion_running) begin
+      write(FW_QDEL_REQ, deletions[0].qid | (32'(deletions[0].cq) << FW_QDEL_CQ_BIT));
+      deletion_running = 1;
+      return;
+    end
+    read(FW_QDEL_STATUS, status);
+    if (status[FW_QDEL_DONE_BIT]) begin
+      nd_deletion d = deletions.pop_front();
+      if (status[15:8] != d.qid[7:0] || status[FW_QDEL_DONE_CQ_BIT] != d.cq)
+        fail($sformatf(
+             "firmware: deletion done names QID %0d CQ %0d, expected %0d %0d",
+             status[15:8],
+             status[FW_QDEL_DONE_CQ_BIT],
+             d.qid,
+             d.cq
+             ));
+      write(FW_QDEL_STATUS, 1 << FW_QDEL_DONE_BIT);
+      deletion_running = 0;
+      deletions_done++;
+      post(d.tag, 15'h0000);
+    end
+  endtask
+
+  task automatic service();
+    bit [31:0] status;
+    read(FW_IRQ_STATUS, status);
+    if (status[FW_IRQ_SHN_BIT]) begin
+      shn_requests++;
+      if (auto_shn_ack) begin
+        write(FW_IRQ_STATUS, 1 << FW_IRQ_SHN_BIT);
+        write(FW_SHN_ACK, 1);
+      end
+    end
+    if (status[FW_IRQ_RST_BIT]) begin
+      rst_requests++;
+      write(FW_IRQ_STATUS, 1 << FW_IRQ_RST_BIT);
+    end
+    if (status[FW_IRQ_XFER_BIT]) write(FW_IRQ_STATUS, 1 << FW_IRQ_XFER_BIT);
+    if (status[FW_IRQ_MB_BIT]) drain_mailbox();
+    if (status[FW_IRQ_RST_BIT]) begin
+      // release every command held, the completions are discarded
+      while (aer_held.size() > 0) post(aer_held.pop_front(), 15'h0007);
+      while (deletions.size() > 0) post(deletions.pop_front().tag, 15'h0007);
+      deletion_running = 0;
+    end
+    if (status[FW_IRQ_EV_BIT] && drain_events_enabled) drain_events();
+    run_deletions();
+  endtask
+
+  function automatic void forget();
+    aer_held.delete();
+    deletions.delete();
+    deletion_running = 0;
+    configured = 0;
+    bus.busy = 0;
+  endfunction
+
+  initial begin
+    forever begin
+      if (rst_n !== 1'b1) begin
+        forget();
+        @(posedge rst_n);
+      end
+      fork
+        begin : service_loop
+          @(posedge clk);
+          if (!configured) configure();
+          forever begin
+            if (enabled) service();
+            repeat (4) @(posedge clk);
+            fork
+              wait (irq === 1'b1);
+              repeat (poll_interval) @(posedge clk);
+              wait (deletion_running);
+            join_any
+            disable fork;
+            @(posedge clk);
+          end
+        end
+        @(negedge rst_n);
+      join_any
+      disable fork;
+      forget();
+    end
+  end
+
+endmodule

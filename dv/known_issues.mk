@@ -1,0 +1,3 @@
+# Top-level tests that fail on the design as it stands, one KNOWN_FAIL line
+# each with its reason (see dv/known_issues.rst). None at present.
+KNOWN_FAIL +=

@@ -1,0 +1,509 @@
+// Shared testbench state: host memory, data patterns, commands and the walker
+
+`timescale 1ns / 1ps
+
+package nd_tb_pkg;
+
+  typedef longint unsigned u64;
+
+  // clock cycle count, advanced by the testbench
+  u64 cycle;
+  int unsigned errors;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // host memory, sparse, 64-bit words
+  // ---------------------------------------------------------------------
+  bit [63:0] host_words[u64];
+
+  function automatic bit [63:0] junk_word(u64 word_index);
+    bit [63:0] x;
+    x = word_index * 64'h9E37_79B9_7F4A_7C15;
+    x = x ^ (x >> 29);
+    return x ^ 64'hDEAD_0000_BEEF_0000;
+  endfunction
+
+  function automatic bit [63:0] mem_rd64(u64 addr);
+    u64 index = addr >> 3;
+    if (host_words.exists(index)) return host_words[index];
+    return junk_word(index);
+  endfunction
+
+  function automatic void mem_wr64(u64 addr, bit [63:0] data);
+    host_words[addr>>3] = data;
+  endfunction
+
+  function automatic byte unsigned mem_rd8(u64 addr);
+    bit [63:0] w = mem_rd64(addr);
+    return w[8*addr[2:0]+:8];
+  endfunction
+
+  function automatic void mem_wr8(u64 addr, byte unsigned data);
+    bit [63:0] w = mem_rd64(addr);
+    w[8*addr[2:0]+:8]   = data;
+    host_words[addr>>3] = w;
+  endfunction
+
+  function automatic bit [31:0] mem_rd32(u64 addr);
+    bit [63:0] w = mem_rd64(addr);
+    return addr[2] ? w[63:32] : w[31:0];
+  endfunction
+
+  function automatic void mem_wr32(u64 addr, bit [31:0] data);
+    bit [63:0] w = mem_rd64(addr);
+    if (addr[2]) w[63:32] = data;
+    else w[31:0] = data;
+    host_words[addr>>3] = w;
+  endfunction
+
+  // one 32-byte beat, aligned down
+  function automatic bit [255:0] mem_rd_beat(u64 addr);
+    bit [255:0] beat;
+    u64 base = addr & ~u64'(31);
+    for (int i = 0; i < 4; i++) beat[64*i+:64] = mem_rd64(base + 8 * i);
+    return beat;
+  endfunction
+
+  function automatic void mem_wr_beat(u64 addr, bit [255:0] data, bit [31:0] strb);
+    u64 base = addr & ~u64'(31);
+    for (int i = 0; i < 4; i++) begin
+      bit [63:0] w;
+      if (strb[8*i+:8] == 8'h00) continue;
+      w = mem_rd64(base + 8 * i);
+      for (int b = 0; b < 8; b++) if (strb[8*i+b]) w[8*b+:8] = data[64*i+8*b+:8];
+      host_words[(base>>3)+i] = w;
+    end
+  endfunction
+
+  function automatic void mem_fill_random(u64 addr, int unsigned bytes);
+    for (u64 a = addr; a < addr + bytes; a += 4) mem_wr32(a, $urandom());
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // data patterns
+  // ---------------------------------------------------------------------
+  localparam bit [31:0] SALT_READ = 32'h5244_0000;
+  localparam bit [31:0] SALT_WRITE = 32'h5752_0000;
+  localparam bit [31:0] SALT_IDENT = 32'h4944_0000;
+
+  bit [31:0] pattern_seed;
+
+  function automatic bit [31:0] mix32(bit [31:0] x);
+    x = x ^ (x >> 16);
+    x = x * 32'h7FEB_352D;
+    x = x ^ (x >> 15);
+    x = x * 32'h846C_A68B;
+    x = x ^ (x >> 16);
+    return x;
+  endfunction
+
+  function automatic byte unsigned pattern_byte(bit [31:0] salt, u64 offset);
+    bit [31:0] w;
+    w = mix32(offset[33:2] ^ mix32(salt ^ pattern_seed ^ offset[63:34]));
+    return w[8*offset[1:0]+:8];
+  endfunction
+
+  // namespace byte address of an LBA
+  function automatic u64 lba_byte(u64 slba, u64 offset);
+    return (slba << 9) + offset;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // command records
+  // ---------------------------------------------------------------------
+  typedef enum int {
+    DATA_NONE,
+    DATA_READ,
+    DATA_WRITE,
+    DATA_IDENT
+  } data_kind_e;
+
+  class nd_seg;
+    u64 addr;
+    int unsigned len;
+    int unsigned offset;  // transfer offset of the first byte
+    bit bucket;
+  endclass
+
+  class nd_cmd;
+    int sqid;
+    int cqid;
+    int cid;
+    bit [7:0] opcode;
+    int unsigned nsid;
+    u64 slba;
+    int nlb;
+    int unsigned bytes;
+    bit [1:0] psdt;
+    bit fuse;
+    bit [63:0] prp1;
+    bit [63:0] prp2;
+    bit [31:0] cdw10;
+    bit [31:0] cdw11;
+    bit [31:0] cdw12;
+    bit admin;
+    bit to_firmware;
+    data_kind_e kind;
+    nd_seg segs[$];
+    u64 list_pages[$];  // 64-byte lines of lists read by the walk
+    u64 alloc[$];  // pages to return on completion
+    bit [7:0] walk_sc;
+    bit [14:0] exp_status;
+    bit [31:0] exp_dw0;
+    bit [31:0] exp_dw1;
+    bit partial_ok;  // a transfer error may cut the data short
+    bit lost;  // SQE dropped by a failed fetch
+    bit abort_ok;  // 07h or 08h accepted in place of exp_status
+    int sq_slot;
+    bit slot_released;  // an SQHD has covered its slot
+    bit cq_full_at_b;
+    // progress seen by the model
+    u64 submit_cycle;
+    u64 bytes_written;
+    int writes_open;
+    bit any_b;
+    u64 last_b_cycle;
+    bit cqe_seen;
+    u64 cqe_cycle;
+    bit [14:0] got_status;
+    bit [15:0] got_sqhd;
+    // reaped by the host
+    bit reaped;
+    bit [31:0] got_dw0;
+  endclass
+
+  nd_cmd commands[int];  // key sqid * 65536 + cid
+  int unsigned commands_open;
+  int unsigned commands_done;
+
+  function automatic int cmd_key(int sqid, int cid);
+    return sqid * 65536 + cid;
+  endfunction
+
+  // segment index by 4 KiB page for the data-write check
+  nd_seg page_segs[u64][$];
+  nd_cmd seg_owner[nd_seg];
+
+  function automatic byte unsigned expected_byte(nd_cmd c, u64 offset);
+    case (c.kind)
+      DATA_READ: return pattern_byte(SALT_READ + c.nsid, lba_byte(c.slba, offset));
+      DATA_WRITE: return pattern_byte(SALT_WRITE + c.nsid, lba_byte(c.slba, offset));
+      DATA_IDENT: return pattern_byte(SALT_IDENT + c.cdw10[7:0], offset);
+      default: return 8'h00;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // error injection, shared by the host memory and the model
+  // ---------------------------------------------------------------------
+  class nd_err_range;
+    u64 lo;
+    u64 hi;  // exclusive
+    bit [1:0] resp;
+    bit on_read;
+    bit on_write;
+    int hits_left;  // negative: unlimited
+  endclass
+
+  nd_err_range err_ranges[$];
+
+  function automatic void add_err_range(u64 lo, u64 bytes, bit on_read, bit on_write,
+                                        bit [1:0] resp = 2'b10, int hits = -1);
+    nd_err_range r = new();
+    r.lo = lo;
+    r.hi = lo + bytes;
+    r.resp = resp;
+    r.on_read = on_read;
+    r.on_write = on_write;
+    r.hits_left = hits;
+    err_ranges.push_back(r);
+  endfunction
+
+  function automatic bit err_overlap(u64 lo, u64 bytes, bit is_write);
+    foreach (err_ranges[i]) begin
+      if (is_write ? !err_ranges[i].on_write : !err_ranges[i].on_read) continue;
+      if (lo < err_ranges[i].hi && lo + bytes > err_ranges[i].lo) return 1;
+    end
+    return 0;
+  endfunction
+
+  // response for a transaction, consuming a hit
+  function automatic bit [1:0] err_take(u64 lo, u64 bytes, bit is_write);
+    foreach (err_ranges[i]) begin
+      if (is_write ? !err_ranges[i].on_write : !err_ranges[i].on_read) continue;
+      if (err_ranges[i].hits_left == 0) continue;
+      if (lo < err_ranges[i].hi && lo + bytes > err_ranges[i].lo) begin
+        if (err_ranges[i].hits_left > 0) err_ranges[i].hits_left--;
+        return err_ranges[i].resp;
+      end
+    end
+    return 2'b00;
+  endfunction
+
+  // back end status by starting LBA
+  bit [14:0] be_status_by_lba[u64];
+  u64 be_done_cycle_by_lba[u64];
+
+  // ---------------------------------------------------------------------
+  // queues as the host created them
+  // ---------------------------------------------------------------------
+  class nd_queue;
+    bit active;
+    bit is_cq;
+    int qid;
+    u64 base;
+    int entries;
+    int cqid;
+    int vector;
+    bit ien;
+    // model state of a CQ
+    int tail;
+    bit phase;
+    int head;  // released by head doorbells
+    int posted;
+    // model state of an SQ: 0 free, 1 written by the host, 2 fetched
+    byte slot_state[];
+    nd_cmd occupant[];
+    int released;  // last reported SQHD
+    int host_tail;
+  endclass
+
+  nd_queue sq_table[int];
+  nd_queue cq_table[int];
+
+  function automatic nd_queue new_queue(bit is_cq, int qid, u64 base, int entries, int cqid,
+                                        int vector, bit ien);
+    nd_queue q = new();
+    q.active = 1;
+    q.is_cq = is_cq;
+    q.qid = qid;
+    q.base = base;
+    q.entries = entries;
+    q.cqid = cqid;
+    q.vector = vector;
+    q.ien = ien;
+    q.tail = 0;
+    q.phase = 1;
+    q.head = 0;
+    q.posted = 0;
+    q.released = 0;
+    q.host_tail = 0;
+    if (!is_cq) begin
+      q.slot_state = new[entries];
+      q.occupant   = new[entries];
+    end
+    if (is_cq) cq_table[qid] = q;
+    else sq_table[qid] = q;
+    return q;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // PRP and SGL walker of the testbench
+  // ---------------------------------------------------------------------
+  localparam int PAGE = 4096;
+
+  function automatic void add_seg(nd_cmd c, u64 addr, int unsigned len, int unsigned offset,
+                                  bit bucket);
+    // split at pages so that the page index finds every byte
+    while (len > 0) begin
+      nd_seg s = new();
+      int unsigned room = bucket ? len : PAGE - (addr % PAGE);
+      s.addr = addr;
+      s.len = (len < room) ? len : room;
+      s.offset = offset;
+      s.bucket = bucket;
+      c.segs.push_back(s);
+      addr += s.len;
+      offset += s.len;
+      len -= s.len;
+    end
+  endfunction
+
+  function automatic void note_list_line(nd_cmd c, u64 addr);
+    u64 line = addr & ~u64'(63);
+    foreach (c.list_pages[i]) if (c.list_pages[i] == line) return;
+    c.list_pages.push_back(line);
+  endfunction
+
+  function automatic bit [7:0] walk_prp(nd_cmd c);
+    u64 remaining = c.bytes;
+    u64 offset = 0;
+    u64 first_len;
+    u64 list;
+    if (c.prp1[1:0] != 0) return 8'h13;
+    first_len = PAGE - (c.prp1 % PAGE);
+    if (first_len > remaining) first_len = remaining;
+    add_seg(c, c.prp1, first_len, 0, 0);
+    remaining -= first_len;
+    offset = first_len;
+    if (remaining == 0) return 0;
+    if (remaining <= PAGE) begin
+      if (c.prp2[11:0] != 0) return 8'h13;
+      add_seg(c, c.prp2, remaining, offset, 0);
+      return 0;
+    end
+    list = c.prp2;
+    if (list[1:0] != 0) return 8'h13;
+    while (remaining > 0) begin
+      u64 entry;
+      bit last_in_page = ((list % PAGE) == PAGE - 8);
+      note_list_line(c, list);
+      entry = mem_rd64(list);
+      if (last_in_page && remaining > PAGE) begin
+        // chain to the next list page
+        if (entry[1:0] != 0) return 8'h13;
+        list = entry;
+        continue;
+      end
+      if (entry[11:0] != 0) return 8'h13;
+      add_seg(c, entry, (remaining < PAGE) ? remaining : PAGE, offset, 0);
+      offset += (remaining < PAGE) ? remaining : PAGE;
+      remaining -= (remaining < PAGE) ? remaining : PAGE;
+      list += 8;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit [7:0] walk_sgl(nd_cmd c);
+    u64 remaining = c.bytes;
+    u64 offset = 0;
+    bit [127:0] desc = {c.prp2, c.prp1};
+    u64 seg_addr;
+    int seg_count;  // descriptors left in the current segment
+    bit in_last;
+    bit is_write = (c.kind == DATA_WRITE);
+    seg_count = 0;
+    in_last   = 0;
+    forever begin
+      bit [3:0] dtype = desc[127:124];
+      bit [3:0] subtype = desc[123:120];
+      u64 addr = desc[63:0];
+      int unsigned len = desc[95:64];
+      if (subtype != 0) return 8'h11;
+      case (dtype)
+        4'h0, 4'h1: begin
+          int unsigned take = (len < remaining) ? len : remaining;
+          if (dtype == 4'h1 && is_write) take = 0;
+          if (take > 0) begin
+            if (dtype == 4'h0 && (addr[1:0] != 0 || len[1:0] != 0)) return 8'h13;
+            add_seg(c, addr, take, offset, dtype == 4'h1);
+            offset += take;
+            remaining -= take;
+          end
+          if (remaining == 0) return 0;
+        end
+        4'h2, 4'h3: begin
+          if (len == 0 || len % 16 != 0) return 8'h0E;
+          if (in_last && seg_count > 0) return 8'h11;
+          seg_addr  = addr;
+          seg_count = len / 16;
+          in_last   = (dtype == 4'h3);
+        end
+        default: return 8'h11;
+      endcase
+      if (seg_count == 0) return 8'h0F;
+      note_list_line(c, seg_addr);
+      desc = {mem_rd64(seg_addr + 8), mem_rd64(seg_addr)};
+      seg_addr += 16;
+      seg_count--;
+    end
+  endfunction
+
+  // expected status {DNR, M, CRD, SCT, SC}
+  function automatic bit [14:0] predict_status(nd_cmd c);
+    bit is_write = (c.kind == DATA_WRITE);
+    if (c.walk_sc != 0) return {7'd0, c.walk_sc};
+    foreach (c.list_pages[i]) if (err_overlap(c.list_pages[i], 64, 0)) return 15'h0004;
+    foreach (c.segs[i]) begin
+      if (c.segs[i].bucket) continue;
+      // a Read writes host memory, a Write reads it
+      if (err_overlap(c.segs[i].addr, c.segs[i].len, c.kind == DATA_READ)) return 15'h0004;
+    end
+    if (be_status_by_lba.exists(c.slba)) return be_status_by_lba[c.slba];
+    return 15'h0000;
+  endfunction
+
+  // walk a hardware command and index its segments
+  function automatic void prepare(nd_cmd c);
+    c.segs.delete();
+    c.list_pages.delete();
+    c.walk_sc = 0;
+    if (c.kind != DATA_NONE && c.bytes > 0)
+      c.walk_sc = (c.psdt == 2'b00) ? walk_prp(c) : walk_sgl(c);
+    c.exp_status = predict_status(c);
+    c.partial_ok = (c.exp_status[7:0] == 8'h04) || (c.walk_sc != 0);
+    if (c.walk_sc != 0) c.segs.delete();
+    foreach (c.segs[i]) begin
+      if (c.segs[i].bucket) continue;
+      page_segs[c.segs[i].addr/PAGE].push_back(c.segs[i]);
+      seg_owner[c.segs[i]] = c;
+    end
+  endfunction
+
+  function automatic void unindex(nd_cmd c);
+    foreach (c.segs[i]) begin
+      u64 page = c.segs[i].addr / PAGE;
+      if (!page_segs.exists(page)) continue;
+      for (int j = page_segs[page].size() - 1; j >= 0; j--)
+      if (page_segs[page][j] == c.segs[i]) page_segs[page].delete(j);
+      if (page_segs[page].size() == 0) page_segs.delete(page);
+      seg_owner.delete(c.segs[i]);
+    end
+  endfunction
+
+  function automatic int unsigned data_bytes(nd_cmd c);
+    int unsigned total = 0;
+    foreach (c.segs[i]) if (!c.segs[i].bucket) total += c.segs[i].len;
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // figures
+  // ---------------------------------------------------------------------
+  class nd_stat;
+    string name;
+    int unsigned count;
+    longint sum;
+    longint min_value;
+    longint max_value;
+    int target;
+    function new(string name, int target);
+      this.name   = name;
+      this.target = target;
+      min_value   = 64'h7FFF_FFFF_FFFF_FFFF;
+    endfunction
+    string worst;
+    function void add(longint value, string note = "");
+      if (count == 0 || value > max_value) worst = note;
+      count++;
+      sum += value;
+      if (value < min_value) min_value = value;
+      if (value > max_value) max_value = value;
+    endfunction
+    function void clear();
+      count = 0;
+      sum = 0;
+      min_value = 64'h7FFF_FFFF_FFFF_FFFF;
+      max_value = 0;
+    endfunction
+    function void report();
+      if (count == 0) $display("FIGURE %s: no samples (target %0d cycles)", name, target);
+      else
+        $display(
+            "FIGURE %s: min %0d avg %0.1f max %0d cycles over %0d (target %0d)%s",
+            name,
+            min_value,
+            real'(sum) / count,
+            max_value,
+            count,
+            target,
+            (worst.len() > 0) ? {", worst ", worst} : ""
+        );
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,956 @@
+// Top-level tests, included in tb
+
+localparam bit [7:0] OPC_ANY = 8'hFF;
+localparam bit [14:0] ST_MEDIA_READ = 15'h0281;  // SCT 2, Unrecovered Read Error
+localparam bit [14:0] ST_MEDIA_WRITE_DNR = 15'h4280;  // DNR, SCT 2, Write Fault
+
+bit traffic_stop;
+int unsigned traffic_issued;
+int unsigned io_queues;
+
+function automatic int unsigned random_bytes(int unsigned max_blocks = 16);
+  return 512 * $urandom_range(max_blocks, 1);
+endfunction
+
+function automatic int unsigned random_offset();
+  case ($urandom_range(
+      3, 0
+  ))
+    0: return 0;
+    1: return 4 * $urandom_range(1023, 0);
+    2: return 512 * $urandom_range(7, 0);
+    default: return 4096 - 4 * $urandom_range(16, 1);
+  endcase
+endfunction
+
+function automatic u64 random_lba();
+  return u64'($urandom()) << 3;
+endfunction
+
+function automatic void sgl_desc(u64 at, u64 addr, int unsigned len, bit [3:0] dtype);
+  mem_wr64(at, addr);
+  mem_wr64(at + 8, {dtype, 4'h0, 24'h0, 32'(len)});
+endfunction
+
+// a Last Segment of dword-aligned data blocks, with a bit bucket now and then
+function automatic void build_random_sgl(nd_cmd c, u64 slba, int unsigned bytes);
+  u64 list = host.alloc_page();
+  int unsigned left = bytes;
+  int count = 0;
+  c.slba  = slba;
+  c.bytes = bytes;
+  c.nlb   = bytes / 512 - 1;
+  c.kind  = (c.opcode == 8'h02) ? DATA_READ : DATA_WRITE;
+  c.psdt  = 2'b01;
+  c.alloc.push_back(list);
+  while (left > 0 && count < 200) begin
+    u64 page = host.alloc_page();
+    int unsigned start = 4 * $urandom_range(511, 0);
+    int unsigned room = 4096 - start;
+    int unsigned piece = 4 * $urandom_range(room / 4, 1);
+    c.alloc.push_back(page);
+    if (piece > left) piece = left;
+    if ($urandom_range(7, 0) == 0) begin
+      sgl_desc(list + 16 * count, 0, 4 * $urandom_range(64, 1), 4'h1);
+      count++;
+    end
+    sgl_desc(list + 16 * count, page + start, piece, 4'h0);
+    count++;
+    left -= piece;
+  end
+  c.prp1 = list;
+  c.prp2 = {4'h3, 4'h0, 24'h0, 32'(16 * count)};
+endfunction
+
+// keep a queue at a given depth until told to stop
+task automatic keep_depth(int sqid, int depth, bit [7:0] opcode, int unsigned bytes,
+                          int unsigned max_count, bit random_shape = 0);
+  nd_cmd inflight[$];
+  int unsigned issued = 0;
+  while (!traffic_stop && issued < max_count) begin
+    for (int i = inflight.size() - 1; i >= 0; i--) if (inflight[i].reaped) inflight.delete(i);
+    if (inflight.size() < depth) begin
+      nd_cmd c;
+      bit [7:0] op = opcode;
+      int unsigned size = bytes;
+      int unsigned offset = 0;
+      if (op == OPC_ANY) op = ($urandom_range(9, 0) == 0) ? 8'h00 : $urandom_range(2, 1);
+      if (random_shape) begin
+        size   = random_bytes(32);
+        offset = random_offset();
+      end
+      c = host.new_cmd(sqid, op);
+      if (random_shape && op != 8'h00 && $urandom_range(3, 0) == 0)
+        build_random_sgl(c, random_lba(), size);
+      else host.build_rw(c, random_lba(), size, offset);
+      if (random_shape && $urandom_range(19, 0) == 0) begin
+        be_status_by_lba[c.slba] = (op == 8'h02) ? ST_MEDIA_READ : ST_MEDIA_WRITE_DNR;
+      end
+      host.submit(c);
+      inflight.push_back(c);
+      issued++;
+      traffic_issued++;
+    end else begin
+      @(posedge clk);
+    end
+  end
+endtask
+
+task automatic create_io_queues(int count, int sq_entries, int cq_entries);
+  io_queues = (count < NUM_IOQ) ? count : NUM_IOQ;
+  for (int q = 1; q <= io_queues; q++) host.create_pair(q, sq_entries, cq_entries);
+endtask
+
+task automatic io_wait(int sqid, bit [7:0] opcode, u64 slba, int unsigned bytes,
+                       int unsigned offset, output nd_cmd c);
+  host.io(sqid, opcode, slba, bytes, offset, 1, c);
+  host.wait_cmd(c);
+endtask
+
+task automatic wait_events(int cycles = 1500);
+  repeat (cycles) @(posedge clk);
+endtask
+
+function automatic void check_target(nd_stat stat);
+  if (stat.count > 0 && stat.max_value > stat.target)
+    fail($sformatf(
+         "target missed: %s max %0d cycles, target %0d", stat.name, stat.max_value, stat.target));
+endfunction
+
+// ---------------------------------------------------------------------
+// main path
+// ---------------------------------------------------------------------
+task automatic test_smoke();
+  nd_cmd read_cmd;
+  nd_cmd write_cmd;
+  boot();
+  host.create_pair(1, 64, 64);
+  io_wait(1, 8'h02, 64'h100, 4096, 0, read_cmd);
+  io_wait(1, 8'h01, 64'h200, 4096, 0, write_cmd);
+  settle();
+  expect_true(read_cmd.got_status == 0 && write_cmd.got_status == 0, "smoke: I/O status");
+  expect_true(model.msix_checked >= 4, "smoke: fewer MSI-X messages than completions");
+  expect_true(backend.h2d_bytes == 4096, "smoke: back end took a wrong H2D length");
+endtask
+
+task automatic test_identify();
+  nd_cmd c;
+  boot();
+  c = host.new_cmd(0, 8'h06);
+  c.cdw10 = 1;
+  c.kind = DATA_IDENT;
+  c.bytes = 4096;
+  host.build_prp(c, 0);
+  host.submit(c);
+  host.wait_cmd(c);
+  settle();
+  expect_true(model.data_bytes_checked == 4096, "identify: data not written in full");
+endtask
+
+task automatic test_latency();
+  nd_cmd c;
+  boot();
+  host.create_pair(1, 64, 64);
+  repeat (200) @(posedge clk);
+  model.stat_sqe_ar.clear();
+  model.stat_cqe_aw.clear();
+  model.stat_msix_aw.clear();
+  for (int i = 0; i < 16; i++) begin
+    io_wait(1, (i % 4 == 3) ? 8'h01 : 8'h02, 64'h1000 + 64 * i, 512 * (1 + i % 8), 0, c);
+    repeat (200) @(posedge clk);
+  end
+  settle();
+  $display("idle figures:");
+  model.report();
+  check_target(model.stat_sqe_ar);
+  check_target(model.stat_cqe_aw);
+  check_target(model.stat_msix_aw);
+endtask
+
+task automatic test_latency_load();
+  boot();
+  create_io_queues(4, 64, 64);
+  traffic_stop = 0;
+  for (int q = 1; q <= io_queues; q++)
+  fork
+    automatic int sqid = q;
+    keep_depth(sqid, 8, (sqid % 2) ? 8'h02 : 8'h01, 4096, 1 << 30);
+  join_none
+  repeat (3000) @(posedge clk);
+  model.stat_cqe_aw.clear();
+  model.stat_msix_aw.clear();
+  repeat (8000) @(posedge clk);
+  traffic_stop = 1;
+  wait fork;
+  settle();
+  $display("figures under traffic:");
+  model.report();
+  check_target(model.stat_cqe_aw);
+  check_target(model.stat_msix_aw);
+endtask
+
+// Read, Write and Flush of 512 B to 8 KiB with PRP1 offsets, PRP2 pages and back end status
+task automatic test_rw_prp();
+  int unsigned sizes[] = '{512, 1024, 2048, 4096, 6144, 8192};
+  int unsigned offsets[] = '{0, 4, 512, 3584, 4092};
+  nd_cmd c;
+  u64 lba = 64'h20000;
+  boot();
+  host.create_pair(1, 32, 32);
+  foreach (sizes[s])
+    foreach (offsets[o]) begin
+      io_wait(1, 8'h02, lba, sizes[s], offsets[o], c);
+      io_wait(1, 8'h01, lba + 64, sizes[s], offsets[o], c);
+      lba += 128;
+    end
+  io_wait(1, 8'h00, 0, 0, 0, c);
+  be_status_by_lba[64'h7_0000] = ST_MEDIA_READ;
+  be_status_by_lba[64'h7_1000] = ST_MEDIA_WRITE_DNR;
+  be_status_by_lba[64'h7_2000] = 15'h0006;
+  io_wait(1, 8'h02, 64'h7_0000, 4096, 0, c);
+  expect_true(c.got_status == ST_MEDIA_READ, "rw_prp: back end status of a Read");
+  io_wait(1, 8'h01, 64'h7_1000, 8192, 256, c);
+  expect_true(c.got_status == ST_MEDIA_WRITE_DNR, "rw_prp: back end status of a Write");
+  c = host.new_cmd(1, 8'h00);
+  host.build_rw(c, 64'h7_2000, 0, 0);
+  host.submit(c);
+  host.wait_cmd(c);
+  expect_true(c.got_status == 15'h0006, "rw_prp: back end status of a Flush");
+  settle();
+endtask
+
+task automatic set_backpressure(int unsigned pct);
+  host_mem.ar_ready_pct = pct;
+  host_mem.aw_ready_pct = pct;
+  host_mem.w_ready_pct  = pct;
+  host_mem.r_valid_pct  = pct;
+  host_mem.b_valid_pct  = pct;
+  backend.cmd_ready_pct = pct;
+  backend.h2d_ready_pct = pct;
+  backend.d2h_valid_pct = pct;
+endtask
+
+task automatic test_random();
+  int unsigned count = 40;
+  boot();
+  create_io_queues(3, 16, 8);
+  set_backpressure(60);
+  host_mem.read_latency = $urandom_range(200, 10);
+  host_mem.write_latency = $urandom_range(200, 10);
+  backend.max_packet_beats = $urandom_range(128, 4);
+  traffic_stop = 0;
+  for (int q = 1; q <= io_queues; q++)
+  fork
+    automatic int sqid = q;
+    keep_depth(sqid, 6, OPC_ANY, 0, count, 1);
+  join_none
+  wait fork;
+  settle(200000);
+  expect_true(commands_done >= count * io_queues, "random: not every command completed");
+endtask
+
+// ---------------------------------------------------------------------
+// errors
+// ---------------------------------------------------------------------
+task automatic test_data_slverr();
+  nd_cmd c;
+  boot();
+  host.create_pair(1, 16, 16);
+  // Read: the write of its second page fails
+  c = host.new_cmd(1, 8'h02);
+  host.build_rw(c, 64'h3000, 8192, 0);
+  add_err_range(c.prp2, 4096, 0, 1);
+  host.submit(c);
+  host.wait_cmd(c);
+  expect_true(c.got_status == 15'h0004, "data_slverr: Read status");
+  // Write: the read of its first page fails
+  c = host.new_cmd(1, 8'h01);
+  host.build_rw(c, 64'h3100, 8192, 0);
+  add_err_range(c.prp1, 4096, 1, 0);
+  host.submit(c);
+  host.wait_cmd(c);
+  expect_true(c.got_status == 15'h0004, "data_slverr: Write status");
+  err_ranges.delete();
+  // Read: the first of its many data bursts fails, counted by transaction
+  host_mem.fail_write_id = WID_WDMA;
+  host_mem.fail_write_nth = host_mem.writes_seen_by_id[WID_WDMA] + 1;
+  c = host.new_cmd(1, 8'h02);
+  host.build_rw(c, 64'h3180, 16384, 0);
+  host.submit(c);
+  c.exp_status = 15'h0004;
+  c.partial_ok = 1;
+  host.wait_cmd(c);
+  expect_true(c.got_status == 15'h0004, "data_slverr: Read whose first burst fails");
+  host_mem.fail_write_nth = 0;
+  io_wait(1, 8'h02, 64'h3200, 4096, 0, c);
+  io_wait(1, 8'h01, 64'h3300, 4096, 0, c);
+  settle();
+  expect_true(backend.h2d_cut_count >= 1, "data_slverr: Write packet not cut with TUSER");
+  wait_events();
+  expect_true(has_event(EV_CMD_ERR, 0, 0), "data_slverr: no command error event");
+endtask
+
+task automatic test_prp_misaligned();
+  nd_cmd c;
+  boot();
+  host.create_pair(1, 16, 16);
+  io_wait(1, 8'h02, 64'h4000, 4096, 2, c);
+  expect_true(c.got_status == 15'h0013, "prp_misaligned: Read status");
+  wait_events();
+  expect_true(has_event(EV_CMD_ERR, 56'h7F_FFFF_FFFF_0000, {15'h0013, 16'(c.cid), 8'd1, 16'h0}),
+              "prp_misaligned: no command error event with SQID, CID and status");
+  io_wait(1, 8'h01, 64'h4100, 2048, 4097 - 4096, c);
+  expect_true(c.got_status == 15'h0013, "prp_misaligned: Write status");
+  io_wait(1, 8'h02, 64'h4200, 4096, 4, c);
+  settle();
+endtask
+
+task automatic test_prp_list_chain();
+  nd_cmd c;
+  boot();
+  host.create_pair(1, 16, 16);
+  c = host.new_cmd(1, 8'h02);
+  host.build_rw(c, 64'h5000, 16384, 512, 3);
+  host.submit(c);
+  host.wait_cmd(c);
+  c = host.new_cmd(1, 8'h01);
+  host.build_rw(c, 64'h5100, 16384, 512, 3);
+  host.submit(c);
+  host.wait_cmd(c);
+  c = host.new_cmd(1, 8'h02);
+  host.build_rw(c, 64'h5200, 32768, 68, 2);
+  host.submit(c);
+  host.wait_cmd(c);
+  settle();
+endtask
+
+task automatic test_prp_list_slverr();
+  nd_cmd c;
+  boot();
+  host.create_pair(1, 16, 16);
+  c = host.new_cmd(1, 8'h02);
+  host.build_rw(c, 64'h6000, 16384, 0);
+  add_err_range(c.prp2 & ~u64'(4095), 4096, 1, 0);
+  host.submit(c);
+  host.wait_cmd(c);
+  expect_true(c.got_status == 15'h0004, "prp_list_slverr: Read status");
+  // Write: the list fetch answers DECERR
+  c = host.new_cmd(1, 8'h01);
+  host.build_rw(c, 64'h6100, 16384, 0);
+  add_err_range(c.prp2 & ~u64'(4095), 4096, 1, 0, 2'b11);
+  host.submit(c);
+  host.wait_cmd(c);
+  expect_true(c.got_status == 15'h0004, "prp_list_slverr: Write status");
+  err_ranges.delete();
+  io_wait(1, 8'h02, 64'h6200, 16384, 0, c);
+  settle();
+endtask
+
+task automatic test_db_past_size();
+  nd_cmd c;
+  boot();
+  host.create_pair(1, 16, 16);
+  host.bar_write(host.sq_doorbell(1), 20);
+  host.bar_write(host.sq_doorbell(1), 16);
+  host.bar_write(host.cq_doorbell(1), 16);
+  host.bar_write(host.sq_doorbell(NUM_IOQ + 1), 1);
+  wait_events();
+  expect_true(has_event(EV_DB_VALUE, 32'hFFFF_01FF, (20 << 16) | 1),
+              "db_past_size: no event for SQ tail 20");
+  expect_true(has_event(EV_DB_VALUE, 32'hFFFF_01FF, (16 << 16) | 1),
+              "db_past_size: no event for SQ tail 16");
+  expect_true(has_event(EV_DB_VALUE, 32'hFFFF_01FF, (16 << 16) | 256 | 1),
+              "db_past_size: no event for CQ head 16");
+  expect_true(has_event(EV_DB_REG, 32'h1FF, (NUM_IOQ + 1) & 8'hFF),
+              "db_past_size: no event for a queue that does not exist");
+  for (int i = 0; i < 20; i++) io_wait(1, 8'h02, 64'h8000 + 8 * i, 512, 0, c);
+  settle();
+endtask
+
+task automatic test_sqe_fetch_err();
+  nd_cmd c;
+  bit [31:0] csts;
+  boot();
+  host.create_pair(1, 16, 16);
+  add_err_range(sq_table[1].base, 16 * 64, 1, 0);
+  host.io(1, 8'h02, 64'h9000, 4096, 0, 1, c);
+  c.lost = 1;
+  wait_events();
+  host.bar_read(BAR_CSTS, csts);
+  expect_true(csts[CSTS_CFS_BIT], "sqe_fetch_err: CSTS.CFS not set");
+  expect_true(model.sq_fetch_errors > 0, "sqe_fetch_err: the failing fetch was not seen");
+  expect_true(has_event(EV_SQ_FETCH_ERR, 32'hFF, 1), "sqe_fetch_err: no fetch error event");
+  expect_true(!c.cqe_seen, "sqe_fetch_err: dropped SQE completed");
+  err_ranges.delete();
+endtask
+
+// ---------------------------------------------------------------------
+// resets
+// ---------------------------------------------------------------------
+task automatic test_reset_traffic();
+  nd_cmd c;
+  bit [31:0] value;
+  boot();
+  create_io_queues(2, 32, 32);
+  traffic_stop = 0;
+  fork
+    begin
+      fork
+        keep_depth(1, 8, OPC_ANY, 4096, 1000);
+        keep_depth(io_queues, 8, OPC_ANY, 2048, 1000);
+      join_none
+      repeat (4000) @(posedge clk);
+      rst_n = 0;
+      disable fork;
+    end
+  join
+  traffic_stop = 1;
+  forget_all();
+  host.free_pages.delete();
+  repeat (5) @(posedge clk);
+  fork
+    host.bar.write_at_release(BAR_AQA, 32'h000F_0007);
+    firmware.bus.write_at_release(FW_ARB, 32'h0102_0305);
+    begin
+      @(negedge clk);
+      rst_n = 1;
+    end
+  join
+  host.bar_read(BAR_AQA, value);
+  expect_true(value == 32'h000F_0007, "reset_traffic: BAR0 write in the first cycle lost");
+  firmware.read(FW_ARB, value);
+  expect_true(value == 32'h0102_0305, "reset_traffic: firmware write in the first cycle lost");
+  wait (firmware.configured);
+  host.enable();
+  host.create_pair(1, 32, 32);
+  for (int i = 0; i < 16; i++) io_wait(1, (i % 2) ? 8'h01 : 8'h02, 64'hA000 + 16 * i, 4096, 0, c);
+  settle();
+endtask
+
+task automatic test_cc_disable();
+  nd_cmd c;
+  bit [31:0] csts;
+  int unsigned target = (NUM_TAGS < 1024) ? NUM_TAGS : 1024;
+  int unsigned per_queue;
+  int polls = 0;
+  host_mem.read_latency = 480;
+  host_mem.write_latency = 480;
+  backend.hold = 1;
+  max_cycles = 700000;
+  boot();
+  create_io_queues(16, 80, 128);
+  per_queue = (target + io_queues - 1) / io_queues;
+  for (int q = 1; q <= io_queues; q++) begin
+    for (int i = 0; i < per_queue && i < 79; i++) begin
+      c = host.new_cmd(q, (i % 4 == 0) ? 8'h01 : 8'h02);
+      host.build_rw(c, random_lba(), (i % 4 == 0) ? 4096 : 512, 0);
+      host.submit(c, 0);
+    end
+    host.ring_sq(q);
+  end
+  polls = 0;
+  while (backend.open_count() < target - 2 * TAG_RESERVE && polls < 100000) begin
+    @(posedge clk);
+    polls++;
+  end
+  $display("cc_disable: %0d commands at the back end, %0d open, %0d host reads open",
+           backend.commands_seen, backend.open_count(), host_mem.reads.size());
+  polls = 0;
+  foreach (commands[k]) commands[k].lost = 1;
+  host.reaper_on = 0;
+  host.bar_write(BAR_CC, host.cc_value & ~32'h1);
+  model.cqe_forbidden_after = cycle + 16;
+  model.irq_credit.delete();
+  repeat (2000) @(posedge clk);
+  backend.hold = 0;
+  do begin
+    repeat (64) @(posedge clk);
+    host.bar_read(BAR_CSTS, csts);
+    polls++;
+  end while (csts[CSTS_RDY_BIT] && polls < 8000);
+  expect_true(!csts[CSTS_RDY_BIT], "cc_disable: CSTS.RDY still set");
+  expect_true(backend.open_count() == 0, "cc_disable: RDY cleared with back end tags open");
+  expect_true(host_mem.reads.size() == 0 && host_mem.aw_queue.size() == 0,
+              "cc_disable: RDY cleared with host transactions open");
+  model.cqe_forbidden_after = '1;
+  forget_all();
+  host.forget();
+  host.reaper_on = 1;
+  host_mem.read_latency = 20;
+  host_mem.write_latency = 20;
+  host.enable(32, 0, 0);
+  host.create_pair(1, 16, 16);
+  for (int i = 0; i < 8; i++) io_wait(1, (i % 2) ? 8'h01 : 8'h02, 64'hB000 + 16 * i, 4096, 0, c);
+  settle();
+endtask
+
+task automatic test_shutdown_aer();
+  nd_cmd aer;
+  nd_cmd c;
+  bit [31:0] csts;
+  int polls = 0;
+  boot();
+  host.create_pair(1, 16, 16);
+  aer = host.new_cmd(0, 8'h0C);
+  host.submit(aer);
+  aer.lost = 1;
+  for (int i = 0; i < 8; i++) io_wait(1, 8'h02, 64'hC000 + 8 * i, 4096, 0, c);
+  repeat (500) @(posedge clk);
+  host.bar_write(BAR_CC, host.cc_value | (2'b01 << CC_SHN_LSB));
+  do begin
+    repeat (32) @(posedge clk);
+    host.bar_read(BAR_CSTS, csts);
+    polls++;
+  end while (csts[CSTS_SHST_LSB+:2] != SHST_DONE && polls < 2000);
+  expect_true(
+      csts[CSTS_SHST_LSB+:2] == SHST_DONE, $sformatf(
+      "shutdown_aer: SHST %b with an Asynchronous Event Request pending", csts[CSTS_SHST_LSB+:2]));
+  expect_true(firmware.shn_requests > 0, "shutdown_aer: firmware saw no shutdown request");
+  // the controller reset releases the request, its completion is discarded
+  host.bar_write(BAR_CC, 0);
+  polls = 0;
+  do begin
+    repeat (32) @(posedge clk);
+    host.bar_read(BAR_CSTS, csts);
+    polls++;
+  end while (csts[CSTS_RDY_BIT] && polls < 2000);
+  expect_true(!csts[CSTS_RDY_BIT], "shutdown_aer: RDY still set after EN cleared");
+  expect_true(!aer.cqe_seen, "shutdown_aer: the released request was completed");
+  expect_true(firmware.aer_held.size() == 0, "shutdown_aer: firmware still holds the request");
+endtask
+
+task automatic test_qdel_overflow();
+  nd_cmd c;
+  bit [14:0] status;
+  logic [13:0] addrs[$];
+  logic [31:0] datas[$];
+  int other;
+  boot();
+  create_io_queues(2, 32, 32);
+  other = io_queues;
+  backend.min_latency = 400;
+  backend.max_latency = 1500;
+  firmware.drain_events_enabled = 0;
+  if (other != 1) begin
+    for (int i = 0; i < 12; i++) begin
+      c = host.new_cmd(1, 8'h02);
+      host.build_rw(c, 64'hD000 + 8 * i, 2048, 0);
+      c.abort_ok = 1;
+      host.submit(c);
+    end
+  end
+  for (int i = 0; i < 40; i++) begin
+    addrs.push_back(host.sq_doorbell(NUM_IOQ + 1 + (i % 100)));
+    datas.push_back(1);
+  end
+  host.bar.write_burst(addrs, datas);
+  repeat (200) @(posedge clk);
+  if (other != 1) begin
+    host.delete_sq(1, status);
+    expect_true(status == 0, "qdel_overflow: Delete I/O SQ status");
+    host.delete_cq(1, status);
+    expect_true(status == 0, "qdel_overflow: Delete I/O CQ status");
+  end else begin
+    host.delete_sq(1, status);
+    expect_true(status == 0, "qdel_overflow: Delete I/O SQ status");
+  end
+  expect_true(firmware.deletions_done >= 1, "qdel_overflow: no deletion done seen");
+  firmware.drain_events_enabled = 1;
+  wait_events();
+  expect_true(firmware.event_overflow, "qdel_overflow: event overflow bit not set");
+  backend.min_latency = 4;
+  backend.max_latency = 60;
+  if (other != 1) io_wait(other, 8'h02, 64'hD800, 4096, 0, c);
+  settle();
+endtask
+
+// ---------------------------------------------------------------------
+// SGL
+// ---------------------------------------------------------------------
+
+task automatic sgl_cmd(bit [7:0] opcode, u64 slba, int unsigned bytes, nd_cmd c);
+  c.slba  = slba;
+  c.bytes = bytes;
+  c.nlb   = bytes / 512 - 1;
+  c.kind  = (opcode == 8'h02) ? DATA_READ : DATA_WRITE;
+  c.psdt  = 2'b01;
+endtask
+
+task automatic test_sgl_bucket();
+  nd_cmd c;
+  u64 list;
+  u64 first;
+  u64 second;
+  boot();
+  host.create_pair(1, 16, 16);
+  // Write: data 2 KiB, bucket 512 B, data 2 KiB, the bucket counts as 0
+  c = host.new_cmd(1, 8'h01);
+  sgl_cmd(8'h01, 64'hE000, 4096, c);
+  list = host.alloc_page();
+  first = host.alloc_page();
+  second = host.alloc_page();
+  c.alloc = '{list, first, second};
+  sgl_desc(list, first, 2048, 4'h0);
+  sgl_desc(list + 16, 0, 512, 4'h1);
+  sgl_desc(list + 32, second + 256, 2048, 4'h0);
+  c.prp1 = list;
+  c.prp2 = {4'h3, 4'h0, 24'h0, 32'd48};
+  host.submit(c);
+  host.wait_cmd(c);
+  expect_true(c.got_status == 0, "sgl_bucket: Write with a bit bucket failed");
+  // Read: the bucket swallows 512 bytes
+  c = host.new_cmd(1, 8'h02);
+  sgl_cmd(8'h02, 64'hE100, 4608, c);
+  list = host.alloc_page();
+  first = host.alloc_page();
+  second = host.alloc_page();
+  c.alloc = '{list, first, second};
+  sgl_desc(list, first + 64, 2048, 4'h0);
+  sgl_desc(list + 16, 0, 512, 4'h1);
+  sgl_desc(list + 32, second, 2048, 4'h0);
+  c.prp1 = list;
+  c.prp2 = {4'h3, 4'h0, 24'h0, 32'd48};
+  host.submit(c);
+  host.wait_cmd(c);
+  // a single data block in the SQE
+  c = host.new_cmd(1, 8'h02);
+  sgl_cmd(8'h02, 64'hE200, 4096, c);
+  first   = host.alloc_page();
+  c.alloc = '{first};
+  c.prp1  = first;
+  c.prp2  = {4'h0, 4'h0, 24'h0, 32'd4096};
+  host.submit(c);
+  host.wait_cmd(c);
+  settle();
+endtask
+
+// ---------------------------------------------------------------------
+// queue behaviour
+// ---------------------------------------------------------------------
+task automatic test_sq_reuse();
+  nd_cmd c;
+  host_mem.read_latency = 480;
+  host_mem.ar_ready_pct = 40;
+  boot();
+  host.create_pair(1, 8, 64);
+  for (int i = 0; i < 120; i++) begin
+    host.io(1, (i % 3 == 0) ? 8'h01 : 8'h02, 64'hF000 + 8 * i, 512, 0, 1, c);
+  end
+  settle(400000);
+  expect_true(commands_done >= 120, "sq_reuse: not every command completed");
+endtask
+
+task automatic test_cq_shared();
+  nd_cmd c;
+  int unsigned total = 200;
+  int unsigned stable = 0;
+  int unsigned last_dones = 0;
+  int sqs = (NUM_IOQ >= 3) ? 3 : 1;
+  max_cycles = 800000;
+  boot();
+  host.create_cq(1, 2, 1, 1);
+  for (int q = 1; q <= sqs; q++) host.create_sq(q, 256, 1);
+  host.cq_withhold[1] = 1;
+  for (int i = 0; i < total; i++) begin
+    host.io(1 + (i % sqs), 8'h02, 64'h1_0000 + 8 * i, 512, 0, 1, c);
+  end
+  while (stable < 3000) begin
+    @(posedge clk);
+    if (backend.dones_sent != last_dones) stable = 0;
+    else stable++;
+    last_dones = backend.dones_sent;
+  end
+  $display("cq_shared: %0d commands reached the back end while head doorbells were withheld",
+           backend.commands_seen);
+  expect_true(cq_table[1].tail <= 1 && model.cqes_checked > 0,
+              "cq_shared: more CQEs than the 2-entry CQ can hold");
+  expect_true(backend.commands_seen >= ((NUM_TAGS < total) ? NUM_TAGS / 2 : total),
+              "cq_shared: the back end stopped before the tags ran out");
+  // admin keeps its reserved tag while I/O completions are parked
+  c = host.new_cmd(0, 8'h09);
+  host.submit(c);
+  host.wait_cmd(c, 20000);
+  expect_true(c.reaped, "cq_shared: admin command stuck behind parked I/O completions");
+  host.cq_withhold[1] = 0;
+  settle(400000);
+  expect_true(commands_done >= total, "cq_shared: not every command completed");
+endtask
+
+// doorbell batches of 1 to 12 entries on a large SQ, so fetches start at every head
+// alignment and wrap at an odd index
+task automatic test_sq_batches();
+  nd_cmd c;
+  int unsigned submitted = 0;
+  boot();
+  host.create_cq(1, 256, 1, 1);
+  host.create_sq(1, 257, 1);
+  while (submitted < 600) begin
+    int batch = $urandom_range(12, 1);
+    for (int i = 0; i < batch; i++) begin
+      c = host.new_cmd(1, (submitted % 5 == 0) ? 8'h01 : 8'h02);
+      host.build_rw(c, random_lba(), 512, 0);
+      host.submit(c, 0);
+      submitted++;
+    end
+    host.ring_sq(1);
+    repeat ($urandom_range(40, 0)) @(posedge clk);
+  end
+  settle(200000);
+  expect_true(commands_done >= 600, "sq_batches: not every command completed");
+endtask
+
+// a head doorbell at every cycle offset against a completion on a full CQ
+task automatic test_db_offsets();
+  nd_cmd c;
+  int unsigned dones;
+  int unsigned waited;
+  boot();
+  host.create_cq(1, 2, 1, 1);
+  host.create_sq(1, 64, 1);
+  host.cq_withhold[1] = 1;
+  backend.min_latency = 30;
+  backend.max_latency = 30;
+  io_wait(1, 8'h02, 64'h2_0000, 512, 0, c);
+  for (int offset = 0; offset < 24; offset++) begin
+    dones = backend.dones_sent;
+    host.io(1, 8'h02, 64'h2_0000 + 8 * (offset + 1), 512, 0, 1, c);
+    wait (backend.dones_sent != dones);
+    repeat (offset) @(posedge clk);
+    host.cq_rung[1] = host.cq_head[1];
+    host.bar_write(host.cq_doorbell(1), host.cq_head[1]);
+    waited = 0;
+    while (!c.reaped && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!c.reaped) begin
+      fail($sformatf(
+           "db_offsets: completion left parked with the doorbell %0d cycles after done", offset));
+      break;
+    end
+  end
+  host.cq_withhold[1] = 0;
+  settle();
+endtask
+
+// an urgent SQ rung while every other queue, admin included, is ringing
+task automatic test_urgent_latency();
+  nd_cmd c;
+  max_cycles = 600000;
+  boot();
+  host.bar_write(BAR_CC, 0);
+  repeat (400) @(posedge clk);
+  forget_all();
+  host.forget();
+  host.enable(32, 1, 0);
+  for (int q = 1; q <= NUM_IOQ; q++) begin
+    host.create_cq(q, 16, q, 1);
+    host.create_sq(q, 16, q, (q == 1) ? QPRIO_URGENT : QPRIO_LOW);
+  end
+  host_mem.read_latency = 480;
+  model.watch_sq = 1;
+  model.stat_sqe_ar.clear();
+  for (int round = 0; round < 4; round++) begin
+    for (int q = 2; q <= NUM_IOQ; q++)
+    for (int i = 0; i < 2; i++) begin
+      c = host.new_cmd(q, 8'h02);
+      host.build_rw(c, random_lba(), 512, 0);
+      host.submit(c, 0);
+    end
+    c = host.new_cmd(0, 8'h09);
+    host.submit(c, 0);
+    for (int q = 2; q <= NUM_IOQ; q++) host.ring_sq(q);
+    host.ring_sq(0);
+    repeat (20) @(posedge clk);
+    host.io(1, 8'h02, random_lba(), 512, 0, 1, c);
+    host.wait_cmd(c);
+  end
+  settle(200000);
+  $display("urgent figures:");
+  model.report();
+  expect_true(model.stat_sqe_ar.count == 4, "urgent_latency: urgent fetches not all measured");
+  if (model.stat_sqe_ar.max_value > 24)
+    fail($sformatf(
+         "target missed: urgent SQE AR %0d cycles after its doorbell, target 24",
+         model.stat_sqe_ar.max_value
+         ));
+endtask
+
+// vector mask, function mask and MSI-X enable hold messages in the PBA
+task automatic test_msix_mask();
+  nd_cmd c;
+  bit [31:0] pba;
+  int unsigned sent;
+  boot();
+  host.create_pair(1, 16, 16);
+  host.bar_write(BAR_MSIX_BASE + 16 + 12, 1);
+  repeat (200) @(posedge clk);
+  sent = model.msix_checked;
+  io_wait(1, 8'h02, 64'h3_0000, 512, 0, c);
+  repeat (100) @(posedge clk);
+  host.bar_read(BAR_PBA_BASE, pba);
+  expect_true(pba[1] && model.msix_checked == sent, "msix_mask: masked vector sent or not pending");
+  host.bar_write(BAR_MSIX_BASE + 16 + 12, 0);
+  repeat (100) @(posedge clk);
+  host.bar_read(BAR_PBA_BASE, pba);
+  expect_true(!pba[1] && model.msix_checked == sent + 1, "msix_mask: unmask did not send");
+  // function mask, then MSI-X disabled
+  pcie_msix_func_mask = 1;
+  io_wait(1, 8'h02, 64'h3_0100, 512, 0, c);
+  repeat (100) @(posedge clk);
+  host.bar_read(BAR_PBA_BASE, pba);
+  expect_true(pba[1] && model.msix_checked == sent + 1, "msix_mask: function mask ignored");
+  pcie_msix_func_mask = 0;
+  repeat (100) @(posedge clk);
+  expect_true(model.msix_checked == sent + 2, "msix_mask: function unmask did not send");
+  pcie_msix_enable = 0;
+  io_wait(1, 8'h02, 64'h3_0200, 512, 0, c);
+  repeat (100) @(posedge clk);
+  expect_true(model.msix_checked == sent + 2, "msix_mask: message sent with MSI-X disabled");
+  pcie_msix_enable = 1;
+  settle();
+  expect_true(model.msix_checked == sent + 3, "msix_mask: enable did not send the pending message");
+endtask
+
+// a firmware abort of every command of an SQ while the back end holds them
+task automatic test_fw_abort();
+  nd_cmd held[$];
+  nd_cmd c;
+  bit [31:0] status;
+  boot();
+  host.create_pair(1, 32, 32);
+  backend.hold = 1;
+  for (int i = 0; i < 12; i++) begin
+    c = host.new_cmd(1, (i % 3 == 2) ? 8'h01 : 8'h02);
+    host.build_rw(c, 64'h4_0000 + 64 * i, 4096, 0);
+    host.submit(c);
+    c.exp_status = 15'h0007;
+    c.partial_ok = 1;
+    held.push_back(c);
+  end
+  while (backend.open_count() < 12) @(posedge clk);
+  repeat (200) @(posedge clk);
+  firmware.write(FW_ABORT_REQ, 1);
+  do firmware.read(FW_ABORT_STATUS, status); while (status[FW_ABORT_BUSY_BIT]);
+  repeat (200) @(posedge clk);
+  backend.hold = 0;
+  foreach (held[i]) host.wait_cmd(held[i]);
+  foreach (held[i])
+    expect_true(held[i].got_status == 15'h0007, $sformatf(
+                "fw_abort: CID %0d status %h", held[i].cid, held[i].got_status));
+  io_wait(1, 8'h02, 64'h4_1000, 4096, 0, c);
+  settle();
+endtask
+
+// completions of many vectors whose CQE responses return close together
+task automatic test_msix_burst();
+  nd_cmd c;
+  host_mem.write_latency = 480;
+  boot();
+  create_io_queues(16, 16, 16);
+  for (int round = 0; round < 4; round++) begin
+    for (int q = 1; q <= io_queues; q++) begin
+      c = host.new_cmd(q, 8'h02);
+      host.build_rw(c, random_lba(), 512, 0);
+      host.submit(c, 0);
+    end
+    for (int q = 1; q <= io_queues; q++) host.ring_sq(q);
+  end
+  settle();
+  expect_true(model.msix_checked == model.cqes_checked, $sformatf(
+              "msix_burst: %0d MSI-X messages for %0d CQEs", model.msix_checked, model.cqes_checked
+              ));
+endtask
+
+// ---------------------------------------------------------------------
+// throughput with 1 us host latency
+// ---------------------------------------------------------------------
+task automatic measure(bit [7:0] opcode, int unsigned bytes);
+  u64 start_cycle;
+  u64 start_written;
+  u64 start_read;
+  int unsigned start_cqes;
+  u64 window = 9600;
+  u64 elapsed;
+  real written;
+  real read;
+  int unsigned cqes;
+  host_mem.read_latency = 480;
+  host_mem.write_latency = 480;
+  host_mem.log_writes = 0;
+  max_cycles = 300000;
+  boot();
+  create_io_queues(16, 64, 64);
+  traffic_stop = 0;
+  for (int q = 1; q <= io_queues; q++)
+  fork
+    automatic int sqid = q;
+    keep_depth(sqid, 32, opcode, bytes, 1 << 30);
+  join_none
+  repeat (3000) @(posedge clk);
+  start_cycle = cycle;
+  start_written = model.data_write_bytes;
+  start_read = model.data_read_bytes;
+  start_cqes = model.cqes_checked;
+  repeat (window) @(posedge clk);
+  elapsed = cycle - start_cycle;
+  written = real'(model.data_write_bytes - start_written) * 0.48 / real'(elapsed);
+  read = real'(model.data_read_bytes - start_read) * 0.48 / real'(elapsed);
+  cqes = model.cqes_checked - start_cqes;
+  $display("FIGURE host writes %0.2f GB/s, host data reads %0.2f GB/s, %0d CQEs in %0d cycles",
+           written, read, cqes, elapsed);
+  if (opcode == 8'h02 && bytes == 4096) begin
+    $display("FIGURE 4 KiB reads: %0.2f GB/s of host writes (target 13.8)", written);
+    if (written < 13.8) fail($sformatf("target missed: 4 KiB reads at %0.2f GB/s", written));
+  end else if (opcode == 8'h01) begin
+    $display("FIGURE 4 KiB writes: %0.2f GB/s (target 13.0)", read);
+    if (read < 13.0) fail($sformatf("target missed: 4 KiB writes at %0.2f GB/s", read));
+  end else begin
+    real per = (cqes == 0) ? 1.0e9 : real'(elapsed) / cqes;
+    $display("FIGURE 512 B reads: one command per %0.1f cycles (target 48)", per);
+    if (per > 48.0) fail($sformatf("target missed: 512 B reads at %0.1f cycles each", per));
+  end
+  traffic_stop = 1;
+  wait fork;
+  settle(200000);
+  model.report();
+  check_target(model.stat_cqe_aw);
+  check_target(model.stat_msix_aw);
+endtask
+
+// ---------------------------------------------------------------------
+// dispatch
+// ---------------------------------------------------------------------
+task automatic run_test(string name);
+  case (name)
+    "smoke": test_smoke();
+    "identify": test_identify();
+    "latency": test_latency();
+    "latency_load": test_latency_load();
+    "rw_prp": test_rw_prp();
+    "random": test_random();
+    "data_slverr": test_data_slverr();
+    "prp_misaligned": test_prp_misaligned();
+    "prp_list_chain": test_prp_list_chain();
+    "prp_list_slverr": test_prp_list_slverr();
+    "db_past_size": test_db_past_size();
+    "sqe_fetch_err": test_sqe_fetch_err();
+    "reset_traffic": test_reset_traffic();
+    "cc_disable": test_cc_disable();
+    "shutdown_aer": test_shutdown_aer();
+    "qdel_overflow": test_qdel_overflow();
+    "sgl_bucket": test_sgl_bucket();
+    "sq_reuse": test_sq_reuse();
+    "cq_shared": test_cq_shared();
+    "msix_burst": test_msix_burst();
+    "msix_mask": test_msix_mask();
+    "fw_abort": test_fw_abort();
+    "urgent_latency": test_urgent_latency();
+    "sq_batches": test_sq_batches();
+    "db_offsets": test_db_offsets();
+    "tput_rd4k": measure(8'h02, 4096);
+    "tput_wr4k": measure(8'h01, 4096);
+    "tput_rd512": measure(8'h02, 512);
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask
