@@ -46,6 +46,8 @@ help:
 	@echo "make top-NAME      one top-level test, every seed and parameter set"
 	@echo "make elab          synthesis lint of every shipped build"
 	@echo "make format-check  Verible formatting of all Verilog sources"
+	@echo "make coverage      line, branch and cover point coverage in Verilator"
+	@echo "make mutants       planted RTL faults against the tests of the joined units"
 	@echo "make model         protocol models, outside CI"
 	@echo "builds: $(BUILDS)"
 
@@ -202,6 +204,16 @@ top-%:
 
 FORCE:
 
+# the commands that CI calls, which the machine must provide
+CI_COMMANDS := $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(SIM) $(SYN)
+
+.PHONY: check-tools
+check-tools:
+	@for tool in $(CI_COMMANDS); do \
+	  command -v $$tool > /dev/null 2>&1 || \
+	    { echo "CI: $$tool is not on PATH; this machine kind must provide it" >&2; exit 1; }; \
+	done
+
 # ---------------------------------------------------------------------------
 # formatting, models, later steps
 
@@ -217,9 +229,177 @@ format-check:
 model:
 	$(MAKE) -C model
 
-coverage formal mutants synth pnr:
+pnr:
 	@echo "make $@: this step is not set up yet, so it fails rather than pass unrun" >&2
 	@exit 1
+
+# ---------------------------------------------------------------------------
+# synthesis
+#
+# The default build and every unit alone, each against the top's SDC at the
+# slow ASAP7 corner, with the RAM macros as hard macros. Negative slack is
+# reported in the summary and does not fail the target; a run that does not
+# finish or a missing report does.
+
+SYNTH := $(BUILD)/synth
+SYNTH_SDC := syn/nd_top.sdc
+SYNTH_PARAMS := NUM_IOQ=128 NUM_TAGS=1024 NUM_RD=48
+SYNTH_UNITS := regs ctl qctx sqarb sqfetch tags ptrwalk rdma wdma cq irq
+ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
+
+synth:
+	@test -d "$(ASAP7_DIR)/lib" || { echo "synth: no ASAP7 platform in '$(ASAP7_DIR)'" >&2; exit 1; }
+	@tools/synth.sh $(SYNTH) $(ASAP7_DIR) $(JOBS) $(SYNTH_SDC) "$(SYNTH_PARAMS)" $(TOP):$(TOP_FILES) \
+	  $(foreach u,$(SYNTH_UNITS),nd_$(u):rtl/common/common.f$(comma)rtl/$(u)/$(u).f)
+
+# ---------------------------------------------------------------------------
+# formal
+#
+# Every task of every proof in formal/ runs in its own folder under
+# build/formal, from a file list built here out of the RTL lists. A task
+# passes only when SymbiYosys reports PASS, so a failed, undecided or timed-out
+# proof fails the target.
+
+SBY ?= sby
+FORMAL := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 900
+FORMAL_PROOFS := nd_cq nd_tags nd_ptrwalk
+nd_cq_FORMAL_LISTS := $(STUB_FILES) rtl/cq/cq.f rtl/qctx/qctx.f
+nd_tags_FORMAL_LISTS := $(STUB_FILES) rtl/tags/tags.f
+# the line store of nd_ptrwalk is built from register-file macros
+nd_ptrwalk_FORMAL_LISTS := $(SIM_MODELS) rtl/ptrwalk/ptrwalk.f
+
+formal_list = printf '%s\n' '--dir-prefix $(CURDIR)/' '-I $(CURDIR)/rtl/include' \
+	'-I $(CURDIR)/rtl/ptrwalk' \
+	$(foreach f,rtl/common/common.f $($(1)_FORMAL_LISTS),'-f $(CURDIR)/$(f)') \
+	'$(CURDIR)/formal/$(1)_fv.sv' > $(FORMAL)/$(1).f;
+
+formal:
+	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) is not on PATH" >&2; exit 1; }
+	@mkdir -p $(FORMAL)
+	@$(foreach p,$(FORMAL_PROOFS),$(call formal_list,$(p)))
+	@start=$$(date +%s); \
+	for proof in $(FORMAL_PROOFS); do \
+	  tasks=$$(cd formal && $(SBY) --dumptasks $$proof.sby) || exit 1; \
+	  for task in $$tasks; do echo "$$proof $$task"; done; \
+	done > $(FORMAL)/tasks.txt || { echo "formal: cannot list the tasks"; exit 1; }; \
+	xargs -P $(JOBS) -L 1 sh -c 'cd formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f \
+	  --prefix ../$(FORMAL)/$$0 $$0.sby $$1 > ../$(FORMAL)/$$0_$$1.log 2>&1; \
+	  echo $$? > ../$(FORMAL)/$$0_$$1.rc' < $(FORMAL)/tasks.txt; \
+	passed=0; failed=0; \
+	while read -r proof task; do \
+	  status=$$(cut -d' ' -f1 $(FORMAL)/$${proof}_$$task/status 2>/dev/null); \
+	  [ "$$(cat $(FORMAL)/$${proof}_$$task.rc 2>/dev/null)" != 124 ] || status=TIMEOUT; \
+	  seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL)/$${proof}_$$task.log | head -n 1); \
+	  if [ "$$status" = PASS ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	  printf '%-8s %s %s (%s s)\n' "$${status:-ERROR}" "$$proof" "$$task" "$${seconds:-?}"; \
+	done < $(FORMAL)/tasks.txt; \
+	echo "formal: $$(( $$(date +%s) - start )) s"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# ---------------------------------------------------------------------------
+# coverage
+#
+# Every registered run is repeated in Verilator, which counts lines and
+# branches. Runs of one test and parameter set share a build, and the top-level
+# tests share theirs. The shipped design is also built alone, so every RTL line
+# is in the total even where no test reaches it.
+
+COV := $(BUILD)/cov
+COV_EXCLUDE := dv/coverage_exclusions.txt
+COV_MIN := 90
+
+# registers start from random values, seeded by the run's seed
+COV_INIT ?= +verilator+rand+reset+2
+
+# The top-level testbench becomes one very large C++ function, which gcc had
+# not compiled after half an hour at -O1 but compiled in minutes at -O0, so
+# coverage builds are not optimized.
+COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+cov_build = $(if $(filter top,$(RUN_KIND_$(1))),top$(patsubst $(RUN_TEST_$(1))%,%,$(basename $(1))),$(basename $(1)))
+COV_RUNS := $(addprefix $(COV)/,$(addsuffix .dat,$(ALL_RUNS)))
+
+define COV_RULE
+COV_BUILDS += $(2)
+COV_FILES_$(2) := $(call run_files,$(1))
+COV_PARAMS_$(2) := $(RUN_PARAMS_$(1))
+endef
+COV_BUILDS := design
+$(foreach r,$(ALL_RUNS),$(eval $(call COV_RULE,$(r),$(call cov_build,$(r)))))
+COV_FILES_design := $(SIM_MODELS) $(TOP_FILES)
+COV_TOP_design := $(TOP)
+
+# every build first, so runs never wait behind a compile
+coverage:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach b,$(sort $(COV_BUILDS)),$(COV)/$(b)/sim) || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RUNS) || status=1; \
+	if [ -x $(COV)/design/sim ]; then (cd $(COV) && design/sim +verilator+coverage+file+design.dat > design.log 2>&1); fi; \
+	scripts/coverage_report.py --exclude $(COV_EXCLUDE) --design $(COV)/design.dat --min $(COV_MIN) \
+	  --out $(COV) $(COV_RUNS) || status=1; \
+	exit $$status
+
+$(COV)/%/sim: FORCE
+	@mkdir -p $(@D)
+	@if $(VERILATOR) $(COV_FLAGS) --top-module $(or $(COV_TOP_$*),tb) -Mdir $(@D) -o sim \
+	    $(addprefix -G,$(COV_PARAMS_$*)) $(addprefix -f ,$(COV_FILES_$*)) > $(@D)/build.log 2>&1; then \
+	  echo "coverage build $*"; \
+	else \
+	  tail -n 20 $(@D)/build.log; echo "coverage build $*: FAILED ($(@D)/build.log)"; exit 1; \
+	fi
+
+$(COV)/%.dat: FORCE
+	@log=$(COV)/$*.log; rm -f $@; \
+	if timeout $(TEST_TIMEOUT) $(COV)/$(call cov_build,$*)/sim +verilator+seed+$(RUN_SEED_$*) \
+	    $(COV_INIT) +verilator+coverage+file+$@ $(call run_args,$*) > $$log 2>&1 \
+	  && grep -q '^TEST PASSED' $$log && [ -f $@ ]; then \
+	  echo "coverage run $*"; \
+	else \
+	  rm -f $@; echo "coverage run $*: FAILED ($$log)"; exit 1; \
+	fi
+
+# ---------------------------------------------------------------------------
+# mutants
+#
+# The faults of dv/mutants/mutants.csv are planted in copies under
+# build/mutants, one per fault, for the units listed in dv/mutants/joined.txt.
+# The runner calls mutant-check-TEST inside each copy.
+
+MUTANT_TIMEOUT ?= 300
+
+# A fault can make a testbench report an error every cycle, so each log is
+# cut at 20 MB. Only a failing run writes that much.
+MUTANT_LOG_LIMIT := 20000000
+
+mutants:
+	@scripts/mutant_run.py --jobs $(JOBS)
+
+mutant_runs = $(if $(filter top,$(1)),$(foreach t,$(TOP_TESTS),$(top_RUNS_$(t))),$(unit_RUNS_$(1)) $(top_RUNS_$(1)))
+
+# Each run prints its name and its outcome (pass, fail, timeout or build).
+# The first failing run ends the check.
+define MUTANT_RUN
+log=$(BUILD)/mutant/$(1).log; \
+if ! $(call SIM_ELAB,tb,$(RUN_PARAMS_$(1)),$(call run_files,$(1))) > $$log 2>&1; then \
+  echo "$(1) build"; exit 0; \
+fi; \
+timeout $(MUTANT_TIMEOUT) $(call SIM_RUN,tb,$(RUN_SEED_$(1)),$(RUN_PARAMS_$(1)),$(call run_files,$(1)),$(call run_args,$(1))) 2>&1 \
+  | head -c $(MUTANT_LOG_LIMIT) >> $$log; \
+status=$${PIPESTATUS[0]}; \
+if [ $$status -eq 124 ]; then echo "$(1) timeout"; \
+elif [ $$status -eq 0 ] && grep -q '^TEST PASSED' $$log; then echo "$(1) pass"; \
+else echo "$(1) fail"; exit 0; fi;
+endef
+
+mutant-check-%:
+	@$(if $(strip $(call mutant_runs,$*)),,echo "no test $*"; exit 1)
+	@mkdir -p $(BUILD)/mutant
+	@$(foreach r,$(call mutant_runs,$*),$(call MUTANT_RUN,$(r)))
 
 clean:
 	rm -rf $(BUILD)

@@ -291,6 +291,12 @@ def main():
             sys.exit(f"{args.table} exists: the draw is made once, later draws use --add")
         rows = [r for r in csv.DictReader(l for l in open(args.table) if not l.startswith("#"))]
     taken = {(r["file"], r["old"]) for r in rows}
+
+    # ids are never reused, also not those of rows that have left
+    kept = len(rows)
+    earlier = sum(int(n) for n in re.findall(r"^draw of (\d+)", open(DRAWN).read(), re.M)) \
+        if os.path.exists(DRAWN) else 0
+    first_id = max([earlier] + [int(r["id"][1:]) for r in rows]) + 1
     names = operators()
 
     # the RTL may change while we draw, so everything is read from one copy
@@ -349,10 +355,11 @@ def main():
             else:
                 log.append(f"{path}:{number} {kind} no operator builds, next line taken")
                 continue
-            rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "file": path, "line": number,
+            ident = f"M{first_id + len(rows) - kept:02d}"
+            rows.append({"id": ident, "unit": unit, "file": path, "line": number,
                          "kind": kind, "operator": name, "old": line.strip(), "new": new.strip(),
                          "test": unit_tests(unit), "status": "drawn"})
-            log.append(f"{path}:{number} {kind} {name}")
+            log.append(f"{ident} {path}:{number} {kind} {name}")
             break
         else:
             sys.exit(f"no {kind} line left in {unit}")

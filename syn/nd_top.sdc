@@ -5,7 +5,7 @@ set clk_port [get_ports clk]
 create_clock -name clk -period $clk_period $clk_port
 
 # every port but the clock is launched or captured by logic on clk outside
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
 set_input_delay -clock clk -max [expr {0.40 * $clk_period}] $data_inputs
