@@ -392,6 +392,11 @@ module nd_axi_wr_mux_chk #(
       (s1_awvalid && s1_waited_q && s1_room) |-> !s0_awready)
   else $error("%m: CQE address passed by a second MSI-X address");
 
+  aw_msix_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s0_awvalid && s0_awready |-> !m_awvalid || m_awready)
+  else $error("%m: MSI-X address taken behind a stalled host address");
+
   aw_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aw_take))
   else $error("%m: two AW taken at once");

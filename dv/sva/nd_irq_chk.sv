@@ -23,21 +23,35 @@ module nd_irq_chk #(
     input logic [31:0] irq_wstrb,
     input logic irq_bvalid,
     input logic irq_rd_pend,
+    input logic [7:0] irq_msg_vec,
+    input logic irq_msg_drop,
     input logic irq_msg_in_ready,
     input logic irq_sweep_act
 );
 
   localparam int NUM_Q = NUM_IOQ + 1;
 
-  nd_hs_chk #(
-      .WIDTH(64)
-  ) u_aw_hs (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(irq_awvalid),
-      .ready(irq_awready),
-      .data (irq_awaddr)
-  );
+  // The message address may be withdrawn, but only by a mask that drops it.
+  aw_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq_awvalid))
+  else $error("%m: message address valid is unknown");
+
+  aw_known :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_awvalid |-> !$isunknown(
+      {irq_awready, irq_awaddr}
+  ))
+  else $error("%m: message address handshake is unknown");
+
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_awvalid && !irq_awready |=> irq_awvalid || irq_msg_drop)
+  else $error("%m: message address withdrawn with no mask");
+
+  aw_addr_held :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_awvalid && !irq_awready |=> $stable(
+      irq_awaddr
+  ) || irq_msg_drop)
+  else $error("%m: message address changed before ready");
 
   nd_hs_chk #(
       .WIDTH(256 + 32)
@@ -57,6 +71,11 @@ module nd_irq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       irq_tbl_rd_valid |-> irq_tbl_rd_vec < NUM_Q && !irq_masked[irq_tbl_rd_vec])
   else $error("%m: message for a masked vector");
+
+  aw_unmasked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_awvalid |-> irq_msg_vec < NUM_Q && !irq_masked[irq_msg_vec])
+  else $error("%m: message address for a masked vector");
 
   // A sweep of every vector ends well inside one prescaler period.
   sweep_in_period :
@@ -80,7 +99,8 @@ module nd_irq_chk #(
     end
   end
 
-  // MSI-X only after a CQE response: never more messages than CQE events
+  // MSI-X only after a CQE response: never more messages than CQE events.
+  // A dropped message leaves its event pending, so its read does not count.
   int events[NUM_Q];
   int reads [NUM_Q];
 
@@ -92,6 +112,7 @@ module nd_irq_chk #(
       end
     end else begin
       if (cq_irq_valid && cq_irq_vec < NUM_Q) events[cq_irq_vec]++;
+      if (irq_msg_drop && irq_msg_vec < NUM_Q) reads[irq_msg_vec]--;
       if (irq_tbl_rd_valid && irq_tbl_rd_vec < NUM_Q) begin
         reads[irq_tbl_rd_vec]++;
         msix_after_cqe :

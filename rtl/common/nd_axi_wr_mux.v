@@ -159,7 +159,14 @@ module nd_axi_wr_mux (
   wire gnt0 = s0_awvalid && !s1_aged;
   wire gnt1 = s1_awvalid && (!s0_awvalid || s1_aged);
   wire gnt2 = s2_awvalid && !s0_awvalid && !s1_awvalid;
-  wire aw_valid = order_in_ready && ((gnt0 && s0_room) || (gnt1 && s1_room) || (gnt2 && s2_room));
+
+  // An MSI-X address is taken only straight into the output register, never
+  // into the spare one behind a stalled address. nd_irq checks the vector mask
+  // as the address leaves it, so the message is on the host port the next
+  // cycle and cannot wait unseen after a later mask.
+  wire s0_slice_free = !m_awvalid || m_awready;
+  wire aw_valid = order_in_ready &&
+      ((gnt0 && s0_room && s0_slice_free) || (gnt1 && s1_room) || (gnt2 && s2_room));
   wire aw_take = aw_valid && aw_ready;
 
   always @(posedge clk or negedge rst_n) begin

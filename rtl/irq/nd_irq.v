@@ -1,9 +1,11 @@
 // Each CQE response with IEN set counts on its vector and starts the vector's
 // timer, and the vector fires when the count passes the threshold or a sweep
-// finds the timer expired. A masked vector sets its pending bit when it fires,
-// an unmasked one reads its MSI-X table entry and sends one 4-byte write.
-// Pending bits of unmasked vectors are sent one per cycle when the table port
-// is free.
+// finds the timer expired. A fire reads the vector's MSI-X table entry and
+// sends one 4-byte write, or sets the vector's pending bit when it is masked
+// or the table port is busy. Pending unmasked vectors take the port ahead of
+// fresh fires in round-robin order, and a fire merges into a pending vector.
+// A message whose vector is masked by the time its address leaves is dropped
+// and the vector is left pending.
 module nd_irq (
     clk,
     rst_n,
@@ -117,6 +119,8 @@ module nd_irq (
   reg [Q_IDX_W-1:0] irq_sweep_idx;
 
   reg irq_rd_pend;
+  reg [Q_IDX_W-1:0] irq_rr_ptr;
+  wire [NUM_Q-1:0] irq_drop_dec;
 
   // Room in the message queue is reserved at the table read, and every B
   // response has its tracker entry. The checker asserts both.
@@ -145,7 +149,10 @@ module nd_irq (
     end
   endfunction
 
-  wire [NUM_Q-1:0] irq_masked = regs_msix_mask | {NUM_Q{pcie_msix_func_mask || !pcie_msix_enable}};
+  // The function mask and MSI-X Enable join each per-vector mask test last, so
+  // they never fan out across all vectors ahead of a long path.
+  wire irq_all_masked = pcie_msix_func_mask || !pcie_msix_enable;
+  wire [NUM_Q-1:0] irq_masked = regs_msix_mask | {NUM_Q{irq_all_masked}};
   assign irq_pba = irq_want & irq_masked;
 
   // CQE event: fire now or count
@@ -154,27 +161,35 @@ module nd_irq (
   wire [NUM_Q-1:0] irq_ev_sel = q_onehot(irq_ev_q);
   reg [COAL_W-1:0] irq_ev_cnt;
   reg [COAL_W-1:0] irq_ev_timer;
-  reg [COAL_W-1:0] irq_ev_thr;
   reg [COAL_W-1:0] irq_ev_time;
+
+  // Every vector compares its count with its threshold ahead of the event, so
+  // only one bit per vector is selected on the path from cq_irq_vec to the
+  // table read.
+  reg [NUM_Q-1:0] irq_at_thr;
+
+  always @(*) begin
+    for (q = 0; q < NUM_Q; q = q + 1) begin
+      irq_at_thr[q] = irq_cnt[q] >= irq_thr[q];
+    end
+  end
 
   // State of the event's vector as an AND-OR mux, so that no read passes the
   // end of the 129-entry arrays.
   always @(*) begin
     irq_ev_cnt   = {COAL_W{1'b0}};
     irq_ev_timer = {COAL_W{1'b0}};
-    irq_ev_thr   = {COAL_W{1'b0}};
     irq_ev_time  = {COAL_W{1'b0}};
     for (q = 0; q < NUM_Q; q = q + 1) begin
       irq_ev_cnt   = irq_ev_cnt | (irq_cnt[q] & {COAL_W{irq_ev_sel[q]}});
       irq_ev_timer = irq_ev_timer | (irq_timer[q] & {COAL_W{irq_ev_sel[q]}});
-      irq_ev_thr   = irq_ev_thr | (irq_thr[q] & {COAL_W{irq_ev_sel[q]}});
       irq_ev_time  = irq_ev_time | (irq_time[q] & {COAL_W{irq_ev_sel[q]}});
     end
   end
 
   wire irq_ev_coal = !(|(irq_cd & irq_ev_sel)) && (irq_ev_q != {Q_IDX_W{1'b0}});
   wire irq_ev_run = |(irq_run & irq_ev_sel);
-  wire irq_ev_masked = |(irq_masked & irq_ev_sel);
+  wire irq_ev_masked = irq_all_masked || (|(regs_msix_mask & irq_ev_sel));
 
   // timer sweep
   wire [Q_IDX_W-1:0] irq_sw_q = irq_sweep_idx;
@@ -191,30 +206,35 @@ module nd_irq (
   wire irq_sw_expire = irq_sweep_act && irq_sw_run && (irq_sw_timer <= {{(COAL_W - 1) {1'b0}}, 1'b1});
   wire irq_same = irq_ev && irq_sweep_act && (irq_ev_q == irq_sw_q);
 
-  wire irq_fire_ev = irq_ev && (!irq_ev_coal || (irq_ev_cnt >= irq_ev_thr) ||
-      (irq_same && irq_sw_expire));
+  wire irq_ev_at_thr = |(irq_at_thr & irq_ev_sel);
+  wire irq_fire_ev = irq_ev && (!irq_ev_coal || irq_ev_at_thr || (irq_same && irq_sw_expire));
   wire irq_fire_sw = irq_sw_expire && !irq_same;
 
   wire [COAL_W-1:0] irq_ev_timer_next = !irq_ev_run ? irq_ev_time :
       (irq_same ? irq_ev_timer - 1'b1 : irq_ev_timer);
 
-  // table port: the CQE event first, then the lowest pending unmasked vector
+  // table port: pending unmasked vectors in turn, then the CQE event
   wire irq_port_free = ({1'b0, irq_msg_count} + {{MSG_CNT_W{1'b0}}, irq_rd_pend}) < MSG_ROOM;
-  wire irq_fast = irq_fire_ev && !irq_ev_masked && irq_port_free;
-  wire [NUM_Q-1:0] irq_ready_vec = irq_want & ~irq_masked;
-  wire irq_scan_found;
+  wire [NUM_Q-1:0] irq_ready_vec = irq_want & ~regs_msix_mask;
+  wire irq_scan_any;
   wire [Q_IDX_W-1:0] irq_scan_q;
 
-  nd_ffs #(
+  nd_rr_pick #(
       .WIDTH(NUM_Q)
   ) u_scan (
-      .in_vec(irq_ready_vec),
-      .found (irq_scan_found),
-      .index (irq_scan_q)
+      .req  (irq_ready_vec),
+      .ptr  (irq_rr_ptr),
+      .found(irq_scan_any),
+      .index(irq_scan_q)
   );
 
-  wire irq_serve = !irq_fast && irq_scan_found && irq_port_free;
-  wire [Q_IDX_W-1:0] irq_rd_q = irq_fast ? irq_ev_q : irq_scan_q;
+  wire irq_scan_found = irq_scan_any && !irq_all_masked;
+
+  // The read vector is chosen by registered state alone, so cq_irq_vec
+  // reaches irq_tbl_rd_vec through one 2:1 mux.
+  wire irq_fast = irq_fire_ev && !irq_ev_masked && irq_port_free && !irq_scan_found;
+  wire irq_serve = irq_scan_found && irq_port_free;
+  wire [Q_IDX_W-1:0] irq_rd_q = irq_scan_any ? irq_scan_q : irq_ev_q;
   assign irq_tbl_rd_valid = irq_fast || irq_serve;
   assign irq_tbl_rd_vec   = {{(VEC_W - Q_IDX_W) {1'b0}}, irq_rd_q};
 
@@ -222,7 +242,7 @@ module nd_irq (
   wire [NUM_Q-1:0] irq_sw_dec = irq_sweep_act ? q_onehot(irq_sw_q) : {NUM_Q{1'b0}};
   wire [NUM_Q-1:0] irq_serve_dec = irq_tbl_rd_valid ? q_onehot(irq_rd_q) : {NUM_Q{1'b0}};
   wire [NUM_Q-1:0] irq_set_want = (irq_fire_ev && !irq_fast ? irq_ev_dec : {NUM_Q{1'b0}}) |
-      (irq_fire_sw ? irq_sw_dec : {NUM_Q{1'b0}});
+      (irq_fire_sw ? irq_sw_dec : {NUM_Q{1'b0}}) | irq_drop_dec;
   wire [Q_IDX_W-1:0] irq_coal_q = regs_coal_vec[Q_IDX_W-1:0];
   wire [NUM_Q-1:0] irq_coal_dec = (regs_coal_wr_valid && (regs_coal_vec < VEC_COUNT)) ? q_onehot(
       irq_coal_q
@@ -282,9 +302,18 @@ module nd_irq (
           end
         end
       end
-      // A read for a vector also covers its pending bit. A fire in the cycle a
-      // vector is served wins, so no event is lost.
-      irq_want <= (irq_want & ~irq_serve_dec) | irq_set_want;
+      // A read covers the pending bit and any fire of the same vector in the
+      // read cycle, because the message is read after that fire.
+      irq_want <= (irq_want | irq_set_want) & ~irq_serve_dec;
+    end
+  end
+
+  // round-robin start, just above the last pending vector served
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_rr_ptr <= {Q_IDX_W{1'b0}};
+    end else if (irq_serve) begin
+      irq_rr_ptr <= (irq_scan_q == Q_LAST) ? {Q_IDX_W{1'b0}} : irq_scan_q + 1'b1;
     end
   end
 
@@ -342,9 +371,19 @@ module nd_irq (
   wire [31:0] irq_msg_word = irq_msg_data[ADDR_W+:32];
   wire [VEC_W-1:0] irq_msg_vec = irq_msg_data[ADDR_W+32+:VEC_W];
   wire [LANE_W-1:0] irq_msg_lane = irq_msg_addr[LANE_SHIFT+:LANE_W];
-  assign irq_msg_take = irq_awvalid && irq_awready;
+  wire [Q_IDX_W-1:0] irq_msg_q = irq_msg_vec[Q_IDX_W-1:0];
+  wire [NUM_Q-1:0] irq_msg_sel = q_onehot(irq_msg_q);
 
-  assign irq_awvalid = irq_msg_valid && irq_trk_in_ready && irq_wq_in_ready;
+  // A vector masked after its table read loses the message here, before the
+  // write multiplexer, and goes back to pending. Its beat never enters the W
+  // queue, and the unmask reads the table again.
+  wire irq_msg_masked = irq_all_masked || (|(regs_msix_mask & irq_msg_sel));
+  wire irq_msg_drop = irq_msg_valid && irq_msg_masked;
+  assign irq_drop_dec = irq_msg_drop ? irq_msg_sel : {NUM_Q{1'b0}};
+  wire irq_aw_take = irq_awvalid && irq_awready;
+  assign irq_msg_take = irq_aw_take || irq_msg_drop;
+
+  assign irq_awvalid = irq_msg_valid && !irq_msg_masked && irq_trk_in_ready && irq_wq_in_ready;
   assign irq_awaddr = irq_msg_addr;
   assign irq_awlen = {AXI_LEN_W{1'b0}};
 
@@ -356,7 +395,7 @@ module nd_irq (
   ) u_wq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (irq_msg_take),
+      .in_valid (irq_aw_take),
       .in_ready (irq_wq_in_ready),
       .in_data  ({irq_msg_lane, irq_msg_word}),
       .out_valid(irq_wq_valid),
@@ -378,7 +417,7 @@ module nd_irq (
   ) u_trk (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (irq_msg_take),
+      .in_valid (irq_aw_take),
       .in_ready (irq_trk_in_ready),
       .in_data  (irq_msg_vec),
       .out_valid(irq_trk_valid),
@@ -404,6 +443,6 @@ module nd_irq (
 
   assign irq_idle = !irq_rd_pend && (irq_msg_count == {MSG_CNT_W{1'b0}}) &&
       (irq_wq_count == {WQ_CNT_W{1'b0}}) && (irq_trk_count == {TRK_CNT_W{1'b0}}) &&
-      !(|irq_ready_vec);
+      !irq_scan_found;
 
 endmodule

@@ -380,7 +380,9 @@ module tb;
 
   // A single-beat source below its share of the order queue gets AW at once
   // when the address slice has room, whatever W still owes to earlier bursts.
-  // Source 1 that already lost a cycle to source 0 goes ahead of it.
+  // Source 1 that already lost a cycle to source 0 goes ahead of it. Source 0
+  // (MSI-X) enters only an output register that is empty or being taken, so
+  // its address is on the host port the next cycle.
   localparam int SHARE[2] = '{16, 8};
   int ahead[3];
   logic aw_slice_free;
@@ -399,13 +401,15 @@ module tb;
     end else begin
       for (int src = 0; src < 2; src++) begin
         if (s_awvalid[src] && (src == 0 ? !s1_aged : (!s_awvalid[0] || s1_aged)) &&
-            ahead[src] < SHARE[src] && aw_slice_free) begin
+            ahead[src] < SHARE[src] && aw_slice_free && (src == 1 || !m_awvalid || m_awready)) begin
           ahead_checks++;
           if (ahead[2] != 0) behind_bursts++;
           if (!s_awready[src])
             fail($sformatf("source %0d AW held with %0d bursts of source 2 ahead", src, ahead[2]));
         end
       end
+      if (s_awvalid[0] && s_awready[0] && m_awvalid && !m_awready)
+        fail("source 0 AW taken behind a stalled host address");
       for (int src = 0; src < 3; src++)
       ahead[src] <= ahead[src] + int'(s_awvalid[src] && s_awready[src]) -
             int'(s_wvalid[src] && s_wready[src] && s_wlast[src]);

@@ -91,6 +91,18 @@ module tb;
   int last_aw[NUM_Q];
   int last_event_cycle;
 
+  // messages between table read and write, in read order
+  int rd_vec_q[$];
+  int rd_at_q[$];
+  logic [31:0] rd_word_q[$];
+  logic [31:0] last_word[NUM_Q];
+  logic aw_alternate;
+
+  // events still waiting for a message read at or after them
+  int wait_event[NUM_Q][$];
+  int worst_wait;
+  int worst_wait_vec;
+
   function automatic bit chance(int pct);
     return $urandom_range(99) < pct;
   endfunction
@@ -108,6 +120,24 @@ module tb;
     $error("cycle %0d: %s", cycle, msg);
   endtask
 
+  // Every read returns a fresh message word, so a written message names its
+  // read. Reads ahead of it that never reached AW were dropped under a mask,
+  // and their vector is owed a message again unless it was read since.
+  task automatic drop_front();
+    int v;
+    v = rd_vec_q.pop_front();
+    if (exact && read_cycle[v][$] <= rd_at_q[0]) owed[v] = 1'b1;
+    void'(rd_at_q.pop_front());
+    void'(rd_word_q.pop_front());
+    reads[v]--;
+  endtask
+
+  // reads of the vector not yet matched to a written message
+  function automatic int outstanding(int v);
+    outstanding = 0;
+    foreach (rd_vec_q[i]) if (rd_vec_q[i] == v) outstanding++;
+  endfunction
+
   // observation at the clock edge
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -117,6 +147,7 @@ module tb;
 
       if (exact) begin
         for (int v = 0; v < NUM_Q; v++) begin
+          if (irq_pba[v] && !owed[v] && masked(v) && outstanding(v) > 0) continue;
           if (irq_pba[v] !== (owed[v] && masked(v)))
             fail($sformatf(
                  "vector %0d: pending bit %0b, expected %0b", v, irq_pba[v], owed[v] && masked(v)));
@@ -125,6 +156,7 @@ module tb;
 
       if (cq_irq_valid) begin
         events[cq_irq_vec]++;
+        wait_event[cq_irq_vec].push_back(cycle);
         last_event_cycle = cycle;
         if (exact) owed[cq_irq_vec] = 1'b1;
       end
@@ -136,15 +168,21 @@ module tb;
         if (v >= NUM_Q) fail($sformatf("table read of vector %0d", v));
         else begin
           if (masked(v)) fail($sformatf("table read of masked vector %0d", v));
-          if (exact && !owed[v]) fail($sformatf("message for vector %0d without a fire", v));
-          if (reads[v] >= events[v]) fail($sformatf("vector %0d: more messages than CQEs", v));
+          if (exact && !owed[v] && outstanding(v) == 0)
+            fail($sformatf("message for vector %0d without a fire", v));
+          if (reads[v] - outstanding(v) >= events[v])
+            fail($sformatf("vector %0d: more messages than CQEs", v));
           owed[v] = 1'b0;
           reads[v]++;
           read_cycle[v].push_back(cycle);
+          rd_vec_q.push_back(v);
+          rd_at_q.push_back(cycle);
+          rd_word_q.push_back(tbl_data[v]);
           last_read_cycle = cycle;
         end
         regs_tbl_rd_addr <= tbl_addr[v];
         regs_tbl_rd_data <= tbl_data[v];
+        if (v < NUM_Q) tbl_data[v] = $urandom;
       end else begin
         regs_tbl_rd_addr <= {$urandom, $urandom};
         regs_tbl_rd_data <= $urandom;
@@ -152,9 +190,13 @@ module tb;
 
       // message writes
       if (irq_awvalid && irq_awready) begin
+        int v;
         aw_q.push_back(irq_awaddr);
         aw_at.push_back(cycle);
         if (irq_awlen != 0) fail("MSI-X write with more than one beat");
+        v = -1;
+        for (int i = 0; i < NUM_Q; i++) if (tbl_addr[i] == irq_awaddr) v = i;
+        if (v >= 0 && masked(v)) fail($sformatf("MSI-X address of vector %0d while masked", v));
       end
       if (irq_wvalid && irq_wready) begin
         w_data_q.push_back(irq_wdata);
@@ -175,13 +217,35 @@ module tb;
         for (int i = 0; i < NUM_Q; i++) if (tbl_addr[i] == addr) v = i;
         if (v < 0) fail($sformatf("MSI-X write to %h, no table entry", addr));
         else begin
+          int idx;
+          int rd_at;
+          logic [31:0] word;
+          word = data[addr[4:2]*32+:32];
+          idx  = -1;
+          foreach (rd_vec_q[i]) begin
+            if (idx < 0 && rd_vec_q[i] == v && rd_word_q[i] === word) idx = i;
+          end
+          if (idx < 0) fail($sformatf("vector %0d: message data %h from no table read", v, word));
+          else begin
+            repeat (idx) drop_front();
+            void'(rd_vec_q.pop_front());
+            void'(rd_word_q.pop_front());
+            rd_at = rd_at_q.pop_front();
+            while (wait_event[v].size() > 0 && wait_event[v][0] <= rd_at) begin
+              int wait_cycles;
+              wait_cycles = at - wait_event[v].pop_front();
+              if (wait_cycles > worst_wait) begin
+                worst_wait = wait_cycles;
+                worst_wait_vec = v;
+              end
+            end
+          end
           msgs[v]++;
-          last_aw[v] = at;
+          last_aw[v]   = at;
+          last_word[v] = word;
           if (msgs[v] > reads[v]) fail($sformatf("vector %0d: write without a table read", v));
           if (strb !== (32'hF << (addr[4:2] * 4)))
             fail($sformatf("vector %0d: strobes %h for address %h", v, strb, addr));
-          if (data[addr[4:2]*32+:32] !== tbl_data[v])
-            fail($sformatf("vector %0d: message data %h", v, data[addr[4:2]*32+:32]));
           b_vec_q.push_back(v);
           b_due_q.push_back(cycle + $urandom_range(b_lat_max, 1));
           b_err_q.push_back(chance(err_pct));
@@ -206,7 +270,7 @@ module tb;
   // channel ready and responses between edges
   always @(negedge clk) begin
     if (rst_n) begin
-      irq_awready = chance(aw_pct);
+      irq_awready = aw_alternate ? cycle[0] : chance(aw_pct);
       irq_wready  = chance(w_pct);
       irq_bvalid  = 1'b0;
       irq_bresp   = AXI_RESP_OKAY;
@@ -264,6 +328,12 @@ module tb;
     b_vec_q.delete();
     b_due_q.delete();
     b_err_q.delete();
+    rd_vec_q.delete();
+    rd_at_q.delete();
+    rd_word_q.delete();
+    aw_alternate = 1'b0;
+    worst_wait = 0;
+    worst_wait_vec = -1;
     exp_err_vec.delete();
     exp_err_due.delete();
     aw_pct = 100;
@@ -280,6 +350,7 @@ module tb;
       events[v] = 0;
       msgs[v] = 0;
       read_cycle[v].delete();
+      wait_event[v].delete();
     end
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
@@ -288,10 +359,15 @@ module tb;
 
   task automatic settle(string name);
     repeat (120) @(posedge clk);
+    while (rd_vec_q.size() != 0) drop_front();
     if (!irq_idle) fail($sformatf("%s: not idle", name));
     for (int v = 0; v < NUM_Q; v++) begin
       if (msgs[v] != reads[v])
         fail($sformatf("%s: vector %0d read %0d, wrote %0d", name, v, reads[v], msgs[v]));
+      if (exact && wait_event[v].size() != 0)
+        fail($sformatf(
+             "%s: vector %0d has %0d CQEs with no message after them", name, v, wait_event[v].size()
+             ));
     end
   endtask
 
@@ -380,6 +456,77 @@ module tb;
     repeat (NUM_Q + 10) @(posedge clk);
     if (irq_pba != 0) fail("pending bits left after the masks cleared");
     settle("masks");
+  endtask
+
+  // The host holds AW back, masks the vector after its table read and only
+  // then lets AW go: the message must stay pending, and the unmask sends the
+  // table entry as it is then.
+  task automatic phase_mask_race(int kind);
+    string name;
+    logic [31:0] word;
+    int v;
+    setup();
+    v = 1;
+    name = kind == 0 ? "vector mask race" : kind == 1 ? "function mask race" : "enable race";
+    aw_pct = 0;
+    cqe(v);
+    repeat (6) @(posedge clk);
+    if (reads[v] != 1) fail($sformatf("%s: %0d table reads before the mask", name, reads[v]));
+    @(negedge clk);
+    if (kind == 0) regs_msix_mask[v] = 1'b1;
+    else if (kind == 1) pcie_msix_func_mask = 1'b1;
+    else pcie_msix_enable = 1'b0;
+    repeat (20) @(posedge clk);
+    aw_pct = 100;
+    repeat (20) @(posedge clk);
+    if (msgs[v] != 0) fail($sformatf("%s: message sent while masked", name));
+    if (!irq_pba[v]) fail($sformatf("%s: pending bit not set", name));
+    word = $urandom;
+    tbl_data[v] = word;
+    @(negedge clk);
+    regs_msix_mask = '0;
+    pcie_msix_func_mask = 1'b0;
+    pcie_msix_enable = 1'b1;
+    repeat (20) @(posedge clk);
+    if (msgs[v] != 1 || irq_pba[v])
+      fail($sformatf("%s: %0d messages after the unmask, pending %0b", name, msgs[v], irq_pba[v]));
+    else if (last_word[v] !== word)
+      fail($sformatf("%s: message data %h, table holds %h", name, last_word[v], word));
+    settle(name);
+  endtask
+
+  // CQE events over several vectors while the write mux gives nd_irq every
+  // other address cycle. Each event must see a message of its vector read at
+  // or after it within the bound. Events one per 2 cycles keep the idle
+  // 4 cycles, and faster ones wait 2 cycles for each message ahead: up to one
+  // per other vector plus the 4 in the message queue.
+  task automatic phase_burst(string name, int spacing, int count, int bound);
+    int vectors;
+    setup();
+    aw_alternate = 1'b1;
+    vectors = NUM_Q > 17 ? 16 : NUM_Q - 1;
+    for (int i = 0; i < count; i++) begin
+      @(negedge clk);
+      cq_irq_valid = 1'b1;
+      cq_irq_vec   = VEC_W'(1 + i % vectors);
+      repeat (spacing - 1) begin
+        @(negedge clk);
+        cq_irq_valid = 1'b0;
+      end
+    end
+    @(negedge clk);
+    cq_irq_valid = 1'b0;
+    settle(name);
+    if (worst_wait > bound)
+      fail($sformatf(
+           "%s: vector %0d waited %0d cycles for its message, bound %0d",
+           name,
+           worst_wait_vec,
+           worst_wait,
+           bound
+           ));
+    $display("%s: worst CQE event to message address %0d cycles over %0d vectors", name,
+             worst_wait, vectors);
   endtask
 
   // threshold, timer and the vector that is never coalesced
@@ -487,6 +634,11 @@ module tb;
     phase_w_stall();
     phase_masks();
     phase_coalescing();
+    phase_mask_race(0);
+    phase_mask_race(1);
+    phase_mask_race(2);
+    phase_burst("paced burst", 2, 64, 4);
+    phase_burst("full burst", 1, 64, 2 * ((NUM_Q > 17 ? 16 : NUM_Q - 1) + 3));
     phase_random(3000);
     phase_random(3000);
     if (errors == 0) $display("TEST PASSED");
