@@ -330,13 +330,31 @@ disabled) sets its pending bit instead, and clearing the mask sends the
 message and clears the bit.
 
 A message tells the host to look at its CQs, so what counts is that a
-message of the vector is written after the CQE. With coalescing off, every
-CQE write response of an unmasked vector is followed, within 6 cycles, by the
-write address of a message of that vector issued after the response. Events
-of one vector that are waiting for the same message merge into it, so a
-burst of CQEs on one vector may raise fewer messages than CQEs. A message is
-never issued for a vector that has no CQE response, timer expiry or unmask
-behind it.
+message of the vector is written after the CQE. Events of one vector that
+are waiting for the same message merge into it, so a burst of CQEs on one
+vector may raise fewer messages than CQEs. A message is never issued for a
+vector that has no CQE response, timer expiry or unmask behind it.
+
+With coalescing off, the write address of a message issued after a CQE write
+response appears on the host port within these bounds, counted from the
+response:
+
+======================================================= ==================
+Traffic                                                 Bound (cycles)
+======================================================= ==================
+idle                                                    4
+CQE responses of distinct vectors at most one per two   6
+cycles
+faster bursts over n distinct vectors                   2n + 8
+======================================================= ==================
+
+The vector's mask is checked in the cycle the message enters the host write
+path. A mask that is in effect in that cycle stops the message and sets the
+pending bit instead. A message already taken by the write path is on the
+host AW channel one cycle later and is written whenever the host accepts it,
+so the window between the two is exactly one cycle. When the mask clears, the
+table entry is read again and the message carries its current address and
+data.
 
 Controller reset, shutdown and queue deletion
 ---------------------------------------------
