@@ -415,6 +415,12 @@ an event can. BUSY is set from the request until DONE. A request written
 while BUSY is set is ignored, so firmware must wait for DONE before the
 next one.
 
+A deletion that firmware gave up on at a controller reset can still finish
+afterwards. To keep its DONE from being taken for the next deletion, DONE,
+its QID and its CQ bit are cleared when a request is accepted and when the
+controller reset ends (CSTS.RDY falls). FW_IRQ_STATUS.QDEL is the same flop
+and is cleared with it.
+
 Abort
 ~~~~~
 

@@ -15,6 +15,7 @@ module nd_ctl_chk #(
     input logic cq_idle,
     input logic irq_idle,
     input logic tags_idle,
+    input logic tags_hw_idle,
     input logic [NUM_IOQ:0] tags_qidle,
     input logic [NUM_IOQ:0] cq_busy,
     input logic regs_qdel_valid,
@@ -83,6 +84,14 @@ module nd_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ctl_csts_shst != 2'b00 |->
       ctl_stop_io || ctl_stop_all)
   else $error("%m: I/O fetched during shutdown");
+
+  shutdown_done_when_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_csts_shst == 2'b10 && $past(
+      ctl_csts_shst
+  ) == 2'b01 |-> $past(
+      sqfetch_idle && ptrwalk_idle && rdma_idle && wdma_idle && cq_idle && irq_idle && tags_hw_idle
+  ))
+  else $error("%m: shutdown complete with a mover busy");
 
   // every command pulse lasts one cycle
   one_cycle_pulses :

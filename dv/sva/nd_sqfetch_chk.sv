@@ -18,6 +18,7 @@ module nd_sqfetch_chk #(
     input logic [7:0] rd_rid,
     input logic sqfetch_sqe_valid,
     input logic sqfetch_sqe_ready,
+    input logic sqfetch_chead_wr_valid,
     input logic [7:0] sqfetch_sqe_qid,
     input logic [7:0] sqfetch_sqe_cqid,
     input logic [1:0] sqfetch_sqe_cls,
@@ -71,6 +72,13 @@ module nd_sqfetch_chk #(
   refund_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) sqfetch_rfd_valid |-> sqfetch_rfd_cnt != 0)
   else $error("%m: refund of no tags");
+
+  // the consumed head is written the cycle after each SQE is taken
+  chead_per_sqe :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_chead_wr_valid == $past(
+      sqfetch_sqe_valid && sqfetch_sqe_ready
+  ))
+  else $error("%m: consumed head write not paired with an SQE taken");
 
   drop_together :
   assert property (@(posedge clk) disable iff (!rst_n) sqfetch_cnt_dec_valid == sqfetch_cfs_set &&

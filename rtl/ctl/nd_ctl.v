@@ -163,8 +163,9 @@ module nd_ctl (
       ((cc_ams == CC_AMS_RR) || (cc_ams == CC_AMS_WRR)) &&
       (cc_iosqes == CC_IOSQES_VAL) && (cc_iocqes == CC_IOCQES_VAL);
 
-  wire ctl_units_idle = sqfetch_idle && ptrwalk_idle && rdma_idle && wdma_idle && cq_idle &&
-      irq_idle && tags_idle;
+  wire ctl_movers_idle = sqfetch_idle && ptrwalk_idle && rdma_idle && wdma_idle && cq_idle &&
+      irq_idle;
+  wire ctl_units_idle = ctl_movers_idle && tags_idle;
   wire ctl_settled = ctl_settle_q == SETTLE_CYCLES[SETTLE_W-1:0];
   wire ctl_enable = (ctl_state_q == CS_IDLE) && cc_en;
   wire ctl_running = (ctl_state_q == CS_READY) || (ctl_state_q == CS_SHN_WAIT) ||
@@ -226,11 +227,13 @@ module nd_ctl (
           end
           CS_SHN_WAIT: begin
             // Commands held by firmware do not hold up shutdown, the
-            // acknowledge covers them.
+            // acknowledge covers them. The movers must still be idle,
+            // because the last CQE frees its tag before its MSI-X write and
+            // a held command can have a transfer under way.
             if (regs_shn_ack) begin
               ctl_shn_ack_q <= 1'b1;
             end
-            if (ctl_settled && ctl_shn_ack_q && tags_hw_idle && sqfetch_idle) begin
+            if (ctl_settled && ctl_shn_ack_q && tags_hw_idle && ctl_movers_idle) begin
               ctl_state_q <= CS_SHN_DONE;
               ctl_shst_q  <= SHST_DONE;
             end

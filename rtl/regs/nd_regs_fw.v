@@ -310,6 +310,7 @@ module nd_regs_fw (
   reg [QID_W-1:0] fw_qdel_qid_q;
   reg fw_qdel_done_cq_q;
   reg [QID_W-1:0] fw_qdel_done_qid_q;
+  reg fw_rdy_q;
   reg [15:0] fw_abort_cid_q;
   reg fw_abort_valid_q;
   reg fw_abort_by_cid_q;
@@ -366,6 +367,13 @@ module nd_regs_fw (
   wire fw_xfer_err_clr = fw_wr_w1 && (fw_wr_reg == FW_XFER_STATUS) && fw_wr_data[FW_XFER_ERR_BIT];
   wire fw_qdel_busy = fw_qdel_valid_q || fw_qdel_active_q;
   wire fw_qdel_req = fw_wr_w1 && (fw_wr_reg == FW_QDEL_REQ) && !fw_qdel_busy;
+
+  // RDY falls in exactly the cycle nd_ctl clears the controller contexts
+  wire fw_ctl_clear = fw_rdy_q && !ctl_csts_rdy;
+  // A deletion left over from before a controller reset can still finish
+  // after it, so its DONE is dropped at the reset and again at the next
+  // request, to avoid crediting it to a later deletion.
+  wire fw_qdel_forget = fw_qdel_req || fw_ctl_clear;
   wire fw_abort_req = fw_wr_w1 && (fw_wr_reg == FW_ABORT_REQ) && !fw_abort_valid_q;
 
   // slave channels
@@ -433,6 +441,7 @@ module nd_regs_fw (
       fw_qdel_qid_q <= {QID_W{1'b0}};
       fw_qdel_done_cq_q <= 1'b0;
       fw_qdel_done_qid_q <= {QID_W{1'b0}};
+      fw_rdy_q <= 1'b0;
       fw_abort_cid_q <= 16'd0;
       fw_abort_valid_q <= 1'b0;
       fw_abort_by_cid_q <= 1'b0;
@@ -455,7 +464,9 @@ module nd_regs_fw (
           (fw_shn_req_q && !(fw_status_clr && fw_wr_data[FW_IRQ_SHN_BIT]));
       fw_rst_req_q <= ctl_fw_rst_req ||
           (fw_rst_req_q && !(fw_status_clr && fw_wr_data[FW_IRQ_RST_BIT]));
-      fw_qdel_done_q <= ctl_qdel_done_valid || (fw_qdel_done_q && !fw_qdel_clr);
+      fw_rdy_q <= ctl_csts_rdy;
+      fw_qdel_done_q <= !fw_ctl_clear &&
+          (ctl_qdel_done_valid || (fw_qdel_done_q && !fw_qdel_clr && !fw_qdel_req));
 
       // completion post held until nd_tags takes it
       if (fw_post_valid_q && regs_post_ready) begin
@@ -502,7 +513,12 @@ module nd_regs_fw (
         fw_qdel_valid_q <= 1'b0;
       end
       if (ctl_qdel_done_valid) begin
-        fw_qdel_active_q   <= 1'b0;
+        fw_qdel_active_q <= 1'b0;
+      end
+      if (fw_qdel_forget) begin
+        fw_qdel_done_cq_q  <= 1'b0;
+        fw_qdel_done_qid_q <= {QID_W{1'b0}};
+      end else if (ctl_qdel_done_valid) begin
         fw_qdel_done_cq_q  <= ctl_qdel_done_cq;
         fw_qdel_done_qid_q <= ctl_qdel_done_qid;
       end

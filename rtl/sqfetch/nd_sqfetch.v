@@ -2,7 +2,8 @@
 // inside a 512-byte block and before the ring wrap, issues one read into the
 // next slot of a 16-slot ring and writes the new fetch head. Read data lands
 // in the fetch buffer in any order, and slots retire in ring order, one SQE
-// per two cycles, so every queue's SQEs reach nd_tags in order.
+// per two cycles, so every queue's SQEs reach nd_tags in order. The consumed
+// head moves with each SQE taken, never past a read that has not returned.
 
 module nd_sqfetch (
     clk,
@@ -326,7 +327,8 @@ module nd_sqfetch (
   reg [QID_W-1:0] slot_cqid_q[0:FETCH_SLOTS-1];
   reg [CREDIT_CLS_W-1:0] slot_cls_q[0:FETCH_SLOTS-1];
   reg [BURST_W-1:0] slot_cnt_q[0:FETCH_SLOTS-1];
-  reg [QPTR_W-1:0] slot_chead_q[0:FETCH_SLOTS-1];
+  reg [QPTR_W-1:0] slot_fhead_q[0:FETCH_SLOTS-1];
+  reg [FETCH_SLOTS-1:0] slot_wrap_q;
 
   wire [SLOT_W-1:0] r_slot = rd_rid[SLOT_W-1:0];
   wire r_err = rd_rresp[1];
@@ -348,6 +350,12 @@ module nd_sqfetch (
   wire head_last = ret_idx_q == slot_cnt_q[ret_ptr_q][SQE_IDX_W-1:0] - 1'b1;
   wire head_leave = head_err || (lo_issue && head_last);
   wire last_taken = sqe_take && out_last_q;
+
+  // Consumed head after the SQE being read. A burst never crosses the ring
+  // wrap, so only the last SQE of a wrapping slot goes back to 0.
+  wire [SQE_IDX_W:0] ret_idx_next = {1'b0, ret_idx_q} + 1'b1;
+  wire [QPTR_W-1:0] ret_chead = (head_last && slot_wrap_q[ret_ptr_q]) ? {QPTR_W{1'b0}} :
+      slot_fhead_q[ret_ptr_q] + {{(QPTR_W - SQE_IDX_W - 1) {1'b0}}, ret_idx_next};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -401,7 +409,8 @@ module nd_sqfetch (
       slot_cqid_q[alloc_ptr_q]  <= f2_cqid_q;
       slot_cls_q[alloc_ptr_q]   <= f2_cls_q;
       slot_cnt_q[alloc_ptr_q]   <= f2_fetch_q;
-      slot_chead_q[alloc_ptr_q] <= f2_new_head;
+      slot_fhead_q[alloc_ptr_q] <= f2_fhead_q;
+      slot_wrap_q[alloc_ptr_q]  <= f2_wrap;
     end
   end
 
@@ -463,7 +472,7 @@ module nd_sqfetch (
     if (lo_issue) begin
       hi_addr_q        <= {ret_ptr_q, ret_idx_q, 1'b1};
       out_slot_q       <= ret_ptr_q;
-      out_chead_q      <= slot_chead_q[ret_ptr_q];
+      out_chead_q      <= ret_chead;
       sqfetch_sqe_qid  <= slot_qid_q[ret_ptr_q];
       sqfetch_sqe_cqid <= slot_cqid_q[ret_ptr_q];
       sqfetch_sqe_cls  <= slot_cls_q[ret_ptr_q];
@@ -488,8 +497,12 @@ module nd_sqfetch (
       sqfetch_ev_valid <= 1'b0;
       sqfetch_ev_data <= {EV_W{1'b0}};
     end else begin
-      sqfetch_chead_wr_valid <= last_taken;
-      if (last_taken) begin
+      // Every SQE moves the consumed head as nd_tags takes it, so the CQE
+      // of a command that completes at once already covers its own SQE.
+      // SQEs leave at most every second cycle, which the one write port
+      // keeps up with.
+      sqfetch_chead_wr_valid <= sqe_take;
+      if (sqe_take) begin
         sqfetch_chead_wr_qid   <= sqfetch_sqe_qid;
         sqfetch_chead_wr_value <= out_chead_q;
       end

@@ -1,6 +1,6 @@
 // nd_ctl unit test: enable checks, the controller reset drain with an
-// enable written during it, shutdown with a command held by firmware, and
-// SQ and CQ deletion
+// enable written during it, shutdown with a command held by firmware or a
+// mover still busy, and SQ and CQ deletion
 
 module tb;
 
@@ -333,6 +333,37 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------
+  // Shutdown with the hardware commands done but one mover still busy, such
+  // as the MSI-X write of the last CQE. A held AER keeps tags_idle low.
+  task automatic test_shutdown_movers();
+    string names[6] = '{"irq", "cq", "wdma", "rdma", "ptrwalk", "sqfetch"};
+    logic [5:0] busy;
+    for (int unit = 0; unit < 6; unit++) begin
+      do_reset();
+      good_settings();
+      enable_ok();
+      tags_idle = 1'b0;
+      tags_hw_idle = 1'b1;
+      busy = '0;
+      busy[unit] = 1'b1;
+      {sqfetch_idle, ptrwalk_idle, rdma_idle, wdma_idle, cq_idle, irq_idle} = ~busy;
+      @(negedge clk);
+      regs_cc[CC_SHN_LSB+:2] = 2'b01;
+      wait_cycles(3);
+      regs_shn_ack = 1'b1;
+      @(negedge clk);
+      regs_shn_ack = 1'b0;
+      wait_cycles(60);
+      check(ctl_csts_shst == SHST_BUSY, $sformatf("shutdown finished with %s busy", names[unit]));
+      {sqfetch_idle, ptrwalk_idle, rdma_idle, wdma_idle, cq_idle, irq_idle} = '1;
+      wait_cycles(REACT);
+      check(ctl_csts_shst == SHST_DONE, $sformatf(
+            "shutdown held up by a held AER after %s went idle", names[unit]));
+      tags_idle = 1'b1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
   task automatic request_delete(input bit cq, input int qid);
     @(negedge clk);
     regs_qdel_valid = 1'b1;
@@ -392,6 +423,7 @@ module tb;
     test_enable_checks();
     test_drain();
     test_shutdown();
+    test_shutdown_movers();
     test_delete();
     wait_cycles(5);
     if (errors == 0) $display("TEST PASSED");

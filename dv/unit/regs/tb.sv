@@ -922,6 +922,69 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------
+  // A deletion's DONE must not outlive a controller reset, nor be read as
+  // the DONE of the next deletion.
+  task automatic qdel_take();
+    @(negedge clk);
+    regs_qdel_ready = 1'b1;
+    @(negedge clk);
+    regs_qdel_ready = 1'b0;
+  endtask
+
+  task automatic qdel_finish(input bit cq, input int qid);
+    @(negedge clk);
+    ctl_qdel_done_valid = 1'b1;
+    ctl_qdel_done_cq = cq;
+    ctl_qdel_done_qid = QID_W'(qid);
+    @(negedge clk);
+    ctl_qdel_done_valid = 1'b0;
+  endtask
+
+  task automatic controller_reset();
+    @(negedge clk);
+    ctl_csts_rdy = 1'b0;
+    wait_cycles(3);
+  endtask
+
+  task automatic test_qdel_stale();
+    int q = NUM_IOQ;
+    logic [31:0] status;
+    @(negedge clk);
+    ctl_csts_rdy = 1'b1;
+
+    // done before the reset, cleared by it
+    fw.write_wait(FW_QDEL_REQ, q);
+    qdel_take();
+    qdel_finish(1'b0, q);
+    fw_expect(FW_QDEL_STATUS, {15'd0, 1'b0, 8'(q), 8'h01});
+    controller_reset();
+    fw_expect(FW_QDEL_STATUS, 32'h0);
+    fw.read(FW_IRQ_STATUS, status);
+    check(!status[FW_IRQ_QDEL_BIT], "deletion cause kept over a controller reset");
+
+    // done after the reset, then cleared by the next request
+    @(negedge clk);
+    ctl_csts_rdy = 1'b1;
+    fw.write_wait(FW_QDEL_REQ, 32'h0001_0000 | q);
+    qdel_take();
+    controller_reset();
+    qdel_finish(1'b1, q);
+    fw_expect(FW_QDEL_STATUS, {15'd0, 1'b1, 8'(q), 8'h01});
+    @(negedge clk);
+    ctl_csts_rdy = 1'b1;
+    fw.write_wait(FW_QDEL_REQ, 1);
+    fw_expect(FW_QDEL_STATUS, 32'h2);
+    fw.read(FW_IRQ_STATUS, status);
+    check(!status[FW_IRQ_QDEL_BIT], "deletion cause of an earlier deletion kept at a request");
+    qdel_take();
+    fw_expect(FW_QDEL_STATUS, 32'h2);
+    qdel_finish(1'b0, 1);
+    fw_expect(FW_QDEL_STATUS, 32'h0000_0101);
+    fw.write_wait(FW_QDEL_STATUS, 32'h1);
+    fw_expect(FW_QDEL_STATUS, 32'h0000_0100);
+  endtask
+
+  // ---------------------------------------------------------------------
   // mailbox: fill it, see ready drop, read and pop in order
   typedef struct {
     logic [TAG_W-1:0] tag;
@@ -1226,6 +1289,7 @@ module tb;
     test_fw_registers();
     test_fw_readback();
     test_event_overflow();
+    test_qdel_stale();
     test_mailbox();
     test_transfers();
     wait_cycles(10);

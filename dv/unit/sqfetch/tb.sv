@@ -384,6 +384,8 @@ module tb;
       error($sformatf("SQE of a failed read of SQ %0d delivered", rd.qid));
       return;
     end
+    // the head written for the last SQE has to be in before this one leaves
+    if (chead_due) error("SQE taken before the consumed head of the one before it");
     addr = rd.addr + 64'(sqe_index * 64);
     if (sqfetch_sqe_qid != rd.qid || sqfetch_sqe_cqid != rd.cqid || sqfetch_sqe_cls != rd.cls) begin
       error($sformatf(
@@ -401,18 +403,20 @@ module tb;
     end
     sqes_seen++;
     sqe_index++;
+    // the consumed head moves past each SQE as it is taken
+    chead_due = 1;
+    chead_qid = rd.qid;
+    chead_value =
+        ring_add(rd.new_head, sq[rd.qid].size + 1 - (rd.cnt - sqe_index), sq[rd.qid].size);
     if (sqe_index == rd.cnt) begin
       sqe_index = 0;
       void'(retire_list.pop_front());
-      chead_due   = 1;
-      chead_qid   = rd.qid;
-      chead_value = rd.new_head;
     end
   endtask
 
   task automatic check_chead();
     if (!chead_due) begin
-      error("consumed head written with no slot retired");
+      error("consumed head written with no SQE taken");
       return;
     end
     if (sqfetch_chead_wr_qid != chead_qid || sqfetch_chead_wr_value != chead_value) begin
