@@ -202,8 +202,10 @@ every grant in flight.
 Read data lands in the fetch buffer at slot x 16 + beat, in any order. Slots
 retire in ring order, so every queue's SQEs reach nd_tags in order. Retire
 reads the low and then the high half of an SQE, and hands one SQE to nd_tags
-per two cycles. When the last SQE of a slot is taken, the slot is freed and
-the queue's consumed head is written. That is the head CQEs report, so the
+per two cycles. In the cycle after each SQE is taken, the queue's consumed
+head is written with the index after that SQE, so the CQE of a command
+always reports a head past its own entry. When the last SQE of a slot is
+taken, the slot is freed. The consumed head is the head CQEs report, so the
 host never gets back a slot whose entry has not been read. A read that returns
 SLVERR or DECERR is dropped when its slot reaches the front of the ring, so
 its side effects keep ring order. Its SQEs leave the queue count, their
@@ -450,9 +452,11 @@ READY      CC.EN set with good settings       admin pair loaded, RDY set a
                                               cycle later
 SHN_WAIT   CC.SHN written                     SHST 01b, I/O fetch stopped,
                                               firmware asked, then a wait for
-                                              its acknowledge and for every
+                                              its acknowledge, for every
                                               tag in use to sit with
-                                              firmware
+                                              firmware and for every unit
+                                              that moves host data to be
+                                              idle
 SHN_DONE   shutdown finished                  SHST 10b
 DRAIN      CC.EN cleared while running        every tag aborted, completions
                                               discarded, firmware asked to

@@ -372,8 +372,9 @@ CC.EN 1 to 0            fetching stops, every tag is aborted, completions
                         queues, holding lists and vector state are cleared,
                         then RDY goes to 0
 CC.SHN written          SHST goes to 01b, I/O fetches stop, the block waits
-                        until every tag still in use is held by firmware and
-                        firmware has acknowledged, then SHST goes to 10b
+                        until every tag still in use is held by firmware,
+                        no host transaction is outstanding and firmware has
+                        acknowledged, then SHST goes to 10b
 Delete I/O SQ           fetching of the SQ stops, its tags (including SQEs
                         already fetched) end with 08h, the block waits for
                         its count to reach 0 and reports done to firmware
