@@ -8,6 +8,10 @@ SIM_VERSION := $(SIM) --version
 SIM_RUN = $(SIM) sim --timescale 1ns/1ps --top $(1) --seed $(2) $(foreach p,$(3),-G $(p)) \
 	$(foreach f,$(4),-f $(f)) $(5)
 
+# $(call SIM_RANDOM_INIT,seed,module): every register of the module starts
+# from random two-state values drawn from the seed
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
+
 # $(call SIM_ELAB,top,parameters,file lists): compile only, no run
 SIM_ELAB = $(SIM) elab --timescale 1ns/1ps --top $(1) $(foreach p,$(2),-G $(p)) $(foreach f,$(3),-f $(f))
 
