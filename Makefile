@@ -128,7 +128,10 @@ $(ELAB_TARGETS): elab-build-%:
 # dv/unit/NAME/tests.mk registers UNIT_TESTS += NAME and dv/top/tests.mk
 # TOP_TESTS += NAME. NAME_SEEDS lists seeds (default 1). NAME_PARAMS lists
 # parameter sets of the testbench top, each as A=1,B=2 (default: none). Every
-# seed runs with every set.
+# seed runs with every set. NAME_INIT := random starts every register of the
+# design under test (nd_top, or nd_NAME for a unit, or NAME_INIT_MODULE) from
+# random two-state values drawn from the run's seed. NAME_TEST names the
+# top-level test that a registration runs, when it differs from NAME.
 
 sanitize = $(subst =,-,$(subst $(comma),_,$(1)))
 
@@ -151,7 +154,10 @@ $(foreach t,$(TOP_TESTS),$(foreach p,$(or $($(t)_PARAMS),-),$(foreach s,$(or $($
   $(eval $(call RUN_RULE,top,$(t),$(p),$(call run_id,$(t),$(p),$(s)))))))
 
 run_files = $(SIM_MODELS) $(if $(filter top,$(RUN_KIND_$(1))),dv/top/files.f,dv/unit/$(RUN_TEST_$(1))/files.f)
-run_args = $(if $(filter top,$(RUN_KIND_$(1))),+TEST=$(RUN_TEST_$(1)))
+run_args = $(if $(filter top,$(RUN_KIND_$(1))),+TEST=$(or $($(RUN_TEST_$(1))_TEST),$(RUN_TEST_$(1))))
+
+init_module = $(or $($(RUN_TEST_$(1))_INIT_MODULE),$(if $(filter top,$(RUN_KIND_$(1))),$(TOP),nd_$(RUN_TEST_$(1))))
+run_init = $(if $(filter random,$($(RUN_TEST_$(1))_INIT)),$(call SIM_RANDOM_INIT,$(RUN_SEED_$(1)),$(call init_module,$(1))))
 result_files = $(addprefix $(BUILD)/test/,$(addsuffix .result,$(1)))
 
 # A run passes on exit 0 with a TEST PASSED line. The result file holds
@@ -159,8 +165,8 @@ result_files = $(addprefix $(BUILD)/test/,$(addsuffix .result,$(1)))
 $(BUILD)/test/%.result: FORCE
 	@mkdir -p $(@D)
 	@log=$(BUILD)/test/$*.log; \
-	echo "# params: $(RUN_PARAMS_$*) seed: $(RUN_SEED_$*)" > $$log; \
-	if timeout $(TEST_TIMEOUT) $(call SIM_RUN,tb,$(RUN_SEED_$*),$(RUN_PARAMS_$*),$(call run_files,$*),$(call run_args,$*)) >> $$log 2>&1 \
+	echo "# params: $(RUN_PARAMS_$*) seed: $(RUN_SEED_$*) init: $(or $($(RUN_TEST_$*)_INIT),default)" > $$log; \
+	if timeout $(TEST_TIMEOUT) $(call SIM_RUN,tb,$(RUN_SEED_$*),$(RUN_PARAMS_$*),$(call run_files,$*),$(call run_args,$*) $(call run_init,$*)) >> $$log 2>&1 \
 	  && grep -q '^TEST PASSED' $$log; then \
 	  echo pass > $@; \
 	else \
@@ -205,7 +211,7 @@ top-%:
 FORCE:
 
 # the commands that CI calls, which the machine must provide
-CI_COMMANDS := $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(SIM) $(SYN)
+CI_COMMANDS := $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(SIM) $(SYN) $(SBY) yosys python3 shuf
 
 .PHONY: check-tools
 check-tools:
@@ -302,14 +308,16 @@ formal:
 # ---------------------------------------------------------------------------
 # coverage
 #
-# Every registered run is repeated in Verilator, which counts lines and
-# branches. Runs of one test and parameter set share a build, and the top-level
-# tests share theirs. The shipped design is also built alone, so every RTL line
-# is in the total even where no test reaches it.
+# Every registered run is repeated in Verilator, which counts lines, branches
+# and the cover points bound in from dv/sva/nd_cover.sv. Runs of one test and
+# parameter set share a build, and the top-level tests share theirs. The
+# shipped design is also built alone, so every RTL line is in the total even
+# where no test reaches it.
 
 COV := $(BUILD)/cov
 COV_EXCLUDE := dv/coverage_exclusions.txt
 COV_MIN := 90
+COV_COVER := dv/sva/nd_cover.sv
 
 # registers start from random values, seeded by the run's seed
 COV_INIT ?= +verilator+rand+reset+2
@@ -322,7 +330,8 @@ COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user --timesc
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 cov_build = $(if $(filter top,$(RUN_KIND_$(1))),top$(patsubst $(RUN_TEST_$(1))%,%,$(basename $(1))),$(basename $(1)))
-COV_RUNS := $(addprefix $(COV)/,$(addsuffix .dat,$(ALL_RUNS)))
+COV_RUNS := $(addprefix $(COV)/,$(addsuffix .dat,$(foreach r,$(ALL_RUNS),$(if $(filter top,$(RUN_KIND_$(r))),$(r))) \
+	$(foreach r,$(ALL_RUNS),$(if $(filter top,$(RUN_KIND_$(r))),,$(r)))))
 
 define COV_RULE
 COV_BUILDS += $(2)
@@ -334,10 +343,14 @@ $(foreach r,$(ALL_RUNS),$(eval $(call COV_RULE,$(r),$(call cov_build,$(r)))))
 COV_FILES_design := $(SIM_MODELS) $(TOP_FILES)
 COV_TOP_design := $(TOP)
 
+# the slow top-level builds start first
+COV_BUILD_ORDER = $(filter top top.% design,$(sort $(COV_BUILDS))) \
+	$(filter-out top top.% design,$(sort $(COV_BUILDS)))
+
 # every build first, so runs never wait behind a compile
 coverage:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach b,$(sort $(COV_BUILDS)),$(COV)/$(b)/sim) || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach b,$(COV_BUILD_ORDER),$(COV)/$(b)/sim) || status=1; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RUNS) || status=1; \
 	if [ -x $(COV)/design/sim ]; then (cd $(COV) && design/sim +verilator+coverage+file+design.dat > design.log 2>&1); fi; \
 	scripts/coverage_report.py --exclude $(COV_EXCLUDE) --design $(COV)/design.dat --min $(COV_MIN) \
@@ -347,7 +360,7 @@ coverage:
 $(COV)/%/sim: FORCE
 	@mkdir -p $(@D)
 	@if $(VERILATOR) $(COV_FLAGS) --top-module $(or $(COV_TOP_$*),tb) -Mdir $(@D) -o sim \
-	    $(addprefix -G,$(COV_PARAMS_$*)) $(addprefix -f ,$(COV_FILES_$*)) > $(@D)/build.log 2>&1; then \
+	    $(addprefix -G,$(COV_PARAMS_$*)) $(addprefix -f ,$(COV_FILES_$*)) $(COV_COVER) > $(@D)/build.log 2>&1; then \
 	  echo "coverage build $*"; \
 	else \
 	  tail -n 20 $(@D)/build.log; echo "coverage build $*: FAILED ($(@D)/build.log)"; exit 1; \

@@ -5,7 +5,10 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan added the
 cases R10 to R14, and R15 came from a top-level test after the
-completion path had landed. Each row gives the failing case, its severity, the fix now
+completion path had landed. The changes made since then (per-tag list lines,
+the bit bucket in a Write, the MSI-X merge rule, the write mux shares, the
+shutdown and deletion rules) were reviewed in the same way by a reviewer who
+had no part in them, which gave R16 to R20. Each row gives the failing case, its severity, the fix now
 in the design (or why there is none) and the test or run that covers it.
 
 .. list-table::
@@ -138,3 +141,45 @@ in the design (or why there is none) and the test or run that covers it.
        address goes before the next one. An MSI-X address can now wait
        behind one CQE address, so its worst case is 5 of 6 cycles.
      - top-level ``tput_rd512``; ``dv/unit/common_axi_mux``
+   * - R16
+     - A vector is masked after its MSI-X table entry has been read while the
+       host holds AWREADY low. The old message still went out later with the
+       old address and data, and no pending bit was set.
+     - high
+     - nd_irq checks the mask in the cycle the message enters the write path
+       and sets the pending bit instead. The write mux takes an MSI-X address
+       only into its output register, so the window is one cycle.
+     - ``dv/unit/irq`` mask races; top-level ``msix_mask_race``
+   * - R17
+     - 16 CQs parked while the host withheld head doorbells are released at
+       once. CQE and MSI-X addresses alternate on the write channel, the
+       message queue fills and the lowest-first pending scan never gets a
+       turn, so a message came 66 cycles after its CQE response.
+     - medium
+     - Pending vectors go ahead of fresh events in round-robin order and a
+       new event merges into a vector already waiting. The bound for bursts
+       faster than one response per two cycles is 2n + 8 cycles for n
+       vectors and is stated in the interface specification.
+     - ``dv/unit/irq`` burst cases; top-level ``drain_burst``
+   * - R18
+     - SHST reached 10b while the MSI-X write of the last CQE was still
+       outstanding, and could while a firmware transfer was still moving
+       data.
+     - low
+     - The shutdown wait also needs every unit that moves host data to be
+       idle.
+     - ``dv/unit/ctl``; top-level ``shn_open``
+   * - R19
+     - A deletion still running at a controller reset set its sticky done
+       after the reset, and the next deletion read that old done.
+     - low
+     - The done status is cleared when a deletion request is accepted and at
+       the controller reset.
+     - ``dv/unit/regs``
+   * - R20
+     - With Flushes finishing in one or two cycles, a CQE reported an SQ head
+       equal to its own slot, because the consumed head moved per fetch read
+       rather than per SQE.
+     - medium
+     - The consumed head is written as each SQE is taken into a tag.
+     - ``dv/unit/sqfetch``; top-level ``flush_burst``

@@ -26,10 +26,18 @@ Coverage
 
 ``make coverage`` repeats every registered run in Verilator with line, branch
 and user coverage, using the same seeds (``+verilator+seed+N``), parameter
-sets and plusargs. Registers start from random values in these runs. Runs of
-one test and parameter set share a build in ``build/cov``, and all top-level
-tests share theirs. We also build nd_top alone, with no stimulus, so that a
-file that no test reaches still counts in the total.
+sets and plusargs. Registers start from random values in these runs. Each
+testbench is built once per parameter set in ``build/cov``, and every seed and
+top-level test runs from that binary. We also build nd_top alone, with no
+stimulus, so that a file that no test reaches still counts in the total. The
+top-level builds start first because they take longest, and the builds and
+runs use ``JOBS`` processes (all cores by default).
+
+Verilator starts every variable at 0 or 1, so a reset that is low from time
+zero gives asynchronously reset flops no falling edge before the first clock.
+The testbenches therefore start ``rst_n`` high and drop it a quarter of a
+nanosecond later, and their drivers wait for the rising edge of ``rst_n``
+rather than its level.
 
 Only files under ``rtl/`` are counted. A source line is covered when any
 instance of it, in any run, executed it. Each arm of an ``if``, a ``case`` or
@@ -37,9 +45,15 @@ a conditional operator is a branch. Points that cannot be reached are listed in
 ``dv/coverage_exclusions.txt``, one a line, each with its reason, and the
 report names any exclusion that no longer matches a point.
 
+The cover points of the test plan are ``cover property`` statements in
+``dv/sva/nd_cover.sv``, bound into the units, so they count in the unit and
+the top-level runs alike. Hits of one point are added over every instance and
+run, and the report lists every point with its count. A point that is never
+hit fails the target unless its line is in the exclusion list with a reason.
+
 The target fails when a build or a run fails, when lines or branches are
-under 90%, or when a cover point of the testbenches is never hit (or there is
-none). The report is written to ``build/cov/report.txt``.
+under 90%, or when a cover point is never hit (or there is none). The report
+is written to ``build/cov/report.txt``.
 
 Mutants
 -------
@@ -91,102 +105,107 @@ in the status column.
 Results
 -------
 
-The figures below come from the runs of ``make coverage``. The RTL was still
-being edited while they were taken, so the unit runs and the top-level runs
-were built from slightly different versions and are given apart rather than
-merged. The target as a whole failed, for the reasons listed after the
-tables.
+The figures below come from one run of ``make coverage`` in which all 143
+unit runs passed and every one of the 39 top-level runs stopped in its first
+cycle, so the tables hold the unit tests alone. The run took 23.5 minutes on
+8 cores that other jobs were loading at the same time.
 
-========== ============== ======== ================ ========
-Unit tests Lines          Lines %  Branches         Branch %
-========== ============== ======== ================ ========
-common     155 of 155     100.0    92 of 92         100.0
-nd_cq      248 of 248     100.0    104 of 104       100.0
-nd_ctl     100 of 100     100.0    34 of 34         100.0
-nd_irq     98 of 98       100.0    33 of 34         97.1
-nd_ptrwalk 400 of 405     98.8     157 of 158       99.4
-nd_qctx    108 of 108     100.0    70 of 70         100.0
-nd_rdma    312 of 312     100.0    116 of 118       98.3
-nd_regs    464 of 464     100.0    140 of 140       100.0
-nd_sqarb   142 of 142     100.0    50 of 50         100.0
-nd_sqfetch 203 of 203     100.0    68 of 68         100.0
-nd_tags    260 of 262     99.2     82 of 82         100.0
-nd_wdma    204 of 206     99.0     112 of 114       98.2
-Total      2685 of 2694   99.7     1058 of 1064     99.4
-========== ============== ======== ================ ========
-
-The top-level figures come from 33 runs of the default and smallest builds,
-measured with ``make coverage COV_INIT=+verilator+rand+reset+0`` (registers
-starting at zero), because with random start values every top-level run fails
-in its first cycle, as listed below.
-
-========== ============== ======== ================ ========
-Top level  Lines          Lines %  Branches         Branch %
-========== ============== ======== ================ ========
-common     153 of 153     100.0    86 of 86         100.0
-nd_cq      248 of 248     100.0    103 of 104       99.0
-nd_ctl     97 of 100      97.0     31 of 34         91.2
-nd_irq     87 of 98       88.8     27 of 34         79.4
-nd_ptrwalk 365 of 405     90.1     151 of 158       95.6
-nd_qctx    108 of 108     100.0    70 of 70         100.0
-nd_rdma    288 of 312     92.3     112 of 118       94.9
-nd_regs    374 of 464     80.6     118 of 140       84.3
-nd_sqarb   135 of 142     95.1     47 of 50         94.0
-nd_sqfetch 202 of 203     99.5     67 of 68         98.5
-nd_tags    253 of 262     96.6     81 of 82         98.8
-nd_wdma    198 of 206     96.1     108 of 114       94.7
-Total      2508 of 2701   92.9     1001 of 1058     94.6
-========== ============== ======== ================ ========
+========== ============ ======= ============ ========
+Unit       Lines        Lines % Branches     Branch %
+========== ============ ======= ============ ========
+common     176 of 176   100.0   100 of 100   100.0
+nd_cq      248 of 248   100.0   104 of 104   100.0
+nd_ctl     100 of 100   100.0   34 of 34     100.0
+nd_irq     105 of 105   100.0   39 of 40     97.5
+nd_ptrwalk 400 of 405   98.8    157 of 158   99.4
+nd_qctx    108 of 108   100.0   70 of 70     100.0
+nd_rdma    312 of 312   100.0   116 of 118   98.3
+nd_regs    470 of 470   100.0   142 of 142   100.0
+nd_sqarb   142 of 142   100.0   50 of 50     100.0
+nd_sqfetch 206 of 206   100.0   70 of 70     100.0
+nd_tags    260 of 262   99.2    82 of 82     100.0
+nd_wdma    204 of 206   99.0    112 of 114   98.2
+Total      2731 of 2740 99.7    1076 of 1082 99.4
+========== ============ ======= ============ ========
 
 Verilator counts lines only in procedural blocks, so continuous assignments
 appear only through the branches of their conditional operators, and nd_top
 itself (instances and wiring) has no points. The exclusions are the constant
 functions of the RAM wrappers, which run only at elaboration.
 
+======================= ======
+Cover point             Hits
+======================= ======
+c_cq_wrap_phase           2347
+c_cq_park                 8926
+c_cq_replay_post          7209
+c_cq_park_head_doorbell    349
+c_sqarb_burst_8          13331
+c_sqarb_burst_1         100247
+c_sqarb_urgent_grant     53921
+c_wdma_slverr              208
+c_tags_abort_all            18
+c_tags_clear_in_use          0
+c_tags_abort_command     29626
+c_rdma_slverr             2957
+c_walk_bucket_read       10714
+c_walk_bucket_write      44303
+c_walk_data_xfer_err      1438
+c_walk_sgl_num_desc       2234
+c_walk_sgl_data_len         88
+c_walk_sgl_type           3618
+c_walk_prp_offset         4160
+c_irq_pending_unmask         5
+c_walk_prp_chain          1148
+c_walk_sgl_chain        513883
+======================= ======
+
 The target failed for these reasons:
 
-* With random start values, every top-level run stops in its first cycle on
-  ``a_reset_bar_quiet``. The testbench holds ``rst_n`` low from time zero, so
-  the asynchronously reset flops see no falling edge and keep their random
-  values until the first clock edge, where the assertion samples them. With
-  registers starting at zero, all 33 runs passed. Two tests registered after
-  the build (``msix_mask`` and ``fw_abort``) were not in it and were not run.
-* The common AXI mux test fails in Verilator with seed 3 under all three
-  parameter sets (a read beat with no read outstanding), and the qctx test
-  fails in five of its six runs (the class of an SQ reads back as 0). Both
-  pass in the simulator. The data of a failing run is left out of the tables.
-* The testbenches hold no cover points yet, so the test plan's cover points
-  are not measured.
+* Every top-level run stopped at the first clock edge on
+  ``a_reset_bar_quiet``. Most flops are reset by the output of the reset
+  synchronizer, and where Verilator starts that output at 0 it never falls,
+  so those flops kept their random values until the first clock edge. The
+  testbench now holds ``rst_n`` high for three clocks with the checkers off
+  before the reset, so the synchronizer output falls too. With that change
+  ``identify`` and ``smoke`` passed in Verilator with random start values, but
+  the full target has not been run again.
+* ``c_tags_clear_in_use`` is hit only by the top-level controller reset
+  tests, which did not run.
+* The test plan's points for the submission fetch (a burst split at the ring
+  wrap), the interrupt coalescing threshold and timer, the event queue
+  overflow and a shutdown with a firmware-held tag have no cover point yet.
 
 The mutant results below were measured by ``make mutants`` with all eleven
 units joined, since every unit's own tests passed when the table was drawn.
-The table was drawn once and run three times while the RTL was still being
-edited. The figures are from the last run.
+The table was drawn once and run several times while the RTL was still being
+edited. The figures are from the last run, on the design as it stands.
 
-========== ======= ====== ======== ====
-Unit       Mutants Killed Survived Gone
-========== ======= ====== ======== ====
-nd_cq      3       1      0        2
-nd_ctl     3       2      1        0
-nd_irq     3       2      1        0
-nd_ptrwalk 2       2      0        0
-nd_qctx    3       3      0        0
-nd_rdma    3       3      0        0
-nd_regs    3       3      0        0
-nd_sqarb   3       3      0        0
-nd_sqfetch 2       2      0        0
-nd_tags    2       2      0        0
-nd_wdma    3       3      0        0
-Total      30      26     2        2
-========== ======= ====== ======== ====
+========== ======= ====== ======== ====== ====
+Unit       Mutants Killed Survived Waived Gone
+========== ======= ====== ======== ====== ====
+nd_cq      3       3      0        0      2
+nd_ctl     3       2      0        1      0
+nd_irq     3       3      0        0      0
+nd_ptrwalk 2       2      0        0      0
+nd_qctx    3       3      0        0      0
+nd_rdma    3       3      0        0      0
+nd_regs    3       3      0        0      0
+nd_sqarb   3       3      0        0      0
+nd_sqfetch 2       2      0        0      0
+nd_tags    2       2      0        0      0
+nd_wdma    3       3      0        0      0
+Total      30      29     0        1      2
+========== ======= ====== ======== ====== ====
 
 Every kill came from a check of the testbench or a bound assertion that
 names the broken behaviour, and no row hit the time limit or failed to build.
 The lines of M19 and M30 in nd_cq were rewritten after the draw, so those two
 rows left the table, and a later draw added one control and one data row of
-nd_cq (M31 and M32). Both removed rows had survived the earlier runs. M31 and
-M32 have not been run, because a row is committed before its first run. No
-survivor is waived yet.
+nd_cq (M31 and M32), committed before their first run. M03 survived until the
+irq test gained an exact check of the 100 µs sweep period. M16 is waived: the
+longer settle only delays the end of the drain by two cycles, and the
+specification bounds neither the drain nor the fall of CSTS.RDY.
 Each survivor of any run is listed below with the reason its test missed it.
 
 ==== ======================= ================================== ==================================

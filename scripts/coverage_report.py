@@ -78,7 +78,9 @@ def main():
         for fields, count in points(path):
             file, kind = fields.get("f", ""), fields.get("t", "")
             if kind in ("user", "covergroup"):
-                covers[(file, int(fields["l"]), fields.get("h", ""))] += count * scale
+                # one point per source line, summed over every instance
+                name = fields.get("o") or fields.get("h", "")
+                covers[(file, int(fields["l"]), name)] += count * scale
             elif file.startswith("rtl/") and kind == "line":
                 for line in line_span(fields):
                     lines[(file, line)] += count * scale
@@ -137,7 +139,9 @@ def main():
     unhit = [point for point, count in covers.items()
              if count == 0 and not excluded(rules, point[0], point[1], used)]
     report.append(f"cover points: {len(covers) - len(unhit)} of {len(covers)} hit or excluded")
-    report += [f"  not hit: {file}:{line} {name}" for file, line, name in sorted(unhit)]
+    for (file, line, name), count in sorted(covers.items()):
+        state = "NOT HIT" if (file, line, name) in unhit else "excluded" if not count else "hit"
+        report.append(f"  {count:9} {state:8} {file}:{line} {name}")
     stale = [f"{args.exclude}:{rule[3]}" for rule in rules if rule[3] not in used]
     report += [f"exclusion matches nothing: {where}" for where in stale]
     report += [f"no data (build or run failed): {path}" for path in missing]

@@ -42,9 +42,7 @@ module nd_ref_model
 );
 
   `include "nd_defs.vh"
-
-  localparam u64 MSIX_BASE = 64'h0000_00FE_E000_0000;
-  localparam bit [31:0] MSIX_DATA = 32'hA500_0000;
+  `include "nd_regmap.vh"
 
   class nd_burst;
     bit [7:0] id;
@@ -61,14 +59,49 @@ module nd_ref_model
   nd_stat stat_sqe_ar = new("doorbell handshake to first SQE AR", 10);
   nd_stat stat_cqe_aw = new("last data B to CQE AW", 8);
   nd_stat stat_msix_aw = new("CQE B to MSI-X AW", 6);
+  nd_stat stat_msix_burst = new("CQE B to MSI-X AW in bursts", 10);
+
+  // A CQE response waiting for the first message of its vector whose AW comes after it.
+  // An unmask takes the place of the responses it releases, with no bound.
+  class nd_irq_due;
+    u64 cycle;
+    bit timed;
+  endclass
+
+  class nd_entry;
+    u64 cycle;
+    u64 addr;
+    bit [31:0] data;
+  endclass
+
+  // a table write, the mask and the write path may meet within this many cycles
+  localparam int MASK_SLACK = 16;
+  localparam int IRQ_IDLE_BOUND = 4;
 
   nd_burst aw_queue[$];
   bit [255:0] w_data[$];
   bit [31:0] w_strb[$];
   nd_burst b_wait[int][$];  // by write ID
   nd_burst ar_wait[int][$];  // by read ID
-  int irq_credit[int];
-  u64 cqe_b_cycle[int][$];
+  int irq_credit[int];  // responses owed a message, by vector
+  nd_irq_due irq_due[int][$];
+  nd_irq_due irq_held[int][$];  // responses of a masked vector
+  u64 irq_reasons[int][$];  // responses not yet taken as the reason of a message
+  // Responses of unmasked vectors since the model last saw no message owed. Their
+  // pace and vectors choose the bound of every response in that period.
+  int busy_count;
+  u64 busy_last;
+  u64 busy_min_gap;
+  bit busy_vectors[int];
+  u64 last_write_stall;
+  bit any_write_stall;
+  // MSI-X table and masks as written by the host, each entry with its recent values
+  nd_entry entry_log[int][$];
+  bit vector_masked[int];
+  bit mask_state[int];
+  u64 mask_cycle[int];
+  bit msix_enable = 1;
+  bit function_mask = 0;
   u64 aw_start;
   bit aw_waiting;
   u64 ar_start;
@@ -85,6 +118,10 @@ module nd_ref_model
   int unsigned fetch_reads;
   int unsigned sq_fetch_errors;
   int unsigned cqe_write_errors;
+  int unsigned msix_late;
+  int unsigned msix_unexpected;
+  int unsigned msix_merged;
+  int unsigned sqhd_faults;
   u64 data_write_bytes;  // strobed data bytes, for throughput
   u64 data_read_bytes;
   bit check_data = 1;
@@ -97,8 +134,11 @@ module nd_ref_model
     w_strb.delete();
     b_wait.delete();
     ar_wait.delete();
-    irq_credit.delete();
-    cqe_b_cycle.delete();
+    forget_interrupts();
+    entry_log.delete();
+    vector_masked.delete();
+    mask_state.delete();
+    mask_cycle.delete();
     aw_waiting = 0;
     ar_waiting = 0;
     doorbell_cycle.delete();
@@ -171,6 +211,7 @@ module nd_ref_model
     q = sq_table[c.sqid];
     if (sqhd >= q.entries) begin
       fail($sformatf("model: SQHD %0d beyond SQ %0d of %0d entries", sqhd, c.sqid, q.entries));
+      sqhd_faults++;
       return;
     end
     while (q.released != sqhd && guard < q.entries) begin
@@ -182,6 +223,7 @@ module nd_ref_model
              q.released,
              (q.slot_state[q.released] == 0) ? "never submitted" : "not yet read"
              ));
+        sqhd_faults++;
         q.released = sqhd;
         return;
       end
@@ -191,13 +233,15 @@ module nd_ref_model
       q.released = (q.released + 1) % q.entries;
       guard++;
     end
-    if (!c.slot_released)
+    if (!c.slot_released) begin
+      sqhd_faults++;
       fail($sformatf(
            "model: CQE of SQ %0d slot %0d carries SQHD %0d, which does not cover it",
            c.sqid,
            c.sq_slot,
            sqhd
            ));
+    end
   endfunction
 
   function automatic void check_cqe(nd_burst burst, bit [255:0] data, bit [31:0] strb);
@@ -305,28 +349,225 @@ module nd_ref_model
     burst.ien = q.ien;
   endfunction
 
+  // ---------------------------------------------------------------------
+  // MSI-X
+  // ---------------------------------------------------------------------
+  function automatic bit is_masked(int vector);
+    return !msix_enable || function_mask || !vector_masked.exists(vector) || vector_masked[vector];
+  endfunction
+
+  function automatic void sync_credit(int vector);
+    irq_credit[vector] = irq_due.exists(vector) ? irq_due[vector].size() : 0;
+  endfunction
+
+  // a mask that sets holds every owed response for the pending bit, and one that
+  // clears owes a message for every response it held
+  function automatic void apply_mask(int vector);
+    bit masked = is_masked(vector);
+    if (mask_state.exists(vector) && mask_state[vector] == masked) return;
+    mask_state[vector] = masked;
+    mask_cycle[vector] = cycle;
+    if (masked) begin
+      if (irq_due.exists(vector))
+        while (irq_due[vector].size() > 0) irq_held[vector].push_back(irq_due[vector].pop_front());
+    end else if (irq_held.exists(vector) && irq_held[vector].size() > 0) begin
+      nd_irq_due due = new();
+      due.cycle = cycle;
+      due.timed = 0;
+      irq_held[vector].delete();
+      irq_due[vector].push_back(due);
+    end
+    sync_credit(vector);
+  endfunction
+
+  function automatic void set_sideband(bit enable, bit mask);
+    msix_enable   = enable;
+    function_mask = mask;
+    for (int v = 0; v <= NUM_IOQ; v++) apply_mask(v);
+  endfunction
+
+  function automatic void forget_interrupts();
+    irq_credit.delete();
+    irq_due.delete();
+    irq_held.delete();
+    irq_reasons.delete();
+    busy_count = 0;
+    busy_vectors.delete();
+  endfunction
+
+  function automatic void take_table_write(bit [13:0] addr, bit [31:0] data);
+    int vector = addr[11:MSIX_ENTRY_SHIFT];
+    nd_entry entry = new();
+    if (vector > NUM_IOQ) return;
+    if (addr[3:2] == MSIX_DW_CTRL) begin
+      vector_masked[vector] = data[MSIX_CTRL_MASK_BIT];
+      apply_mask(vector);
+      return;
+    end
+    if (entry_log.exists(vector) && entry_log[vector].size() > 0) begin
+      entry.addr = entry_log[vector][$].addr;
+      entry.data = entry_log[vector][$].data;
+    end
+    entry.cycle = cycle;
+    case (addr[3:2])
+      MSIX_DW_ADDR_LO: entry.addr[31:0] = data;
+      MSIX_DW_ADDR_HI: entry.addr[63:32] = data;
+      default: entry.data = data;
+    endcase
+    entry_log[vector].push_back(entry);
+    if (entry_log[vector].size() > 12) void'(entry_log[vector].pop_front());
+  endfunction
+
+  function automatic void take_cqe_response(int vector, bit ok);
+    nd_irq_due due;
+    irq_reasons[vector].push_back(cycle);
+    if (!ok) return;  // a message may follow, none is owed
+    due = new();
+    due.cycle = cycle;
+    due.timed = 1;
+    if (is_masked(vector)) begin
+      due.timed = 0;
+      irq_held[vector].push_back(due);
+      return;
+    end
+    if (!timed_owed() && busy_last + IRQ_IDLE_BOUND <= cycle) begin
+      busy_count   = 0;
+      busy_min_gap = '1;
+      busy_vectors.delete();
+    end
+    if (busy_count > 0 && cycle - busy_last < busy_min_gap) busy_min_gap = cycle - busy_last;
+    busy_count++;
+    busy_last = cycle;
+    busy_vectors[vector] = 1;
+    irq_due[vector].push_back(due);
+    sync_credit(vector);
+  endfunction
+
+  function automatic bit timed_owed();
+    foreach (irq_due[v, i]) if (irq_due[v][i].timed) return 1;
+    return 0;
+  endfunction
+
+  // bound of the traffic class: idle, distinct vectors at most one per two cycles,
+  // or a faster burst over n distinct vectors
+  function automatic int msix_bound();
+    if (busy_count <= 1) return IRQ_IDLE_BOUND;
+    if (busy_min_gap >= 2) return 6;
+    return 2 * busy_vectors.num() + 8;
+  endfunction
+
+  // The vector whose table entry held the address while the message was read out of
+  // the table, which may be up to MASK_SLACK cycles before its AW.
+  function automatic int msix_vector(u64 addr, bit [31:0] value, u64 aw_start, output bit data_ok);
+    data_ok = 0;
+    foreach (entry_log[v]) begin
+      bit found = 0;
+      for (int i = 0; i < entry_log[v].size(); i++) begin
+        bit last = (i == entry_log[v].size() - 1);
+        if (entry_log[v][i].cycle > aw_start) break;
+        if (!last && entry_log[v][i+1].cycle + MASK_SLACK < aw_start) continue;
+        if (entry_log[v][i].addr != addr) continue;
+        found = 1;
+        if (entry_log[v][i].data == value) data_ok = 1;
+      end
+      if (found) return v;
+    end
+    return -1;
+  endfunction
+
   function automatic void check_msix(nd_burst burst, bit [255:0] data, bit [31:0] strb);
-    int vector = (burst.addr - MSIX_BASE) / 4;
     bit [31:0] value = data[32*burst.addr[4:2]+:32];
-    if (burst.len != 0 || burst.addr[1:0] != 0 || vector > NUM_IOQ ||
-        strb != (32'hF << (4 * burst.addr[4:2]))) begin
+    bit data_ok;
+    int vector = msix_vector(burst.addr, value, burst.start, data_ok);
+    int satisfied = 0;
+    int bound;
+    msix_checked++;
+    if (burst.len != 0 || burst.addr[1:0] != 0 || strb != (32'hF << (4 * burst.addr[4:2]))) begin
       fail($sformatf(
            "model: MSI-X write to 0x%0h, %0d beats, strobes %h", burst.addr, burst.len + 1, strb));
       return;
     end
-    if (value != (MSIX_DATA | vector))
-      fail($sformatf("model: MSI-X of vector %0d carries %h", vector, value));
-    if (!irq_credit.exists(vector) || irq_credit[vector] == 0) begin
-      fail($sformatf("model: MSI-X of vector %0d without a CQE response before it", vector));
+    if (vector < 0) begin
+      fail($sformatf("model: MSI-X write to 0x%0h, which no table entry holds", burst.addr));
+      msix_unexpected++;
       return;
     end
-    irq_credit[vector]--;
-    begin
-      u64 b_cycle = cqe_b_cycle[vector].pop_front();
-      stat_msix_aw.add(longint'(burst.start) - longint'(b_cycle), $sformatf(
-                       "vector %0d, CQE B at %0d, AW at %0d", vector, b_cycle, burst.start));
+    if (!data_ok)
+      fail($sformatf(
+           "model: MSI-X of vector %0d carries %h, the table entry holds %h",
+           vector,
+           value,
+           entry_log[vector][$].data
+           ));
+    if (!mask_cycle.exists(vector)) mask_cycle[vector] = 0;
+    if (is_masked(vector) && burst.start > mask_cycle[vector] + MASK_SLACK) begin
+      fail($sformatf(
+           "model: MSI-X of vector %0d at %0d, masked since %0d",
+           vector,
+           burst.start,
+           mask_cycle[vector]
+           ));
+      msix_unexpected++;
     end
-    msix_checked++;
+
+    // a message needs a response or an unmask behind it
+    if (!irq_reasons.exists(vector)) irq_reasons[vector] = {};
+    if (!irq_held.exists(vector)) irq_held[vector] = {};
+    if (!irq_due.exists(vector)) irq_due[vector] = {};
+    if (irq_reasons[vector].size() == 0 || irq_reasons[vector][0] >= burst.start) begin
+      if (irq_due[vector].size() == 0 || irq_due[vector][0].cycle >= burst.start) begin
+        fail($sformatf(
+             "model: MSI-X of vector %0d at %0d with no CQE response or unmask behind it",
+             vector,
+             burst.start
+             ));
+        msix_unexpected++;
+      end
+    end else begin
+      // Each message takes the oldest response or unmask of its vector that no earlier
+      // message has taken, so no vector gets more messages than reasons. A merged
+      // response stays unclaimed, because we cannot see which message it went into.
+      void'(irq_reasons[vector].pop_front());
+    end
+
+    // every response before the AW is answered by it
+    while (irq_held[vector].size() > 0 && irq_held[vector][0].cycle < burst.start) begin
+      void'(irq_held[vector].pop_front());
+      satisfied++;
+    end
+    while (irq_due[vector].size() > 0 && irq_due[vector][0].cycle < burst.start) begin
+      nd_irq_due due = irq_due[vector].pop_front();
+      longint latency = longint'(burst.start) - longint'(due.cycle);
+      satisfied++;
+      if (!due.timed) continue;
+      // host back-pressure on the write channels is outside the bound
+      if (any_write_stall && last_write_stall >= due.cycle) continue;
+      bound = msix_bound();
+      if (bound <= 6)
+        stat_msix_aw.add(latency, $sformatf(
+                         "vector %0d, CQE B at %0d, AW at %0d", vector, due.cycle, burst.start));
+      else begin
+        if (bound > stat_msix_burst.target) stat_msix_burst.target = bound;
+        stat_msix_burst.add(
+            latency, $sformatf(
+            "vector %0d, CQE B at %0d, AW at %0d, bound %0d", vector, due.cycle, burst.start, bound
+            ));
+      end
+      if (latency > bound) begin
+        msix_late++;
+        fail($sformatf(
+             "model: MSI-X of vector %0d at %0d, %0d cycles after the CQE response, bound %0d (%0d responses of %0d vectors in the burst)",
+             vector,
+             burst.start,
+             latency,
+             bound,
+             busy_count,
+             busy_vectors.num()
+             ));
+      end
+    end
+    if (satisfied > 1) msix_merged += satisfied - 1;
+    sync_credit(vector);
   endfunction
 
   function automatic void retire_writes();
@@ -370,11 +611,7 @@ module nd_ref_model
     end
     if (burst.id == WID_CQ && burst.cqe_cmd != null) begin
       if (bresp != 0) cqe_write_errors++;
-      else if (burst.ien) begin
-        if (!irq_credit.exists(burst.vector)) irq_credit[burst.vector] = 0;
-        irq_credit[burst.vector]++;
-        cqe_b_cycle[burst.vector].push_back(cycle);
-      end
+      if (burst.ien) take_cqe_response(burst.vector, bresp == 0);
     end
   endfunction
 
@@ -449,7 +686,8 @@ module nd_ref_model
   // ---------------------------------------------------------------------
   function automatic void take_doorbell(bit [13:0] addr, bit [31:0] data);
     int qid;
-    if (addr[13:12] != 2'd1) return;
+    if (addr[13:12] == BAR_WIN_MSIX) take_table_write(addr, data);
+    if (addr[13:12] != BAR_WIN_DB) return;
     qid = addr[11:3];
     if (addr[2] == 0) begin
       if (sq_table.exists(qid) && sq_table[qid].active && !doorbell_cycle.exists(qid))
@@ -486,6 +724,10 @@ module nd_ref_model
       if (rvalid && rready && rid[7:6] == RID_SRC_RDMA) data_read_bytes += 32;
       if (rvalid && rready && rlast) take_r_last();
 
+      if ((awvalid && !awready) || (wvalid && !wready)) begin
+        last_write_stall = cycle;
+        any_write_stall  = 1;
+      end
       if (bvalid && bready) take_b();
       if (awvalid && !aw_waiting) begin
         aw_waiting = 1;
@@ -523,17 +765,28 @@ module nd_ref_model
            commands[k].opcode
            ));
     if (expect_msix)
-      foreach (irq_credit[v])
-      if (irq_credit[v] != 0)
-        fail($sformatf("model: vector %0d owes %0d MSI-X messages", v, irq_credit[v]));
+      foreach (irq_due[v])
+      if (irq_due[v].size() != 0)
+        fail($sformatf(
+             "model: vector %0d has no message after %0d responses, the first at cycle %0d",
+             v,
+             irq_due[v].size(),
+             irq_due[v][0].cycle
+             ));
     foreach (b_wait[id])
     if (b_wait[id].size() != 0)
       fail($sformatf("model: %0d writes of ID %h without a response", b_wait[id].size(), id));
   endfunction
 
+  function automatic int open_writes();
+    int count = aw_queue.size();
+    foreach (b_wait[id]) count += b_wait[id].size();
+    return count;
+  endfunction
+
   function automatic bit idle();
     foreach (b_wait[id]) if (b_wait[id].size() != 0) return 0;
-    foreach (irq_credit[v]) if (irq_credit[v] != 0) return 0;
+    foreach (irq_due[v]) if (irq_due[v].size() != 0) return 0;
     return aw_queue.size() == 0;
   endfunction
 
@@ -549,6 +802,8 @@ module nd_ref_model
     stat_sqe_ar.report();
     stat_cqe_aw.report();
     stat_msix_aw.report();
+    stat_msix_burst.report();
+    $display("model: %0d CQE responses merged into an earlier message", msix_merged);
   endfunction
 
 endmodule

@@ -218,7 +218,11 @@ module nd_fv_cq_chk #(
           acked.push_back(pair_tag);
         end
       end
-      if (cq_bvalid && acked.size() > 0) state[acked.pop_front()] <= T_ACKED;
+      if (cq_bvalid && acked.size() > 0) begin
+        int acked_tag;
+        acked_tag = acked.pop_front();
+        state[acked_tag] <= T_ACKED;
+      end
 
       // frees, and discarded records leave their queue
       if (cq_free_valid) begin
@@ -288,9 +292,12 @@ module nd_fv_cq_chk #(
       rpl_fire |-> state[cq_rpl_tag] == T_QUEUED)
   else $error("%m: replay of tag %0d, which is not parked", cq_rpl_tag);
 
-  posted_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || ctl_discard) !overdue)
-  else $error("%m: a CQ with room holds records unwritten for %0d cycles", WAIT_MAX);
+  // WAIT_MAX of 0 leaves the bound out
+  if (WAIT_MAX > 0) begin : g_posted
+    posted_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || ctl_discard) !overdue)
+    else $error("%m: a CQ with room holds records unwritten for %0d cycles", WAIT_MAX);
+  end
 
 endmodule
 
@@ -599,9 +606,14 @@ module nd_fv_ptrwalk_chk (
 
 endmodule
 
+`ifndef ND_FV_CQ_WAIT_MAX
+`define ND_FV_CQ_WAIT_MAX 256
+`endif
+
 bind nd_cq nd_fv_cq_chk #(
     .NUM_IOQ (NUM_IOQ),
-    .NUM_TAGS(NUM_TAGS)
+    .NUM_TAGS(NUM_TAGS),
+    .WAIT_MAX(`ND_FV_CQ_WAIT_MAX)
 ) u_nd_fv_cq_chk (.*);
 
 bind nd_tags nd_fv_tags_chk #(

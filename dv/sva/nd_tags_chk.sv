@@ -157,8 +157,11 @@ module nd_tags_chk #(
       .data (cq_rpl_tag)
   );
 
+  // Both sides are sampled here, not cut by disable iff. At the top the block's
+  // reset comes from a synchronizer flop on this same edge, and disable iff
+  // would see the released reset beside the sampled low ready.
   done_always_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) be_done_ready)
+  assert property (@(posedge clk) rst_n |-> be_done_ready)
   else $error("%m: be_done_ready low outside reset");
 
   be_one_hot :

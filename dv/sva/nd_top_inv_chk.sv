@@ -164,20 +164,26 @@ module nd_top_inv_chk #(
   // ---------------------------------------------------------------------
   // no transfer taken in reset
   // ---------------------------------------------------------------------
+  // From a random start the flops behind the reset synchronizer may see no
+  // falling reset edge and only take their reset values at the first clock
+  // edge, so these checks start one edge later.
+  bit clock_seen;
+  always @(posedge clk) clock_seen <= 1'b1;
+
   a_reset_bar_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(bar_awready || bar_wready || bar_arready ||
+  assert property (@(posedge clk) clock_seen && !rst_n |-> !(bar_awready || bar_wready || bar_arready ||
                                                 bar_bvalid || bar_rvalid))
   else fault("a_reset_bar_quiet");
   a_reset_fw_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(fw_awready || fw_wready || fw_arready ||
+  assert property (@(posedge clk) clock_seen && !rst_n |-> !(fw_awready || fw_wready || fw_arready ||
                                                fw_bvalid || fw_rvalid))
   else fault("a_reset_fw_quiet");
   a_reset_host_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(host_awvalid || host_wvalid || host_arvalid ||
+  assert property (@(posedge clk) clock_seen && !rst_n |-> !(host_awvalid || host_wvalid || host_arvalid ||
                                                  host_rready || host_bready))
   else fault("a_reset_host_quiet");
   a_reset_be_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(be_cmd_valid || h2d_tvalid || be_done_ready ||
+  assert property (@(posedge clk) clock_seen && !rst_n |-> !(be_cmd_valid || h2d_tvalid || be_done_ready ||
                                                d2h_tready))
   else fault("a_reset_be_quiet");
 

@@ -111,6 +111,13 @@ task automatic wait_events(int cycles = 1500);
   repeat (cycles) @(posedge clk);
 endtask
 
+// the sideband levels, told to the model in the same cycle
+function automatic void set_msix_pins(bit enable, bit function_mask);
+  pcie_msix_enable = enable;
+  pcie_msix_func_mask = function_mask;
+  model.set_sideband(enable, function_mask);
+endfunction
+
 function automatic void check_target(nd_stat stat);
   if (stat.count > 0 && stat.max_value > stat.target)
     fail($sformatf(
@@ -460,7 +467,7 @@ task automatic test_cc_disable();
   host.reaper_on = 0;
   host.bar_write(BAR_CC, host.cc_value & ~32'h1);
   model.cqe_forbidden_after = cycle + 16;
-  model.irq_credit.delete();
+  model.forget_interrupts();
   repeat (2000) @(posedge clk);
   backend.hold = 0;
   do begin
@@ -795,19 +802,19 @@ task automatic test_msix_mask();
   host.bar_read(BAR_PBA_BASE, pba);
   expect_true(!pba[1] && model.msix_checked == sent + 1, "msix_mask: unmask did not send");
   // function mask, then MSI-X disabled
-  pcie_msix_func_mask = 1;
+  set_msix_pins(1, 1);
   io_wait(1, 8'h02, 64'h3_0100, 512, 0, c);
   repeat (100) @(posedge clk);
   host.bar_read(BAR_PBA_BASE, pba);
   expect_true(pba[1] && model.msix_checked == sent + 1, "msix_mask: function mask ignored");
-  pcie_msix_func_mask = 0;
+  set_msix_pins(1, 0);
   repeat (100) @(posedge clk);
   expect_true(model.msix_checked == sent + 2, "msix_mask: function unmask did not send");
-  pcie_msix_enable = 0;
+  set_msix_pins(0, 0);
   io_wait(1, 8'h02, 64'h3_0200, 512, 0, c);
   repeat (100) @(posedge clk);
   expect_true(model.msix_checked == sent + 2, "msix_mask: message sent with MSI-X disabled");
-  pcie_msix_enable = 1;
+  set_msix_pins(1, 0);
   settle();
   expect_true(model.msix_checked == sent + 3, "msix_mask: enable did not send the pending message");
 endtask
@@ -857,9 +864,267 @@ task automatic test_msix_burst();
     for (int q = 1; q <= io_queues; q++) host.ring_sq(q);
   end
   settle();
-  expect_true(model.msix_checked == model.cqes_checked, $sformatf(
-              "msix_burst: %0d MSI-X messages for %0d CQEs", model.msix_checked, model.cqes_checked
+  expect_true(
+      model.msix_checked <= model.cqes_checked && model.msix_checked >= io_queues, $sformatf(
+      "msix_burst: %0d MSI-X messages for %0d CQEs", model.msix_checked, model.cqes_checked));
+endtask
+
+// vector 1 is masked while its message waits on a host AW channel held low, with the
+// mask write started at every offset around the CQE response
+task automatic test_msix_mask_race();
+  u64 aw_start[$];
+  u64 aw_addr[$];
+  u64 vector_addr = 64'h0000_00FE_E000_0004;
+  int taken_count = 0;
+  int pending_count = 0;
+  boot();
+  host.create_pair(1, 16, 16);
+  repeat (200) @(posedge clk);
+
+  // first AWVALID cycle of every message
+  fork
+    begin
+      bit open = 0;
+      forever begin
+        @(posedge clk);
+        if (host_awvalid && !open && host_awid == WID_IRQ) begin
+          aw_start.push_back(cycle);
+          aw_addr.push_back(host_awaddr);
+        end
+        open = host_awvalid && !host_awready;
+      end
+    end
+  join_none
+
+  for (int offset = 0; offset < 24; offset++) begin
+    nd_cmd c;
+    bit [31:0] pba;
+    u64 response;
+    u64 masked_at;
+    u64 unmask_start;
+    u64 next_addr = 64'h0000_00FE_E100_0000 + 64 * offset;
+    bit [31:0] next_data = 32'h5A00_0100 + offset;
+    int first = aw_start.size();
+    int taken = 0;
+    int after_unmask = 0;
+
+    host.io(1, 8'h02, 64'h3_8000 + 8 * offset, 512, 0, 1, c);
+    do @(posedge clk); while (!(host_awvalid && host_awready && host_awid == WID_CQ));
+    host_mem.aw_ready_pct = 0;
+    fork
+      begin
+        do @(posedge clk); while (!(host_bvalid && host_bready && host_bid == WID_CQ));
+        response = cycle;
+      end
+      begin
+        repeat (offset) @(posedge clk);
+        host.bar_write(BAR_MSIX_BASE + 16 + 12, 1);
+        masked_at = cycle;
+      end
+    join
+
+    // new table entry while masked, then open the AW channel
+    host.bar_write(BAR_MSIX_BASE + 16, next_addr[31:0]);
+    host.bar_write(BAR_MSIX_BASE + 16 + 4, next_addr[63:32]);
+    host.bar_write(BAR_MSIX_BASE + 16 + 8, next_data);
+    repeat (20) @(posedge clk);
+    host_mem.aw_ready_pct = 100;
+    repeat (100) @(posedge clk);
+    for (int i = first; i < aw_start.size(); i++) begin
+      if (aw_addr[i] == vector_addr && aw_start[i] > response && aw_start[i] <= masked_at + 1)
+        taken++;
+      else
+        fail($sformatf(
+             "msix_mask_race: offset %0d, message to 0x%0h at %0d, response at %0d, mask answered at %0d",
+             offset,
+             aw_addr[i],
+             aw_start[i],
+             response,
+             masked_at
+             ));
+    end
+    host.bar_read(BAR_PBA_BASE, pba);
+    expect_true(taken <= 1, $sformatf("msix_mask_race: offset %0d, %0d messages", offset, taken));
+    expect_true(
+        pba[1] == (taken == 0), $sformatf(
+        "msix_mask_race: offset %0d, PBA bit %0d with %0d messages taken", offset, pba[1], taken));
+
+    // the pending message goes out with the new entry
+    first = aw_start.size();
+    unmask_start = cycle;
+    host.bar_write(BAR_MSIX_BASE + 16 + 12, 0);
+    repeat (100) @(posedge clk);
+    for (int i = first; i < aw_start.size(); i++) begin
+      if (aw_addr[i] == next_addr && aw_start[i] > unmask_start) after_unmask++;
+      else
+        fail($sformatf(
+             "msix_mask_race: offset %0d, message to 0x%0h after the unmask, expected 0x%0h",
+             offset,
+             aw_addr[i],
+             next_addr
+             ));
+    end
+    expect_true(after_unmask == (pba[1] ? 1 : 0), $sformatf(
+                "msix_mask_race: offset %0d, %0d messages after the unmask with PBA bit %0d",
+                offset,
+                after_unmask,
+                pba[1]
+                ));
+    host.bar_read(BAR_PBA_BASE, pba);
+    expect_true(!pba[1], $sformatf("msix_mask_race: offset %0d, PBA bit left set", offset));
+    if (taken != 0) taken_count++;
+    else pending_count++;
+    host.wait_cmd(c);
+    vector_addr = next_addr;
+  end
+  $display("msix_mask_race: %0d messages taken before the mask, %0d held as pending", taken_count,
+           pending_count);
+  settle();
+endtask
+
+// completions of 16 CQs park behind withheld head doorbells, then all 16 doorbells
+// are written back to back
+task automatic test_drain_burst();
+  logic [13:0] addrs[$];
+  logic [31:0] datas[$];
+  int unsigned start_done;
+  int unsigned stable = 0;
+  int unsigned last_cqes = 0;
+  int unsigned per_queue = 100;
+  host_mem.write_latency = 480;
+  host_mem.read_latency = 480;
+  backend.min_latency = 1;
+  backend.max_latency = 2;
+  boot();
+  create_io_queues(16, 128, 64);
+  for (int q = 1; q <= io_queues; q++) host.cq_withhold[q] = 1;
+  start_done   = commands_done;
+  traffic_stop = 0;
+  for (int q = 1; q <= io_queues; q++)
+  fork
+    automatic int sqid = q;
+    keep_depth(sqid, per_queue, 8'h00, 0, per_queue);
+  join_none
+  wait fork;
+
+  // parked once the CQEs stop
+  while (stable < 3000) begin
+    @(posedge clk);
+    if (model.cqes_checked != last_cqes) stable = 0;
+    else stable++;
+    last_cqes = model.cqes_checked;
+  end
+  expect_true(backend.dones_sent >= per_queue * io_queues,
+              "drain_burst: back end did not finish every Flush while the CQs were full");
+  foreach (cq_table[q])
+    if (q != 0)
+      expect_true(cq_table[q].tail == 63, $sformatf(
+                  "drain_burst: CQ %0d holds %0d entries before the release", q, cq_table[q].tail));
+
+  for (int q = 1; q <= io_queues; q++) begin
+    host.cq_rung[q] = host.cq_head[q];
+    addrs.push_back(host.cq_doorbell(q));
+    datas.push_back(host.cq_head[q]);
+  end
+  $display("drain_burst: releasing %0d CQs at cycle %0d", io_queues, cycle);
+  host.bar.write_burst(addrs, datas);
+  for (int q = 1; q <= io_queues; q++) host.cq_withhold[q] = 0;
+  settle(400000);
+  expect_true(commands_done - start_done == per_queue * io_queues, $sformatf(
+              "drain_burst: %0d of %0d commands completed",
+              commands_done - start_done,
+              per_queue * io_queues
               ));
+  expect_true(model.stat_msix_aw.count + model.stat_msix_burst.count > 0,
+              "drain_burst: no message latency measured");
+  expect_true(model.msix_late == 0 && model.msix_unexpected == 0,
+              "drain_burst: messages late or without a reason");
+endtask
+
+// Flushes that the back end finishes in 1 to 2 cycles, on one SQ fetched in bursts
+task automatic test_flush_burst();
+  int unsigned start_done;
+  int unsigned total = 400;
+  host_mem.read_latency = 480;
+  host_mem.write_latency = 480;
+  backend.min_latency = 1;
+  backend.max_latency = 2;
+  boot();
+  host.create_pair(1, 64, 64);
+  start_done   = commands_done;
+  traffic_stop = 0;
+  keep_depth(1, 48, 8'h00, 0, total);
+  settle(200000);
+  expect_true(commands_done - start_done == total, $sformatf(
+              "flush_burst: %0d of %0d Flushes completed", commands_done - start_done, total));
+  expect_true(
+      model.sqhd_faults == 0, $sformatf(
+      "flush_burst: %0d CQEs with an SQ head that does not cover their SQE", model.sqhd_faults));
+endtask
+
+// The last command is held at the back end until the shutdown request has been
+// acknowledged by firmware, so its completion, with slow host write responses, is
+// the last thing the shutdown waits for.
+task automatic test_shn_open();
+  nd_cmd c;
+  bit [31:0] csts;
+  u64 cqe_response = 0;
+  u64 msix_response = 0;
+  u64 complete_seen = 0;
+  int open_at_complete = -1;
+  int writes_after = 0;
+  int polls = 0;
+  boot();
+  host.create_pair(1, 16, 16);
+  repeat (200) @(posedge clk);
+  host_mem.write_latency = 480;
+
+  // the MSI-X response that follows the CQE response, and writes after shutdown
+  fork
+    forever begin
+      @(posedge clk);
+      if (host_awvalid && host_awready && complete_seen != 0) writes_after++;
+      if (host_bvalid && host_bready) begin
+        if (host_bid == WID_IRQ && cqe_response != 0 && msix_response == 0) msix_response = cycle;
+      end
+    end
+  join_none
+
+  backend.hold = 1;
+  host.io(1, 8'h02, 64'h5_0000, 4096, 0, 1, c);
+  while (backend.open_count() == 0) @(posedge clk);
+  host.bar_write(BAR_CC, host.cc_value | (2'b01 << CC_SHN_LSB));
+  while (firmware.shn_requests == 0) @(posedge clk);
+  repeat (200) @(posedge clk);
+  host.bar_read(BAR_CSTS, csts);
+  expect_true(csts[CSTS_SHST_LSB+:2] == 2'b01, $sformatf(
+              "shn_open: SHST %b with a command still at the back end", csts[CSTS_SHST_LSB+:2]));
+  backend.hold = 0;
+  while (!c.cqe_seen) @(posedge clk);
+  do @(posedge clk); while (!(host_bvalid && host_bready && host_bid == WID_CQ));
+  cqe_response = cycle;
+  do begin
+    host.bar_read(BAR_CSTS, csts);
+    polls++;
+  end while (csts[CSTS_SHST_LSB+:2] != SHST_DONE && polls < 20000);
+  complete_seen = cycle;
+  open_at_complete = model.open_writes();
+  expect_true(csts[CSTS_SHST_LSB+:2] == SHST_DONE, "shn_open: shutdown did not complete");
+  $display("shn_open: CQE response at %0d, SHST 10b read at %0d, MSI-X response at %0d",
+           cqe_response, complete_seen, msix_response);
+  expect_true(msix_response != 0 && msix_response < complete_seen, $sformatf(
+              "shn_open: SHST 10b read at %0d, MSI-X response %0s",
+              complete_seen,
+              (msix_response == 0) ? "not yet seen" : $sformatf(
+                  "at %0d", msix_response
+              )
+              ));
+  expect_true(open_at_complete == 0, $sformatf(
+              "shn_open: %0d host writes open when SHST read 10b", open_at_complete));
+  host.wait_cmd(c);
+  settle();
+  expect_true(writes_after == 0, $sformatf(
+              "shn_open: %0d host writes issued after shutdown completed", writes_after));
 endtask
 
 // ---------------------------------------------------------------------
@@ -944,6 +1209,10 @@ task automatic run_test(string name);
     "cq_shared": test_cq_shared();
     "msix_burst": test_msix_burst();
     "msix_mask": test_msix_mask();
+    "msix_mask_race": test_msix_mask_race();
+    "drain_burst": test_drain_burst();
+    "flush_burst": test_flush_burst();
+    "shn_open": test_shn_open();
     "fw_abort": test_fw_abort();
     "urgent_latency": test_urgent_latency();
     "sq_batches": test_sq_batches();

@@ -26,6 +26,13 @@ TOP_TESTS += random
 random_SEEDS := 1 2 3
 random_PARAMS := - $(MIN_BUILD)
 
+# the same traffic with every register of nd_top starting from random values
+TOP_TESTS += random_init
+random_init_TEST := random
+random_init_SEEDS := 1 2 3
+random_init_PARAMS := - $(MIN_BUILD)
+random_init_INIT := random
+
 # errors
 TOP_TESTS += data_slverr
 data_slverr_SEEDS := 1
@@ -41,7 +48,12 @@ sqe_fetch_err_SEEDS := 1
 
 # resets and control
 TOP_TESTS += reset_traffic
-reset_traffic_SEEDS := 1
+reset_traffic_SEEDS := 1 2
+
+TOP_TESTS += reset_traffic_init
+reset_traffic_init_TEST := reset_traffic
+reset_traffic_init_SEEDS := 1 2
+reset_traffic_init_INIT := random
 
 TOP_TESTS += cc_disable
 cc_disable_SEEDS := 1
@@ -93,3 +105,16 @@ tput_wr4k_SEEDS := 1
 
 TOP_TESTS += tput_rd512
 tput_rd512_SEEDS := 1
+
+# interrupts, drain and shutdown races
+TOP_TESTS += msix_mask_race
+msix_mask_race_SEEDS := 1
+
+TOP_TESTS += drain_burst
+drain_burst_SEEDS := 1
+
+TOP_TESTS += flush_burst
+flush_burst_SEEDS := 1
+
+TOP_TESTS += shn_open
+shn_open_SEEDS := 1

@@ -13,7 +13,10 @@ module tb;
   localparam int MAX_READS = 8;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // a reset edge before the first clock, also where flops start at 0 or 1
+  initial #0.25 rst_n = 1'b0;
 
   // read side
   logic [2:0] s_arvalid;
@@ -210,7 +213,7 @@ module tb;
       s_arid[src] = '0;
       s_araddr[src] = '0;
       s_arlen[src] = '0;
-      wait (rst_n);
+      @(posedge rst_n);
       forever begin
         @(negedge clk);
         if (s_arvalid[src] && s_arready_q[src]) s_arvalid[src] = 1'b0;
@@ -278,7 +281,7 @@ module tb;
     m_rdata = '0;
     m_rresp = '0;
     m_rlast = 1'b0;
-    wait (rst_n);
+    @(posedge rst_n);
     forever begin
       @(negedge clk);
       m_arready = ($urandom_range(99) < HOST_READY_PCT);
@@ -323,7 +326,7 @@ module tb;
       s_awvalid[src] = 1'b0;
       s_awaddr[src]  = '0;
       s_awlen[src]   = '0;
-      wait (rst_n);
+      @(posedge rst_n);
       forever begin
         @(negedge clk);
         if (s_awvalid[src] && s_awready_q[src]) s_awvalid[src] = 1'b0;
@@ -340,7 +343,7 @@ module tb;
       s_wdata[src]  = '0;
       s_wstrb[src]  = '0;
       s_wlast[src]  = 1'b0;
-      wait (rst_n);
+      @(posedge rst_n);
       forever begin
         @(negedge clk);
         if (s_wvalid[src] && s_wready_q[src]) s_wvalid[src] = 1'b0;
@@ -444,7 +447,7 @@ module tb;
     m_bvalid = 1'b0;
     m_bid = '0;
     m_bresp = '0;
-    wait (rst_n);
+    @(posedge rst_n);
     forever begin
       @(negedge clk);
       m_awready = ($urandom_range(99) < HOST_READY_PCT);

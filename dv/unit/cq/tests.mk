@@ -1,3 +1,4 @@
 UNIT_TESTS += cq
 cq_SEEDS := 1 2 3
 cq_PARAMS := NUM_TAGS=64 NUM_TAGS=1024
+cq_INIT := random

@@ -593,6 +593,48 @@ module tb;
     settle("coalescing");
   endtask
 
+  // One CQE right after each timer fire of the last vector, with a
+  // threshold never reached. Sweeps come every PRESCALE cycles, so a time of
+  // U units fires exactly U x PRESCALE cycles after the previous fire.
+  task automatic phase_sweep_period();
+    int ticks_list[2] = '{1, 3};
+    int v;
+    int got;
+    int prev;
+    setup();
+    exact = 1'b0;
+    v = NUM_Q - 1;
+    foreach (ticks_list[k]) begin
+      int ticks;
+      ticks = ticks_list[k];
+      coal(v, 255, ticks, 0);
+      cqe(v);
+      prev = -1;
+      for (int fire = 0; fire < 5; fire++) begin
+        got = reads[v];
+        for (int i = 0; i < (ticks + 1) * PRESCALE + NUM_Q + 8; i++) begin
+          @(posedge clk);
+          if (reads[v] != got) break;
+        end
+        if (reads[v] != got + 1) begin
+          fail($sformatf("sweep period, time %0d: %0d messages", ticks, reads[v] - got));
+          break;
+        end
+        if (prev >= 0 && read_cycle[v][$] - prev != ticks * PRESCALE)
+          fail($sformatf(
+               "sweep period, time %0d: fires %0d cycles apart, expected %0d",
+               ticks,
+               read_cycle[v][$] - prev,
+               ticks * PRESCALE
+               ));
+        prev = read_cycle[v][$];
+        cqe(v);
+      end
+      repeat ((ticks + 1) * PRESCALE + NUM_Q) @(posedge clk);
+    end
+    settle("sweep period");
+  endtask
+
   // random events and masks without coalescing, with back-pressure and SLVERR
   task automatic phase_random(int count);
     setup();
@@ -634,6 +676,7 @@ module tb;
     phase_w_stall();
     phase_masks();
     phase_coalescing();
+    phase_sweep_period();
     phase_mask_race(0);
     phase_mask_race(1);
     phase_mask_race(2);

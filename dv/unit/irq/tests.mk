@@ -1,3 +1,4 @@
 UNIT_TESTS += irq
 irq_SEEDS := 1 2 3
 irq_PARAMS := PRESCALE=200 NUM_IOQ=128,PRESCALE=300
+irq_INIT := random

@@ -13,7 +13,10 @@ module tb;
   localparam int HOT = 3;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // a reset edge before the first clock, also where flops start at 0 or 1
+  initial #0.25 rst_n = 1'b0;
 
   always #1 clk = ~clk;
 
@@ -193,6 +196,7 @@ module tb;
   bit exp_cq_sq_known;
   logic [NUM_Q-1:0] exp_work;
   logic [CLS_W*NUM_Q-1:0] exp_class;
+  logic [NUM_Q-1:0] exp_class_known;
 
   // the lookup type is needed to decide which answers are meaningful
   logic regs_db_lk_cq_q;
@@ -305,7 +309,8 @@ module tb;
     end
     for (int q = 0; q < NUM_Q; q++) begin
       exp_work[q] = sq[q].valid && (sq[q].tail != sq[q].fhead);
-      exp_class[q*CLS_W+:CLS_W] = (q == 0) ? QPRIO_URGENT : sq[q].known ? sq[q].cls : 'x;
+      exp_class_known[q] = (q == 0) || sq[q].known;
+      exp_class[q*CLS_W+:CLS_W] = (q == 0) ? QPRIO_URGENT : sq[q].cls;
     end
   endtask
 
@@ -363,9 +368,7 @@ module tb;
       errors++;
     end
     for (int q = 0; q < NUM_Q; q++) begin
-      if (!$isunknown(
-              exp_class[q*CLS_W+:CLS_W]
-          ) && qctx_sq_class[q*CLS_W+:CLS_W] !== exp_class[q*CLS_W+:CLS_W]) begin
+      if (exp_class_known[q] && qctx_sq_class[q*CLS_W+:CLS_W] !== exp_class[q*CLS_W+:CLS_W]) begin
         mismatch($sformatf("class of SQ %0d", q), qctx_sq_class[q*CLS_W+:CLS_W],
                  exp_class[q*CLS_W+:CLS_W]);
       end
@@ -500,6 +503,7 @@ module tb;
     exp_cq = 0;
     exp_work = '0;
     exp_class = '0;
+    exp_class_known = '0;
   endtask
 
   // rst_n in mid-traffic, and traffic again in the first cycle after it

@@ -4,4 +4,5 @@
 dv/sva/nd_hs_chk.sv
 dv/sva/nd_common_chk.sv
 dv/sva/nd_tags_chk.sv
+dv/sva/nd_fv_props_chk.sv
 dv/unit/tags/tb.sv

@@ -1,0 +1,231 @@
+// Cover points of the test plan, bound into the units
+
+// completion engine
+module nd_cq_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic post,
+    input logic park,
+    input logic replay,
+    input logic phase,
+    input logic phase_next,
+    input logic head_doorbell
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_cq_wrap_phase :
+  cover property (post && phase_next != phase);
+  c_cq_park :
+  cover property (park);
+  c_cq_replay_post :
+  cover property (post && replay);
+  c_cq_park_head_doorbell :
+  cover property (park && head_doorbell);
+endmodule
+
+bind nd_cq nd_cq_cover u_nd_cq_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .post         (cq_post_c2),
+    .park         (cq_park_c2),
+    .replay       (cq_replay_c2),
+    .phase        (cq_phase_c2),
+    .phase_next   (cq_phase_next_c2),
+    .head_doorbell(cq_db_hit_c2)
+);
+
+// arbiter grants
+module nd_sqarb_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic grant,
+    input logic [3:0] burst,
+    input logic [1:0] credit_class
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_sqarb_burst_8 :
+  cover property (grant && burst == 4'd8);
+  c_sqarb_burst_1 :
+  cover property (grant && burst == 4'd1);
+  c_sqarb_urgent_grant :
+  cover property (grant && credit_class == 2'd1);
+endmodule
+
+bind nd_sqarb nd_sqarb_cover u_nd_sqarb_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .grant(sqarb_gnt_valid),
+    .burst(sqarb_gnt_burst),
+    .credit_class(sqarb_gnt_cls)
+);
+
+// write data responses
+module nd_wdma_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic bvalid,
+    input logic [1:0] bresp
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_wdma_slverr :
+  cover property (bvalid && bresp == 2'b10);
+endmodule
+
+bind nd_wdma nd_wdma_cover u_nd_wdma_cover (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .bvalid(wdma_bvalid),
+    .bresp (wdma_bresp)
+);
+
+// aborts
+module nd_tags_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic idle,
+    input logic abort_all,
+    input logic abort_one
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_tags_abort_all :
+  cover property (abort_all);
+  c_tags_clear_in_use :
+  cover property (clear && !idle);
+  c_tags_abort_command :
+  cover property (abort_one);
+endmodule
+
+bind nd_tags nd_tags_cover u_nd_tags_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (ctl_clear),
+    .idle     (tags_idle),
+    .abort_all(ctl_abort_all),
+    .abort_one(regs_abort_valid)
+);
+
+// read data responses
+module nd_rdma_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic rvalid,
+    input logic [1:0] rresp
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_rdma_slverr :
+  cover property (rvalid && rresp == 2'b10);
+endmodule
+
+bind nd_rdma nd_rdma_cover u_nd_rdma_cover (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .rvalid(rdma_rvalid),
+    .rresp (rd_rresp)
+);
+
+// segments the walker hands to the movers
+module nd_ptrwalk_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic read_take,
+    input logic read_bucket,
+    input logic read_err,
+    input logic [7:0] read_status,
+    input logic write_take,
+    input logic write_bucket,
+    input logic write_err,
+    input logic [7:0] write_status
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire read_fail = read_take && read_err;
+  wire write_fail = write_take && write_err;
+
+  c_walk_bucket_read :
+  cover property (read_take && read_bucket);
+  c_walk_bucket_write :
+  cover property (write_take && write_bucket);
+  c_walk_data_xfer_err :
+  cover property (read_fail && read_status == 8'h04 || write_fail && write_status == 8'h04);
+  c_walk_sgl_num_desc :
+  cover property (read_fail && read_status == 8'h0E || write_fail && write_status == 8'h0E);
+  c_walk_sgl_data_len :
+  cover property (read_fail && read_status == 8'h0F || write_fail && write_status == 8'h0F);
+  c_walk_sgl_type :
+  cover property (read_fail && read_status == 8'h11 || write_fail && write_status == 8'h11);
+  c_walk_prp_offset :
+  cover property (read_fail && read_status == 8'h13 || write_fail && write_status == 8'h13);
+endmodule
+
+bind nd_ptrwalk nd_ptrwalk_cover u_nd_ptrwalk_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .read_take   (rdma_seg_rsp_valid && rdma_seg_rsp_ready),
+    .read_bucket (rdma_seg_rsp_bucket),
+    .read_err    (rdma_seg_rsp_err),
+    .read_status (rdma_seg_rsp_sc),
+    .write_take  (wdma_seg_rsp_valid && wdma_seg_rsp_ready),
+    .write_bucket(wdma_seg_rsp_bucket),
+    .write_err   (wdma_seg_rsp_err),
+    .write_status(wdma_seg_rsp_sc)
+);
+
+// interrupts
+module nd_irq_cover #(
+    parameter int NUM_Q = 129
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_Q-1:0] pending,
+    input logic [NUM_Q-1:0] mask,
+    input logic message
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a pending bit whose mask has just cleared, and a message soon after
+  c_irq_pending_unmask :
+  cover property (|(pending & $past(mask) & ~mask) ##[1:16] message);
+endmodule
+
+bind nd_irq nd_irq_cover #(
+    .NUM_Q(NUM_Q)
+) u_nd_irq_cover (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .pending(irq_pba),
+    .mask   (regs_msix_mask),
+    .message(irq_awvalid)
+);
+
+// list walks
+module nd_ptrwalk_pipe_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic valid,
+    input logic sgl,
+    input logic chain
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_walk_prp_chain :
+  cover property (valid && !sgl && chain);
+  c_walk_sgl_chain :
+  cover property (valid && sgl && chain);
+endmodule
+
+bind nd_ptrwalk_pipe nd_ptrwalk_pipe_cover u_nd_ptrwalk_pipe_cover (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(valid_w3),
+    .sgl  (sgl_w3),
+    .chain(cand_chain_w3)
+);
