@@ -48,6 +48,8 @@ help:
 	@echo "make format-check  Verible formatting of all Verilog sources"
 	@echo "make coverage      line, branch and cover point coverage in Verilator"
 	@echo "make mutants       planted RTL faults against the tests of the joined units"
+	@echo "make synth         synthesis of the default build and of every unit alone"
+	@echo "make synth-NAME    synthesis of one unit (or top) alone"
 	@echo "make model         protocol models, outside CI"
 	@echo "builds: $(BUILDS)"
 
@@ -257,6 +259,14 @@ synth:
 	@test -d "$(ASAP7_DIR)/lib" || { echo "synth: no ASAP7 platform in '$(ASAP7_DIR)'" >&2; exit 1; }
 	@tools/synth.sh $(SYNTH) $(ASAP7_DIR) $(JOBS) $(SYNTH_SDC) "$(SYNTH_PARAMS)" $(TOP):$(TOP_FILES) \
 	  $(foreach u,$(SYNTH_UNITS),nd_$(u):rtl/common/common.f$(comma)rtl/$(u)/$(u).f)
+
+# one design alone, in its own folder: make synth-cq, make synth-top
+SYNTH_ONE := $(addprefix synth-,$(SYNTH_UNITS) top)
+.PHONY: $(SYNTH_ONE)
+$(SYNTH_ONE): synth-%:
+	@test -d "$(ASAP7_DIR)/lib" || { echo "synth: no ASAP7 platform in '$(ASAP7_DIR)'" >&2; exit 1; }
+	@tools/synth.sh $(BUILD)/synth-$* $(ASAP7_DIR) $(JOBS) $(SYNTH_SDC) "$(SYNTH_PARAMS)" \
+	  $(if $(filter top,$*),$(TOP):$(TOP_FILES),nd_$*:rtl/common/common.f$(comma)rtl/$*/$*.f)
 
 # ---------------------------------------------------------------------------
 # formal
