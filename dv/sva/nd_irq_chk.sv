@@ -26,6 +26,7 @@ module nd_irq_chk #(
     input logic [7:0] irq_msg_vec,
     input logic irq_msg_drop,
     input logic irq_msg_in_ready,
+    input logic irq_trk_valid,
     input logic irq_sweep_act
 );
 
@@ -66,6 +67,10 @@ module nd_irq_chk #(
   message_room :
   assert property (@(posedge clk) disable iff (!rst_n) irq_rd_pend |-> irq_msg_in_ready)
   else $error("%m: table answer with no room in the message queue");
+
+  b_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_bvalid |-> irq_trk_valid)
+  else $error("%m: MSI-X response with no message in the tracker");
 
   read_unmasked :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,11 +1,11 @@
-// Each CQE response with IEN set counts on its vector and starts the vector's
-// timer, and the vector fires when the count passes the threshold or a sweep
-// finds the timer expired. A fire reads the vector's MSI-X table entry and
-// sends one 4-byte write, or sets the vector's pending bit when it is masked
-// or the table port is busy. Pending unmasked vectors take the port ahead of
-// fresh fires in round-robin order, and a fire merges into a pending vector.
-// A message whose vector is masked by the time its address leaves is dropped
-// and the vector is left pending.
+// Each CQE response with IEN set is registered, counts on its vector and
+// starts the vector's timer, and the vector fires when the count passes the
+// threshold or a sweep finds the timer expired. A fire reads the vector's
+// MSI-X table entry and sends one 4-byte write, or sets the vector's pending
+// bit when it is masked or the table port is busy. Pending unmasked vectors
+// take the port ahead of fresh fires in round-robin order, and a fire merges
+// into a pending vector. A message whose vector is masked by the time its
+// address leaves is dropped and the vector is left pending.
 module nd_irq (
     clk,
     rst_n,
@@ -57,11 +57,12 @@ module nd_irq (
   localparam [PRE_W-1:0] PRE_LAST = PRESCALE[PRE_W-1:0] - 1'b1;
   localparam MSG_DEPTH = 4;
   localparam MSG_CNT_W = $clog2(MSG_DEPTH + 1);
-  localparam MSG_W = VEC_W + 32 + ADDR_W;
+  localparam MSG_W = NUM_Q + VEC_W + 32 + ADDR_W;
   localparam [MSG_CNT_W:0] MSG_ROOM = MSG_DEPTH;
   // messages from AW to B, as many as nd_cq has CQE writes in flight
   localparam TRK_DEPTH = 64;
   localparam TRK_CNT_W = $clog2(TRK_DEPTH + 1);
+  localparam [TRK_CNT_W:0] TRK_ROOM = TRK_DEPTH;
   // message beats whose AW has gone ahead of W
   localparam WQ_DEPTH = 16;
   localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
@@ -118,8 +119,14 @@ module nd_irq (
   reg irq_sweep_act;
   reg [Q_IDX_W-1:0] irq_sweep_idx;
 
+  // registered CQE event
+  reg irq_ev_valid_q;
+  reg [Q_IDX_W-1:0] irq_ev_q;
+  reg [NUM_Q-1:0] irq_ev_sel_q;
+
   reg irq_rd_pend;
   reg [Q_IDX_W-1:0] irq_rr_ptr;
+  reg [NUM_Q-1:0] irq_ready_q;
   wire [NUM_Q-1:0] irq_drop_dec;
 
   // Room in the message queue is reserved at the table read, and every B
@@ -127,11 +134,11 @@ module nd_irq (
   /* verilator lint_off UNUSEDSIGNAL */
   wire irq_msg_in_ready;
   wire irq_trk_valid;
+  wire irq_trk_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire irq_msg_valid;
   wire [MSG_W-1:0] irq_msg_data;
   wire [MSG_CNT_W-1:0] irq_msg_count;
-  wire irq_trk_in_ready;
   wire [VEC_W-1:0] irq_trk_vec;
   wire [TRK_CNT_W-1:0] irq_trk_count;
   wire irq_wq_in_ready;
@@ -155,17 +162,31 @@ module nd_irq (
   wire [NUM_Q-1:0] irq_masked = regs_msix_mask | {NUM_Q{irq_all_masked}};
   assign irq_pba = irq_want & irq_masked;
 
-  // CQE event: fire now or count
-  wire [Q_IDX_W-1:0] irq_ev_q = cq_irq_vec[Q_IDX_W-1:0];
-  wire irq_ev = cq_irq_valid && (cq_irq_vec < VEC_COUNT);
-  wire [NUM_Q-1:0] irq_ev_sel = q_onehot(irq_ev_q);
+  // The CQE event is registered with its one-hot vector before it selects any
+  // vector state, so no path runs from cq_irq_vec to the table port.
+  wire irq_ev_in = cq_irq_valid && (cq_irq_vec < VEC_COUNT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_ev_valid_q <= 1'b0;
+      irq_ev_q       <= {Q_IDX_W{1'b0}};
+      irq_ev_sel_q   <= {NUM_Q{1'b0}};
+    end else begin
+      irq_ev_valid_q <= irq_ev_in && !ctl_clear;
+      irq_ev_q       <= cq_irq_vec[Q_IDX_W-1:0];
+      irq_ev_sel_q   <= irq_ev_in ? q_onehot(cq_irq_vec[Q_IDX_W-1:0]) : {NUM_Q{1'b0}};
+    end
+  end
+
+  // registered event: fire now or count
+  wire irq_ev = irq_ev_valid_q;
+  wire [NUM_Q-1:0] irq_ev_sel = irq_ev_sel_q;
   reg [COAL_W-1:0] irq_ev_cnt;
   reg [COAL_W-1:0] irq_ev_timer;
   reg [COAL_W-1:0] irq_ev_time;
 
   // Every vector compares its count with its threshold ahead of the event, so
-  // only one bit per vector is selected on the path from cq_irq_vec to the
-  // table read.
+  // only one bit per vector is selected on the way to the table read.
   reg [NUM_Q-1:0] irq_at_thr;
 
   always @(*) begin
@@ -215,34 +236,35 @@ module nd_irq (
 
   // table port: pending unmasked vectors in turn, then the CQE event
   wire irq_port_free = ({1'b0, irq_msg_count} + {{MSG_CNT_W{1'b0}}, irq_rd_pend}) < MSG_ROOM;
-  wire [NUM_Q-1:0] irq_ready_vec = irq_want & ~regs_msix_mask;
   wire irq_scan_any;
   wire [Q_IDX_W-1:0] irq_scan_q;
 
+  // The scan runs on pending bits masked a cycle earlier, so the vector masks
+  // never reach the 129-way pick. A ready vector masked in this cycle holds
+  // the port idle for a cycle instead of a check of the vector picked.
   nd_rr_pick #(
       .WIDTH(NUM_Q)
   ) u_scan (
-      .req  (irq_ready_vec),
+      .req  (irq_ready_q),
       .ptr  (irq_rr_ptr),
       .found(irq_scan_any),
       .index(irq_scan_q)
   );
 
   wire irq_scan_found = irq_scan_any && !irq_all_masked;
-
-  // The read vector is chosen by registered state alone, so cq_irq_vec
-  // reaches irq_tbl_rd_vec through one 2:1 mux.
+  wire irq_ready_masked = |(regs_msix_mask & irq_ready_q);
   wire irq_fast = irq_fire_ev && !irq_ev_masked && irq_port_free && !irq_scan_found;
-  wire irq_serve = irq_scan_found && irq_port_free;
+  wire irq_serve = irq_scan_found && irq_port_free && !irq_ready_masked;
   wire [Q_IDX_W-1:0] irq_rd_q = irq_scan_any ? irq_scan_q : irq_ev_q;
   assign irq_tbl_rd_valid = irq_fast || irq_serve;
   assign irq_tbl_rd_vec   = {{(VEC_W - Q_IDX_W) {1'b0}}, irq_rd_q};
 
-  wire [NUM_Q-1:0] irq_ev_dec = irq_ev ? q_onehot(irq_ev_q) : {NUM_Q{1'b0}};
+  wire [NUM_Q-1:0] irq_ev_dec = irq_ev ? irq_ev_sel : {NUM_Q{1'b0}};
   wire [NUM_Q-1:0] irq_sw_dec = irq_sweep_act ? q_onehot(irq_sw_q) : {NUM_Q{1'b0}};
   wire [NUM_Q-1:0] irq_serve_dec = irq_tbl_rd_valid ? q_onehot(irq_rd_q) : {NUM_Q{1'b0}};
   wire [NUM_Q-1:0] irq_set_want = (irq_fire_ev && !irq_fast ? irq_ev_dec : {NUM_Q{1'b0}}) |
       (irq_fire_sw ? irq_sw_dec : {NUM_Q{1'b0}}) | irq_drop_dec;
+  wire [NUM_Q-1:0] irq_want_next = (irq_want | irq_set_want) & ~irq_serve_dec;
   wire [Q_IDX_W-1:0] irq_coal_q = regs_coal_vec[Q_IDX_W-1:0];
   wire [NUM_Q-1:0] irq_coal_dec = (regs_coal_wr_valid && (regs_coal_vec < VEC_COUNT)) ? q_onehot(
       irq_coal_q
@@ -274,14 +296,16 @@ module nd_irq (
         irq_cnt[q]   <= {COAL_W{1'b0}};
         irq_timer[q] <= {COAL_W{1'b0}};
       end
-      irq_run  <= {NUM_Q{1'b0}};
-      irq_want <= {NUM_Q{1'b0}};
+      irq_run     <= {NUM_Q{1'b0}};
+      irq_want    <= {NUM_Q{1'b0}};
+      irq_ready_q <= {NUM_Q{1'b0}};
     end else if (ctl_clear) begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
         irq_cnt[q] <= {COAL_W{1'b0}};
       end
-      irq_run  <= {NUM_Q{1'b0}};
-      irq_want <= {NUM_Q{1'b0}};
+      irq_run     <= {NUM_Q{1'b0}};
+      irq_want    <= {NUM_Q{1'b0}};
+      irq_ready_q <= {NUM_Q{1'b0}};
     end else begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
         if (irq_ev_dec[q]) begin
@@ -304,7 +328,8 @@ module nd_irq (
       end
       // A read covers the pending bit and any fire of the same vector in the
       // read cycle, because the message is read after that fire.
-      irq_want <= (irq_want | irq_set_want) & ~irq_serve_dec;
+      irq_want    <= irq_want_next;
+      irq_ready_q <= irq_want_next & ~regs_msix_mask;
     end
   end
 
@@ -338,18 +363,28 @@ module nd_irq (
   // The table answers one cycle after the read, and room for the answer was
   // taken when the read went out.
   reg [VEC_W-1:0] irq_rd_vec_q;
+  reg [NUM_Q-1:0] irq_rd_sel_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_rd_pend  <= 1'b0;
       irq_rd_vec_q <= {VEC_W{1'b0}};
+      irq_rd_sel_q <= {NUM_Q{1'b0}};
     end else begin
       irq_rd_pend  <= irq_tbl_rd_valid;
       irq_rd_vec_q <= irq_tbl_rd_vec;
+      irq_rd_sel_q <= irq_serve_dec;
     end
   end
 
-  wire irq_msg_take;
+  // The head message is the oldest one queued or, with the queue empty, the
+  // table answer of this cycle, which goes into the queue only if its address
+  // does not leave at once. Each message carries its vector one-hot, so a
+  // vector mask reaches AW valid through one AND-OR.
+  wire irq_head_done;
+  wire irq_head_valid = irq_msg_valid || irq_rd_pend;
+  wire [MSG_W-1:0] irq_answer = {irq_rd_sel_q, irq_rd_vec_q, regs_tbl_rd_data, regs_tbl_rd_addr};
+  wire [MSG_W-1:0] irq_head = irq_msg_valid ? irq_msg_data : irq_answer;
 
   nd_fifo #(
       .WIDTH(MSG_W),
@@ -357,35 +392,51 @@ module nd_irq (
   ) u_msg (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (irq_rd_pend),
+      .in_valid (irq_rd_pend && (irq_msg_valid || !irq_head_done)),
       .in_ready (irq_msg_in_ready),
-      .in_data  ({irq_rd_vec_q, regs_tbl_rd_data, regs_tbl_rd_addr}),
+      .in_data  (irq_answer),
       .out_valid(irq_msg_valid),
-      .out_ready(irq_msg_take),
+      .out_ready(irq_head_done),
       .out_data (irq_msg_data),
       .count    (irq_msg_count)
   );
 
   // message address, then its beat into the W queue
-  wire [ADDR_W-1:0] irq_msg_addr = irq_msg_data[ADDR_W-1:0];
-  wire [31:0] irq_msg_word = irq_msg_data[ADDR_W+:32];
-  wire [VEC_W-1:0] irq_msg_vec = irq_msg_data[ADDR_W+32+:VEC_W];
+  wire [ADDR_W-1:0] irq_msg_addr = irq_head[ADDR_W-1:0];
+  wire [31:0] irq_msg_word = irq_head[ADDR_W+:32];
+  wire [VEC_W-1:0] irq_msg_vec = irq_head[ADDR_W+32+:VEC_W];
+  wire [NUM_Q-1:0] irq_msg_sel = irq_head[ADDR_W+32+VEC_W+:NUM_Q];
   wire [LANE_W-1:0] irq_msg_lane = irq_msg_addr[LANE_SHIFT+:LANE_W];
-  wire [Q_IDX_W-1:0] irq_msg_q = irq_msg_vec[Q_IDX_W-1:0];
-  wire [NUM_Q-1:0] irq_msg_sel = q_onehot(irq_msg_q);
 
   // A vector masked after its table read loses the message here, before the
   // write multiplexer, and goes back to pending. Its beat never enters the W
   // queue, and the unmask reads the table again.
   wire irq_msg_masked = irq_all_masked || (|(regs_msix_mask & irq_msg_sel));
-  wire irq_msg_drop = irq_msg_valid && irq_msg_masked;
+  wire irq_msg_drop = irq_head_valid && irq_msg_masked;
   assign irq_drop_dec = irq_msg_drop ? irq_msg_sel : {NUM_Q{1'b0}};
   wire irq_aw_take = irq_awvalid && irq_awready;
-  assign irq_msg_take = irq_aw_take || irq_msg_drop;
+  assign irq_head_done = irq_aw_take || irq_msg_drop;
 
-  assign irq_awvalid = irq_msg_valid && !irq_msg_masked && irq_trk_in_ready && irq_wq_in_ready;
-  assign irq_awaddr = irq_msg_addr;
-  assign irq_awlen = {AXI_LEN_W{1'b0}};
+  // The vector enters the tracker a cycle after its address leaves, which
+  // keeps the address handshake off the tracker's write enables. Its B
+  // response cannot return before that.
+  reg irq_trk_push_q;
+  reg [VEC_W-1:0] irq_trk_push_vec_q;
+  wire irq_trk_room = ({1'b0, irq_trk_count} + {{TRK_CNT_W{1'b0}}, irq_trk_push_q}) < TRK_ROOM;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_trk_push_q <= 1'b0;
+      irq_trk_push_vec_q <= {VEC_W{1'b0}};
+    end else begin
+      irq_trk_push_q <= irq_aw_take;
+      irq_trk_push_vec_q <= irq_msg_vec;
+    end
+  end
+
+  assign irq_awvalid = irq_head_valid && !irq_msg_masked && irq_trk_room && irq_wq_in_ready;
+  assign irq_awaddr  = irq_msg_addr;
+  assign irq_awlen   = {AXI_LEN_W{1'b0}};
 
   // The beat waits apart from the address, so the next message AW never
   // waits for data bursts that the W channel still owes.
@@ -417,9 +468,9 @@ module nd_irq (
   ) u_trk (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (irq_aw_take),
+      .in_valid (irq_trk_push_q),
       .in_ready (irq_trk_in_ready),
-      .in_data  (irq_msg_vec),
+      .in_data  (irq_trk_push_vec_q),
       .out_valid(irq_trk_valid),
       .out_ready(irq_bvalid),
       .out_data (irq_trk_vec),
@@ -441,7 +492,8 @@ module nd_irq (
     end
   end
 
-  assign irq_idle = !irq_rd_pend && (irq_msg_count == {MSG_CNT_W{1'b0}}) &&
+  assign irq_idle = !irq_ev_valid_q && !irq_rd_pend && !irq_trk_push_q &&
+      (irq_msg_count == {MSG_CNT_W{1'b0}}) &&
       (irq_wq_count == {WQ_CNT_W{1'b0}}) && (irq_trk_count == {TRK_CNT_W{1'b0}}) &&
       !irq_scan_found;
 

@@ -98,8 +98,14 @@ module tb;
   logic [31:0] last_word[NUM_Q];
   logic aw_alternate;
 
-  // events still waiting for a message read at or after them
+  // events still waiting for a message read after them, by the cycle of the
+  // CQE event at the port
   int wait_event[NUM_Q][$];
+
+  // nd_irq registers a CQE event before acting on it, so the model takes the
+  // event a cycle after it is seen at the port
+  logic event_valid_d;
+  int event_vec_d;
   int worst_wait;
   int worst_wait_vec;
 
@@ -142,6 +148,7 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
+      event_valid_d <= 1'b0;
     end else begin
       cycle <= cycle + 1;
 
@@ -154,12 +161,14 @@ module tb;
         end
       end
 
-      if (cq_irq_valid) begin
-        events[cq_irq_vec]++;
-        wait_event[cq_irq_vec].push_back(cycle);
+      if (event_valid_d) begin
+        events[event_vec_d]++;
+        wait_event[event_vec_d].push_back(cycle - 1);
         last_event_cycle = cycle;
-        if (exact) owed[cq_irq_vec] = 1'b1;
+        if (exact) owed[event_vec_d] = 1'b1;
       end
+      event_valid_d <= cq_irq_valid && !ctl_clear;
+      event_vec_d   <= int'(cq_irq_vec);
 
       // table port
       if (irq_tbl_rd_valid) begin
@@ -231,7 +240,7 @@ module tb;
             void'(rd_vec_q.pop_front());
             void'(rd_word_q.pop_front());
             rd_at = rd_at_q.pop_front();
-            while (wait_event[v].size() > 0 && wait_event[v][0] <= rd_at) begin
+            while (wait_event[v].size() > 0 && wait_event[v][0] < rd_at) begin
               int wait_cycles;
               wait_cycles = at - wait_event[v].pop_front();
               if (wait_cycles > worst_wait) begin
@@ -371,7 +380,8 @@ module tb;
     end
   endtask
 
-  // unmasked, no coalescing: table read in the CQE cycle, AW two cycles on
+  // unmasked, no coalescing: table read a cycle after the CQE, AW a cycle
+  // after the read
   task automatic phase_latency();
     int start;
     setup();
@@ -380,18 +390,18 @@ module tb;
       start = cycle;
       cqe(v);
       repeat (6) @(posedge clk);
-      if (read_cycle[v].size() != 1 || read_cycle[v][0] != start + 1)
-        fail($sformatf("vector %0d: table read not in the CQE cycle", v));
-      else if (last_aw[v] - read_cycle[v][0] > 2)
+      if (read_cycle[v].size() != 1 || read_cycle[v][0] != start + 2)
+        fail($sformatf("vector %0d: table read not in the cycle after the CQE", v));
+      else if (last_aw[v] - read_cycle[v][0] > 1)
         fail($sformatf(
              "vector %0d: AW %0d cycles after the table read", v, last_aw[v] - read_cycle[v][0]));
     end
     settle("latency");
-    $display("latency: CQE event to table read 0 cycles, to AW 2 cycles");
+    $display("latency: CQE event to table read 1 cycle, to AW 2 cycles");
   endtask
 
   // CQE events one per cycle while the W channel is stalled: every event
-  // still reads the table in its own cycle and sends AW two cycles later
+  // still reads the table in the next cycle and sends AW a cycle after that
   task automatic phase_w_stall();
     int event_vec[12];
     int event_at[12];
@@ -415,14 +425,14 @@ module tb;
     foreach (event_vec[i]) begin
       int v;
       v = event_vec[i];
-      if (read_cycle[v].size() <= seen[v] || read_cycle[v][seen[v]] != event_at[i])
-        fail($sformatf("w stall: CQE %0d of vector %0d not read in its own cycle", i, v));
+      if (read_cycle[v].size() <= seen[v] || read_cycle[v][seen[v]] != event_at[i] + 1)
+        fail($sformatf("w stall: CQE %0d of vector %0d not read in the next cycle", i, v));
       seen[v]++;
     end
     foreach (seen[v]) begin
       if (read_cycle[v].size() != seen[v])
         fail($sformatf("w stall: vector %0d read %0d times", v, read_cycle[v].size()));
-      else if (seen[v] != 0 && last_aw[v] - read_cycle[v][seen[v]-1] > 2)
+      else if (seen[v] != 0 && last_aw[v] - read_cycle[v][seen[v]-1] > 1)
         fail($sformatf(
              "w stall: vector %0d AW %0d cycles after the table read",
              v,
@@ -496,10 +506,12 @@ module tb;
   endtask
 
   // CQE events over several vectors while the write mux gives nd_irq every
-  // other address cycle. Each event must see a message of its vector read at
-  // or after it within the bound. Events one per 2 cycles keep the idle
-  // 4 cycles, and faster ones wait 2 cycles for each message ahead: up to one
-  // per other vector plus the 4 in the message queue.
+  // other address cycle. Each event must see a message of its vector read
+  // after it within the bound. Events one per 2 cycles keep the idle 2 cycles
+  // from event to address, and faster ones wait 2 cycles for each message
+  // ahead (up to one per other vector plus the 4 in the message queue) and one
+  // more for the event register, because a queued message gains nothing from
+  // the fall-through of the empty queue.
   task automatic phase_burst(string name, int spacing, int count, int bound);
     int vectors;
     setup();
@@ -681,7 +693,7 @@ module tb;
     phase_mask_race(1);
     phase_mask_race(2);
     phase_burst("paced burst", 2, 64, 4);
-    phase_burst("full burst", 1, 64, 2 * ((NUM_Q > 17 ? 16 : NUM_Q - 1) + 3));
+    phase_burst("full burst", 1, 64, 2 * ((NUM_Q > 17 ? 16 : NUM_Q - 1) + 3) + 1);
     phase_random(3000);
     phase_random(3000);
     if (errors == 0) $display("TEST PASSED");
