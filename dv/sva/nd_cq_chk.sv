@@ -47,6 +47,8 @@ module nd_cq_chk #(
     input logic [7:0] cq_cqid_c2,
     input logic [15:0] cq_tail_c2,
     input logic cq_phase_c2,
+    input logic [15:0] cq_tail_next_c2,
+    input logic cq_phase_next_c2,
     input logic [15:0] cq_live_head_c2,
     input logic cq_full_c2,
     input logic [6:0] cq_out_count
@@ -110,6 +112,24 @@ module nd_cq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cq_post_c2 |-> !cq_full_c2)
   else $error("%m: CQE posted on a full CQ");
 
+  // the tail write leaves exactly one cycle after its post
+  tail_write_after_post :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) cq_tail_wr_valid == $past(
+      cq_post_c2 && !ctl_clear
+  ))
+  else $error("%m: CQ tail write without a post in the cycle before");
+
+  tail_write_of_post :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_post_c2 && !ctl_clear |=>
+      cq_tail_wr_cqid == $past(
+      cq_cqid_c2
+  ) && cq_tail_wr_tail == $past(
+      cq_tail_next_c2
+  ) && cq_tail_wr_phase == $past(
+      cq_phase_next_c2
+  ))
+  else $error("%m: CQ tail write differs from its post");
+
   // CQE beats follow their addresses, in order and never ahead
   int aw_ahead;
   always @(posedge clk or negedge rst_n) begin
@@ -157,8 +177,13 @@ module nd_cq_chk #(
         tail_known[q] = 1'b0;
       end
     end else begin
-      // A post must use the tail last written and the newest head, and the
-      // phase of its slot's wrap.
+      // A post must use the tail last written, counting the write that leaves
+      // in this cycle, and the newest head, and the phase of its slot's wrap.
+      if (cq_tail_wr_valid) begin
+        tail_known[cq_tail_wr_cqid] = 1'b1;
+        tail[cq_tail_wr_cqid] = cq_tail_wr_tail;
+        phase[cq_tail_wr_cqid] = cq_tail_wr_phase;
+      end
       if (cq_post_c2) begin
         if (tail_known[cq_cqid_c2]) begin
           post_tail_current :
@@ -192,11 +217,6 @@ module nd_cq_chk #(
         else $error("%m: CQ %0d posts tag %0d out of arrival order", cq_cqid_c2, cq_tag_c2);
         if (arrival[cq_cqid_c2].size() > 0 && arrival[cq_cqid_c2][0] == int'(cq_tag_c2))
           void'(arrival[cq_cqid_c2].pop_front());
-      end
-      if (cq_tail_wr_valid) begin
-        tail_known[cq_tail_wr_cqid] = 1'b1;
-        tail[cq_tail_wr_cqid] = cq_tail_wr_tail;
-        phase[cq_tail_wr_cqid] = cq_tail_wr_phase;
       end
       if (regs_db_cq_wr) begin
         head_known[regs_db_wr_qid] = 1'b1;

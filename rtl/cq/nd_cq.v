@@ -1,9 +1,9 @@
-// Records from nd_tags run through four stages. C0 registers the record, C1
-// holds the CQ context read from nd_qctx, C2 decides full against the live
-// head and takes slot tail or parks the tag, and C3 issues the CQE write
-// address and queues its one beat for W. The B response frees the tag and
-// passes the vector to nd_irq, and parked tags come back as replays when
-// nd_cq_hold drains their CQ.
+// Records from nd_tags run through four stages behind a one-record skid
+// buffer. C0 registers the record, C1 holds the CQ context read from nd_qctx,
+// C2 decides full against the live head and takes slot tail or parks the
+// tag, and C3 issues the CQE write address and queues its one beat for W. The
+// B response frees the tag and passes the vector to nd_irq, and parked tags
+// come back as replays when nd_cq_hold drains their CQ.
 module nd_cq (
     clk,
     rst_n,
@@ -95,6 +95,11 @@ module nd_cq (
 
   localparam EV_TAG_LSB = 16;
   localparam SLOT_LO_W = PAGE_SHIFT - CQE_SHIFT;
+  localparam SLOT_HI_W = QPTR_W - SLOT_LO_W;
+  localparam BASE_HI_LSB = PAGE_SHIFT + SLOT_HI_W;
+  localparam BASE_HI_W = ADDR_W - BASE_HI_LSB;
+  localparam BASE_GRP_W = 11;
+  localparam BASE_GROUPS = (BASE_HI_W + BASE_GRP_W - 1) / BASE_GRP_W;
 
   input wire clk;
   input wire rst_n;
@@ -126,10 +131,10 @@ module nd_cq (
   input wire [VEC_W-1:0] qctx_cq_vec;
   input wire qctx_cq_ien;
   input wire [QPTR_W-1:0] qctx_cq_sq_chead;
-  output wire cq_tail_wr_valid;
-  output wire [QID_W-1:0] cq_tail_wr_cqid;
-  output wire [QPTR_W-1:0] cq_tail_wr_tail;
-  output wire cq_tail_wr_phase;
+  output reg cq_tail_wr_valid;
+  output reg [QID_W-1:0] cq_tail_wr_cqid;
+  output reg [QPTR_W-1:0] cq_tail_wr_tail;
+  output reg cq_tail_wr_phase;
   input wire regs_db_cq_wr;
   input wire [QID_W-1:0] regs_db_wr_qid;
   input wire [QPTR_W-1:0] regs_db_wr_value;
@@ -152,6 +157,11 @@ module nd_cq (
   output wire [NUM_Q-1:0] cq_busy;
   output wire cq_idle;
 
+  // skid buffer ahead of C0
+  reg cq_skid_valid;
+  reg cq_skid_replay;
+  reg [REC_W-1:0] cq_skid_rec;
+
   // C0
   reg cq_valid_c0;
   reg cq_replay_c0;
@@ -173,9 +183,11 @@ module nd_cq (
 
   // C2
   reg cq_valid_c2;
+  reg cq_full_head_c2;
   reg cq_replay_c2;
   reg [REC_W-1:0] cq_rec_c2;
   reg [ADDR_W-1:0] cq_base_c2;
+  reg [BASE_GROUPS-1:0] cq_base_ones_c2;
   reg [QPTR_W-1:0] cq_head_c2;
   reg [QPTR_W-1:0] cq_tail_c2;
   reg [QPTR_W-1:0] cq_tail_next_c2;
@@ -221,6 +233,7 @@ module nd_cq (
   endfunction
 
   // record fields by stage
+  wire [Q_IDX_W-1:0] cq_qidx_skid = cq_skid_rec[REC_CQID_LSB+:Q_IDX_W];
   wire [QID_W-1:0] cq_cqid_c0 = cq_rec_c0[REC_CQID_LSB+:QID_W];
   wire [QID_W-1:0] cq_sqid_c0 = cq_rec_c0[REC_SQID_LSB+:QID_W];
   wire [QID_W-1:0] cq_cqid_c1 = cq_rec_c1[REC_CQID_LSB+:QID_W];
@@ -244,10 +257,13 @@ module nd_cq (
   wire [VEC_W-1:0] cq_b_vec = cq_out_data[OUT_VEC_LSB+:VEC_W];
   wire cq_b_ien = cq_out_data[OUT_IEN_BIT];
 
-  // C2 decision against the live head
+  // C2 decision against the live head. The compare with the registered head
+  // is kept in a flop, and the one with the doorbell value runs beside the
+  // queue ID compare, so a doorbell passes two compares and a 2:1 mux.
   wire cq_db_hit_c2 = regs_db_cq_wr && (regs_db_wr_qid == cq_cqid_c2);
   wire [QPTR_W-1:0] cq_live_head_c2 = cq_db_hit_c2 ? regs_db_wr_value : cq_head_c2;
-  wire cq_full_c2 = (cq_tail_next_c2 == cq_live_head_c2);
+  wire cq_full_db_c2 = (cq_tail_next_c2 == regs_db_wr_value);
+  wire cq_full_c2 = cq_db_hit_c2 ? cq_full_db_c2 : cq_full_head_c2;
   wire cq_held_c2 = |(cq_hold_busy & q_onehot(cq_qidx_c2));
   wire cq_park_c2 = cq_valid_c2 && !ctl_discard && (cq_full_c2 || (!cq_replay_c2 && cq_held_c2));
   wire cq_post_c2 = cq_valid_c2 && !ctl_discard && !cq_park_c2 && cq_free_c3;
@@ -255,10 +271,35 @@ module nd_cq (
   wire cq_drop_c2 = cq_valid_c2 && ctl_discard && !cq_bvalid;
   wire cq_leave_c2 = cq_park_c2 || cq_post_c2 || cq_drop_c2;
 
-  // CQE address: base is page aligned, so only the bits above the page add
-  wire [ADDR_W-PAGE_SHIFT-1:0] cq_addr_page_c2 = cq_base_c2[ADDR_W-1:PAGE_SHIFT] +
-      {{(ADDR_W - PAGE_SHIFT - (QPTR_W - SLOT_LO_W)) {1'b0}}, cq_tail_c2[QPTR_W-1:SLOT_LO_W]};
-  wire [ADDR_W-1:0] cq_addr_c2 = {cq_addr_page_c2, cq_tail_c2[SLOT_LO_W-1:0], {CQE_SHIFT{1'b0}}};
+  // CQE address: base is page aligned, so only the bits above the page add.
+  // The slot page adds into the 8 bits above the page. Its carry goes into
+  // the upper base in groups of 11 bits, each group entered only if the
+  // groups below are all ones, which C1 registers, so no carry ripples
+  // through all 44 upper bits.
+  wire [SLOT_HI_W:0] cq_addr_lo_c2 = {1'b0, cq_base_c2[BASE_HI_LSB-1:PAGE_SHIFT]} +
+      {1'b0, cq_tail_c2[QPTR_W-1:SLOT_LO_W]};
+  wire [BASE_GROUPS*BASE_GRP_W-1:0] cq_base_hi_c2 = {
+    {(BASE_GROUPS * BASE_GRP_W - BASE_HI_W) {1'b0}}, cq_base_c2[ADDR_W-1:BASE_HI_LSB]
+  };
+  reg [BASE_GROUPS*BASE_GRP_W-1:0] cq_addr_hi_c2;
+  reg cq_addr_carry_c2;
+  integer group;
+
+  always @(*) begin
+    cq_addr_carry_c2 = cq_addr_lo_c2[SLOT_HI_W];
+    for (group = 0; group < BASE_GROUPS; group = group + 1) begin
+      cq_addr_hi_c2[group*BASE_GRP_W+:BASE_GRP_W] = cq_base_hi_c2[group*BASE_GRP_W+:BASE_GRP_W] +
+          {{(BASE_GRP_W - 1) {1'b0}}, cq_addr_carry_c2};
+      cq_addr_carry_c2 = cq_addr_carry_c2 && cq_base_ones_c2[group];
+    end
+  end
+
+  wire [ADDR_W-1:0] cq_addr_c2 = {
+    cq_addr_hi_c2[BASE_HI_W-1:0],
+    cq_addr_lo_c2[SLOT_HI_W-1:0],
+    cq_tail_c2[SLOT_LO_W-1:0],
+    {CQE_SHIFT{1'b0}}
+  };
 
   reg [CQE_W-1:0] cq_cqe_c2;
   always @(*) begin
@@ -273,14 +314,22 @@ module nd_cq (
   end
 
   // C1 context: the read port answers on the first cycle, and we follow head
-  // doorbells and our own tail writes after that
+  // doorbells and our own tail writes after that. The tail write leaves a
+  // cycle after its post, so the answer misses the write leaving in the first
+  // cycle and we apply it here.
   wire cq_db_hit_c1 = regs_db_cq_wr && (regs_db_wr_qid == cq_cqid_c1);
   wire cq_tail_hit_c1 = cq_post_c2 && (cq_cqid_c2 == cq_cqid_c1);
+  wire cq_tail_wr_hit_c1 = cq_tail_wr_valid && (cq_tail_wr_cqid == cq_cqid_c1);
+  wire [QPTR_W-1:0] cq_tail_ctx_c1 = cq_tail_wr_hit_c1 ? cq_tail_wr_tail : qctx_cq_tail;
+  wire cq_phase_ctx_c1 = cq_tail_wr_hit_c1 ? cq_tail_wr_phase : qctx_cq_phase;
   wire [ADDR_W-1:0] cq_base_eff_c1 = cq_first_c1 ? qctx_cq_base : cq_base_c1;
+  wire [BASE_GROUPS*BASE_GRP_W-1:0] cq_base_hi_c1 = {
+    {(BASE_GROUPS * BASE_GRP_W - BASE_HI_W) {1'b0}}, cq_base_eff_c1[ADDR_W-1:BASE_HI_LSB]
+  };
   wire [QPTR_W-1:0] cq_size_eff_c1 = cq_first_c1 ? qctx_cq_size : cq_size_c1;
   wire [QPTR_W-1:0] cq_head_read_c1 = cq_first_c1 ? qctx_cq_head : cq_head_c1;
-  wire [QPTR_W-1:0] cq_tail_read_c1 = cq_first_c1 ? qctx_cq_tail : cq_tail_c1;
-  wire cq_phase_read_c1 = cq_first_c1 ? qctx_cq_phase : cq_phase_c1;
+  wire [QPTR_W-1:0] cq_tail_read_c1 = cq_first_c1 ? cq_tail_ctx_c1 : cq_tail_c1;
+  wire cq_phase_read_c1 = cq_first_c1 ? cq_phase_ctx_c1 : cq_phase_c1;
   wire [VEC_W-1:0] cq_vec_eff_c1 = cq_first_c1 ? qctx_cq_vec : cq_vec_c1;
   wire cq_ien_eff_c1 = cq_first_c1 ? qctx_cq_ien : cq_ien_c1;
   wire [QPTR_W-1:0] cq_sqhd_eff_c1 = cq_first_c1 ? qctx_cq_sq_chead : cq_sqhd_c1;
@@ -297,41 +346,67 @@ module nd_cq (
   wire [QPTR_W-1:0] cq_tail_next_c1 = cq_tail_hit_c1 ? cq_succ_byp_c1 : cq_succ_read_c1;
   wire cq_phase_next_c1 = cq_tail_hit_c1 ? (cq_phase_next_c2 ^ cq_wrap_byp_c1) :
       (cq_phase_read_c1 ^ cq_wrap_read_c1);
+  wire cq_full_read_c1 = (cq_succ_read_c1 == cq_head_eff_c1);
+  wire cq_full_byp_c1 = (cq_succ_byp_c1 == cq_head_eff_c1);
 
   wire cq_leave_c1 = cq_valid_c1 && (!cq_valid_c2 || cq_leave_c2);
   wire cq_leave_c0 = cq_valid_c0 && (!cq_valid_c1 || cq_leave_c1);
-  assign tags_rec_ready = !cq_valid_c0 || cq_leave_c0;
-  wire cq_accept = tags_rec_valid && tags_rec_ready;
+
+  // Ready comes from the skid flop alone, so no path runs from the C2
+  // decision to nd_tags. A record goes straight into a free C0 and waits in
+  // the skid only while C0 stalls.
+  assign tags_rec_ready = !cq_skid_valid;
+  wire cq_accept = tags_rec_valid && !cq_skid_valid;
+  wire cq_load_c0 = !cq_valid_c0 || cq_leave_c0;
+  wire cq_offer_c0 = cq_skid_valid || tags_rec_valid;
 
   // The context read goes out every cycle that C0 holds a record. Only the
   // answer to the cycle in which the record moves into C1 is used.
-  assign cq_ctx_rd_valid  = cq_valid_c0;
-  assign cq_ctx_rd_cqid   = cq_cqid_c0;
-  assign cq_ctx_rd_sqid   = cq_sqid_c0;
+  assign cq_ctx_rd_valid = cq_valid_c0;
+  assign cq_ctx_rd_cqid  = cq_cqid_c0;
+  assign cq_ctx_rd_sqid  = cq_sqid_c0;
 
-  assign cq_tail_wr_valid = cq_post_c2;
-  assign cq_tail_wr_cqid  = cq_cqid_c2;
-  assign cq_tail_wr_tail  = cq_tail_next_c2;
-  assign cq_tail_wr_phase = cq_phase_next_c2;
+  // tail write to nd_qctx, a cycle after the post
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_tail_wr_valid <= 1'b0;
+      cq_tail_wr_cqid  <= {QID_W{1'b0}};
+      cq_tail_wr_tail  <= {QPTR_W{1'b0}};
+      cq_tail_wr_phase <= 1'b0;
+    end else begin
+      cq_tail_wr_valid <= cq_post_c2 && !ctl_clear;
+      if (cq_post_c2) begin
+        cq_tail_wr_cqid  <= cq_cqid_c2;
+        cq_tail_wr_tail  <= cq_tail_next_c2;
+        cq_tail_wr_phase <= cq_phase_next_c2;
+      end
+    end
+  end
 
   // pipeline registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cq_valid_c0 <= 1'b0;
-      cq_valid_c1 <= 1'b0;
-      cq_valid_c2 <= 1'b0;
-      cq_valid_c3 <= 1'b0;
-      cq_first_c1 <= 1'b0;
+      cq_skid_valid <= 1'b0;
+      cq_valid_c0   <= 1'b0;
+      cq_valid_c1   <= 1'b0;
+      cq_valid_c2   <= 1'b0;
+      cq_valid_c3   <= 1'b0;
+      cq_first_c1   <= 1'b0;
     end else if (ctl_clear) begin
-      cq_valid_c0 <= 1'b0;
-      cq_valid_c1 <= 1'b0;
-      cq_valid_c2 <= 1'b0;
-      cq_valid_c3 <= 1'b0;
+      cq_skid_valid <= 1'b0;
+      cq_valid_c0   <= 1'b0;
+      cq_valid_c1   <= 1'b0;
+      cq_valid_c2   <= 1'b0;
+      cq_valid_c3   <= 1'b0;
     end else begin
-      if (cq_accept) begin
-        cq_valid_c0 <= 1'b1;
-      end else if (cq_leave_c0) begin
-        cq_valid_c0 <= 1'b0;
+      if (cq_skid_valid) begin
+        cq_skid_valid <= !cq_load_c0;
+      end else begin
+        cq_skid_valid <= cq_accept && !cq_load_c0;
+      end
+
+      if (cq_load_c0) begin
+        cq_valid_c0 <= cq_offer_c0;
       end
 
       if (cq_leave_c0) begin
@@ -359,41 +434,55 @@ module nd_cq (
   end
 
   // pipeline data, not reset
+  wire [REC_W-1:0] cq_rec_in = {
+    tags_rec_dw1,
+    tags_rec_dw0,
+    tags_rec_status,
+    tags_rec_cid,
+    tags_rec_cqid,
+    tags_rec_sqid,
+    tags_rec_tag
+  };
+
   always @(posedge clk) begin
     if (cq_accept) begin
-      cq_replay_c0 <= tags_rec_replay;
-      cq_rec_c0 <= {
-        tags_rec_dw1,
-        tags_rec_dw0,
-        tags_rec_status,
-        tags_rec_cid,
-        tags_rec_cqid,
-        tags_rec_sqid,
-        tags_rec_tag
-      };
+      cq_skid_replay <= tags_rec_replay;
+      cq_skid_rec <= cq_rec_in;
+    end
+
+    if (cq_load_c0 && cq_offer_c0) begin
+      cq_replay_c0 <= cq_skid_valid ? cq_skid_replay : tags_rec_replay;
+      cq_rec_c0 <= cq_skid_valid ? cq_skid_rec : cq_rec_in;
     end
 
     if (cq_leave_c0) begin
       cq_replay_c1 <= cq_replay_c0;
       cq_rec_c1 <= cq_rec_c0;
-    end else if (cq_valid_c1) begin
-      cq_base_c1  <= cq_base_eff_c1;
-      cq_size_c1  <= cq_size_eff_c1;
-      cq_head_c1  <= cq_head_eff_c1;
-      cq_tail_c1  <= cq_tail_eff_c1;
-      cq_phase_c1 <= cq_phase_eff_c1;
-      cq_vec_c1   <= cq_vec_eff_c1;
-      cq_ien_c1   <= cq_ien_eff_c1;
-      cq_sqhd_c1  <= cq_sqhd_eff_c1;
     end
+
+    // The held context loads every cycle. A record that enters C1 takes the
+    // read port's answer in its first cycle, so nothing reads these flops
+    // then, and the stall chain does not have to reach them.
+    cq_base_c1  <= cq_base_eff_c1;
+    cq_size_c1  <= cq_size_eff_c1;
+    cq_head_c1  <= cq_head_eff_c1;
+    cq_tail_c1  <= cq_tail_eff_c1;
+    cq_phase_c1 <= cq_phase_eff_c1;
+    cq_vec_c1   <= cq_vec_eff_c1;
+    cq_ien_c1   <= cq_ien_eff_c1;
+    cq_sqhd_c1  <= cq_sqhd_eff_c1;
 
     if (cq_leave_c1) begin
       cq_replay_c2 <= cq_replay_c1;
       cq_rec_c2 <= cq_rec_c1;
       cq_base_c2 <= cq_base_eff_c1;
+      for (group = 0; group < BASE_GROUPS; group = group + 1) begin
+        cq_base_ones_c2[group] <= &cq_base_hi_c1[group*BASE_GRP_W+:BASE_GRP_W];
+      end
       cq_head_c2 <= cq_head_eff_c1;
       cq_tail_c2 <= cq_tail_eff_c1;
       cq_tail_next_c2 <= cq_tail_next_c1;
+      cq_full_head_c2 <= cq_tail_hit_c1 ? cq_full_byp_c1 : cq_full_read_c1;
       cq_phase_c2 <= cq_phase_eff_c1;
       cq_phase_next_c2 <= cq_phase_next_c1;
       cq_vec_c2 <= cq_vec_eff_c1;
@@ -402,6 +491,7 @@ module nd_cq (
     end else if (cq_valid_c2) begin
       // a stalled decision is taken again with the newest head
       cq_head_c2 <= cq_live_head_c2;
+      cq_full_head_c2 <= cq_full_c2;
     end
 
     if (cq_post_c2) begin
@@ -535,6 +625,9 @@ module nd_cq (
 
   always @(*) begin
     cq_stage_busy = {NUM_Q{1'b0}};
+    if (cq_skid_valid) begin
+      cq_stage_busy = cq_stage_busy | q_onehot(cq_qidx_skid);
+    end
     if (cq_valid_c0) begin
       cq_stage_busy = cq_stage_busy | q_onehot(cq_cqid_c0[Q_IDX_W-1:0]);
     end
@@ -547,7 +640,7 @@ module nd_cq (
   end
 
   assign cq_busy = cq_hold_busy | cq_infl_busy | cq_stage_busy;
-  assign cq_idle = !cq_valid_c0 && !cq_valid_c1 && !cq_valid_c2 && !cq_valid_c3 &&
+  assign cq_idle = !cq_skid_valid && !cq_valid_c0 && !cq_valid_c1 && !cq_valid_c2 && !cq_valid_c3 &&
       (cq_out_count == {OUT_CNT_W{1'b0}}) && (cq_wq_count == {WQ_CNT_W{1'b0}}) && cq_hold_idle;
 
 endmodule
