@@ -377,7 +377,7 @@ Completion engine
 -----------------
 
 nd_cq runs the records of nd_tags, which sends replays ahead of fresh records,
-through four stages.
+through four stages behind a skid buffer of one record.
 
 ===== ======================================================================
 Stage Work
@@ -395,25 +395,75 @@ C3    present the CQE write address, and push the beat into a W queue and
       the entry into the outstanding FIFO
 ===== ======================================================================
 
-A stalled C2 decision is taken again every cycle with the newest head. Both
-successors of the tail are formed in C1, so back-to-back records to one CQ
-take consecutive slots. The CQE address adds the slot into bit 12 and up only,
-because the base is page aligned. The outstanding FIFO holds 64 CQE writes. On
-each B response the tag is freed, and with IEN set and an OKAY response the
-vector goes to nd_irq one cycle later. An error response sets CSTS.CFS and
-posts EV_CQE_WR_ERR instead.
+``tags_rec_ready`` is the inverted valid bit of the skid buffer, so the C2
+decision never reaches nd_tags in the cycle it is made. A record offered while
+C0 is free or leaving goes straight into C0 and costs no cycle. A record
+offered while C0 stalls is taken into the skid buffer and moves into C0 when
+C0 leaves, and ready is low for the cycle it waits there. The stages still
+take one record a cycle, and a stall leaves one empty input cycle behind it.
+
+A stalled C2 decision is taken again every cycle with the newest head. C2
+keeps the compare of tail + 1 with its registered head in a flop and compares
+tail + 1 with the doorbell value beside the queue ID compare, so a doorbell
+reaches the decision through two compares and a 2:1 mux. Both successors of
+the tail are formed in C1, so back-to-back records to one CQ take consecutive
+slots. The CQE address adds the slot into bit 12 and up only, because the base
+is page aligned. C2 adds the 8 slot bits into bits 19 to 12, and their carry
+enters each 11-bit group of the base above bit 20 only if the groups below it
+are all ones. C1 registers those all-ones flags, so no carry ripples through
+all 44 upper bits.
+
+The held context of C1 loads every cycle, because a record that enters C1
+takes the read port's answer in its first cycle and nothing reads the flops
+then. Only the record, the valid bits and the C2 stage wait for the stall
+decision.
+
+The tail write to nd_qctx is registered and leaves one cycle after the post.
+A record that enters C1 in that cycle gets a context read that misses the
+write, so C1 applies it. The CQE address still leaves C3 in the cycle after
+the post. A head doorbell check in nd_regs sees the new tail in the same
+cycle as that address, which only keeps it conservative, because the host
+cannot see the CQE before its write. The skid buffer and the registered tail
+write cost the CQE no cycle, and the last data response is followed by the
+CQE address 7 cycles later when idle (``make top-latency``) and at most 8
+under 512-byte reads (``make top-tput_rd512``).
+
+The outstanding FIFO holds 64 CQE writes. On each B response the tag is freed,
+and with IEN set and an OKAY response the vector goes to nd_irq one cycle
+later. An error response sets CSTS.CFS and posts EV_CQE_WR_ERR instead.
 
 A parked tag joins its CQ's holding list. Head, tail and count of each list
-are flops and the links sit in a RAM of NUM_TAGS entries, so the lists hold
-every tag and never back-pressure the join. A CQ is marked for draining when a
-head doorbell commits on it while it has parked tags or a replay in flight,
-and when a fresh record parks although the live head leaves room. The drain
-engine picks a marked CQ round robin, takes its list head and asks nd_tags to
-replay that tag. It keeps one replay in flight per CQ, from the request until
-the record leaves C2, and the pick skips the CQ popped that cycle, whose new
-list head arrives from the link RAM a cycle later. A replay that still finds
-the CQ full goes back on the front of its list. The rules and the cases they
-cover are in :doc:`protocol`.
+are flops, with a flop beside each count that tells a list that is not empty,
+and the links sit in a RAM of NUM_TAGS entries, so the lists hold every tag
+and never back-pressure the join. A CQ is marked for draining when a head
+doorbell commits on it while it has parked tags or a replay in flight, and
+when a fresh record parks although the live head leaves room. A replay that
+still finds the CQ full goes back on the front of its list. The rules and the
+cases they cover are in :doc:`protocol`.
+
+The drain engine picks a marked CQ round robin and asks nd_tags to replay its
+list head, with one replay in flight per CQ, from the request until the record
+leaves C2. It runs in two registered steps:
+
+======= ================================================================
+Step    Work
+======= ================================================================
+pick    find the next marked CQ above the round-robin mask and register
+        it one-hot, along with the new mask
+request read the picked CQ's list head into the request register that
+        drives ``cq_rpl_valid`` and ``cq_rpl_tag``
+======= ================================================================
+
+The pick loads only while the pick or the request register is empty, which
+is known from flops, so ``cq_rpl_ready`` never reaches the 129-way search.
+The search leaves out the CQs held in both registers, and a picked CQ stays
+eligible until it is popped, because only a pop or a replay of that CQ
+changes its list or its mark. A popped CQ's new list head arrives from the
+link RAM a cycle later, while the CQ already has its replay in flight. The
+discard that drains every list at a controller reset reaches the pick a
+cycle late. The request costs one cycle more than a search straight into the
+request register, and with nd_tags ready every cycle the drain issues two
+requests in three cycles.
 
 Interrupts
 ----------
@@ -424,17 +474,46 @@ coalescing disabled fire on every CQE. The timers are swept from a 100 us
 prescaler, one vector per cycle. The configuration survives a controller
 reset.
 
-When an unmasked vector fires and the message queue has room, nd_irq reads its
-MSI-X table entry in the same cycle, addressed from the vector that nd_cq
-registered. The answer goes into a 4-entry message queue whose room was taken
-when the read went out. The message AW leaves from that queue, and its single
-beat waits apart in a W queue. A fire that cannot be served at once, or any
-fire on a masked vector, sets the vector's pending bit, and events of a vector
-that wait for the same message merge into it. Pending bits of unmasked vectors
-are scanned lowest vector first and served one per cycle when the table port
-is free. The PBA shows the pending bits of masked vectors. A 64-entry tracker
-keeps the vector of every message until its B response, and an error response
-sets CSTS.CFS and posts EV_MSIX_WR_ERR.
+The vector that nd_cq sends with a CQE response is registered first, together
+with its one-hot decode, and the next cycle decides the fire from that
+register. When an unmasked vector fires and the message queue has room, nd_irq
+reads its MSI-X table entry in that decision cycle. The answer arrives a cycle
+later and is the head message at once if the 4-entry message queue is empty,
+so its address goes to the write multiplexer in the cycle of the answer.
+Otherwise it goes into the queue, whose room was taken when the read went out.
+The message address leaves from the head, and its single beat waits apart in
+a W queue. The event register costs one cycle and the fall-through of the empty queue
+wins it back, so an idle CQE response is followed by the MSI-X address on the
+host port 4 cycles later (``make top-latency`` measures 4):
+
+===================================================== ======
+Step                                                  Cycles
+===================================================== ======
+nd_cq registers the vector                            1
+nd_irq registers the event                            1
+fire decision and table read                          1
+write multiplexer register (the answer is AW valid)   1
+===================================================== ======
+
+A message that waits behind others in the queue gains nothing from the
+fall-through, so under bursts of CQE responses faster than one every two
+cycles the event register adds its cycle to the wait, which gives the bound
+of 2n + 9 cycles for n vectors in :doc:`interface`. The full burst of
+``make unit-irq`` sees 2n + 7 at the AW port of nd_irq.
+
+A fire that cannot be served at once, or any fire on a masked vector, sets the
+vector's pending bit, and events of a vector that wait for the same message
+merge into it. Pending unmasked vectors are served round robin, one per cycle
+when the table port is free. The scan works on a flop vector of the pending
+bits masked with the masks of the cycle before, so a mask change reaches the
+129-way pick only a cycle late. In the cycle that a mask rises on any vector
+of that flop vector the scan serves nothing, so no vector is read while it is
+masked. Every queued message carries its vector one-hot, and the mask check
+as its address leaves is one AND-OR over the masks. The PBA shows the pending
+bits of masked vectors. A 64-entry tracker keeps the vector of every message
+until its B response. The vector enters the tracker a cycle after the address
+handshake, which the response cannot overtake, and an error response sets
+CSTS.CFS and posts EV_MSIX_WR_ERR.
 
 Control
 -------
