@@ -345,7 +345,7 @@ Traffic                                                 Bound (cycles)
 idle                                                    4
 CQE responses of distinct vectors at most one per two   6
 cycles
-faster bursts over n distinct vectors                   2n + 8
+faster bursts over n distinct vectors                   2n + 9
 ======================================================= ==================
 
 The vector's mask is checked in the cycle the message enters the host write
