@@ -195,7 +195,7 @@ module nd_rdma (
   reg rq_fw_q;
   reg [FWB_ADDR_W-1:0] rq_off_q;
   reg [SEQ_W-1:0] rq_seq_q;
-  reg [LEN_W-1:0] rq_resv_q;
+  reg [LEN_W-1:0] rq_left_q;
   reg rq_end_q;
   reg rq_wait_q;
   reg req_valid_q;
@@ -206,16 +206,17 @@ module nd_rdma (
 
   // A stopped job asks for nothing more. It still ends with one empty final
   // entry, which the issue stage drops or turns into the early end.
-  wire [LEN_W-1:0] rq_left = rq_len_q - rq_resv_q;
   wire rq_busy = req_valid_q || rq_wait_q;
   wire rq_stop = tags_abort_vec[rq_tag_q] || (ar_stop_q && (ar_stop_seq_q == rq_seq_q));
-  wire rq_issue = rq_valid_q && !rq_busy && !rq_end_q && !rq_stop && (rq_left != {LEN_W{1'b0}});
+  wire rq_issue = rq_valid_q && !rq_busy && !rq_end_q && !rq_stop && (rq_left_q != {LEN_W{1'b0}});
   wire rq_done = rq_valid_q && !rq_busy && rq_end_q;
-  wire [SEG_W-1:0] rq_max = (rq_left > SEG_MAX) ? SEG_MAX[SEG_W-1:0] : rq_left[SEG_W-1:0];
+  wire [SEG_W-1:0] rq_max = (rq_left_q > SEG_MAX) ? SEG_MAX[SEG_W-1:0] : rq_left_q[SEG_W-1:0];
   wire rsp_take = rdma_seg_rsp_valid && seg_in_ready && rq_wait_q;
-  wire [LEN_W-1:0] rsp_resv = rq_resv_q - {{(LEN_W - SEG_W) {1'b0}}, req_max_q} +
-      {{(LEN_W - SEG_W) {1'b0}}, rdma_seg_rsp_len};
-  wire rsp_final = rdma_seg_rsp_last || (rsp_resv == rq_len_q);
+
+  // The bytes left are kept rather than the bytes asked for, so that the
+  // returned length only meets one subtract and one compare on its way in.
+  wire [LEN_W-1:0] rsp_len = {{(LEN_W - SEG_W) {1'b0}}, rdma_seg_rsp_len};
+  wire rsp_final = rdma_seg_rsp_last || (rsp_len == rq_left_q);
   wire rq_marker = rq_valid_q && !rq_busy && !rq_end_q && (rq_stop || (rq_len_q == {LEN_W{1'b0}}));
 
   assign job_pop = job_valid && !rq_valid_q;
@@ -224,7 +225,7 @@ module nd_rdma (
     if (!rst_n) begin
       rq_valid_q  <= 1'b0;
       rq_seq_q    <= {SEQ_W{1'b0}};
-      rq_resv_q   <= {LEN_W{1'b0}};
+      rq_left_q   <= {LEN_W{1'b0}};
       rq_end_q    <= 1'b0;
       rq_wait_q   <= 1'b0;
       req_valid_q <= 1'b0;
@@ -233,20 +234,19 @@ module nd_rdma (
       if (job_pop) begin
         rq_valid_q <= 1'b1;
         rq_seq_q   <= rq_seq_q + 1'b1;
-        rq_resv_q  <= {LEN_W{1'b0}};
+        rq_left_q  <= job_data[FWB_ADDR_W+1+:LEN_W];
         rq_end_q   <= 1'b0;
       end else if (rq_marker && seg_in_ready) begin
         rq_end_q <= 1'b1;
       end else if (rq_issue) begin
         req_valid_q <= 1'b1;
         req_max_q   <= rq_max;
-        rq_resv_q   <= rq_resv_q + {{(LEN_W - SEG_W) {1'b0}}, rq_max};
       end else if (req_valid_q && rdma_seg_req_ready) begin
         req_valid_q <= 1'b0;
         rq_wait_q   <= 1'b1;
       end else if (rsp_take) begin
         rq_wait_q <= 1'b0;
-        rq_resv_q <= rsp_resv;
+        rq_left_q <= rq_left_q - rsp_len;
         rq_end_q  <= rsp_final;
       end else if (rq_done) begin
         rq_valid_q <= 1'b0;
