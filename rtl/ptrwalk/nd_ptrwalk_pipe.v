@@ -119,7 +119,7 @@ module nd_ptrwalk_pipe (
   reg [OP_W-1:0] type_w3;
   reg [TAG_W-1:0] tag_w3;
   reg port_w3;
-  reg [SEG_W-1:0] max_w3;
+  reg [SEG_W-1:0] lim_w3;
   reg slot_w3;
   reg [WS_W-1:0] st_w3;
   reg [KIND_W-1:0] kind_w3;
@@ -151,6 +151,8 @@ module nd_ptrwalk_pipe (
   reg [FST_W-1:0] cand_fstate_w4;
   reg [HALF_W-1:0] cand_fa_lo_w4;
   reg cand_fa_carry_w4;
+  reg [HALF_W-1:0] cur_hi_up_w4;
+  reg [HALF_W-1:0] cand_fa_hi_up_w4;
 
   // per tag and slot: a list fetch is on the bus
   reg [2*NUM_TAGS-1:0] busy_q;
@@ -465,11 +467,16 @@ module nd_ptrwalk_pipe (
     endcase
   end
 
+  // The limits that need no source are compared here, a stage early.
+  wire [LEN_W-1:0] rem_w2 = st_w2[WS_REM_LSB+:LEN_W];
+  wire [SEG_W-1:0] rem_sat_w2 = (rem_w2 >= {{(LEN_W - SEG_W) {1'b0}}, PAGE_BYTES}) ? PAGE_BYTES :
+      rem_w2[SEG_W-1:0];
+
   always @(posedge clk) begin
+    lim_w3        <= (max_w2 < rem_sat_w2) ? max_w2 : rem_sat_w2;
     type_w3       <= type_w2;
     tag_w3        <= tag_w2;
     port_w3       <= port_w2;
-    max_w3        <= max_w2;
     slot_w3       <= slot_w2;
     st_w3         <= nst_w2;
     kind_w3       <= kind_w2;
@@ -482,21 +489,73 @@ module nd_ptrwalk_pipe (
   // ---------------------------------------------------------------------
   // w3: segment length, low halves of the address adds, fetch candidate
 
+  // The segment is the least of the first limit, the source length and the
+  // room to the page end. Every sum and difference below is formed for each
+  // of the three candidates in parallel with the compares, and the pick
+  // selects among them, so no add waits for the segment length.
+  localparam UP_W = HALF_W - PAGE_SHIFT;
+  localparam LEFT_UP_W = SGL_LEN_W - PAGE_SHIFT;
+  localparam REM_UP_W = LEN_W - PAGE_SHIFT;
+
   wire [LEN_W-1:0] rem_w3 = st_w3[WS_REM_LSB+:LEN_W];
-  wire [SEG_W-1:0] rem_sat_w3 = (rem_w3 >= {{(LEN_W - SEG_W) {1'b0}}, PAGE_BYTES}) ? PAGE_BYTES :
-      rem_w3[SEG_W-1:0];
-  wire [SEG_W-1:0] left_sat_w3 = (src_left_w3 >= {{(SGL_LEN_W - SEG_W) {1'b0}}, PAGE_BYTES}) ?
-      PAGE_BYTES : src_left_w3[SEG_W-1:0];
-  wire [SEG_W-1:0] room_w3 = PAGE_BYTES - {1'b0, src_addr_w3[PAGE_SHIFT-1:0]};
   wire has_src_w3 = (kind_w3 == KIND_DATA) || (kind_w3 == KIND_BUCKET);
-  wire [SEG_W-1:0] lim_a_w3 = (max_w3 < rem_sat_w3) ? max_w3 : rem_sat_w3;
-  wire [SEG_W-1:0] lim_b_w3 = !has_src_w3 ? PAGE_BYTES :
-      (kind_w3 == KIND_BUCKET || left_sat_w3 < room_w3) ? left_sat_w3 : room_w3;
-  wire [SEG_W-1:0] seg_len_w3 = (lim_a_w3 < lim_b_w3) ? lim_a_w3 : lim_b_w3;
-  wire [LEN_W-1:0] rem_next_w3 = rem_w3 - {{(LEN_W - SEG_W) {1'b0}}, seg_len_w3};
-  wire [HALF_W:0] cur_lo_sum_w3 = {1'b0, src_addr_w3[HALF_W-1:0]} +
-      {{(HALF_W + 1 - SEG_W) {1'b0}}, seg_len_w3};
-  wire [SGL_LEN_W-1:0] left_next_w3 = src_left_w3 - {{(SGL_LEN_W - SEG_W) {1'b0}}, seg_len_w3};
+  wire [PAGE_SHIFT-1:0] off_w3 = src_addr_w3[PAGE_SHIFT-1:0];
+  wire [SEG_W-1:0] room_w3 = PAGE_BYTES - {1'b0, off_w3};
+  wire left_big_w3 = (src_left_w3[SGL_LEN_W-1:PAGE_SHIFT] != {LEFT_UP_W{1'b0}});
+  wire [PAGE_SHIFT-1:0] left_lo_w3 = src_left_w3[PAGE_SHIFT-1:0];
+  wire [SEG_W-1:0] left_sat_w3 = left_big_w3 ? PAGE_BYTES : {1'b0, left_lo_w3};
+  wire [PAGE_SHIFT-1:0] rem_lo_w3 = rem_w3[PAGE_SHIFT-1:0];
+
+  // candidate pick, where a < 4096 - off is a <= ~off
+  wire left_below_room_w3 = !left_big_w3 && (left_lo_w3 <= ~off_w3);
+  wire lim_below_left_w3 = (lim_w3 < left_sat_w3);
+  wire lim_below_room_w3 = !lim_w3[PAGE_SHIFT] && (lim_w3[PAGE_SHIFT-1:0] <= ~off_w3);
+  wire bound_left_w3 = (kind_w3 == KIND_BUCKET) || left_below_room_w3;
+  wire pick_lim_w3 = !has_src_w3 || (bound_left_w3 ? lim_below_left_w3 : lim_below_room_w3);
+  wire pick_left_w3 = !pick_lim_w3 && bound_left_w3;
+  wire [SEG_W-1:0] seg_len_w3 = pick_lim_w3 ? lim_w3 : pick_left_w3 ? left_sat_w3 : room_w3;
+
+  // address low half
+  wire [PAGE_SHIFT:0] addr_lim_w3 = {1'b0, off_w3} + lim_w3;
+  wire [PAGE_SHIFT:0] addr_left_w3 = {1'b0, off_w3} + left_sat_w3;
+  wire [PAGE_SHIFT:0] addr_sum_w3 = pick_lim_w3 ? addr_lim_w3 : pick_left_w3 ? addr_left_w3 :
+      {1'b1, {PAGE_SHIFT{1'b0}}};
+  wire [UP_W:0] addr_up_w3 = {1'b0, src_addr_w3[HALF_W-1:PAGE_SHIFT]} + 1'b1;
+  wire [HALF_W:0] cur_lo_sum_w3 = {
+    addr_sum_w3[PAGE_SHIFT] && addr_up_w3[UP_W],
+    addr_sum_w3[PAGE_SHIFT] ? addr_up_w3[UP_W-1:0] : src_addr_w3[HALF_W-1:PAGE_SHIFT],
+    addr_sum_w3[PAGE_SHIFT-1:0]
+  };
+
+  // source length left
+  wire [LEFT_UP_W-1:0] left_up_w3 = src_left_w3[SGL_LEN_W-1:PAGE_SHIFT];
+  wire [LEFT_UP_W-1:0] left_down_w3 = left_up_w3 - 1'b1;
+  wire [PAGE_SHIFT:0] left_lim_w3 = {1'b0, left_lo_w3} - {1'b0, lim_w3[PAGE_SHIFT-1:0]};
+  wire [PAGE_SHIFT:0] left_room_w3 = {1'b0, left_lo_w3} + {1'b0, off_w3};
+  wire [SGL_LEN_W-1:0] left_next_w3 = pick_lim_w3 ?
+      {(lim_w3[PAGE_SHIFT] || left_lim_w3[PAGE_SHIFT]) ? left_down_w3 : left_up_w3,
+       left_lim_w3[PAGE_SHIFT-1:0]} :
+      pick_left_w3 ? (left_big_w3 ? {left_down_w3, left_lo_w3} : {SGL_LEN_W{1'b0}}) :
+      {left_room_w3[PAGE_SHIFT] ? left_up_w3 : left_down_w3, left_room_w3[PAGE_SHIFT-1:0]};
+  wire left_more_w3 = pick_lim_w3 ? (src_left_w3 != {{(SGL_LEN_W - SEG_W) {1'b0}}, lim_w3}) :
+      pick_left_w3 ? (left_big_w3 && (src_left_w3 != {{(SGL_LEN_W - SEG_W) {1'b0}}, PAGE_BYTES})) :
+      (src_left_w3 != {{(SGL_LEN_W - SEG_W) {1'b0}}, room_w3});
+
+  // transfer length left
+  wire [REM_UP_W-1:0] rem_up_w3 = rem_w3[LEN_W-1:PAGE_SHIFT];
+  wire [REM_UP_W-1:0] rem_down_w3 = rem_up_w3 - 1'b1;
+  wire [PAGE_SHIFT:0] rem_lim_w3 = {1'b0, rem_lo_w3} - {1'b0, lim_w3[PAGE_SHIFT-1:0]};
+  wire [PAGE_SHIFT:0] rem_left_w3 = {1'b0, rem_lo_w3} - {1'b0, left_lo_w3};
+  wire [PAGE_SHIFT:0] rem_room_w3 = {1'b0, rem_lo_w3} + {1'b0, off_w3};
+  wire [LEN_W-1:0] rem_next_w3 = pick_lim_w3 ?
+      {(lim_w3[PAGE_SHIFT] || rem_lim_w3[PAGE_SHIFT]) ? rem_down_w3 : rem_up_w3,
+       rem_lim_w3[PAGE_SHIFT-1:0]} :
+      pick_left_w3 ? (left_big_w3 ? {rem_down_w3, rem_lo_w3} :
+                      {rem_left_w3[PAGE_SHIFT] ? rem_down_w3 : rem_up_w3, rem_left_w3[PAGE_SHIFT-1:0]}) :
+      {rem_room_w3[PAGE_SHIFT] ? rem_up_w3 : rem_down_w3, rem_room_w3[PAGE_SHIFT-1:0]};
+  wire rem_end_w3 = pick_lim_w3 ? (rem_w3 == {{(LEN_W - SEG_W) {1'b0}}, lim_w3}) :
+      pick_left_w3 ? (rem_w3 == {{(LEN_W - SEG_W) {1'b0}}, left_sat_w3}) :
+      (rem_w3 == {{(LEN_W - SEG_W) {1'b0}}, room_w3});
 
   // next list line, with the entries of this walk in it
   wire [HALF_W-1:3] fa_w3 = st_w3[WS_FA_LSB+3+:HALF_W-3];
@@ -508,13 +567,21 @@ module nd_ptrwalk_pipe (
   wire prp_chain_w3 = prp_page_end_w3 && (fl_w3 > {{(SGL_LEN_W - IDX_W - 1) {1'b0}}, prp_room_w3});
   wire [IDX_W:0] prp_count_w3 = prp_chain_w3 ? prp_room_w3 - 1'b1 :
       (fl_w3 < {{(SGL_LEN_W - IDX_W - 1) {1'b0}}, prp_room_w3}) ? fl_w3[IDX_W:0] : prp_room_w3;
-  wire [SGL_LEN_W-1:0] prp_fl_next_w3 = fl_w3 - {{(SGL_LEN_W - IDX_W - 1) {1'b0}}, prp_count_w3};
+  wire [SGL_LEN_W-5:0] fl_up_down_w3 = fl_w3[SGL_LEN_W-1:4] - 1'b1;
+  wire [4:0] prp_fl_lo_w3 = {1'b0, fl_w3[3:0]} - {1'b0, prp_count_w3};
+  wire [SGL_LEN_W-1:0] prp_fl_next_w3 = {
+    prp_fl_lo_w3[4] ? fl_up_down_w3 : fl_w3[SGL_LEN_W-1:4], prp_fl_lo_w3[3:0]
+  };
   wire [1:0] sgl_start_w3 = fa_w3[5:4];
   wire [2:0] sgl_room_w3 = 3'd4 - {1'b0, sgl_start_w3};
   wire [SGL_LEN_W-5:0] sgl_descs_w3 = fl_w3[SGL_LEN_W-1:4];
   wire [2:0] sgl_count_w3 = (sgl_descs_w3 < {{(SGL_LEN_W - 7) {1'b0}}, sgl_room_w3}) ?
       sgl_descs_w3[2:0] : sgl_room_w3;
-  wire [SGL_LEN_W-1:0] sgl_fl_next_w3 = fl_w3 - {{(SGL_LEN_W - 7) {1'b0}}, sgl_count_w3, 4'd0};
+  wire [SGL_LEN_W-8:0] fl_top_down_w3 = fl_w3[SGL_LEN_W-1:7] - 1'b1;
+  wire [3:0] sgl_fl_lo_w3 = {1'b0, fl_w3[6:4]} - {1'b0, sgl_count_w3};
+  wire [SGL_LEN_W-1:0] sgl_fl_next_w3 = {
+    sgl_fl_lo_w3[3] ? fl_top_down_w3 : fl_w3[SGL_LEN_W-1:7], sgl_fl_lo_w3[2:0], fl_w3[3:0]
+  };
   wire sgl_seg_end_w3 = (sgl_descs_w3 <= {{(SGL_LEN_W - 7) {1'b0}}, sgl_room_w3});
   wire [HALF_W-LINE_SHIFT:0] fa_lo_sum_w3 = {1'b0, fa_w3[HALF_W-1:LINE_SHIFT]} + 1'b1;
 
@@ -554,10 +621,12 @@ module nd_ptrwalk_pipe (
     kind_w4          <= kind_w3;
     src_addr_w4      <= src_addr_w3;
     seg_len_w4       <= seg_len_w3;
-    seg_last_w4      <= (rem_next_w3 == {LEN_W{1'b0}});
+    seg_last_w4      <= rem_end_w3;
     cur_lo_w4        <= cur_lo_sum_w3[HALF_W-1:0];
     cur_carry_w4     <= cur_lo_sum_w3[HALF_W];
-    cur_next_w4      <= (src_left_w3 != {{(SGL_LEN_W - SEG_W) {1'b0}}, seg_len_w3});
+    cur_next_w4      <= left_more_w3;
+    cur_hi_up_w4     <= src_addr_w3[ADDR_W-1:HALF_W] + 1'b1;
+    cand_fa_hi_up_w4 <= st_w3[WS_FA_LSB+HALF_W+:HALF_W] + 1'b1;
     abort_w4         <= abort_w3;
     busy_w4          <= busy_bits_w3;
     cand_chain_w4    <= cand_chain_w3;
@@ -588,9 +657,9 @@ module nd_ptrwalk_pipe (
   wire is_fill_w4 = (type_w4 == OP_FILL);
   wire fs_busy_w4 = busy_w4[fs_w4] && !(is_fill_w4 && slot_w4 == fs_w4);
   wire [LINE_ADDR_W-1:0] fa_line_w4 = st_w4[WS_FA_LSB+LINE_SHIFT+:LINE_ADDR_W];
-  wire [HALF_W-1:0] cur_hi_w4 = src_addr_w4[ADDR_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, cur_carry_w4};
-  wire [HALF_W-1:0] cand_fa_hi_w4 = fa_line_w4[LINE_ADDR_W-1:HALF_W-LINE_SHIFT] +
-      {{(HALF_W - 1) {1'b0}}, cand_fa_carry_w4};
+  wire [HALF_W-1:0] cur_hi_w4 = cur_carry_w4 ? cur_hi_up_w4 : src_addr_w4[ADDR_W-1:HALF_W];
+  wire [HALF_W-1:0] cand_fa_hi_w4 = cand_fa_carry_w4 ? cand_fa_hi_up_w4 :
+      fa_line_w4[LINE_ADDR_W-1:HALF_W-LINE_SHIFT];
   wire fetch_w4 = valid_w4 && (st_w4[WS_FSTATE_LSB+:FST_W] == FST_ACTIVE) &&
       (fs_state_w4 == SLS_EMPTY) && !fs_busy_w4 && !abort_w4 &&
       !st_w4[WS_FAIL] && (st_w4[WS_REM_LSB+:LEN_W] != {LEN_W{1'b0}}) && alloc_ready;
