@@ -226,35 +226,24 @@ module nd_wdma_wr (
 
   assign wr_err_vec = wr_err_q;
 
+  // The finish leaves in the retire cycle, straight from the tracker head,
+  // because nd_tags registers it on arrival. The register here only keeps
+  // the unit busy until nd_tags holds it.
   reg fin_valid_q;
-  reg [TAG_W-1:0] fin_tag_q;
-  reg fin_fw_q;
-  reg fin_err_q;
-  reg [SC_W-1:0] fin_sc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fin_valid_q <= 1'b0;
-      fin_tag_q   <= {TAG_W{1'b0}};
-      fin_fw_q    <= 1'b0;
-      fin_err_q   <= 1'b0;
-      fin_sc_q    <= {SC_W{1'b0}};
     end else begin
       fin_valid_q <= trk_retire && trk_last;
-      if (trk_retire && trk_last) begin
-        fin_tag_q <= trk_tag;
-        fin_fw_q  <= trk_fw;
-        fin_err_q <= cmd_wr_err || trk_err;
-        fin_sc_q  <= cmd_wr_err ? SC_DATA_XFER_ERR : (trk_err ? trk_sc : SC_SUCCESS);
-      end
     end
   end
 
-  assign wdma_fin_valid = fin_valid_q;
-  assign wdma_fin_tag = fin_tag_q;
-  assign wdma_fin_fw = fin_fw_q;
-  assign wdma_fin_err = fin_err_q;
-  assign wdma_fin_sc = fin_sc_q;
+  assign wdma_fin_valid = trk_retire && trk_last;
+  assign wdma_fin_tag = trk_tag;
+  assign wdma_fin_fw = trk_fw;
+  assign wdma_fin_err = cmd_wr_err || trk_err;
+  assign wdma_fin_sc = cmd_wr_err ? SC_DATA_XFER_ERR : (trk_err ? trk_sc : SC_SUCCESS);
 
   // beat reader
   wire wr_head_valid;
