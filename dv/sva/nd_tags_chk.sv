@@ -261,17 +261,37 @@ module nd_tags_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) tags_idle |-> in_use == '0)
   else $error("%m: tags_idle with tags in use");
 
-  // per-queue counts, lowered one cycle after the free that releases them
+  // Per-queue counts take each event one cycle after it arrives, and a free
+  // one cycle after tags_free. A registered raise already counts as busy.
   logic free_late;
   logic [7:0] free_late_qid;
+  logic free_later;
+  logic [7:0] free_later_qid;
+  logic inc_late;
+  logic [7:0] inc_late_qid;
+  int inc_late_cnt;
+  logic dec_late;
+  logic [7:0] dec_late_qid;
+  int dec_late_cnt;
   logic [7:0] tag_sqid[NUM_TAGS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_late <= 1'b0;
+      free_late  <= 1'b0;
+      free_later <= 1'b0;
+      inc_late   <= 1'b0;
+      dec_late   <= 1'b0;
     end else begin
       free_late <= cq_free_valid && !ctl_clear;
       free_late_qid <= tag_sqid[cq_free_tag];
+      free_later <= free_late && !ctl_clear;
+      free_later_qid <= free_late_qid;
+      inc_late <= sqfetch_cnt_inc_valid && !ctl_clear;
+      inc_late_qid <= sqfetch_cnt_inc_qid;
+      inc_late_cnt <= sqfetch_cnt_inc_cnt;
+      dec_late <= sqfetch_cnt_dec_valid && !ctl_clear;
+      dec_late_qid <= sqfetch_cnt_dec_qid;
+      dec_late_cnt <= sqfetch_cnt_dec_cnt;
       if (sqfetch_sqe_valid && sqfetch_sqe_ready) tag_sqid[alloc_tag] <= sqfetch_sqe_qid;
     end
   end
@@ -284,13 +304,13 @@ module nd_tags_chk #(
     end else begin
       for (int q = 0; q < NUM_Q; q++) begin
         automatic int next = queue_count[q];
-        if (sqfetch_cnt_inc_valid && sqfetch_cnt_inc_qid == q) next += sqfetch_cnt_inc_cnt;
-        if (sqfetch_cnt_dec_valid && sqfetch_cnt_dec_qid == q) next -= sqfetch_cnt_dec_cnt;
-        if (free_late && free_late_qid == q) next -= 1;
+        if (inc_late && inc_late_qid == q) next += inc_late_cnt;
+        if (dec_late && dec_late_qid == q) next -= dec_late_cnt;
+        if (free_later && free_later_qid == q) next -= 1;
         assert (next >= 0)
         else $error("%m: count of queue %0d below zero", q);
         queue_count[q] <= (next < 0) ? 0 : next;
-        assert (tags_qidle[q] == (queue_count[q] == 0))
+        assert (tags_qidle[q] == (queue_count[q] == 0 && !(inc_late && inc_late_qid == q)))
         else $error("%m: tags_qidle[%0d] is %0b with count %0d", q, tags_qidle[q], queue_count[q]);
       end
       assert (tags_free_valid == free_late)

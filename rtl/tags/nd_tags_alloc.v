@@ -41,8 +41,19 @@ module nd_tags_alloc (
   wire [TAG_W-1:0] tags_alloc_fifo_tag;
   wire tags_alloc_fifo_in_ready;
   wire [FIFO_CNT_W-1:0] tags_alloc_fifo_count;
-  wire tags_alloc_fifo_pop = tags_alloc_dropping ? tags_alloc_fifo_valid :
-      (alloc_take && !tags_alloc_use_fresh);
+  // A recycled tag leaves the FIFO in the cycle after its take, so that the
+  // take stays off the FIFO's count logic. Dispatch never takes in two cycles
+  // in a row, and the head is hidden meanwhile.
+  reg tags_alloc_pop_q;
+  wire tags_alloc_fifo_pop = tags_alloc_dropping ? tags_alloc_fifo_valid : tags_alloc_pop_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_alloc_pop_q <= 1'b0;
+    end else begin
+      tags_alloc_pop_q <= alloc_take && !tags_alloc_use_fresh && !ctl_clear;
+    end
+  end
 
   // fresh tags
   always @(posedge clk or negedge rst_n) begin
@@ -83,7 +94,8 @@ module nd_tags_alloc (
       .count    (tags_alloc_fifo_count)
   );
 
-  assign alloc_avail = tags_alloc_use_fresh || (tags_alloc_fifo_valid && !tags_alloc_dropping);
+  assign alloc_avail = tags_alloc_use_fresh ||
+      (tags_alloc_fifo_valid && !tags_alloc_dropping && !tags_alloc_pop_q);
   assign alloc_tag   = tags_alloc_use_fresh ? tags_alloc_fresh_q[TAG_W-1:0] : tags_alloc_fifo_tag;
 
 endmodule

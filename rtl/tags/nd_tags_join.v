@@ -203,55 +203,154 @@ module nd_tags_join (
   reg tags_rec_first_q;
   reg [TAG_W-1:0] tags_rec_tag_q;
 
+  // Events from other units are registered, their tags already decoded, before
+  // they meet the per-tag vectors. The decode registers load on every cycle and
+  // count only with their valid bit. The controller abort is delayed with them,
+  // so that it still marks exactly the commands whose last event came later.
+  reg tags_ev_abort_all_q;
+  reg tags_ev_be_valid_q;
+  reg [TAG_W-1:0] tags_ev_be_tag_q;
+  reg [STATUS_W-1:0] tags_ev_be_status_q;
+  reg [NUM_TAGS-1:0] tags_ev_be_hot_q;
+  reg tags_ev_post_valid_q;
+  reg [TAG_W-1:0] tags_ev_post_tag_q;
+  reg [31:0] tags_ev_post_dw0_q;
+  reg [31:0] tags_ev_post_dw1_q;
+  reg [STATUS_W-1:0] tags_ev_post_status_q;
+  reg [NUM_TAGS-1:0] tags_ev_post_hot_q;
+  reg tags_ev_xfer_valid_q;
+  reg [TAG_W-1:0] tags_ev_xfer_tag_q;
+  reg tags_ev_xfer_d2h_q;
+  reg tags_ev_rdma_valid_q;
+  reg [TAG_W-1:0] tags_ev_rdma_tag_q;
+  reg tags_ev_rdma_fw_q;
+  reg tags_ev_rdma_err_q;
+  reg [SC_W-1:0] tags_ev_rdma_sc_q;
+  reg [NUM_TAGS-1:0] tags_ev_rdma_hot_q;
+  reg tags_ev_wdma_valid_q;
+  reg [TAG_W-1:0] tags_ev_wdma_tag_q;
+  reg tags_ev_wdma_fw_q;
+  reg tags_ev_wdma_err_q;
+  reg [SC_W-1:0] tags_ev_wdma_sc_q;
+  reg [NUM_TAGS-1:0] tags_ev_wdma_hot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_ev_abort_all_q  <= 1'b0;
+      tags_ev_be_valid_q   <= 1'b0;
+      tags_ev_post_valid_q <= 1'b0;
+      tags_ev_xfer_valid_q <= 1'b0;
+      tags_ev_rdma_valid_q <= 1'b0;
+      tags_ev_wdma_valid_q <= 1'b0;
+    end else if (ctl_clear) begin
+      tags_ev_abort_all_q  <= 1'b0;
+      tags_ev_be_valid_q   <= 1'b0;
+      tags_ev_post_valid_q <= 1'b0;
+      tags_ev_xfer_valid_q <= 1'b0;
+      tags_ev_rdma_valid_q <= 1'b0;
+      tags_ev_wdma_valid_q <= 1'b0;
+    end else begin
+      tags_ev_abort_all_q  <= ctl_abort_all;
+      tags_ev_be_valid_q   <= be_done_valid;
+      tags_ev_post_valid_q <= regs_post_valid && regs_post_ready;
+      tags_ev_xfer_valid_q <= regs_xfer_start_valid;
+      tags_ev_rdma_valid_q <= rdma_fin_valid;
+      tags_ev_wdma_valid_q <= wdma_fin_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    tags_ev_be_tag_q      <= be_done_tag;
+    tags_ev_be_status_q   <= be_done_status;
+    tags_ev_be_hot_q      <= tag_dec(1'b1, be_done_tag);
+    tags_ev_post_tag_q    <= regs_post_tag;
+    tags_ev_post_dw0_q    <= regs_post_dw0;
+    tags_ev_post_dw1_q    <= regs_post_dw1;
+    tags_ev_post_status_q <= regs_post_status;
+    tags_ev_post_hot_q    <= tag_dec(1'b1, regs_post_tag);
+    tags_ev_xfer_tag_q    <= regs_xfer_start_tag;
+    tags_ev_xfer_d2h_q    <= regs_xfer_start_d2h;
+    tags_ev_rdma_tag_q    <= rdma_fin_tag;
+    tags_ev_rdma_fw_q     <= rdma_fin_fw;
+    tags_ev_rdma_err_q    <= rdma_fin_err;
+    tags_ev_rdma_sc_q     <= rdma_fin_sc;
+    tags_ev_rdma_hot_q    <= tag_dec(1'b1, rdma_fin_tag);
+    tags_ev_wdma_tag_q    <= wdma_fin_tag;
+    tags_ev_wdma_fw_q     <= wdma_fin_fw;
+    tags_ev_wdma_err_q    <= wdma_fin_err;
+    tags_ev_wdma_sc_q     <= wdma_fin_sc;
+    tags_ev_wdma_hot_q    <= tag_dec(1'b1, wdma_fin_tag);
+  end
+
   // event strobes
-  wire tags_post_fire = regs_post_valid && regs_post_ready;
+  wire tags_post_fire = tags_ev_post_valid_q;
   wire tags_new_write = new_valid && new_grant;
-  wire tags_rdma_err_write = rdma_fin_valid && rdma_fin_err && !tags_join_err_q[rdma_fin_tag];
-  wire tags_wdma_err_write = wdma_fin_valid && wdma_fin_err && !tags_join_err_q[wdma_fin_tag];
+  wire tags_rdma_err_write = tags_ev_rdma_valid_q && tags_ev_rdma_err_q &&
+      !tags_join_err_q[tags_ev_rdma_tag_q];
+  wire tags_wdma_err_write = tags_ev_wdma_valid_q && tags_ev_wdma_err_q &&
+      !tags_join_err_q[tags_ev_wdma_tag_q];
+
+  wire tags_rdma_hw = tags_ev_rdma_valid_q && !tags_ev_rdma_fw_q;
+  wire tags_rdma_fw = tags_ev_rdma_valid_q && tags_ev_rdma_fw_q;
+  wire tags_wdma_hw = tags_ev_wdma_valid_q && !tags_ev_wdma_fw_q;
+  wire tags_wdma_fw = tags_ev_wdma_valid_q && tags_ev_wdma_fw_q;
 
   wire [NUM_TAGS-1:0] tags_new_dec = tag_dec(tags_new_write, new_tag);
-  wire [NUM_TAGS-1:0] tags_be_dec = tag_dec(be_done_valid, be_done_tag);
-  wire [NUM_TAGS-1:0] tags_post_dec = tag_dec(tags_post_fire, regs_post_tag);
-  wire [NUM_TAGS-1:0] tags_rdma_dec = tag_dec(rdma_fin_valid && !rdma_fin_fw, rdma_fin_tag);
-  wire [NUM_TAGS-1:0] tags_rdma_fw_dec = tag_dec(rdma_fin_valid && rdma_fin_fw, rdma_fin_tag);
-  wire [NUM_TAGS-1:0] tags_wdma_dec = tag_dec(wdma_fin_valid && !wdma_fin_fw, wdma_fin_tag);
-  wire [NUM_TAGS-1:0] tags_wdma_fw_dec = tag_dec(wdma_fin_valid && wdma_fin_fw, wdma_fin_tag);
+  wire [NUM_TAGS-1:0] tags_be_dec = tags_ev_be_hot_q & {NUM_TAGS{tags_ev_be_valid_q}};
+  wire [NUM_TAGS-1:0] tags_post_dec = tags_ev_post_hot_q & {NUM_TAGS{tags_post_fire}};
+  wire [NUM_TAGS-1:0] tags_rdma_dec = tags_ev_rdma_hot_q & {NUM_TAGS{tags_rdma_hw}};
+  wire [NUM_TAGS-1:0] tags_rdma_fw_dec = tags_ev_rdma_hot_q & {NUM_TAGS{tags_rdma_fw}};
+  wire [NUM_TAGS-1:0] tags_wdma_dec = tags_ev_wdma_hot_q & {NUM_TAGS{tags_wdma_hw}};
+  wire [NUM_TAGS-1:0] tags_wdma_fw_dec = tags_ev_wdma_hot_q & {NUM_TAGS{tags_wdma_fw}};
   wire [NUM_TAGS-1:0] tags_xfer_h2d_dec = tag_dec(
-      regs_xfer_start_valid && !regs_xfer_start_d2h, regs_xfer_start_tag
+      tags_ev_xfer_valid_q && !tags_ev_xfer_d2h_q, tags_ev_xfer_tag_q
   );
   wire [NUM_TAGS-1:0] tags_xfer_d2h_dec = tag_dec(
-      regs_xfer_start_valid && regs_xfer_start_d2h, regs_xfer_start_tag
+      tags_ev_xfer_valid_q && tags_ev_xfer_d2h_q, tags_ev_xfer_tag_q
   );
-  wire [NUM_TAGS-1:0] tags_rdma_err_dec = tag_dec(rdma_fin_valid && rdma_fin_err, rdma_fin_tag);
-  wire [NUM_TAGS-1:0] tags_wdma_err_dec = tag_dec(wdma_fin_valid && wdma_fin_err, wdma_fin_tag);
+  wire [NUM_TAGS-1:0] tags_rdma_err_dec = tags_ev_rdma_hot_q &
+      {NUM_TAGS{tags_ev_rdma_valid_q && tags_ev_rdma_err_q}};
+  wire [NUM_TAGS-1:0] tags_wdma_err_dec = tags_ev_wdma_hot_q &
+      {NUM_TAGS{tags_ev_wdma_valid_q && tags_ev_wdma_err_q}};
   wire [NUM_TAGS-1:0] tags_mark_dec = tag_dec(mark_valid, mark_tag);
   wire [NUM_TAGS-1:0] tags_keep = ~tag_dec(free_valid, free_tag);
 
-  // join
-  wire [NUM_TAGS-1:0] tags_wait_be_next = ((tags_join_wait_be_q & ~tags_be_dec) |
-      (tags_new_dec & {NUM_TAGS{new_be}})) & tags_keep;
-  wire [NUM_TAGS-1:0] tags_wait_mover_next = ((tags_join_wait_mover_q & ~tags_rdma_dec &
-      ~tags_wdma_dec) | (tags_new_dec & {NUM_TAGS{new_mover}})) & tags_keep;
-  wire [NUM_TAGS-1:0] tags_wait_post_next = ((tags_join_wait_post_q & ~tags_post_dec) |
-      (tags_new_dec & {NUM_TAGS{new_mb}})) & tags_keep;
-  wire [NUM_TAGS-1:0] tags_xfer_h2d_next = ((tags_join_xfer_h2d_q & ~tags_rdma_fw_dec) |
-      tags_xfer_h2d_dec) & tags_keep;
-  wire [NUM_TAGS-1:0] tags_xfer_d2h_next = ((tags_join_xfer_d2h_q & ~tags_wdma_fw_dec) |
-      tags_xfer_d2h_dec) & tags_keep;
+  // join, with the free mask applied last, to keep it off the finish path
+  wire [NUM_TAGS-1:0] tags_wait_be_left = tags_join_wait_be_q & ~tags_be_dec;
+  wire [NUM_TAGS-1:0] tags_wait_mover_left = tags_join_wait_mover_q & ~tags_rdma_dec &
+      ~tags_wdma_dec;
+  wire [NUM_TAGS-1:0] tags_wait_post_left = tags_join_wait_post_q & ~tags_post_dec;
+  wire [NUM_TAGS-1:0] tags_wait_be_set = tags_wait_be_left | (tags_new_dec & {NUM_TAGS{new_be}});
+  wire [NUM_TAGS-1:0] tags_wait_mover_set = tags_wait_mover_left |
+      (tags_new_dec & {NUM_TAGS{new_mover}});
+  wire [NUM_TAGS-1:0] tags_wait_post_set = tags_wait_post_left |
+      (tags_new_dec & {NUM_TAGS{new_mb}});
+  wire [NUM_TAGS-1:0] tags_xfer_h2d_set = (tags_join_xfer_h2d_q & ~tags_rdma_fw_dec) |
+      tags_xfer_h2d_dec;
+  wire [NUM_TAGS-1:0] tags_xfer_d2h_set = (tags_join_xfer_d2h_q & ~tags_wdma_fw_dec) |
+      tags_xfer_d2h_dec;
+  wire [NUM_TAGS-1:0] tags_wait_be_next = tags_wait_be_set & tags_keep;
+  wire [NUM_TAGS-1:0] tags_wait_mover_next = tags_wait_mover_set & tags_keep;
+  wire [NUM_TAGS-1:0] tags_wait_post_next = tags_wait_post_set & tags_keep;
+  wire [NUM_TAGS-1:0] tags_xfer_h2d_next = tags_xfer_h2d_set & tags_keep;
+  wire [NUM_TAGS-1:0] tags_xfer_d2h_next = tags_xfer_d2h_set & tags_keep;
   wire [NUM_TAGS-1:0] tags_live_next = (tags_join_live_q | tags_new_dec) & tags_keep;
   wire [NUM_TAGS-1:0] tags_waiting = tags_join_wait_be_q | tags_join_wait_mover_q |
       tags_join_wait_post_q | tags_join_xfer_h2d_q | tags_join_xfer_d2h_q;
-  wire [NUM_TAGS-1:0] tags_waiting_next = tags_wait_be_next | tags_wait_mover_next |
-      tags_wait_post_next | tags_xfer_h2d_next | tags_xfer_d2h_next;
   wire [NUM_TAGS-1:0] tags_active = tags_join_live_q & tags_waiting;
-  wire [NUM_TAGS-1:0] tags_finish = tags_active & ~tags_waiting_next & tags_keep;
+  // A new entry always takes a tag that is not live, so its wait bits never
+  // meet an active tag and stay out of the finish.
+  wire [NUM_TAGS-1:0] tags_waiting_left = tags_wait_be_left | tags_wait_mover_left |
+      tags_wait_post_left | tags_xfer_h2d_set | tags_xfer_d2h_set;
+  wire [NUM_TAGS-1:0] tags_finish_set = tags_active & ~tags_waiting_left;
+  wire [NUM_TAGS-1:0] tags_finish = tags_finish_set & tags_keep;
 
   // error and abort marks
   wire [NUM_TAGS-1:0] tags_err_set = (tags_rdma_err_dec | tags_wdma_err_dec) & tags_active & ~tags_join_err_q;
   wire [NUM_TAGS-1:0] tags_err_next = (tags_join_err_q | tags_err_set) & tags_keep;
   wire [NUM_TAGS-1:0] tags_err_wdma_next = ((tags_join_err_q & tags_join_err_wdma_q) |
       (tags_err_set & tags_wdma_err_dec & ~tags_rdma_err_dec)) & tags_keep;
-  wire [NUM_TAGS-1:0] tags_abort_all_set = {NUM_TAGS{ctl_abort_all}} & tags_active;
+  wire [NUM_TAGS-1:0] tags_abort_all_set = {NUM_TAGS{tags_ev_abort_all_q}} & tags_active;
   wire [NUM_TAGS-1:0] tags_abort_scan_set = tags_mark_dec & tags_active;
   wire [NUM_TAGS-1:0] tags_abort_new_set = tags_new_dec & {NUM_TAGS{new_mark}};
   wire [NUM_TAGS-1:0] tags_abort_del_set = tags_abort_all_set |
@@ -263,13 +362,21 @@ module nd_tags_join (
       (~tags_join_abort_q & tags_abort_del_set)) & tags_keep;
 
   // finishing event that can take the read port at once
-  wire tags_finish_be = be_done_valid && tags_finish[be_done_tag];
-  wire tags_finish_rdma = rdma_fin_valid && tags_finish[rdma_fin_tag];
-  wire tags_finish_wdma = wdma_fin_valid && tags_finish[wdma_fin_tag];
-  wire tags_finish_post = tags_post_fire && tags_finish[regs_post_tag];
+  // A tag freed in this cycle is compared by number rather than by its decode.
+  wire tags_free_be = free_valid && (free_tag == tags_ev_be_tag_q);
+  wire tags_free_rdma = free_valid && (free_tag == tags_ev_rdma_tag_q);
+  wire tags_free_wdma = free_valid && (free_tag == tags_ev_wdma_tag_q);
+  wire tags_free_post = free_valid && (free_tag == tags_ev_post_tag_q);
+  wire tags_finish_be = |(tags_finish_set & tags_be_dec) && !tags_free_be;
+  wire tags_finish_rdma = |(tags_finish_set & tags_ev_rdma_hot_q &
+      {NUM_TAGS{tags_ev_rdma_valid_q}}) && !tags_free_rdma;
+  wire tags_finish_wdma = |(tags_finish_set & tags_ev_wdma_hot_q &
+      {NUM_TAGS{tags_ev_wdma_valid_q}}) && !tags_free_wdma;
+  wire tags_finish_post = |(tags_finish_set & tags_post_dec) && !tags_free_post;
   wire tags_fast_found = tags_finish_be || tags_finish_rdma || tags_finish_wdma || tags_finish_post;
-  wire [TAG_W-1:0] tags_fast_tag = tags_finish_be ? be_done_tag :
-      tags_finish_rdma ? rdma_fin_tag : tags_finish_wdma ? wdma_fin_tag : regs_post_tag;
+  wire [TAG_W-1:0] tags_fast_tag = tags_finish_be ? tags_ev_be_tag_q :
+      tags_finish_rdma ? tags_ev_rdma_tag_q : tags_finish_wdma ? tags_ev_wdma_tag_q :
+      tags_ev_post_tag_q;
 
   // The fast tag is cleared from the pending vector through the event decoders,
   // to keep a decoder off the end of the finish path.
@@ -285,13 +392,14 @@ module nd_tags_join (
   nd_tags_pick #(
       .NUM_TAGS(NUM_TAGS)
   ) u_pick (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clr  (ctl_clear),
-      .req  (tags_join_pend_q),
-      .take (tags_pick_take),
-      .found(tags_pick_found),
-      .index(tags_pick_tag)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clr    (ctl_clear),
+      .req    (tags_join_pend_q),
+      .req_new(tags_finish_set),
+      .take   (tags_pick_take),
+      .found  (tags_pick_found),
+      .index  (tags_pick_tag)
   );
 
   // table read arbitration
@@ -359,15 +467,15 @@ module nd_tags_join (
 
   // record tables
   wire tags_ra_wr_en = tags_rdma_err_write || tags_new_write;
-  wire [RA_W-1:0] tags_ra_wr_data = {rdma_fin_sc, new_mb, new_cid, new_cqid, new_sqid};
+  wire [RA_W-1:0] tags_ra_wr_data = {tags_ev_rdma_sc_q, new_mb, new_cid, new_cqid, new_sqid};
   wire [RA_W-1:0] tags_ra_wr_mask = tags_rdma_err_write ? RA_SC_MASK : RA_STATIC_MASK;
-  wire [TAG_W-1:0] tags_ra_wr_addr = tags_rdma_err_write ? rdma_fin_tag : new_tag;
+  wire [TAG_W-1:0] tags_ra_wr_addr = tags_rdma_err_write ? tags_ev_rdma_tag_q : new_tag;
   wire [RA_W-1:0] tags_ra_rd_data;
-  wire tags_rb_wr_en = be_done_valid || tags_post_fire;
-  wire [RB_W-1:0] tags_rb_wr_data = be_done_valid ? {64'd0, be_done_status} :
-      {regs_post_dw1, regs_post_dw0, regs_post_status};
-  wire [RB_W-1:0] tags_rb_wr_mask = be_done_valid ? RB_STATUS_MASK : {RB_W{1'b1}};
-  wire [TAG_W-1:0] tags_rb_wr_addr = be_done_valid ? be_done_tag : regs_post_tag;
+  wire tags_rb_wr_en = tags_ev_be_valid_q || tags_post_fire;
+  wire [RB_W-1:0] tags_rb_wr_data = tags_ev_be_valid_q ? {64'd0, tags_ev_be_status_q} :
+      {tags_ev_post_dw1_q, tags_ev_post_dw0_q, tags_ev_post_status_q};
+  wire [RB_W-1:0] tags_rb_wr_mask = tags_ev_be_valid_q ? RB_STATUS_MASK : {RB_W{1'b1}};
+  wire [TAG_W-1:0] tags_rb_wr_addr = tags_ev_be_valid_q ? tags_ev_be_tag_q : tags_ev_post_tag_q;
   wire [RB_W-1:0] tags_rb_rd_data;
   wire [SC_W-1:0] tags_rc_rd_data;
 
@@ -408,8 +516,8 @@ module nd_tags_join (
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (tags_wdma_err_write),
-      .wr_addr(wdma_fin_tag),
-      .wr_data(wdma_fin_sc),
+      .wr_addr(tags_ev_wdma_tag_q),
+      .wr_data(tags_ev_wdma_sc_q),
       .wr_mask({SC_W{1'b1}}),
       .rd_en  (tags_read_en),
       .rd_addr(tags_read_tag),
@@ -453,7 +561,7 @@ module nd_tags_join (
   wire [STATUS_W-1:0] tags_rec_final_status = tags_rec_err ? tags_rec_err_status :
       tags_rec_abort ? tags_rec_abort_status : tags_rec_done_status;
 
-  assign new_grant = !(rdma_fin_valid && rdma_fin_err);
+  assign new_grant = !(tags_ev_rdma_valid_q && tags_ev_rdma_err_q);
   assign be_done_ready = rst_n;
   assign regs_post_ready = tags_run_q && !be_done_valid;
   assign cq_rpl_ready = tags_out_free;
@@ -483,6 +591,6 @@ module nd_tags_join (
   assign tags_abort_vec = tags_join_abort_q;
   assign active_vec = tags_active;
   assign live_any = |tags_join_live_q;
-  assign hw_busy = |(tags_join_live_q & ~tags_join_wait_post_q);
+  assign hw_busy = |(tags_join_live_q & ~tags_join_wait_post_q) || tags_post_fire;
 
 endmodule

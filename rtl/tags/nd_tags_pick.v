@@ -1,13 +1,17 @@
 // Round-robin pick of one pending completion record. Tags are taken in groups
 // of 32: a round robin over the groups that hold a request, then the lowest
 // request in the chosen group. A flat find-first over 1,024 bits would not
-// fit one cycle.
+// fit one cycle, so the group is chosen a cycle ahead and registered, and the
+// bit is found in the registered group's live requests. The look-ahead counts
+// the requests that arrive in this cycle and leaves out a group whose last
+// request is taken now.
 
 module nd_tags_pick (
     clk,
     rst_n,
     clr,
     req,
+    req_new,
     take,
     found,
     index
@@ -24,6 +28,7 @@ module nd_tags_pick (
   input wire rst_n;
   input wire clr;
   input wire [NUM_TAGS-1:0] req;
+  input wire [NUM_TAGS-1:0] req_new;
   input wire take;
   output wire found;
   output wire [TAG_W-1:0] index;
@@ -33,29 +38,17 @@ module nd_tags_pick (
       localparam GROUP_W = TAG_W - BIT_W;
 
       reg [GROUP_W-1:0] tags_pick_group_ptr_q;
-      reg [GROUPS-1:0] tags_pick_group_any;
       wire tags_pick_group_found;
       wire [GROUP_W-1:0] tags_pick_group;
-      wire [GROUP-1:0] tags_pick_slice = req[tags_pick_group*GROUP+:GROUP];
+      reg tags_pick_group_found_q;
+      reg [GROUP_W-1:0] tags_pick_group_q;
+      wire [GROUP-1:0] tags_pick_slice = req[tags_pick_group_q*GROUP+:GROUP];
       wire tags_pick_slice_found;
       wire [BIT_W-1:0] tags_pick_bit;
+      reg [GROUPS-1:0] tags_pick_multi;
+      reg [GROUPS-1:0] tags_pick_multi_q;
       integer group_index;
-
-      // groups with a request
-      always @(*) begin
-        for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-          tags_pick_group_any[group_index] = |req[group_index*GROUP+:GROUP];
-        end
-      end
-
-      nd_rr_pick #(
-          .WIDTH(GROUPS)
-      ) u_group (
-          .req  (tags_pick_group_any),
-          .ptr  (tags_pick_group_ptr_q),
-          .found(tags_pick_group_found),
-          .index(tags_pick_group)
-      );
+      integer bit_index;
 
       nd_ffs #(
           .WIDTH(GROUP)
@@ -65,18 +58,93 @@ module nd_tags_pick (
           .index (tags_pick_bit)
       );
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          tags_pick_group_ptr_q <= {GROUP_W{1'b0}};
-        end else if (clr) begin
-          tags_pick_group_ptr_q <= {GROUP_W{1'b0}};
-        end else if (take && tags_pick_group_found) begin
-          tags_pick_group_ptr_q <= tags_pick_group + 1'b1;
+      // Groups that held two or more requests a cycle ago. A group that had
+      // one loses it with a take, so it is left out of the next choice. The
+      // flag can only be too high, which costs one cycle without a pick.
+      reg [GROUP-1:0] tags_pick_next_slice;
+      reg tags_pick_seen;
+      always @(*) begin
+        for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+          tags_pick_next_slice = req[group_index*GROUP+:GROUP] | req_new[group_index*GROUP+:GROUP];
+          tags_pick_seen = 1'b0;
+          tags_pick_multi[group_index] = 1'b0;
+          for (bit_index = 0; bit_index < GROUP; bit_index = bit_index + 1) begin
+            if (tags_pick_next_slice[bit_index]) begin
+              tags_pick_multi[group_index] = tags_pick_multi[group_index] || tags_pick_seen;
+              tags_pick_seen = 1'b1;
+            end
+          end
         end
       end
 
-      assign found = tags_pick_group_found && tags_pick_slice_found;
-      assign index = {tags_pick_group, tags_pick_bit};
+      // The next group is chosen twice, once as if this cycle's pick is taken
+      // (without its group if that was the last request there, and with the
+      // pointer past it) and once as if not, and the take only selects.
+      wire tags_pick_last = found && !tags_pick_multi_q[tags_pick_group_q];
+      wire [GROUP_W-1:0] tags_pick_after = tags_pick_group_q + 1'b1;
+      reg [GROUPS-1:0] tags_pick_any_taken;
+      reg [GROUPS-1:0] tags_pick_any_kept;
+      wire tags_pick_found_taken;
+      wire [GROUP_W-1:0] tags_pick_group_taken;
+      wire tags_pick_found_kept;
+      wire [GROUP_W-1:0] tags_pick_group_kept;
+
+      always @(*) begin
+        for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+          tags_pick_any_kept[group_index] = (|req_new[group_index*GROUP+:GROUP]) ||
+              (|req[group_index*GROUP+:GROUP]);
+          tags_pick_any_taken[group_index] = (|req_new[group_index*GROUP+:GROUP]) ||
+              ((|req[group_index*GROUP+:GROUP]) &&
+               !(tags_pick_last && tags_pick_group_q == group_index[GROUP_W-1:0]));
+        end
+      end
+
+      nd_rr_pick #(
+          .WIDTH(GROUPS)
+      ) u_group_taken (
+          .req  (tags_pick_any_taken),
+          .ptr  (tags_pick_after),
+          .found(tags_pick_found_taken),
+          .index(tags_pick_group_taken)
+      );
+
+      nd_rr_pick #(
+          .WIDTH(GROUPS)
+      ) u_group_kept (
+          .req  (tags_pick_any_kept),
+          .ptr  (tags_pick_group_ptr_q),
+          .found(tags_pick_found_kept),
+          .index(tags_pick_group_kept)
+      );
+
+      wire tags_pick_taken = take && found;
+      wire [GROUP_W-1:0] tags_pick_ptr = tags_pick_taken ? tags_pick_after : tags_pick_group_ptr_q;
+      assign tags_pick_group_found = tags_pick_taken ? tags_pick_found_taken : tags_pick_found_kept;
+      assign tags_pick_group = tags_pick_taken ? tags_pick_group_taken : tags_pick_group_kept;
+
+      // A group that has lost its last request by the next cycle gives no
+      // pick for that cycle.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tags_pick_group_ptr_q   <= {GROUP_W{1'b0}};
+          tags_pick_group_found_q <= 1'b0;
+          tags_pick_group_q       <= {GROUP_W{1'b0}};
+          tags_pick_multi_q       <= {GROUPS{1'b0}};
+        end else if (clr) begin
+          tags_pick_group_ptr_q   <= {GROUP_W{1'b0}};
+          tags_pick_group_found_q <= 1'b0;
+          tags_pick_group_q       <= {GROUP_W{1'b0}};
+          tags_pick_multi_q       <= {GROUPS{1'b0}};
+        end else begin
+          tags_pick_multi_q       <= tags_pick_multi;
+          tags_pick_group_found_q <= tags_pick_group_found;
+          tags_pick_group_q       <= tags_pick_group;
+          tags_pick_group_ptr_q   <= tags_pick_ptr;
+        end
+      end
+
+      assign found = tags_pick_group_found_q && tags_pick_slice_found;
+      assign index = {tags_pick_group_q, tags_pick_bit};
     end else begin : g_flat
       reg [TAG_W-1:0] tags_pick_ptr_q;
 

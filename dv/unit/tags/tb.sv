@@ -328,6 +328,7 @@ module tb;
   int unrecorded = 0;
   int finished_now = 0;
   int last_finished = -1;
+  int fast_wait = -1;
   int fast_expect = -1;
   int fast_checks = 0;
   int queue_count[NUM_Q];
@@ -343,6 +344,9 @@ module tb;
   int fake_dec_qid = -1;
   longint fake_dec_due = 0;
   int fake_dec_cnt = 0;
+  bit dec_late_valid = 1'b0;
+  int dec_late_qid = 0;
+  int dec_late_cnt = 0;
 
   // directed done meeting ctl_abort_all
   int meet_id = -1;
@@ -856,7 +860,7 @@ module tb;
         fast_checks++;
         if (!tags_rec_valid || tags_rec_replay || int'(tags_rec_tag) != cmds[fast_expect].tag)
           fail($sformatf(
-               "record of tag %0d not in the cycle after its last event", cmds[fast_expect].tag));
+               "record of tag %0d not two cycles after its last event", cmds[fast_expect].tag));
         fast_expect = -1;
       end
       if (tags_ev_valid) check_event();
@@ -864,9 +868,12 @@ module tb;
         if (!tags_rec_replay) unrecorded--;
         check_record();
       end
-      // with nothing ahead of it, the record follows the last event at once
-      if (finished_now == 1 && unrecorded == 1 && (!tags_rec_valid || tags_rec_ready) && !cq_rpl_valid)
-        fast_expect = last_finished;
+      // With nothing ahead of it, the record follows the registered last event
+      // at once, so it shows two cycles after the event at the port.
+      if (fast_wait >= 0 && unrecorded == 1 && (!tags_rec_valid || tags_rec_ready) && !cq_rpl_valid)
+        fast_expect = fast_wait;
+      fast_wait = -1;
+      if (finished_now == 1 && unrecorded == 1) fast_wait = last_finished;
       if (cq_rpl_valid && cq_rpl_ready) replay_expect = int'(cq_rpl_tag);
       if (cq_free_valid) begin
         id = tag_cmd[cq_free_tag];
@@ -882,7 +889,11 @@ module tb;
         credits_used--;
       end
       if (sqfetch_cnt_inc_valid) queue_count[sqfetch_cnt_inc_qid] += sqfetch_cnt_inc_cnt;
-      if (sqfetch_cnt_dec_valid) queue_count[sqfetch_cnt_dec_qid] -= sqfetch_cnt_dec_cnt;
+      // a lowered count shows one cycle after its event, a raised one at once
+      if (dec_late_valid) queue_count[dec_late_qid] -= dec_late_cnt;
+      dec_late_valid = sqfetch_cnt_dec_valid;
+      dec_late_qid   = int'(sqfetch_cnt_dec_qid);
+      dec_late_cnt   = int'(sqfetch_cnt_dec_cnt);
 
     end
     drive_next();
