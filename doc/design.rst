@@ -218,7 +218,9 @@ Command table
 
 nd_tags owns the NUM_TAGS tags. Fresh tags are counted out of a counter after
 reset, so no initialization pass is needed, and freed tags come back through a
-RAM FIFO. Dispatch has two stages.
+RAM FIFO. A recycled tag leaves the FIFO in the cycle after dispatch takes it,
+which keeps the take off the FIFO's counters. Dispatch never takes in two
+cycles in a row, and the FIFO head is not offered in that cycle. Dispatch has two stages.
 
 ===== ======================================================================
 Stage Work
@@ -246,14 +248,34 @@ because ``be_done_ready`` is always high.
 
 Flop vectors hold what each tag still waits for: the back end done, the finish
 of its mover, the firmware post, and the finish of each firmware transfer that
-has started on it. The join therefore needs no RAM read. In the cycle the last
-awaited event arrives the table read starts with that tag, and the table
-output register is the completion record. Replay requests of nd_cq take the
-read port first. Tags that finish while the port is taken wait in a pending
-vector and leave in round-robin order, picked in groups of 32 because a flat
-find-first over 1,024 bits would not fit one cycle. The status of the record
-is a transfer error of the walker or a mover, else an abort (07h, or 08h for
-SQ deletion), else the back end or firmware status.
+has started on it. The join therefore needs no RAM read. It runs in two
+stages.
+
+===== ======================================================================
+Stage Work
+===== ======================================================================
+J0    register every event from another unit (back end done, firmware post,
+      transfer start, the finishes of nd_rdma and nd_wdma) with its tag,
+      both as a number and decoded to one bit per tag
+J1    update the vectors and, for a tag whose last awaited event is in J0,
+      start the table read, whose output register is the completion record
+===== ======================================================================
+
+A record therefore shows two cycles after the last event at the port of
+nd_tags. The decode in J0 keeps the 1,024-wide vectors and the finish logic
+behind flops. ``ctl_abort_all`` passes J0 too, so an abort still marks exactly
+the commands whose last event reaches the port after it. A tag freed by
+nd_cq in the J1 cycle of an event is compared by number, so the free mask
+stays off the finish path. Replay requests of nd_cq take the read port first.
+Tags that finish while the port is taken wait in a pending vector and leave in
+round-robin order, picked in groups of 32 because a flat find-first over 1,024
+bits would not fit one cycle. The group is chosen a cycle ahead and
+registered, from the pending vector together with the tags finishing in that
+cycle and without a group whose last pending tag is being taken. The lowest
+pending tag of the registered group is then taken. When the fast path takes
+the only finishing tag of the chosen group, the next cycle gives no pick.
+The status of the record is a transfer error of the walker or a mover, else an
+abort (07h, or 08h for SQ deletion), else the back end or firmware status.
 
 A second copy of each tag's SQID, CID and credit class sits in a queue table.
 Its read port serves tag frees first, which return the credit class to
@@ -263,7 +285,9 @@ target (SQID and CID, or SQID). New entries written while a scan runs, or for
 an SQ being deleted, are matched as they go in. A controller reset marks every
 tag at once. The per-queue count rises by the SQEs of each fetch when it is
 issued, falls by the SQEs of a failed read and by one at every tag free, and
-so covers SQEs still in the fetch buffer.
+so covers SQEs still in the fetch buffer. The count events are registered with
+their queue decoded before the counters add them, and a raise that waits in
+that register already counts as busy in ``tags_qidle``.
 
 Pointer walker
 --------------
@@ -288,11 +312,12 @@ Stage Work
 w0    pick one operation whose tag is not in w1 to w4, read its walk state
 w1    read the line-store word of the entry the walk is at
 w2    decode a load, place an arrived line, or pick the segment kind (data,
-      bucket, error, skip, wait)
+      bucket, error, skip, wait), and limit the request's maximum by the
+      transfer length left
 w3    size the segment, add the low address halves, find the next line to
-      fetch
-w4    add the high halves, start a list fetch, write the state back, answer
-      the port
+      fetch, and form each high half plus one
+w4    pick the high halves, start a list fetch, write the state back,
+      answer the port
 ===== ======================================================================
 
 Fills go first at w0 because they free read IDs, then loads, then the nd_rdma
@@ -303,7 +328,15 @@ then sent again, and one that meets a descriptor to skip is sent again at
 once.
 
 A segment ends at the request's maximum, the end of the transfer, the end of
-the current descriptor or, for data, the end of a 4 KiB page. The first PRP
+the current descriptor or, for data, the end of a 4 KiB page. The first two
+are compared in w2. In w3 the segment is the least of that limit, the source
+length and the room to the page end, and the new address, source length and
+transfer length are formed for each of the three at once, so that the compares
+and the adds run side by side and the pick only selects. A room compare needs
+no subtract, because a length below 4096 minus the page offset is a length at
+most the inverted offset. With the source at 0x1_0000_0F80, 0x2000 bytes left
+in it and 0x3000 in the transfer, the room (0x80) wins and the address becomes
+0x1_0000_1000. The first PRP
 segment starts at the PRP1 offset. PRP2 is the second page for a transfer
 within two pages and a list pointer otherwise. When a list line is the last
 one of its page and more entries remain than the line holds, its last entry
@@ -329,7 +362,9 @@ Host-to-device mover
 nd_rdma serves one job queue, holding the Writes of nd_tags and the firmware
 transfers in the order it accepted them. For the oldest job it asks the walker
 for up to 4 KiB at a time and cuts each segment into reads that stay inside a
-512-byte block. A segment of 0x300 bytes at 0x80170, for example, becomes
+512-byte block. It keeps the bytes of the job not yet answered, so a returned
+length meets one subtract and one compare with that count before its
+register. A segment of 0x300 bytes at 0x80170, for example, becomes
 reads of 5, 16 and 4 beats. Each read takes the next slot of the reorder ring
 and is issued only when one is free, and the slot number is its ARID[5:0].
 Returning beats are written at slot x 16 + beat.
@@ -539,17 +574,18 @@ Path                     Registers
 doorbell handshake to    nd_regs L and C, the work vector in nd_qctx, the
 first SQE AR             two nd_sqarb stages, the F1 and F2 registers of
                          nd_sqfetch, the read multiplexer slice
-last data B to CQE AW    the finish register of nd_wdma, the record register
-                         of nd_tags, C0 to C3 of nd_cq (four), the write
-                         multiplexer slice
+last data B to CQE AW    the J0 event register of nd_tags (nd_wdma presents
+                         the finish in the cycle of the response), the record
+                         register of nd_tags, C0 to C3 of nd_cq (four), the
+                         write multiplexer slice
 CQE B to MSI-X AW        the vector register of nd_cq, the table answer,
                          the message queue, the write multiplexer slice
 ======================== ==================================================
 
 Timing at the slow corner allows about one 32-bit add per stage. SQE and CQE
 addresses add at most 20 bits into bit 12 and up, data read addresses in
-nd_rdma are concatenations, and the walker adds addresses in two 32-bit halves
-over w3 and w4.
+nd_rdma are concatenations, and the walker adds the low 32-bit half of an
+address in w3 and picks the high half, incremented in w3, in w4.
 
 Unit interfaces
 ---------------
@@ -698,7 +734,8 @@ Dispatch, data pointers and movers
 * ``rdma_fin`` and ``wdma_fin`` pulse once per job (per command for
   nd_wdma) when its last byte has been consumed and every host transaction of
   it has finished, with ``fw`` for firmware transfers and ``err``/``sc`` for
-  the first failure.
+  the first failure. ``wdma_fin`` leaves the tracker in the cycle of the B
+  response that retires the command, and nd_tags registers it on arrival.
 * ``regs_fws`` streams firmware-buffer data for a device-to-host transfer into
   nd_wdma as one packet (TID = tag). Bytes past the transfer length in its
   last beat are ignored.
