@@ -96,6 +96,6 @@ module nd_tags_alloc (
 
   assign alloc_avail = tags_alloc_use_fresh ||
       (tags_alloc_fifo_valid && !tags_alloc_dropping && !tags_alloc_pop_q);
-  assign alloc_tag   = tags_alloc_use_fresh ? tags_alloc_fresh_q[TAG_W-1:0] : tags_alloc_fifo_tag;
+  assign alloc_tag = tags_alloc_use_fresh ? tags_alloc_fresh_q[TAG_W-1:0] : tags_alloc_fifo_tag;
 
 endmodule
