@@ -15,8 +15,11 @@ module tb;
 
   // 480 MHz in name only, the figures are counted in cycles
   logic clk = 0;
-  logic rst_n;
-  initial rst_n = 0;
+  logic rst_n = 1'b1;
+
+  // A reset low from time zero has no falling edge, and a synchronizer that
+  // starts from a random 1 would stay released until the first clock edge.
+  initial #0.25 rst_n = 1'b0;
   always #1 clk = ~clk;
   always @(negedge clk) cycle++;
 
