@@ -1,2 +1,10 @@
 # Top-level tests that fail on the design as it stands, one KNOWN_FAIL line
 # each with its reason (see dv/known_issues.rst).
+
+# nd_ptrwalk fails SGL segments at qword addresses that are not 16-byte
+# aligned with 0Eh, where the interface accepts dword aligned addresses
+KNOWN_FAIL += sgl_straddle
+
+# nd_ptrwalk answers 11h for a Segment descriptor in the last segment, where
+# the NVMe base specification gives 0Dh
+KNOWN_FAIL += sgl_last_segment

@@ -127,6 +127,7 @@ package nd_tb_pkg;
     int unsigned len;
     int unsigned offset;  // transfer offset of the first byte
     bit bucket;
+    u64 line;  // list line that holds its entry, all ones for the SQE
   endclass
 
   class nd_cmd;
@@ -306,6 +307,9 @@ package nd_tb_pkg;
   // ---------------------------------------------------------------------
   localparam int PAGE = 4096;
 
+  // list line of the entry being walked, for the segments it adds
+  u64 seg_line = '1;
+
   function automatic void add_seg(nd_cmd c, u64 addr, int unsigned len, int unsigned offset,
                                   bit bucket);
     // split at pages so that the page index finds every byte
@@ -316,6 +320,7 @@ package nd_tb_pkg;
       s.len = (len < room) ? len : room;
       s.offset = offset;
       s.bucket = bucket;
+      s.line = seg_line;
       c.segs.push_back(s);
       addr += s.len;
       offset += s.len;
@@ -334,6 +339,7 @@ package nd_tb_pkg;
     u64 offset = 0;
     u64 first_len;
     u64 list;
+    seg_line = '1;
     if (c.prp1[1:0] != 0) return 8'h13;
     first_len = PAGE - (c.prp1 % PAGE);
     if (first_len > remaining) first_len = remaining;
@@ -360,6 +366,7 @@ package nd_tb_pkg;
         continue;
       end
       if (entry[11:0] != 0) return 8'h13;
+      seg_line = list & ~u64'(63);
       add_seg(c, entry, (remaining < PAGE) ? remaining : PAGE, offset, 0);
       offset += (remaining < PAGE) ? remaining : PAGE;
       remaining -= (remaining < PAGE) ? remaining : PAGE;
@@ -378,6 +385,7 @@ package nd_tb_pkg;
     bit is_write = (c.kind == DATA_WRITE);
     seg_count = 0;
     in_last   = 0;
+    seg_line  = '1;
     forever begin
       bit [3:0] dtype = desc[127:124];
       bit [3:0] subtype = desc[123:120];
@@ -398,7 +406,8 @@ package nd_tb_pkg;
         end
         4'h2, 4'h3: begin
           if (len == 0 || len % 16 != 0) return 8'h0E;
-          if (in_last && seg_count > 0) return 8'h11;
+          // a Last Segment may hold neither kind (Invalid SGL Last Segment Descriptor)
+          if (in_last) return 8'h0D;
           seg_addr  = addr;
           seg_count = len / 16;
           in_last   = (dtype == 4'h3);
@@ -407,7 +416,9 @@ package nd_tb_pkg;
       endcase
       if (seg_count == 0) return 8'h0F;
       note_list_line(c, seg_addr);
+      note_list_line(c, seg_addr + 15);
       desc = {mem_rd64(seg_addr + 8), mem_rd64(seg_addr)};
+      seg_line = (seg_addr + 15) & ~u64'(63);
       seg_addr += 16;
       seg_count--;
     end
@@ -436,7 +447,6 @@ package nd_tb_pkg;
       c.walk_sc = (c.psdt == 2'b00) ? walk_prp(c) : walk_sgl(c);
     c.exp_status = predict_status(c);
     c.partial_ok = (c.exp_status[7:0] == 8'h04) || (c.walk_sc != 0);
-    if (c.walk_sc != 0) c.segs.delete();
     foreach (c.segs[i]) begin
       if (c.segs[i].bucket) continue;
       page_segs[c.segs[i].addr/PAGE].push_back(c.segs[i]);

@@ -1183,6 +1183,8 @@ task automatic measure(bit [7:0] opcode, int unsigned bytes);
   check_target(model.stat_msix_aw);
 endtask
 
+`include "nd_tests_data.svh"
+
 // ---------------------------------------------------------------------
 // dispatch
 // ---------------------------------------------------------------------
@@ -1220,6 +1222,10 @@ task automatic run_test(string name);
     "tput_rd4k": measure(8'h02, 4096);
     "tput_wr4k": measure(8'h01, 4096);
     "tput_rd512": measure(8'h02, 512);
+    "sgl_shapes": test_sgl_shapes();
+    "sgl_errors": test_sgl_errors();
+    "sgl_straddle": test_sgl_straddle();
+    "sgl_last_segment": test_sgl_last_segment();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

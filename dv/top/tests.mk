@@ -118,3 +118,18 @@ flush_burst_SEEDS := 1
 
 TOP_TESTS += shn_open
 shn_open_SEEDS := 1
+
+# data pointers: SGL shapes and errors, list-fed throughput
+TOP_TESTS += sgl_shapes
+sgl_shapes_SEEDS := 1 2
+sgl_shapes_PARAMS := - $(MIN_BUILD)
+
+TOP_TESTS += sgl_errors
+sgl_errors_SEEDS := 1
+sgl_errors_PARAMS := - $(MIN_BUILD)
+
+TOP_TESTS += sgl_straddle
+sgl_straddle_SEEDS := 1
+
+TOP_TESTS += sgl_last_segment
+sgl_last_segment_SEEDS := 1
