@@ -8,3 +8,7 @@ KNOWN_FAIL += sgl_straddle
 # nd_ptrwalk answers 11h for a Segment descriptor in the last segment, where
 # the NVMe base specification gives 0Dh
 KNOWN_FAIL += sgl_last_segment
+
+# nd_ptrwalk reads the next SGL segment only once a mover asks for its first
+# block, so nd_rdma waits on a list line at each segment
+KNOWN_FAIL += tput_wr128k_sgl

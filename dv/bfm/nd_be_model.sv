@@ -42,6 +42,7 @@ module nd_be_model
   int unsigned min_latency = 4;
   int unsigned max_latency = 60;
   int unsigned max_packet_beats = 128;
+  int unsigned min_packet_beats = 1;
   int unsigned d2h_window = 8;
   bit hold = 0;  // hold every D2H packet and done until released
 
@@ -268,7 +269,7 @@ module nd_be_model
           d2h_open = pick_d2h();
           if (d2h_open != null) begin
             automatic int unsigned beats_left = (d2h_open.bytes - d2h_open.sent + 31) / 32;
-            automatic int unsigned beats = $urandom_range(max_packet_beats, 1);
+            automatic int unsigned beats = $urandom_range(max_packet_beats, min_packet_beats);
             d2h_open.packet_left = (beats < beats_left) ? beats : beats_left;
           end
         end

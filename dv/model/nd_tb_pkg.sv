@@ -471,6 +471,16 @@ package nd_tb_pkg;
     return total;
   endfunction
 
+  // segment requests that waited on a list line (dv/top/nd_list_wait_mon.sv)
+  bit list_watch;
+  int unsigned list_waits;
+  u64 list_wait_cycles;
+  int unsigned list_later_lines;
+  int unsigned list_answers;
+  u64 list_answer_cycles;
+  u64 list_answer_max;
+  int unsigned list_first_waits;  // requests that came before their first list line
+
   // ---------------------------------------------------------------------
   // figures
   // ---------------------------------------------------------------------

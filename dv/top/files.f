@@ -25,4 +25,5 @@ dv/sva/nd_irq_chk.sv
 +define+ND_FV_CQ_WAIT_MAX=0
 dv/sva/nd_fv_props_chk.sv
 dv/sva/nd_top_inv_chk.sv
+dv/top/nd_list_wait_mon.sv
 dv/top/tb_top.sv

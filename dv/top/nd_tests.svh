@@ -1127,52 +1127,65 @@ task automatic test_shn_open();
               "shn_open: %0d host writes issued after shutdown completed", writes_after));
 endtask
 
+`include "nd_tests_data.svh"
+
 // ---------------------------------------------------------------------
 // throughput with 1 us host latency
 // ---------------------------------------------------------------------
+// The window opens once every queue has held its depth and closes after at
+// least 1,000 completions.
 task automatic measure(bit [7:0] opcode, int unsigned bytes);
+  localparam int unsigned WINDOW_COMMANDS = 1000;
   u64 start_cycle;
   u64 start_written;
   u64 start_read;
   int unsigned start_cqes;
-  u64 window = 9600;
   u64 elapsed;
   real written;
   real read;
   int unsigned cqes;
+  string window;
   host_mem.read_latency = 480;
   host_mem.write_latency = 480;
   host_mem.log_writes = 0;
-  max_cycles = 300000;
+  max_cycles = 600000;
   boot();
   create_io_queues(16, 64, 64);
   traffic_stop = 0;
+  queues_at_depth = 0;
   for (int q = 1; q <= io_queues; q++)
   fork
     automatic int sqid = q;
-    keep_depth(sqid, 32, opcode, bytes, 1 << 30);
+    feed_queue(sqid, 32, opcode, bytes, SHAPE_PRP);
   join_none
-  repeat (3000) @(posedge clk);
+  wait (queues_at_depth == io_queues);
   start_cycle = cycle;
   start_written = model.data_write_bytes;
   start_read = model.data_read_bytes;
   start_cqes = model.cqes_checked;
-  repeat (window) @(posedge clk);
+  while (model.cqes_checked - start_cqes < WINDOW_COMMANDS) @(posedge clk);
   elapsed = cycle - start_cycle;
   written = real'(model.data_write_bytes - start_written) * 0.48 / real'(elapsed);
   read = real'(model.data_read_bytes - start_read) * 0.48 / real'(elapsed);
   cqes = model.cqes_checked - start_cqes;
-  $display("FIGURE host writes %0.2f GB/s, host data reads %0.2f GB/s, %0d CQEs in %0d cycles",
-           written, read, cqes, elapsed);
+  window = $sformatf(
+      "%0d commands in %0d cycles from cycle %0d, when all %0d queues held 32",
+      cqes,
+      elapsed,
+      start_cycle,
+      io_queues
+  );
+  $display("FIGURE host writes %0.2f GB/s, host data reads %0.2f GB/s, %s", written, read, window);
   if (opcode == 8'h02 && bytes == 4096) begin
-    $display("FIGURE 4 KiB reads: %0.2f GB/s of host writes (target 13.8)", written);
+    $display("FIGURE 4 KiB reads: %0.2f GB/s of host writes over %s (target 13.8)", written,
+             window);
     if (written < 13.8) fail($sformatf("target missed: 4 KiB reads at %0.2f GB/s", written));
   end else if (opcode == 8'h01) begin
-    $display("FIGURE 4 KiB writes: %0.2f GB/s (target 13.0)", read);
+    $display("FIGURE 4 KiB writes: %0.2f GB/s over %s (target 13.0)", read, window);
     if (read < 13.0) fail($sformatf("target missed: 4 KiB writes at %0.2f GB/s", read));
   end else begin
     real per = (cqes == 0) ? 1.0e9 : real'(elapsed) / cqes;
-    $display("FIGURE 512 B reads: one command per %0.1f cycles (target 48)", per);
+    $display("FIGURE 512 B reads: one command per %0.1f cycles over %s (target 48)", per, window);
     if (per > 48.0) fail($sformatf("target missed: 512 B reads at %0.1f cycles each", per));
   end
   traffic_stop = 1;
@@ -1182,8 +1195,6 @@ task automatic measure(bit [7:0] opcode, int unsigned bytes);
   check_target(model.stat_cqe_aw);
   check_target(model.stat_msix_aw);
 endtask
-
-`include "nd_tests_data.svh"
 
 // ---------------------------------------------------------------------
 // dispatch
@@ -1226,6 +1237,10 @@ task automatic run_test(string name);
     "sgl_errors": test_sgl_errors();
     "sgl_straddle": test_sgl_straddle();
     "sgl_last_segment": test_sgl_last_segment();
+    "tput_rd128k_prp": test_tput_list(8'h02, SHAPE_PRP_LINES);
+    "tput_wr128k_prp": test_tput_list(8'h01, SHAPE_PRP_LINES);
+    "tput_rd128k_sgl": test_tput_list(8'h02, SHAPE_SGL_4K);
+    "tput_wr128k_sgl": test_tput_list(8'h01, SHAPE_SGL_4K);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

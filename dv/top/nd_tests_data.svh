@@ -414,3 +414,128 @@ task automatic test_sgl_last_segment();
   settle();
   wait_events();
 endtask
+
+// ---------------------------------------------------------------------
+// throughput
+// ---------------------------------------------------------------------
+localparam int SHAPE_PRP = 0;  // PRP1, PRP2 or a list page, as the host driver builds them
+localparam int SHAPE_PRP_LINES = 1;  // lists that start in the last entry of a line and chain
+localparam int SHAPE_SGL_4K = 2;  // segments of 4 KiB data blocks
+
+int unsigned queues_at_depth;
+
+function automatic void build_shape(nd_cmd c, u64 slba, int unsigned bytes, int shape);
+  bit [127:0] descs[$];
+  int per_segment[3] = '{3, 7, 8};
+  case (shape)
+    // 25 free entries put the first one at byte 56 of a line and chain after 24
+    SHAPE_PRP_LINES: host.build_rw(c, slba, bytes, 0, $urandom_range(1, 0) ? 25 : 0);
+    SHAPE_SGL_4K: begin
+      sgl_start(c, slba, bytes);
+      data_blocks(c, bytes, PAGE, 0, descs);
+      sgl_link(c, descs, per_segment[$urandom_range(2, 0)], $urandom_range(1, 0
+               ) ? PLACE_LINE : PLACE_PAGE);
+    end
+    default: host.build_rw(c, slba, bytes, 0);
+  endcase
+endfunction
+
+// keep a queue at its depth until told to stop, and count it once it gets there
+task automatic feed_queue(int sqid, int depth, bit [7:0] opcode, int unsigned bytes, int shape);
+  nd_cmd inflight[$];
+  bit counted = 0;
+  while (!traffic_stop) begin
+    for (int i = inflight.size() - 1; i >= 0; i--) if (inflight[i].reaped) inflight.delete(i);
+    if (inflight.size() < depth) begin
+      nd_cmd c = host.new_cmd(sqid, opcode);
+      build_shape(c, random_lba(), bytes, shape);
+      host.submit(c);
+      inflight.push_back(c);
+      traffic_issued++;
+      if (!counted && inflight.size() == depth) begin
+        counted = 1;
+        queues_at_depth++;
+      end
+    end else begin
+      @(posedge clk);
+    end
+  end
+endtask
+
+// 128 KiB commands on 16 queues at depth 32 with 1 us host latency, with the
+// back end sending whole 4 KiB packets of every open Read in random order
+task automatic test_tput_list(bit [7:0] opcode, int shape);
+  u64 window = (opcode == 8'h02) ? 240000 : 60000;
+  u64 start_cycle;
+  u64 start_bytes;
+  real rate;
+  string what = (shape == SHAPE_SGL_4K) ? "SGL segments of 4 KiB blocks" : "PRP lists";
+  nd_cmd c;
+  host_mem.read_latency = 480;
+  host_mem.write_latency = 480;
+  host_mem.log_writes = 0;
+  backend.min_packet_beats = 128;
+  backend.max_packet_beats = 128;
+  backend.d2h_window = NUM_TAGS;
+  max_cycles = 2000000;
+  boot();
+  create_io_queues(16, 64, 64);
+  traffic_stop = 0;
+  queues_at_depth = 0;
+  list_watch = 1;
+  fork
+    begin
+      for (int q = 1; q <= io_queues; q++)
+      fork
+        automatic int sqid = q;
+        feed_queue(sqid, 32, opcode, 131072, shape);
+      join_none
+      wait (queues_at_depth == io_queues);
+      repeat (2000) @(posedge clk);
+      list_waits = 0;
+      list_wait_cycles = 0;
+      list_later_lines = 0;
+      list_answers = 0;
+      list_answer_cycles = 0;
+      list_answer_max = 0;
+      list_first_waits = 0;
+      start_cycle = cycle;
+      start_bytes = (opcode == 8'h02) ? model.data_write_bytes : model.data_read_bytes;
+      repeat (window) @(posedge clk);
+      rate = real'(((opcode == 8'h02) ? model.data_write_bytes : model.data_read_bytes) -
+                   start_bytes) * 0.48 / real'(cycle - start_cycle);
+      list_watch = 0;
+      // 64 MiB are still open, so the run ends with a reset rather than a drain
+      rst_n = 0;
+      disable fork;
+    end
+  join
+  traffic_stop = 1;
+  forget_all();
+  host.free_pages.delete();
+  $display("FIGURE 128 KiB %0s through %0s: %0.2f GB/s of host %0s over %0d cycles from cycle %0d",
+           (opcode == 8'h02) ? "reads" : "writes", what, rate,
+           (opcode == 8'h02) ? "writes" : "data reads", window, start_cycle);
+  $display(
+      "FIGURE list waits: %0d segment requests waited %0d cycles on a list line; %0d answers came from a later line",
+      list_waits, list_wait_cycles, list_later_lines);
+  $display(
+      "FIGURE segment answers: %0d, %0.1f cycles from request on average, at most %0d; %0d requests came before their command's first list line",
+      list_answers, (list_answers == 0) ? 0.0 : real'(list_answer_cycles) / list_answers,
+      list_answer_max, list_first_waits);
+  if (list_waits != 0)
+    fail($sformatf(
+         "tput list: %0d segment requests waited on a list line in steady state", list_waits));
+  if (list_later_lines == 0) fail("tput list: no answer came from a later list line");
+
+  // the same shape end to end after the reset
+  backend.min_packet_beats = 1;
+  boot();
+  host.create_pair(1, 16, 16);
+  for (int i = 0; i < 4; i++) begin
+    c = host.new_cmd(1, opcode);
+    build_shape(c, random_lba(), 131072, shape);
+    host.submit(c);
+  end
+  settle();
+endtask

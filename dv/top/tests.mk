@@ -133,3 +133,16 @@ sgl_straddle_SEEDS := 1
 
 TOP_TESTS += sgl_last_segment
 sgl_last_segment_SEEDS := 1
+
+# 128 KiB commands fed from lists, with the list-wait count
+TOP_TESTS += tput_rd128k_prp
+tput_rd128k_prp_SEEDS := 1
+
+TOP_TESTS += tput_wr128k_prp
+tput_wr128k_prp_SEEDS := 1
+
+TOP_TESTS += tput_rd128k_sgl
+tput_rd128k_sgl_SEEDS := 1
+
+TOP_TESTS += tput_wr128k_sgl
+tput_wr128k_sgl_SEEDS := 1
