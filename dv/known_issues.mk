@@ -12,3 +12,11 @@ KNOWN_FAIL += sgl_last_segment
 # nd_ptrwalk reads the next SGL segment only once a mover asks for its first
 # block, so nd_rdma waits on a list line at each segment
 KNOWN_FAIL += tput_wr128k_sgl
+
+# nd_regs changes a pending abort request when FW_ABORT_CID is written
+# while BUSY is set
+KNOWN_FAIL += random_abort_race
+
+# the random mix with segments at qword addresses and Segment descriptors in
+# the last segment, which nd_ptrwalk fails
+KNOWN_FAIL += random_known

@@ -237,23 +237,8 @@ task automatic set_backpressure(int unsigned pct);
   backend.d2h_valid_pct = pct;
 endtask
 
-task automatic test_random();
-  int unsigned count = 40;
-  boot();
-  create_io_queues(3, 16, 8);
-  set_backpressure(60);
-  host_mem.read_latency = $urandom_range(200, 10);
-  host_mem.write_latency = $urandom_range(200, 10);
-  backend.max_packet_beats = $urandom_range(128, 4);
-  traffic_stop = 0;
-  for (int q = 1; q <= io_queues; q++)
-  fork
-    automatic int sqid = q;
-    keep_depth(sqid, 6, OPC_ANY, 0, count, 1);
-  join_none
-  wait fork;
-  settle(200000);
-  expect_true(commands_done >= count * io_queues, "random: not every command completed");
+task automatic test_random(bit known = 0, bit abort_race = 0);
+  random_run(known, 0, abort_race);
 endtask
 
 // ---------------------------------------------------------------------
@@ -1237,6 +1222,9 @@ task automatic run_test(string name);
     "sgl_errors": test_sgl_errors();
     "sgl_straddle": test_sgl_straddle();
     "sgl_last_segment": test_sgl_last_segment();
+    "prp_list_lengths": test_prp_list_lengths();
+    "random_known": test_random(1);
+    "random_abort_race": test_random(0, 1);
     "tput_rd128k_prp": test_tput_list(8'h02, SHAPE_PRP_LINES);
     "tput_wr128k_prp": test_tput_list(8'h01, SHAPE_PRP_LINES);
     "tput_rd128k_sgl": test_tput_list(8'h02, SHAPE_SGL_4K);

@@ -416,6 +416,232 @@ task automatic test_sgl_last_segment();
 endtask
 
 // ---------------------------------------------------------------------
+// PRP lists of every length
+// ---------------------------------------------------------------------
+// Every transfer from 1 to 64 pages (the MDTS of 256 KiB), so every list
+// length from 2 to 63 entries, with the list starting at a random entry of its
+// page so that it chains at every position.
+task automatic test_prp_list_lengths();
+  nd_cmd c;
+  boot();
+  host.create_pair(1, 16, 16);
+  for (int pages = 1; pages <= 64; pages++) begin
+    c = host.new_cmd(1, (pages % 2) ? 8'h02 : 8'h01);
+    host.build_rw(c, 64'h80_0000 + 1024 * pages, pages * PAGE, 0, $urandom_range(1, 0
+                  ) ? $urandom_range(64, 2) : 0);
+    host.submit(c);
+    if (pages % 4 == 0) host.wait_cmd(c);
+  end
+  // with a PRP1 offset the transfer reaches a 65th page
+  for (int i = 0; i < 4; i++) begin
+    c = host.new_cmd(1, i[0] ? 8'h01 : 8'h02);
+    host.build_rw(c, 64'h81_0000 + 1024 * i, 64 * PAGE, 4 * $urandom_range(1023, 1), $urandom_range(
+                  64, 2));
+    host.submit(c);
+  end
+  settle(400000);
+endtask
+
+// ---------------------------------------------------------------------
+// random mix
+// ---------------------------------------------------------------------
+// Shapes that fail on the design as it stands (dv/known_issues.rst) are drawn
+// only with +SGL_KNOWN.
+bit draw_known;
+int unsigned random_abort_count;
+nd_cmd random_cmds[$];
+
+function automatic int unsigned random_blocks();
+  case ($urandom_range(
+      9, 0
+  ))
+    0, 1, 2, 3: return $urandom_range(8, 1);
+    4, 5, 6: return $urandom_range(64, 9);
+    7: return 512;
+    default: return $urandom_range(512, 65);
+  endcase
+endfunction
+
+// One SGL drawn from the shapes and errors of the directed tests. Error ranges
+// go on the never reused region only.
+function automatic void random_sgl(nd_cmd c, u64 slba, int unsigned bytes);
+  bit [127:0] descs[$];
+  int places[$] = '{PLACE_PAGE, PLACE_LINE, PLACE_CROSS};
+  int unsigned piece = 4 * $urandom_range(1024, 16);
+  int kind = $urandom_range(15, 0);
+  bit is_write = (c.opcode == 8'h01);
+  sgl_start(c, slba, bytes);
+  if (draw_known)
+    places = '{PLACE_PAGE, PLACE_LINE, PLACE_CROSS, PLACE_QWORD_LINE, PLACE_QWORD_CROSS};
+  if (kind == 0 && bytes <= 65536) begin
+    // one block in the SQE, maybe longer than the transfer
+    u64 addr = take_region(bytes + 2 * PAGE) + 4 * $urandom_range(1023, 0);
+    sgl_in_sqe(c, sgl_make(SGL_DATA, addr, bytes + 512 * $urandom_range(1, 0)));
+    return;
+  end
+  if ($urandom_range(3, 0) == 0)
+    descs.push_back(sgl_make(SGL_BUCKET, 0, 4 * $urandom_range(256, 1)));
+  data_blocks(c, bytes, piece, $urandom_range(3, 0) == 0, descs);
+  if (!is_write && descs.size() > 1 && $urandom_range(2, 0) == 0) begin
+    // turn one block into a bit bucket
+    int pick = $urandom_range(descs.size() - 1, 0);
+    descs[pick][127:124] = SGL_BUCKET;
+  end
+  case (kind)
+    1: descs.push_back(sgl_make(SGL_DATA, host.alloc_page(), 4096));  // longer
+    2: begin  // short
+      void'(descs.pop_back());
+      if (descs.size() == 0) descs.push_back(sgl_make(SGL_BUCKET, 0, 0));
+    end
+    3: begin  // unsupported type or subtype
+      int at = $urandom_range(descs.size() - 1, 0);
+      bit [3:0] types[5] = '{4'h4, 4'h5, 4'h6, 4'hE, 4'hF};
+      if ($urandom_range(1, 0)) descs[at][127:124] = types[$urandom_range(4, 0)];
+      else descs[at][123:120] = 4'h1;
+    end
+    default: ;
+  endcase
+  sgl_link(c, descs, $urandom_range(8, 1), places[$urandom_range(places.size()-1, 0)]);
+  if (kind == 4) begin  // a segment of zero or 40 bytes
+    c.prp2[31:0] = $urandom_range(1, 0) ? 0 : 40;
+  end
+  if (kind == 5 && c.prp1 >= 64'h0000_0020_0000_0000)  // the first segment fails to read
+    add_err_range(c.prp1 & ~u64'(63), 64, 1, 0, $urandom_range(1, 0) ? 2'b10 : 2'b11);
+  if (kind == 6) begin  // a data block fails in the host
+    int pick = $urandom_range(descs.size() - 1, 0);
+    if (descs[pick][127:124] == SGL_DATA && descs[pick][63:0] >= 64'h0000_0020_0000_0000)
+      add_err_range(descs[pick][63:0], descs[pick][95:64], !is_write ? 0 : 1, !is_write);
+  end
+  if (kind == 7 && draw_known) begin  // a Segment descriptor in the last segment
+    u64 at = segment_place(PLACE_PAGE);
+    sgl_put(at, descs[0]);
+    sgl_put(at + 16, sgl_make(SGL_SEGMENT, segment_place(PLACE_PAGE), 16));
+    sgl_in_sqe(c, sgl_make(SGL_LAST, at, 32));
+  end
+endfunction
+
+// keep a queue at its depth with commands of every kind until max_count are issued
+task automatic random_mix(int sqid, int depth, int unsigned max_count);
+  nd_cmd inflight[$];
+  int unsigned issued = 0;
+  while (issued < max_count) begin
+    for (int i = inflight.size() - 1; i >= 0; i--) if (inflight[i].reaped) inflight.delete(i);
+    if (inflight.size() < depth) begin
+      bit [7:0] op = ($urandom_range(9, 0) == 0) ? 8'h00 : $urandom_range(2, 1);
+      nd_cmd c = host.new_cmd(sqid, op);
+      u64 lba = random_lba();
+      if (op == 8'h00) host.build_rw(c, lba, 0, 0);
+      else if ($urandom_range(2, 0) == 0) random_sgl(c, lba, 512 * random_blocks());
+      else
+        host.build_rw(c, lba, 512 * random_blocks(), random_offset(), $urandom_range(1, 0
+                      ) ? $urandom_range(64, 2) : 0);
+      if ($urandom_range(19, 0) == 0)
+        be_status_by_lba[c.slba] = (op == 8'h02) ? ST_MEDIA_READ : ST_MEDIA_WRITE_DNR;
+      host.submit(c);
+      inflight.push_back(c);
+      random_cmds.push_back(c);
+      issued++;
+      traffic_issued++;
+    end else begin
+      @(posedge clk);
+    end
+  end
+endtask
+
+function automatic void random_tally();
+  int unsigned tally[string];
+  foreach (random_cmds[i]) begin
+    bit [7:0] sc = random_cmds[i].got_status[7:0];
+    string key;
+    if (!random_cmds[i].reaped) key = "not reaped";
+    else if (random_cmds[i].got_status == 0) key = "good";
+    else if (random_cmds[i].got_status[10:8] != 0) key = "media error";
+    else if (sc == 8'h07) key = "aborted";
+    else if (sc == 8'h04) key = "transfer error";
+    else key = $sformatf("status %h", sc);
+    tally[key]++;
+  end
+  foreach (tally[key]) $display("random: %0d commands %s", tally[key], key);
+endfunction
+
+// Firmware aborts of single commands now and then, until traffic_stop. A
+// firmware waits for BUSY to clear before it writes the next command ID,
+// unless race is set.
+task automatic random_aborts(bit race);
+  while (!traffic_stop) begin
+    nd_cmd open[$];
+    nd_cmd c;
+    bit [31:0] status;
+    repeat (race ? $urandom_range(3000, 300) : $urandom_range(12000, 3000)) @(posedge clk);
+    foreach (commands[k])
+    if (!commands[k].admin && !commands[k].cqe_seen && !commands[k].lost)
+      open.push_back(commands[k]);
+    if (open.size() == 0 || traffic_stop) continue;
+    c = open[$urandom_range(open.size()-1, 0)];
+    c.abort_ok = 1;
+    c.partial_ok = 1;
+    if (!race) do firmware.read(FW_ABORT_STATUS, status); while (status[FW_ABORT_BUSY_BIT]);
+    firmware.write(FW_ABORT_CID, c.cid);
+    firmware.write(FW_ABORT_REQ, c.sqid | (1 << 16));
+    random_abort_count++;
+  end
+endtask
+
+// Every data pointer shape and error, firmware aborts, media errors, SLVERR
+// and back-pressure on the host and back end ports, with D2H packets of the
+// open Reads interleaved at random.
+//   +RANDOM_WRR   weighted round robin with a random class per SQ
+//   +SGL_KNOWN    the SGL shapes of the known issues too (random_known)
+//   +RANDOM_COAL  interrupt coalescing, which the reference model does not
+//                 predict yet, so the run fails
+task automatic random_run(bit known = 0, bit wrr = 0, bit abort_race = 0);
+  int unsigned count = 40;
+  bit [1:0] classes[4] = '{QPRIO_URGENT, QPRIO_HIGH, QPRIO_MEDIUM, QPRIO_LOW};
+  wrr = wrr || $test$plusargs("RANDOM_WRR");
+  draw_known = known || $test$plusargs("SGL_KNOWN");
+  max_cycles = 3000000;
+  if ($test$plusargs("RANDOM_COAL"))
+    fail("random: coalescing asked for, but the reference model has no coalescing timers");
+  boot();
+  if (wrr) begin
+    host.bar_write(BAR_CC, 0);
+    repeat (400) @(posedge clk);
+    forget_all();
+    host.forget();
+    host.enable(32, 1, 0);
+    io_queues = (3 < NUM_IOQ) ? 3 : NUM_IOQ;
+    for (int q = 1; q <= io_queues; q++) begin
+      host.create_cq(q, 8, q, 1);
+      host.create_sq(q, 16, q, classes[$urandom_range(3, 0)]);
+    end
+  end else begin
+    create_io_queues(3, 16, 8);
+  end
+  set_backpressure(60);
+  host_mem.read_latency = $urandom_range(200, 10);
+  host_mem.write_latency = $urandom_range(200, 10);
+  backend.max_packet_beats = $urandom_range(128, 4);
+  backend.d2h_window = $urandom_range(1, 0) ? NUM_TAGS : $urandom_range(8, 1);
+  traffic_stop = 0;
+  fork
+    random_aborts(abort_race);
+  join_none
+  for (int q = 1; q <= io_queues; q++)
+  fork
+    automatic int sqid = q;
+    random_mix(sqid, 6, count);
+  join_none
+  while (traffic_issued < count * io_queues) @(posedge clk);
+  traffic_stop = 1;
+  wait fork;
+  settle(1000000);
+  $display("random: %0d firmware aborts, D2H window %0d, packets of up to %0d beats",
+           random_abort_count, backend.d2h_window, backend.max_packet_beats);
+  random_tally();
+  expect_true(commands_done >= count * io_queues, "random: not every command completed");
+endtask
+
+// ---------------------------------------------------------------------
 // throughput
 // ---------------------------------------------------------------------
 localparam int SHAPE_PRP = 0;  // PRP1, PRP2 or a list page, as the host driver builds them

@@ -134,6 +134,18 @@ sgl_straddle_SEEDS := 1
 TOP_TESTS += sgl_last_segment
 sgl_last_segment_SEEDS := 1
 
+TOP_TESTS += prp_list_lengths
+prp_list_lengths_SEEDS := 1
+prp_list_lengths_PARAMS := - $(MIN_BUILD)
+
+# the random mix with the SGL shapes of the known issues drawn too
+TOP_TESTS += random_known
+random_known_SEEDS := 1 2
+
+# the random mix with firmware writing the abort command ID while BUSY is set
+TOP_TESTS += random_abort_race
+random_abort_race_SEEDS := 2
+
 # 128 KiB commands fed from lists, with the list-wait count
 TOP_TESTS += tput_rd128k_prp
 tput_rd128k_prp_SEEDS := 1
