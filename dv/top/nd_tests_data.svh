@@ -451,15 +451,13 @@ bit draw_known;
 int unsigned random_abort_count;
 nd_cmd random_cmds[$];
 
+// mostly short transfers, with one in twenty at the MDTS of 512 blocks
 function automatic int unsigned random_blocks();
-  case ($urandom_range(
-      9, 0
-  ))
-    0, 1, 2, 3: return $urandom_range(8, 1);
-    4, 5, 6: return $urandom_range(64, 9);
-    7: return 512;
-    default: return $urandom_range(512, 65);
-  endcase
+  int draw = $urandom_range(19, 0);
+  if (draw < 9) return $urandom_range(8, 1);
+  if (draw < 17) return $urandom_range(64, 9);
+  if (draw == 17) return 512;
+  return $urandom_range(511, 65);
 endfunction
 
 // One SGL drawn from the shapes and errors of the directed tests. Error ranges
