@@ -216,10 +216,70 @@ nd_axil_master #(
         identify(tag, sqe);
         post(tag, 15'h0000);
       end
-      ADM_AER: aer_held.push_back(tag);
-      ADM_SET_FEATURES: post(tag, 15'h0000);
+      ADM_AER: begin
+        // one that arrives during a controller reset is released at once
+        bit [31:0] ctl;
+        read(FW_CTL_STATUS, ctl);
+        if (ctl[FW_CTL_EN_BIT]) aer_held.push_back(tag);
+        else post(tag, 15'h0007);
+      end
+      ADM_SET_FEATURES: begin
+        set_features(sqe[10][7:0], sqe[11]);
+        post(tag, 15'h0000);
+      end
+      ADM_ABORT: begin
+        abort_command(sqe[10][15:0], sqe[10][31:16]);
+        post(tag, 15'h0000);
+      end
       default: post(tag, 15'h0001);
     endcase
+  endtask
+
+  // Set Features: Arbitration, Interrupt Coalescing, Interrupt Vector Configuration
+  localparam bit [7:0] FID_ARBITRATION = 8'h01;
+  localparam bit [7:0] FID_COALESCING = 8'h08;
+  localparam bit [7:0] FID_VECTOR_CONFIG = 8'h09;
+
+  bit [31:0] coal_cfg;
+  bit coal_cd[int];
+  int unsigned aborts_done;
+
+  function automatic bit coalescing_disabled(int vector);
+    return coal_cd.exists(vector) ? coal_cd[vector] : (vector != 0);
+  endfunction
+
+  // The vector register copies THR and TIME when it is written, so a new
+  // threshold or time is written again to every vector with its own CD.
+  task automatic set_features(bit [7:0] fid, bit [31:0] value);
+    logic [15:0] addrs[$];
+    logic [31:0] datas[$];
+    case (fid)
+      FID_ARBITRATION: write(FW_ARB, value & 32'hFFFF_FF07);
+      FID_COALESCING: begin
+        coal_cfg = value & 32'h0000_FFFF;
+        addrs.push_back(FW_COAL_CFG);
+        datas.push_back(coal_cfg);
+        for (int v = 0; v <= NUM_IOQ; v++) begin
+          addrs.push_back(FW_COAL_VEC);
+          datas.push_back(32'(v) | (32'(coalescing_disabled(v)) << FW_COAL_CD_BIT));
+        end
+        bus.write_burst(addrs, datas);
+      end
+      FID_VECTOR_CONFIG: begin
+        coal_cd[value[15:0]] = value[16];
+        write(FW_COAL_VEC, 32'(value[7:0]) | (32'(value[16]) << FW_COAL_CD_BIT));
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Abort of one command: its CID, then the request for its SQ
+  task automatic abort_command(int sqid, int cid);
+    bit [31:0] status;
+    write(FW_ABORT_CID, cid);
+    write(FW_ABORT_REQ, 32'(sqid) | (32'h1 << FW_ABORT_BY_CID_BIT));
+    do read(FW_ABORT_STATUS, status); while (status[FW_ABORT_BUSY_BIT]);
+    aborts_done++;
   endtask
 
   task automatic drain_mailbox();
@@ -305,6 +365,7 @@ nd_axil_master #(
   endtask
 
   function automatic void forget();
+    coal_cd.delete();
     aer_held.delete();
     deletions.delete();
     deletion_running = 0;
