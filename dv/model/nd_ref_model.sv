@@ -135,6 +135,7 @@ module nd_ref_model
     b_wait.delete();
     ar_wait.delete();
     forget_interrupts();
+    coal_clear_config();
     entry_log.delete();
     vector_masked.delete();
     mask_state.delete();
@@ -387,6 +388,7 @@ module nd_ref_model
   endfunction
 
   function automatic void forget_interrupts();
+    coal_forget();
     irq_credit.delete();
     irq_due.delete();
     irq_held.delete();
@@ -420,6 +422,11 @@ module nd_ref_model
 
   function automatic void take_cqe_response(int vector, bit ok);
     nd_irq_due due;
+    note_response(vector);
+    if (coalesced(vector)) begin
+      take_coal_response(vector, ok);
+      return;
+    end
     irq_reasons[vector].push_back(cycle);
     if (!ok) return;  // a message may follow, none is owed
     due = new();
@@ -508,6 +515,11 @@ module nd_ref_model
            mask_cycle[vector]
            ));
       msix_unexpected++;
+    end
+
+    if (coal_owns(vector)) begin
+      check_coal_msix(vector, burst.start);
+      return;
     end
 
     // a message needs a response or an unmask behind it
@@ -752,6 +764,271 @@ module nd_ref_model
   end
 
   // ---------------------------------------------------------------------
+  // interrupt coalescing
+  // ---------------------------------------------------------------------
+  // Each vector keeps the threshold, time and CD of its last FW_COAL_VEC write.
+  class nd_coal_cfg;
+    int thr;  // 0's based
+    int time_units;
+    bit cd;
+  endclass
+
+  localparam int COAL_TICK = 48000;  // 100 us at 480 MHz
+  // A response this close before a message may already count in the next
+  // period of the design, so it may back the next message too.
+  localparam int COAL_CARRY = 48;
+  localparam int COAL_UNMASK_BOUND = 64;
+
+  nd_stat stat_coal_thr = new("threshold CQE B to coalesced MSI-X AW", 6);
+  nd_stat stat_coal_time = new("first CQE B to timer MSI-X AW", COAL_TICK);
+
+  nd_coal_cfg coal_cfg[int];
+  u64 coal_open[int][$];  // responses that no message has answered
+  u64 coal_carry[int][$];
+  u64 coal_due[int];  // the threshold message is due by
+  bit coal_pending[int];  // fired while masked
+  u64 coal_unmask_due[int];
+  u64 recent_cycle[$];
+  int recent_vector[$];
+  int unsigned coal_messages;
+  int unsigned coal_threshold_messages;
+  int unsigned coal_timer_messages;
+  int unsigned coal_unmask_messages;
+  int unsigned coal_fired_masked;
+  int unsigned coal_faults;
+
+  function automatic void set_coal(int vector, int thr, int time_units, bit cd);
+    nd_coal_cfg cfg = new();
+    cfg.thr = thr;
+    cfg.time_units = time_units;
+    cfg.cd = cd;
+    coal_cfg[vector] = cfg;
+    if (time_units > 0 && coal_time_hi(vector) > stat_coal_time.target)
+      stat_coal_time.target = coal_time_hi(vector);
+  endfunction
+
+  // vector 0 never coalesces, whatever firmware wrote for it
+  function automatic bit coalesced(int vector);
+    return vector != 0 && coal_cfg.exists(vector) && !coal_cfg[vector].cd;
+  endfunction
+
+  // The prescaler may tick at any point of the first 100 us, and the sweep takes
+  // one cycle per vector, so a timer message lies in (lo, hi] from its first CQE.
+  function automatic u64 coal_time_lo(int vector);
+    return u64'(coal_cfg[vector].time_units - 1) * COAL_TICK;
+  endfunction
+
+  function automatic u64 coal_time_hi(int vector);
+    return u64'(coal_cfg[vector].time_units) * COAL_TICK + NUM_IOQ + 1 + 8;
+  endfunction
+
+  function automatic void note_response(int vector);
+    while (recent_cycle.size() > 0 && recent_cycle[0] + 32 < cycle) begin
+      void'(recent_cycle.pop_front());
+      void'(recent_vector.pop_front());
+    end
+    recent_cycle.push_back(cycle);
+    recent_vector.push_back(vector);
+  endfunction
+
+  // the bounds of coalescing off: idle, or 2n + 8 over the vectors of the burst
+  function automatic int coal_bound();
+    bit seen[int];
+    if (recent_cycle.size() <= 1) return IRQ_IDLE_BOUND;
+    foreach (recent_vector[i]) seen[recent_vector[i]] = 1;
+    return 2 * seen.num() + 8;
+  endfunction
+
+  function automatic void coal_fire_masked(int vector);
+    coal_pending[vector] = 1;
+    coal_open[vector].delete();
+    coal_carry[vector].delete();
+    coal_due.delete(vector);
+    coal_fired_masked++;
+  endfunction
+
+  function automatic void take_coal_response(int vector, bit ok);
+    if (!ok) return;
+    coal_open[vector].push_back(cycle);
+    if (coal_open[vector].size() == coal_cfg[vector].thr + 1) begin
+      if (is_masked(vector)) coal_fire_masked(vector);
+      else coal_due[vector] = cycle + coal_bound();
+    end
+  endfunction
+
+  function automatic void coal_miss(int vector, string what);
+    coal_faults++;
+    fail($sformatf(
+         "model: vector %0d %s, %0d responses open since %0d (threshold %0d, time %0d)",
+         vector,
+         what,
+         coal_open[vector].size(),
+         coal_open[vector][0],
+         coal_cfg[vector].thr,
+         coal_cfg[vector].time_units
+         ));
+    coal_open[vector].delete();
+    coal_carry[vector].delete();
+    coal_due.delete(vector);
+  endfunction
+
+  // messages owed and not seen in time
+  function automatic void coal_tick();
+    foreach (coal_open[v]) begin
+      if (coal_open[v].size() == 0 || !coalesced(v)) continue;
+      // a message whose W beat waits behind data bursts is checked when it retires
+      if (irq_aw_open()) continue;
+      if (coal_due.exists(v) && cycle > coal_due[v]) coal_miss(v, "threshold message missing");
+      else if (cycle > coal_open[v][0] + coal_time_hi(v)) begin
+        if (is_masked(v)) coal_fire_masked(v);
+        else coal_miss(v, "timer message missing");
+      end
+    end
+    foreach (coal_pending[v]) begin
+      if (!coal_pending[v] || is_masked(v)) begin
+        coal_unmask_due.delete(v);
+        continue;
+      end
+      if (!coal_unmask_due.exists(v)) coal_unmask_due[v] = cycle + COAL_UNMASK_BOUND;
+      else if (cycle > coal_unmask_due[v]) begin
+        coal_faults++;
+        fail($sformatf(
+             "model: vector %0d pending and unmasked, no message by %0d", v, coal_unmask_due[v]));
+        coal_pending[v] = 0;
+        coal_unmask_due.delete(v);
+      end
+    end
+  endfunction
+
+  function automatic void check_coal_msix(int vector, u64 start);
+    int prior = 0;
+    int carried;
+    int thr;
+    u64 first = '1;
+    bit by_count;
+    bit by_time;
+    coal_messages++;
+    if (!coal_open.exists(vector)) coal_open[vector] = {};
+    if (!coal_carry.exists(vector)) coal_carry[vector] = {};
+    if (coal_pending.exists(vector) && coal_pending[vector]) begin
+      // the unmask sends the pending message, while the design may go on counting
+      coal_pending[vector] = 0;
+      coal_unmask_due.delete(vector);
+      coal_unmask_messages++;
+      coal_carry[vector] = coal_open[vector];
+      coal_open[vector].delete();
+      coal_due.delete(vector);
+      return;
+    end
+    if (!coal_cfg.exists(vector)) begin
+      coal_faults++;
+      fail($sformatf("model: MSI-X of vector %0d at %0d, not configured", vector, start));
+      return;
+    end
+    thr = coal_cfg[vector].thr;
+    for (int i = 0; i < coal_open[vector].size(); i++) if (coal_open[vector][i] < start) prior++;
+    carried = coal_carry[vector].size();
+    if (carried > 0) first = coal_carry[vector][0];
+    if (prior > 0 && coal_open[vector][0] < first) first = coal_open[vector][0];
+    by_count = (prior + carried >= thr + 1);
+    by_time  = (prior + carried > 0) && (start - first > coal_time_lo(vector));
+    if (!by_count && !by_time) begin
+      coal_faults++;
+      fail($sformatf(
+           "model: coalesced vector %0d sent at %0d with %0d responses open, the first at %0d (threshold %0d, time %0d)",
+           vector,
+           start,
+           prior + carried,
+           (first == '1) ? 0 : first,
+           thr,
+           coal_cfg[vector].time_units
+           ));
+    end
+    if (coal_due.exists(vector) && start > coal_due[vector]) begin
+      coal_faults++;
+      fail($sformatf(
+           "model: coalesced vector %0d sent at %0d, threshold message due by %0d",
+           vector,
+           start,
+           coal_due[vector]
+           ));
+    end else if (!by_count && first != '1 && start > first + coal_time_hi(vector)) begin
+      coal_faults++;
+      fail($sformatf(
+           "model: coalesced vector %0d sent at %0d, timer message due by %0d",
+           vector,
+           start,
+           first + coal_time_hi(
+               vector
+           )
+           ));
+    end
+    if (prior >= thr + 1) begin
+      coal_threshold_messages++;
+      stat_coal_thr.add(longint'(start) - longint'(coal_open[vector][thr]), $sformatf(
+                        "vector %0d, CQE B at %0d, AW at %0d", vector, coal_open[vector][thr], start
+                        ));
+    end else if (by_time && !by_count) begin
+      coal_timer_messages++;
+      stat_coal_time.add(longint'(start) - longint'(first), $sformatf(
+                         "vector %0d, first CQE B at %0d, AW at %0d", vector, first, start));
+    end
+
+    // every response prior the AW is answered
+    coal_carry[vector].delete();
+    while (coal_open[vector].size() > 0 && coal_open[vector][0] < start) begin
+      u64 response = coal_open[vector].pop_front();
+      if (response + COAL_CARRY >= start) coal_carry[vector].push_back(response);
+    end
+    coal_due.delete(vector);
+    if (coal_open[vector].size() >= thr + 1)
+      coal_due[vector] = coal_open[vector][thr] + coal_bound();
+  endfunction
+
+  function automatic bit irq_aw_open();
+    if (aw_waiting && awid == WID_IRQ) return 1;
+    foreach (aw_queue[i]) if (aw_queue[i].id == WID_IRQ) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit coal_owns(int vector);
+    return coalesced(vector) || (coal_pending.exists(vector) && coal_pending[vector]);
+  endfunction
+
+  function automatic bit coal_idle();
+    foreach (coal_open[v]) if (coal_open[v].size() > 0 && coalesced(v) && !is_masked(v)) return 0;
+    foreach (coal_pending[v]) if (coal_pending[v] && !is_masked(v)) return 0;
+    return 1;
+  endfunction
+
+  function automatic void coal_final_check();
+    foreach (coal_open[v])
+    if (coal_open[v].size() > 0 && coalesced(v) && !is_masked(v))
+      coal_miss(v, "has no message at the end");
+    foreach (coal_pending[v])
+    if (coal_pending[v] && !is_masked(v)) begin
+      coal_faults++;
+      fail($sformatf("model: vector %0d still pending and unmasked at the end", v));
+    end
+  endfunction
+
+  function automatic void coal_clear_config();
+    coal_cfg.delete();
+  endfunction
+
+  function automatic void coal_forget();
+    coal_open.delete();
+    coal_carry.delete();
+    coal_due.delete();
+    coal_pending.delete();
+    coal_unmask_due.delete();
+    recent_cycle.delete();
+    recent_vector.delete();
+  endfunction
+
+  always @(posedge clk) if (rst_n) coal_tick();
+
+  // ---------------------------------------------------------------------
   // end of test
   // ---------------------------------------------------------------------
   function automatic void final_check(bit expect_msix = 1);
@@ -776,6 +1053,7 @@ module nd_ref_model
     foreach (b_wait[id])
     if (b_wait[id].size() != 0)
       fail($sformatf("model: %0d writes of ID %h without a response", b_wait[id].size(), id));
+    if (expect_msix) coal_final_check();
   endfunction
 
   function automatic int open_writes();
@@ -785,6 +1063,7 @@ module nd_ref_model
   endfunction
 
   function automatic bit idle();
+    if (!coal_idle()) return 0;
     foreach (b_wait[id]) if (b_wait[id].size() != 0) return 0;
     foreach (irq_due[v]) if (irq_due[v].size() != 0) return 0;
     return aw_queue.size() == 0;
@@ -803,6 +1082,8 @@ module nd_ref_model
     stat_cqe_aw.report();
     stat_msix_aw.report();
     stat_msix_burst.report();
+    if (stat_coal_thr.count > 0) stat_coal_thr.report();
+    if (stat_coal_time.count > 0) stat_coal_time.report();
     $display("model: %0d CQE responses merged into an earlier message", msix_merged);
   endfunction
 
