@@ -1183,6 +1183,8 @@ task automatic measure(bit [7:0] opcode, int unsigned bytes);
   check_target(model.stat_msix_aw);
 endtask
 
+`include "nd_tests_irq.svh"
+
 // ---------------------------------------------------------------------
 // dispatch
 // ---------------------------------------------------------------------
@@ -1220,6 +1222,21 @@ task automatic run_test(string name);
     "tput_rd4k": measure(8'h02, 4096);
     "tput_wr4k": measure(8'h01, 4096);
     "tput_rd512": measure(8'h02, 512);
+    "coal_threshold": test_coal_threshold();
+    "coal_timer": test_coal_timer();
+    "coal_mix": test_coal_mix();
+    "coal_mask": test_coal_mask();
+    "coal_disable": test_coal_disable();
+    "wrr_shares": test_wrr_shares();
+    "wrr_shares_single": test_wrr_shares_single();
+    "wrr_urgent": test_wrr_urgent();
+    "rr_shares": test_rr_shares();
+    "abort_data": test_abort_data();
+    "qdel_inflight": test_qdel_inflight();
+    "qdel_recreate": test_qdel_recreate();
+    "flush_mix": test_flush_mix();
+    "cc_disable_full": test_cc_disable_full(FILL_WRITES_AFTER);
+    "cc_disable_mixed": test_cc_disable_full(FILL_WRITES_LAST);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -118,3 +118,55 @@ flush_burst_SEEDS := 1
 
 TOP_TESTS += shn_open
 shn_open_SEEDS := 1
+
+# interrupt coalescing
+TOP_TESTS += coal_threshold
+coal_threshold_SEEDS := 1
+
+TOP_TESTS += coal_timer
+coal_timer_SEEDS := 1
+
+TOP_TESTS += coal_mix
+coal_mix_SEEDS := 1 2
+
+TOP_TESTS += coal_mask
+coal_mask_SEEDS := 1
+
+TOP_TESTS += coal_disable
+coal_disable_SEEDS := 1
+
+# arbitration
+TOP_TESTS += wrr_shares
+wrr_shares_SEEDS := 1
+
+TOP_TESTS += wrr_shares_single
+wrr_shares_single_SEEDS := 1
+
+TOP_TESTS += wrr_urgent
+wrr_urgent_SEEDS := 1
+
+TOP_TESTS += rr_shares
+rr_shares_SEEDS := 1
+
+# aborts, deletion and flush
+TOP_TESTS += abort_data
+abort_data_SEEDS := 1
+
+TOP_TESTS += qdel_inflight
+qdel_inflight_SEEDS := 1
+
+TOP_TESTS += qdel_recreate
+qdel_recreate_SEEDS := 1
+
+TOP_TESTS += flush_mix
+flush_mix_SEEDS := 1
+
+# CC.EN cleared with every tag and every data read in use
+TOP_TESTS += cc_disable_full
+cc_disable_full_SEEDS := 1
+cc_disable_full_PARAMS := - NUM_TAGS=64 NUM_RD=4
+
+# the same with the Writes submitted together with the Reads
+TOP_TESTS += cc_disable_mixed
+cc_disable_mixed_SEEDS := 1
+cc_disable_mixed_PARAMS := - NUM_RD=4
