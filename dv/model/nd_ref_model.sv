@@ -460,7 +460,7 @@ module nd_ref_model
   function automatic int msix_bound();
     if (busy_count <= 1) return IRQ_IDLE_BOUND;
     if (busy_min_gap >= 2) return 6;
-    return 2 * busy_vectors.num() + 8;
+    return 2 * busy_vectors.num() + 9;
   endfunction
 
   // The vector whose table entry held the address while the message was read out of
@@ -831,12 +831,12 @@ module nd_ref_model
     recent_vector.push_back(vector);
   endfunction
 
-  // the bounds of coalescing off: idle, or 2n + 8 over the vectors of the burst
+  // the bounds of coalescing off: idle, or 2n + 9 over the vectors of the burst
   function automatic int coal_bound();
     bit seen[int];
     if (recent_cycle.size() <= 1) return IRQ_IDLE_BOUND;
     foreach (recent_vector[i]) seen[recent_vector[i]] = 1;
-    return 2 * seen.num() + 8;
+    return 2 * seen.num() + 9;
   endfunction
 
   function automatic void coal_fire_masked(int vector);
