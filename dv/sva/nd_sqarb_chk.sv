@@ -17,6 +17,8 @@ module nd_sqarb_chk #(
     input logic grant,
     input logic [NUM_IOQ:0] grant_dec,
     input logic [NUM_IOQ:0] mask_q,
+    input logic [NUM_IOQ:0] sqarb_sq_busy,
+    input logic [1:0] sqarb_gnt_busy,
     input logic [$clog2(NUM_TAGS):0] tag_total_q,
     input logic [$clog2(NUM_TAGS):0] tag_used_admin,
     input logic [$clog2(NUM_TAGS):0] tag_used_urgent,
@@ -50,6 +52,17 @@ module nd_sqarb_chk #(
   no_second_grant :
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> (grant_dec & mask_q) == '0)
   else $error("%m: SQ granted again before its done");
+
+  // nd_ctl ends its drains on these, so every grant in flight must show
+  grant_shown_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sqarb_gnt_valid |->
+      sqarb_sq_busy[sqarb_gnt_qid] && sqarb_gnt_busy[sqarb_gnt_qid != 0])
+  else $error("%m: grant of SQ %0d in flight but not shown busy", sqarb_gnt_qid);
+
+  in_flight_shown_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (mask_q & ~sqarb_sq_busy) == '0 &&
+      sqarb_gnt_busy == {|mask_q[NUM_IOQ:1], mask_q[0]})
+  else $error("%m: a grant in flight is missing from the busy outputs");
 
   done_of_masked :
   assert property (@(posedge clk) disable iff (!rst_n) sqfetch_done_valid |->

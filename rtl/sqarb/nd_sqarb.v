@@ -30,7 +30,9 @@ module nd_sqarb (
     sqfetch_slot_free_valid,
     sqfetch_slot_free_cls,
     tags_free_valid,
-    tags_free_cls
+    tags_free_cls,
+    sqarb_sq_busy,
+    sqarb_gnt_busy
 );
 
   parameter NUM_IOQ = 128;
@@ -42,7 +44,6 @@ module nd_sqarb (
   `include "nd_regmap.vh"
 
   localparam PICK_W = (NUM_Q > 1) ? $clog2(NUM_Q) : 1;
-  localparam [PICK_W-1:0] LAST_Q = NUM_IOQ[PICK_W-1:0];
   localparam IO_GROUPS = 4;
   localparam NUM_CLS = 3;
   localparam WEIGHT_W = 8;
@@ -85,27 +86,60 @@ module nd_sqarb (
   input wire [CREDIT_CLS_W-1:0] sqfetch_slot_free_cls;
   input wire tags_free_valid;
   input wire [CREDIT_CLS_W-1:0] tags_free_cls;
+  output wire [NUM_Q-1:0] sqarb_sq_busy;
+  output wire [1:0] sqarb_gnt_busy;
 
   integer k;
   genvar g;
 
   // Mode and classes change only while the controller is disabled or the
-  // queue is empty, so they are registered here to take them off the
-  // candidate search.
+  // queue is empty, so they are registered here, as the group membership of
+  // every queue, to take them off the candidate search.
+  wire wrr_mode_d = regs_cc[CC_AMS_LSB+:CC_AMS_W] == CC_AMS_WRR;
   reg wrr_mode;
-  reg [CLS_W*NUM_Q-1:0] class_q;
+  reg [NUM_Q-1:0] member_d[0:IO_GROUPS-1];
+  reg [NUM_Q-1:0] member[0:IO_GROUPS-1];
+
+  always @(*) begin
+    for (k = 0; k < IO_GROUPS; k = k + 1) begin
+      member_d[k] = {NUM_Q{1'b0}};
+    end
+    for (k = 1; k < NUM_Q; k = k + 1) begin
+      if (wrr_mode_d) begin
+        member_d[qctx_sq_class[k*CLS_W+:CLS_W]][k] = 1'b1;
+      end else begin
+        member_d[RR_GROUP][k] = 1'b1;
+      end
+    end
+  end
+
+  // The work vector is registered here too, so the candidate search starts
+  // from a flop of this unit. The mask clears one cycle after the new fetch
+  // head reaches nd_qctx, which is when the registered copy shows it.
+  reg [NUM_Q-1:0] work_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wrr_mode <= 1'b0;
-      class_q  <= {CLS_W * NUM_Q{1'b0}};
+      work_q   <= {NUM_Q{1'b0}};
+      for (k = 0; k < IO_GROUPS; k = k + 1) begin
+        member[k] <= {NUM_Q{1'b0}};
+      end
     end else begin
-      wrr_mode <= regs_cc[CC_AMS_LSB+:CC_AMS_W] == CC_AMS_WRR;
-      class_q  <= qctx_sq_class;
+      wrr_mode <= wrr_mode_d;
+      work_q   <= qctx_sq_work;
+      for (k = 0; k < IO_GROUPS; k = k + 1) begin
+        member[k] <= member_d[k];
+      end
     end
   end
 
-  // grant of this cycle, decided in stage 2 below
+  // Grant of this cycle, decided in stage 2 below. The stops of nd_ctl and
+  // the ready of nd_sqfetch arrive late in the cycle, so the decision is
+  // formed without them and they only select at the registers.
+  wire out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
+  wire stop_ok;
+  wire take;
   wire grant;
   wire grant_admin;
   wire [IO_GROUPS-1:0] grant_group;
@@ -121,7 +155,7 @@ module nd_sqarb (
       localparam [QID_W-1:0] QID = g;
       localparam [PICK_W-1:0] IDX = g;
       assign done_dec[g]  = sqfetch_done_valid && (sqfetch_done_qid == QID);
-      assign grant_dec[g] = grant && (grant_index == IDX);
+      assign grant_dec[g] = take && grant && (grant_index == IDX);
     end
   endgenerate
 
@@ -135,63 +169,49 @@ module nd_sqarb (
     end
   end
 
-  // stage 1: group membership and candidates
-  wire [NUM_Q-1:0] eligible = qctx_sq_work & ~mask_q;
-  reg [NUM_Q-1:0] member[0:IO_GROUPS-1];
+  // stage 1: candidates
+  wire [NUM_Q-1:0] eligible = work_q & ~mask_q;
 
-  always @(*) begin
-    for (k = 0; k < IO_GROUPS; k = k + 1) begin
-      member[k] = {NUM_Q{1'b0}};
-    end
-    for (k = 1; k < NUM_Q; k = k + 1) begin
-      if (wrr_mode) begin
-        member[class_q[k*CLS_W+:CLS_W]][k] = 1'b1;
-      end else begin
-        member[RR_GROUP][k] = 1'b1;
-      end
-    end
-  end
-
+  // Each group keeps its candidate as an index and as the mask of the
+  // queues above it, and its pointer as the mask of the queues at or above
+  // it. The candidate's one-hot is the edge of its mask.
   reg adm_cand_q;
   reg [IO_GROUPS-1:0] cand_valid_q;
   reg [PICK_W-1:0] cand_index_q[0:IO_GROUPS-1];
-  reg [PICK_W-1:0] rr_ptr_q[0:IO_GROUPS-1];
+  reg [NUM_Q-1:0] cand_above_q[0:IO_GROUPS-1];
+  reg [NUM_Q-1:0] cand_onehot[0:IO_GROUPS-1];
+  reg [NUM_Q-1:0] rr_start_q[0:IO_GROUPS-1];
   wire [IO_GROUPS-1:0] hold_found;
   wire [IO_GROUPS-1:0] next_found;
   wire [PICK_W-1:0] hold_index[0:IO_GROUPS-1];
   wire [PICK_W-1:0] next_index[0:IO_GROUPS-1];
-  wire [PICK_W-1:0] after_cand[0:IO_GROUPS-1];
+  wire [NUM_Q-1:0] hold_above[0:IO_GROUPS-1];
+  wire [NUM_Q-1:0] next_above[0:IO_GROUPS-1];
 
   generate
     for (g = 0; g < IO_GROUPS; g = g + 1) begin : g_group
       wire [NUM_Q-1:0] group_eligible = eligible & member[g];
-      wire [NUM_Q-1:0] cand_dec;
-      genvar b;
-      for (b = 0; b < NUM_Q; b = b + 1) begin : g_dec
-        localparam [PICK_W-1:0] IDX = b;
-        assign cand_dec[b] = cand_valid_q[g] && (cand_index_q[g] == IDX);
-      end
-
-      assign after_cand[g] = (cand_index_q[g] == LAST_Q) ? {PICK_W{1'b0}} : cand_index_q[g] + 1'b1;
 
       // candidate if this group is not granted now
-      nd_rr_pick #(
+      nd_sqarb_pick #(
           .WIDTH(NUM_Q)
       ) u_hold (
           .req  (group_eligible),
-          .ptr  (rr_ptr_q[g]),
+          .upper(rr_start_q[g]),
           .found(hold_found[g]),
-          .index(hold_index[g])
+          .index(hold_index[g]),
+          .above(hold_above[g])
       );
 
       // candidate if the current one is granted now
-      nd_rr_pick #(
+      nd_sqarb_pick #(
           .WIDTH(NUM_Q)
       ) u_next (
-          .req  (group_eligible & ~cand_dec),
-          .ptr  (after_cand[g]),
+          .req  (group_eligible & ~cand_onehot[g]),
+          .upper(cand_above_q[g]),
           .found(next_found[g]),
-          .index(next_index[g])
+          .index(next_index[g]),
+          .above(next_above[g])
       );
     end
   endgenerate
@@ -202,28 +222,45 @@ module nd_sqarb (
       cand_valid_q <= {IO_GROUPS{1'b0}};
       for (k = 0; k < IO_GROUPS; k = k + 1) begin
         cand_index_q[k] <= {PICK_W{1'b0}};
-        rr_ptr_q[k] <= {PICK_W{1'b0}};
+        cand_above_q[k] <= {NUM_Q{1'b0}};
+        rr_start_q[k]   <= {NUM_Q{1'b1}};
       end
     end else if (ctl_clear) begin
       adm_cand_q   <= 1'b0;
       cand_valid_q <= {IO_GROUPS{1'b0}};
       for (k = 0; k < IO_GROUPS; k = k + 1) begin
-        rr_ptr_q[k] <= {PICK_W{1'b0}};
+        rr_start_q[k] <= {NUM_Q{1'b1}};
       end
     end else begin
-      adm_cand_q <= eligible[0] && !grant_admin;
+      adm_cand_q <= eligible[0] && !(take && grant_admin);
       for (k = 0; k < IO_GROUPS; k = k + 1) begin
-        if (grant_group[k]) begin
+        if (take && grant_group[k]) begin
           cand_valid_q[k] <= next_found[k];
           cand_index_q[k] <= next_index[k];
-          rr_ptr_q[k] <= after_cand[k];
+          cand_above_q[k] <= next_above[k];
+          rr_start_q[k]   <= cand_above_q[k];
         end else begin
           cand_valid_q[k] <= hold_found[k];
           cand_index_q[k] <= hold_index[k];
+          cand_above_q[k] <= hold_above[k];
         end
       end
     end
   end
+
+  // queues that may still be granted or have a grant in flight
+  reg [NUM_Q-1:0] cand_any;
+  always @(*) begin
+    cand_any = {{(NUM_Q - 1) {1'b0}}, adm_cand_q};
+    for (k = 0; k < IO_GROUPS; k = k + 1) begin
+      cand_onehot[k] = ~cand_above_q[k] & {1'b1, cand_above_q[k][NUM_Q-1:1]} &
+          {NUM_Q{cand_valid_q[k]}};
+      cand_any = cand_any | cand_onehot[k];
+    end
+  end
+
+  assign sqarb_sq_busy  = work_q | cand_any | mask_q;
+  assign sqarb_gnt_busy = {|mask_q[NUM_Q-1:1], mask_q[0]};
 
   // credits in use, per class and in total
   reg [TAGCNT_W-1:0] tag_used_q[0:NUM_CLS-1];
@@ -265,17 +302,14 @@ module nd_sqarb (
       !slot_avail_io[SLOT_SUM_W-1] && (slot_avail_io != 0);
 
   // stage 2: group pick
-  wire out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
-  wire allow_any = out_free && !ctl_stop_all;
-  wire allow_io = allow_any && !ctl_stop_io;
-  wire ok_admin = allow_any && adm_cand_q && credit_adm;
-  wire ok_rr = allow_io && !wrr_mode && cand_valid_q[RR_GROUP] && credit_io;
-  wire ok_urgent = allow_io && wrr_mode && cand_valid_q[QPRIO_URGENT] && credit_urg;
+  wire ok_admin = adm_cand_q && credit_adm;
+  wire ok_rr = !wrr_mode && cand_valid_q[RR_GROUP] && credit_io;
+  wire ok_urgent = wrr_mode && cand_valid_q[QPRIO_URGENT] && credit_urg;
   // the turn register never holds 3, the top bit only pads the index range
   wire [3:0] ok_weighted = {
     1'b0,
     {cand_valid_q[QPRIO_LOW], cand_valid_q[QPRIO_MEDIUM], cand_valid_q[QPRIO_HIGH]} &
-        {3{allow_io && wrr_mode && credit_io}}
+        {3{wrr_mode && credit_io}}
   };
 
   // weighted round robin over high, medium and low
@@ -313,6 +347,11 @@ module nd_sqarb (
   assign grant_group[QPRIO_LOW] = wrr_grant && (wrr_pick == 2'd2);
   assign grant = grant_admin || (|grant_group);
 
+  // Admin may still be fetched while I/O is stopped for shutdown, and it
+  // wins the pick whenever it has a candidate and credit.
+  assign stop_ok = !ctl_stop_all && (grant_admin || !ctl_stop_io);
+  assign take = out_free && stop_ok;
+
   reg [PICK_W-1:0] group_index;
   always @(*) begin
     group_index = {PICK_W{1'b0}};
@@ -331,7 +370,7 @@ module nd_sqarb (
     end else if (ctl_clear) begin
       wrr_cur_q  <= 2'd2;
       wrr_left_q <= {WEIGHT_W{1'b0}};
-    end else if (wrr_grant) begin
+    end else if (take && wrr_grant) begin
       wrr_cur_q  <= wrr_pick;
       wrr_left_q <= wrr_stay ? wrr_left_q - 1'b1 : wrr_weight;
     end
@@ -340,11 +379,19 @@ module nd_sqarb (
   // burst and class of the grant
   wire [CREDIT_CLS_W-1:0] grant_cls = grant_admin ? CRD_ADMIN :
                                       grant_group[QPRIO_URGENT] ? CRD_URGENT : CRD_NORMAL;
-  wire [TAG_SUM_W-1:0] grant_avail = grant_admin ? tag_avail_adm :
-                                     grant_group[QPRIO_URGENT] ? tag_avail_urg : tag_avail_io;
   wire [BURST_W-1:0] burst_limit = (regs_arb_ab >= 3'd3) ? BURST_CAP : (4'd1 << regs_arb_ab);
-  wire [BURST_W-1:0] grant_burst = (grant_avail < {{(TAG_SUM_W - BURST_W) {1'b0}}, burst_limit}) ?
-      grant_avail[BURST_W-1:0] : burst_limit;
+  wire [TAG_SUM_W-1:0] limit_wide = {{(TAG_SUM_W - BURST_W) {1'b0}}, burst_limit};
+
+  // The burst of each class is formed before the pick, so the counters
+  // below can add it ahead of the class choice.
+  wire [BURST_W-1:0] burst_adm = (tag_avail_adm < limit_wide) ? tag_avail_adm[BURST_W-1:0] :
+      burst_limit;
+  wire [BURST_W-1:0] burst_urg = (tag_avail_urg < limit_wide) ? tag_avail_urg[BURST_W-1:0] :
+      burst_limit;
+  wire [BURST_W-1:0] burst_io = (tag_avail_io < limit_wide) ? tag_avail_io[BURST_W-1:0] :
+      burst_limit;
+  wire [BURST_W-1:0] grant_burst = grant_admin ? burst_adm :
+                                   grant_group[QPRIO_URGENT] ? burst_urg : burst_io;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,7 +402,7 @@ module nd_sqarb (
     end else if (ctl_clear) begin
       sqarb_gnt_valid <= 1'b0;
     end else if (out_free) begin
-      sqarb_gnt_valid <= grant;
+      sqarb_gnt_valid <= grant && stop_ok;
       if (grant) begin
         sqarb_gnt_qid   <= {{(QID_W - PICK_W) {1'b0}}, grant_index};
         sqarb_gnt_burst <= grant_burst;
@@ -364,7 +411,9 @@ module nd_sqarb (
     end
   end
 
-  // credit counters: debit at grant, credit on every return
+  // Credit counters: debit at grant, credit on every return. Each counter
+  // has its next value with and without a grant of its class ready, and the
+  // grant only picks one.
   wire [NUM_CLS-1:0] cls_dec;
   wire [NUM_CLS-1:0] rfd_dec;
   wire [NUM_CLS-1:0] tfree_dec;
@@ -380,32 +429,45 @@ module nd_sqarb (
     end
   endgenerate
 
-  reg [TAGCNT_W-1:0] tag_debit[0:NUM_CLS-1];
+  reg [BURST_W-1:0] cls_burst[0:NUM_CLS-1];
   reg [TAGCNT_W-1:0] tag_credit[0:NUM_CLS-1];
   reg [SLOT_CNT_W-1:0] slot_debit[0:NUM_CLS-1];
   reg [SLOT_CNT_W-1:0] slot_credit[0:NUM_CLS-1];
-  reg [TAGCNT_W-1:0] tag_debit_total;
   reg [TAGCNT_W-1:0] tag_credit_total;
+  reg [TAGCNT_W-1:0] tag_total_granted[0:NUM_CLS-1];
+  reg [TAGCNT_W-1:0] tag_used_granted[0:NUM_CLS-1];
+  reg [TAGCNT_W-1:0] tag_used_kept[0:NUM_CLS-1];
+  reg [TAGCNT_W-1:0] tag_total_next;
   reg [SLOT_CNT_W-1:0] slot_debit_total;
   reg [SLOT_CNT_W-1:0] slot_credit_total;
 
   always @(*) begin
-    tag_debit_total   = {TAGCNT_W{1'b0}};
-    tag_credit_total  = {TAGCNT_W{1'b0}};
-    slot_debit_total  = {SLOT_CNT_W{1'b0}};
+    cls_burst[CRD_ADMIN] = burst_adm;
+    cls_burst[CRD_URGENT] = burst_urg;
+    cls_burst[CRD_NORMAL] = burst_io;
+    tag_credit_total = {TAGCNT_W{1'b0}};
+    slot_debit_total = {SLOT_CNT_W{1'b0}};
     slot_credit_total = {SLOT_CNT_W{1'b0}};
     for (k = 0; k < NUM_CLS; k = k + 1) begin
-      tag_debit[k] = (grant && cls_dec[k]) ?
-          {{(TAGCNT_W - BURST_W) {1'b0}}, grant_burst} : {TAGCNT_W{1'b0}};
       tag_credit[k] = ((sqfetch_rfd_valid && rfd_dec[k]) ?
           {{(TAGCNT_W - BURST_W) {1'b0}}, sqfetch_rfd_cnt} : {TAGCNT_W{1'b0}}) +
           {{(TAGCNT_W - 1) {1'b0}}, tags_free_valid && tfree_dec[k]};
       slot_debit[k] = {{(SLOT_CNT_W - 1) {1'b0}}, grant && cls_dec[k]};
       slot_credit[k] = {{(SLOT_CNT_W - 1) {1'b0}}, sqfetch_slot_free_valid && sfree_dec[k]};
-      tag_debit_total = tag_debit_total | tag_debit[k];
       tag_credit_total = tag_credit_total + tag_credit[k];
       slot_debit_total = slot_debit_total | slot_debit[k];
       slot_credit_total = slot_credit_total + slot_credit[k];
+    end
+    tag_total_next = tag_total_q - tag_credit_total;
+    for (k = 0; k < NUM_CLS; k = k + 1) begin
+      tag_total_granted[k] = tag_total_q + {{(TAGCNT_W - BURST_W) {1'b0}}, cls_burst[k]} -
+          tag_credit_total;
+      tag_used_granted[k] = tag_used_q[k] + {{(TAGCNT_W - BURST_W) {1'b0}}, cls_burst[k]} -
+          tag_credit[k];
+      tag_used_kept[k] = tag_used_q[k] - tag_credit[k];
+      if (take && grant && cls_dec[k]) begin
+        tag_total_next = tag_total_granted[k];
+      end
     end
   end
 
@@ -425,11 +487,13 @@ module nd_sqarb (
         slot_used_q[k] <= {SLOT_CNT_W{1'b0}};
       end
     end else begin
-      tag_total_q  <= tag_total_q + tag_debit_total - tag_credit_total;
-      slot_total_q <= slot_total_q + slot_debit_total - slot_credit_total;
+      tag_total_q <= tag_total_next;
+      slot_total_q <= take ? slot_total_q + slot_debit_total - slot_credit_total :
+          slot_total_q - slot_credit_total;
       for (k = 0; k < NUM_CLS; k = k + 1) begin
-        tag_used_q[k]  <= tag_used_q[k] + tag_debit[k] - tag_credit[k];
-        slot_used_q[k] <= slot_used_q[k] + slot_debit[k] - slot_credit[k];
+        tag_used_q[k] <= (take && grant && cls_dec[k]) ? tag_used_granted[k] : tag_used_kept[k];
+        slot_used_q[k] <= take ? slot_used_q[k] + slot_debit[k] - slot_credit[k] :
+            slot_used_q[k] - slot_credit[k];
       end
     end
   end

@@ -1,1 +1,2 @@
+rtl/sqarb/nd_sqarb_pick.v
 rtl/sqarb/nd_sqarb.v

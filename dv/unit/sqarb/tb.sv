@@ -43,6 +43,8 @@ module tb;
   logic [CREDIT_CLS_W-1:0] sqfetch_slot_free_cls;
   logic tags_free_valid;
   logic [CREDIT_CLS_W-1:0] tags_free_cls;
+  wire [NUM_Q-1:0] sqarb_sq_busy;
+  wire [1:0] sqarb_gnt_busy;
 
   nd_sqarb #(
       .NUM_IOQ (NUM_IOQ),
@@ -74,7 +76,9 @@ module tb;
       .sqfetch_slot_free_valid(sqfetch_slot_free_valid),
       .sqfetch_slot_free_cls  (sqfetch_slot_free_cls),
       .tags_free_valid        (tags_free_valid),
-      .tags_free_cls          (tags_free_cls)
+      .tags_free_cls          (tags_free_cls),
+      .sqarb_sq_busy          (sqarb_sq_busy),
+      .sqarb_gnt_busy         (sqarb_gnt_busy)
   );
 
   // environment: queues, fetches in flight and credit returns
@@ -114,6 +118,7 @@ module tb;
   bit wrr;
   bit [NUM_Q-1:0] mask;
   bit [NUM_Q-1:0] elig_prev;
+  bit [NUM_Q-1:0] work_prev;
   int ptr[4];
   int wrr_cur;
   int wrr_left;
@@ -282,6 +287,7 @@ module tb;
   task automatic reset_model();
     mask = '0;
     elig_prev = '0;
+    work_prev = '0;
     foreach (ptr[i]) ptr[i] = 0;
     wrr_cur  = QPRIO_LOW;
     wrr_left = 0;
@@ -358,6 +364,19 @@ module tb;
 
     // returns driven in the last cycle
     if (sqfetch_done_valid) mask[sqfetch_done_qid] = 0;
+
+    // grants in flight, per class
+    if (sqarb_gnt_busy != {|mask[NUM_Q-1:1], mask[0]}) begin
+      $error("t=%0d: grants in flight %b, expected %b", now, sqarb_gnt_busy, {|mask[NUM_Q-1:1],
+                                                                              mask[0]});
+      errors++;
+    end
+    for (int q = 0; q < NUM_Q; q++) begin
+      if (mask[q] && !sqarb_sq_busy[q]) begin
+        $error("t=%0d: SQ %0d has a grant in flight but is not shown busy", now, q);
+        errors++;
+      end
+    end
     if (sqfetch_rfd_valid) begin
       tag_used[sqfetch_rfd_cls] -= sqfetch_rfd_cnt;
       tag_total -= sqfetch_rfd_cnt;
@@ -389,7 +408,9 @@ module tb;
     take_burst = sqarb_gnt_burst;
     take_cls   = sqarb_gnt_cls;
     predict();
-    for (int q = 0; q < NUM_Q; q++) elig_prev[q] = qctx_sq_work[q] && !mask[q];
+    // the arbiter registers the work vector before its candidate search
+    for (int q = 0; q < NUM_Q; q++) elig_prev[q] = work_prev[q] && !mask[q];
+    work_prev = qctx_sq_work;
 
     if (qctx_sq_work[NUM_Q-1:1] != 0 && !ctl_stop_all && !ctl_stop_io) begin
       busy_cycles++;
