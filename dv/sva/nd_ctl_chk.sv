@@ -18,6 +18,9 @@ module nd_ctl_chk #(
     input logic tags_hw_idle,
     input logic [NUM_IOQ:0] tags_qidle,
     input logic [NUM_IOQ:0] cq_busy,
+    input logic [NUM_IOQ:0] qctx_sq_work,
+    input logic [NUM_IOQ:0] sqarb_sq_busy,
+    input logic [1:0] sqarb_gnt_busy,
     input logic regs_qdel_valid,
     input logic regs_qdel_ready,
     input logic ctl_csts_rdy,
@@ -42,7 +45,10 @@ module nd_ctl_chk #(
   // state of the queue named by the done pulse
   wire [NUM_IOQ:0] qidle_shifted = tags_qidle >> ctl_qdel_done_qid;
   wire [NUM_IOQ:0] cq_busy_shifted = cq_busy >> ctl_qdel_done_qid;
+  wire [NUM_IOQ:0] work_shifted = qctx_sq_work >> ctl_qdel_done_qid;
+  wire [NUM_IOQ:0] arb_busy_shifted = sqarb_sq_busy >> ctl_qdel_done_qid;
   wire done_sq_idle = qidle_shifted[0];
+  wire done_sq_quiet = !work_shifted[0] && !arb_busy_shifted[0];
   wire done_cq_busy = cq_busy_shifted[0];
 
   wire all_idle = sqfetch_idle && ptrwalk_idle && rdma_idle && wdma_idle && cq_idle && irq_idle &&
@@ -107,6 +113,26 @@ module nd_ctl_chk #(
       done_sq_idle
   ))
   else $error("%m: SQ deletion done with commands left");
+
+  // The drains end on the in-flight state, never on a count of cycles.
+  sq_done_when_nothing_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_qdel_done_valid && !ctl_qdel_done_cq |->
+      $past(
+      done_sq_quiet
+  ))
+  else $error("%m: SQ deletion done with a grant or fetch in flight");
+
+  clear_when_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |-> $past(sqarb_gnt_busy == 2'b00))
+  else $error("%m: contexts cleared with a grant in flight");
+
+  shutdown_done_when_no_io_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_csts_shst == 2'b10 && $past(
+      ctl_csts_shst
+  ) == 2'b01 |-> $past(
+      !sqarb_gnt_busy[1]
+  ))
+  else $error("%m: shutdown complete with an I/O grant in flight");
 
   cq_done_when_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_qdel_done_valid && ctl_qdel_done_cq |->

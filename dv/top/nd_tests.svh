@@ -571,6 +571,150 @@ task automatic test_qdel_overflow();
   settle();
 endtask
 
+// SQ deletion and CC.EN clear while a grant waits at the fetch unit and
+// fetches of the same SQ wait for the host read address channel. Both
+// drains must wait for them and end once they are gone.
+bit drain_watch;
+bit drain_stop_seen;
+bit drain_grant_at_stop;
+bit drain_fetch_at_stop;
+bit drain_end_seen;
+bit drain_busy_at_end;
+int unsigned drain_late_fetches;
+
+task automatic watch_drain(bit deletion, int qid);
+  drain_stop_seen = 0;
+  drain_end_seen = 0;
+  drain_late_fetches = 0;
+  while (drain_watch) begin
+    @(posedge clk);
+    #0.1;
+    if (!drain_stop_seen && (deletion ? (dut.ctl_qdis_valid && !dut.ctl_qdis_cq &&
+        dut.ctl_qdis_qid == qid) : dut.ctl_abort_all)) begin
+      drain_stop_seen = 1;
+      drain_grant_at_stop = deletion ? dut.u_sqarb.mask_q[qid] : (dut.u_sqarb.mask_q != 0);
+      drain_fetch_at_stop = dut.u_sqfetch.ar_queue_valid;
+    end
+    if (drain_stop_seen && !drain_end_seen && (deletion ? (dut.ctl_qdel_done_valid &&
+        !dut.ctl_qdel_done_cq) : dut.ctl_clear)) begin
+      drain_end_seen = 1;
+      drain_busy_at_end = deletion ? (dut.u_sqarb.mask_q[qid] || !dut.tags_qidle[qid]) :
+          ((dut.u_sqarb.mask_q != 0) || dut.u_sqfetch.ar_queue_valid);
+    end
+    if (deletion && drain_end_seen && dut.u_sqfetch.sqfetch_cnt_inc_valid &&
+        dut.u_sqfetch.sqfetch_cnt_inc_qid == qid)
+      drain_late_fetches++;
+  end
+endtask
+
+// a grant of SQ 1 waiting behind full fetch read slots
+task automatic hold_fetches_of_sq1(string name);
+  nd_cmd c;
+  int polls = 0;
+  host_mem.ar_ready_pct = 0;
+  for (int i = 0; i < 120; i++) begin
+    c = host.new_cmd(1, 8'h02);
+    host.build_rw(c, 64'hE000 + 8 * i, 512, 0);
+    c.abort_ok = 1;
+    host.submit(c, 0);
+  end
+  host.ring_sq(1);
+  while (!(dut.u_sqarb.sqarb_gnt_valid && !dut.u_sqarb.sqarb_gnt_ready &&
+           dut.u_sqarb.sqarb_gnt_qid == 1) && polls < 4000) begin
+    @(posedge clk);
+    polls++;
+  end
+  expect_true(polls < 4000, {name, ": no grant of SQ 1 waiting at the fetch unit"});
+endtask
+
+task automatic test_drain_in_flight();
+  bit [31:0] status;
+  bit [31:0] csts;
+  nd_cmd c;
+  int polls;
+
+  // deletion, asked for by firmware while the host read channel is held
+  boot();
+  host.create_pair(1, 128, 128);
+  hold_fetches_of_sq1("drain_in_flight");
+  drain_watch = 1;
+  fork
+    watch_drain(1, 1);
+  join_none
+  firmware.write(FW_QDEL_REQ, 32'd1);
+  repeat (300) @(posedge clk);
+  expect_true(drain_stop_seen, "drain_in_flight: SQ 1 never stopped");
+  expect_true(drain_grant_at_stop && drain_fetch_at_stop, $sformatf(
+              "drain_in_flight: grant %0d and fetch %0d in flight at the SQ stop",
+              drain_grant_at_stop,
+              drain_fetch_at_stop
+              ));
+  expect_true(!drain_end_seen, "drain_in_flight: SQ deletion done with its fetches held");
+  host_mem.ar_ready_pct = 100;
+  polls = 0;
+  do begin
+    repeat (16) @(posedge clk);
+    firmware.read(FW_QDEL_STATUS, status);
+    polls++;
+  end while (!status[FW_QDEL_DONE_BIT] && polls < 2000);
+  expect_true(status[FW_QDEL_DONE_BIT] && status[FW_QDEL_DONE_QID_LSB+:8] == 1, $sformatf(
+              "drain_in_flight: deletion status %h", status));
+  firmware.write(FW_QDEL_STATUS, 1 << FW_QDEL_DONE_BIT);
+  expect_true(drain_end_seen && !drain_busy_at_end,
+              "drain_in_flight: SQ deletion ended with a grant or command left");
+  repeat (2000) @(posedge clk);
+  drain_watch = 0;
+  expect_true(drain_late_fetches == 0, $sformatf(
+              "drain_in_flight: %0d fetches of SQ 1 after its deletion", drain_late_fetches));
+
+  // The fetched commands end with 08h, the rest of the ring is never read.
+  foreach (commands[k]) commands[k].lost = 1;
+  forget_all();
+  host.forget();
+  repeat (20) @(posedge clk);
+
+  // controller reset with the same grant and fetches held
+  boot();
+  host.create_pair(1, 128, 128);
+  hold_fetches_of_sq1("drain_in_flight");
+  drain_watch = 1;
+  fork
+    watch_drain(0, 1);
+  join_none
+  foreach (commands[k]) commands[k].lost = 1;
+  host.reaper_on = 0;
+  model.cqe_forbidden_after = cycle + 16;
+  model.forget_interrupts();
+  host.bar_write(BAR_CC, host.cc_value & ~32'h1);
+  repeat (300) @(posedge clk);
+  expect_true(drain_stop_seen, "drain_in_flight: controller reset never started");
+  expect_true(drain_grant_at_stop && drain_fetch_at_stop, $sformatf(
+              "drain_in_flight: grant %0d and fetch %0d in flight at CC.EN clear",
+              drain_grant_at_stop,
+              drain_fetch_at_stop
+              ));
+  expect_true(!drain_end_seen, "drain_in_flight: controller reset ended with fetches held");
+  host_mem.ar_ready_pct = 100;
+  polls = 0;
+  do begin
+    repeat (64) @(posedge clk);
+    host.bar_read(BAR_CSTS, csts);
+    polls++;
+  end while (csts[CSTS_RDY_BIT] && polls < 4000);
+  expect_true(!csts[CSTS_RDY_BIT], "drain_in_flight: CSTS.RDY still set");
+  expect_true(drain_end_seen && !drain_busy_at_end,
+              "drain_in_flight: controller reset ended with a grant or fetch left");
+  drain_watch = 0;
+  model.cqe_forbidden_after = '1;
+  forget_all();
+  host.forget();
+  host.reaper_on = 1;
+  host.enable(32, 0, 0);
+  host.create_pair(1, 16, 16);
+  for (int i = 0; i < 8; i++) io_wait(1, (i % 2) ? 8'h01 : 8'h02, 64'hF000 + 16 * i, 4096, 0, c);
+  settle();
+endtask
+
 // ---------------------------------------------------------------------
 // SGL
 // ---------------------------------------------------------------------
@@ -1204,6 +1348,7 @@ task automatic run_test(string name);
     "cc_disable": test_cc_disable();
     "shutdown_aer": test_shutdown_aer();
     "qdel_overflow": test_qdel_overflow();
+    "drain_in_flight": test_drain_in_flight();
     "sgl_bucket": test_sgl_bucket();
     "sq_reuse": test_sq_reuse();
     "cq_shared": test_cq_shared();

@@ -64,6 +64,9 @@ shutdown_aer_SEEDS := 1
 TOP_TESTS += qdel_overflow
 qdel_overflow_SEEDS := 1
 
+TOP_TESTS += drain_in_flight
+drain_in_flight_SEEDS := 1
+
 # queues and pointers
 TOP_TESTS += sq_reuse
 sq_reuse_SEEDS := 1

@@ -1,9 +1,9 @@
 // Controller sequencing. One state machine runs enable, the controller
 // reset drain and shutdown from CC, and a second one runs the queue
 // deletions that firmware requests, so that a deletion can finish while the
-// host resets or shuts down the controller. Every wait first lets the stop
-// and abort signals settle for a few cycles, because a grant or fetch
-// already under way may briefly show its unit as idle.
+// host resets or shuts down the controller. Every wait ends on the state of
+// the fetch path itself: the work bits, the arbiter's candidates and grants
+// in flight, and the per-queue command counts of nd_tags.
 
 module nd_ctl (
     clk,
@@ -30,6 +30,9 @@ module nd_ctl (
     tags_hw_idle,
     tags_qidle,
     cq_busy,
+    qctx_sq_work,
+    sqarb_sq_busy,
+    sqarb_gnt_busy,
     ctl_csts_rdy,
     ctl_csts_cfs,
     ctl_csts_shst,
@@ -60,11 +63,9 @@ module nd_ctl (
   `include "nd_params.vh"
   `include "nd_regmap.vh"
 
-  // A grant made just before a stop or a queue disable shows in the fetch
-  // count about six cycles later (work vector, two arbiter stages, two fetch
-  // stages), so every wait starts 16 cycles after the stop.
-  localparam SETTLE_CYCLES = 16;
-  localparam SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+  // bits of sqarb_gnt_busy
+  localparam GNT_BUSY_ADMIN = 0;
+  localparam GNT_BUSY_IO = 1;
 
   localparam [2:0] CS_IDLE = 3'd0;
   localparam [2:0] CS_FAIL = 3'd1;
@@ -101,6 +102,9 @@ module nd_ctl (
   input wire tags_hw_idle;
   input wire [NUM_Q-1:0] tags_qidle;
   input wire [NUM_Q-1:0] cq_busy;
+  input wire [NUM_Q-1:0] qctx_sq_work;
+  input wire [NUM_Q-1:0] sqarb_sq_busy;
+  input wire [1:0] sqarb_gnt_busy;
   output wire ctl_csts_rdy;
   output wire ctl_csts_cfs;
   output wire [1:0] ctl_csts_shst;
@@ -123,7 +127,6 @@ module nd_ctl (
   output wire [QID_W-1:0] ctl_qdel_done_qid;
 
   reg [2:0] ctl_state_q;
-  reg [SETTLE_W-1:0] ctl_settle_q;
   reg ctl_rdy_q;
   reg ctl_cfs_q;
   reg [1:0] ctl_shst_q;
@@ -135,7 +138,6 @@ module nd_ctl (
   reg ctl_fw_rst_req_q;
 
   reg [1:0] del_state_q;
-  reg [SETTLE_W-1:0] del_settle_q;
   reg del_cq_q;
   reg [QID_W-1:0] del_qid_q;
   reg del_qdis_q;
@@ -166,7 +168,9 @@ module nd_ctl (
   wire ctl_movers_idle = sqfetch_idle && ptrwalk_idle && rdma_idle && wdma_idle && cq_idle &&
       irq_idle;
   wire ctl_units_idle = ctl_movers_idle && tags_idle;
-  wire ctl_settled = ctl_settle_q == SETTLE_CYCLES[SETTLE_W-1:0];
+  // grants in flight, per class
+  wire ctl_adm_gnt_busy = sqarb_gnt_busy[GNT_BUSY_ADMIN];
+  wire ctl_io_gnt_busy = sqarb_gnt_busy[GNT_BUSY_IO];
   wire ctl_enable = (ctl_state_q == CS_IDLE) && cc_en;
   wire ctl_running = (ctl_state_q == CS_READY) || (ctl_state_q == CS_SHN_WAIT) ||
       (ctl_state_q == CS_SHN_DONE);
@@ -176,7 +180,6 @@ module nd_ctl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_state_q <= CS_IDLE;
-      ctl_settle_q <= {SETTLE_W{1'b0}};
       ctl_rdy_q <= 1'b0;
       ctl_cfs_q <= 1'b0;
       ctl_shst_q <= SHST_NORMAL;
@@ -194,13 +197,8 @@ module nd_ctl (
       ctl_idle_q <= ctl_units_idle;
       ctl_cfs_q <= ctl_cfs_q || sqfetch_cfs_set || cq_cfs_set || irq_cfs_set ||
           (ctl_enable && !ctl_cfg_ok);
-      if (!ctl_settled) begin
-        ctl_settle_q <= ctl_settle_q + 1'b1;
-      end
-
       if (ctl_disable) begin
-        ctl_state_q  <= CS_DRAIN;
-        ctl_settle_q <= {SETTLE_W{1'b0}};
+        ctl_state_q <= CS_DRAIN;
       end else begin
         case (ctl_state_q)
           CS_IDLE: begin
@@ -222,7 +220,6 @@ module nd_ctl (
               ctl_shst_q <= SHST_BUSY;
               ctl_shn_ack_q <= 1'b0;
               ctl_fw_shn_req_q <= 1'b1;
-              ctl_settle_q <= {SETTLE_W{1'b0}};
             end
           end
           CS_SHN_WAIT: begin
@@ -233,14 +230,14 @@ module nd_ctl (
             if (regs_shn_ack) begin
               ctl_shn_ack_q <= 1'b1;
             end
-            if (ctl_settled && ctl_shn_ack_q && tags_hw_idle && ctl_movers_idle) begin
+            if (!ctl_io_gnt_busy && ctl_shn_ack_q && tags_hw_idle && ctl_movers_idle) begin
               ctl_state_q <= CS_SHN_DONE;
               ctl_shst_q  <= SHST_DONE;
             end
           end
           CS_SHN_DONE: ;
           default: begin
-            if (ctl_settled && ctl_units_idle && ctl_idle_q) begin
+            if (!ctl_adm_gnt_busy && !ctl_io_gnt_busy && ctl_units_idle && ctl_idle_q) begin
               ctl_state_q <= CS_IDLE;
               ctl_rdy_q   <= 1'b0;
               ctl_shst_q  <= SHST_NORMAL;
@@ -264,7 +261,10 @@ module nd_ctl (
   assign ctl_clear = ctl_clear_q;
   assign ctl_load_admin = ctl_load_admin_q;
 
-  // per-queue state of the queue being deleted
+  // State of the queue being deleted. The SQ is quiet once it has no work
+  // bit, no candidate or grant in the arbiter and no command counted in
+  // nd_tags. Each step hands over to the next in the same cycle, so a
+  // fetch on its way is always seen in one of them.
   reg del_sq_idle;
   reg del_cq_busy;
   integer q;
@@ -273,19 +273,16 @@ module nd_ctl (
     del_cq_busy = 1'b0;
     for (q = 0; q < NUM_Q; q = q + 1) begin
       if (del_qid_q == q[QID_W-1:0]) begin
-        del_sq_idle = tags_qidle[q];
+        del_sq_idle = tags_qidle[q] && !qctx_sq_work[q] && !sqarb_sq_busy[q];
         del_cq_busy = cq_busy[q];
       end
     end
   end
 
-  wire del_settled = del_settle_q == SETTLE_CYCLES[SETTLE_W-1:0];
-
   // queue deletion
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       del_state_q <= DS_IDLE;
-      del_settle_q <= {SETTLE_W{1'b0}};
       del_cq_q <= 1'b0;
       del_qid_q <= {QID_W{1'b0}};
       del_qdis_q <= 1'b0;
@@ -298,14 +295,10 @@ module nd_ctl (
       del_sq_abort_q <= 1'b0;
       del_sq_abort_clear_q <= 1'b0;
       del_done_q <= 1'b0;
-      if (!del_settled) begin
-        del_settle_q <= del_settle_q + 1'b1;
-      end
       case (del_state_q)
         DS_IDLE: begin
           if (regs_qdel_valid) begin
             del_state_q <= regs_qdel_cq ? DS_CQ_WAIT : DS_SQ_WAIT;
-            del_settle_q <= {SETTLE_W{1'b0}};
             del_cq_q <= regs_qdel_cq;
             del_qid_q <= regs_qdel_qid;
             del_qdis_q <= !regs_qdel_cq;
@@ -314,14 +307,14 @@ module nd_ctl (
           end
         end
         DS_SQ_WAIT: begin
-          if (del_settled && del_sq_idle) begin
+          if (del_sq_idle) begin
             del_state_q <= DS_IDLE;
             del_sq_abort_clear_q <= 1'b1;
             del_done_q <= 1'b1;
           end
         end
         default: begin
-          if (del_settled && !del_cq_busy) begin
+          if (!del_cq_busy) begin
             del_state_q <= DS_IDLE;
             del_qdis_q <= 1'b1;
             del_qdis_cq_q <= 1'b1;

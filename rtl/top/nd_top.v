@@ -375,6 +375,8 @@ module nd_top (
 
   // SQ work and classes
   wire [NUM_Q-1:0] qctx_sq_work;
+  wire [NUM_Q-1:0] sqarb_sq_busy;
+  wire [1:0] sqarb_gnt_busy;
   wire [CLS_W*NUM_Q-1:0] qctx_sq_class;
 
   // arbitration grant and credit returns
@@ -760,6 +762,9 @@ module nd_top (
       .tags_hw_idle       (tags_hw_idle),
       .tags_qidle         (tags_qidle),
       .cq_busy            (cq_busy),
+      .qctx_sq_work       (qctx_sq_work),
+      .sqarb_sq_busy      (sqarb_sq_busy),
+      .sqarb_gnt_busy     (sqarb_gnt_busy),
       .ctl_csts_rdy       (ctl_csts_rdy),
       .ctl_csts_cfs       (ctl_csts_cfs),
       .ctl_csts_shst      (ctl_csts_shst),
@@ -880,7 +885,9 @@ module nd_top (
       .sqfetch_slot_free_valid(sqfetch_slot_free_valid),
       .sqfetch_slot_free_cls  (sqfetch_slot_free_cls),
       .tags_free_valid        (tags_free_valid),
-      .tags_free_cls          (tags_free_cls)
+      .tags_free_cls          (tags_free_cls),
+      .sqarb_sq_busy          (sqarb_sq_busy),
+      .sqarb_gnt_busy         (sqarb_gnt_busy)
   );
 
   nd_sqfetch #(

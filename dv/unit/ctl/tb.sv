@@ -1,6 +1,7 @@
 // nd_ctl unit test: enable checks, the controller reset drain with an
 // enable written during it, shutdown with a command held by firmware or a
-// mover still busy, and SQ and CQ deletion
+// mover still busy, SQ and CQ deletion, and every wait with a grant and a
+// fetch still on their way
 
 module tb;
 
@@ -56,6 +57,9 @@ module tb;
   logic tags_hw_idle = 1'b1;
   logic [NUM_Q-1:0] tags_qidle = '1;
   logic [NUM_Q-1:0] cq_busy = '0;
+  logic [NUM_Q-1:0] qctx_sq_work = '0;
+  logic [NUM_Q-1:0] sqarb_sq_busy = '0;
+  logic [1:0] sqarb_gnt_busy = '0;
   logic ctl_csts_rdy, ctl_csts_cfs;
   logic [1:0] ctl_csts_shst;
   logic ctl_fw_shn_req, ctl_fw_rst_req, ctl_stop_all, ctl_stop_io, ctl_abort_all, ctl_discard;
@@ -417,6 +421,113 @@ module tb;
     end
   endtask
 
+  // ---------------------------------------------------------------------
+  // A grant and a fetch on their way when the stop comes. The grant stays in
+  // flight for longer than any fixed wait would cover, then hands over to
+  // the command count of nd_tags in one cycle, as the fetch path does.
+  task automatic fetch_in_flight(input int q, input int grant_cycles, input int count_cycles);
+    sqarb_sq_busy[q] = 1'b1;
+    wait_cycles(grant_cycles);
+    check(n_done == 0, $sformatf("SQ %0d deletion done with a grant in flight", q));
+    sqarb_sq_busy[q] = 1'b0;
+    tags_qidle[q] = 1'b0;
+    wait_cycles(count_cycles);
+    check(n_done == 0, $sformatf("SQ %0d deletion done with a fetched command counted", q));
+    tags_qidle[q] = 1'b1;
+  endtask
+
+  task automatic test_delete_in_flight();
+    int q;
+    int t0;
+    do_reset();
+    good_settings();
+    enable_ok();
+    for (int round = 0; round < 8; round++) begin
+      q = $urandom_range(1, NUM_IOQ);
+      clear_counts();
+
+      // work bit, grant and fetch all seen in the cycle of the request
+      @(negedge clk);
+      while (!regs_qdel_ready) @(negedge clk);
+      qctx_sq_work[q] = 1'b1;
+      regs_qdel_valid = 1'b1;
+      regs_qdel_cq = 1'b0;
+      regs_qdel_qid = QID_W'(q);
+      @(negedge clk);
+      regs_qdel_valid  = 1'b0;
+      // nd_qctx drops the work bit a cycle after the disable, when the
+      // arbiter still holds the queue as a candidate
+      sqarb_sq_busy[q] = 1'b1;
+      wait_cycles(1);
+      qctx_sq_work[q] = 1'b0;
+      fetch_in_flight(q, $urandom_range(16, 40), $urandom_range(1, 30));
+      t0 = mon_cycle;
+      wait_cycles(REACT);
+      check(n_done == 1 && ctl_qdel_done_qid == q, "SQ deletion not done after the fetch drained");
+      check(last_done - t0 <= 2, $sformatf(
+            "SQ deletion done %0d cycles after the queue drained", last_done - t0));
+
+      // a grant on another queue does not hold the deletion up
+      clear_counts();
+      sqarb_sq_busy[(q%NUM_Q)+1-((q==NUM_IOQ)?NUM_Q-1 : 0)] = (NUM_IOQ > 1);
+      sqarb_gnt_busy = 2'b11;
+      t0 = mon_cycle;
+      request_delete(0, q);
+      wait_cycles(REACT);
+      check(n_done == 1, "SQ deletion held up by a grant on another queue");
+      check(last_done - t0 <= 4, $sformatf("deletion of an idle SQ took %0d cycles", last_done - t0
+            ));
+      sqarb_sq_busy  = '0;
+      sqarb_gnt_busy = '0;
+    end
+  endtask
+
+  // CC.EN cleared and shutdown while a grant is in flight
+  task automatic test_stop_in_flight();
+    int t0;
+    for (int round = 0; round < 4; round++) begin
+      do_reset();
+      good_settings();
+      enable_ok();
+      clear_counts();
+
+      // controller reset: every unit idle but a grant of either class
+      @(negedge clk);
+      sqarb_gnt_busy[round%2] = 1'b1;
+      regs_cc[CC_EN_BIT] = 1'b0;
+      wait_cycles($urandom_range(20, 40));
+      check(ctl_csts_rdy && n_clear == 0, "drain ended with a grant in flight");
+      // the grant reaches sqfetch, which is busy for a while
+      sqarb_gnt_busy = '0;
+      sqfetch_idle   = 1'b0;
+      wait_cycles($urandom_range(1, 10));
+      check(ctl_csts_rdy && n_clear == 0, "drain ended with a fetch in flight");
+      sqfetch_idle = 1'b1;
+      t0 = mon_cycle;
+      wait_rdy(1'b0, "RDY not cleared after the grant drained");
+      check(last_clear - t0 <= 3, $sformatf(
+            "drain ended %0d cycles after the units went idle", last_clear - t0));
+
+      // shutdown: an I/O grant holds it, an admin grant does not
+      do_reset();
+      good_settings();
+      enable_ok();
+      @(negedge clk);
+      sqarb_gnt_busy = (round % 2) ? 2'b10 : 2'b11;
+      regs_cc[CC_SHN_LSB+:2] = 2'b01;
+      wait_cycles(3);
+      regs_shn_ack = 1'b1;
+      @(negedge clk);
+      regs_shn_ack = 1'b0;
+      wait_cycles($urandom_range(20, 40));
+      check(ctl_csts_shst == SHST_BUSY, "shutdown finished with an I/O grant in flight");
+      sqarb_gnt_busy[1] = 1'b0;
+      wait_cycles(3);
+      check(ctl_csts_shst == SHST_DONE, "shutdown not finished after the I/O grant drained");
+      sqarb_gnt_busy = '0;
+    end
+  endtask
+
   initial begin
     wait_cycles(2);
     rst_n = 1'b1;
@@ -425,6 +536,8 @@ module tb;
     test_shutdown();
     test_shutdown_movers();
     test_delete();
+    test_delete_in_flight();
+    test_stop_in_flight();
     wait_cycles(5);
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
