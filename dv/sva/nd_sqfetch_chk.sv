@@ -30,7 +30,11 @@ module nd_sqfetch_chk #(
     input logic [3:0] sqfetch_rfd_cnt,
     input logic sqfetch_cnt_dec_valid,
     input logic sqfetch_cfs_set,
-    input logic sqfetch_ev_valid
+    input logic sqfetch_ev_valid,
+    input logic sqfetch_cnt_inc_valid,
+    input logic [7:0] sqfetch_cnt_inc_qid,
+    input logic sqfetch_done_valid,
+    input logic [7:0] sqfetch_done_qid
 );
 
   nd_hs_chk #(
@@ -93,6 +97,14 @@ module nd_sqfetch_chk #(
   idle_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sqfetch_idle))
   else $error("%m: idle unknown");
+
+  // nd_ctl relies on the done of a grant never coming before its count raise
+  done_after_count :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_cnt_inc_valid |-> ##2
+      sqfetch_done_valid && sqfetch_done_qid == $past(
+      sqfetch_cnt_inc_qid, 2
+  ))
+  else $error("%m: done of SQ %0d not two cycles after its count raise", sqfetch_done_qid);
 
 endmodule
 

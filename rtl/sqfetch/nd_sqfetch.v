@@ -78,6 +78,7 @@ module nd_sqfetch (
   localparam CNT17_W = QPTR_W + 1;
   localparam PAGE_BASE_W = ADDR_W - PAGE_SHIFT;
   localparam SQ_OFS_W = PAGE_SHIFT - SQE_SHIFT;
+  localparam PAGE_OFS_W = QPTR_W - SQ_OFS_W;
   localparam AR_W = AXI_ID_W + ADDR_W + AXI_LEN_W;
   localparam AR_DEPTH = 4;
   localparam AR_CNT_W = $clog2(AR_DEPTH + 1);
@@ -150,10 +151,11 @@ module nd_sqfetch (
 
   // F0: grant and context read
   reg f1_valid_q;
+  reg sz_valid_q;
   reg f2_valid_q;
   wire [AR_CNT_W-1:0] ar_count;
   wire [AR_CNT_W-1:0] ar_claim = ar_count + {{(AR_CNT_W - 1) {1'b0}}, f1_valid_q} +
-      {{(AR_CNT_W - 1) {1'b0}}, f2_valid_q};
+      {{(AR_CNT_W - 1) {1'b0}}, sz_valid_q} + {{(AR_CNT_W - 1) {1'b0}}, f2_valid_q};
   wire grant_take = sqarb_gnt_valid && sqarb_gnt_ready;
 
   // every grant in flight must find room in the AR queue
@@ -184,28 +186,64 @@ module nd_sqfetch (
     end
   end
 
-  // F1: burst sizing from the context answer. Both readings of the entries
-  // present (tail ahead of the head or wrapped behind it) are formed side by
-  // side, and the wrap and refund are left to F2, to keep this stage short.
-  wire [CNT17_W-1:0] present_direct = {1'b0, qctx_sf_tail} - {1'b0, qctx_sf_fhead};
-  wire [CNT17_W-1:0] present_wrapped = {1'b0, qctx_sf_tail} + {1'b0, qctx_sf_size} + 1'b1 -
-      {1'b0, qctx_sf_fhead};
-  wire tail_behind = qctx_sf_tail < qctx_sf_fhead;
-  wire [CNT17_W-1:0] before_wrap = {1'b0, qctx_sf_size} + 1'b1 - {1'b0, qctx_sf_fhead};
-  wire [BURST_W-1:0] to_block_end = BURST_CAP - {1'b0, qctx_sf_fhead[SQE_IDX_W-1:0]};
+  // F1: the context answer is registered as it comes, so that the sizing
+  // below starts from flops of this unit.
+  reg [QID_W-1:0] sz_qid_q;
+  reg [BURST_W-1:0] sz_burst_q;
+  reg [CREDIT_CLS_W-1:0] sz_cls_q;
+  reg [PAGE_BASE_W-1:0] sz_page_q;
+  reg [QPTR_W-1:0] sz_size_q;
+  reg [QPTR_W-1:0] sz_tail_q;
+  reg [QPTR_W-1:0] sz_fhead_q;
+  reg [QID_W-1:0] sz_cqid_q;
+  reg sz_ctx_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sz_valid_q <= 1'b0;
+    end else begin
+      sz_valid_q <= f1_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f1_valid_q) begin
+      sz_qid_q <= f1_qid_q;
+      sz_burst_q <= f1_burst_q;
+      sz_cls_q <= f1_cls_q;
+      sz_page_q <= qctx_sf_base[ADDR_W-1:PAGE_SHIFT];
+      sz_size_q <= qctx_sf_size;
+      sz_tail_q <= qctx_sf_tail;
+      sz_fhead_q <= qctx_sf_fhead;
+      sz_cqid_q <= qctx_sf_cqid;
+      sz_ctx_valid_q <= qctx_sf_valid;
+    end
+  end
+
+  // FS: burst sizing from the context answer. A tail doorbell is never past
+  // the queue size, so with the tail behind the head the entries present
+  // always reach the wrap, and the burst is then bounded by the wrap alone.
+  // The wrap and refund are left to F2, to keep this stage short.
+  wire [CNT17_W-1:0] present_direct = {1'b0, sz_tail_q} - {1'b0, sz_fhead_q};
+  wire tail_behind = sz_tail_q < sz_fhead_q;
+  wire [CNT17_W-1:0] before_wrap = {1'b0, sz_size_q} + 1'b1 - {1'b0, sz_fhead_q};
+  wire [BURST_W-1:0] to_block_end = BURST_CAP - {1'b0, sz_fhead_q[SQE_IDX_W-1:0]};
   wire [BURST_W-1:0] direct_sat = (present_direct > BURST_CAP_WIDE) ? BURST_CAP :
       present_direct[BURST_W-1:0];
-  wire [BURST_W-1:0] wrapped_sat = (present_wrapped > BURST_CAP_WIDE) ? BURST_CAP :
-      present_wrapped[BURST_W-1:0];
-  wire [BURST_W-1:0] present_sat = tail_behind ? wrapped_sat : direct_sat;
   wire before_wrap_short = before_wrap <= BURST_CAP_WIDE;
   wire [BURST_W-1:0] before_wrap_sat = before_wrap_short ? before_wrap[BURST_W-1:0] : BURST_CAP;
-  wire [BURST_W-1:0] min_a = (f1_burst_q < to_block_end) ? f1_burst_q : to_block_end;
-  wire [BURST_W-1:0] min_b = (present_sat < before_wrap_sat) ? present_sat : before_wrap_sat;
-  wire [BURST_W-1:0] f1_fetch = !qctx_sf_valid ? {BURST_W{1'b0}} : (min_a < min_b) ? min_a : min_b;
-  wire [PAGE_BASE_W-1:0] f1_page = qctx_sf_base[ADDR_W-1:PAGE_SHIFT] +
-      {{(PAGE_BASE_W - QPTR_W + SQ_OFS_W) {1'b0}}, qctx_sf_fhead[QPTR_W-1:SQ_OFS_W]};
-  wire [ADDR_W-1:0] f1_addr = {f1_page, qctx_sf_fhead[SQ_OFS_W-1:0], {SQE_SHIFT{1'b0}}};
+  wire [BURST_W-1:0] min_a = (sz_burst_q < to_block_end) ? sz_burst_q : to_block_end;
+  wire [BURST_W-1:0] min_b = tail_behind ? before_wrap_sat : direct_sat;
+  wire [BURST_W-1:0] sz_fetch = !sz_ctx_valid_q ? {BURST_W{1'b0}} : (min_a < min_b) ? min_a : min_b;
+
+  // SQE address. The ring offset adds into the low page bits only, and the
+  // upper base and its increment are registered side by side, so F2 only
+  // picks one by the carry.
+  localparam PAGE_HI_W = PAGE_BASE_W - PAGE_OFS_W;
+  wire [PAGE_OFS_W:0] sz_page_lo = {1'b0, sz_page_q[PAGE_OFS_W-1:0]} +
+      {{(PAGE_OFS_W + 1 - QPTR_W + SQ_OFS_W) {1'b0}}, sz_fhead_q[QPTR_W-1:SQ_OFS_W]};
+  wire [PAGE_HI_W-1:0] sz_page_hi = sz_page_q[PAGE_BASE_W-1:PAGE_OFS_W];
+  wire [PAGE_HI_W-1:0] sz_page_hi_inc = sz_page_hi + 1'b1;
 
   reg [QID_W-1:0] f2_qid_q;
   reg [QID_W-1:0] f2_cqid_q;
@@ -215,27 +253,31 @@ module nd_sqfetch (
   reg [BURST_W-1:0] f2_to_wrap_q;
   reg f2_wrap_near_q;
   reg [QPTR_W-1:0] f2_fhead_q;
-  reg [ADDR_W-1:0] f2_addr_q;
+  reg [PAGE_OFS_W:0] f2_page_lo_q;
+  reg [PAGE_HI_W-1:0] f2_page_hi_q;
+  reg [PAGE_HI_W-1:0] f2_page_hi_inc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f2_valid_q <= 1'b0;
     end else begin
-      f2_valid_q <= f1_valid_q;
+      f2_valid_q <= sz_valid_q;
     end
   end
 
   always @(posedge clk) begin
-    if (f1_valid_q) begin
-      f2_qid_q    <= f1_qid_q;
-      f2_cqid_q   <= qctx_sf_cqid;
-      f2_cls_q    <= f1_cls_q;
-      f2_fetch_q  <= f1_fetch;
-      f2_burst_q <= f1_burst_q;
+    if (sz_valid_q) begin
+      f2_qid_q    <= sz_qid_q;
+      f2_cqid_q   <= sz_cqid_q;
+      f2_cls_q    <= sz_cls_q;
+      f2_fetch_q  <= sz_fetch;
+      f2_burst_q <= sz_burst_q;
       f2_to_wrap_q <= before_wrap_sat;
       f2_wrap_near_q <= before_wrap_short;
-      f2_fhead_q  <= qctx_sf_fhead;
-      f2_addr_q   <= f1_addr;
+      f2_fhead_q  <= sz_fhead_q;
+      f2_page_lo_q <= sz_page_lo;
+      f2_page_hi_q <= sz_page_hi;
+      f2_page_hi_inc_q <= sz_page_hi_inc;
     end
   end
 
@@ -289,7 +331,11 @@ module nd_sqfetch (
   wire [AXI_ID_W-1:0] f2_arid = {RID_SRC_SQFETCH, {(RID_SLOT_W - SLOT_W) {1'b0}}, alloc_ptr_q};
   wire [SQE_IDX_W-1:0] f2_fetch_m1 = f2_fetch_q[SQE_IDX_W-1:0] - 1'b1;
   wire [AXI_LEN_W-1:0] f2_arlen = {{(AXI_LEN_W - SQE_IDX_W - 1) {1'b0}}, f2_fetch_m1, 1'b1};
-  wire [AR_W-1:0] f2_ar = {f2_arid, f2_addr_q, f2_arlen};
+  wire [PAGE_HI_W-1:0] f2_page_hi = f2_page_lo_q[PAGE_OFS_W] ? f2_page_hi_inc_q : f2_page_hi_q;
+  wire [ADDR_W-1:0] f2_addr = {
+    f2_page_hi, f2_page_lo_q[PAGE_OFS_W-1:0], f2_fhead_q[SQ_OFS_W-1:0], {SQE_SHIFT{1'b0}}
+  };
+  wire [AR_W-1:0] f2_ar = {f2_arid, f2_addr, f2_arlen};
   wire ar_queue_valid;
   wire [AR_W-1:0] ar_queue_data;
   wire ar_direct = f2_fetching && !ar_queue_valid && sqfetch_arready;
@@ -625,7 +671,7 @@ module nd_sqfetch (
     end
   end
 
-  assign sqfetch_idle = !f1_valid_q && !f2_valid_q && !f3_valid_q && !ar_queue_valid && !(|slot_used_q) &&
+  assign sqfetch_idle = !f1_valid_q && !sz_valid_q && !f2_valid_q && !f3_valid_q && !ar_queue_valid && !(|slot_used_q) &&
       !lo_rd_q && !sqfetch_sqe_valid && !(|tag_pend_nz) && !(|slot_pend_nz) &&
       !sqfetch_done_valid;
 

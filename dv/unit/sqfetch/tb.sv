@@ -272,18 +272,17 @@ module tb;
       error("context read without a grant");
     end
 
-    // head write, two cycles after the grant
-    // count raise and AR two cycles after the grant, head write a cycle later
-    if (inc_list.size() != 0 && inc_list[0].grant_time + 2 == now) begin
+    // count raise and AR three cycles after the grant, head write a cycle later
+    if (inc_list.size() != 0 && inc_list[0].grant_time + 3 == now) begin
       read_t rd = inc_list.pop_front();
       if (!sqfetch_cnt_inc_valid || sqfetch_cnt_inc_qid != rd.qid || sqfetch_cnt_inc_cnt != rd.cnt) begin
         error("count raise does not match the read");
       end
-      if (!sqfetch_arvalid) error("no AR two cycles after the grant");
+      if (!sqfetch_arvalid) error("no AR three cycles after the grant");
     end else if (sqfetch_cnt_inc_valid) begin
       error("unexpected count raise");
     end
-    if (head_list.size() != 0 && head_list[0].grant_time + 3 == now) begin
+    if (head_list.size() != 0 && head_list[0].grant_time + 4 == now) begin
       read_t rd = head_list.pop_front();
       if (!sqfetch_fhead_wr_valid || sqfetch_fhead_wr_qid != rd.qid ||
           sqfetch_fhead_wr_value != rd.new_head) begin
@@ -483,7 +482,7 @@ module tb;
       end
       refund_expected[ctx_cls] += ctx_burst - n;
       slot_grants[ctx_cls]++;
-      done_list.push_back('{qid: q, due: ctx_time + 4});
+      done_list.push_back('{qid: q, due: ctx_time + 5});
     end else begin
       qctx_sf_base  = 'x;
       qctx_sf_size  = 'x;
