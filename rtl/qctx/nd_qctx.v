@@ -27,10 +27,9 @@ module nd_qctx (
     regs_db_lk_valid,
     regs_db_lk_cq,
     regs_db_lk_qid,
+    regs_db_lk_value,
     qctx_db_exists,
-    qctx_db_size,
-    qctx_db_cq_head,
-    qctx_db_cq_tail,
+    qctx_db_value_ok,
     regs_db_sq_wr,
     regs_db_cq_wr,
     regs_db_wr_qid,
@@ -107,10 +106,9 @@ module nd_qctx (
   input wire regs_db_lk_valid;
   input wire regs_db_lk_cq;
   input wire [QID_W-1:0] regs_db_lk_qid;
+  input wire [QPTR_W-1:0] regs_db_lk_value;
   output wire qctx_db_exists;
-  output wire [QPTR_W-1:0] qctx_db_size;
-  output wire [QPTR_W-1:0] qctx_db_cq_head;
-  output wire [QPTR_W-1:0] qctx_db_cq_tail;
+  output wire qctx_db_value_ok;
   input wire regs_db_sq_wr;
   input wire regs_db_cq_wr;
   input wire [QID_W-1:0] regs_db_wr_qid;
@@ -149,10 +147,44 @@ module nd_qctx (
 
   integer q;
 
+  // Creation requests are registered before use, because the queue ID
+  // decodes into every pointer entry and read port. A queue exists one
+  // cycle later than before, long before the host can learn of it.
+  reg qc_valid_q;
+  reg qc_cq_q;
+  reg [QID_W-1:0] qc_qid_q;
+  reg [PAGE_BASE_W-1:0] qc_page_q;
+  reg [QPTR_W-1:0] qc_size_q;
+  reg [QID_W-1:0] qc_cqid_q;
+  reg [CLS_W-1:0] qc_class_q;
+  reg [VEC_W-1:0] qc_vec_q;
+  reg qc_ien_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qc_valid_q <= 1'b0;
+    end else begin
+      qc_valid_q <= regs_qc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (regs_qc_valid) begin
+      qc_cq_q <= regs_qc_cq;
+      qc_qid_q <= regs_qc_qid;
+      qc_page_q <= regs_qc_base[ADDR_W-1:PAGE_SHIFT];
+      qc_size_q <= regs_qc_size;
+      qc_cqid_q <= regs_qc_cqid;
+      qc_class_q <= regs_qc_class;
+      qc_vec_q <= regs_qc_vec;
+      qc_ien_q <= regs_qc_ien;
+    end
+  end
+
   // creation and admin load
-  wire create_sq = regs_qc_valid && !regs_qc_cq && (regs_qc_qid != 0) && ({1'b0, regs_qc_qid} < QID_LIMIT);
-  wire create_cq = regs_qc_valid && regs_qc_cq && (regs_qc_qid != 0) && ({1'b0, regs_qc_qid} < QID_LIMIT);
-  wire [IOQ_W-1:0] create_idx = regs_qc_qid[IOQ_W-1:0] - 1'b1;
+  wire create_sq = qc_valid_q && !qc_cq_q && (qc_qid_q != 0) && ({1'b0, qc_qid_q} < QID_LIMIT);
+  wire create_cq = qc_valid_q && qc_cq_q && (qc_qid_q != 0) && ({1'b0, qc_qid_q} < QID_LIMIT);
+  wire [IOQ_W-1:0] create_idx = qc_qid_q[IOQ_W-1:0] - 1'b1;
   wire [QPTR_W-1:0] adm_sq_size_load = {
     {(QPTR_W - AQA_QS_W) {1'b0}}, regs_aqa[AQA_ASQS_LSB+:AQA_QS_W]
   };
@@ -171,7 +203,7 @@ module nd_qctx (
   generate
     for (g = 0; g < NUM_Q; g = g + 1) begin : g_dec
       localparam [QID_W-1:0] ID = g;
-      assign create_dec[g] = (g != 0) && (regs_qc_qid == ID);
+      assign create_dec[g] = (g != 0) && (qc_qid_q == ID);
       assign qdis_dec[g]   = ctl_qdis_valid && (ctl_qdis_qid == ID);
       assign db_lk_dec[g]  = regs_db_lk_qid == ID;
       assign sf_rd_dec[g]  = sqfetch_ctx_rd_qid == ID;
@@ -234,7 +266,7 @@ module nd_qctx (
       cq_valid_q <= cq_valid_d;
       for (q = 1; q < NUM_Q; q = q + 1) begin
         if (sq_init_vec[q]) begin
-          sq_class_q[q] <= regs_qc_class;
+          sq_class_q[q] <= qc_class_q;
         end
       end
     end
@@ -376,12 +408,8 @@ module nd_qctx (
   wire [CQ_RAM_W-1:0] cq_ram_rd;
   wire [DB_RAM_W-1:0] db_ram_mask = create_cq ? {{QPTR_W{1'b1}}, {QPTR_W{1'b0}}} :
                                                 {{QPTR_W{1'b0}}, {QPTR_W{1'b1}}};
-  wire [SF_RAM_W-1:0] sf_ram_wdata = {
-    regs_qc_base[ADDR_W-1:PAGE_SHIFT], regs_qc_size, regs_qc_cqid
-  };
-  wire [CQ_RAM_W-1:0] cq_ram_wdata = {
-    regs_qc_base[ADDR_W-1:PAGE_SHIFT], regs_qc_size, regs_qc_vec, regs_qc_ien
-  };
+  wire [SF_RAM_W-1:0] sf_ram_wdata = {qc_page_q, qc_size_q, qc_cqid_q};
+  wire [CQ_RAM_W-1:0] cq_ram_wdata = {qc_page_q, qc_size_q, qc_vec_q, qc_ien_q};
 
   nd_ram_1r1w #(
       .WIDTH(DB_RAM_W),
@@ -390,7 +418,7 @@ module nd_qctx (
       .clk    (clk),
       .wr_en  (create_sq || create_cq),
       .wr_addr(create_idx),
-      .wr_data({regs_qc_size, regs_qc_size}),
+      .wr_data({qc_size_q, qc_size_q}),
       .wr_mask(db_ram_mask),
       .rd_en  (regs_db_lk_valid && db_lk_io),
       .rd_addr(db_ram_idx),
@@ -431,12 +459,12 @@ module nd_qctx (
   wire db_lk_admin = regs_db_lk_qid == 0;
   wire sf_admin = sqfetch_ctx_rd_qid == 0;
   wire cq_admin = cq_ctx_rd_cqid == 0;
-  wire db_sq_ovr_d = db_lk_admin || (create_sq && (regs_qc_qid == regs_db_lk_qid));
-  wire db_cq_ovr_d = db_lk_admin || (create_cq && (regs_qc_qid == regs_db_lk_qid));
-  wire sf_ovr_d = sf_admin || (create_sq && (regs_qc_qid == sqfetch_ctx_rd_qid));
-  wire cq_ovr_d = cq_admin || (create_cq && (regs_qc_qid == cq_ctx_rd_cqid));
+  wire db_sq_ovr_d = db_lk_admin || (create_sq && (qc_qid_q == regs_db_lk_qid));
+  wire db_cq_ovr_d = db_lk_admin || (create_cq && (qc_qid_q == regs_db_lk_qid));
+  wire sf_ovr_d = sf_admin || (create_sq && (qc_qid_q == sqfetch_ctx_rd_qid));
+  wire cq_ovr_d = cq_admin || (create_cq && (qc_qid_q == cq_ctx_rd_cqid));
   wire [DB_RAM_W-1:0] db_ovr_data_d = db_lk_admin ? {adm_cq_size_d, adm_sq_size_d} :
-                                                    {regs_qc_size, regs_qc_size};
+                                                    {qc_size_q, qc_size_q};
   wire [SF_RAM_W-1:0] sf_ovr_data_d = sf_admin ? {adm_sq_base_d, adm_sq_size_d, {QID_W{1'b0}}} :
                                                  sf_ram_wdata;
   wire [CQ_RAM_W-1:0] cq_ovr_data_d = cq_admin ? {adm_cq_base_d, adm_cq_size_d, {VEC_W{1'b0}}, 1'b1} :
@@ -450,6 +478,7 @@ module nd_qctx (
   reg db_exists_q;
   reg sf_valid_q;
   reg [DB_RAM_W-1:0] db_ovr_data_q;
+  reg [QPTR_W-1:0] db_value_q;
   reg [SF_RAM_W-1:0] sf_ovr_data_q;
   reg [CQ_RAM_W-1:0] cq_ovr_data_q;
 
@@ -482,6 +511,7 @@ module nd_qctx (
   always @(posedge clk) begin
     if (regs_db_lk_valid) begin
       db_ovr_data_q <= db_ovr_data_d;
+      db_value_q <= regs_db_lk_value;
     end
     if (sqfetch_ctx_rd_valid) begin
       sf_ovr_data_q <= sf_ovr_data_d;
@@ -496,10 +526,21 @@ module nd_qctx (
   wire [QPTR_W-1:0] db_cq_size = db_cq_ovr_q ? db_ovr_data_q[DB_RAM_W-1:QPTR_W] :
                                                db_ram_rd[DB_RAM_W-1:QPTR_W];
 
-  assign qctx_db_exists = db_exists_q;
-  assign qctx_db_size = db_lk_cq_q ? db_cq_size : db_sq_size;
-  assign qctx_db_cq_head = cq_head_rd[QPTR_W-1:0];
-  assign qctx_db_cq_tail = cq_tailph_rd[QPTR_W-1:0];
+  wire [QPTR_W-1:0] db_size = db_lk_cq_q ? db_cq_size : db_sq_size;
+  wire [QPTR_W-1:0] db_cq_head = cq_head_rd[QPTR_W-1:0];
+  wire [QPTR_W-1:0] db_cq_tail = cq_tailph_rd[QPTR_W-1:0];
+
+  // The value checks of the doorbell are made here, on registered answers,
+  // so that nd_regs only combines one bit with its own checks before it
+  // commits. A CQ head must lie from the head to the tail along the ring.
+  wire db_tail_ge_head = db_cq_tail >= db_cq_head;
+  wire db_value_ge_head = db_value_q >= db_cq_head;
+  wire db_value_le_tail = db_value_q <= db_cq_tail;
+  wire db_posted = db_tail_ge_head ? (db_value_ge_head && db_value_le_tail) :
+      (db_value_ge_head || db_value_le_tail);
+
+  assign qctx_db_exists   = db_exists_q;
+  assign qctx_db_value_ok = (db_value_q <= db_size) && (!db_lk_cq_q || db_posted);
 
   // sqfetch answer
   wire [SF_RAM_W-1:0] sf_static = sf_ovr_q ? sf_ovr_data_q : sf_ram_rd;

@@ -53,10 +53,9 @@ module nd_regs (
     regs_db_lk_valid,
     regs_db_lk_cq,
     regs_db_lk_qid,
+    regs_db_lk_value,
     qctx_db_exists,
-    qctx_db_size,
-    qctx_db_cq_head,
-    qctx_db_cq_tail,
+    qctx_db_value_ok,
     regs_db_sq_wr,
     regs_db_cq_wr,
     regs_db_wr_qid,
@@ -212,10 +211,9 @@ module nd_regs (
   output wire regs_db_lk_valid;
   output wire regs_db_lk_cq;
   output wire [QID_W-1:0] regs_db_lk_qid;
+  output wire [QPTR_W-1:0] regs_db_lk_value;
   input wire qctx_db_exists;
-  input wire [QPTR_W-1:0] qctx_db_size;
-  input wire [QPTR_W-1:0] qctx_db_cq_head;
-  input wire [QPTR_W-1:0] qctx_db_cq_tail;
+  input wire qctx_db_value_ok;
   output wire regs_db_sq_wr;
   output wire regs_db_cq_wr;
   output wire [QID_W-1:0] regs_db_wr_qid;
@@ -395,10 +393,9 @@ module nd_regs (
       .regs_db_lk_valid(regs_db_lk_valid),
       .regs_db_lk_cq   (regs_db_lk_cq),
       .regs_db_lk_qid  (regs_db_lk_qid),
+      .regs_db_lk_value(regs_db_lk_value),
       .qctx_db_exists  (qctx_db_exists),
-      .qctx_db_size    (qctx_db_size),
-      .qctx_db_cq_head (qctx_db_cq_head),
-      .qctx_db_cq_tail (qctx_db_cq_tail),
+      .qctx_db_value_ok(qctx_db_value_ok),
       .regs_db_sq_wr   (regs_db_sq_wr),
       .regs_db_cq_wr   (regs_db_cq_wr),
       .regs_db_wr_qid  (regs_db_wr_qid),

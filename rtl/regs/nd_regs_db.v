@@ -1,6 +1,6 @@
 // Doorbell check. A decoded doorbell is registered and looked up in nd_qctx
-// (L), and in the next cycle the answer is checked and the write committed
-// or dropped with an event (C). The commit of one doorbell falls in the
+// with its value (L), and in the next cycle the answer, with the value
+// checks made in nd_qctx, commits the write or drops it with an event (C). The commit of one doorbell falls in the
 // lookup cycle of the next, which nd_qctx includes in its answer, so
 // doorbells to one queue in consecutive cycles see each other.
 
@@ -15,10 +15,9 @@ module nd_regs_db (
     regs_db_lk_valid,
     regs_db_lk_cq,
     regs_db_lk_qid,
+    regs_db_lk_value,
     qctx_db_exists,
-    qctx_db_size,
-    qctx_db_cq_head,
-    qctx_db_cq_tail,
+    qctx_db_value_ok,
     regs_db_sq_wr,
     regs_db_cq_wr,
     regs_db_wr_qid,
@@ -48,10 +47,9 @@ module nd_regs_db (
   output wire regs_db_lk_valid;
   output wire regs_db_lk_cq;
   output wire [QID_W-1:0] regs_db_lk_qid;
+  output wire [QPTR_W-1:0] regs_db_lk_value;
   input wire qctx_db_exists;
-  input wire [QPTR_W-1:0] qctx_db_size;
-  input wire [QPTR_W-1:0] qctx_db_cq_head;
-  input wire [QPTR_W-1:0] qctx_db_cq_tail;
+  input wire qctx_db_value_ok;
   output wire regs_db_sq_wr;
   output wire regs_db_cq_wr;
   output wire [QID_W-1:0] regs_db_wr_qid;
@@ -106,17 +104,12 @@ module nd_regs_db (
   assign regs_db_lk_valid = db_valid_l && db_in_range_l;
   assign regs_db_lk_cq = db_cq_l;
   assign regs_db_lk_qid = db_qid_l[QID_W-1:0];
+  assign regs_db_lk_value = db_value_l;
 
-  // CQ head within the posted range, head to tail along the ring
-  wire db_tail_ge_head = qctx_db_cq_tail >= qctx_db_cq_head;
-  wire db_value_ge_head = db_value_c >= qctx_db_cq_head;
-  wire db_value_le_tail = db_value_c <= qctx_db_cq_tail;
-  wire db_posted = db_tail_ge_head ? (db_value_ge_head && db_value_le_tail) :
-      (db_value_ge_head || db_value_le_tail);
-
-  // check
+  // check, with the value against the queue's size and posted range
+  // decided in nd_qctx
   wire db_bad_reg = !ctl_csts_rdy || !db_in_range_c || !qctx_db_exists;
-  wire db_bad_value = (db_value_c > qctx_db_size) || (db_cq_c && !db_posted);
+  wire db_bad_value = !qctx_db_value_ok;
   wire db_commit = db_valid_c && !db_bad_reg && !db_bad_value;
   wire db_drop = db_valid_c && !db_commit;
 

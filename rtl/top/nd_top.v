@@ -234,9 +234,8 @@ module nd_top (
   wire regs_db_lk_cq;
   wire [QID_W-1:0] regs_db_lk_qid;
   wire qctx_db_exists;
-  wire [QPTR_W-1:0] qctx_db_size;
-  wire [QPTR_W-1:0] qctx_db_cq_head;
-  wire [QPTR_W-1:0] qctx_db_cq_tail;
+  wire [QPTR_W-1:0] regs_db_lk_value;
+  wire qctx_db_value_ok;
   wire regs_db_sq_wr;
   wire regs_db_cq_wr;
   wire [QID_W-1:0] regs_db_wr_qid;
@@ -634,10 +633,9 @@ module nd_top (
       .regs_db_lk_valid     (regs_db_lk_valid),
       .regs_db_lk_cq        (regs_db_lk_cq),
       .regs_db_lk_qid       (regs_db_lk_qid),
+      .regs_db_lk_value     (regs_db_lk_value),
       .qctx_db_exists       (qctx_db_exists),
-      .qctx_db_size         (qctx_db_size),
-      .qctx_db_cq_head      (qctx_db_cq_head),
-      .qctx_db_cq_tail      (qctx_db_cq_tail),
+      .qctx_db_value_ok     (qctx_db_value_ok),
       .regs_db_sq_wr        (regs_db_sq_wr),
       .regs_db_cq_wr        (regs_db_cq_wr),
       .regs_db_wr_qid       (regs_db_wr_qid),
@@ -814,10 +812,9 @@ module nd_top (
       .regs_db_lk_valid      (regs_db_lk_valid),
       .regs_db_lk_cq         (regs_db_lk_cq),
       .regs_db_lk_qid        (regs_db_lk_qid),
+      .regs_db_lk_value      (regs_db_lk_value),
       .qctx_db_exists        (qctx_db_exists),
-      .qctx_db_size          (qctx_db_size),
-      .qctx_db_cq_head       (qctx_db_cq_head),
-      .qctx_db_cq_tail       (qctx_db_cq_tail),
+      .qctx_db_value_ok      (qctx_db_value_ok),
       .regs_db_sq_wr         (regs_db_sq_wr),
       .regs_db_cq_wr         (regs_db_cq_wr),
       .regs_db_wr_qid        (regs_db_wr_qid),

@@ -41,6 +41,7 @@ module tb;
   logic regs_db_lk_valid;
   logic regs_db_lk_cq;
   logic [QID_W-1:0] regs_db_lk_qid;
+  logic [QPTR_W-1:0] regs_db_lk_value;
   logic regs_db_sq_wr;
   logic regs_db_cq_wr;
   logic [QID_W-1:0] regs_db_wr_qid;
@@ -63,9 +64,7 @@ module tb;
 
   // answers
   wire qctx_db_exists;
-  wire [QPTR_W-1:0] qctx_db_size;
-  wire [QPTR_W-1:0] qctx_db_cq_head;
-  wire [QPTR_W-1:0] qctx_db_cq_tail;
+  wire qctx_db_value_ok;
   wire [ADDR_W-1:0] qctx_sf_base;
   wire [QPTR_W-1:0] qctx_sf_size;
   wire [QPTR_W-1:0] qctx_sf_tail;
@@ -110,10 +109,9 @@ module tb;
       .regs_db_lk_valid      (regs_db_lk_valid),
       .regs_db_lk_cq         (regs_db_lk_cq),
       .regs_db_lk_qid        (regs_db_lk_qid),
+      .regs_db_lk_value      (regs_db_lk_value),
       .qctx_db_exists        (qctx_db_exists),
-      .qctx_db_size          (qctx_db_size),
-      .qctx_db_cq_head       (qctx_db_cq_head),
-      .qctx_db_cq_tail       (qctx_db_cq_tail),
+      .qctx_db_value_ok      (qctx_db_value_ok),
       .regs_db_sq_wr         (regs_db_sq_wr),
       .regs_db_cq_wr         (regs_db_cq_wr),
       .regs_db_wr_qid        (regs_db_wr_qid),
@@ -186,6 +184,7 @@ module tb;
   logic [QPTR_W-1:0] exp_db_size;
   logic [QPTR_W-1:0] exp_db_cq_head;
   logic [QPTR_W-1:0] exp_db_cq_tail;
+  logic [QPTR_W-1:0] exp_db_value;
   bit exp_sf;
   sq_t exp_sf_sq;
   bit exp_sf_in_range;
@@ -215,6 +214,17 @@ module tb;
   // doorbell writes, then creation and admin load (which reset pointers),
   // then disable, with creation winning over a disable of the same queue, and
   // clear last.
+  // creation request of the last cycle
+  logic qcd_valid = 1'b0;
+  logic qcd_cq;
+  logic [QID_W-1:0] qcd_qid;
+  logic [ADDR_W-1:0] qcd_base;
+  logic [QPTR_W-1:0] qcd_size;
+  logic [QID_W-1:0] qcd_cqid;
+  logic [CLS_W-1:0] qcd_class;
+  logic [VEC_W-1:0] qcd_vec;
+  logic qcd_ien;
+
   task automatic model_commit();
     if (regs_db_sq_wr && in_range(regs_db_wr_qid)) sq[regs_db_wr_qid].tail = regs_db_wr_value;
     if (regs_db_cq_wr && in_range(regs_db_wr_qid)) cq[regs_db_wr_qid].head = regs_db_wr_value;
@@ -232,27 +242,27 @@ module tb;
       if (ctl_qdis_cq) cq[ctl_qdis_qid].valid = 0;
       else sq[ctl_qdis_qid].valid = 0;
     end
-    if (regs_qc_valid && regs_qc_qid != 0 && in_range(regs_qc_qid)) begin
-      if (regs_qc_cq) begin
-        cq[regs_qc_qid].valid = 1;
-        cq[regs_qc_qid].known = 1;
-        cq[regs_qc_qid].base  = {regs_qc_base[ADDR_W-1:12], 12'h000};
-        cq[regs_qc_qid].size  = regs_qc_size;
-        cq[regs_qc_qid].vec   = regs_qc_vec;
-        cq[regs_qc_qid].ien   = regs_qc_ien;
-        cq[regs_qc_qid].head  = 0;
-        cq[regs_qc_qid].tail  = 0;
-        cq[regs_qc_qid].phase = 1;
+    if (qcd_valid && qcd_qid != 0 && in_range(qcd_qid)) begin
+      if (qcd_cq) begin
+        cq[qcd_qid].valid = 1;
+        cq[qcd_qid].known = 1;
+        cq[qcd_qid].base  = {qcd_base[ADDR_W-1:12], 12'h000};
+        cq[qcd_qid].size  = qcd_size;
+        cq[qcd_qid].vec   = qcd_vec;
+        cq[qcd_qid].ien   = qcd_ien;
+        cq[qcd_qid].head  = 0;
+        cq[qcd_qid].tail  = 0;
+        cq[qcd_qid].phase = 1;
       end else begin
-        sq[regs_qc_qid].valid = 1;
-        sq[regs_qc_qid].known = 1;
-        sq[regs_qc_qid].base  = {regs_qc_base[ADDR_W-1:12], 12'h000};
-        sq[regs_qc_qid].size  = regs_qc_size;
-        sq[regs_qc_qid].cqid  = regs_qc_cqid;
-        sq[regs_qc_qid].cls   = regs_qc_class;
-        sq[regs_qc_qid].tail  = 0;
-        sq[regs_qc_qid].fhead = 0;
-        sq[regs_qc_qid].chead = 0;
+        sq[qcd_qid].valid = 1;
+        sq[qcd_qid].known = 1;
+        sq[qcd_qid].base  = {qcd_base[ADDR_W-1:12], 12'h000};
+        sq[qcd_qid].size  = qcd_size;
+        sq[qcd_qid].cqid  = qcd_cqid;
+        sq[qcd_qid].cls   = qcd_class;
+        sq[qcd_qid].tail  = 0;
+        sq[qcd_qid].fhead = 0;
+        sq[qcd_qid].chead = 0;
       end
     end
     if (ctl_load_admin) begin
@@ -280,6 +290,18 @@ module tb;
         cq[q].valid = 0;
       end
     end
+
+    // creation requests take effect a cycle after they are made
+    qcd_valid = regs_qc_valid;
+    qcd_cq = regs_qc_cq;
+    qcd_qid = regs_qc_qid;
+    qcd_base = regs_qc_base;
+    qcd_size = regs_qc_size;
+    qcd_cqid = regs_qc_cqid;
+    qcd_class = regs_qc_class;
+    qcd_vec = regs_qc_vec;
+    qcd_ien = regs_qc_ien;
+
   endtask
 
   task automatic model_answers();
@@ -293,6 +315,7 @@ module tb;
         exp_db_size = regs_db_lk_cq ? cq[regs_db_lk_qid].size : sq[regs_db_lk_qid].size;
         exp_db_cq_head = cq[regs_db_lk_qid].head;
         exp_db_cq_tail = cq[regs_db_lk_qid].tail;
+        exp_db_value = regs_db_lk_value;
       end
     end
     exp_sf = sqfetch_ctx_rd_valid;
@@ -314,6 +337,15 @@ module tb;
     end
   endtask
 
+  // An SQ tail must lie within the ring, and a CQ head no further along the
+  // ring from the old head than the tail.
+  function automatic bit db_value_ok(bit is_cq, int value, int size, int head, int tail);
+    int entries = size + 1;
+    if (value >= entries) return 0;
+    if (!is_cq) return 1;
+    return ((value - head + entries) % entries) <= ((tail - head + entries) % entries);
+  endfunction
+
   task automatic mismatch(string what, logic [63:0] got, logic [63:0] want);
     $error("cycle %0t: %s is %h, expected %h", $time, what, got, want);
     errors++;
@@ -323,13 +355,13 @@ module tb;
     if (exp_db) begin
       checks++;
       if (qctx_db_exists !== exp_db_exists) mismatch("db exists", qctx_db_exists, exp_db_exists);
-      if (exp_db_known && qctx_db_size !== exp_db_size)
-        mismatch("db size", qctx_db_size, exp_db_size);
-      if (exp_db_known && regs_db_lk_cq_q) begin
-        if (qctx_db_cq_head !== exp_db_cq_head)
-          mismatch("db cq head", qctx_db_cq_head, exp_db_cq_head);
-        if (qctx_db_cq_tail !== exp_db_cq_tail)
-          mismatch("db cq tail", qctx_db_cq_tail, exp_db_cq_tail);
+      // Only rings whose pointers lie inside them have a defined answer.
+      if (exp_db_known && (!regs_db_lk_cq_q ||
+          (exp_db_cq_head <= exp_db_size && exp_db_cq_tail <= exp_db_size))) begin
+        bit want = db_value_ok(
+            regs_db_lk_cq_q, exp_db_value, exp_db_size, exp_db_cq_head, exp_db_cq_tail
+        );
+        if (qctx_db_value_ok !== want) mismatch("db value ok", qctx_db_value_ok, want);
       end
     end
     if (exp_sf) begin
@@ -405,6 +437,23 @@ module tb;
     cq_tail_wr_valid = 0;
   endtask
 
+  // lookup values near the size, head and tail of the queue asked about
+  function automatic logic [QPTR_W-1:0] lookup_value(bit is_cq, logic [QID_W-1:0] qid);
+    int size;
+    int base;
+    if (!in_range(qid) || !(is_cq ? cq[qid].known : sq[qid].known)) return QPTR_W'($urandom());
+    size = is_cq ? cq[qid].size : sq[qid].size;
+    case ($urandom_range(
+        3
+    ))
+      0: base = size;
+      1: base = cq[qid].head;
+      2: base = cq[qid].tail;
+      default: return QPTR_W'($urandom_range(size));
+    endcase
+    return QPTR_W'(base + $urandom_range(2) - 1);
+  endfunction
+
   task automatic drive_random(int create_pct, int clear_permille);
     int db_roll;
     drive_idle();
@@ -433,6 +482,7 @@ module tb;
     regs_db_lk_valid = $urandom_range(99) < 60;
     regs_db_lk_cq = 1'($urandom());
     regs_db_lk_qid = pick_qid();
+    regs_db_lk_value = lookup_value(regs_db_lk_cq, regs_db_lk_qid);
     sqfetch_ctx_rd_valid = $urandom_range(99) < 60;
     sqfetch_ctx_rd_qid = pick_qid();
     cq_ctx_rd_valid = $urandom_range(99) < 60;
@@ -474,6 +524,7 @@ module tb;
   endtask
 
   task automatic reset_model();
+    qcd_valid = 1'b0;
     for (int q = 0; q < NUM_Q; q++) begin
       sq[q] = '{
           valid: 0,

@@ -58,7 +58,8 @@ module tb;
   logic regs_db_lk_valid, regs_db_lk_cq;
   logic [QID_W-1:0] regs_db_lk_qid;
   logic qctx_db_exists;
-  logic [QPTR_W-1:0] qctx_db_size, qctx_db_cq_head, qctx_db_cq_tail;
+  logic qctx_db_value_ok;
+  logic [QPTR_W-1:0] regs_db_lk_value;
   logic regs_db_sq_wr, regs_db_cq_wr;
   logic [ QID_W-1:0] regs_db_wr_qid;
   logic [QPTR_W-1:0] regs_db_wr_value;
@@ -243,18 +244,24 @@ module tb;
     end
     if (regs_db_lk_valid) begin
       check(regs_db_lk_qid <= NUM_IOQ, "lookup of a queue past NUM_IOQ");
-      qctx_db_exists  <= regs_db_lk_cq ? cq_exists[regs_db_lk_qid] : sq_exists[regs_db_lk_qid];
-      qctx_db_size    <= regs_db_lk_cq ? cq_size[regs_db_lk_qid] : sq_size[regs_db_lk_qid];
-      qctx_db_cq_head <= ctx_cq_head[regs_db_lk_qid];
-      qctx_db_cq_tail <= cq_tail[regs_db_lk_qid];
+      qctx_db_exists   <= regs_db_lk_cq ? cq_exists[regs_db_lk_qid] : sq_exists[regs_db_lk_qid];
+      qctx_db_value_ok <= db_value_ok(regs_db_lk_cq, regs_db_lk_qid, regs_db_lk_value);
     end else begin
       // noise outside the answer cycle
-      qctx_db_exists  <= 1'($urandom);
-      qctx_db_size    <= 16'($urandom);
-      qctx_db_cq_head <= 16'($urandom);
-      qctx_db_cq_tail <= 16'($urandom);
+      qctx_db_exists   <= 1'($urandom);
+      qctx_db_value_ok <= 1'($urandom);
     end
   end
+
+  // The value checks that nd_qctx makes: an SQ tail within the ring, and a
+  // CQ head no further along the ring from the old head than the tail.
+  function automatic bit db_value_ok(bit cq, int qid, logic [15:0] value);
+    int entries = (cq ? cq_size[qid] : sq_size[qid]) + 1;
+    int head = ctx_cq_head[qid];
+    if (value >= entries) return 0;
+    if (!cq) return 1;
+    return ((value - head + entries) % entries) <= ((cq_tail[qid] - head + entries) % entries);
+  endfunction
 
   // ---------------------------------------------------------------------
   // doorbell reference: outcome of each write from the rules of the map
