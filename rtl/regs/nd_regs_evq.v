@@ -1,7 +1,7 @@
 // Firmware event queue in flops. Up to SRC events can arrive in one cycle;
-// they are packed in source order behind the write pointer, as many as
-// there is room for, and the rest are dropped with the sticky overflow bit.
-// The slot freed by a pop in the same cycle counts as room.
+// they are registered, then packed in source order behind the write pointer,
+// as many as there is room for, and the rest are dropped with the sticky
+// overflow bit. The slot freed by a pop in the same cycle counts as room.
 
 module nd_regs_evq (
     clk,
@@ -39,6 +39,23 @@ module nd_regs_evq (
   reg [CNT_W-1:0] evq_count_q;
   reg evq_ovf_q;
 
+  // Events are registered on arrival, because they come from the ports of
+  // other units and the packing below fans out to every slot.
+  reg [SRC-1:0] evq_in_valid_q;
+  reg [SRC*WIDTH-1:0] evq_in_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evq_in_valid_q <= {SRC{1'b0}};
+    end else begin
+      evq_in_valid_q <= evq_in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    evq_in_data_q <= evq_in_data;
+  end
+
   wire evq_do_pop = evq_pop && (evq_count_q != {CNT_W{1'b0}});
   wire [CNT_W:0] evq_room = DEPTH[CNT_W:0] - {1'b0, evq_count_q} + {{CNT_W{1'b0}}, evq_do_pop};
 
@@ -51,12 +68,12 @@ module nd_regs_evq (
     evq_taken = {RANK_W{1'b0}};
     for (src = 0; src < SRC; src = src + 1) begin
       evq_rank[src] = evq_taken;
-      evq_take[src] = evq_in_valid[src] && ({{(CNT_W + 1 - RANK_W) {1'b0}}, evq_taken} < evq_room);
+      evq_take[src] = evq_in_valid_q[src] && ({{(CNT_W + 1 - RANK_W) {1'b0}}, evq_taken} < evq_room);
       evq_taken = evq_taken + {{(RANK_W - 1) {1'b0}}, evq_take[src]};
     end
   end
 
-  wire evq_lost = |(evq_in_valid & ~evq_take);
+  wire evq_lost = |(evq_in_valid_q & ~evq_take);
 
   // slot written by each taken source
   integer slot;
@@ -65,7 +82,7 @@ module nd_regs_evq (
       if (evq_take[src]) begin
         for (slot = 0; slot < DEPTH; slot = slot + 1) begin
           if (evq_wr_ptr_q + {{(PTR_W - RANK_W) {1'b0}}, evq_rank[src]} == slot[PTR_W-1:0]) begin
-            evq_mem[slot] <= evq_in_data[src*WIDTH+:WIDTH];
+            evq_mem[slot] <= evq_in_data_q[src*WIDTH+:WIDTH];
           end
         end
       end
