@@ -1,6 +1,7 @@
-// Firmware AXI4-Lite slave. A write waits while a completion post is held
-// for nd_tags, while nd_rdma has the buffer write port, or while a transfer
-// start finds the previous transfer still being handed off. The register file, the mailbox, the event
+// Firmware AXI4-Lite slave. A write acts from registered address and data,
+// and waits while a completion post is held for nd_tags, while nd_rdma has
+// the buffer write port, or while a transfer start finds the previous
+// transfer still being handed off. The register file, the mailbox, the event
 // queue and the transfer engine sit behind it.
 
 module nd_regs_fw (
@@ -282,18 +283,19 @@ module nd_regs_fw (
   assign fw_wready  = rst_n && !fw_w_held_q;
   assign fw_arready = rst_n && !fw_ar_held_q && !fw_ram_wait_q && !fw_rvalid_q;
 
-  // write decode
-  wire fw_aw_avail = fw_aw_held_q || (fw_awvalid && fw_awready);
-  wire fw_w_avail = fw_w_held_q || (fw_wvalid && fw_wready);
-  wire [FW_ADDR_W-1:0] fw_wr_addr = fw_aw_held_q ? fw_aw_addr_q : fw_awaddr;
-  wire [REG_DATA_W-1:0] fw_wr_data = fw_w_held_q ? fw_w_data_q : fw_wdata;
-  wire [3:0] fw_wr_strb = fw_w_held_q ? fw_w_strb_q : fw_wstrb;
+  // Write decode. A write acts only once its address and data are both
+  // registered and its B channel is free, so that nothing from the write
+  // ports reaches the registers behind it in the same cycle.
+  wire fw_wr_ready = fw_aw_held_q && fw_w_held_q && !fw_bvalid_q;
+  wire [FW_ADDR_W-1:0] fw_wr_addr = fw_aw_addr_q;
+  wire [REG_DATA_W-1:0] fw_wr_data = fw_w_data_q;
+  wire [3:0] fw_wr_strb = fw_w_strb_q;
   wire [FW_ADDR_W-1:0] fw_wr_reg = {fw_wr_addr[FW_ADDR_W-1:2], 2'b00};
   wire fw_wr_buf = fw_wr_addr[FW_ADDR_W-1:FWB_OFF_W] == FW_BUF_BASE[FW_ADDR_W-1:FWB_OFF_W];
-  wire fw_wr_stall = regs_post_valid || (fw_wr_buf && !fw_fwb_wr_ready) ||
-      ((fw_wr_reg == FW_XFER_START) && fw_xfer_busy);
-  wire fw_wr_fire = fw_aw_avail && fw_w_avail && (!fw_bvalid_q || fw_bready) && !fw_wr_stall;
-  wire fw_wr_reg_fire = fw_wr_fire && !fw_wr_buf;
+  wire fw_wr_stall = regs_post_valid || ((fw_wr_reg == FW_XFER_START) && fw_xfer_busy);
+  wire fw_wr_reg_fire = fw_wr_ready && !fw_wr_buf && !fw_wr_stall;
+  wire fw_wr_buf_fire = fw_wr_ready && fw_wr_buf && !regs_post_valid && fw_fwb_wr_ready;
+  wire fw_wr_fire = fw_wr_reg_fire || fw_wr_buf_fire;
 
   // write actions
   wire fw_wr_w1 = fw_wr_reg_fire;
@@ -309,8 +311,8 @@ module nd_regs_fw (
       fw_w_held_q  <= 1'b0;
       fw_bvalid_q  <= 1'b0;
     end else begin
-      fw_aw_held_q <= fw_aw_avail && !fw_wr_fire;
-      fw_w_held_q  <= fw_w_avail && !fw_wr_fire;
+      fw_aw_held_q <= (fw_aw_held_q && !fw_wr_fire) || (fw_awvalid && fw_awready);
+      fw_w_held_q  <= (fw_w_held_q && !fw_wr_fire) || (fw_wvalid && fw_wready);
       fw_bvalid_q  <= fw_wr_fire || (fw_bvalid_q && !fw_bready);
     end
   end
@@ -487,7 +489,7 @@ module nd_regs_fw (
       .rdma_fwb_wr_addr     (rdma_fwb_wr_addr),
       .rdma_fwb_wr_data     (rdma_fwb_wr_data),
       .rdma_fwb_wr_strb     (rdma_fwb_wr_strb),
-      .fwb_wr_valid         (fw_wr_fire && fw_wr_buf),
+      .fwb_wr_valid         (fw_wr_buf_fire),
       .fwb_wr_ready         (fw_fwb_wr_ready),
       .fwb_wr_word          (fw_wr_addr[FWB_OFF_W-1:FWB_OFF_W-FWB_ADDR_W]),
       .fwb_wr_dw            (fw_wr_addr[2+:DW_SEL_W]),

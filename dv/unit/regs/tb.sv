@@ -782,7 +782,7 @@ module tb;
     fw.write(FW_POST_DW1, 32'h0000_F00D);
     fw.write(FW_POST_STATUS, 32'h0000_4002);
     fw.write(FW_POST_TAG, 32'd18);
-    wait_cycles(12);
+    wait_cycles(24);
     check(
         regs_post_valid && regs_post_tag == 17 && regs_post_dw0 == 32'hCAFE_0000 &&
           regs_post_dw1 == 32'h0000_F00D && regs_post_status == 15'h4002,
