@@ -48,26 +48,32 @@ Registers and doorbells
 
 nd_regs serves both AXI4-Lite slaves, whose maps are in :doc:`regmap`. On each
 slave AW and W have a holding register of their own, so both are ready outside
-reset whatever the other channel does, and a write fires as soon as both
-halves are present and the B register is free. The host can therefore ring a
-doorbell every cycle as long as it takes the B responses. Reads run one at a
-time.
+reset whatever the other channel does. On BAR0 a write fires as soon as both
+halves are present and the B register is free, so the host can ring a doorbell
+every cycle as long as it takes the B responses. On the firmware slave a write
+fires only from the holding registers, once both are full and the B register
+is empty, which takes a cycle more and gives at most one write every two
+cycles. That keeps the firmware ports away from the registers behind the
+decode. Reads run one at a time.
 
 A doorbell passes two stages in ``nd_regs_db``.
 
 ===== ======================================================================
 Stage Work
 ===== ======================================================================
-L     register the decoded doorbell and look the queue up in nd_qctx
-      (exists, size, CQ head and tail)
-C     check the answer, then commit the value to nd_qctx or drop it with an
-      event
+L     register the decoded doorbell and look the queue up in nd_qctx with
+      its value
+C     nd_qctx answers whether the queue exists and whether the value fits
+      its size and posted range, and the doorbell commits to nd_qctx or is
+      dropped with an event
 ===== ======================================================================
 
 A doorbell is dropped with EV_DB_REG while CSTS.RDY is 0 or when the queue
 does not exist, and with EV_DB_VALUE when the value is above the size or a CQ
 head lies outside the posted range, which runs from the current head to the
-tail along the ring. The commit of one doorbell falls in the lookup cycle of
+tail along the ring. The value compares are made in nd_qctx on its registered
+answer, so nd_regs only combines one bit with its own checks before the
+commit leaves it. The commit of one doorbell falls in the lookup cycle of
 the next, and nd_qctx includes same-cycle writes in its answer, so two
 doorbells to one queue in consecutive cycles see each other.
 
@@ -78,13 +84,15 @@ it asks, and BAR0 reads take the cycles it leaves free.
 
 On the firmware side nd_regs holds the mailbox (a RAM FIFO of 32 SQEs with
 their tag and SQID), the completion post into nd_tags, the event queue (32
-events in flops, up to five sources packed in a fixed order per cycle, a
-sticky overflow bit), queue creation, deletion and abort requests, the
+events in flops, registered on arrival, then up to five sources packed in a
+fixed order per cycle, a sticky overflow bit), queue creation, deletion and abort requests, the
 configuration registers, and the transfer engine with its 4 KiB data buffer. A
 transfer loads the walker through ``regs_pwl`` and then either queues an H2D
 job for nd_rdma or streams the buffer to nd_wdma as one packet. nd_rdma owns
 the buffer write port and the stream owns its read port whenever they need
-them, and firmware dword accesses take the cycles left over.
+them, and firmware dword accesses take the cycles left over. The firmware
+slave sits in ``nd_regs_fw`` and its control, status and configuration
+registers with their read-back in ``nd_regs_fw_file``.
 
 Queue context
 -------------
@@ -115,7 +123,10 @@ CQ tail and phase        flops                            nd_cq
 Every read port registers its entry with the writes of the request cycle
 already applied. A RAM returns old data on a same-address write, so a read of
 the admin pair or of a queue created in the same cycle is answered from an
-override register instead. The SQ work vector is registered from the
+override register instead. A creation request from nd_regs is registered
+before it is applied, because its queue ID decodes into every pointer entry
+and read port, so the queue exists one cycle after ``regs_qc_valid``. Firmware
+reports the creation to the host only after that. The SQ work vector is registered from the
 next-state tail and fetch head of every valid SQ. A creation wins over a
 same-cycle pointer write or disable of the same queue, and ``ctl_clear`` wins
 over everything.
@@ -123,25 +134,45 @@ over everything.
 Arbitration and credits
 -----------------------
 
-nd_sqarb has two stages and makes one decision per cycle. Stage 1 removes the
-queues that have a grant in flight from the work vector and registers one
-candidate per group with a round-robin pick from the group's pointer. The
+nd_sqarb registers the work vector from nd_qctx and then has two stages, and
+makes one decision per cycle. Stage 1 removes the queues that have a grant in
+flight from the registered work vector and registers one candidate per group
+with a round-robin pick from the group's pointer. The
 groups are the admin SQ and either all I/O SQs together (CC.AMS = 0) or the
 urgent, high, medium and low classes (CC.AMS = 1). Stage 1 also finds the
 candidate that follows the one being granted, so a group can win every cycle.
 Stage 2 takes admin first, then urgent, then the weighted round robin over
 high, medium and low, checks the credits of the winner's class and registers
 the grant. ``ctl_stop_all`` holds back every grant and ``ctl_stop_io`` every
-grant but admin. The weights are 0's based, so a class takes weight + 1 grants
+grant but admin. The stops and ``sqarb_gnt_ready`` arrive late in the cycle,
+so the pick is formed without them and they only decide whether the grant
+register, the candidates, the pointers and the credit counters take it. The weights are 0's based, so a class takes weight + 1 grants
 before it passes the turn. The burst granted is 2^AB SQEs (8 for AB = 3 or
 more), cut to the tags the class may take.
 
-A work-vector change reaches the grant in 2 cycles. The queue stays masked
-from the grant until ``sqfetch_done`` names it, which keeps one SQ from
-getting two fetch decisions computed from one head. nd_sqarb registers CC.AMS
-and the SQ classes, so a change takes effect one cycle later. They change only
-while the controller is disabled or the queue is empty, and the register takes
-them off the candidate search.
+A work-vector change reaches the grant register in 3 cycles: the work
+register, stage 1 and stage 2. The queue stays masked from the grant until
+``sqfetch_done`` names it, which keeps one SQ from getting two fetch decisions
+computed from one head. The mask clears one cycle after the new fetch head
+reaches nd_qctx, which is the cycle in which the work register shows it.
+nd_sqarb registers CC.AMS and the group membership of every SQ, so a change
+takes effect one cycle later. They change only while the controller is
+disabled or the queue is empty, and the register takes them off the candidate
+search.
+
+The round-robin pick (``nd_sqarb_pick``) takes the pointer as a mask of the
+queues at or above it and returns, besides the winner, the mask of the queues
+above the winner. Both come from one prefix OR of the requests, which is log
+deep, where an incremented index and a compare per queue would come first.
+The winner's one-hot is the edge of its mask. After a grant the group's
+pointer becomes the winner's mask, and the next pick of that group starts
+from it.
+
+The arbiter also shows what is on its way to a fetch. ``sqarb_sq_busy[q]`` is
+set while SQ q has its work bit registered, is a candidate or has a grant in
+flight (from the grant to ``sqfetch_done``), and ``sqarb_gnt_busy`` tells
+whether any admin or any I/O grant is in flight. nd_ctl ends its drains on
+these.
 
 Two credits gate the grant, tags and fetch slots. Admin and urgent each have a
 reserve of their own, ``max(1, NUM_TAGS / 128)`` tags and one fetch slot, and
@@ -176,15 +207,20 @@ nd_sqfetch turns a grant into one host read of up to 8 SQEs.
 Stage Work
 ===== =====================================================================
 F0    take the grant, read the SQ context (base, size, tail, fetch head)
-F1    size the burst from the answer
+F1    register the answer
+FS    size the burst, add the ring offset into the low page bits and
+      form the upper base with its increment
 F2    count the SQEs into the queue's count in nd_tags, take the next slot
-      of the 16-slot ring, present AR (or queue it), refund unused credits
+      of the 16-slot ring, pick the upper address by the carry, present AR
+      (or queue it), refund unused credits
 F3    write the new fetch head to nd_qctx from a register
 F4    pulse ``sqfetch_done``
 ===== =====================================================================
 
 The burst is the smallest of the granted burst, 8 - (head mod 8), the entries
-present and the entries before the wrap. The second term keeps every read
+present and the entries before the wrap. A tail is never past the size, so
+when the tail is behind the head the entries present reach the wrap, and the
+burst is bounded by the entries before the wrap alone. The second term keeps every read
 inside one 512-byte block, so no read crosses a 4 KiB page either. Take head
 60 of a 64-entry SQ with the tail at 3 and a granted burst of 8. There are 7
 entries present, 4 to the end of the block and 4 before the wrap, so we read 4
@@ -192,12 +228,13 @@ SQEs at offsets 0xF00 to 0xFFF of the queue and the new fetch head is 0. The
 next grant reads the 3 entries at 0 to 2. With head 1 and tail 9 the first
 read takes 7 SQEs (offsets 0x040 to 0x1FF) and the second takes 1.
 
-The fetch head is written at grant + 3 from a register, because in nd_qctx it
-feeds the work compare of every SQ, and done follows at grant + 4. With the
-two arbiter stages in front, one queue can be re-granted every 7 cycles. The
-grant to AR takes 2 cycles. AR leaves straight from F2 when nothing waits in
+The fetch head is written at grant + 4 from a register, because in nd_qctx it
+feeds the work compare of every SQ, and done follows at grant + 5. With the
+work register and the two arbiter stages in front, one queue can be
+re-granted every 8 cycles, which is still faster than its 8 SQEs retire. The
+grant to AR takes 3 cycles. AR leaves straight from F2 when nothing waits in
 front of it, and a grant is taken only while the 4-entry AR queue has room for
-every grant in flight.
+every grant in F1, FS and F2.
 
 Read data lands in the fetch buffer at slot x 16 + beat, in any order. Slots
 retire in ring order, so every queue's SQEs reach nd_tags in order. Retire
@@ -465,11 +502,34 @@ DRAIN      CC.EN cleared while running        every tag aborted, completions
                                               ``ctl_clear`` and RDY 0
 ========== ================================== ==============================
 
+The waits end on the state of the fetch path itself, whatever its depth. A
+fetch on its way to an SQ count is always seen in one of the following, and
+each hands over to the next in the same cycle:
+
+================================= =============================================
+State                             Held from and to
+================================= =============================================
+``qctx_sq_work[q]``               a doorbell commit until the fetch head
+                                  catches up, or the SQ is disabled
+``sqarb_sq_busy[q]``              the work register of nd_sqarb, the candidate
+                                  registers, and the grant until
+                                  ``sqfetch_done``
+``tags_qidle[q]`` low             the fetch count (F2) until every tag of the
+                                  SQ is free
+================================= =============================================
+
 An SQ deletion disables the SQ and marks its tags with 08h at once, then waits
-for the queue count in nd_tags to reach 0. A CQ deletion waits until the CQ
+until all three are clear for the SQ in one cycle. Take a grant of SQ 5 that
+waits at nd_sqfetch behind four queued reads when the deletion comes: the
+grant keeps ``sqarb_sq_busy[5]`` set for as long as it waits, its zero-length
+fetch after the disable drops it, and the SQEs of the queued reads count in
+nd_tags until their tags are freed with 08h. A CQ deletion waits until the CQ
 has no parked tag, no record in nd_cq and no CQE write outstanding, then
-disables it. Every wait starts 16 cycles after the stop, because a grant made
-just before a stop shows in the fetch count only about six cycles later.
+disables it. The controller reset drain ends when no grant of either class is
+in flight (``sqarb_gnt_busy``) and every unit is idle in two cycles running,
+and shutdown when no I/O grant is in flight, every hardware tag is free and
+the movers are idle. A stop blocks the grant in the cycle it is raised, so
+nothing enters the arbiter's grant register after the drain begins.
 
 Host bus
 --------
@@ -537,8 +597,9 @@ each. The measured results are in the README and in :doc:`verification`.
 Path                     Registers
 ======================== ==================================================
 doorbell handshake to    nd_regs L and C, the work vector in nd_qctx, the
-first SQE AR             two nd_sqarb stages, the F1 and F2 registers of
-                         nd_sqfetch, the read multiplexer slice
+first SQE AR             work register and the two stages of nd_sqarb, the
+                         F1, FS and F2 registers of nd_sqfetch, the read
+                         multiplexer slice (ten)
 last data B to CQE AW    the finish register of nd_wdma, the record register
                          of nd_tags, C0 to C3 of nd_cq (four), the write
                          multiplexer slice
@@ -550,6 +611,37 @@ Timing at the slow corner allows about one 32-bit add per stage. SQE and CQE
 addresses add at most 20 bits into bit 12 and up, data read addresses in
 nd_rdma are concatenations, and the walker adds addresses in two 32-bit halves
 over w3 and w4.
+
+Timing of the front units
+-------------------------
+
+A unit synthesized alone sees its inputs arrive 40% into the cycle, so the
+front units keep deep logic off their input ports. nd_sqarb registers the
+work vector, the group membership and CC.AMS, and forms its pick without the
+stops and the grant ready. nd_sqfetch registers the context answer before it
+sizes a burst. nd_qctx registers creation requests, and makes the doorbell
+value compares on its own registered answer, so the doorbell path in nd_regs
+from the lookup answer to the commit is one gate deep. nd_regs registers
+events on arrival and acts on firmware writes from the holding registers.
+
+Each of the five meets 480 MHz alone by the estimate of synthesis, measured by
+``make synth-ctl``, ``synth-sqarb``, ``synth-sqfetch``, ``synth-qctx`` and
+``synth-regs``. Two netlists as written still miss before layout buffers
+them:
+
+========== ========== ========== ================================================
+Unit       Estimate   Netlist    Worst netlist path
+========== ========== ========== ================================================
+nd_ctl     782.5 ps   787.2 ps
+nd_sqarb   2.2 ps     -55.5 ps   ``mask_q`` to ``cand_index_q``, the candidate
+                                 search, a chain of about 40 gates of low fanout
+nd_sqfetch 27.7 ps    161.0 ps
+nd_qctx    22.6 ps    -76.4 ps   ``sqfetch_ctx_rd_qid`` to
+                                 ``u_sq_fhead.rd_data_q``, the read index from
+                                 the port decoded into 129 entries, on nets of
+                                 fanout 15 to 33
+nd_regs    9.7 ps     30.9 ps
+========== ========== ========== ================================================
 
 Unit interfaces
 ---------------
@@ -627,16 +719,20 @@ ctl_qdel_done_*      pulse   queue deletion finished
 nd_ctl watches ``*_idle`` (no host transaction outstanding and nothing
 buffered), ``tags_idle`` (no tag in use), ``tags_hw_idle`` (every tag in use
 sits with firmware, dispatched to the mailbox and not yet posted),
-``tags_qidle[q]`` (the per-queue count of SQ q is zero) and ``cq_busy[q]``
-(CQ q has parked tags, a replay or a CQE write outstanding).
+``tags_qidle[q]`` (the per-queue count of SQ q is zero), ``cq_busy[q]``
+(CQ q has parked tags, a replay or a CQE write outstanding),
+``qctx_sq_work[q]``, ``sqarb_sq_busy[q]`` (SQ q may still be granted or has a
+grant in flight) and ``sqarb_gnt_busy`` (bit 0 an admin grant, bit 1 an I/O
+grant in flight).
 
 Doorbells and queue context
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Lookup: ``regs_db_lk_valid`` in cycle t with ``regs_db_lk_cq`` and
-  ``regs_db_lk_qid``. In cycle t+1 nd_qctx drives ``qctx_db_exists``,
-  ``qctx_db_size``, ``qctx_db_cq_head`` and ``qctx_db_cq_tail``. The lookup
-  never stalls.
+* Lookup: ``regs_db_lk_valid`` in cycle t with ``regs_db_lk_cq``,
+  ``regs_db_lk_qid`` and the written value ``regs_db_lk_value``. In cycle t+1
+  nd_qctx drives ``qctx_db_exists`` and ``qctx_db_value_ok`` (the value is
+  within the queue's size and, for a CQ head, within the posted range). The
+  lookup never stalls.
 * Commit: ``regs_db_sq_wr`` or ``regs_db_cq_wr`` pulse with
   ``regs_db_wr_qid`` and ``regs_db_wr_value``. nd_cq watches the CQ head
   commit too, for its live head and drain marks.
@@ -649,7 +745,7 @@ Doorbells and queue context
   urgent but is arbitrated on its own).
 * ``regs_qc_*`` creates a queue: base (4 KiB aligned), 0's based size, and for
   an SQ its CQID and class, for a CQ its vector and IEN. Creation resets the
-  queue's pointers (tail, heads 0, CQ phase 1).
+  queue's pointers (tail, heads 0, CQ phase 1) one cycle after the request.
 * ``sqfetch_fhead_wr`` writes the fetch head, ``sqfetch_chead_wr`` the
   consumed head, ``cq_tail_wr`` a CQ tail with its phase.
 
@@ -662,8 +758,11 @@ Arbitration and fetch
   credits of that class. The queue stays masked in nd_sqarb until
   ``sqfetch_done_valid`` names it.
 * ``sqfetch_done_valid`` pulses one cycle after the fetch head write of the
-  grant commits (or after the grant is dropped), so the work bit that nd_sqarb
-  sees when the mask lifts is already current.
+  grant commits (or after the grant is dropped), and the mask lifts a cycle
+  later, so the work register that nd_sqarb reads then is already current.
+  The done always follows the count raise of its fetch (``sqfetch_cnt_inc``).
+* ``sqarb_sq_busy`` and ``sqarb_gnt_busy`` go to nd_ctl, as described in
+  `Controller state and sequencing`_.
 * ``sqfetch_rfd`` returns tag credits a grant did not use (burst granted minus
   SQEs requested) and every credit of SQEs dropped after a failed read.
 * ``sqfetch_slot_free`` returns one fetch slot: after the slot's last SQE has
