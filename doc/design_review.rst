@@ -8,8 +8,16 @@ cases R10 to R14, and R15 came from a top-level test after the
 completion path had landed. The changes made since then (per-tag list lines,
 the bit bucket in a Write, the MSI-X merge rule, the write mux shares, the
 shutdown and deletion rules) were reviewed in the same way by a reviewer who
-had no part in them, which gave R16 to R20. Each row gives the failing case, its severity, the fix now
-in the design (or why there is none) and the test or run that covers it.
+had no part in them, which gave R16 to R20. The re-timing of the front units
+(the busy state of nd_sqarb that ends deletion, controller reset and shutdown
+in nd_ctl, the registered work vector and context answer, the doorbell value
+checks in nd_qctx, the registered queue creation and events, and the split
+firmware register file) and of the completion side (the skid buffer, tail
+write and two-step drain pick of nd_cq, the event register and message
+fall-through of nd_irq) were reviewed the same way by a reviewer who had no
+part in them, which gave R21 and R22. Each row gives the failing case, its
+severity, the fix now in the design (or why there is none) and the test or
+run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -183,3 +191,26 @@ in the design (or why there is none) and the test or run that covers it.
      - medium
      - The consumed head is written as each SQE is taken into a tag.
      - ``dv/unit/sqfetch``; top-level ``flush_burst``
+   * - R21
+     - Firmware writes 32 registers back to back and takes every B response
+       at once. The register map gives both slaves one write per cycle, but
+       the firmware slave now acts on a write only from its holding registers
+       and only while its B register is empty, so the writes take 66 cycles
+       where 36 are allowed. Filling the 4 KiB data buffer by dword writes
+       takes twice as long.
+     - low
+     - open: either the firmware slave fires with its B register free or
+       leaving, as it did, or the register map states one write per two
+       cycles on the firmware port.
+     - top-level ``fw_write_rate`` (a known failure)
+   * - R22
+     - The latency path table of the design notes gives the CQE response to
+       MSI-X address as the vector register of nd_cq, the table answer, the
+       message queue and the write multiplexer. An idle message now passes
+       the event register of nd_irq and leaves with the table answer, ahead
+       of the message queue, so the table names a register that is not on the
+       path and leaves one out. The count of 4 is unchanged.
+     - low
+     - open: the row lists the vector register of nd_cq, the event register
+       of nd_irq, the table answer and the write multiplexer slice.
+     - ``make top-latency`` (4 cycles)
