@@ -1271,9 +1271,6 @@ task automatic test_shn_open();
               "shn_open: %0d host writes issued after shutdown completed", writes_after));
 endtask
 
-// ---------------------------------------------------------------------
-// throughput with 1 us host latency
-// ---------------------------------------------------------------------
 // Back-to-back firmware register writes with B taken at once. The register
 // map lets both slaves take one write per cycle, so 32 writes must end within
 // a few cycles of 32. The transfer pointer words take effect only at a start.
@@ -1304,6 +1301,9 @@ task automatic test_fw_write_rate();
   expect_true(c.got_status == 0, "fw_write_rate: I/O status");
 endtask
 
+// ---------------------------------------------------------------------
+// throughput with 1 us host latency
+// ---------------------------------------------------------------------
 task automatic measure(bit [7:0] opcode, int unsigned bytes);
   u64 start_cycle;
   u64 start_written;
