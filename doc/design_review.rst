@@ -15,7 +15,10 @@ checks in nd_qctx, the registered queue creation and events, and the split
 firmware register file) and of the completion side (the skid buffer, tail
 write and two-step drain pick of nd_cq, the event register and message
 fall-through of nd_irq) were reviewed the same way by a reviewer who had no
-part in them, which gave R21 and R22. Each row gives the failing case, its
+part in them, which gave R21 and R22. The re-timing of nd_tags (the event
+and count registers of the join, the look-ahead group pick, the delayed pop of
+recycled tags), nd_ptrwalk, nd_rdma and the finish of nd_wdma was reviewed
+the same way and gave no row. Each row gives the failing case, its
 severity, the fix now in the design (or why there is none) and the test or
 run that covers it.
 
