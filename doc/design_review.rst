@@ -15,7 +15,7 @@ checks in nd_qctx, the registered queue creation and events, and the split
 firmware register file) and of the completion side (the skid buffer, tail
 write and two-step drain pick of nd_cq, the event register and message
 fall-through of nd_irq) were reviewed the same way by a reviewer who had no
-part in them, which gave R21 and R22. The re-timing of nd_tags (the event
+part in them, which gave R21 to R23. The re-timing of nd_tags (the event
 and count registers of the join, the look-ahead group pick, the delayed pop of
 recycled tags), nd_ptrwalk, nd_rdma and the finish of nd_wdma was reviewed
 the same way and gave no row. Each row gives the failing case, its
@@ -217,3 +217,16 @@ run that covers it.
      - open: the row lists the vector register of nd_cq, the event register
        of nd_irq, the table answer and the write multiplexer slice.
      - ``make top-latency`` (4 cycles)
+   * - R23
+     - Sixteen vectors get CQE responses faster than one every two cycles.
+       The interface specification now bounds each message by 2n + 9 cycles
+       after its response, and nd_irq alone takes 2n + 7 from its event (39
+       cycles over 16 vectors in ``make unit-irq``), which is 2n + 9 at the
+       host port. The reference model still fails a message after 2n + 8, so
+       a top-level run that reaches the bound fails although the block meets
+       its specification.
+     - low
+     - open: the bound of the reference model follows the interface
+       specification.
+     - ``make unit-irq`` (39 cycles over 16 vectors); no top-level run
+       reaches the bound (``drain_burst`` peaks at 32 of 40)
