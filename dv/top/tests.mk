@@ -64,6 +64,9 @@ shutdown_aer_SEEDS := 1
 TOP_TESTS += qdel_overflow
 qdel_overflow_SEEDS := 1
 
+TOP_TESTS += drain_in_flight
+drain_in_flight_SEEDS := 1
+
 # queues and pointers
 TOP_TESTS += sq_reuse
 sq_reuse_SEEDS := 1
@@ -210,3 +213,6 @@ cc_disable_full_PARAMS := - NUM_TAGS=64 NUM_RD=4
 TOP_TESTS += cc_disable_mixed
 cc_disable_mixed_SEEDS := 1
 cc_disable_mixed_PARAMS := - NUM_RD=4
+# firmware port
+TOP_TESTS += fw_write_rate
+fw_write_rate_SEEDS := 1

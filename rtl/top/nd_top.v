@@ -234,9 +234,8 @@ module nd_top (
   wire regs_db_lk_cq;
   wire [QID_W-1:0] regs_db_lk_qid;
   wire qctx_db_exists;
-  wire [QPTR_W-1:0] qctx_db_size;
-  wire [QPTR_W-1:0] qctx_db_cq_head;
-  wire [QPTR_W-1:0] qctx_db_cq_tail;
+  wire [QPTR_W-1:0] regs_db_lk_value;
+  wire qctx_db_value_ok;
   wire regs_db_sq_wr;
   wire regs_db_cq_wr;
   wire [QID_W-1:0] regs_db_wr_qid;
@@ -375,6 +374,8 @@ module nd_top (
 
   // SQ work and classes
   wire [NUM_Q-1:0] qctx_sq_work;
+  wire [NUM_Q-1:0] sqarb_sq_busy;
+  wire [1:0] sqarb_gnt_busy;
   wire [CLS_W*NUM_Q-1:0] qctx_sq_class;
 
   // arbitration grant and credit returns
@@ -632,10 +633,9 @@ module nd_top (
       .regs_db_lk_valid     (regs_db_lk_valid),
       .regs_db_lk_cq        (regs_db_lk_cq),
       .regs_db_lk_qid       (regs_db_lk_qid),
+      .regs_db_lk_value     (regs_db_lk_value),
       .qctx_db_exists       (qctx_db_exists),
-      .qctx_db_size         (qctx_db_size),
-      .qctx_db_cq_head      (qctx_db_cq_head),
-      .qctx_db_cq_tail      (qctx_db_cq_tail),
+      .qctx_db_value_ok     (qctx_db_value_ok),
       .regs_db_sq_wr        (regs_db_sq_wr),
       .regs_db_cq_wr        (regs_db_cq_wr),
       .regs_db_wr_qid       (regs_db_wr_qid),
@@ -760,6 +760,9 @@ module nd_top (
       .tags_hw_idle       (tags_hw_idle),
       .tags_qidle         (tags_qidle),
       .cq_busy            (cq_busy),
+      .qctx_sq_work       (qctx_sq_work),
+      .sqarb_sq_busy      (sqarb_sq_busy),
+      .sqarb_gnt_busy     (sqarb_gnt_busy),
       .ctl_csts_rdy       (ctl_csts_rdy),
       .ctl_csts_cfs       (ctl_csts_cfs),
       .ctl_csts_shst      (ctl_csts_shst),
@@ -809,10 +812,9 @@ module nd_top (
       .regs_db_lk_valid      (regs_db_lk_valid),
       .regs_db_lk_cq         (regs_db_lk_cq),
       .regs_db_lk_qid        (regs_db_lk_qid),
+      .regs_db_lk_value      (regs_db_lk_value),
       .qctx_db_exists        (qctx_db_exists),
-      .qctx_db_size          (qctx_db_size),
-      .qctx_db_cq_head       (qctx_db_cq_head),
-      .qctx_db_cq_tail       (qctx_db_cq_tail),
+      .qctx_db_value_ok      (qctx_db_value_ok),
       .regs_db_sq_wr         (regs_db_sq_wr),
       .regs_db_cq_wr         (regs_db_cq_wr),
       .regs_db_wr_qid        (regs_db_wr_qid),
@@ -880,7 +882,9 @@ module nd_top (
       .sqfetch_slot_free_valid(sqfetch_slot_free_valid),
       .sqfetch_slot_free_cls  (sqfetch_slot_free_cls),
       .tags_free_valid        (tags_free_valid),
-      .tags_free_cls          (tags_free_cls)
+      .tags_free_cls          (tags_free_cls),
+      .sqarb_sq_busy          (sqarb_sq_busy),
+      .sqarb_gnt_busy         (sqarb_gnt_busy)
   );
 
   nd_sqfetch #(
