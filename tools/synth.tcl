@@ -9,6 +9,8 @@ array set option {
   params {}
   dont_use {}
   lefs {}
+  stages {}
+  reference {}
   threads 1
   paths 10
   effort medium
@@ -86,12 +88,19 @@ foreach param $option(params) {
 read_rtl {*}$rtl_options {*}$sources
 read_sdc $option(sdc)
 
-synthesize -effort $option(effort)
+set synth_options [list -effort $option(effort)]
+if {$option(stages) ne {}} {
+  lappend synth_options -stages $option(stages)
+}
+synthesize {*}$synth_options
 
 # reports
 file mkdir $option(out)
 set base [file join $option(out) $option(top)]
 write_netlist $base.v
+if {$option(reference) ne {}} {
+  write_reference -findings $option(reference).findings $option(reference)
+}
 report_results > $base.results.txt
 report_estimate -path_count 4 > $base.estimate.txt
 report_cell_usage > $base.cells.txt
