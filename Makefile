@@ -50,6 +50,9 @@ help:
 	@echo "make mutants       planted RTL faults against the tests of the joined units"
 	@echo "make synth         synthesis of the default build and of every unit alone"
 	@echo "make synth-NAME    synthesis of one unit (or top) alone"
+	@echo "make pnr           layout of every unit, with equivalence, outside CI"
+	@echo "make pnr-NAME      layout of one unit"
+	@echo "make gate-level    top-level smoke test on the synthesized nd_top"
 	@echo "make model         protocol models, outside CI"
 	@echo "builds: $(BUILDS)"
 
@@ -237,9 +240,46 @@ format-check:
 model:
 	$(MAKE) -C model
 
+# ---------------------------------------------------------------------------
+# layout
+#
+# Each unit alone, from the synthesized netlist to a routed layout at the slow
+# and fast corners, with the routed netlist checked against the RTL
+# (pnr/README.rst). Runs take two cores each and go one at a time unless
+# PNR_PARALLEL says otherwise. A unit that is not closed fails the target.
+
+include tools/pnr.mk
+
+PNR := $(BUILD)/pnr
+PNR_UNITS := ctl wdma sqarb sqfetch regs irq rdma cq ptrwalk qctx tags
+PNR_CORES ?= 2
+PNR_PARALLEL ?= 1
+PNR_ONE := $(addprefix pnr-,$(PNR_UNITS))
+PNR_RUNS := $(addprefix pnr-run-,$(PNR_UNITS))
+.PHONY: $(PNR_ONE) $(PNR_RUNS) gate-level
+
 pnr:
-	@echo "make $@: this step is not set up yet, so it fails rather than pass unrun" >&2
-	@exit 1
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(PNR_RUNS) || status=1; \
+	pnr/report.py $(PNR) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+$(PNR_ONE): pnr-%: pnr-run-%
+	@pnr/report.py $(PNR) $*
+
+$(PNR_RUNS): pnr-run-%:
+	@test -d "$(ASAP7_DIR)/lib" || { echo "pnr: no ASAP7 platform in '$(ASAP7_DIR)'" >&2; exit 1; }
+	@$(call PNR_RUN,$*,$(PNR)/$*,$(ASAP7_DIR),$(PNR_CORES),pnr/config.mk)
+
+# The synthesized nd_top runs one top-level test from unknown register
+# values. GL_PARAMS picks the build (the reduced one by default).
+GL := $(BUILD)/gate-level
+GL_PARAMS ?= NUM_IOQ=1 NUM_TAGS=64 NUM_RD=4
+GL_TEST ?= smoke
+
+gate-level:
+	@test -d "$(ASAP7_DIR)/lib" || { echo "gate-level: no ASAP7 platform in '$(ASAP7_DIR)'" >&2; exit 1; }
+	@$(call GL_RUN,$(GL),$(ASAP7_DIR),$(JOBS),$(GL_PARAMS),$(GL_TEST),1)
 
 # ---------------------------------------------------------------------------
 # synthesis
