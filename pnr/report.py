@@ -78,6 +78,14 @@ def unit_figures(build, unit):
     return figures
 
 
+def router_faults(build, unit):
+    route = build / unit / "flow" / "logs" / "asap7" / f"nd_{unit}" / "base" / "5_2_route.json"
+    try:
+        return f" ({json.loads(route.read_text())['detailedroute__route__drc_errors']} router faults)"
+    except (OSError, ValueError, KeyError):
+        return ""
+
+
 def closed(figures):
     return (figures["routed"] == figures["nets"] and figures["drc"] == 0
             and all(slack >= 0 for slack, _, _ in figures["slacks"].values())
@@ -97,7 +105,7 @@ def main():
         try:
             figures = unit_figures(build, unit)
         except (ReportError, ValueError) as error:
-            print(f"nd_{unit:<8} FAILED: {error}")
+            print(f"nd_{unit:<8} FAILED: {error}{router_faults(build, unit)}")
             status = 1
             continue
         slacks = figures["slacks"]
