@@ -272,9 +272,9 @@ $(PNR_RUNS): pnr-run-%:
 	@$(call PNR_RUN,$*,$(PNR)/$*,$(ASAP7_DIR),$(PNR_CORES),pnr/config.mk)
 
 # The synthesized nd_top runs one top-level test from unknown register
-# values. GL_PARAMS picks the build (the reduced one by default).
+# values. GL_PARAMS picks the build (the full size by default).
 GL := $(BUILD)/gate-level
-GL_PARAMS ?= NUM_IOQ=1 NUM_TAGS=64 NUM_RD=4
+GL_PARAMS ?= $(SYNTH_PARAMS)
 GL_TEST ?= smoke
 
 gate-level:
