@@ -1,39 +1,32 @@
 [tasks]
-cqe_in_ring
-cqe_at_tail
-cqe_not_over_unreleased
-cqe_phase
-cqe_of_queued_record
-cqe_fields
-cqe_in_arrival_order
-free_after_response
-replay_of_parked
-posted_within_bound
+ring_slots prove_kind
+cqe_of_queued_record bmc
+cqe_fields bmc
+cqe_in_arrival_order bmc
+free_after_response bmc
+replay_of_parked bmc
+posted_within_bound bmc
 
 [options]
-mode bmc
-cqe_in_ring: depth 18
-cqe_at_tail: depth 18
-cqe_not_over_unreleased: depth 17
-cqe_phase: depth 19
-cqe_of_queued_record: depth 17
-cqe_fields: depth 17
-cqe_in_arrival_order: depth 18
-free_after_response: depth 17
-replay_of_parked: depth 18
-posted_within_bound: depth 32
+prove_kind: mode prove
+prove_kind: depth 3
+bmc: mode bmc
+cqe_of_queued_record: depth 24
+cqe_fields: depth 24
+cqe_in_arrival_order: depth 24
+free_after_response: depth 24
+replay_of_parked: depth 24
+posted_within_bound: depth 44
 
 [engines]
-abc bmc3
+prove_kind: smtbmc yices
+bmc: abc bmc3
 
 [script]
 ~posted_within_bound: read_slang -f ../../nd_cq.f --top nd_cq_fv
 posted_within_bound: read_slang -f ../../nd_cq.f --top nd_cq_fv -G FAIR=1 -G BOUND=20
 prep -top nd_cq_fv
-cqe_in_ring: delete nd_cq_fv/t:$check nd_cq_fv/cqe_in_ring %d
-cqe_at_tail: delete nd_cq_fv/t:$check nd_cq_fv/cqe_at_tail %d
-cqe_not_over_unreleased: delete nd_cq_fv/t:$check nd_cq_fv/cqe_not_over_unreleased %d
-cqe_phase: delete nd_cq_fv/t:$check nd_cq_fv/cqe_phase %d
+ring_slots: delete nd_cq_fv/t:$check nd_cq_fv/cqe_in_ring nd_cq_fv/cqe_at_tail nd_cq_fv/cqe_not_over_unreleased nd_cq_fv/cqe_phase nd_cq_fv/*inv_* %u %u %u %u %d
 cqe_of_queued_record: delete nd_cq_fv/t:$check nd_cq_fv/cqe_of_queued_record %d
 cqe_fields: delete nd_cq_fv/t:$check nd_cq_fv/cqe_fields %d
 cqe_in_arrival_order: delete nd_cq_fv/t:$check nd_cq_fv/cqe_in_arrival_order %d

@@ -244,6 +244,11 @@ module nd_cq_fv #(
   logic phase[2];
   logic [1:0] written[2];
   logic [1:0] head[2];
+  logic [1:0][1:0] wraps;
+  logic ring_room[2];
+  always_comb begin
+    for (int q = 0; q < 2; q++) ring_room[q] = tail[q] + 2'd1 != head[q];
+  end
 
   logic rec_valid;
   logic rec_replay;
@@ -356,6 +361,7 @@ module nd_cq_fv #(
         written[q]   <= '0;
         head[q]      <= '0;
         wait_host[q] <= '0;
+        wraps[q]     <= '0;
       end
       rec_valid <= 1'b0;
       rpl_count <= '0;
@@ -427,10 +433,19 @@ module nd_cq_fv #(
       b_count <= b_count + (w_fire ? 4'd1 : 4'd0) - (cq_bvalid ? 4'd1 : 4'd0);
       if (cq_free_valid) state[cq_free_tag] <= T_FREE;
 
-      // record age until its CQE is written
+      // Cycles that a record has waited while its CQ had a free slot. A full
+      // CQ starts the count again, so the bound runs from the later of the
+      // offer and the host making room.
       for (int t = 0; t < NUM_TAGS; t++) begin
-        if (state[t] == T_QUEUED && !(start_fresh && any_tag == t) && age[t] != BOUND)
+        if (!ring_room[rec_cqid[t]]) age[t] <= '0;
+        else if (state[t] == T_QUEUED && !(start_fresh && any_tag == t) && age[t] != BOUND)
           age[t] <= age[t] + 1'b1;
+      end
+
+      // completed wraps of each ring, for the depth cover
+      for (int q = 0; q < 2; q++) begin
+        if (aw_fire && aw_q == q && aw_tail == 2'd3 && wraps[q] != 2'd3)
+          wraps[q] <= wraps[q] + 2'd1;
       end
 
       // stall counters
@@ -446,6 +461,148 @@ module nd_cq_fv #(
       wait_go  <= (!rec_valid && rpl_count != 2'd0 && !start_replay) ? wait_go + 4'd1 : 4'd0;
     end
   end
+
+  // reference invariants
+  logic [2:0] pend_count[2];
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      pend_count[q] = '0;
+      for (int i = 0; i < 4; i++) begin
+        if (i < aw_count && aw_pend_q[i] == q) pend_count[q] = pend_count[q] + 3'd1;
+      end
+    end
+  end
+
+  wire inv_boot_ok = boot != 2'd3;
+  inv_boot :
+  assert property (@(posedge clk) inv_boot_ok);
+  wire inv_pages_ok = !running || page[0][0] == 1'b0 && page[1][0] == 1'b1;
+  inv_pages :
+  assert property (@(posedge clk) inv_pages_ok);
+  wire inv_aw_count_ok = !running || aw_count <= 3'd4;
+  inv_aw_count :
+  assert property (@(posedge clk) inv_aw_count_ok);
+  generate
+    for (genvar q = 0; q < 2; q++) begin : g_ref
+      wire inv_ring_tail_ok = !running || tail[q] == written[q] + pend_count[q][1:0];
+      inv_ring_tail :
+      assert property (@(posedge clk) inv_ring_tail_ok);
+      wire inv_ring_room_ok = !running || {1'b0, unreleased[q]} + pend_count[q] <= 3'd3;
+      inv_ring_room :
+      assert property (@(posedge clk) inv_ring_room_ok);
+    end
+  endgenerate
+
+  // ---- RTL state: strengthening invariants for the unbounded ring proofs ----
+  // These name registers inside nd_cq and nd_qctx (pipeline stages C1 to C3,
+  // the W queue, the pointer flops and the static context). They must follow
+  // any change to those units.
+  wire c0_valid = u_cq.cq_valid_c0;
+  wire c1_valid = u_cq.cq_valid_c1;
+  wire c1_first = u_cq.cq_first_c1;
+  wire c2_valid = u_cq.cq_valid_c2;
+  wire c3_valid = u_cq.cq_valid_c3;
+  wire [7:0] c0_cqid = u_cq.cq_cqid_c0;
+  wire [7:0] c1_cqid = u_cq.cq_cqid_c1;
+  wire [7:0] c2_cqid = u_cq.cq_cqid_c2;
+  wire [7:0] c3_cqid = u_cq.cq_out_c3[TAG_W+:8];
+  wire c1_q = c1_cqid[0];
+  wire c2_q = c2_cqid[0];
+  wire c3_q = c3_cqid[0];
+  wire [15:0] ptr_head[2];
+  wire [16:0] ptr_tail[2];
+  assign ptr_head[0] = u_qctx.u_cq_head.entry_q[0];
+  assign ptr_head[1] = u_qctx.u_cq_head.entry_q[1];
+  assign ptr_tail[0] = u_qctx.u_cq_tail.entry_q[0];
+  assign ptr_tail[1] = u_qctx.u_cq_tail.entry_q[1];
+  wire [76:0] cq_ram_entry = u_qctx.u_cq_ram.g_flops.mem[0];
+  wire [7:0] wq_count = u_cq.u_wq.count_q;
+  wire [2:0] wq_rd_ptr = u_cq.u_wq.rd_ptr_q;
+  wire [2:0] wq_wr_ptr = u_cq.u_wq.wr_ptr_q;
+  wire wq_full = u_cq.u_wq.full_q;
+  wire wq_empty = u_cq.u_wq.empty_q;
+  logic [128:0] wq_entry[4];
+  always_comb begin
+    for (int i = 0; i < 4; i++) wq_entry[i] = u_cq.u_wq.mem[3'(wq_rd_ptr+i)];
+  end
+  wire [63:0] c1_base = u_cq.cq_base_c1;
+  wire [15:0] c1_size = u_cq.cq_size_c1;
+  wire [15:0] c1_head = u_cq.cq_head_c1;
+  wire [15:0] c1_tail = u_cq.cq_tail_c1;
+  wire c1_phase = u_cq.cq_phase_c1;
+  wire [63:0] c2_base = u_cq.cq_base_c2;
+  wire [15:0] c2_head = u_cq.cq_head_c2;
+  wire [15:0] c2_tail = u_cq.cq_tail_c2;
+  wire [15:0] c2_tail_next = u_cq.cq_tail_next_c2;
+  wire c2_phase = u_cq.cq_phase_c2;
+  wire c2_phase_next = u_cq.cq_phase_next_c2;
+  wire [63:0] c3_addr = u_cq.cq_addr_c3;
+  wire c3_phase = u_cq.cq_cqe_c3[112];
+  wire [51:0] adm_base = u_qctx.adm_cq_base_q;
+  wire [15:0] adm_size = u_qctx.adm_cq_size_q;
+  // ---- end of RTL state ----
+
+  function automatic logic [16:0] ring_ptr(input logic ph, input logic [1:0] slot);
+    return {ph, 14'd0, slot};
+  endfunction
+  function automatic logic [16:0] ring_succ(input logic ph, input logic [1:0] slot);
+    return {ph ^ (slot == 2'd3), 14'd0, slot + 2'd1};
+  endfunction
+
+  wire c3_busy0 = c3_valid && c3_q == 1'b0;
+  wire c3_busy1 = c3_valid && c3_q == 1'b1;
+  wire [16:0] ring_next[2];
+  assign ring_next[0] = c3_busy0 ? ring_succ(phase[0], tail[0]) : ring_ptr(phase[0], tail[0]);
+  assign ring_next[1] = c3_busy1 ? ring_succ(phase[1], tail[1]) : ring_ptr(phase[1], tail[1]);
+
+  wire inv_static_ok = !running || (adm_base == page[0] && adm_size == 16'd3 &&
+      cq_ram_entry[76:25] == page[1] && cq_ram_entry[24:9] == 16'd3);
+  inv_static :
+  assert property (@(posedge clk) inv_static_ok);
+  wire inv_ptrs_ok = !running || (ptr_head[0] == {14'd0, head[0]} &&
+      ptr_head[1] == {14'd0, head[1]} && ptr_tail[0] == ring_next[0] &&
+      ptr_tail[1] == ring_next[1]);
+  inv_ptrs :
+  assert property (@(posedge clk) inv_ptrs_ok);
+  wire inv_cqid_ok = !running || ((!c0_valid || c0_cqid[7:1] == '0) &&
+      (!c1_valid || c1_cqid[7:1] == '0) && (!c2_valid || c2_cqid[7:1] == '0) &&
+      (!c3_valid || c3_cqid[7:1] == '0) && (!c1_first || c1_valid));
+  inv_cqid :
+  assert property (@(posedge clk) inv_cqid_ok);
+  wire inv_c1_first_ok = !(running && c1_first) || (qctx_cq_base == {page[c1_q], 12'h000}
+      && qctx_cq_size == 16'd3 && qctx_cq_head == ptr_head[c1_q] &&
+      {qctx_cq_phase, qctx_cq_tail} == ptr_tail[c1_q]);
+  inv_c1_first :
+  assert property (@(posedge clk) inv_c1_first_ok);
+  wire inv_c1_ok = !(running && c1_valid && !c1_first) ||
+      (c1_base == {page[c1_q], 12'h000} && c1_size == 16'd3 && c1_head == ptr_head[c1_q] &&
+      {c1_phase, c1_tail} == ptr_tail[c1_q]);
+  inv_c1 :
+  assert property (@(posedge clk) inv_c1_ok);
+  wire inv_c2_ok = !(running && c2_valid) || (c2_base == {page[c2_q], 12'h000} &&
+      c2_head == ptr_head[c2_q] && {c2_phase, c2_tail} == ptr_tail[c2_q] &&
+      {c2_phase_next, c2_tail_next} == ring_succ(
+      c2_phase, c2_tail[1:0]
+  ));
+  inv_c2 :
+  assert property (@(posedge clk) inv_c2_ok);
+  wire inv_c3_ok = !(running && c3_valid) ||
+      (c3_addr == {page[c3_q], 6'd0, tail[c3_q], 4'd0} && c3_phase == phase[c3_q] &&
+      tail[c3_q] + 2'd1 != head[c3_q]);
+  inv_c3 :
+  assert property (@(posedge clk) inv_c3_ok);
+  wire inv_wq_ok = !running || (wq_count == {5'd0, aw_count} &&
+      wq_wr_ptr == 3'(wq_rd_ptr + aw_count) && !wq_full && wq_empty == (aw_count == 3'd0));
+  inv_wq :
+  assert property (@(posedge clk) inv_wq_ok);
+  generate
+    for (genvar i = 0; i < 4; i++) begin : g_wq
+      wire inv_wq_entry_ok = !(running && i < aw_count) ||
+          (wq_entry[i][128] == aw_pend_slot[i][0] && wq_entry[i][112] == aw_pend_phase[i]);
+      inv_wq_entry :
+      assert property (@(posedge clk) inv_wq_entry_ok);
+    end
+  endgenerate
 
   // Slot ownership: a CQE goes to the ring's tail, and only while the ring
   // has a free slot by the host head (full is tail + 1 == head).
@@ -484,6 +641,14 @@ module nd_cq_fv #(
         posted_within_bound :
         assert property (@(posedge clk) !running || age[t] != BOUND);
       end
+    end
+  endgenerate
+
+  // each ring written round twice, which sets the bounded depths
+  generate
+    for (genvar q = 0; q < 2; q++) begin : g_wraps
+      two_wraps :
+      cover property (@(posedge clk) running && wraps[q] == 2'd2);
     end
   endgenerate
 
