@@ -279,11 +279,13 @@ $(SYNTH_ONE): synth-%:
 SBY ?= sby
 FORMAL := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
-FORMAL_PROOFS := nd_cq nd_tags nd_ptrwalk
+FORMAL_PROOFS := nd_cq nd_tags nd_ptrwalk nd_wdma
 nd_cq_FORMAL_LISTS := $(STUB_FILES) rtl/cq/cq.f rtl/qctx/qctx.f
 nd_tags_FORMAL_LISTS := $(STUB_FILES) rtl/tags/tags.f
-# the line store of nd_ptrwalk is built from register-file macros
+# the line store of nd_ptrwalk and the burst buffer of nd_wdma are built from
+# register-file macros
 nd_ptrwalk_FORMAL_LISTS := $(SIM_MODELS) rtl/ptrwalk/ptrwalk.f
+nd_wdma_FORMAL_LISTS := $(SIM_MODELS) rtl/wdma/wdma.f
 
 formal_list = printf '%s\n' '--dir-prefix $(CURDIR)/' '-I $(CURDIR)/rtl/include' \
 	'-I $(CURDIR)/rtl/ptrwalk' \
