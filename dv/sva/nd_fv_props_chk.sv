@@ -606,6 +606,117 @@ module nd_fv_ptrwalk_chk (
 
 endmodule
 
+// Data before finish, on the ports of nd_wdma. Each write address is matched
+// to the open segment that holds it, so we know its tag without looking
+// inside the mover.
+module nd_fv_wdma_chk #(
+    parameter int NUM_TAGS = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_clear,
+    input logic [NUM_TAGS-1:0] tags_abort_vec,
+    input logic wdma_seg_req_valid,
+    input logic wdma_seg_req_ready,
+    input logic [$clog2(NUM_TAGS)-1:0] wdma_seg_req_tag,
+    input logic wdma_seg_rsp_valid,
+    input logic wdma_seg_rsp_ready,
+    input logic [63:0] wdma_seg_rsp_addr,
+    input logic [12:0] wdma_seg_rsp_len,
+    input logic wdma_seg_rsp_last,
+    input logic wdma_seg_rsp_bucket,
+    input logic wdma_seg_rsp_err,
+    input logic wdma_awvalid,
+    input logic wdma_awready,
+    input logic [63:0] wdma_awaddr,
+    input logic wdma_bvalid,
+    input logic wdma_fin_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] wdma_fin_tag
+);
+
+  typedef struct {
+    int tag;
+    longint first;
+    longint last;
+  } span_t;
+
+  int req_q[$];
+  span_t spans[$];
+  int b_q[$];
+  int outstanding[NUM_TAGS];
+  logic ended[NUM_TAGS];
+  logic aborted[NUM_TAGS];
+
+  wire req_fire = wdma_seg_req_valid && wdma_seg_req_ready;
+  wire rsp_fire = wdma_seg_rsp_valid && wdma_seg_rsp_ready;
+  wire aw_fire = wdma_awvalid && wdma_awready;
+
+  // tag of the write address, -1 when no open segment holds it
+  int aw_tag;
+  always_comb begin
+    aw_tag = -1;
+    for (int i = spans.size() - 1; i >= 0; i--) begin
+      if (longint'(wdma_awaddr) >= spans[i].first && longint'(wdma_awaddr) <= spans[i].last)
+        aw_tag = spans[i].tag;
+    end
+  end
+
+  wire fin_checked = wdma_fin_valid && !aborted[wdma_fin_tag];
+  wire fin_ok = ended[wdma_fin_tag] && outstanding[wdma_fin_tag] == 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctl_clear) begin
+      req_q.delete();
+      spans.delete();
+      b_q.delete();
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        outstanding[t] = 0;
+        ended[t] = 1'b0;
+        aborted[t] = 1'b0;
+      end
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) if (tags_abort_vec[t]) aborted[t] = 1'b1;
+      if (wdma_bvalid && b_q.size() > 0) begin
+        if (b_q[0] >= 0) outstanding[b_q[0]]--;
+        void'(b_q.pop_front());
+      end
+      if (aw_fire) begin
+        b_q.push_back(aw_tag);
+        if (aw_tag >= 0) outstanding[aw_tag]++;
+      end
+      if (rsp_fire && req_q.size() > 0) begin
+        if (!wdma_seg_rsp_bucket && !wdma_seg_rsp_err && wdma_seg_rsp_len != 0)
+          spans.push_back('{tag: req_q[0], first: longint'(wdma_seg_rsp_addr) & ~longint'(31),
+                          last: longint'(wdma_seg_rsp_addr) + longint'(wdma_seg_rsp_len) - 1});
+        if (wdma_seg_rsp_last || wdma_seg_rsp_err) ended[req_q[0]] = 1'b1;
+        void'(req_q.pop_front());
+      end
+      if (req_fire) req_q.push_back(int'(wdma_seg_req_tag));
+      if (wdma_fin_valid) begin
+        ended[wdma_fin_tag]   = 1'b0;
+        aborted[wdma_fin_tag] = 1'b0;
+        for (int i = spans.size() - 1; i >= 0; i--)
+        if (spans[i].tag == int'(wdma_fin_tag)) spans.delete(i);
+      end
+    end
+  end
+
+  finish_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) fin_checked |-> fin_ok)
+  else
+    $error(
+        "%m: finish of tag %0d with %0d writes unanswered, walk ended %0b",
+        wdma_fin_tag,
+        outstanding[wdma_fin_tag],
+        ended[wdma_fin_tag]
+    );
+
+  write_of_open_command :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) aw_fire |-> aw_tag >= 0)
+  else $error("%m: write at %h outside every open segment", wdma_awaddr);
+
+endmodule
+
 `ifndef ND_FV_CQ_WAIT_MAX
 `define ND_FV_CQ_WAIT_MAX 256
 `endif
@@ -622,3 +733,5 @@ bind nd_tags nd_fv_tags_chk #(
 ) u_nd_fv_tags_chk (.*);
 
 bind nd_ptrwalk nd_fv_ptrwalk_chk u_nd_fv_ptrwalk_chk (.*);
+
+bind nd_wdma nd_fv_wdma_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_fv_wdma_chk (.*);
