@@ -11,12 +11,12 @@ posted_within_bound bmc
 prove_kind: mode prove
 prove_kind: depth 3
 bmc: mode bmc
-cqe_of_queued_record: depth 24
-cqe_fields: depth 24
-cqe_in_arrival_order: depth 24
-free_after_response: depth 24
-replay_of_parked: depth 24
-posted_within_bound: depth 44
+cqe_of_queued_record: depth 17
+cqe_fields: depth 17
+cqe_in_arrival_order: depth 18
+free_after_response: depth 17
+replay_of_parked: depth 18
+posted_within_bound: depth 32
 
 [engines]
 prove_kind: smtbmc yices

@@ -521,9 +521,13 @@ module nd_cq_fv #(
   wire [2:0] wq_wr_ptr = u_cq.u_wq.wr_ptr_q;
   wire wq_full = u_cq.u_wq.full_q;
   wire wq_empty = u_cq.u_wq.empty_q;
-  logic [128:0] wq_entry[4];
+  logic [7:0][128:0] wq_mem;
+  for (genvar i = 0; i < 8; i++) begin : g_wq_mem
+    assign wq_mem[i] = u_cq.u_wq.mem[i];
+  end
+  logic [3:0][128:0] wq_entry;
   always_comb begin
-    for (int i = 0; i < 4; i++) wq_entry[i] = u_cq.u_wq.mem[3'(wq_rd_ptr+i)];
+    for (int i = 0; i < 4; i++) wq_entry[i] = wq_mem[3'(wq_rd_ptr+i)];
   end
   wire [63:0] c1_base = u_cq.cq_base_c1;
   wire [15:0] c1_size = u_cq.cq_size_c1;
