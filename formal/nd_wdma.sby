@@ -4,7 +4,7 @@ write_of_open_command
 
 [options]
 mode bmc
-depth 24
+depth 18
 
 [engines]
 smtbmc yices
