@@ -16,7 +16,8 @@ DRAWN = f"{MUTANTS}/drawn.txt"
 SEED = f"{MUTANTS}/seed.hex"
 OPERATORS = f"{MUTANTS}/operators.txt"
 NOT_UNITS = {"common", "include", "lint", "top"}
-FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "context", "test", "caught_by",
+          "status"]
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that the runner plants in a\n"
           "# copy of the tree under build/mutants, never in the product. Rows are only\n"
           "# added; one leaves only if it does not build or its line is gone.\n")
@@ -101,6 +102,37 @@ def reset_branches(lines):
             inside, reset_level = True, level
         level += len(re.findall(r"\bbegin\b", code))
     return found
+
+
+def same(a, b):
+    return " ".join(a.split()) == " ".join(b.split())
+
+
+def before(lines, number):
+    """The nearest non-blank line above a line, which tells apart lines of the same text."""
+    for text in reversed(lines[:number - 1]):
+        if text.strip():
+            return text
+    return ""
+
+
+def place(lines, row):
+    """Where a row's old text is now, as (line, None), or (None, why) if it cannot be placed.
+
+    The text must still follow its context line, so that a line that is gone is
+    not mistaken for another line of the same text. The draw takes no line of a
+    reset branch, so neither does the search.
+    """
+    in_reset = reset_branches(lines)
+    found = [i + 1 for i, text in enumerate(lines) if same(text, row["old"]) and i + 1 not in in_reset]
+    if not found:
+        return None, "gone"
+    matches = [m for m in found if same(before(lines, m), row.get("context") or "")]
+    if not matches:
+        return None, f"moved: the text is at line {' '.join(map(str, found))} but not after its context line"
+    # the line may have moved, so we take the match nearest to where it was
+    number = int(row["line"])
+    return min(matches, key=lambda match: (abs(match - number), match)), None
 
 
 def depth_map(text):
@@ -276,14 +308,44 @@ def source_file(source, unit):
     return next(path for path in sorted(source) if path.startswith(f"rtl/{unit}/"))
 
 
+def write_table(path, rows):
+    with open(path, "w", newline="") as out:
+        out.write(HEADER)
+        writer = csv.DictWriter(out, FIELDS, lineterminator="\n", extrasaction="ignore")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def remove(path, ident, reason):
+    rows = [r for r in csv.DictReader(l for l in open(path) if not l.startswith("#"))]
+    row = next((r for r in rows if r["id"] == ident), None)
+    if row is None:
+        sys.exit(f"{path} has no row {ident}")
+    # a row leaves only if its line is gone or its fault does not build
+    present = os.path.exists(row["file"]) and place(open(row["file"]).read().split("\n"), row)[0]
+    if present and not reason.startswith("does not build"):
+        sys.exit(f"{ident}: its line is still in {row['file']}; a row with its line in place leaves "
+                 f"only with a reason that starts with 'does not build'")
+    write_table(path, [r for r in rows if r["id"] != ident])
+    with open(DRAWN, "a") as out:
+        out.write(f"{ident} left the table: {reason}\n\n")
+    print(f"{ident} removed from {path}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--data", type=int, default=15)
     parser.add_argument("--add", nargs="*", default=None,
                         help="later draw: add rows for these units only")
+    parser.add_argument("--remove", nargs=2, metavar=("ID", "REASON"),
+                        help="take a row out whose line is gone or whose fault does not build")
     parser.add_argument("--table", default=TABLE)
     args = parser.parse_args()
+
+    if args.remove:
+        remove(args.table, *args.remove)
+        return
 
     rows = []
     if os.path.exists(args.table):
@@ -356,20 +418,18 @@ def main():
                 log.append(f"{path}:{number} {kind} no operator builds, next line taken")
                 continue
             ident = f"M{first_id + len(rows) - kept:02d}"
+            context = before(source[path], number).strip()
             rows.append({"id": ident, "unit": unit, "file": path, "line": number,
                          "kind": kind, "operator": name, "old": line.strip(), "new": new.strip(),
-                         "test": unit_tests(unit), "status": "drawn"})
+                         "context": context,
+                         "test": unit_tests(unit), "caught_by": "", "status": "drawn"})
             log.append(f"{ident} {path}:{number} {kind} {name}")
             break
         else:
             sys.exit(f"no {kind} line left in {unit}")
 
     shutil.rmtree(snapshot)
-    with open(args.table, "w", newline="") as out:
-        out.write(HEADER)
-        writer = csv.DictWriter(out, FIELDS, lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
+    write_table(args.table, rows)
     with open(DRAWN, "a") as out:
         counts = ", ".join(f"{u} {len(pools.get((u, 'control'), []))}/{len(pools.get((u, 'data'), []))}"
                            for u in units)

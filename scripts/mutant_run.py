@@ -4,9 +4,12 @@
 import argparse
 import csv
 import os
+import re
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
+
+from mutant_draw import place
 
 TABLE = "dv/mutants/mutants.csv"
 JOINED = "dv/mutants/joined.txt"
@@ -55,41 +58,73 @@ def run_test(tree, test):
 
 
 def plant(tree, row):
-    """Apply the row's fault in the copy; returns the line used or None if it is gone."""
+    """Apply the row's fault in the copy; returns (line used, None) or (None, why not)."""
     path = f"{tree}/{row['file']}"
     if not os.path.exists(path):
-        return None
+        return None, "gone"
     lines = open(path).read().split("\n")
-    number = int(row["line"])
-    if not (number <= len(lines) and lines[number - 1].strip() == row["old"]):
-        # The line has moved, so we take the exact match nearest to where it was.
-        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if not matches:
-            return None
-        number = min(matches, key=lambda match: (abs(match - number), match))
+    number, why = place(lines, row)
+    if number is None:
+        return None, why
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
-    return number
+    return number, None
+
+
+def first_check(tree, run):
+    """The first error line of a failing run, which names the check that caught the fault."""
+    log = f"{tree}/build/mutant/{run}.log"
+    if not os.path.exists(log):
+        return ""
+    with open(log, errors="replace") as text:
+        for line in text:
+            if re.search(r"error|fatal|assert|watchdog|TEST FAILED", line, re.I) and not line.startswith("#"):
+                return " ".join(line.split())[:160]
+    return ""
 
 
 def judge(row):
     # copies come from the baseline, since the working tree may change meanwhile
     tree = copy_tree(row["id"], f"{WORK}/base")
-    number = plant(tree, row)
+    number, why = plant(tree, row)
     if number is None:
-        return row, "gone", "", number
+        return row, why.split(":")[0], why, number
     outcomes = run_test(tree, row["test"])
     for word, verdict in (("fail", "killed"), ("build", "build"), ("timeout", "timeout")):
         runs = [run for run, outcome in outcomes.items() if outcome == word]
         if runs:
-            return row, verdict, runs[0], number
+            check = first_check(tree, runs[0]) if verdict == "killed" else ""
+            return row, verdict, f"{runs[0]}: {check}" if check else runs[0], number
     return row, "survived", "", number
+
+
+def record(results):
+    """Write the run that caught each killed row into the table's caught_by column."""
+    caught = {row["id"]: run for row, verdict, run, _ in results if verdict == "killed"}
+    text = open(TABLE).read().split("\n")
+    header = [line for line in text if line.startswith("#")]
+    rows = list(csv.DictReader(line for line in text if line and not line.startswith("#")))
+    fields = list(rows[0].keys())
+    if "caught_by" not in fields:
+        fields.insert(fields.index("status"), "caught_by")
+    for row in rows:
+        if row["id"] in caught:
+            row["caught_by"] = caught[row["id"]]
+        else:
+            row.setdefault("caught_by", "")
+    with open(TABLE, "w", newline="") as out:
+        out.write("\n".join(header) + "\n")
+        writer = csv.DictWriter(out, fields, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--record", action="store_true",
+                        help="write the run that caught each row into the table")
     parser.add_argument("ids", nargs="*", help="only these rows")
     args = parser.parse_args()
 
@@ -143,6 +178,8 @@ def main():
         if mine:
             counts = {v: mine.count(v) for v in sorted(set(mine))}
             print(f"{unit}: " + ", ".join(f"{n} {v}" for v, n in counts.items()))
+    if args.record:
+        record(results)
     print(f"mutants: {sum(v == 'killed' for _, v, _, _ in results)} killed of {len(results)}, "
           f"{failures} neither killed nor waived ({WORK}/results.csv)")
     sys.exit(1 if failures else 0)
