@@ -395,12 +395,15 @@ $(COV)/%.dat: FORCE
 
 MUTANT_TIMEOUT ?= 300
 
+# --record writes the run that caught each row into the table
+MUTANT_FLAGS ?=
+
 # A fault can make a testbench report an error every cycle, so each log is
 # cut at 20 MB. Only a failing run writes that much.
 MUTANT_LOG_LIMIT := 20000000
 
 mutants:
-	@scripts/mutant_run.py --jobs $(JOBS)
+	@scripts/mutant_run.py --jobs $(JOBS) $(MUTANT_FLAGS)
 
 mutant_runs = $(if $(filter top,$(1)),$(foreach t,$(TOP_TESTS),$(top_RUNS_$(t))),$(unit_RUNS_$(1)) $(top_RUNS_$(1)))
 
