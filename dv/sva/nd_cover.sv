@@ -1,5 +1,8 @@
 // Cover points of the test plan, bound into the units
 
+// a signal renamed in the RTL must stop the build, not become a new net
+`default_nettype none
+
 // completion engine
 module nd_cq_cover (
     input logic clk,
@@ -229,3 +232,237 @@ bind nd_ptrwalk_pipe nd_ptrwalk_pipe_cover u_nd_ptrwalk_pipe_cover (
     .sgl  (sgl_w3),
     .chain(cand_chain_w3)
 );
+
+// submission bursts
+module nd_sqfetch_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic sized,
+    input logic [15:0] size,
+    input logic [15:0] tail,
+    input logic [15:0] fhead,
+    input logic [3:0] fetch,
+    input logic rvalid,
+    input logic [1:0] rresp
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire wrapped = tail < fhead;
+  wire [16:0] to_wrap = {1'b0, size} + 17'd1 - {1'b0, fhead};
+  wire [16:0] present = wrapped ? to_wrap + {1'b0, tail} : {1'b0, tail} - {1'b0, fhead};
+
+  // the burst ends at the last slot and entries wait after the wrap
+  c_sqfetch_wrap_split :
+  cover property (sized && wrapped && tail != 16'd0 && {13'd0, fetch} == to_wrap);
+  c_sqfetch_burst_cap :
+  cover property (sized && fetch == 4'd8 && present > 17'd8);
+  c_sqfetch_slverr :
+  cover property (rvalid && rresp == 2'b10);
+endmodule
+
+bind nd_sqfetch nd_sqfetch_cover u_nd_sqfetch_cover (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .sized (f1_valid_q && qctx_sf_valid),
+    .size  (qctx_sf_size),
+    .tail  (qctx_sf_tail),
+    .fhead (qctx_sf_fhead),
+    .fetch (f1_fetch),
+    .rvalid(sqfetch_rvalid),
+    .rresp (rd_rresp)
+);
+
+// tag credits
+module nd_sqarb_credit_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic wrr,
+    input logic pool_empty,
+    input logic admin_reserve_used,
+    input logic urgent_reserve_used
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_sqarb_pool_empty_reserves :
+  cover property (wrr && pool_empty && admin_reserve_used && urgent_reserve_used);
+endmodule
+
+bind nd_sqarb nd_sqarb_credit_cover u_nd_sqarb_credit_cover (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .wrr                (wrr_mode),
+    .pool_empty         (tag_free == 0),
+    .admin_reserve_used (tag_adm_rsv == 0),
+    .urgent_reserve_used(tag_urg_rsv == 0)
+);
+
+// the state an abort mark finds a command in
+module nd_tags_join_cover #(
+    parameter int NUM_TAGS = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic new_write,
+    input logic new_mark,
+    input logic mark_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] mark_tag,
+    input logic [NUM_TAGS-1:0] live,
+    input logic [NUM_TAGS-1:0] wait_be,
+    input logic [NUM_TAGS-1:0] wait_mover,
+    input logic [NUM_TAGS-1:0] wait_post,
+    input logic [NUM_TAGS-1:0] xfer
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire waiting = wait_be[mark_tag] || wait_mover[mark_tag] || wait_post[mark_tag] || xfer[mark_tag];
+
+  c_tags_abort_on_entry :
+  cover property (new_write && new_mark);
+  c_tags_abort_data_moving :
+  cover property (mark_valid && live[mark_tag] && wait_mover[mark_tag]);
+  c_tags_abort_backend_only :
+  cover property (mark_valid && live[mark_tag] && wait_be[mark_tag] && !wait_mover[mark_tag]);
+  c_tags_abort_firmware_held :
+  cover property (mark_valid && live[mark_tag] && wait_post[mark_tag]);
+  c_tags_abort_firmware_transfer :
+  cover property (mark_valid && live[mark_tag] && xfer[mark_tag]);
+  c_tags_abort_completing :
+  cover property (mark_valid && live[mark_tag] && !waiting);
+endmodule
+
+bind nd_tags_join nd_tags_join_cover #(
+    .NUM_TAGS(NUM_TAGS)
+) u_nd_tags_join_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .new_write (tags_new_write),
+    .new_mark  (new_mark),
+    .mark_valid(mark_valid),
+    .mark_tag  (mark_tag),
+    .live      (tags_join_live_q),
+    .wait_be   (tags_join_wait_be_q),
+    .wait_mover(tags_join_wait_mover_q),
+    .wait_post (tags_join_wait_post_q),
+    .xfer      (tags_join_xfer_h2d_q | tags_join_xfer_d2h_q)
+);
+
+// list fetch responses
+module nd_ptrwalk_list_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic rvalid,
+    input logic [1:0] rresp
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_walk_list_slverr :
+  cover property (rvalid && rresp == 2'b10);
+endmodule
+
+bind nd_ptrwalk nd_ptrwalk_list_cover u_nd_ptrwalk_list_cover (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .rvalid(ptrwalk_rvalid),
+    .rresp (rd_rresp)
+);
+
+// CQE write responses
+module nd_cq_resp_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic bvalid,
+    input logic [1:0] bresp
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_cq_slverr :
+  cover property (bvalid && bresp == 2'b10);
+endmodule
+
+bind nd_cq nd_cq_resp_cover u_nd_cq_resp_cover (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .bvalid(cq_bvalid),
+    .bresp (cq_bresp)
+);
+
+// coalescing and MSI-X write responses
+module nd_irq_coal_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic event_fire,
+    input logic coalesced,
+    input logic at_threshold,
+    input logic timer_expired,
+    input logic bvalid,
+    input logic [1:0] bresp
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_irq_coal_threshold :
+  cover property (event_fire && coalesced && at_threshold);
+  c_irq_coal_timer :
+  cover property (timer_expired);
+  c_irq_slverr :
+  cover property (bvalid && bresp == 2'b10);
+endmodule
+
+bind nd_irq nd_irq_coal_cover u_nd_irq_coal_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .event_fire   (irq_fire_ev),
+    .coalesced    (irq_ev_coal),
+    .at_threshold (irq_ev_at_thr),
+    .timer_expired(irq_sw_expire),
+    .bvalid       (irq_bvalid),
+    .bresp        (irq_bresp)
+);
+
+// firmware event queue
+module nd_regs_evq_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic overflow
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_regs_event_overflow :
+  cover property ($rose(overflow));
+endmodule
+
+bind nd_regs_evq nd_regs_evq_cover u_nd_regs_evq_cover (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .overflow(evq_ovf)
+);
+
+// shutdown
+module nd_ctl_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] shst,
+    input logic tags_idle,
+    input logic tags_hw_idle
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // shutdown complete while firmware still holds a command
+  c_ctl_shutdown_fw_tag :
+  cover property (shst == 2'b10 && tags_hw_idle && !tags_idle);
+endmodule
+
+bind nd_ctl nd_ctl_cover u_nd_ctl_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .shst        (ctl_csts_shst),
+    .tags_idle   (tags_idle),
+    .tags_hw_idle(tags_hw_idle)
+);
+
+`default_nettype wire
