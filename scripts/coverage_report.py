@@ -5,6 +5,7 @@ import argparse
 import collections
 import os
 import re
+import shlex
 import sys
 
 
@@ -30,24 +31,60 @@ def line_span(fields):
 
 
 def read_exclusions(path):
+    """Rules as (file, kind, key, text, number); kind is function, cover or line."""
     rules = []
     for number, text in enumerate(open(path), 1):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
-        where, _, reason = text.partition(" ")
-        if not reason.strip():
-            sys.exit(f"{path}:{number}: an exclusion needs a reason")
-        file, _, lines = where.partition(":")
-        low, _, high = lines.partition("-")
-        rules.append((file, int(low) if low else None, int(high or low) if low else None, number))
+        try:
+            words = shlex.split(text)
+        except ValueError as error:
+            sys.exit(f"{path}:{number}: {error}")
+        kind = words[1] if len(words) > 1 else ""
+        need = 5 if kind == "line" else 4
+        if kind not in ("function", "cover", "line") or len(words) < need:
+            sys.exit(f"{path}:{number}: expected FILE function NAME, FILE cover NAME or "
+                     f"FILE line N \"TEXT\", then the reason")
+        rules.append((words[0], kind, words[2], words[3] if kind == "line" else None, number))
     return rules
 
 
-def excluded(rules, file, line, used):
-    for rule in rules:
-        name, low, high, number = rule
-        if name == file and (low is None or low <= line <= high):
+def place_rules(rules):
+    """Line spans of every rule in the sources as they are now, and the rules that match nothing."""
+    spans, stale = {}, []
+    for file, kind, key, text, number in rules:
+        if kind == "cover":
+            continue
+        if not os.path.exists(file):
+            stale.append((number, f"{file} does not exist"))
+            continue
+        source = [line.strip() for line in open(file, errors="replace")]
+        if kind == "line":
+            line = int(key)
+            if line <= len(source) and source[line - 1] == text:
+                spans[number] = (file, line, line)
+                continue
+            moved = [i + 1 for i, code in enumerate(source) if code == text]
+            where = f"now at line {' '.join(map(str, moved))}" if moved else "gone"
+            stale.append((number, f"{file}:{line} no longer reads \"{text}\" ({where})"))
+            continue
+        start = [i + 1 for i, code in enumerate(source)
+                 if re.match(rf"function\b.*\b{re.escape(key)}\s*[;(]", code)]
+        if len(start) != 1:
+            stale.append((number, f"{file} has {len(start)} functions named {key}"))
+            continue
+        end = next((i + 1 for i in range(start[0], len(source)) if source[i].startswith("endfunction")), None)
+        if end is None:
+            stale.append((number, f"{file}: function {key} has no endfunction"))
+            continue
+        spans[number] = (file, start[0], end)
+    return spans, stale
+
+
+def excluded(spans, file, line, used):
+    for number, (name, low, high) in spans.items():
+        if name == file and low <= line <= high:
             used.add(number)
             return True
     return False
@@ -60,20 +97,24 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--exclude", required=True)
-    parser.add_argument("--design", required=True, help="data whose points count, not its hits")
+    parser.add_argument("--design", help="data whose points count, not its hits")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--skipped", default="", help="runs left out, one a line with the reason")
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
     rules = read_exclusions(args.exclude)
+    spans, stale = place_rules(rules)
+    cover_rules = {(file, key): number for file, kind, key, _, number in rules if kind == "cover"}
     used = set()
     lines = collections.defaultdict(int)
     branches = collections.defaultdict(int)
     covers = collections.defaultdict(int)
 
-    missing = [path for path in [args.design] + args.data if not os.path.exists(path)]
-    for path in [p for p in [args.design] + args.data if p not in missing]:
+    inputs = ([args.design] if args.design else []) + args.data
+    missing = [path for path in inputs if not os.path.exists(path)]
+    for path in [p for p in inputs if p not in missing]:
         scale = 0 if path == args.design else 1
         for fields, count in points(path):
             file, kind = fields.get("f", ""), fields.get("t", "")
@@ -94,72 +135,93 @@ def main():
     # per file, then per unit and in total
     files = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
     for (file, line), count in lines.items():
-        if excluded(rules, file, line, used):
+        if excluded(spans, file, line, used):
             files[file][4] += 1
             continue
         files[file][0] += count > 0
         files[file][1] += 1
     for (file, line, _, _), count in branches.items():
-        if excluded(rules, file, line, used):
+        if excluded(spans, file, line, used):
             files[file][4] += 1
             continue
         files[file][2] += count > 0
         files[file][3] += 1
 
-    report = []
+    def row(name, hit, total, bhit, btotal, skip):
+        return (f"{name:44} {hit:5}/{total:<5} {percent(hit, total):5.1f}% "
+                f"{bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}% {skip:5}")
+
+    report = [f"{'file':44} {'lines':>11}{'':7} {'branches':>11}{'':7} excluded"]
     units = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
-    report.append(f"{'file':44} {'lines':>11}{'':7} {'branches':>11}{'':7} excluded")
     for file in sorted(files):
-        hit, total, bhit, btotal, skip = files[file]
-        report.append(f"{file:44} {hit:5}/{total:<5} {percent(hit, total):5.1f}% "
-                      f"{bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}% {skip:5}")
+        report.append(row(file, *files[file]))
         unit = file.split("/")[1] if file.count("/") > 1 else "top"
         units[unit] = [a + b for a, b in zip(units[unit], files[file])]
-    report.append("")
-    for unit in sorted(units) + ["total"]:
-        hit, total, bhit, btotal, skip = (units[unit] if unit != "total" else
-                                          [sum(u[i] for u in units.values()) for i in range(5)])
-        report.append(f"{unit:44} {hit:5}/{total:<5} {percent(hit, total):5.1f}% "
-                      f"{bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}% {skip:5}")
-    hit, total, bhit, btotal, _ = [sum(u[i] for u in units.values()) for i in range(5)]
+    report += ["", f"{'unit':44} {'lines':>11}{'':7} {'branches':>11}{'':7} excluded"]
+    total = [sum(u[i] for u in units.values()) for i in range(5)]
+    for unit in sorted(units):
+        report.append(row(unit, *units[unit]))
+    report.append(row("total", *total))
+    hit, count_lines, bhit, count_branches, _ = total
 
     # what is left, so the tests can be aimed at it
     report.append("")
     for file in sorted(files):
         left = sorted(line for (name, line), count in lines.items()
-                      if name == file and not count and not excluded(rules, name, line, set()))
+                      if name == file and not count and not excluded(spans, name, line, set()))
         arms = sorted({f"{line} {arm}" for (name, line, _, arm), count in branches.items()
-                       if name == file and not count and not excluded(rules, name, line, set())})
+                       if name == file and not count and not excluded(spans, name, line, set())})
         if left:
             report.append(f"{file} lines not run: {' '.join(map(str, left))}")
         if arms:
             report.append(f"{file} branches not taken: {', '.join(arms)}")
 
     report.append("")
-    unhit = [point for point, count in covers.items()
-             if count == 0 and not excluded(rules, point[0], point[1], used)]
+    unhit = []
+    for (file, line, name), count in covers.items():
+        number = cover_rules.get((file, name))
+        if number:
+            used.add(number)
+        elif not count:
+            unhit.append((file, line, name))
     report.append(f"cover points: {len(covers) - len(unhit)} of {len(covers)} hit or excluded")
     for (file, line, name), count in sorted(covers.items()):
-        state = "NOT HIT" if (file, line, name) in unhit else "excluded" if not count else "hit"
+        state = "NOT HIT" if (file, line, name) in unhit else \
+            "excluded" if cover_rules.get((file, name)) else "hit"
         report.append(f"  {count:9} {state:8} {file}:{line} {name}")
-    stale = [f"{args.exclude}:{rule[3]}" for rule in rules if rule[3] not in used]
-    report += [f"exclusion matches nothing: {where}" for where in stale]
+
+    # exclusions that no longer fit the sources
+    stale += [(number, f"cover point {key} of {file} not found")
+              for (file, key), number in cover_rules.items() if number not in used]
+    stale += [(number, f"{spans[number][0]}:{spans[number][1]}-{spans[number][2]} holds no point")
+              for number in spans if number not in used]
+    report += [f"exclusion {args.exclude}:{number} matches nothing: {why}" for number, why in sorted(stale)]
     report += [f"no data (build or run failed): {path}" for path in missing]
+    skipped = [line.strip() for line in open(args.skipped)] if args.skipped else []
+    report += [f"not run: {line}" for line in skipped if line]
 
     failures = []
-    if not total:
+    if not count_lines:
         failures.append("no RTL line was measured")
-    if percent(hit, total) < args.min or percent(bhit, btotal) < args.min:
-        failures.append(f"lines {percent(hit, total):.1f}% and branches {percent(bhit, btotal):.1f}%, "
-                        f"under {args.min:g}%")
+    if percent(hit, count_lines) < args.min or percent(bhit, count_branches) < args.min:
+        failures.append(f"lines {percent(hit, count_lines):.1f}% and branches "
+                        f"{percent(bhit, count_branches):.1f}% in total, under {args.min:g}%")
+    for unit in sorted(units):
+        uhit, ulines, ubhit, ubranches, _ = units[unit]
+        if percent(uhit, ulines) < args.min or percent(ubhit, ubranches) < args.min:
+            failures.append(f"{unit} at lines {percent(uhit, ulines):.1f}% and branches "
+                            f"{percent(ubhit, ubranches):.1f}%, under {args.min:g}%")
     if not covers:
         failures.append("the testbenches hold no cover points")
     if unhit:
         failures.append(f"{len(unhit)} cover points not hit")
+    if stale:
+        failures.append(f"{len(stale)} exclusions match nothing")
     if missing:
         failures.append(f"{len(missing)} runs gave no data")
     report.append("coverage: " + ("; ".join(failures) if failures else
-                                  f"lines {percent(hit, total):.1f}%, branches {percent(bhit, btotal):.1f}%"))
+                                  f"lines {percent(hit, count_lines):.1f}%, "
+                                  f"branches {percent(bhit, count_branches):.1f}%"))
 
     open(os.path.join(args.out, "report.txt"), "w").write("\n".join(report) + "\n")
     print("\n".join(report))
