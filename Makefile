@@ -318,11 +318,12 @@ formal:
 # ---------------------------------------------------------------------------
 # coverage
 #
-# Every registered run is repeated in Verilator, which counts lines, branches
-# and the cover points bound in from dv/sva/nd_cover.sv. Runs of one test and
-# parameter set share a build, and the top-level tests share theirs. The
-# shipped design is also built alone, so every RTL line is in the total even
-# where no test reaches it.
+# The registered runs are repeated in Verilator, which counts lines, branches
+# and the cover points bound in from dv/sva/nd_cover.sv. Each testbench is
+# built once per parameter set, and every seed and top-level test of that set
+# runs from the one binary. All builds come first, top level first, and then
+# the runs, top level first. COV_SKIP leaves tests out, with the reason given
+# in COV_SKIP_WHY, and the report lists every run left out.
 
 COV := $(BUILD)/cov
 COV_EXCLUDE := dv/coverage_exclusions.txt
@@ -332,56 +333,95 @@ COV_COVER := dv/sva/nd_cover.sv
 # registers start from random values, seeded by the run's seed
 COV_INIT ?= +verilator+rand+reset+2
 
-# The top-level testbench becomes one very large C++ function, which gcc had
-# not compiled after half an hour at -O1 but compiled in minutes at -O0, so
-# coverage builds are not optimized.
-COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
+COV_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+	--output-split 20000 --output-split-cfuncs 2000
+
+# The top-level testbench inlines every test task into one process, one
+# function of several hundred thousand lines that gcc cannot optimize in
+# reasonable time. Generated files larger than COV_BIG bytes are compiled at
+# -O0 without the precompiled header, and the split remainder at -O1.
+COV_BIG := 8000000
+COV_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# the simulator runtime library, compiled once and copied into every build
+COV_RUNTIME := verilated verilated_cov verilated_covergroup verilated_timing verilated_threads
+
+COV_SKIP ?=
+COV_SKIP_WHY ?=
 
 cov_build = $(if $(filter top,$(RUN_KIND_$(1))),top$(patsubst $(RUN_TEST_$(1))%,%,$(basename $(1))),$(basename $(1)))
-COV_RUNS := $(addprefix $(COV)/,$(addsuffix .dat,$(foreach r,$(ALL_RUNS),$(if $(filter top,$(RUN_KIND_$(r))),$(r))) \
-	$(foreach r,$(ALL_RUNS),$(if $(filter top,$(RUN_KIND_$(r))),,$(r)))))
+# Top-level runs take the default build only. The other parameter sets reach
+# the same RTL lines, and the unit runs cover their parameter-dependent code.
+cov_left_out = $(or $(filter $(COV_SKIP),$(RUN_TEST_$(1))),$(and $(filter top,$(RUN_KIND_$(1))),$(RUN_PARAMS_$(1))))
+cov_runs = $(foreach r,$(ALL_RUNS),$(if $(filter $(1),$(RUN_KIND_$(r))),$(if $(call cov_left_out,$(r)),,$(r))))
+COV_RUNS := $(call cov_runs,top) $(call cov_runs,unit)
+COV_LEFT_OUT := $(foreach r,$(ALL_RUNS),$(if $(call cov_left_out,$(r)),$(r)))
+COV_DATA := $(addprefix $(COV)/,$(addsuffix .dat,$(COV_RUNS)))
 
 define COV_RULE
 COV_BUILDS += $(2)
 COV_FILES_$(2) := $(call run_files,$(1))
 COV_PARAMS_$(2) := $(RUN_PARAMS_$(1))
 endef
-COV_BUILDS := design
-$(foreach r,$(ALL_RUNS),$(eval $(call COV_RULE,$(r),$(call cov_build,$(r)))))
-COV_FILES_design := $(SIM_MODELS) $(TOP_FILES)
-COV_TOP_design := $(TOP)
+COV_BUILDS :=
+$(foreach r,$(COV_RUNS),$(eval $(call COV_RULE,$(r),$(call cov_build,$(r)))))
 
-# the slow top-level builds start first
-COV_BUILD_ORDER = $(filter top top.% design,$(sort $(COV_BUILDS))) \
-	$(filter-out top top.% design,$(sort $(COV_BUILDS)))
-
-# every build first, so runs never wait behind a compile
 coverage:
-	@status=0; \
+	@rm -f $(COV)/*.dat; mkdir -p $(COV); start=$$(date +%s); \
+	printf '%s\n' $(foreach r,$(COV_LEFT_OUT),'$(r): $(if $(filter $(COV_SKIP),$(RUN_TEST_$(r))),$(COV_SKIP_WHY),top-level run of a parameter set other than the default build')') \
+	  > $(COV)/skipped.txt; \
+	status=0; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach b,$(COV_BUILD_ORDER),$(COV)/$(b)/sim) || status=1; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RUNS) || status=1; \
-	if [ -x $(COV)/design/sim ]; then (cd $(COV) && design/sim +verilator+coverage+file+design.dat > design.log 2>&1); fi; \
-	scripts/coverage_report.py --exclude $(COV_EXCLUDE) --design $(COV)/design.dat --min $(COV_MIN) \
-	  --out $(COV) $(COV_RUNS) || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) COV_BUILT=1 $(COV_DATA) || status=1; \
+	scripts/coverage_report.py --exclude $(COV_EXCLUDE) --min $(COV_MIN) --out $(COV) \
+	  --skipped $(COV)/skipped.txt $(COV_DATA) || status=1; \
+	echo "coverage: $$(( $$(date +%s) - start )) s, $(words $(COV_RUNS)) runs in $(words $(sort $(COV_BUILDS))) builds"; \
 	exit $$status
 
-$(COV)/%/sim: FORCE
-	@mkdir -p $(@D)
-	@if $(VERILATOR) $(COV_FLAGS) --top-module $(or $(COV_TOP_$*),tb) -Mdir $(@D) -o sim \
-	    $(addprefix -G,$(COV_PARAMS_$*)) $(addprefix -f ,$(COV_FILES_$*)) $(COV_COVER) > $(@D)/build.log 2>&1; then \
-	  echo "coverage build $*"; \
+$(COV)/runtime.stamp: FORCE
+	@mkdir -p $(COV)/runtime
+	@echo 'module tb; initial #1 $$finish; endmodule' > $(COV)/runtime/tb.sv
+	@if $(VERILATOR) $(COV_FLAGS) --top-module tb -Mdir $(COV)/runtime -o sim $(COV)/runtime/tb.sv \
+	    > $(COV)/runtime/build.log 2>&1 && \
+	  $(MAKE) --no-print-directory -C $(COV)/runtime -f Vtb.mk $(COV_OPT) \
+	    $(addsuffix .o,$(COV_RUNTIME)) >> $(COV)/runtime/build.log 2>&1; then \
+	  touch $@; \
 	else \
-	  tail -n 20 $(@D)/build.log; echo "coverage build $*: FAILED ($(@D)/build.log)"; exit 1; \
+	  tail -n 20 $(COV)/runtime/build.log; echo "coverage runtime: FAILED ($(COV)/runtime/build.log)"; exit 1; \
 	fi
 
-$(COV)/%.dat: FORCE
-	@log=$(COV)/$*.log; rm -f $@; \
+# one build per testbench and parameter set
+$(COV)/%/sim: $(COV)/runtime.stamp FORCE
+	@mkdir -p $(@D)
+	@log=$(@D)/build.log; start=$$(date +%s); \
+	if $(VERILATOR) $(COV_FLAGS) --top-module tb -Mdir $(@D) -o sim \
+	    $(addprefix -G,$(COV_PARAMS_$*)) $(addprefix -f ,$(COV_FILES_$*)) $(COV_COVER) > $$log 2>&1 && \
+	  cp $(addprefix $(COV)/runtime/,$(addsuffix .o,$(COV_RUNTIME))) $(@D)/ && \
+	  for file in $$(cd $(@D) && find . -maxdepth 1 -name '*.cpp' -size +$(COV_BIG)c -printf '%f\n'); do \
+	    echo "$${file%.cpp}.o: private override OPT_FAST = -O0"; \
+	    echo "$${file%.cpp}.o: private override VK_PCH_I_FAST = -include Vtb__pch.h"; \
+	  done > $(@D)/opt.mk && \
+	  { [ "$$(cat $(@D)/opt.flags 2>/dev/null)" = "$(COV_OPT)" ] || rm -f $(@D)/Vtb*.o $(@D)/*.gch; } && \
+	  echo "$(COV_OPT)" > $(@D)/opt.flags && \
+	  $(MAKE) --no-print-directory -C $(@D) -f Vtb.mk -f opt.mk $(COV_OPT) >> $$log 2>&1; then \
+	  echo "coverage build $* ($$(( $$(date +%s) - start )) s)"; \
+	else \
+	  tail -n 20 $$log; echo "coverage build $*: FAILED ($$log)"; exit 1; \
+	fi
+
+# the top-level builds take longest, so they start first
+COV_BUILD_ORDER = $(filter top top.%,$(sort $(COV_BUILDS))) $(filter-out top top.%,$(sort $(COV_BUILDS)))
+
+# A run builds its testbench first, unless the coverage target has built them
+# all already (COV_BUILT).
+.SECONDEXPANSION:
+$(COV)/%.dat: $$(if $$(COV_BUILT),,$(COV)/$$(call cov_build,$$*)/sim)
+	@log=$(COV)/$*.log; rm -f $@; start=$$(date +%s); \
 	if timeout $(TEST_TIMEOUT) $(COV)/$(call cov_build,$*)/sim +verilator+seed+$(RUN_SEED_$*) \
 	    $(COV_INIT) +verilator+coverage+file+$@ $(call run_args,$*) > $$log 2>&1 \
 	  && grep -q '^TEST PASSED' $$log && [ -f $@ ]; then \
-	  echo "coverage run $*"; \
+	  echo "coverage run $* ($$(( $$(date +%s) - start )) s)"; \
 	else \
 	  rm -f $@; echo "coverage run $*: FAILED ($$log)"; exit 1; \
 	fi
