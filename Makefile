@@ -367,16 +367,18 @@ endef
 COV_BUILDS :=
 $(foreach r,$(COV_RUNS),$(eval $(call COV_RULE,$(r),$(call cov_build,$(r)))))
 
+# A line that calls $(MAKE) runs even under make -n, so the old data is
+# removed on a line of its own.
 coverage:
-	@rm -f $(COV)/*.dat; mkdir -p $(COV); start=$$(date +%s); \
-	printf '%s\n' $(foreach r,$(COV_LEFT_OUT),'$(r): $(if $(filter $(COV_SKIP),$(RUN_TEST_$(r))),$(COV_SKIP_WHY),top-level run of a parameter set other than the default build')') \
-	  > $(COV)/skipped.txt; \
-	status=0; \
+	@rm -f $(COV)/*.dat; mkdir -p $(COV); date +%s > $(COV)/start
+	@printf '%s\n' $(foreach r,$(COV_LEFT_OUT),'$(r): $(if $(filter $(COV_SKIP),$(RUN_TEST_$(r))),$(COV_SKIP_WHY),top-level run of a parameter set other than the default build)') \
+	  > $(COV)/skipped.txt
+	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach b,$(COV_BUILD_ORDER),$(COV)/$(b)/sim) || status=1; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) COV_BUILT=1 $(COV_DATA) || status=1; \
 	scripts/coverage_report.py --exclude $(COV_EXCLUDE) --min $(COV_MIN) --out $(COV) \
 	  --skipped $(COV)/skipped.txt $(COV_DATA) || status=1; \
-	echo "coverage: $$(( $$(date +%s) - start )) s, $(words $(COV_RUNS)) runs in $(words $(sort $(COV_BUILDS))) builds"; \
+	echo "coverage: $$(( $$(date +%s) - $$(cat $(COV)/start) )) s, $(words $(COV_RUNS)) runs in $(words $(sort $(COV_BUILDS))) builds"; \
 	exit $$status
 
 $(COV)/runtime.stamp: FORCE
