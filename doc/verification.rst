@@ -210,7 +210,7 @@ machine is known. Most unit builds of this measurement were compiled at
 ``-O0``, the setting before the present one. At ``-O0`` the three runs of
 ``ptrwalk`` with NUM_TAGS = 1024 passed the 900-second limit on the loaded
 machine, and at ``-O1`` they took 113 to 155 seconds each. The 143 unit runs
-took 12 minutes at ``JOBS=4`` once built, and a unit build took 1 to 13
+took about 9 minutes at ``JOBS=4`` once built, and a unit build took 11 seconds to 13
 minutes.
 
 No top-level run is in these figures. The default top-level build did not
