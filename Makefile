@@ -347,6 +347,9 @@ COV_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # the simulator runtime library, compiled once and copied into every build
 COV_RUNTIME := verilated verilated_cov verilated_covergroup verilated_timing verilated_threads
 
+# A compile that runs past this many seconds fails its build, so that CI ends.
+COV_BUILD_TIMEOUT ?= 1800
+
 COV_SKIP ?=
 COV_SKIP_WHY ?=
 
@@ -406,7 +409,8 @@ $(COV)/%/sim: $(COV)/runtime.stamp FORCE
 	  done > $(@D)/opt.mk && \
 	  { [ "$$(cat $(@D)/opt.flags 2>/dev/null)" = "$(COV_OPT)" ] || rm -f $(@D)/Vtb*.o $(@D)/*.gch; } && \
 	  echo "$(COV_OPT)" > $(@D)/opt.flags && \
-	  $(MAKE) --no-print-directory -C $(@D) -f Vtb.mk -f opt.mk $(COV_OPT) >> $$log 2>&1; then \
+	  timeout $(COV_BUILD_TIMEOUT) $(MAKE) --no-print-directory -C $(@D) -f Vtb.mk -f opt.mk $(COV_OPT) \
+	    >> $$log 2>&1; then \
 	  echo "coverage build $* ($$(( $$(date +%s) - start )) s)"; \
 	else \
 	  tail -n 20 $$log; echo "coverage build $*: FAILED ($$log)"; exit 1; \
