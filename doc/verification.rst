@@ -43,7 +43,8 @@ file larger than 8 MB at ``-O0`` without the precompiled header, which leaves
 that one function unoptimized. The rest of a top-level build is compiled at
 ``-O1``, like the unit builds. Verilator's runtime library is compiled once
 and copied into every build, and a build whose compiler options have changed
-is compiled again from scratch.
+is compiled again from scratch. A compile that runs past 30 minutes
+(``COV_BUILD_TIMEOUT``) fails its build, so that CI always ends.
 
 Only files under ``rtl/`` are counted. A source line is covered when any
 instance of it, in any run, executed it. Each arm of an ``if``, a ``case`` or
