@@ -398,7 +398,13 @@ COV_SKIP_WHY ?=
 cov_build = $(if $(filter top,$(RUN_KIND_$(1))),top$(patsubst $(RUN_TEST_$(1))%,%,$(basename $(1))),$(basename $(1)))
 # Top-level runs take the default build only. The other parameter sets reach
 # the same RTL lines, and the unit runs cover their parameter-dependent code.
-cov_left_out = $(or $(filter $(COV_SKIP),$(RUN_TEST_$(1))),$(and $(filter top,$(RUN_KIND_$(1))),$(RUN_PARAMS_$(1))))
+#
+# The top-level testbench becomes one C++ function of about 469,000 lines,
+# which gcc did not finish compiling within the time of a CI run, so its runs
+# are left out unless COV_TOP=1. The figures are then those of the unit runs.
+COV_TOP ?= 0
+COV_TOP_WHY := the top-level testbench does not compile in Verilator within the time of a CI run
+cov_left_out = $(or $(filter $(COV_SKIP),$(RUN_TEST_$(1))),$(and $(filter top,$(RUN_KIND_$(1))),$(or $(RUN_PARAMS_$(1)),$(filter-out 1,$(COV_TOP)))))
 cov_runs = $(foreach r,$(ALL_RUNS),$(if $(filter $(1),$(RUN_KIND_$(r))),$(if $(call cov_left_out,$(r)),,$(r))))
 COV_RUNS := $(call cov_runs,top) $(call cov_runs,unit)
 COV_LEFT_OUT := $(foreach r,$(ALL_RUNS),$(if $(call cov_left_out,$(r)),$(r)))
@@ -416,7 +422,7 @@ $(foreach r,$(COV_RUNS),$(eval $(call COV_RULE,$(r),$(call cov_build,$(r)))))
 # removed on a line of its own.
 coverage:
 	@rm -f $(COV)/*.dat; mkdir -p $(COV); date +%s > $(COV)/start
-	@printf '%s\n' $(foreach r,$(COV_LEFT_OUT),'$(r): $(if $(filter $(COV_SKIP),$(RUN_TEST_$(r))),$(COV_SKIP_WHY),top-level run of a parameter set other than the default build)') \
+	@printf '%s\n' $(foreach r,$(COV_LEFT_OUT),'$(r): $(if $(filter $(COV_SKIP),$(RUN_TEST_$(r))),$(COV_SKIP_WHY),$(if $(RUN_PARAMS_$(r)),top-level run of a parameter set other than the default build,$(COV_TOP_WHY)))') \
 	  > $(COV)/skipped.txt
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach b,$(COV_BUILD_ORDER),$(COV)/$(b)/sim) || status=1; \
