@@ -45,7 +45,9 @@ module nd_ram_1r1w (
     end
   endfunction
 
-  // 0 builds flops, otherwise the tile kind with the fewest bits in all
+  // 0 builds flops, otherwise the tile kind with the fewest bits in all.
+  // The 128x64 tile is left out because the router could not clear the M4
+  // spacing faults at its pin columns, so deep arrays take 64x64 tiles.
   function integer pick_kind;
     input integer unused;
     integer kind;
@@ -53,8 +55,8 @@ module nd_ram_1r1w (
       if (WIDTH * DEPTH <= FLOP_MAX_BITS) begin
         pick_kind = 0;
       end else begin
-        pick_kind = 1;
-        for (kind = 2; kind <= 3; kind = kind + 1) begin
+        pick_kind = 2;
+        for (kind = 3; kind <= 3; kind = kind + 1) begin
           if (tile_bits(kind) < tile_bits(pick_kind)) begin
             pick_kind = kind;
           end
