@@ -274,6 +274,9 @@ PRP1 not dword aligned, PRP list entry with a     PRP Offset        13h
 nonzero offset                                    Invalid
 SGL descriptor type or subtype not supported      SGL Descriptor    11h
                                                   Type Invalid
+Segment or Last Segment descriptor where a data   Invalid SGL Last  0Dh
+descriptor belongs, such as inside a Last Segment Segment
+                                                  Descriptor
 SGL segment length zero or not a multiple of 16   Invalid Number of 0Eh
                                                   SGL Descriptors
 SGL shorter than the transfer                     Data SGL Length   0Fh

@@ -5,10 +5,6 @@
 # aligned with 0Eh, where the interface accepts dword aligned addresses
 KNOWN_FAIL += sgl_straddle
 
-# nd_ptrwalk answers 11h for a Segment descriptor in the last segment, where
-# the NVMe base specification gives 0Dh
-KNOWN_FAIL += sgl_last_segment
-
 # nd_ptrwalk reads the next SGL segment only once a mover asks for its first
 # block, so nd_rdma waits on a list line at each segment
 KNOWN_FAIL += tput_wr128k_sgl
@@ -17,6 +13,5 @@ KNOWN_FAIL += tput_wr128k_sgl
 # while BUSY is set
 KNOWN_FAIL += random_abort_race
 
-# the random mix with segments at qword addresses and Segment descriptors in
-# the last segment, which nd_ptrwalk fails
+# the random mix with segments at qword addresses, which nd_ptrwalk fails
 KNOWN_FAIL += random_known

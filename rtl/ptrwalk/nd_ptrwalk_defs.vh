@@ -48,6 +48,9 @@ localparam SL_START_LSB = 6;
 localparam SL_STATE_LSB = 9;
 localparam SL_W = 11;
 
+// Invalid SGL Last Segment Descriptor, which only the walker reports
+localparam SC_SGL_LAST_DESC = 8'h0D;
+
 // list geometry
 localparam LINE_SHIFT = 6;
 localparam LINE_ADDR_W = ADDR_W - LINE_SHIFT;

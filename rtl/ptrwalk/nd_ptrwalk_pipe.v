@@ -257,8 +257,8 @@ module nd_ptrwalk_pipe (
   wire [SGL_LEN_W-1:0] desc_len_w2 = desc_w2[SGL_LEN_LSB+:SGL_LEN_W];
   wire [ADDR_W-1:0] desc_addr_w2 = desc_w2[SGL_ADDR_LSB+:ADDR_W];
   wire desc_is_ptr_w2 = (desc_type_w2 == SGL_TYPE_SEG) || (desc_type_w2 == SGL_TYPE_LAST);
-  wire desc_ptr_bad_len_w2 = (desc_len_w2 == {SGL_LEN_W{1'b0}}) || (desc_len_w2[3:0] != 4'd0) ||
-      (desc_addr_w2[3:0] != 4'd0);
+  wire desc_seg_bad_len_w2 = (desc_len_w2 == {SGL_LEN_W{1'b0}}) || (desc_len_w2[3:0] != 4'd0);
+  wire desc_ptr_bad_len_w2 = desc_seg_bad_len_w2 || (desc_addr_w2[3:0] != 4'd0);
 
   // load decode
   wire [ADDR_W-1:0] prp1_w2 = dptr_w2[0+:ADDR_W];
@@ -432,6 +432,12 @@ module nd_ptrwalk_pipe (
               src_left_w2   = {{(SGL_LEN_W - SEG_W) {1'b0}}, PAGE_BYTES};
               src_bucket_w2 = 1'b0;
             end
+          end else if (desc_subtype_w2 == 4'd0 && desc_is_ptr_w2) begin
+            // A Segment or Last Segment where data belongs, so also one inside
+            // the last segment, is 0Dh once its length passes.
+            kind_w2 = KIND_ERR;
+            nst_w2[WS_FAIL] = 1'b1;
+            nst_w2[WS_SC_LSB+:SC_W] = desc_seg_bad_len_w2 ? SC_SGL_NUM_DESC : SC_SGL_LAST_DESC;
           end else if ((desc_subtype_w2 != 4'd0) ||
                        (desc_type_w2 != SGL_TYPE_DATA && desc_type_w2 != SGL_TYPE_BUCKET)) begin
             kind_w2 = KIND_ERR;

@@ -7,6 +7,7 @@ package ptrwalk_tb_pkg;
   localparam int PAGE = 4096;
   localparam bit [7:0] SC_OK = 8'h00;
   localparam bit [7:0] SC_XFER = 8'h04;
+  localparam bit [7:0] SC_LAST_DESC = 8'h0D;
   localparam bit [7:0] SC_NUM_DESC = 8'h0E;
   localparam bit [7:0] SC_SGL_LEN = 8'h0F;
   localparam bit [7:0] SC_SGL_TYPE = 8'h11;
@@ -205,6 +206,11 @@ package ptrwalk_tb_pkg;
           continue;
         end
         seg_index++;
+        // a Segment or Last Segment where data belongs
+        if (subtype == 0 && (dtype == T_SEG || dtype == T_LAST)) begin
+          if (d[95:64] == 0 || d[67:64] != 0) return SC_NUM_DESC;
+          return SC_LAST_DESC;
+        end
         if (subtype != 0 || (dtype != T_DATA && dtype != T_BUCKET)) return SC_SGL_TYPE;
         ext_addr   = d[63:0];
         ext_left   = d[95:64];
@@ -534,7 +540,8 @@ package ptrwalk_tb_pkg;
     case (fault)
       SF_NONE: c.expect_sc = SC_OK;
       SF_SHORT: c.expect_sc = SC_SGL_LEN;
-      SF_TYPE, SF_SUBTYPE, SF_SEG_IN_DATA, SF_SGL1_TYPE: c.expect_sc = SC_SGL_TYPE;
+      SF_TYPE, SF_SUBTYPE, SF_SGL1_TYPE: c.expect_sc = SC_SGL_TYPE;
+      SF_SEG_IN_DATA: c.expect_sc = SC_LAST_DESC;
       SF_SEG_LEN, SF_SEG_ZERO, SF_SGL1_LEN: c.expect_sc = SC_NUM_DESC;
       default: c.expect_sc = SC_XFER;
     endcase
