@@ -277,8 +277,8 @@ SGL descriptor type or subtype not supported      SGL Descriptor    11h
 Segment or Last Segment descriptor where a data   Invalid SGL Last  0Dh
 descriptor belongs, such as inside a Last Segment Segment
                                                   Descriptor
-SGL segment length zero or not a multiple of 16   Invalid Number of 0Eh
-                                                  SGL Descriptors
+SGL segment length zero or not a multiple of 16,  Invalid Number of 0Eh
+or segment address not qword aligned              SGL Descriptors
 SGL shorter than the transfer                     Data SGL Length   0Fh
                                                   Invalid
 SLVERR or DECERR on a list fetch, data read or    Data Transfer     04h
@@ -296,8 +296,9 @@ PRP transfers follow the NVMe base specification. PRP1 may carry a dword
 aligned offset. PRP2 is the second page when the transfer ends within two
 pages and a list pointer otherwise. The last entry of a full list page points
 to the next list page when more entries remain. SGL transfers accept Data
-Block, Bit Bucket, Segment and Last Segment descriptors with dword aligned
-addresses and lengths. In a Read a Bit Bucket discards its bytes. In a Write
+Block and Bit Bucket descriptors with dword aligned addresses and lengths,
+and Segment and Last Segment descriptors that point to qword aligned
+segments, so a descriptor may straddle a 64-byte line or a host page. In a Read a Bit Bucket discards its bytes. In a Write
 a Bit Bucket counts as length 0 and is skipped, as the NVMe base
 specification gives for a source buffer. An SGL longer than the transfer is
 cut at the transfer length.

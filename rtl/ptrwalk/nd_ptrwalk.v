@@ -70,6 +70,7 @@ module nd_ptrwalk (
   localparam NUM_IDS = 32;
   localparam STAGES = 4;
   localparam LINE_AW = TAG_W + 2;
+  localparam BANK_AW = TAG_W + 1;
   localparam RSP_W = ADDR_W + SEG_W + 3 + SC_W;
   localparam LOAD_W = TAG_W + DPTR_W + 1 + LEN_W;
 
@@ -151,8 +152,9 @@ module nd_ptrwalk (
   wire [SC_W-1:0] res_sc;
   wire wake;
   wire line_rd_en;
-  wire [LINE_AW-1:0] line_rd_addr;
-  wire [DATA_W-1:0] line_rd_data;
+  wire [BANK_AW-1:0] line_rd_even_addr;
+  wire [BANK_AW-1:0] line_rd_odd_addr;
+  wire [2*DATA_W-1:0] line_rd_data;
 
   // fetch
   wire alloc_valid;
@@ -326,55 +328,72 @@ module nd_ptrwalk (
   nd_ptrwalk_pipe #(
       .NUM_TAGS(NUM_TAGS)
   ) u_pipe (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (ctl_clear),
-      .op_valid_w0 (op_valid_w0),
-      .op_type_w0  (op_type_w0),
-      .op_tag_w0   (op_tag_w0),
-      .op_port_w0  (op_port_w0),
-      .op_max_w0   (op_max_w0),
-      .op_slot_w0  (fill_slot),
-      .op_err_w0   (fill_err),
-      .op_dptr_w0  (op_dptr_w0),
-      .op_sgl_w0   (op_sgl_w0),
-      .op_len_w0   (op_len_w0),
-      .busy_valid  (busy_valid),
-      .busy_tags   (busy_tags),
-      .abort_vec   (tags_abort_vec),
-      .line_rd_en  (line_rd_en),
-      .line_rd_addr(line_rd_addr),
-      .line_rd_data(line_rd_data),
-      .res_valid   (res_valid),
-      .res_port    (res_port),
-      .res_action  (res_action),
-      .res_addr    (res_addr),
-      .res_len     (res_len),
-      .res_last    (res_last),
-      .res_bucket  (res_bucket),
-      .res_err     (res_err),
-      .res_sc      (res_sc),
-      .wake        (wake),
-      .alloc_valid (alloc_valid),
-      .alloc_ready (alloc_ready),
-      .alloc_tag   (alloc_tag),
-      .alloc_slot  (alloc_slot),
-      .alloc_line  (alloc_line)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (ctl_clear),
+      .op_valid_w0      (op_valid_w0),
+      .op_type_w0       (op_type_w0),
+      .op_tag_w0        (op_tag_w0),
+      .op_port_w0       (op_port_w0),
+      .op_max_w0        (op_max_w0),
+      .op_slot_w0       (fill_slot),
+      .op_err_w0        (fill_err),
+      .op_dptr_w0       (op_dptr_w0),
+      .op_sgl_w0        (op_sgl_w0),
+      .op_len_w0        (op_len_w0),
+      .busy_valid       (busy_valid),
+      .busy_tags        (busy_tags),
+      .abort_vec        (tags_abort_vec),
+      .line_rd_en       (line_rd_en),
+      .line_rd_even_addr(line_rd_even_addr),
+      .line_rd_odd_addr (line_rd_odd_addr),
+      .line_rd_data     (line_rd_data),
+      .res_valid        (res_valid),
+      .res_port         (res_port),
+      .res_action       (res_action),
+      .res_addr         (res_addr),
+      .res_len          (res_len),
+      .res_last         (res_last),
+      .res_bucket       (res_bucket),
+      .res_err          (res_err),
+      .res_sc           (res_sc),
+      .wake             (wake),
+      .alloc_valid      (alloc_valid),
+      .alloc_ready      (alloc_ready),
+      .alloc_tag        (alloc_tag),
+      .alloc_slot       (alloc_slot),
+      .alloc_line       (alloc_line)
   );
 
-  // two 64-byte lines per tag, 32 bytes a word
+  // Two 64-byte lines per tag, the even and odd 32-byte words of every line
+  // in a bank of their own. A read takes a word from each bank, so a
+  // descriptor at any qword of a line, or across two lines, is read at once.
   nd_ram_1r1w #(
       .WIDTH(DATA_W),
-      .DEPTH(4 * NUM_TAGS)
-  ) u_lines (
+      .DEPTH(2 * NUM_TAGS)
+  ) u_lines_even (
       .clk    (clk),
-      .wr_en  (line_wr_en),
-      .wr_addr(line_wr_addr),
+      .wr_en  (line_wr_en && !line_wr_addr[0]),
+      .wr_addr(line_wr_addr[LINE_AW-1:1]),
       .wr_data(line_wr_data),
       .wr_mask({DATA_W{1'b1}}),
       .rd_en  (line_rd_en),
-      .rd_addr(line_rd_addr),
-      .rd_data(line_rd_data)
+      .rd_addr(line_rd_even_addr),
+      .rd_data(line_rd_data[0+:DATA_W])
+  );
+
+  nd_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(2 * NUM_TAGS)
+  ) u_lines_odd (
+      .clk    (clk),
+      .wr_en  (line_wr_en && line_wr_addr[0]),
+      .wr_addr(line_wr_addr[LINE_AW-1:1]),
+      .wr_data(line_wr_data),
+      .wr_mask({DATA_W{1'b1}}),
+      .rd_en  (line_rd_en),
+      .rd_addr(line_rd_odd_addr),
+      .rd_data(line_rd_data[DATA_W+:DATA_W])
   );
 
   nd_ptrwalk_fetch #(

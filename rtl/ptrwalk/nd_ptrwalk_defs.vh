@@ -39,6 +39,7 @@ localparam SLS_W = 2;
 localparam [SLS_W-1:0] SLS_EMPTY = 2'd0;
 localparam [SLS_W-1:0] SLS_PEND = 2'd1;
 localparam [SLS_W-1:0] SLS_FULL = 2'd2;
+localparam [SLS_W-1:0] SLS_HELD = 2'd3;
 localparam IDX_W = 3;
 localparam SL_NODATA = 0;
 localparam SL_ERR = 1;
@@ -46,7 +47,8 @@ localparam SL_PTR = 2;
 localparam SL_END_LSB = 3;
 localparam SL_START_LSB = 6;
 localparam SL_STATE_LSB = 9;
-localparam SL_W = 11;
+localparam SL_PHASE = 11;
+localparam SL_W = 12;
 
 // Invalid SGL Last Segment Descriptor, which only the walker reports
 localparam SC_SGL_LAST_DESC = 8'h0D;
@@ -78,4 +80,6 @@ localparam WS_SC_LSB = WS_CUR_VALID + 1;
 localparam WS_FAIL = WS_SC_LSB + SC_W;
 localparam WS_REM_LSB = WS_FAIL + 1;
 localparam WS_SGL = WS_REM_LSB + LEN_W;
-localparam WS_W = WS_SGL + 1;
+localparam WS_FPHASE = WS_SGL + 1;
+localparam WS_HOLD = WS_FPHASE + 1;
+localparam WS_W = WS_HOLD + 1;

@@ -23,7 +23,8 @@ module nd_ptrwalk_pipe (
     busy_tags,
     abort_vec,
     line_rd_en,
-    line_rd_addr,
+    line_rd_even_addr,
+    line_rd_odd_addr,
     line_rd_data,
     res_valid,
     res_port,
@@ -48,7 +49,7 @@ module nd_ptrwalk_pipe (
   `include "nd_ptrwalk_defs.vh"
 
   localparam TAG_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
-  localparam LINE_AW = TAG_W + 2;
+  localparam BANK_AW = TAG_W + 1;
   localparam STAGES = 4;
 
   input wire clk;
@@ -68,8 +69,9 @@ module nd_ptrwalk_pipe (
   output wire [STAGES*TAG_W-1:0] busy_tags;
   input wire [NUM_TAGS-1:0] abort_vec;
   output wire line_rd_en;
-  output wire [LINE_AW-1:0] line_rd_addr;
-  input wire [DATA_W-1:0] line_rd_data;
+  output wire [BANK_AW-1:0] line_rd_even_addr;
+  output wire [BANK_AW-1:0] line_rd_odd_addr;
+  input wire [2*DATA_W-1:0] line_rd_data;
   output wire res_valid;
   output wire res_port;
   output wire [ACT_W-1:0] res_action;
@@ -112,6 +114,8 @@ module nd_ptrwalk_pipe (
   reg [LEN_W-1:0] len_w2;
   reg [WS_W-1:0] st_w2;
   reg [IDX_W-1:0] ridx_w2;
+  reg [2:0] qsel_w2;
+  reg held_w2;
   reg abort_w2;
   reg [LEN_W-1:0] span_w2;
 
@@ -149,6 +153,7 @@ module nd_ptrwalk_pipe (
   reg cand_ptr_w4;
   reg [SGL_LEN_W-1:0] cand_fl_w4;
   reg [FST_W-1:0] cand_fstate_w4;
+  reg cand_nodata_w4;
   reg [HALF_W-1:0] cand_fa_lo_w4;
   reg cand_fa_carry_w4;
   reg [HALF_W-1:0] cur_hi_up_w4;
@@ -215,18 +220,32 @@ module nd_ptrwalk_pipe (
   // ---------------------------------------------------------------------
   // w1: line-store word of the entry this operation looks at
 
+  // A fill reads the pointer of its own line, or of the other line when
+  // that one arrived first and holds a pointer that starts in this one.
   wire cs_w1 = st_rd_data[WS_CS];
-  wire [IDX_W-1:0] cur_start_w1 = st_rd_data[WS_SLOTS_LSB+SL_W*cs_w1+SL_START_LSB+:IDX_W];
-  wire [IDX_W-1:0] fill_end_w1 = st_rd_data[WS_SLOTS_LSB+SL_W*slot_w1+SL_END_LSB+:IDX_W];
+  wire other_w1 = ~slot_w1;
+  wire [SL_W-1:0] cur_sl_w1 = st_rd_data[WS_SLOTS_LSB+SL_W*cs_w1+:SL_W];
+  wire [SL_W-1:0] other_sl_w1 = st_rd_data[WS_SLOTS_LSB+SL_W*other_w1+:SL_W];
+  wire [SL_W-1:0] fill_sl_w1 = st_rd_data[WS_SLOTS_LSB+SL_W*slot_w1+:SL_W];
   wire is_fill_w1 = (type_w1 == OP_FILL);
-  wire rslot_w1 = is_fill_w1 ? slot_w1 : cs_w1;
-  wire [IDX_W-1:0] ridx_w1 = is_fill_w1 ? fill_end_w1 :
-      st_rd_data[WS_AT_START] ? cur_start_w1 :
-      st_rd_data[WS_IDX_LSB+:IDX_W];
-  wire half_w1 = st_rd_data[WS_SGL] ? ridx_w1[1] : ridx_w1[2];
+  wire held_w1 = is_fill_w1 && (other_sl_w1[SL_STATE_LSB+:SLS_W] == SLS_HELD);
+  wire rslot_w1 = is_fill_w1 ? (held_w1 ? other_w1 : slot_w1) : cs_w1;
+  wire [SL_W-1:0] rsl_w1 = !is_fill_w1 ? cur_sl_w1 : held_w1 ? other_sl_w1 : fill_sl_w1;
+  wire [IDX_W-1:0] ridx_w1 = is_fill_w1 ? rsl_w1[SL_END_LSB+:IDX_W] :
+      st_rd_data[WS_AT_START] ? rsl_w1[SL_START_LSB+:IDX_W] : st_rd_data[WS_IDX_LSB+:IDX_W];
 
-  assign line_rd_en   = valid_w1 && (type_w1 != OP_LOAD);
-  assign line_rd_addr = {tag_w1, rslot_w1, half_w1};
+  // Both words of a line are read, one from each bank, and a descriptor is
+  // picked as two qwords of the 64 bytes. In a segment at an odd qword, the
+  // descriptor that ends in a line starts in the line before it, whose odd
+  // word sits in the other slot.
+  wire walk_sgl_w1 = st_rd_data[WS_SGL];
+  wire phase_w1 = walk_sgl_w1 && rsl_w1[SL_PHASE];
+  wire back_w1 = phase_w1 && (ridx_w1[1:0] == 2'd0);
+  wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1;
+
+  assign line_rd_en        = valid_w1 && (type_w1 != OP_LOAD);
+  assign line_rd_even_addr = {tag_w1, rslot_w1};
+  assign line_rd_odd_addr  = {tag_w1, rslot_w1 ^ back_w1};
 
   always @(posedge clk) begin
     type_w2  <= type_w1;
@@ -240,6 +259,8 @@ module nd_ptrwalk_pipe (
     len_w2   <= len_w1;
     st_w2    <= st_rd_data;
     ridx_w2  <= ridx_w1;
+    qsel_w2  <= qsel_w1;
+    held_w2  <= held_w1;
     abort_w2 <= abort_vec[tag_w1];
     span_w2  <= len_w1 + {{(LEN_W - PAGE_SHIFT) {1'b0}}, dptr_w1[PAGE_SHIFT-1:0]};
   end
@@ -248,17 +269,16 @@ module nd_ptrwalk_pipe (
   // w2: decide
 
   // entry picked out of the line-store word
-  wire [PRP_W-1:0] prp_entry_w2 = ridx_w2[1] ?
-      (ridx_w2[0] ? line_rd_data[3*PRP_W+:PRP_W] : line_rd_data[2*PRP_W+:PRP_W]) :
-      (ridx_w2[0] ? line_rd_data[PRP_W+:PRP_W] : line_rd_data[0+:PRP_W]);
-  wire [DESC_W-1:0] desc_w2 = ridx_w2[0] ? line_rd_data[DESC_W+:DESC_W] : line_rd_data[0+:DESC_W];
+  wire [2:0] qsel_hi_w2 = qsel_w2 + 1'b1;
+  wire [PRP_W-1:0] prp_entry_w2 = line_rd_data[qsel_w2*PRP_W+:PRP_W];
+  wire [DESC_W-1:0] desc_w2 = {line_rd_data[qsel_hi_w2*PRP_W+:PRP_W], prp_entry_w2};
   wire [3:0] desc_type_w2 = desc_w2[SGL_TYPE_LSB+:4];
   wire [3:0] desc_subtype_w2 = desc_w2[SGL_SUBTYPE_LSB+:4];
   wire [SGL_LEN_W-1:0] desc_len_w2 = desc_w2[SGL_LEN_LSB+:SGL_LEN_W];
   wire [ADDR_W-1:0] desc_addr_w2 = desc_w2[SGL_ADDR_LSB+:ADDR_W];
   wire desc_is_ptr_w2 = (desc_type_w2 == SGL_TYPE_SEG) || (desc_type_w2 == SGL_TYPE_LAST);
   wire desc_seg_bad_len_w2 = (desc_len_w2 == {SGL_LEN_W{1'b0}}) || (desc_len_w2[3:0] != 4'd0);
-  wire desc_ptr_bad_len_w2 = desc_seg_bad_len_w2 || (desc_addr_w2[3:0] != 4'd0);
+  wire desc_ptr_bad_len_w2 = desc_seg_bad_len_w2 || (desc_addr_w2[2:0] != 3'd0);
 
   // load decode
   wire [ADDR_W-1:0] prp1_w2 = dptr_w2[0+:ADDR_W];
@@ -272,10 +292,16 @@ module nd_ptrwalk_pipe (
   wire [3:0] sgl1_subtype_w2 = dptr_w2[SGL_SUBTYPE_LSB+:4];
   wire [SGL_LEN_W-1:0] sgl1_len_w2 = dptr_w2[SGL_LEN_LSB+:SGL_LEN_W];
   wire [ADDR_W-1:0] sgl1_addr_w2 = dptr_w2[SGL_ADDR_LSB+:ADDR_W];
+  wire sgl1_bad_len_w2 = (sgl1_len_w2 == {SGL_LEN_W{1'b0}}) || (sgl1_len_w2[3:0] != 4'd0) ||
+      (sgl1_addr_w2[2:0] != 3'd0);
 
   wire cs_w2 = st_w2[WS_CS];
   wire [SL_W-1:0] cur_sl_w2 = st_w2[WS_SLOTS_LSB+SL_W*cs_w2+:SL_W];
   wire [SL_W-1:0] fill_sl_w2 = st_w2[WS_SLOTS_LSB+SL_W*slot_w2+:SL_W];
+  wire other_w2 = ~slot_w2;
+  wire left_w2 = ~cs_w2;
+  wire [SL_W-1:0] other_sl_w2 = st_w2[WS_SLOTS_LSB+SL_W*other_w2+:SL_W];
+  wire [SL_W-1:0] left_sl_w2 = st_w2[WS_SLOTS_LSB+SL_W*left_w2+:SL_W];
   wire [FST_W-1:0] fstate_w2 = st_w2[WS_FSTATE_LSB+:FST_W];
 
   reg [WS_W-1:0] nst_w2;
@@ -285,6 +311,8 @@ module nd_ptrwalk_pipe (
   reg src_bucket_w2;
   reg have_src_w2;
   reg [SL_W-1:0] sl_w2;
+  reg [SL_W-1:0] psl_w2;
+  reg ptr_w2;
 
   always @(*) begin
     nst_w2 = st_w2;
@@ -294,6 +322,8 @@ module nd_ptrwalk_pipe (
     src_bucket_w2 = st_w2[WS_CUR_BUCKET];
     have_src_w2 = 1'b0;
     sl_w2 = cur_sl_w2;
+    psl_w2 = other_sl_w2;
+    ptr_w2 = 1'b0;
 
     case (type_w2)
       // fresh walk
@@ -331,9 +361,9 @@ module nd_ptrwalk_pipe (
             nst_w2[WS_FA_LSB+:ADDR_W] = sgl1_addr_w2;
             nst_w2[WS_FL_LSB+:SGL_LEN_W] = sgl1_len_w2;
             nst_w2[WS_FLAST] = (sgl1_type_w2 == SGL_TYPE_LAST);
+            nst_w2[WS_FPHASE] = sgl1_addr_w2[3];
             nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ACTIVE;
-            if ((sgl1_len_w2 == {SGL_LEN_W{1'b0}}) || (sgl1_len_w2[3:0] != 4'd0) ||
-                (sgl1_addr_w2[3:0] != 4'd0)) begin
+            if (sgl1_bad_len_w2) begin
               nst_w2[WS_FAIL] = 1'b1;
               nst_w2[WS_SC_LSB+:SC_W] = SC_SGL_NUM_DESC;
             end
@@ -352,39 +382,70 @@ module nd_ptrwalk_pipe (
         if (fill_sl_w2[SL_STATE_LSB+:SLS_W] == SLS_PEND) begin
           sl_w2[SL_STATE_LSB+:SLS_W] = SLS_FULL;
           sl_w2[SL_ERR] = err_w2;
-          sl_w2[SL_PTR] = 1'b0;
           if (err_w2) begin
+            sl_w2[SL_PTR] = 1'b0;
             if (fstate_w2 != FST_ERR) nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
+          end else if (held_w2) begin
+            // this line completes the pointer of the other one
+            ptr_w2 = 1'b1;
           end else if (fill_sl_w2[SL_PTR]) begin
-            if (!st_w2[WS_SGL] || desc_is_ptr_w2) begin
-              sl_w2[SL_END_LSB+:IDX_W] = fill_sl_w2[SL_END_LSB+:IDX_W] - 1'b1;
-              sl_w2[SL_NODATA] = (fill_sl_w2[SL_END_LSB+:IDX_W] == fill_sl_w2[SL_START_LSB+:IDX_W]);
-            end
-            if (!st_w2[WS_SGL]) begin
-              if (prp_entry_w2[PAGE_SHIFT-1:0] != {PAGE_SHIFT{1'b0}}) begin
-                nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ERR;
-                nst_w2[WS_FSC_LSB+:SC_W] = SC_PRP_OFFSET;
-              end else begin
-                nst_w2[WS_FA_LSB+:ADDR_W] = prp_entry_w2;
-                nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ACTIVE;
-              end
-            end else if (!desc_is_ptr_w2) begin
-              nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
-            end else if (desc_subtype_w2 != 4'd0) begin
-              nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ERR;
-              nst_w2[WS_FSC_LSB+:SC_W] = SC_SGL_TYPE;
-            end else if (desc_ptr_bad_len_w2) begin
-              nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ERR;
-              nst_w2[WS_FSC_LSB+:SC_W] = SC_SGL_NUM_DESC;
+            // A pointer that starts in the line before waits for that line,
+            // and fails with it.
+            if (st_w2[WS_SGL] && fill_sl_w2[SL_PHASE] &&
+                fill_sl_w2[SL_END_LSB+:IDX_W] == {IDX_W{1'b0}} &&
+                other_sl_w2[SL_STATE_LSB+:SLS_W] != SLS_FULL) begin
+              sl_w2[SL_STATE_LSB+:SLS_W] = SLS_HELD;
+            end else if (st_w2[WS_SGL] && fill_sl_w2[SL_PHASE] &&
+                         fill_sl_w2[SL_END_LSB+:IDX_W] == {IDX_W{1'b0}} && other_sl_w2[SL_ERR]) begin
+              sl_w2[SL_PTR] = 1'b0;
+              sl_w2[SL_ERR] = 1'b1;
+              if (fstate_w2 != FST_ERR) nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
             end else begin
-              nst_w2[WS_FA_LSB+:ADDR_W] = desc_addr_w2;
-              nst_w2[WS_FL_LSB+:SGL_LEN_W] = desc_len_w2;
-              nst_w2[WS_FLAST] = (desc_type_w2 == SGL_TYPE_LAST);
-              nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ACTIVE;
+              ptr_w2 = 1'b1;
+              psl_w2 = sl_w2;
             end
           end
         end
-        nst_w2[WS_SLOTS_LSB+SL_W*slot_w2+:SL_W] = sl_w2;
+
+        // pointer at the end of a line: next page or segment
+        if (ptr_w2) begin
+          psl_w2[SL_STATE_LSB+:SLS_W] = SLS_FULL;
+          psl_w2[SL_PTR] = 1'b0;
+          if (!st_w2[WS_SGL] || desc_is_ptr_w2) begin
+            psl_w2[SL_NODATA] = (psl_w2[SL_END_LSB+:IDX_W] == psl_w2[SL_START_LSB+:IDX_W]);
+            psl_w2[SL_END_LSB+:IDX_W] = psl_w2[SL_END_LSB+:IDX_W] - 1'b1;
+          end
+          if (!st_w2[WS_SGL]) begin
+            if (prp_entry_w2[PAGE_SHIFT-1:0] != {PAGE_SHIFT{1'b0}}) begin
+              nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ERR;
+              nst_w2[WS_FSC_LSB+:SC_W] = SC_PRP_OFFSET;
+            end else begin
+              nst_w2[WS_FA_LSB+:ADDR_W] = prp_entry_w2;
+              nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ACTIVE;
+            end
+          end else if (!desc_is_ptr_w2) begin
+            nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
+          end else if (desc_subtype_w2 != 4'd0) begin
+            nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ERR;
+            nst_w2[WS_FSC_LSB+:SC_W] = SC_SGL_TYPE;
+          end else if (desc_ptr_bad_len_w2) begin
+            nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ERR;
+            nst_w2[WS_FSC_LSB+:SC_W] = SC_SGL_NUM_DESC;
+          end else begin
+            nst_w2[WS_FA_LSB+:ADDR_W] = desc_addr_w2;
+            nst_w2[WS_FL_LSB+:SGL_LEN_W] = desc_len_w2;
+            nst_w2[WS_FLAST] = (desc_type_w2 == SGL_TYPE_LAST);
+            nst_w2[WS_FPHASE] = desc_addr_w2[3];
+            nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ACTIVE;
+          end
+        end
+
+        if (held_w2) begin
+          nst_w2[WS_SLOTS_LSB+SL_W*slot_w2+:SL_W]  = sl_w2;
+          nst_w2[WS_SLOTS_LSB+SL_W*other_w2+:SL_W] = psl_w2;
+        end else begin
+          nst_w2[WS_SLOTS_LSB+SL_W*slot_w2+:SL_W] = ptr_w2 ? psl_w2 : sl_w2;
+        end
       end
 
       // segment request
@@ -403,10 +464,23 @@ module nd_ptrwalk_pipe (
           src_bucket_w2 = 1'b0;
           nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
         end else if (cur_sl_w2[SL_STATE_LSB+:SLS_W] == SLS_FULL) begin
+          // The line left last is kept until this one is read, because its
+          // last qword may start a descriptor of this one.
+          if (st_w2[WS_HOLD]) begin
+            psl_w2 = left_sl_w2;
+            psl_w2[SL_STATE_LSB+:SLS_W] = SLS_EMPTY;
+            nst_w2[WS_SLOTS_LSB+SL_W*left_w2+:SL_W] = psl_w2;
+            nst_w2[WS_HOLD] = 1'b0;
+          end
+
           // leave the slot after its last entry
           if (cur_sl_w2[SL_ERR] || cur_sl_w2[SL_NODATA] ||
               ridx_w2 == cur_sl_w2[SL_END_LSB+:IDX_W]) begin
-            sl_w2[SL_STATE_LSB+:SLS_W] = SLS_EMPTY;
+            if (st_w2[WS_SGL] && cur_sl_w2[SL_PHASE] && !cur_sl_w2[SL_ERR]) begin
+              nst_w2[WS_HOLD] = 1'b1;
+            end else begin
+              sl_w2[SL_STATE_LSB+:SLS_W] = SLS_EMPTY;
+            end
             nst_w2[WS_CS] = ~cs_w2;
             nst_w2[WS_AT_START] = 1'b1;
           end else begin
@@ -578,8 +652,12 @@ module nd_ptrwalk_pipe (
   wire [SGL_LEN_W-1:0] prp_fl_next_w3 = {
     prp_fl_lo_w3[4] ? fl_up_down_w3 : fl_w3[SGL_LEN_W-1:4], prp_fl_lo_w3[3:0]
   };
-  wire [1:0] sgl_start_w3 = fa_w3[5:4];
-  wire [2:0] sgl_room_w3 = 3'd4 - {1'b0, sgl_start_w3};
+  // In a segment at an odd qword a line holds the descriptors that end in
+  // it. The first line of such a segment starts one descriptor later, and
+  // holds none when the segment starts in its last qword.
+  wire sgl_lead_w3 = fa_w3[3] && (fa_w3[5:4] == 2'd3);
+  wire [1:0] sgl_start_w3 = fa_w3[5:4] + {1'b0, fa_w3[3]};
+  wire [2:0] sgl_room_w3 = sgl_lead_w3 ? 3'd0 : 3'd4 - {1'b0, sgl_start_w3};
   wire [SGL_LEN_W-5:0] sgl_descs_w3 = fl_w3[SGL_LEN_W-1:4];
   wire [2:0] sgl_count_w3 = (sgl_descs_w3 < {{(SGL_LEN_W - 7) {1'b0}}, sgl_room_w3}) ?
       sgl_descs_w3[2:0] : sgl_room_w3;
@@ -597,8 +675,10 @@ module nd_ptrwalk_pipe (
   reg cand_ptr_w3;
   reg [SGL_LEN_W-1:0] cand_fl_w3;
   reg [FST_W-1:0] cand_fstate_w3;
+  reg cand_nodata_w3;
 
   always @(*) begin
+    cand_nodata_w3 = 1'b0;
     if (!sgl_w3) begin
       cand_chain_w3 = prp_chain_w3;
       cand_start_w3 = prp_start_w3;
@@ -612,6 +692,7 @@ module nd_ptrwalk_pipe (
       cand_start_w3 = {1'b0, sgl_start_w3};
       cand_end_w3 = {1'b0, sgl_start_w3} + sgl_count_w3 - 1'b1;
       cand_ptr_w3 = sgl_seg_end_w3 && !st_w3[WS_FLAST];
+      cand_nodata_w3 = sgl_lead_w3;
       cand_fl_w3 = sgl_fl_next_w3;
       cand_fstate_w3 = !sgl_seg_end_w3 ? FST_ACTIVE : st_w3[WS_FLAST] ? FST_DONE : FST_WAIT;
     end
@@ -641,6 +722,7 @@ module nd_ptrwalk_pipe (
     cand_ptr_w4      <= cand_ptr_w3;
     cand_fl_w4       <= cand_fl_w3;
     cand_fstate_w4   <= cand_fstate_w3;
+    cand_nodata_w4   <= cand_nodata_w3;
     cand_fa_lo_w4    <= {fa_lo_sum_w3[HALF_W-LINE_SHIFT-1:0], {LINE_SHIFT{1'b0}}};
     cand_fa_carry_w4 <= fa_lo_sum_w3[HALF_W-LINE_SHIFT];
     st_w4            <= st_w3;
@@ -683,6 +765,8 @@ module nd_ptrwalk_pipe (
     new_sl_w4[SL_START_LSB+:IDX_W] = cand_start_w4;
     new_sl_w4[SL_END_LSB+:IDX_W] = cand_end_w4;
     new_sl_w4[SL_PTR] = cand_ptr_w4;
+    new_sl_w4[SL_NODATA] = cand_nodata_w4;
+    new_sl_w4[SL_PHASE] = st_w4[WS_SGL] && st_w4[WS_FPHASE];
     if (fetch_w4) begin
       st_wr_data[WS_SLOTS_LSB+SL_W*fs_w4+:SL_W] = new_sl_w4;
       st_wr_data[WS_FS] = ~fs_w4;

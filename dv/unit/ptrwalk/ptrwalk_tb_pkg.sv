@@ -138,7 +138,7 @@ package ptrwalk_tb_pkg;
         ext_left   = len;
         ext_bucket = (dtype == T_BUCKET);
       end else if (dtype == T_SEG || dtype == T_LAST) begin
-        if (len == 0 || len[3:0] != 0 || addr[3:0] != 0) set_fail(SC_NUM_DESC);
+        if (len == 0 || len[3:0] != 0 || addr[2:0] != 0) set_fail(SC_NUM_DESC);
         else enter_seg(addr, len, dtype == T_LAST);
       end else begin
         set_fail(SC_SGL_TYPE);
@@ -195,13 +195,13 @@ package ptrwalk_tb_pkg;
       forever begin
         if (!in_seg || seg_index == seg_count) return SC_SGL_LEN;
         at = seg_addr + 16 * seg_index;
-        if (poisoned(at)) return SC_XFER;
+        if (poisoned(at) || poisoned(at + 15)) return SC_XFER;
         d = {rd64(at + 8), rd64(at)};
         dtype = d[127:124];
         subtype = d[123:120];
         if (seg_index == seg_count - 1 && !seg_last && (dtype == T_SEG || dtype == T_LAST)) begin
           if (subtype != 0) return SC_SGL_TYPE;
-          if (d[95:64] == 0 || d[67:64] != 0 || d[3:0] != 0) return SC_NUM_DESC;
+          if (d[95:64] == 0 || d[67:64] != 0 || d[2:0] != 0) return SC_NUM_DESC;
           enter_seg(d[63:0], d[95:64], dtype == T_LAST);
           continue;
         end
@@ -316,7 +316,8 @@ package ptrwalk_tb_pkg;
   endfunction
 
   function automatic u64 alloc_seg(int unsigned bytes);
-    u64 at = next_seg + 16 * $urandom_range(0, 5);
+    // segments at odd qwords too, so descriptors straddle lines
+    u64 at = next_seg + 8 * $urandom_range(0, 11);
     next_seg = at + bytes + 16;
     return at;
   endfunction
