@@ -299,8 +299,9 @@ list address and length, two list line slots and the failure code) and two
 bytes (128 KiB). The Nanded-NVMe architecture (section Pointer walker) planned
 16 shared list windows instead. They thrash as soon as more than 16 large
 Reads interleave packet by packet, so every tag now has its own lines. A line
-is refilled as soon as the walk leaves it, so a walk at full rate always has
-the next eight PRP entries or four SGL descriptors on chip, however many
+is refilled as soon as the walk leaves it (in a segment at an odd qword, once
+the walk has read from the next line), so a walk at full rate always has the
+next eight PRP entries or up to four SGL descriptors on chip, however many
 commands interleave.
 
 One five-stage pipeline serves data pointer loads, the segment requests of
@@ -310,7 +311,7 @@ both movers and returning list lines.
 Stage Work
 ===== ======================================================================
 w0    pick one operation whose tag is not in w1 to w4, read its walk state
-w1    read the line-store word of the entry the walk is at
+w1    read both words of the line the walk is at, one from each bank
 w2    decode a load, place an arrived line, or pick the segment kind (data,
       bucket, error, skip, wait), and limit the request's maximum by the
       transfer length left
@@ -347,7 +348,25 @@ descriptor redirects the list, an SGL longer than the transfer is cut at the
 transfer length, and a bit bucket in a Read becomes a bucket segment. A bit
 bucket in a Write is skipped as length 0, which is what the NVMe base
 specification gives for a source buffer (see :doc:`interface`), rather than
-failed with 11h as the Nanded-NVMe architecture (section Errors) had it.
+failed with 11h as the Nanded-NVMe architecture (section Errors) had it. A
+Segment or Last Segment descriptor where a data descriptor belongs, which
+includes any inside a Last Segment, fails with 0Dh (Invalid SGL Last Segment
+Descriptor), or with 0Eh when its length is bad.
+
+A segment may start at any qword, so at an odd qword every fourth descriptor
+straddles two lines. The line store keeps the even and the odd 32-byte word
+of every line in two banks, and w1 reads one word from each. A descriptor is
+then two adjacent qwords of the 64 bytes, and a descriptor that starts in the
+last qword of a line takes that qword from the odd bank of the other slot. In
+such a segment a line holds the descriptors that end in it. With a segment at
+0x1008, the line at 0x1000 holds the descriptors at 0x1008, 0x1018 and
+0x1028, the line at 0x1040 those at 0x1038 up to 0x1068, and a segment at
+0x1038 first fetches the line at 0x1000 for its first 8 bytes alone. Two rules keep the
+line before in place. The walk keeps a line of such a segment after leaving
+it, until it has read from the next one. And a line whose pointer starts in
+the line before, if it arrives first, waits as held until that line arrives,
+and that fill reads the pointer. Segment addresses must be qword aligned, and
+any other fails with 0Eh.
 
 List reads use 32 read IDs. A fetch takes an ID and the tag's free line slot
 before its AR goes out. It keeps the ID until the walk pipeline takes the
@@ -551,8 +570,9 @@ status table            nd_tags    1024 x 79      status, DW0, DW1
 write error table       nd_tags    1024 x 8       nd_wdma error
 queue table             nd_tags    1024 x 26      SQID, CID, credit class
 free tags               nd_tags    1024 x 10      FIFO
-walk state              nd_ptrwalk 1024 x 263     walk position per tag
-line store              nd_ptrwalk 4096 x 256     two 64 B lines per tag
+walk state              nd_ptrwalk 1024 x 267     walk position per tag
+line store, even words  nd_ptrwalk 2048 x 256     two 64 B lines per tag
+line store, odd words   nd_ptrwalk 2048 x 256
 reorder buffer          nd_rdma    768 x 256      NUM_RD slots of 512 B
 beat queue              nd_wdma    64 x 257       D2H beats and TLAST
 burst buffer            nd_wdma    64 x 256       2 KiB
