@@ -1,25 +1,13 @@
 # Top-level tests that fail on the design as it stands, one KNOWN_FAIL line
 # each with its reason (see dv/known_issues.rst).
 
-# nd_ptrwalk fails SGL segments at qword addresses that are not 16-byte
-# aligned with 0Eh, where the interface accepts dword aligned addresses
-KNOWN_FAIL += sgl_straddle
-
-# nd_ptrwalk answers 11h for a Segment descriptor in the last segment, where
-# the NVMe base specification gives 0Dh
-KNOWN_FAIL += sgl_last_segment
-
-# nd_ptrwalk reads the next SGL segment only once a mover asks for its first
-# block, so nd_rdma waits on a list line at each segment
+# nd_ptrwalk keeps one SGL list line ahead of the walk, which nd_rdma
+# consumes in about one host read, so it waits on list lines
 KNOWN_FAIL += tput_wr128k_sgl
 
 # nd_regs changes a pending abort request when FW_ABORT_CID is written
 # while BUSY is set
 KNOWN_FAIL += random_abort_race
-
-# the random mix with segments at qword addresses and Segment descriptors in
-# the last segment, which nd_ptrwalk fails
-KNOWN_FAIL += random_known
 
 # weighted round robin with AB = 0 gives the high, medium and low classes
 # 3:2:2 instead of 8:4:2
