@@ -1274,6 +1274,36 @@ endtask
 // ---------------------------------------------------------------------
 // throughput with 1 us host latency
 // ---------------------------------------------------------------------
+// Back-to-back firmware register writes with B taken at once. The register
+// map lets both slaves take one write per cycle, so 32 writes must end within
+// a few cycles of 32. The transfer pointer words take effect only at a start.
+task automatic test_fw_write_rate();
+  localparam int WRITES = 32;
+  logic [15:0] addrs[$];
+  logic [31:0] datas[$];
+  u64 start;
+  u64 took;
+  nd_cmd c;
+  boot();
+  host.create_pair(1, 16, 16);
+  repeat (50) @(posedge clk);
+  for (int i = 0; i < WRITES; i++) begin
+    addrs.push_back(16'(FW_XFER_DPTR0 + 4 * (i % 4)));
+    datas.push_back($urandom());
+  end
+  start = cycle;
+  firmware.bus.write_burst(addrs, datas);
+  took = cycle - start;
+  $display("fw_write_rate: %0d firmware writes took %0d cycles", WRITES, took);
+  expect_true(took <= WRITES + 4, $sformatf(
+              "fw_write_rate: %0d back-to-back firmware writes took %0d cycles", WRITES, took));
+
+  // the block still runs a command afterwards
+  io_wait(1, 8'h02, 64'h100, 4096, 0, c);
+  settle();
+  expect_true(c.got_status == 0, "fw_write_rate: I/O status");
+endtask
+
 task automatic measure(bit [7:0] opcode, int unsigned bytes);
   u64 start_cycle;
   u64 start_written;
@@ -1362,6 +1392,7 @@ task automatic run_test(string name);
     "urgent_latency": test_urgent_latency();
     "sq_batches": test_sq_batches();
     "db_offsets": test_db_offsets();
+    "fw_write_rate": test_fw_write_rate();
     "tput_rd4k": measure(8'h02, 4096);
     "tput_wr4k": measure(8'h01, 4096);
     "tput_rd512": measure(8'h02, 512);

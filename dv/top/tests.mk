@@ -121,3 +121,7 @@ flush_burst_SEEDS := 1
 
 TOP_TESTS += shn_open
 shn_open_SEEDS := 1
+
+# firmware port
+TOP_TESTS += fw_write_rate
+fw_write_rate_SEEDS := 1
