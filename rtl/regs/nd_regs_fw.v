@@ -1,8 +1,8 @@
-// Firmware AXI4-Lite slave. A write acts from registered address and data,
-// and waits while a completion post is held for nd_tags, while nd_rdma has
-// the buffer write port, or while a transfer start finds the previous
-// transfer still being handed off. The register file, the mailbox, the event
-// queue and the transfer engine sit behind it.
+// Firmware AXI4-Lite slave. A write acts from the head of a two-entry
+// address and data skid, and waits while a completion post is held for
+// nd_tags, while nd_rdma has the buffer write port, or while a transfer start
+// finds the previous transfer still being handed off. The register file, the
+// mailbox, the event queue and the transfer engine sit behind it.
 
 module nd_regs_fw (
     clk,
@@ -249,10 +249,16 @@ module nd_regs_fw (
   // slave channel state
   reg fw_aw_held_q;
   reg [FW_ADDR_W-1:0] fw_aw_addr_q;
+  reg fw_aw_skid_q;
+  reg [FW_ADDR_W-1:0] fw_aw_skid_addr_q;
   reg fw_w_held_q;
   reg [REG_DATA_W-1:0] fw_w_data_q;
   reg [3:0] fw_w_strb_q;
+  reg fw_w_skid_q;
+  reg [REG_DATA_W-1:0] fw_w_skid_data_q;
+  reg [3:0] fw_w_skid_strb_q;
   reg fw_bvalid_q;
+  reg fw_b_full_q;
   reg fw_ar_held_q;
   reg [FW_ADDR_W-1:0] fw_ar_addr_q;
   reg fw_ram_wait_q;
@@ -278,15 +284,18 @@ module nd_regs_fw (
   wire [EV_W-1:0] fw_ev_head;
   wire fw_ev_ovf;
 
-  // The ready outputs are gated by the synchronized reset, as on BAR0.
-  assign fw_awready = rst_n && !fw_aw_held_q;
-  assign fw_wready  = rst_n && !fw_w_held_q;
+  // The ready outputs are gated by the synchronized reset, as on BAR0. They
+  // depend only on the skid entries, so a write accepted while the head
+  // waits lands in the skid and the port never sees the stall terms.
+  assign fw_awready = rst_n && !fw_aw_skid_q;
+  assign fw_wready  = rst_n && !fw_w_skid_q;
   assign fw_arready = rst_n && !fw_ar_held_q && !fw_ram_wait_q && !fw_rvalid_q;
 
-  // Write decode. A write acts only once its address and data are both
-  // registered and its B channel is free, so that nothing from the write
-  // ports reaches the registers behind it in the same cycle.
-  wire fw_wr_ready = fw_aw_held_q && fw_w_held_q && !fw_bvalid_q;
+  // Write decode. A write acts from the registered head entries, so nothing
+  // from the write ports reaches the registers behind it in the same cycle.
+  // The B channel holds up to two responses, which lets a write act while
+  // the previous response is still on the port without looking at BREADY.
+  wire fw_wr_ready = fw_aw_held_q && fw_w_held_q && !fw_b_full_q;
   wire [FW_ADDR_W-1:0] fw_wr_addr = fw_aw_addr_q;
   wire [REG_DATA_W-1:0] fw_wr_data = fw_w_data_q;
   wire [3:0] fw_wr_strb = fw_w_strb_q;
@@ -304,26 +313,56 @@ module nd_regs_fw (
   wire fw_ev_ovf_clr = fw_wr_w1 && (fw_wr_reg == FW_EV_STATUS) && fw_wr_data[FW_EV_OVF_BIT];
   wire fw_xfer_start = fw_wr_w1 && (fw_wr_reg == FW_XFER_START);
 
+  // skid moves
+  wire fw_aw_take = fw_awvalid && fw_awready;
+  wire fw_w_take = fw_wvalid && fw_wready;
+  wire fw_aw_head_load = fw_aw_take && (!fw_aw_held_q || (fw_wr_fire && !fw_aw_skid_q));
+  wire fw_aw_skid_load = fw_aw_take && fw_aw_held_q && !fw_wr_fire;
+  wire fw_w_head_load = fw_w_take && (!fw_w_held_q || (fw_wr_fire && !fw_w_skid_q));
+  wire fw_w_skid_load = fw_w_take && fw_w_held_q && !fw_wr_fire;
+  wire fw_b_take = fw_bvalid_q && fw_bready;
+
   // slave channels
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fw_aw_held_q <= 1'b0;
+      fw_aw_skid_q <= 1'b0;
       fw_w_held_q  <= 1'b0;
+      fw_w_skid_q  <= 1'b0;
       fw_bvalid_q  <= 1'b0;
+      fw_b_full_q  <= 1'b0;
     end else begin
-      fw_aw_held_q <= (fw_aw_held_q && !fw_wr_fire) || (fw_awvalid && fw_awready);
-      fw_w_held_q  <= (fw_w_held_q && !fw_wr_fire) || (fw_wvalid && fw_wready);
-      fw_bvalid_q  <= fw_wr_fire || (fw_bvalid_q && !fw_bready);
+      fw_aw_held_q <= (fw_aw_held_q && !fw_wr_fire) || fw_aw_skid_q || fw_aw_take;
+      fw_aw_skid_q <= (fw_aw_skid_q && !fw_wr_fire) || fw_aw_skid_load;
+      fw_w_held_q  <= (fw_w_held_q && !fw_wr_fire) || fw_w_skid_q || fw_w_take;
+      fw_w_skid_q  <= (fw_w_skid_q && !fw_wr_fire) || fw_w_skid_load;
+
+      // B responses held, 0 to 2
+      fw_bvalid_q  <= fw_wr_fire || fw_b_full_q || (fw_bvalid_q && !fw_b_take);
+      fw_b_full_q  <= fw_b_full_q ? !fw_b_take : (fw_bvalid_q && !fw_b_take && fw_wr_fire);
     end
   end
 
   always @(posedge clk) begin
-    if (fw_awvalid && fw_awready) begin
+    if (fw_aw_held_q && fw_wr_fire && fw_aw_skid_q) begin
+      fw_aw_addr_q <= fw_aw_skid_addr_q;
+    end else if (fw_aw_head_load) begin
       fw_aw_addr_q <= fw_awaddr;
     end
-    if (fw_wvalid && fw_wready) begin
+    if (fw_aw_skid_load) begin
+      fw_aw_skid_addr_q <= fw_awaddr;
+    end
+
+    if (fw_w_held_q && fw_wr_fire && fw_w_skid_q) begin
+      fw_w_data_q <= fw_w_skid_data_q;
+      fw_w_strb_q <= fw_w_skid_strb_q;
+    end else if (fw_w_head_load) begin
       fw_w_data_q <= fw_wdata;
       fw_w_strb_q <= fw_wstrb;
+    end
+    if (fw_w_skid_load) begin
+      fw_w_skid_data_q <= fw_wdata;
+      fw_w_skid_strb_q <= fw_wstrb;
     end
   end
 
