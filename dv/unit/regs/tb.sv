@@ -782,7 +782,7 @@ module tb;
     fw.write(FW_POST_DW1, 32'h0000_F00D);
     fw.write(FW_POST_STATUS, 32'h0000_4002);
     fw.write(FW_POST_TAG, 32'd18);
-    wait_cycles(24);
+    wait_cycles(12);
     check(
         regs_post_valid && regs_post_tag == 17 && regs_post_dw0 == 32'hCAFE_0000 &&
           regs_post_dw1 == 32'h0000_F00D && regs_post_status == 15'h4002,
@@ -1087,6 +1087,36 @@ module tb;
     end
   endtask
 
+  // Firmware writes back to back with B taken at once: one write per cycle,
+  // half to the transfer pointer words and half to the data buffer.
+  int fw_stall_cycles;
+  int cycle_count;
+  always @(posedge clk) begin
+    cycle_count++;
+    if ((fw_awvalid && !fw_awready) || (fw_wvalid && !fw_wready)) fw_stall_cycles++;
+  end
+
+  task automatic test_fw_back_to_back();
+    localparam int WRITES = 32;
+    int start;
+    int took;
+    fw.gap_pct = 0;
+    fw.bready_pct = 100;
+    wait_cycles(4);
+    fw_stall_cycles = 0;
+    start = cycle_count;
+    for (int i = 0; i < WRITES / 2; i++) begin
+      fw.write(16'(FW_XFER_DPTR0 + 4 * (i % 4)), $urandom());
+      fw_buf_write(4 * i, $urandom(), 4'hF);
+    end
+    fw.flush();
+    took = cycle_count - start;
+    check(fw_stall_cycles == 0, $sformatf(
+          "back-to-back firmware writes stalled %0d cycles", fw_stall_cycles));
+    check(took <= WRITES + 4, $sformatf("%0d firmware writes took %0d cycles", WRITES, took));
+    fw_buf_check(0, WRITES / 2 * 4 / STRB_W);
+  endtask
+
   task automatic handshake_after(ref logic ready, input int delay);
     repeat (delay) @(negedge clk);
     ready = 1'b1;
@@ -1288,6 +1318,7 @@ module tb;
     test_msix();
     test_doorbells();
     test_back_to_back();
+    test_fw_back_to_back();
     // firmware port with gaps and back-pressure from here on
     fw.gap_pct = 20;
     fw.bready_pct = 70;
