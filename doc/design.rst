@@ -50,11 +50,19 @@ nd_regs serves both AXI4-Lite slaves, whose maps are in :doc:`regmap`. On each
 slave AW and W have a holding register of their own, so both are ready outside
 reset whatever the other channel does. On BAR0 a write fires as soon as both
 halves are present and the B register is free, so the host can ring a doorbell
-every cycle as long as it takes the B responses. On the firmware slave a write
-fires only from the holding registers, once both are full and the B register
-is empty, which takes a cycle more and gives at most one write every two
-cycles. That keeps the firmware ports away from the registers behind the
-decode. Reads run one at a time.
+every cycle as long as it takes the B responses.
+
+The firmware slave keeps its write ports away from the registers behind the
+decode. A write fires only from registered state, so AW and W each get a
+two-entry skid: the head entry feeds the decode and the second entry catches
+the write that arrives while the head waits. The ready outputs are high while
+the second entry is empty. The B channel counts up to two responses and a
+write fires while fewer than two are held, without looking at BREADY. A write
+accepted in one cycle therefore fires in the next, and back-to-back writes go
+at one per cycle as long as the master takes the B responses (32 writes take
+35 cycles, measured by ``make top-fw_write_rate``). A write stalled behind a
+completion post, a busy transfer start or the buffer port fills the second
+entry and then drops the ready outputs. Reads run one at a time.
 
 A doorbell passes two stages in ``nd_regs_db``.
 
@@ -622,7 +630,7 @@ stops and the grant ready. nd_sqfetch registers the context answer before it
 sizes a burst. nd_qctx registers creation requests, and makes the doorbell
 value compares on its own registered answer, so the doorbell path in nd_regs
 from the lookup answer to the commit is one gate deep. nd_regs registers
-events on arrival and acts on firmware writes from the holding registers.
+events on arrival and acts on firmware writes from the head of its skids.
 
 Each of the five meets 480 MHz alone by the estimate of synthesis, measured by
 ``make synth-ctl``, ``synth-sqarb``, ``synth-sqfetch``, ``synth-qctx`` and
@@ -640,7 +648,7 @@ nd_qctx    22.6 ps    -76.4 ps   ``sqfetch_ctx_rd_qid`` to
                                  ``u_sq_fhead.rd_data_q``, the read index from
                                  the port decoded into 129 entries, on nets of
                                  fanout 15 to 33
-nd_regs    9.7 ps     30.9 ps
+nd_regs    61.7 ps    148.8 ps
 ========== ========== ========== ================================================
 
 Unit interfaces
