@@ -170,9 +170,15 @@ search.
 
 The round-robin pick (``nd_sqarb_pick``) takes the pointer as a mask of the
 queues at or above it and returns, besides the winner, the mask of the queues
-above the winner. Both come from one prefix OR of the requests, which is log
-deep, where an incremented index and a compare per queue would come first.
-The winner's one-hot is the edge of its mask. After a grant the group's
+above the winner, where an incremented index and a compare per queue would
+come first. The search runs in two levels. The queues form groups of eight
+(17 groups for 129 queues), and a prefix OR over the group terms finds the
+first group with a request, which gives the upper index bits. Inside every
+group a three-level prefix OR finds the first request at the same time, and
+the winning group selects its lower index bits. The mask above the winner is
+the group prefix ORed with the prefix inside the group. For example, with
+requests at queues 13 and 40 and the pointer at 20, group 5 wins and the
+index is 5 x 8 + 0. The winner's one-hot is the edge of its mask. After a grant the group's
 pointer becomes the winner's mask, and the next pick of that group starts
 from it.
 
@@ -641,8 +647,10 @@ them:
 Unit       Estimate   Netlist    Worst netlist path
 ========== ========== ========== ================================================
 nd_ctl     782.5 ps   787.2 ps
-nd_sqarb   2.2 ps     -55.5 ps   ``mask_q`` to ``cand_index_q``, the candidate
-                                 search, a chain of about 40 gates of low fanout
+nd_sqarb   7.1 ps     -36.6 ps   ``mask_q`` to ``cand_above_q``, the candidate
+                                 search, about 30 gates ending in the choice
+                                 between the two searches, a net of fanout 96
+                                 to 118
 nd_sqfetch 27.7 ps    161.0 ps
 nd_qctx    22.6 ps    -76.4 ps   ``sqfetch_ctx_rd_qid`` to
                                  ``u_sq_fhead.rd_data_q``, the read index from
@@ -650,6 +658,12 @@ nd_qctx    22.6 ps    -76.4 ps   ``sqfetch_ctx_rd_qid`` to
                                  fanout 15 to 33
 nd_regs    61.7 ps    148.8 ps
 ========== ========== ========== ================================================
+
+The candidate search of nd_sqarb stays in one cycle. Split over two, it would
+add a cycle to the idle doorbell latency, which is at its target of 10 cycles
+(``make top-latency``). With the two-level search the netlist misses by
+36.6 ps (``make synth-sqarb``), and most of that is in the final choice
+between the two searches, a net that is not yet buffered.
 
 Unit interfaces
 ---------------
