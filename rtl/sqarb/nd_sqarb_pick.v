@@ -47,11 +47,20 @@ module nd_sqarb_pick (
       upper_grp[j] = |upper_req[j*SPAN+:SPAN];
       any_grp[j]   = |any_req[j*SPAN+:SPAN];
     end
-    upper_grp_prefix = upper_grp << 1;
-    any_grp_prefix   = any_grp << 1;
+
+    // Shift by indexing from the top down, which also holds for one group,
+    // where a shift of the one-bit vector would not compile cleanly.
+    upper_grp_prefix = {GROUPS{1'b0}};
+    any_grp_prefix   = {GROUPS{1'b0}};
+    for (j = GROUPS - 1; j > 0; j = j - 1) begin
+      upper_grp_prefix[j] = upper_grp[j-1];
+      any_grp_prefix[j]   = any_grp[j-1];
+    end
     for (level = 0; level < GRP_LEVELS; level = level + 1) begin
-      upper_grp_prefix = upper_grp_prefix | (upper_grp_prefix << (1 << level));
-      any_grp_prefix   = any_grp_prefix | (any_grp_prefix << (1 << level));
+      for (j = GROUPS - 1; j >= (1 << level); j = j - 1) begin
+        upper_grp_prefix[j] = upper_grp_prefix[j] | upper_grp_prefix[j-(1<<level)];
+        any_grp_prefix[j]   = any_grp_prefix[j] | any_grp_prefix[j-(1<<level)];
+      end
     end
   end
 
@@ -115,11 +124,11 @@ module nd_sqarb_pick (
   end
 
   // bits above the winner
-  reg [PAD_W-1:0] upper_prefix;
-  reg [PAD_W-1:0] any_prefix;
+  reg [WIDTH-1:0] upper_prefix;
+  reg [WIDTH-1:0] any_prefix;
 
   always @(*) begin
-    for (b = 0; b < PAD_W; b = b + 1) begin
+    for (b = 0; b < WIDTH; b = b + 1) begin
       upper_prefix[b] = upper_grp_prefix[b/SPAN] | upper_local[b];
       any_prefix[b]   = any_grp_prefix[b/SPAN] | any_local[b];
     end
@@ -130,7 +139,7 @@ module nd_sqarb_pick (
   wire [FULL_W-1:0] any_full = {any_grp_index, any_low_index};
 
   assign found = |any_grp;
-  assign above = upper_found ? upper_prefix[WIDTH-1:0] : any_prefix[WIDTH-1:0];
+  assign above = upper_found ? upper_prefix : any_prefix;
   assign index = upper_found ? upper_full[IDX_W-1:0] : any_full[IDX_W-1:0];
 
 endmodule
