@@ -647,10 +647,9 @@ them:
 Unit       Estimate   Netlist    Worst netlist path
 ========== ========== ========== ================================================
 nd_ctl     782.5 ps   787.2 ps
-nd_sqarb   7.1 ps     -36.6 ps   ``mask_q`` to ``cand_above_q``, the candidate
+nd_sqarb   3.0 ps     -17.4 ps   ``mask_q`` to ``cand_above_q``, the candidate
                                  search, about 30 gates ending in the choice
-                                 between the two searches, a net of fanout 96
-                                 to 118
+                                 between the two searches, a net of fanout 61
 nd_sqfetch 27.7 ps    161.0 ps
 nd_qctx    22.6 ps    -76.4 ps   ``sqfetch_ctx_rd_qid`` to
                                  ``u_sq_fhead.rd_data_q``, the read index from
@@ -662,7 +661,7 @@ nd_regs    61.7 ps    148.8 ps
 The candidate search of nd_sqarb stays in one cycle. Split over two, it would
 add a cycle to the idle doorbell latency, which is at its target of 10 cycles
 (``make top-latency``). With the two-level search the netlist misses by
-36.6 ps (``make synth-sqarb``), and most of that is in the final choice
+17.4 ps (``make synth-sqarb``), and most of that is in the final choice
 between the two searches, a net that is not yet buffered.
 
 Unit interfaces
