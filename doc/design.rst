@@ -50,11 +50,19 @@ nd_regs serves both AXI4-Lite slaves, whose maps are in :doc:`regmap`. On each
 slave AW and W have a holding register of their own, so both are ready outside
 reset whatever the other channel does. On BAR0 a write fires as soon as both
 halves are present and the B register is free, so the host can ring a doorbell
-every cycle as long as it takes the B responses. On the firmware slave a write
-fires only from the holding registers, once both are full and the B register
-is empty, which takes a cycle more and gives at most one write every two
-cycles. That keeps the firmware ports away from the registers behind the
-decode. Reads run one at a time.
+every cycle as long as it takes the B responses.
+
+The firmware slave keeps its write ports away from the registers behind the
+decode. A write fires only from registered state, so AW and W each get a
+two-entry skid: the head entry feeds the decode and the second entry catches
+the write that arrives while the head waits. The ready outputs are high while
+the second entry is empty. The B channel counts up to two responses and a
+write fires while fewer than two are held, without looking at BREADY. A write
+accepted in one cycle therefore fires in the next, and back-to-back writes go
+at one per cycle as long as the master takes the B responses (32 writes take
+35 cycles, measured by ``make top-fw_write_rate``). A write stalled behind a
+completion post, a busy transfer start or the buffer port fills the second
+entry and then drops the ready outputs. Reads run one at a time.
 
 A doorbell passes two stages in ``nd_regs_db``.
 
@@ -162,9 +170,15 @@ search.
 
 The round-robin pick (``nd_sqarb_pick``) takes the pointer as a mask of the
 queues at or above it and returns, besides the winner, the mask of the queues
-above the winner. Both come from one prefix OR of the requests, which is log
-deep, where an incremented index and a compare per queue would come first.
-The winner's one-hot is the edge of its mask. After a grant the group's
+above the winner, where an incremented index and a compare per queue would
+come first. The search runs in two levels. The queues form groups of eight
+(17 groups for 129 queues), and a prefix OR over the group terms finds the
+first group with a request, which gives the upper index bits. Inside every
+group a three-level prefix OR finds the first request at the same time, and
+the winning group selects its lower index bits. The mask above the winner is
+the group prefix ORed with the prefix inside the group. For example, with
+requests at queues 13 and 40 and the pointer at 20, group 5 wins and the
+index is 5 x 8 + 0. The winner's one-hot is the edge of its mask. After a grant the group's
 pointer becomes the winner's mask, and the next pick of that group starts
 from it.
 
@@ -757,7 +771,7 @@ stops and the grant ready. nd_sqfetch registers the context answer before it
 sizes a burst. nd_qctx registers creation requests, and makes the doorbell
 value compares on its own registered answer, so the doorbell path in nd_regs
 from the lookup answer to the commit is one gate deep. nd_regs registers
-events on arrival and acts on firmware writes from the holding registers.
+events on arrival and acts on firmware writes from the head of its skids.
 
 Each of the five meets 480 MHz alone by the estimate of synthesis, measured by
 ``make synth-ctl``, ``synth-sqarb``, ``synth-sqfetch``, ``synth-qctx`` and
@@ -768,15 +782,22 @@ them:
 Unit       Estimate   Netlist    Worst netlist path
 ========== ========== ========== ================================================
 nd_ctl     782.5 ps   787.2 ps
-nd_sqarb   2.2 ps     -55.5 ps   ``mask_q`` to ``cand_index_q``, the candidate
-                                 search, a chain of about 40 gates of low fanout
+nd_sqarb   3.0 ps     -17.4 ps   ``mask_q`` to ``cand_above_q``, the candidate
+                                 search, about 30 gates ending in the choice
+                                 between the two searches, a net of fanout 61
 nd_sqfetch 27.7 ps    161.0 ps
 nd_qctx    22.6 ps    -76.4 ps   ``sqfetch_ctx_rd_qid`` to
                                  ``u_sq_fhead.rd_data_q``, the read index from
                                  the port decoded into 129 entries, on nets of
                                  fanout 15 to 33
-nd_regs    9.7 ps     30.9 ps
+nd_regs    61.7 ps    148.8 ps
 ========== ========== ========== ================================================
+
+The candidate search of nd_sqarb stays in one cycle. Split over two, it would
+add a cycle to the idle doorbell latency, which is at its target of 10 cycles
+(``make top-latency``). With the two-level search the netlist misses by
+17.4 ps (``make synth-sqarb``), and most of that is in the final choice
+between the two searches, a net that is not yet buffered.
 
 Unit interfaces
 ---------------

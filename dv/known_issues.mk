@@ -20,7 +20,3 @@ KNOWN_FAIL += qdel_recreate
 # at NUM_RD = 4, Writes waiting for nd_rdma hold the Reads behind them from
 # the back end and only 872 of 1,024 tags fill
 KNOWN_FAIL += cc_disable_mixed
-
-# the firmware slave takes one write per two cycles, the register map says
-# one per cycle
-KNOWN_FAIL += fw_write_rate
