@@ -752,8 +752,9 @@ last data B to CQE AW    the J0 event register of nd_tags (nd_wdma presents
                          the finish in the cycle of the response), the record
                          register of nd_tags, C0 to C3 of nd_cq (four), the
                          write multiplexer slice
-CQE B to MSI-X AW        the vector register of nd_cq, the table answer,
-                         the message queue, the write multiplexer slice
+CQE B to MSI-X AW        the vector register of nd_cq, the event register
+                         of nd_irq, the table answer (the message queue is
+                         passed by when empty), the write multiplexer slice
 ======================== ==================================================
 
 Timing at the slow corner allows about one 32-bit add per stage. SQE and CQE

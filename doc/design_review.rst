@@ -202,10 +202,11 @@ run that covers it.
        where 36 are allowed. Filling the 4 KiB data buffer by dword writes
        takes twice as long.
      - low
-     - open: either the firmware slave fires with its B register free or
-       leaving, as it did, or the register map states one write per two
-       cycles on the firmware port.
-     - top-level ``fw_write_rate`` (a known failure)
+     - The firmware slave takes AW and W into two-entry skids and holds up
+       to two B responses, so it acts on one write per cycle from registered
+       state.
+     - top-level ``fw_write_rate`` (32 writes in 35 cycles); ``dv/unit/regs``
+       back-to-back firmware writes
    * - R22
      - The latency path table of the design notes gives the CQE response to
        MSI-X address as the vector register of nd_cq, the table answer, the
@@ -214,7 +215,7 @@ run that covers it.
        of the message queue, so the table names a register that is not on the
        path and leaves one out. The count of 4 is unchanged.
      - low
-     - open: the row lists the vector register of nd_cq, the event register
+     - The row now lists the vector register of nd_cq, the event register
        of nd_irq, the table answer and the write multiplexer slice.
      - ``make top-latency`` (4 cycles)
    * - R23
@@ -226,7 +227,7 @@ run that covers it.
        a top-level run that reaches the bound fails although the block meets
        its specification.
      - low
-     - open: the bound of the reference model follows the interface
-       specification.
+     - The bound of the reference model follows the interface
+       specification (2n + 9).
      - ``make unit-irq`` (39 cycles over 16 vectors); no top-level run
        reaches the bound (``drain_burst`` peaks at 32 of 40)
