@@ -202,11 +202,13 @@ module nd_wdma_fv (
     end
   end
 
-  // A finish comes after the walk of its tag has ended and after the B
-  // response of every write of that tag, and no write of a tag leaves
-  // between its finish and the next packet of that tag.
-  wire fin_ok = state[fin_tag] == T_ENDED && outstanding[fin_tag] == 4'd0 &&
-      !(bvalid && b_tag == fin_tag);
+  // A finish comes after the walk of its tag has ended, and no earlier than
+  // the B response of every write of that tag. nd_wdma retires the last
+  // write and presents the finish in the cycle its B arrives, so that B may
+  // be in the same cycle. No write of a tag leaves between its finish and
+  // the next packet of that tag.
+  wire [3:0] fin_b_now = bvalid && b_tag == fin_tag ? 4'd1 : 4'd0;
+  wire fin_ok = state[fin_tag] == T_ENDED && outstanding[fin_tag] == fin_b_now;
   wire aw_ok = state[aw_tag] != T_IDLE;
 
   finish_after_data :

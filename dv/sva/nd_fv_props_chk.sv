@@ -661,8 +661,12 @@ module nd_fv_wdma_chk #(
     end
   end
 
+  // The finish can come in the cycle of its last B response.
+  logic fin_b_now;
+  always_comb fin_b_now = wdma_bvalid && b_q.size() > 0 && b_q[0] == int'(wdma_fin_tag);
+
   wire fin_checked = wdma_fin_valid && !aborted[wdma_fin_tag];
-  wire fin_ok = ended[wdma_fin_tag] && outstanding[wdma_fin_tag] == 0;
+  wire fin_ok = ended[wdma_fin_tag] && outstanding[wdma_fin_tag] == int'(fin_b_now);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n || ctl_clear) begin
