@@ -10,9 +10,9 @@ mailbox_of_open_sqe bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-record_after_events: depth 16
-record_once: depth 22
-record_of_open_sqe: depth 16
+record_after_events: depth 17
+record_once: depth 23
+record_of_open_sqe: depth 17
 dispatch_of_open_sqe: depth 17
 mailbox_of_open_sqe: depth 17
 
