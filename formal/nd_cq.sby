@@ -9,14 +9,14 @@ posted_within_bound bmc
 
 [options]
 prove_kind: mode prove
-prove_kind: depth 3
+prove_kind: depth 4
 bmc: mode bmc
-cqe_of_queued_record: depth 17
-cqe_fields: depth 17
-cqe_in_arrival_order: depth 18
-free_after_response: depth 17
-replay_of_parked: depth 18
-posted_within_bound: depth 32
+cqe_of_queued_record: depth 18
+cqe_fields: depth 18
+cqe_in_arrival_order: depth 19
+free_after_response: depth 18
+replay_of_parked: depth 19
+posted_within_bound: depth 33
 
 [engines]
 prove_kind: smtbmc yices

@@ -36,12 +36,12 @@ module nd_cq_fv #(
   localparam logic [1:0] T_WRITTEN = 2'd2;
   localparam logic [1:0] T_ACKED = 2'd3;
 
-  // reset, then one cycle of queue setup
+  // reset, then queue setup, which nd_qctx applies a cycle later
   logic [1:0] boot = 2'd0;
-  always_ff @(posedge clk) if (boot != 2'd2) boot <= boot + 2'd1;
+  always_ff @(posedge clk) if (boot != 2'd3) boot <= boot + 2'd1;
   wire rst_n = boot != 2'd0;
   wire setup = boot == 2'd1;
-  wire running = boot == 2'd2;
+  wire running = boot == 2'd3;
 
   // Both CQ bases are fixed at reset, with bit 12 telling them apart.
   logic [51:0] page[2];
@@ -193,10 +193,9 @@ module nd_cq_fv #(
       .regs_db_lk_valid      (1'b0),
       .regs_db_lk_cq         (1'b0),
       .regs_db_lk_qid        (8'd0),
+      .regs_db_lk_value      (16'd0),
       .qctx_db_exists        (),
-      .qctx_db_size          (),
-      .qctx_db_cq_head       (),
-      .qctx_db_cq_tail       (),
+      .qctx_db_value_ok      (),
       .regs_db_sq_wr         (1'b0),
       .regs_db_cq_wr         (regs_db_cq_wr),
       .regs_db_wr_qid        (regs_db_wr_qid),
@@ -473,9 +472,6 @@ module nd_cq_fv #(
     end
   end
 
-  wire inv_boot_ok = boot != 2'd3;
-  inv_boot :
-  assert property (@(posedge clk) inv_boot_ok);
   wire inv_pages_ok = !running || page[0][0] == 1'b0 && page[1][0] == 1'b1;
   inv_pages :
   assert property (@(posedge clk) inv_pages_ok);
@@ -497,6 +493,8 @@ module nd_cq_fv #(
   // These name registers inside nd_cq and nd_qctx (pipeline stages C1 to C3,
   // the W queue, the pointer flops and the static context). They must follow
   // any change to those units.
+  wire skid_valid = u_cq.cq_skid_valid;
+  wire [7:0] skid_cqid = u_cq.cq_skid_rec[TAG_W+8+:8];
   wire c0_valid = u_cq.cq_valid_c0;
   wire c1_valid = u_cq.cq_valid_c1;
   wire c1_first = u_cq.cq_first_c1;
@@ -538,8 +536,12 @@ module nd_cq_fv #(
   wire [15:0] c2_head = u_cq.cq_head_c2;
   wire [15:0] c2_tail = u_cq.cq_tail_c2;
   wire [15:0] c2_tail_next = u_cq.cq_tail_next_c2;
+  wire c2_full_head = u_cq.cq_full_head_c2;
   wire c2_phase = u_cq.cq_phase_c2;
   wire c2_phase_next = u_cq.cq_phase_next_c2;
+  wire tail_wr_valid = u_cq.cq_tail_wr_valid;
+  wire [7:0] tail_wr_cqid = u_cq.cq_tail_wr_cqid;
+  wire [16:0] tail_wr_value = {u_cq.cq_tail_wr_phase, u_cq.cq_tail_wr_tail};
   wire [63:0] c3_addr = u_cq.cq_addr_c3;
   wire c3_phase = u_cq.cq_cqe_c3[112];
   wire [51:0] adm_base = u_qctx.adm_cq_base_q;
@@ -559,16 +561,26 @@ module nd_cq_fv #(
   assign ring_next[0] = c3_busy0 ? ring_succ(phase[0], tail[0]) : ring_ptr(phase[0], tail[0]);
   assign ring_next[1] = c3_busy1 ? ring_succ(phase[1], tail[1]) : ring_ptr(phase[1], tail[1]);
 
+  // tail as nd_qctx will hold it once the registered tail write lands
+  wire tail_wr_q = tail_wr_cqid[0];
+  wire [16:0] tail_cur[2];
+  assign tail_cur[0] = tail_wr_valid && !tail_wr_q ? tail_wr_value : ptr_tail[0];
+  assign tail_cur[1] = tail_wr_valid && tail_wr_q ? tail_wr_value : ptr_tail[1];
+
   wire inv_static_ok = !running || (adm_base == page[0] && adm_size == 16'd3 &&
       cq_ram_entry[76:25] == page[1] && cq_ram_entry[24:9] == 16'd3);
   inv_static :
   assert property (@(posedge clk) inv_static_ok);
   wire inv_ptrs_ok = !running || (ptr_head[0] == {14'd0, head[0]} &&
-      ptr_head[1] == {14'd0, head[1]} && ptr_tail[0] == ring_next[0] &&
-      ptr_tail[1] == ring_next[1]);
+      ptr_head[1] == {14'd0, head[1]} && tail_cur[0] == ring_next[0] &&
+      tail_cur[1] == ring_next[1]);
   inv_ptrs :
   assert property (@(posedge clk) inv_ptrs_ok);
-  wire inv_cqid_ok = !running || ((!c0_valid || c0_cqid[7:1] == '0) &&
+  wire inv_tail_wr_ok = !(running && tail_wr_valid) || (tail_wr_cqid[7:1] == '0 && c3_valid &&
+      c3_q == tail_wr_q && ptr_tail[tail_wr_q] == ring_ptr(phase[tail_wr_q], tail[tail_wr_q]));
+  inv_tail_wr :
+  assert property (@(posedge clk) inv_tail_wr_ok);
+  wire inv_cqid_ok = !running || ((!skid_valid || skid_cqid[7:1] == '0) && (!c0_valid || c0_cqid[7:1] == '0) &&
       (!c1_valid || c1_cqid[7:1] == '0) && (!c2_valid || c2_cqid[7:1] == '0) &&
       (!c3_valid || c3_cqid[7:1] == '0) && (!c1_first || c1_valid));
   inv_cqid :
@@ -580,11 +592,12 @@ module nd_cq_fv #(
   assert property (@(posedge clk) inv_c1_first_ok);
   wire inv_c1_ok = !(running && c1_valid && !c1_first) ||
       (c1_base == {page[c1_q], 12'h000} && c1_size == 16'd3 && c1_head == ptr_head[c1_q] &&
-      {c1_phase, c1_tail} == ptr_tail[c1_q]);
+      {c1_phase, c1_tail} == tail_cur[c1_q]);
   inv_c1 :
   assert property (@(posedge clk) inv_c1_ok);
   wire inv_c2_ok = !(running && c2_valid) || (c2_base == {page[c2_q], 12'h000} &&
-      c2_head == ptr_head[c2_q] && {c2_phase, c2_tail} == ptr_tail[c2_q] &&
+      c2_head == ptr_head[c2_q] && {c2_phase, c2_tail} == tail_cur[c2_q] &&
+      c2_full_head == (c2_tail_next == c2_head) &&
       {c2_phase_next, c2_tail_next} == ring_succ(
       c2_phase, c2_tail[1:0]
   ));
