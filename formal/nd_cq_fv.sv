@@ -5,7 +5,8 @@ module nd_cq_fv #(
     parameter int FAIR = 0,
     parameter int WAIT_MAX = 0,
     parameter int HOST_WAIT = 4,
-    parameter int BOUND = 20
+    parameter int BOUND = 20,
+    parameter int STEP = 0
 ) (
     input logic clk,
     input logic any_alloc,
@@ -434,9 +435,10 @@ module nd_cq_fv #(
 
       // Cycles that a record has waited while its CQ had a free slot. A full
       // CQ starts the count again, so the bound runs from the later of the
-      // offer and the host making room.
+      // offer and the host making room. With STEP set, a CQE address of its
+      // CQ also starts it again, which makes BOUND a limit per record ahead.
       for (int t = 0; t < NUM_TAGS; t++) begin
-        if (!ring_room[rec_cqid[t]]) age[t] <= '0;
+        if (!ring_room[rec_cqid[t]] || (STEP != 0 && aw_fire && aw_q == rec_cqid[t])) age[t] <= '0;
         else if (state[t] == T_QUEUED && !(start_fresh && any_tag == t) && age[t] != BOUND)
           age[t] <= age[t] + 1'b1;
       end
