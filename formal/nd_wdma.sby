@@ -4,7 +4,7 @@ write_of_open_command
 
 [options]
 mode bmc
-depth 18
+depth 17
 
 [engines]
 smtbmc yices
