@@ -579,7 +579,9 @@ module nd_cq_fv #(
   inv_ptrs :
   assert property (@(posedge clk) inv_ptrs_ok);
   wire inv_tail_wr_ok = !(running && tail_wr_valid) || (tail_wr_cqid[7:1] == '0 && c3_valid &&
-      c3_q == tail_wr_q && ptr_tail[tail_wr_q] == ring_ptr(phase[tail_wr_q], tail[tail_wr_q]));
+      c3_q == tail_wr_q && ptr_tail[tail_wr_q] == ring_ptr(
+      phase[tail_wr_q], tail[tail_wr_q]
+  ));
   inv_tail_wr :
   assert property (@(posedge clk) inv_tail_wr_ok);
   wire inv_cqid_ok = !running || ((!skid_valid || skid_cqid[7:1] == '0) && (!c0_valid || c0_cqid[7:1] == '0) &&
