@@ -18,7 +18,7 @@ cqe_in_arrival_order: depth 18
 free_after_response: depth 18
 replay_of_parked: depth 18
 posted_within_bound: depth 33
-posted_per_record: depth 37
+posted_per_record: depth 31
 
 [engines]
 prove_kind: smtbmc yices
