@@ -492,9 +492,9 @@ module nd_cq_fv #(
   endgenerate
 
   // ---- RTL state: strengthening invariants for the unbounded ring proofs ----
-  // These name registers inside nd_cq and nd_qctx (pipeline stages C1 to C3,
-  // the W queue, the pointer flops and the static context). They must follow
-  // any change to those units.
+  // These name registers inside nd_cq and nd_qctx (the skid buffer, stages
+  // C0 to C3, the registered tail write, the W queue, the pointer flops and
+  // the static context). They must follow any change to those units.
   wire skid_valid = u_cq.cq_skid_valid;
   wire [7:0] skid_cqid = u_cq.cq_skid_rec[TAG_W+8+:8];
   wire c0_valid = u_cq.cq_valid_c0;
