@@ -38,6 +38,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+# Pins on every track, because nd_ctl has 777 ports on a die sized for its
+# few hundred cells, and every second track gives only 608 positions.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # repair
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 0
