@@ -312,9 +312,11 @@ $(SYNTH_ONE): synth-%:
 # formal
 #
 # Every task of every proof in formal/ runs in its own folder under
-# build/formal, from a file list built here out of the RTL lists. A task
-# passes only when SymbiYosys reports PASS, so a failed, undecided or timed-out
-# proof fails the target.
+# build/formal, from a file list built here out of the RTL lists. Each task
+# keeps its status database in its own folder, because tasks of one proof
+# that shared one database failed at random with SQLite I/O errors when they
+# ran at the same time. A task passes only when SymbiYosys reports PASS, so a
+# failed, undecided or timed-out proof fails the target.
 
 SBY ?= sby
 FORMAL := $(BUILD)/formal
@@ -335,6 +337,7 @@ formal_list = printf '%s\n' '--dir-prefix $(CURDIR)/' '-I $(CURDIR)/rtl/include'
 formal:
 	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) is not on PATH" >&2; exit 1; }
 	@mkdir -p $(FORMAL)
+	@rm -f $(FORMAL)/*.rc $(FORMAL)/*.log
 	@$(foreach p,$(FORMAL_PROOFS),$(call formal_list,$(p)))
 	@start=$$(date +%s); \
 	for proof in $(FORMAL_PROOFS); do \
@@ -342,7 +345,7 @@ formal:
 	  for task in $$tasks; do echo "$$proof $$task"; done; \
 	done > $(FORMAL)/tasks.txt || { echo "formal: cannot list the tasks"; exit 1; }; \
 	xargs -P $(JOBS) -L 1 sh -c 'cd formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f \
-	  --prefix ../$(FORMAL)/$$0 $$0.sby $$1 > ../$(FORMAL)/$$0_$$1.log 2>&1; \
+	  -d ../$(FORMAL)/$$0_$$1 $$0.sby $$1 > ../$(FORMAL)/$$0_$$1.log 2>&1; \
 	  echo $$? > ../$(FORMAL)/$$0_$$1.rc' < $(FORMAL)/tasks.txt; \
 	passed=0; failed=0; \
 	while read -r proof task; do \

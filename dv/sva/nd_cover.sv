@@ -265,11 +265,11 @@ endmodule
 bind nd_sqfetch nd_sqfetch_cover u_nd_sqfetch_cover (
     .clk   (clk),
     .rst_n (rst_n),
-    .sized (f1_valid_q && qctx_sf_valid),
-    .size  (qctx_sf_size),
-    .tail  (qctx_sf_tail),
-    .fhead (qctx_sf_fhead),
-    .fetch (f1_fetch),
+    .sized (sz_valid_q && sz_ctx_valid_q),
+    .size  (sz_size_q),
+    .tail  (sz_tail_q),
+    .fhead (sz_fhead_q),
+    .fetch (sz_fetch),
     .rvalid(sqfetch_rvalid),
     .rresp (rd_rresp)
 );
