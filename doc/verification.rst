@@ -197,150 +197,73 @@ does not build fails it too. A survivor gets a new test, or is proved
 equivalent with eqy or mcy, and at most two are waived, each with its reason
 in the status column.
 
+Formal
+------
+
+The SymbiYosys proofs, their harnesses, depths and planted faults are
+described in formal/README.rst. ``make formal`` runs every task and fails on
+any task that does not end in PASS.
+
 Results
 -------
 
 Coverage
 ~~~~~~~~
 
-The figures below were measured with the rules of ``make coverage`` (its
-builds, its runs and the report it calls), run in parts at ``JOBS=2`` to
-``JOBS=4`` on 8 cores that other jobs kept at a load of 17 to 77. The target
-has not yet been run as a whole, and none of its wall times on a quiet
-machine is known. Most unit builds of this measurement were compiled at
-``-O0``, the setting before the present one. At ``-O0`` the three runs of
-``ptrwalk`` with NUM_TAGS = 1024 passed the 900-second limit on the loaded
-machine, and at ``-O1`` they took 113 to 155 seconds each. The 143 unit runs
-took about 9 minutes at ``JOBS=4`` once built, and a unit build took 11 seconds to 13
-minutes.
-
-No top-level run is in these figures. The default top-level build did not
-finish: after 55 minutes of wall time (7.8 CPU minutes) gcc was still
-compiling the one file that holds the testbench's test process, at ``-O0``. With only the
-``smoke`` test in the dispatch task of ``dv/top/nd_tests.svh`` the largest
-generated file falls from 31 MB to 4.5 MB and the whole build from 58 MB to
-25 MB of C++, so the size comes from every test being inlined into the one
-process. That reduced build finished in 16.5 minutes at ``-O0``, and
-``smoke`` ran in it to ``TEST PASSED`` from random start values, in 5.7 CPU
-seconds for 1,886 cycles. The top-level runs do complete in Verilator once
-built, and it is the build that does not. The tables therefore hold unit runs
-alone, and the runs left out are listed under them.
+``make coverage JOBS=6`` took 340 seconds for 143 unit runs in 52 builds on
+an 8-core machine that was also running layout jobs. Every unit run passed.
+The top-level runs are left out: the report lists each one with the reason,
+which is that the top-level testbench becomes one C++ function of about
+469,000 lines that gcc did not compile within the time of a CI run. With
+only ``smoke`` in its dispatch task the same build finished in 16.5 minutes
+at ``-O0``, and ``smoke`` passed in it, so the top-level runs themselves do
+complete in Verilator. ``COV_TOP=1`` puts them back in for a run outside CI.
 
 ========== ============ ======= ============ ========
 Unit       Lines        Lines % Branches     Branch %
 ========== ============ ======= ============ ========
 common     176 of 176   100.0   100 of 100   100.0
-nd_cq      248 of 248   100.0   104 of 104   100.0
-nd_ctl     100 of 100   100.0   34 of 34     100.0
-nd_irq     105 of 105   100.0   39 of 40     97.5
-nd_ptrwalk 400 of 405   98.8    157 of 158   99.4
-nd_qctx    108 of 108   100.0   70 of 70     100.0
-nd_rdma    312 of 312   100.0   116 of 118   98.3
-nd_regs    470 of 470   100.0   142 of 142   100.0
-nd_sqarb   142 of 142   100.0   50 of 50     100.0
-nd_sqfetch 206 of 206   100.0   70 of 70     100.0
-nd_tags    260 of 262   99.2    82 of 82     100.0
-nd_wdma    204 of 206   99.0    112 of 114   98.2
-Total      2731 of 2740 99.7    1076 of 1082 99.4
+nd_cq      305 of 305   100.0   138 of 138   100.0
+nd_ctl     91 of 91     100.0   30 of 30     100.0
+nd_irq     127 of 127   100.0   47 of 48     97.9
+nd_ptrwalk 453 of 464   97.6    194 of 198   98.0
+nd_qctx    126 of 126   100.0   76 of 76     100.0
+nd_rdma    311 of 311   100.0   116 of 118   98.3
+nd_regs    488 of 488   100.0   142 of 142   100.0
+nd_sqarb   212 of 212   100.0   62 of 62     100.0
+nd_sqfetch 222 of 222   100.0   72 of 72     100.0
+nd_tags    346 of 348   99.4    90 of 90     100.0
+nd_wdma    196 of 198   99.0    110 of 112   98.2
+Total      3053 of 3068 99.5    1177 of 1186 99.2
 ========== ============ ======= ============ ========
 
 Verilator counts lines only in procedural blocks, so continuous assignments
 appear only through the branches of their conditional operators, and nd_top
 itself (instances and wiring) has no points. The exclusions are the constant
-functions of the RAM wrappers, which run only at elaboration.
+functions of the RAM wrappers, which run only at elaboration, and the cover
+point ``c_tags_clear_in_use``, because nd_ctl raises ``ctl_clear`` only after
+every tag is free.
 
-All 143 unit runs passed. 38 of the 39 cover points were hit, each in the
-unit runs.
-
-============================== ====== =======
-Cover point                      Hits State
-============================== ====== =======
-c_cq_wrap_phase                  2347 hit
-c_cq_park                        8926 hit
-c_cq_replay_post                 7209 hit
-c_cq_park_head_doorbell           349 hit
-c_sqarb_burst_8                 13331 hit
-c_sqarb_burst_1                100247 hit
-c_sqarb_urgent_grant            53921 hit
-c_wdma_slverr                     208 hit
-c_tags_abort_all                   18 hit
-c_tags_clear_in_use                 0 not hit
-c_tags_abort_command            29626 hit
-c_rdma_slverr                    2957 hit
-c_walk_bucket_read              10582 hit
-c_walk_bucket_write             41516 hit
-c_walk_data_xfer_err             1431 hit
-c_walk_sgl_num_desc              2195 hit
-c_walk_sgl_data_len                92 hit
-c_walk_sgl_type                  3623 hit
-c_walk_prp_offset                4059 hit
-c_irq_pending_unmask                5 hit
-c_walk_prp_chain                 1148 hit
-c_walk_sgl_chain               458816 hit
-c_sqfetch_wrap_split             1083 hit
-c_sqfetch_burst_cap               659 hit
-c_sqfetch_slverr                  124 hit
-c_sqarb_pool_empty_reserves      8230 hit
-c_tags_abort_on_entry             892 hit
-c_tags_abort_data_moving           21 hit
-c_tags_abort_backend_only           4 hit
-c_tags_abort_firmware_held        103 hit
-c_tags_abort_firmware_transfer      6 hit
-c_tags_abort_completing             4 hit
-c_walk_list_slverr                194 hit
-c_cq_slverr                        41 hit
-c_irq_coal_threshold            15232 hit
-c_irq_coal_timer                   96 hit
-c_irq_slverr                      316 hit
-c_regs_event_overflow               9 hit
-c_ctl_shutdown_fw_tag             744 hit
-============================== ====== =======
-
-The runs left out are every top-level run: the 38 runs of the default build,
-because its build did not finish, and the 8 runs of the minimum build
-(``smoke``, ``random`` and ``random_init`` with three seeds each, ``cq_shared``),
-which ``make coverage`` never takes. ``c_tags_clear_in_use`` (controller reset
-clearing the table while a tag is in use) is not hit. No unit test drives
-``ctl_clear`` with tags in use, and it is not excluded, because it has not
-been shown to be unreachable. With these runs in, the target failed only on
-that point: lines, branches, every unit and every exclusion passed.
+In that run 37 of the 38 cover points that are not excluded were hit.
+``c_tags_abort_completing`` (an abort mark that finds a command with every
+event joined and its CQE still to be written) was not, because the extra
+join stage of nd_tags moved the window of the abort scan. Seed 7 of the
+nd_tags unit test hits it once at NUM_TAGS = 64, so that seed was added to
+the test's seeds. It is a thin hit, by one seed.
 
 Mutants
 ~~~~~~~
 
-``make mutants JOBS=2 MUTANT_FLAGS=--record`` ran all 30 rows of all eleven
-units in 367 seconds of wall time on the loaded machine. Every baseline
-passed. 29 rows were killed, each by the run and check now in the
-``caught_by`` column of ``dv/mutants/mutants.csv``, and M16 survived and is
-waived. No row timed out, failed to build, was gone or moved.
+``make mutants`` ran all 30 rows of all eleven units in the CI run and
+killed every one. No row is waived. The ``caught_by`` column of
+``dv/mutants/mutants.csv`` holds the run and check that caught each row in
+the last run with ``MUTANT_FLAGS=--record``, which for M33 to M35 was a run
+of those three rows alone (``scripts/mutant_run.py --record M33 M34 M35``).
 
-========== ======= ====== ======== ======
-Unit       Mutants Killed Survived Waived
-========== ======= ====== ======== ======
-nd_cq      3       3      0        0
-nd_ctl     3       2      1        1
-nd_irq     3       3      0        0
-nd_ptrwalk 2       2      0        0
-nd_qctx    3       3      0        0
-nd_rdma    3       3      0        0
-nd_regs    3       3      0        0
-nd_sqarb   3       3      0        0
-nd_sqfetch 2       2      0        0
-nd_tags    2       2      0        0
-nd_wdma    3       3      0        0
-Total      30      29     1        1
-========== ======= ====== ======== ======
-
-The lines of M19 and M30 in nd_cq were rewritten after the draw, so those two
-rows left the table, and a later draw added one control and one data row of
-nd_cq (M31 and M32), committed before their first run. M03 survived an
-earlier run until the irq test gained an exact check of the 100 µs sweep
-period. M16 is waived: the longer settle only delays the end of the drain by
-two cycles, and the specification bounds neither the drain nor the fall of
-CSTS.RDY.
-
-The table was drawn on a tree that was never committed, so the line numbers
-of several rows did not match any committed version, and M02 and M12 have
-lines of the same text in a reset branch, where the nearest match used to be
-taken. Each row now holds the line where this run planted it, outside reset
-branches, and the line above it as its context.
+Rows have left the table only with their lines. M16 (the drain settle count
+of nd_ctl) went with the exact drain state, M06 with the credit counters of
+nd_sqarb, and M07 when the doorbell checks of nd_qctx moved to the
+registered queue ID. The draws that replaced them kept each unit's share and
+the balance of control and data rows: M33 (nd_ctl, data), M34 (nd_sqarb,
+data) and M35 (nd_qctx, control). Earlier, the lines of M19 and M30 in nd_cq
+were rewritten, and M31 and M32 replaced them.
