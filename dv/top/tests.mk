@@ -145,6 +145,10 @@ prp_list_lengths_PARAMS := - $(MIN_BUILD)
 TOP_TESTS += random_known
 random_known_SEEDS := 1 2
 
+# the random mix under weighted round robin, each SQ in a random class
+TOP_TESTS += random_wrr
+random_wrr_SEEDS := 1 2 3
+
 # the random mix with firmware writing the abort command ID while BUSY is set
 TOP_TESTS += random_abort_race
 random_abort_race_SEEDS := 2
