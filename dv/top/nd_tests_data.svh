@@ -590,8 +590,8 @@ endtask
 // open Reads interleaved at random.
 //   +RANDOM_WRR   weighted round robin with a random class per SQ
 //   +SGL_KNOWN    the SGL shapes of the known issues too (random_known)
-//   +RANDOM_COAL  interrupt coalescing, which the reference model does not
-//                 predict yet, so the run fails
+//   +RANDOM_COAL  interrupt coalescing, which the random mix does not
+//                 program yet, so the run fails
 task automatic random_run(bit known = 0, bit wrr = 0, bit abort_race = 0);
   int unsigned count = 40;
   bit [1:0] classes[4] = '{QPRIO_URGENT, QPRIO_HIGH, QPRIO_MEDIUM, QPRIO_LOW};
@@ -599,7 +599,7 @@ task automatic random_run(bit known = 0, bit wrr = 0, bit abort_race = 0);
   draw_known = known || $test$plusargs("SGL_KNOWN");
   max_cycles = 3000000;
   if ($test$plusargs("RANDOM_COAL"))
-    fail("random: coalescing asked for, but the reference model has no coalescing timers");
+    fail("random: coalescing asked for, but the random mix does not program it yet");
   boot();
   if (wrr) begin
     host.bar_write(BAR_CC, 0);
