@@ -435,7 +435,11 @@ Offset         Name             Access Reset Content
 ============== ================ ====== ===== ==============================================
 
 With bit 16 clear every command of the SQ is aborted. Aborted commands end
-with status 07h. A request written while BUSY is set is ignored.
+with status 07h. A request written while BUSY is set is ignored. The write of
+FW_ABORT_REQ copies FW_ABORT_CID into the request, so the pending request
+keeps that command ID until nd_tags takes it. FW_ABORT_CID can be written
+while BUSY is set. It then reads back the new value, which the next request
+takes.
 
 Configuration
 ~~~~~~~~~~~~~

@@ -221,6 +221,7 @@ module nd_regs_fw_file (
   reg [QID_W-1:0] fw_qdel_done_qid_q;
   reg fw_rdy_q;
   reg [15:0] fw_abort_cid_q;
+  reg [15:0] fw_abort_req_cid_q;
   reg fw_abort_valid_q;
   reg fw_abort_by_cid_q;
   reg [QID_W-1:0] fw_abort_sqid_q;
@@ -294,6 +295,7 @@ module nd_regs_fw_file (
       fw_qdel_done_qid_q <= {QID_W{1'b0}};
       fw_rdy_q <= 1'b0;
       fw_abort_cid_q <= 16'd0;
+      fw_abort_req_cid_q <= 16'd0;
       fw_abort_valid_q <= 1'b0;
       fw_abort_by_cid_q <= 1'b0;
       fw_abort_sqid_q <= {QID_W{1'b0}};
@@ -374,11 +376,13 @@ module nd_regs_fw_file (
         fw_qdel_done_qid_q <= ctl_qdel_done_qid;
       end
 
-      // abort handshake
+      // Abort handshake. The request takes its own copy of FW_ABORT_CID, so
+      // a CID written while BUSY is set waits for the next request.
       if (fw_abort_req) begin
-        fw_abort_valid_q  <= 1'b1;
-        fw_abort_sqid_q   <= fw_wr_data[FW_ABORT_SQID_LSB+:QID_W];
-        fw_abort_by_cid_q <= fw_wr_data[FW_ABORT_BY_CID_BIT];
+        fw_abort_valid_q   <= 1'b1;
+        fw_abort_sqid_q    <= fw_wr_data[FW_ABORT_SQID_LSB+:QID_W];
+        fw_abort_by_cid_q  <= fw_wr_data[FW_ABORT_BY_CID_BIT];
+        fw_abort_req_cid_q <= fw_abort_cid_q;
       end else if (regs_abort_ready) begin
         fw_abort_valid_q <= 1'b0;
       end
@@ -565,7 +569,7 @@ module nd_regs_fw_file (
   assign regs_abort_valid = fw_abort_valid_q;
   assign regs_abort_by_cid = fw_abort_by_cid_q;
   assign regs_abort_sqid = fw_abort_sqid_q;
-  assign regs_abort_cid = fw_abort_cid_q;
+  assign regs_abort_cid = fw_abort_req_cid_q;
   assign regs_post_valid = fw_post_valid_q;
   assign regs_post_tag = fw_post_tag_q;
   assign regs_post_dw0 = fw_post_dw0_q;

@@ -770,6 +770,25 @@ module tb;
     check(
         regs_abort_valid && regs_abort_by_cid && regs_abort_sqid == 4 && regs_abort_cid == 16'hBEEF,
         "abort request");
+
+    // a new CID and request while BUSY leave the pending request alone
+    fw.write_wait(FW_ABORT_CID, 32'h0000_1234);
+    fw.write_wait(FW_ABORT_REQ, 32'h0000_0007);
+    fw_expect(FW_ABORT_CID, 32'h0000_1234);
+    check(
+        regs_abort_valid && regs_abort_by_cid && regs_abort_sqid == 4 && regs_abort_cid == 16'hBEEF,
+        "abort request changed while busy");
+    @(negedge clk);
+    regs_abort_ready = 1'b1;
+    @(negedge clk);
+    regs_abort_ready = 1'b0;
+    fw_expect(FW_ABORT_STATUS, 32'h0);
+
+    // the next request takes the CID written while BUSY
+    fw.write_wait(FW_ABORT_REQ, 32'h0001_0005);
+    check(
+        regs_abort_valid && regs_abort_by_cid && regs_abort_sqid == 5 && regs_abort_cid == 16'h1234,
+        "abort request after busy");
     @(negedge clk);
     regs_abort_ready = 1'b1;
     @(negedge clk);
@@ -782,6 +801,9 @@ module tb;
     fw.write(FW_POST_DW1, 32'h0000_F00D);
     fw.write(FW_POST_STATUS, 32'h0000_4002);
     fw.write(FW_POST_TAG, 32'd18);
+    // The four writes ahead of the held one finish at the master's random
+    // BREADY rate, so we wait for them before looking for the held one.
+    for (int i = 0; i < 200 && fw.b_count < fw.wr_list.size() - 1; i++) @(posedge clk);
     wait_cycles(12);
     check(
         regs_post_valid && regs_post_tag == 17 && regs_post_dw0 == 32'hCAFE_0000 &&
