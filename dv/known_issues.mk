@@ -5,10 +5,6 @@
 # consumes in about one host read, so it waits on list lines
 KNOWN_FAIL += tput_wr128k_sgl
 
-# nd_regs changes a pending abort request when FW_ABORT_CID is written
-# while BUSY is set
-KNOWN_FAIL += random_abort_race
-
 # weighted round robin with AB = 0 gives the high, medium and low classes
 # 3:2:2 instead of 8:4:2
 KNOWN_FAIL += wrr_shares_single
