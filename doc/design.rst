@@ -154,9 +154,27 @@ high, medium and low, checks the credits of the winner's class and registers
 the grant. ``ctl_stop_all`` holds back every grant and ``ctl_stop_io`` every
 grant but admin. The stops and ``sqarb_gnt_ready`` arrive late in the cycle,
 so the pick is formed without them and they only decide whether the grant
-register, the candidates, the pointers and the credit counters take it. The weights are 0's based, so a class takes weight + 1 grants
-before it passes the turn. The burst granted is 2^AB SQEs (8 for AB = 3 or
+register, the candidates, the pointers and the credit counters take it. The burst granted is 2^AB SQEs (8 for AB = 3 or
 more), cut to the tags the class may take.
+
+The weighted round robin runs in rounds. At the start of a round each of the
+high, medium and low classes gets weight + 1 grants (the weights are 0's
+based), and every grant spends one of its class. The turn stays with the
+class of the last grant while it has a candidate and a grant left, and then
+passes in the order high, medium, low. A class whose SQs all have a fetch in
+flight has no candidate for a few cycles, but it keeps its grants, and the
+other classes go ahead on their own. A new round starts when no class that
+has work (masked SQs included) has a grant left. So with AB = 0, HPW = 7,
+MPW = 3 and LPW = 1 every round gives 8, 4 and 2 grants, and the shares are
+8/14, 4/14 and 2/14 however few SQs a class has. The price is that the arbiter
+waits at the end of a round while the one class with grants left has all its
+SQs in flight. With two SQs per class and one SQE per grant that leaves about
+one grant in two cycles (``make unit-sqarb``).
+
+The weights count grants, where the Arbitration feature counts commands. With
+AB = 0 the two are the same. With a larger AB a grant of a full SQ is 2^AB
+SQEs in every class, so the shares still hold, but an SQ that holds fewer
+entries than the burst takes fewer SQEs per grant (dv/known_issues.rst).
 
 A work-vector change reaches the grant register in 3 cycles: the work
 register, stage 1 and stage 2. The queue stays masked from the grant until

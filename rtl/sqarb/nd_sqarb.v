@@ -312,33 +312,43 @@ module nd_sqarb (
         {3{wrr_mode && credit_io}}
   };
 
-  // weighted round robin over high, medium and low
+  // Weighted round robin over high, medium and low. Every class holds
+  // weight + 1 credits per round and spends one per grant. A class whose
+  // queues are all masked for a fetch in flight keeps its credits, and the
+  // others go ahead on theirs. The round restarts only when no class that
+  // has work holds a credit, so a class is never cut short for being masked.
   reg [WRR_W-1:0] wrr_cur_q;
-  reg [WEIGHT_W-1:0] wrr_left_q;
+  reg [WEIGHT_W:0] wrr_left_q[0:NUM_CLS-1];
+  reg [NUM_CLS-1:0] wrr_work_q;
   reg [WRR_W-1:0] wrr_pick;
-  reg [WEIGHT_W-1:0] wrr_weight;
+  reg [NUM_CLS-1:0] wrr_credit;
+  reg [WEIGHT_W:0] wrr_full[0:NUM_CLS-1];
   wire [WRR_W-1:0] wrr_after1 = (wrr_cur_q == 2'd2) ? 2'd0 : wrr_cur_q + 1'b1;
   wire [WRR_W-1:0] wrr_after2 = (wrr_after1 == 2'd2) ? 2'd0 : wrr_after1 + 1'b1;
-  wire wrr_stay = ok_weighted[wrr_cur_q] && (wrr_left_q != 0);
 
   always @(*) begin
-    if (wrr_stay) begin
-      wrr_pick = wrr_cur_q;
-    end else if (ok_weighted[wrr_after1]) begin
-      wrr_pick = wrr_after1;
-    end else if (ok_weighted[wrr_after2]) begin
-      wrr_pick = wrr_after2;
-    end else begin
-      wrr_pick = wrr_cur_q;
+    for (k = 0; k < NUM_CLS; k = k + 1) begin
+      wrr_credit[k] = wrr_left_q[k] != {(WEIGHT_W + 1) {1'b0}};
     end
-    case (wrr_pick)
-      2'd0: wrr_weight = regs_arb_hpw;
-      2'd1: wrr_weight = regs_arb_mpw;
-      default: wrr_weight = regs_arb_lpw;
-    endcase
   end
 
-  wire wrr_grant = !ok_admin && !ok_urgent && (|ok_weighted);
+  wire wrr_refill = !(|(wrr_work_q & wrr_credit));
+  wire [3:0] wrr_ok = ok_weighted & {1'b0, wrr_credit | {NUM_CLS{wrr_refill}}};
+
+  always @(*) begin
+    if (wrr_ok[wrr_cur_q]) begin
+      wrr_pick = wrr_cur_q;
+    end else if (wrr_ok[wrr_after1]) begin
+      wrr_pick = wrr_after1;
+    end else begin
+      wrr_pick = wrr_after2;
+    end
+    wrr_full[0] = {1'b0, regs_arb_hpw} + 1'b1;
+    wrr_full[1] = {1'b0, regs_arb_mpw} + 1'b1;
+    wrr_full[2] = {1'b0, regs_arb_lpw} + 1'b1;
+  end
+
+  wire wrr_grant = !ok_admin && !ok_urgent && (|wrr_ok);
 
   assign grant_admin = ok_admin;
   assign grant_group[QPRIO_URGENT] = !ok_admin && ok_urgent;
@@ -363,16 +373,35 @@ module nd_sqarb (
   end
   assign grant_index = grant_admin ? {PICK_W{1'b0}} : group_index;
 
+  // The work of each class ignores the grant mask, and it is registered
+  // from the same work register as the candidates, so a class with a
+  // candidate always shows work.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wrr_cur_q  <= 2'd2;
-      wrr_left_q <= {WEIGHT_W{1'b0}};
+      wrr_work_q <= {NUM_CLS{1'b0}};
+      for (k = 0; k < NUM_CLS; k = k + 1) begin
+        wrr_left_q[k] <= {(WEIGHT_W + 1) {1'b0}};
+      end
     end else if (ctl_clear) begin
       wrr_cur_q  <= 2'd2;
-      wrr_left_q <= {WEIGHT_W{1'b0}};
-    end else if (take && wrr_grant) begin
-      wrr_cur_q  <= wrr_pick;
-      wrr_left_q <= wrr_stay ? wrr_left_q - 1'b1 : wrr_weight;
+      wrr_work_q <= {NUM_CLS{1'b0}};
+      for (k = 0; k < NUM_CLS; k = k + 1) begin
+        wrr_left_q[k] <= {(WEIGHT_W + 1) {1'b0}};
+      end
+    end else begin
+      wrr_work_q <= {
+        |(work_q & member[QPRIO_LOW]),
+        |(work_q & member[QPRIO_MEDIUM]),
+        |(work_q & member[QPRIO_HIGH])
+      };
+      if (take && wrr_grant) begin
+        wrr_cur_q <= wrr_pick;
+        for (k = 0; k < NUM_CLS; k = k + 1) begin
+          wrr_left_q[k] <= (wrr_refill ? wrr_full[k] : wrr_left_q[k]) -
+              {{WEIGHT_W{1'b0}}, wrr_pick == k[WRR_W-1:0]};
+        end
+      end
     end
   end
 

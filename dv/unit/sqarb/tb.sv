@@ -119,9 +119,10 @@ module tb;
   bit [NUM_Q-1:0] mask;
   bit [NUM_Q-1:0] elig_prev;
   bit [NUM_Q-1:0] work_prev;
+  bit class_work_prev[4];
   int ptr[4];
   int wrr_cur;
-  int wrr_left;
+  int credit[4];
   int tag_used[NUM_CLS];
   int slot_used[NUM_CLS];
   int tag_total;
@@ -140,6 +141,7 @@ module tb;
   int exp_burst;
   int exp_cls;
   bit exp_shared_full;
+  bit exp_refill;
   bit last_decided;
   int last_qid;
 
@@ -149,6 +151,7 @@ module tb;
   int admin_reserve_grants = 0;
   int busy_cycles = 0;
   int busy_grants = 0;
+  int weighted_grants[4];
 
   function automatic int group_of(int q);
     if (!wrr) return QPRIO_HIGH;
@@ -216,17 +219,21 @@ module tb;
     endcase
   endfunction
 
-  // Weighted round robin: a class keeps the turn for weight + 1 grants while
-  // it has a candidate, then the turn passes to the next class, in the order
-  // high, medium, low, that has one.
+  // Weighted round robin: each class has weight + 1 grants per round, the
+  // Arbitration feature's weights being 0's based. The turn stays with the
+  // class of the last grant while it has a candidate and a grant left, and
+  // then passes in the order high, medium, low to the next class that has
+  // both. A new round starts once no class that holds SQEs (fetch in flight
+  // or not) has a grant left.
   task automatic predict();
     bit out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
     bit adm_cand = elig_prev[0] && !(last_decided && last_qid == 0);
     int cand[4];
     int cap = (regs_arb_ab >= 3) ? SQ_BURST_MAX : (1 << regs_arb_ab);
     for (int g = 0; g < 4; g++) cand[g] = candidate(g);
-    exp_valid = 0;
-    exp_qid   = -1;
+    exp_valid  = 0;
+    exp_qid    = -1;
+    exp_refill = 0;
     if (!out_free || ctl_stop_all || ctl_clear) return;
     if (adm_cand && credit_ok(CRD_ADMIN)) begin
       exp_valid = 1;
@@ -243,18 +250,17 @@ module tb;
       end else if (credit_ok(CRD_NORMAL)) begin
         int order[3];
         int cur = wrr_cur - 1;
-        order[0] = 1 + (cur + 1) % 3;
-        order[1] = 1 + (cur + 2) % 3;
-        order[2] = wrr_cur;
-        if (cand[wrr_cur] >= 0 && wrr_left > 0) begin
-          exp_valid = 1;
-          exp_qid   = cand[wrr_cur];
-        end else begin
-          foreach (order[i]) begin
-            if (!exp_valid && cand[order[i]] >= 0) begin
-              exp_valid = 1;
-              exp_qid   = cand[order[i]];
-            end
+        order[0]   = wrr_cur;
+        order[1]   = 1 + (cur + 1) % 3;
+        order[2]   = 1 + (cur + 2) % 3;
+        exp_refill = 1;
+        for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) begin
+          if (class_work_prev[g] && credit[g] > 0) exp_refill = 0;
+        end
+        foreach (order[i]) begin
+          if (!exp_valid && cand[order[i]] >= 0 && (credit[order[i]] > 0 || exp_refill)) begin
+            exp_valid = 1;
+            exp_qid   = cand[order[i]];
           end
         end
       end
@@ -276,11 +282,12 @@ module tb;
     slot_total += 1;
     if (qid != 0) ptr[group] = (qid + 1) % NUM_Q;
     if (wrr && qid != 0 && group != QPRIO_URGENT) begin
-      if (group == wrr_cur && wrr_left > 0) wrr_left--;
-      else begin
-        wrr_cur  = group;
-        wrr_left = weight(group);
+      if (exp_refill) begin
+        for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) credit[g] = weight(g) + 1;
       end
+      credit[group]--;
+      wrr_cur = group;
+      weighted_grants[group]++;
     end
   endtask
 
@@ -289,8 +296,11 @@ module tb;
     elig_prev = '0;
     work_prev = '0;
     foreach (ptr[i]) ptr[i] = 0;
-    wrr_cur  = QPRIO_LOW;
-    wrr_left = 0;
+    wrr_cur = QPRIO_LOW;
+    foreach (credit[i]) begin
+      credit[i] = 0;
+      class_work_prev[i] = 0;
+    end
     foreach (tag_used[i]) begin
       tag_used[i]  = 0;
       slot_used[i] = 0;
@@ -410,6 +420,8 @@ module tb;
     predict();
     // the arbiter registers the work vector before its candidate search
     for (int q = 0; q < NUM_Q; q++) elig_prev[q] = work_prev[q] && !mask[q];
+    foreach (class_work_prev[g]) class_work_prev[g] = 0;
+    for (int q = 1; q < NUM_Q; q++) if (work_prev[q]) class_work_prev[group_of(q)] = 1;
     work_prev = qctx_sq_work;
 
     if (qctx_sq_work[NUM_Q-1:1] != 0 && !ctl_stop_all && !ctl_stop_io) begin
@@ -589,6 +601,54 @@ module tb;
     end
   endtask
 
+  // Two SQs per weighted class that never run dry, one SQE per grant and
+  // fast credit returns, so every class loses its candidates for a few
+  // cycles after each grant. The shares must still follow the weights.
+  task automatic share_test();
+    int total = 0;
+    int hpw = 7;
+    int mpw = 3;
+    int lpw = 1;
+    real sum = hpw + mpw + lpw + 3;
+    real share;
+    real expected[4];
+    quiesce_and_clear(1);
+    regs_arb_ab = 3'd0;
+    regs_arb_hpw = 8'(hpw);
+    regs_arb_mpw = 8'(mpw);
+    regs_arb_lpw = 8'(lpw);
+    expected[QPRIO_HIGH] = (hpw + 1) / sum;
+    expected[QPRIO_MEDIUM] = (mpw + 1) / sum;
+    expected[QPRIO_LOW] = (lpw + 1) / sum;
+    for (int q = 1; q < NUM_Q; q++) begin
+      prio[q] = (q > 6) ? QPRIO_URGENT : QPRIO_HIGH + (q - 1) / 2;
+      qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
+    end
+    set_phase(0, 100, 10, 0, 0, 1, 6);
+    cycle();
+    for (int q = 1; q <= 6 && q < NUM_Q; q++) begin
+      pending[q] = 100000;
+      work_count[q] = pending[q];
+    end
+    repeat (20) cycle();
+    foreach (weighted_grants[g]) weighted_grants[g] = 0;
+    repeat (3000) cycle();
+    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) total += weighted_grants[g];
+    for (int g = QPRIO_HIGH; g <= QPRIO_LOW && NUM_IOQ >= 6; g++) begin
+      share = real'(weighted_grants[g]) / total;
+      $display("sqarb: class %0d took %0d of %0d weighted grants, share %0.3f, expected %0.3f", g,
+               weighted_grants[g], total, share, expected[g]);
+      if (share < 0.9 * expected[g] || share > 1.1 * expected[g]) begin
+        $error("class %0d share %0.3f, expected %0.3f within 10%%", g, share, expected[g]);
+        errors++;
+      end
+    end
+    if (NUM_IOQ >= 6 && total < 1000) begin
+      $error("only %0d weighted grants in 3000 cycles", total);
+      errors++;
+    end
+  endtask
+
   initial begin
     ctl_clear = 0;
     ctl_stop_all = 0;
@@ -629,6 +689,7 @@ module tb;
     reserve_test(1, 1, 1);
     reserve_test(1, 0, 0);
     reserve_test(1, 1, 0);
+    share_test();
     quiesce_and_clear(1);
 
     $display(
