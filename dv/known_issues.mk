@@ -5,10 +5,6 @@
 # consumes in about one host read, so it waits on list lines
 KNOWN_FAIL += tput_wr128k_sgl
 
-# weighted round robin with AB = 0 gives the high, medium and low classes
-# 3:2:2 instead of 8:4:2
-KNOWN_FAIL += wrr_shares_single
-
 # the bound CQ checkers keep a deleted CQ's base, tail and head, so a CQ
 # created again under the same ID is reported by them
 KNOWN_FAIL += qdel_recreate
