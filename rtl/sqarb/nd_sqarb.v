@@ -305,12 +305,6 @@ module nd_sqarb (
   wire ok_admin = adm_cand_q && credit_adm;
   wire ok_rr = !wrr_mode && cand_valid_q[RR_GROUP] && credit_io;
   wire ok_urgent = wrr_mode && cand_valid_q[QPRIO_URGENT] && credit_urg;
-  // the turn register never holds 3, the top bit only pads the index range
-  wire [3:0] ok_weighted = {
-    1'b0,
-    {cand_valid_q[QPRIO_LOW], cand_valid_q[QPRIO_MEDIUM], cand_valid_q[QPRIO_HIGH]} &
-        {3{wrr_mode && credit_io}}
-  };
 
   // Weighted round robin over high, medium and low. Every class holds
   // weight + 1 credits per round and spends one per grant. A class whose
@@ -319,6 +313,7 @@ module nd_sqarb (
   // has work holds a credit, so a class is never cut short for being masked.
   reg [WRR_W-1:0] wrr_cur_q;
   reg [WEIGHT_W:0] wrr_left_q[0:NUM_CLS-1];
+  reg [NUM_CLS-1:0] wrr_work_in_q;
   reg [NUM_CLS-1:0] wrr_work_q;
   reg [WRR_W-1:0] wrr_pick;
   reg [NUM_CLS-1:0] wrr_credit;
@@ -333,7 +328,15 @@ module nd_sqarb (
   end
 
   wire wrr_refill = !(|(wrr_work_q & wrr_credit));
-  wire [3:0] wrr_ok = ok_weighted & {1'b0, wrr_credit | {NUM_CLS{wrr_refill}}};
+
+  // The pick among the weighted classes leaves out the credit check, which
+  // is the same for all three and comes late, so it only gates the grant.
+  // The turn register never holds 3, the top bit only pads the index range.
+  wire [3:0] wrr_ok = {
+    1'b0,
+    {cand_valid_q[QPRIO_LOW], cand_valid_q[QPRIO_MEDIUM], cand_valid_q[QPRIO_HIGH]} &
+        (wrr_credit | {NUM_CLS{wrr_refill}})
+  };
 
   always @(*) begin
     if (wrr_ok[wrr_cur_q]) begin
@@ -348,7 +351,7 @@ module nd_sqarb (
     wrr_full[2] = {1'b0, regs_arb_lpw} + 1'b1;
   end
 
-  wire wrr_grant = !ok_admin && !ok_urgent && (|wrr_ok);
+  wire wrr_grant = !ok_admin && !ok_urgent && (|wrr_ok) && wrr_mode && credit_io;
 
   assign grant_admin = ok_admin;
   assign grant_group[QPRIO_URGENT] = !ok_admin && ok_urgent;
@@ -373,34 +376,40 @@ module nd_sqarb (
   end
   assign grant_index = grant_admin ? {PICK_W{1'b0}} : group_index;
 
-  // The work of each class ignores the grant mask, and it is registered
-  // from the same work register as the candidates, so a class with a
-  // candidate always shows work.
+  // The work of each class ignores the grant mask and lines up with the
+  // candidates, so a class with a candidate always shows work. It is taken
+  // from the work input a cycle early and delayed, because more load on the
+  // work register slows the candidate search.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wrr_cur_q  <= 2'd2;
-      wrr_work_q <= {NUM_CLS{1'b0}};
+      wrr_work_in_q <= {NUM_CLS{1'b0}};
+      wrr_work_q    <= {NUM_CLS{1'b0}};
+    end else begin
+      wrr_work_in_q <= {
+        |(qctx_sq_work & member_d[QPRIO_LOW]),
+        |(qctx_sq_work & member_d[QPRIO_MEDIUM]),
+        |(qctx_sq_work & member_d[QPRIO_HIGH])
+      };
+      wrr_work_q <= wrr_work_in_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrr_cur_q <= 2'd2;
       for (k = 0; k < NUM_CLS; k = k + 1) begin
         wrr_left_q[k] <= {(WEIGHT_W + 1) {1'b0}};
       end
     end else if (ctl_clear) begin
-      wrr_cur_q  <= 2'd2;
-      wrr_work_q <= {NUM_CLS{1'b0}};
+      wrr_cur_q <= 2'd2;
       for (k = 0; k < NUM_CLS; k = k + 1) begin
         wrr_left_q[k] <= {(WEIGHT_W + 1) {1'b0}};
       end
-    end else begin
-      wrr_work_q <= {
-        |(work_q & member[QPRIO_LOW]),
-        |(work_q & member[QPRIO_MEDIUM]),
-        |(work_q & member[QPRIO_HIGH])
-      };
-      if (take && wrr_grant) begin
-        wrr_cur_q <= wrr_pick;
-        for (k = 0; k < NUM_CLS; k = k + 1) begin
-          wrr_left_q[k] <= (wrr_refill ? wrr_full[k] : wrr_left_q[k]) -
-              {{WEIGHT_W{1'b0}}, wrr_pick == k[WRR_W-1:0]};
-        end
+    end else if (take && wrr_grant) begin
+      wrr_cur_q <= wrr_pick;
+      for (k = 0; k < NUM_CLS; k = k + 1) begin
+        wrr_left_q[k] <= (wrr_refill ? wrr_full[k] : wrr_left_q[k]) -
+            {{WEIGHT_W{1'b0}}, wrr_pick == k[WRR_W-1:0]};
       end
     end
   end
