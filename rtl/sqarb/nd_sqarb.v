@@ -305,40 +305,53 @@ module nd_sqarb (
   wire ok_admin = adm_cand_q && credit_adm;
   wire ok_rr = !wrr_mode && cand_valid_q[RR_GROUP] && credit_io;
   wire ok_urgent = wrr_mode && cand_valid_q[QPRIO_URGENT] && credit_urg;
-  // the turn register never holds 3, the top bit only pads the index range
-  wire [3:0] ok_weighted = {
-    1'b0,
-    {cand_valid_q[QPRIO_LOW], cand_valid_q[QPRIO_MEDIUM], cand_valid_q[QPRIO_HIGH]} &
-        {3{wrr_mode && credit_io}}
-  };
 
-  // weighted round robin over high, medium and low
+  // Weighted round robin over high, medium and low. Every class holds
+  // weight + 1 credits per round and spends one per grant. A class whose
+  // queues are all masked for a fetch in flight keeps its credits, and the
+  // others go ahead on theirs. The round restarts only when no class that
+  // has work holds a credit, so a class is never cut short for being masked.
   reg [WRR_W-1:0] wrr_cur_q;
-  reg [WEIGHT_W-1:0] wrr_left_q;
+  reg [WEIGHT_W:0] wrr_left_q[0:NUM_CLS-1];
+  reg [NUM_CLS-1:0] wrr_work_in_q;
+  reg [NUM_CLS-1:0] wrr_work_q;
   reg [WRR_W-1:0] wrr_pick;
-  reg [WEIGHT_W-1:0] wrr_weight;
+  reg [NUM_CLS-1:0] wrr_credit;
+  reg [WEIGHT_W:0] wrr_full[0:NUM_CLS-1];
   wire [WRR_W-1:0] wrr_after1 = (wrr_cur_q == 2'd2) ? 2'd0 : wrr_cur_q + 1'b1;
   wire [WRR_W-1:0] wrr_after2 = (wrr_after1 == 2'd2) ? 2'd0 : wrr_after1 + 1'b1;
-  wire wrr_stay = ok_weighted[wrr_cur_q] && (wrr_left_q != 0);
 
   always @(*) begin
-    if (wrr_stay) begin
-      wrr_pick = wrr_cur_q;
-    end else if (ok_weighted[wrr_after1]) begin
-      wrr_pick = wrr_after1;
-    end else if (ok_weighted[wrr_after2]) begin
-      wrr_pick = wrr_after2;
-    end else begin
-      wrr_pick = wrr_cur_q;
+    for (k = 0; k < NUM_CLS; k = k + 1) begin
+      wrr_credit[k] = wrr_left_q[k] != {(WEIGHT_W + 1) {1'b0}};
     end
-    case (wrr_pick)
-      2'd0: wrr_weight = regs_arb_hpw;
-      2'd1: wrr_weight = regs_arb_mpw;
-      default: wrr_weight = regs_arb_lpw;
-    endcase
   end
 
-  wire wrr_grant = !ok_admin && !ok_urgent && (|ok_weighted);
+  wire wrr_refill = !(|(wrr_work_q & wrr_credit));
+
+  // The pick among the weighted classes leaves out the credit check, which
+  // is the same for all three and comes late, so it only gates the grant.
+  // The turn register never holds 3, the top bit only pads the index range.
+  wire [3:0] wrr_ok = {
+    1'b0,
+    {cand_valid_q[QPRIO_LOW], cand_valid_q[QPRIO_MEDIUM], cand_valid_q[QPRIO_HIGH]} &
+        (wrr_credit | {NUM_CLS{wrr_refill}})
+  };
+
+  always @(*) begin
+    if (wrr_ok[wrr_cur_q]) begin
+      wrr_pick = wrr_cur_q;
+    end else if (wrr_ok[wrr_after1]) begin
+      wrr_pick = wrr_after1;
+    end else begin
+      wrr_pick = wrr_after2;
+    end
+    wrr_full[0] = {1'b0, regs_arb_hpw} + 1'b1;
+    wrr_full[1] = {1'b0, regs_arb_mpw} + 1'b1;
+    wrr_full[2] = {1'b0, regs_arb_lpw} + 1'b1;
+  end
+
+  wire wrr_grant = !ok_admin && !ok_urgent && (|wrr_ok) && wrr_mode && credit_io;
 
   assign grant_admin = ok_admin;
   assign grant_group[QPRIO_URGENT] = !ok_admin && ok_urgent;
@@ -363,16 +376,41 @@ module nd_sqarb (
   end
   assign grant_index = grant_admin ? {PICK_W{1'b0}} : group_index;
 
+  // The work of each class ignores the grant mask and lines up with the
+  // candidates, so a class with a candidate always shows work. It is taken
+  // from the work input a cycle early and delayed, because more load on the
+  // work register slows the candidate search.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wrr_cur_q  <= 2'd2;
-      wrr_left_q <= {WEIGHT_W{1'b0}};
+      wrr_work_in_q <= {NUM_CLS{1'b0}};
+      wrr_work_q    <= {NUM_CLS{1'b0}};
+    end else begin
+      wrr_work_in_q <= {
+        |(qctx_sq_work & member_d[QPRIO_LOW]),
+        |(qctx_sq_work & member_d[QPRIO_MEDIUM]),
+        |(qctx_sq_work & member_d[QPRIO_HIGH])
+      };
+      wrr_work_q <= wrr_work_in_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrr_cur_q <= 2'd2;
+      for (k = 0; k < NUM_CLS; k = k + 1) begin
+        wrr_left_q[k] <= {(WEIGHT_W + 1) {1'b0}};
+      end
     end else if (ctl_clear) begin
-      wrr_cur_q  <= 2'd2;
-      wrr_left_q <= {WEIGHT_W{1'b0}};
+      wrr_cur_q <= 2'd2;
+      for (k = 0; k < NUM_CLS; k = k + 1) begin
+        wrr_left_q[k] <= {(WEIGHT_W + 1) {1'b0}};
+      end
     end else if (take && wrr_grant) begin
-      wrr_cur_q  <= wrr_pick;
-      wrr_left_q <= wrr_stay ? wrr_left_q - 1'b1 : wrr_weight;
+      wrr_cur_q <= wrr_pick;
+      for (k = 0; k < NUM_CLS; k = k + 1) begin
+        wrr_left_q[k] <= (wrr_refill ? wrr_full[k] : wrr_left_q[k]) -
+            {{WEIGHT_W{1'b0}}, wrr_pick == k[WRR_W-1:0]};
+      end
     end
   end
 
