@@ -28,6 +28,12 @@ module nd_cq_chk #(
     input logic regs_db_cq_wr,
     input logic [7:0] regs_db_wr_qid,
     input logic [15:0] regs_db_wr_value,
+    input logic regs_qc_valid,
+    input logic regs_qc_cq,
+    input logic [7:0] regs_qc_qid,
+    input logic ctl_qdis_valid,
+    input logic ctl_qdis_cq,
+    input logic [7:0] ctl_qdis_qid,
     input logic cq_awvalid,
     input logic cq_awready,
     input logic [63:0] cq_awaddr,
@@ -223,6 +229,21 @@ module nd_cq_chk #(
         head[regs_db_wr_qid] = regs_db_wr_value;
       end
 
+      // A deleted CQ is forgotten, and a created one starts at tail 0,
+      // head 0 and phase 1, so a CQ created again under its old ID is
+      // checked against its new ring.
+      if (ctl_qdis_valid && ctl_qdis_cq && ctl_qdis_qid < NUM_Q) begin
+        head_known[ctl_qdis_qid] = 1'b0;
+        tail_known[ctl_qdis_qid] = 1'b0;
+      end
+      if (regs_qc_valid && regs_qc_cq && regs_qc_qid < NUM_Q) begin
+        head_known[regs_qc_qid] = 1'b1;
+        head[regs_qc_qid] = '0;
+        tail_known[regs_qc_qid] = 1'b1;
+        tail[regs_qc_qid] = '0;
+        phase[regs_qc_qid] = 1'b1;
+      end
+
       // replays: at most one in flight per CQ, only of parked tags
       if (cq_leave_c2 && cq_replay_c2) rpl_out[cq_cqid_c2]--;
       if (cq_rpl_valid && cq_rpl_ready) begin
@@ -269,8 +290,34 @@ module nd_cq_chk #(
 
 endmodule
 
+// At the top level the checkers also follow queue creation and deletion
+// on their way into nd_qctx. A unit testbench of nd_cq has neither.
+`ifdef ND_CHK_QUEUE_EVENTS
 bind nd_cq nd_cq_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
     .NUM_RD  (NUM_RD)
-) u_nd_cq_chk (.*);
+) u_nd_cq_chk (
+    .*,
+    .regs_qc_valid (nd_top.regs_qc_valid),
+    .regs_qc_cq    (nd_top.regs_qc_cq),
+    .regs_qc_qid   (nd_top.regs_qc_qid),
+    .ctl_qdis_valid(nd_top.ctl_qdis_valid),
+    .ctl_qdis_cq   (nd_top.ctl_qdis_cq),
+    .ctl_qdis_qid  (nd_top.ctl_qdis_qid)
+);
+`else
+bind nd_cq nd_cq_chk #(
+    .NUM_IOQ (NUM_IOQ),
+    .NUM_TAGS(NUM_TAGS),
+    .NUM_RD  (NUM_RD)
+) u_nd_cq_chk (
+    .*,
+    .regs_qc_valid (1'b0),
+    .regs_qc_cq    (1'b0),
+    .regs_qc_qid   (8'd0),
+    .ctl_qdis_valid(1'b0),
+    .ctl_qdis_cq   (1'b0),
+    .ctl_qdis_qid  (8'd0)
+);
+`endif

@@ -35,6 +35,14 @@ module nd_fv_cq_chk #(
     input logic regs_db_cq_wr,
     input logic [7:0] regs_db_wr_qid,
     input logic [15:0] regs_db_wr_value,
+    input logic regs_qc_valid,
+    input logic regs_qc_cq,
+    input logic [7:0] regs_qc_qid,
+    input logic [63:0] regs_qc_base,
+    input logic [15:0] regs_qc_size,
+    input logic ctl_qdis_valid,
+    input logic ctl_qdis_cq,
+    input logic [7:0] ctl_qdis_qid,
     input logic cq_awvalid,
     input logic cq_awready,
     input logic [63:0] cq_awaddr,
@@ -68,7 +76,7 @@ module nd_fv_cq_chk #(
     logic phase;
   } write_t;
 
-  // ring knowledge from the first context answer after reset
+  // ring knowledge from the creation, or else from the first context answer
   logic known[NUM_Q];
   logic [51:0] page[NUM_Q];
   logic [15:0] size[NUM_Q];
@@ -185,6 +193,17 @@ module nd_fv_cq_chk #(
         head[rd_cqid]  <= qctx_cq_head;
       end
       if (regs_db_cq_wr && regs_db_wr_qid < NUM_Q) head[regs_db_wr_qid] <= regs_db_wr_value;
+
+      // deletion and creation
+      if (ctl_qdis_valid && ctl_qdis_cq && ctl_qdis_qid < NUM_Q) known[ctl_qdis_qid] <= 1'b0;
+      if (regs_qc_valid && regs_qc_cq && regs_qc_qid < NUM_Q) begin
+        known[regs_qc_qid] <= 1'b1;
+        page[regs_qc_qid]  <= regs_qc_base[63:12];
+        size[regs_qc_qid]  <= regs_qc_size;
+        tail[regs_qc_qid]  <= '0;
+        phase[regs_qc_qid] <= 1'b1;
+        head[regs_qc_qid]  <= '0;
+      end
 
       // records
       if (rec_fire && !tags_rec_replay) begin
@@ -725,11 +744,40 @@ endmodule
 `define ND_FV_CQ_WAIT_MAX 256
 `endif
 
+// queue creation and deletion as in nd_cq_chk.sv
+`ifdef ND_CHK_QUEUE_EVENTS
 bind nd_cq nd_fv_cq_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
     .WAIT_MAX(`ND_FV_CQ_WAIT_MAX)
-) u_nd_fv_cq_chk (.*);
+) u_nd_fv_cq_chk (
+    .*,
+    .regs_qc_valid (nd_top.regs_qc_valid),
+    .regs_qc_cq    (nd_top.regs_qc_cq),
+    .regs_qc_qid   (nd_top.regs_qc_qid),
+    .regs_qc_base  (nd_top.regs_qc_base),
+    .regs_qc_size  (nd_top.regs_qc_size),
+    .ctl_qdis_valid(nd_top.ctl_qdis_valid),
+    .ctl_qdis_cq   (nd_top.ctl_qdis_cq),
+    .ctl_qdis_qid  (nd_top.ctl_qdis_qid)
+);
+`else
+bind nd_cq nd_fv_cq_chk #(
+    .NUM_IOQ (NUM_IOQ),
+    .NUM_TAGS(NUM_TAGS),
+    .WAIT_MAX(`ND_FV_CQ_WAIT_MAX)
+) u_nd_fv_cq_chk (
+    .*,
+    .regs_qc_valid (1'b0),
+    .regs_qc_cq    (1'b0),
+    .regs_qc_qid   (8'd0),
+    .regs_qc_base  (64'd0),
+    .regs_qc_size  (16'd0),
+    .ctl_qdis_valid(1'b0),
+    .ctl_qdis_cq   (1'b0),
+    .ctl_qdis_qid  (8'd0)
+);
+`endif
 
 bind nd_tags nd_fv_tags_chk #(
     .NUM_IOQ (NUM_IOQ),

@@ -23,6 +23,8 @@ dv/sva/nd_cq_chk.sv
 dv/sva/nd_irq_chk.sv
 // posted_within_bound assumes the proofs' fast host, not this 480-cycle host
 +define+ND_FV_CQ_WAIT_MAX=0
+// the CQ checkers follow queue creation and deletion inside nd_top
++define+ND_CHK_QUEUE_EVENTS
 dv/sva/nd_fv_props_chk.sv
 dv/sva/nd_top_inv_chk.sv
 dv/top/nd_list_wait_mon.sv
