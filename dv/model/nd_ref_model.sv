@@ -786,6 +786,7 @@ module nd_ref_model
   u64 coal_open[int][$];  // responses that no message has answered
   u64 coal_carry[int][$];
   u64 coal_due[int];  // the threshold message is due by
+  u64 coal_due_from[int];  // the response that made it due
   bit coal_pending[int];  // fired while masked
   u64 coal_unmask_due[int];
   u64 recent_cycle[$];
@@ -803,8 +804,7 @@ module nd_ref_model
     cfg.time_units = time_units;
     cfg.cd = cd;
     coal_cfg[vector] = cfg;
-    if (time_units > 0 && coal_time_hi(vector) > stat_coal_time.target)
-      stat_coal_time.target = coal_time_hi(vector);
+    if (coal_time_hi(vector) > stat_coal_time.target) stat_coal_time.target = coal_time_hi(vector);
   endfunction
 
   // vector 0 never coalesces, whatever firmware wrote for it
@@ -812,14 +812,19 @@ module nd_ref_model
     return vector != 0 && coal_cfg.exists(vector) && !coal_cfg[vector].cd;
   endfunction
 
+  // a time of 0 acts as 1
+  function automatic int coal_units(int vector);
+    return (coal_cfg[vector].time_units == 0) ? 1 : coal_cfg[vector].time_units;
+  endfunction
+
   // The prescaler may tick at any point of the first 100 us, and the sweep takes
   // one cycle per vector, so a timer message lies in (lo, hi] from its first CQE.
   function automatic u64 coal_time_lo(int vector);
-    return u64'(coal_cfg[vector].time_units - 1) * COAL_TICK;
+    return u64'(coal_units(vector) - 1) * COAL_TICK;
   endfunction
 
   function automatic u64 coal_time_hi(int vector);
-    return u64'(coal_cfg[vector].time_units) * COAL_TICK + NUM_IOQ + 1 + 8;
+    return u64'(coal_units(vector)) * COAL_TICK + NUM_IOQ + 1 + 8;
   endfunction
 
   function automatic void note_response(int vector);
@@ -839,6 +844,13 @@ module nd_ref_model
     return 2 * seen.num() + 9;
   endfunction
 
+  // As with coalescing off, host back-pressure on the write channels after the
+  // response is outside the bound. The timer bound still catches a lost message.
+  function automatic bit coal_write_stalled(int vector);
+    return any_write_stall && coal_due_from.exists(vector) &&
+        last_write_stall >= coal_due_from[vector];
+  endfunction
+
   function automatic void coal_fire_masked(int vector);
     coal_pending[vector] = 1;
     coal_open[vector].delete();
@@ -852,7 +864,10 @@ module nd_ref_model
     coal_open[vector].push_back(cycle);
     if (coal_open[vector].size() == coal_cfg[vector].thr + 1) begin
       if (is_masked(vector)) coal_fire_masked(vector);
-      else coal_due[vector] = cycle + coal_bound();
+      else begin
+        coal_due[vector] = cycle + coal_bound();
+        coal_due_from[vector] = cycle;
+      end
     end
   endfunction
 
@@ -878,8 +893,10 @@ module nd_ref_model
       if (coal_open[v].size() == 0 || !coalesced(v)) continue;
       // a message whose W beat waits behind data bursts is checked when it retires
       if (irq_aw_open()) continue;
-      if (coal_due.exists(v) && cycle > coal_due[v]) coal_miss(v, "threshold message missing");
-      else if (cycle > coal_open[v][0] + coal_time_hi(v)) begin
+      if (coal_due.exists(v) && cycle > coal_due[v]) begin
+        if (coal_write_stalled(v)) coal_due.delete(v);
+        else coal_miss(v, "threshold message missing");
+      end else if (cycle > coal_open[v][0] + coal_time_hi(v)) begin
         if (is_masked(v)) coal_fire_masked(v);
         else coal_miss(v, "timer message missing");
       end
@@ -944,7 +961,7 @@ module nd_ref_model
            coal_cfg[vector].time_units
            ));
     end
-    if (coal_due.exists(vector) && start > coal_due[vector]) begin
+    if (coal_due.exists(vector) && start > coal_due[vector] && !coal_write_stalled(vector)) begin
       coal_faults++;
       fail($sformatf(
            "model: coalesced vector %0d sent at %0d, threshold message due by %0d",
@@ -981,8 +998,10 @@ module nd_ref_model
       if (response + COAL_CARRY >= start) coal_carry[vector].push_back(response);
     end
     coal_due.delete(vector);
-    if (coal_open[vector].size() >= thr + 1)
+    if (coal_open[vector].size() >= thr + 1) begin
       coal_due[vector] = coal_open[vector][thr] + coal_bound();
+      coal_due_from[vector] = coal_open[vector][thr];
+    end
   endfunction
 
   function automatic bit irq_aw_open();
