@@ -812,6 +812,51 @@ task automatic test_cq_shared();
   expect_true(commands_done >= total, "cq_shared: not every command completed");
 endtask
 
+// The 2-entry CQ of cq_shared with its head doorbell withheld in stretches of
+// 100 to 600 cycles and let go for 1 to 40 cycles at a time, through 200
+// completions, so parked completions drain a slot at a time between doorbells
+task automatic test_cq_shared_stretches();
+  nd_cmd c;
+  int unsigned total = 200;
+  int unsigned stretches = 0;
+  int unsigned done_base;
+  int unsigned cqe_base;
+  int unsigned be_base;
+  int max_parked = 0;
+  int sqs = (NUM_IOQ >= 3) ? 3 : 1;
+  max_cycles = 1_500_000;
+  boot();
+  host.create_cq(1, 2, 1, 1);
+  for (int q = 1; q <= sqs; q++) host.create_sq(q, 256, 1);
+  done_base = commands_done;
+  cqe_base = mon_cqe_aws;
+  be_base = backend.dones_sent;
+  host.cq_withhold[1] = 1;
+  fork
+    while (commands_done < done_base + total) begin
+      repeat ($urandom_range(600, 100)) @(posedge clk);
+      host.cq_withhold[1] = 0;
+      repeat ($urandom_range(40, 1)) @(posedge clk);
+      host.cq_withhold[1] = 1;
+      stretches++;
+    end
+    while (commands_done < done_base + total) begin
+      int parked = int'(backend.dones_sent - be_base) - int'(mon_cqe_aws - cqe_base);
+      if (parked > max_parked) max_parked = parked;
+      @(posedge clk);
+    end
+  join_none
+  for (int i = 0; i < total; i++) host.io(1 + (i % sqs), 8'h02, 64'h1_2000 + 8 * i, 512, 0, 1, c);
+  wait fork;
+  host.cq_withhold[1] = 0;
+  $display("cq_shared_stretches: %0d stretches, up to %0d completions waiting for the CQ",
+           stretches, max_parked);
+  expect_true(max_parked >= 2, "cq_shared_stretches: no completion waited for the full CQ");
+  settle(400000);
+  expect_true(commands_done >= done_base + total,
+              "cq_shared_stretches: not every command completed");
+endtask
+
 // doorbell batches of 1 to 12 entries on a large SQ, so fetches start at every head
 // alignment and wrap at an odd index
 task automatic test_sq_batches();
@@ -1381,6 +1426,7 @@ task automatic run_test(string name);
     "sgl_bucket": test_sgl_bucket();
     "sq_reuse": test_sq_reuse();
     "cq_shared": test_cq_shared();
+    "cq_shared_stretches": test_cq_shared_stretches();
     "msix_burst": test_msix_burst();
     "msix_mask": test_msix_mask();
     "msix_mask_race": test_msix_mask_race();

@@ -90,6 +90,11 @@ TOP_TESTS += cq_shared
 cq_shared_SEEDS := 1
 cq_shared_PARAMS := - $(MIN_BUILD)
 
+# the same CQ with its head doorbell withheld in stretches through 200 completions
+TOP_TESTS += cq_shared_stretches
+cq_shared_stretches_SEEDS := 1 2
+cq_shared_stretches_PARAMS := - $(MIN_BUILD)
+
 TOP_TESTS += prp_list_chain
 prp_list_chain_SEEDS := 1
 
