@@ -1449,6 +1449,7 @@ task automatic run_test(string name);
     "random_known": test_random(1);
     "random_abort_race": test_random(0, 1);
     "random_wrr": random_run(0, 1, 0);
+    "random_coal": random_run(0, 0, 0, 1);
     "tput_rd128k_prp": test_tput_list(8'h02, SHAPE_PRP_LINES);
     "tput_wr128k_prp": test_tput_list(8'h01, SHAPE_PRP_LINES);
     "tput_rd128k_sgl": test_tput_list(8'h02, SHAPE_SGL_4K);

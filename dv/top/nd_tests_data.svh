@@ -590,16 +590,16 @@ endtask
 // open Reads interleaved at random.
 //   +RANDOM_WRR   weighted round robin with a random class per SQ
 //   +SGL_KNOWN    the SGL shapes of the known issues too (random_known)
-//   +RANDOM_COAL  interrupt coalescing, which the random mix does not
-//                 program yet, so the run fails
-task automatic random_run(bit known = 0, bit wrr = 0, bit abort_race = 0);
+//   +RANDOM_COAL  interrupt coalescing on random vectors (random_coal)
+task automatic random_run(bit known = 0, bit wrr = 0, bit abort_race = 0, bit coal = 0);
   int unsigned count = 40;
+  int unsigned per_queue[int];
+  int unsigned total = 0;
   bit [1:0] classes[4] = '{QPRIO_URGENT, QPRIO_HIGH, QPRIO_MEDIUM, QPRIO_LOW};
   wrr = wrr || $test$plusargs("RANDOM_WRR");
+  coal = coal || $test$plusargs("RANDOM_COAL");
   draw_known = known || $test$plusargs("SGL_KNOWN");
   max_cycles = 3000000;
-  if ($test$plusargs("RANDOM_COAL"))
-    fail("random: coalescing asked for, but the random mix does not program it yet");
   boot();
   if (wrr) begin
     host.bar_write(BAR_CC, 0);
@@ -615,6 +615,13 @@ task automatic random_run(bit known = 0, bit wrr = 0, bit abort_race = 0);
   end else begin
     create_io_queues(3, 16, 8);
   end
+  // With coalescing, a few more commands per queue leave a count open at the
+  // end for the timer.
+  for (int q = 1; q <= io_queues; q++) begin
+    per_queue[q] = count + (coal ? $urandom_range(7, 1) : 0);
+    total += per_queue[q];
+  end
+  if (coal) random_coal_setup();
   set_backpressure(60);
   host_mem.read_latency = $urandom_range(200, 10);
   host_mem.write_latency = $urandom_range(200, 10);
@@ -627,16 +634,24 @@ task automatic random_run(bit known = 0, bit wrr = 0, bit abort_race = 0);
   for (int q = 1; q <= io_queues; q++)
   fork
     automatic int sqid = q;
-    random_mix(sqid, 6, count);
+    random_mix(sqid, 6, per_queue[sqid]);
   join_none
-  while (traffic_issued < count * io_queues) @(posedge clk);
+  while (traffic_issued < total) @(posedge clk);
   traffic_stop = 1;
   wait fork;
   settle(1000000);
+  if (coal) wait_coal_idle();
   $display("random: %0d firmware aborts, D2H window %0d, packets of up to %0d beats",
            random_abort_count, backend.d2h_window, backend.max_packet_beats);
   random_tally();
-  expect_true(commands_done >= count * io_queues, "random: not every command completed");
+  expect_true(commands_done >= total, "random: not every command completed");
+  if (coal) begin
+    $display("random: %0d coalesced messages (%0d threshold, %0d timer), %0d MSI-X in all",
+             model.coal_messages, model.coal_threshold_messages, model.coal_timer_messages,
+             model.msix_checked);
+    expect_true(model.coal_faults == 0, "random: coalescing faults");
+    expect_true(model.coal_messages > 0, "random: no coalesced message");
+  end
 endtask
 
 // ---------------------------------------------------------------------

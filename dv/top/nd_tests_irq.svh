@@ -137,6 +137,60 @@ task automatic coal_setup(int thr, int time_units, int vectors[$], bit cd = 0);
     model.set_coal(v, thr, time_units, firmware.coalescing_disabled(v));
 endtask
 
+// Coalescing for the random mix. Interrupt Coalescing and Interrupt Vector
+// Configuration go through the admin queue, and then firmware gives some
+// vectors a threshold and time of their own. Vector 1 always coalesces, one
+// other vector has CD set, and vector 0 is written with CD clear, which it
+// must ignore.
+task automatic random_coal_setup();
+  int thr = $urandom_range(7, 0);
+  int time_units = $urandom_range(2, 0);
+  int off_vector = (io_queues >= 2) ? $urandom_range(io_queues, 2) : 0;
+  string own = "";
+  set_feature(FID_COALESCING, thr | (time_units << 8));
+  for (int v = 0; v <= io_queues; v++) begin
+    bit cd = (v == off_vector) || (v >= 2 && $urandom_range(3, 0) == 0);
+    set_feature(FID_VECTOR_CONFIG, v | (32'(cd) << 16));
+  end
+  for (int v = 0; v <= NUM_IOQ; v++)
+    model.set_coal(v, thr, time_units, firmware.coalescing_disabled(v));
+
+  // a threshold and time of its own, then FW_COAL_CFG back as Set Features left it
+  for (int v = 1; v <= io_queues; v++) begin
+    logic [15:0] addrs[$];
+    logic [31:0] datas[$];
+    int own_thr;
+    int own_time;
+    if (firmware.coalescing_disabled(v) || $urandom_range(1, 0) == 0) continue;
+    own_thr = $urandom_range(7, 0);
+    own_time = $urandom_range(2, 0);
+    addrs = '{FW_COAL_CFG, FW_COAL_VEC};
+    datas = '{own_thr | (own_time << 8), v};
+    firmware.bus.write_burst(addrs, datas);
+    model.set_coal(v, own_thr, own_time, 0);
+    own = {own, $sformatf(" %0d (%0d, %0d)", v, own_thr, own_time)};
+  end
+  firmware.write(FW_COAL_CFG, firmware.coal_cfg);
+  $display("random: coalescing threshold %0d time %0d, CD on%s, own settings on%s", thr,
+           time_units, cd_list(), (own == "") ? " none" : own);
+endtask
+
+function automatic string cd_list();
+  string list = "";
+  for (int v = 1; v <= io_queues; v++)
+  if (firmware.coalescing_disabled(v)) list = {list, $sformatf(" %0d", v)};
+  return (list == "") ? " none" : list;
+endfunction
+
+// every coalescing timer that is still open has run out
+task automatic wait_coal_idle();
+  int unsigned waited = 0;
+  while (!model.idle() && waited < 4 * COAL_TICK_CYCLES) begin
+    @(posedge clk);
+    waited++;
+  end
+endtask
+
 task automatic read_and_wait(int sqid, u64 slba);
   nd_cmd c;
   io_wait(sqid, 8'h02, slba, 512, 0, c);

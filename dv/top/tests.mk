@@ -154,6 +154,12 @@ random_known_SEEDS := 1 2
 TOP_TESTS += random_wrr
 random_wrr_SEEDS := 1 2 3
 
+# the random mix with coalescing on random vectors, set through Set Features
+# and the firmware's own vector settings
+TOP_TESTS += random_coal
+random_coal_SEEDS := 1 2 3
+random_coal_PARAMS := - $(MIN_BUILD)
+
 # the random mix with firmware writing the abort command ID while BUSY is set
 TOP_TESTS += random_abort_race
 random_abort_race_SEEDS := 2
