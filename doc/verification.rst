@@ -21,6 +21,137 @@ number of cycles. A test that fails and cannot be fixed at once is listed with
 a reason in ``dv/known_issues.mk``, where it is reported apart and does not
 fail the target.
 
+Top-level tests
+~~~~~~~~~~~~~~~
+
+Every top-level test boots the block through the host driver, which enables
+the controller and creates its queues through admin commands served by the
+firmware model. The reference model checks every CQE, every byte written to
+host memory and every MSI-X write, and the checkers of ``dv/sva`` (with
+``nd_top_inv_chk`` on the ports of nd_top) run alongside. A test passes only
+when the model has checked at least one CQE and nothing failed. The seeds and
+builds of each test are in ``dv/top/tests.mk``, where ``MIN_BUILD`` is
+NUM_IOQ = 1, NUM_TAGS = 64 and NUM_RD = 4.
+
+At the top level the CQ checkers ``nd_cq_chk`` and ``nd_fv_cq_chk``, which
+are bound into nd_cq, also watch queue creation and deletion on their way
+into nd_qctx (``regs_qc_*`` and ``ctl_qdis_*``), through the define
+``ND_CHK_QUEUE_EVENTS`` in ``dv/top/files.f``. A deleted CQ is forgotten, and
+a created one is checked from tail 0, head 0 and phase 1 at the base and size
+it was created with, so a CQ created again under its old ID is checked
+against its new ring (``qdel_recreate``). The unit testbench of nd_cq has no
+nd_qctx, and there these inputs are tied off.
+
+======================== ===============================================
+Test                     Stimulus and what it checks beyond the model
+======================== ===============================================
+smoke                    one Read and Write on one queue
+identify                 Identify through the firmware buffer, 4 KiB
+                         written in full
+latency, latency_load    doorbell, CQE and MSI-X latencies, idle and
+                         under 4 KiB traffic on four queues
+urgent_latency           an urgent SQ rung while all 129 queues ring
+rw_prp                   Read, Write and Flush of 512 B to 8 KiB with
+                         PRP1 offsets, PRP2 pages and back end status
+random                   the random mix: every pointer shape and
+                         error, aborts, media errors, SLVERR and
+                         back-pressure on the host and back end ports
+random_init              the same from random register values
+random_known             the random mix with the SGL shapes of the
+                         known issues
+random_wrr               the random mix under weighted round robin
+random_coal              the random mix with coalescing (below)
+random_abort_race        the random mix with FW_ABORT_CID written
+                         while BUSY is set
+data_slverr              SLVERR on a data write and a data read, 04h
+prp_misaligned           PRP1 not dword aligned, 13h and an event
+prp_list_chain           PRP lists with a nonzero PRP1 offset whose
+                         last entry chains to a new page
+prp_list_slverr          SLVERR and DECERR on a PRP list fetch, 04h
+prp_list_lengths         every transfer from 1 to 64 pages, with lists
+                         that chain at every position
+db_past_size             SQ tail and CQ head doorbells past the queue
+                         size and to a missing queue, dropped with
+                         their events
+sqe_fetch_err            SLVERR on an SQE fetch, CSTS.CFS and an event
+reset_traffic(_init)     ``rst_n`` under traffic, and an access in the
+                         first cycle after it
+cc_disable               CC.EN cleared with every tag in use
+cc_disable_full          CC.EN cleared with every tag and every data
+                         read in use, 1,024 commands and 48 reads at
+                         the default build, and also at NUM_TAGS = 64
+                         and at NUM_RD = 4
+cc_disable_mixed         the same with Writes submitted among the
+                         Reads, also at NUM_RD = 4
+shutdown_aer, shn_open   shutdown with an AER held by firmware, and
+                         with a command still open
+qdel_inflight            SQ deletion with 24 commands at the back end
+qdel_overflow            deletion with the event queue overflowing
+qdel_recreate            SQ 1 and CQ 1 deleted and created again under
+                         the same IDs at new addresses
+drain_in_flight          deletion and controller reset while fetches
+                         are held on the host read channel
+sq_reuse, sq_batches     SQ slots refilled as CQEs release them, and
+                         doorbell batches of 1 to 12 entries
+cq_shared                a 2-entry CQ shared by three SQs with its
+                         head doorbell withheld while 200 commands
+                         run, then released
+cq_shared_stretches      the same CQ with the head doorbell withheld
+                         in stretches of 100 to 600 cycles through 200
+                         completions
+db_offsets               a head doorbell at every cycle offset
+                         against a completion on a full CQ
+drain_burst              16 CQs with parked completions and their
+                         doorbells written back to back
+msix_mask, msix_burst,   masks, pending bits and MSI-X bursts
+msix_mask_race
+fw_abort, abort_data     firmware aborts of a whole SQ and of single
+                         commands with data moving
+flush_burst, flush_mix   Flushes on every NSID kind and at full rate
+sgl_shapes, sgl_errors,  SGL shapes, straddles, bit buckets and every
+sgl_straddle,            SGL status code
+sgl_last_segment,
+sgl_bucket
+tput_rd4k, tput_wr4k,    throughput targets with 1 µs host latency
+tput_rd512
+tput_rd128k_prp, ...     128 KiB commands through PRP lists and SGL
+                         segments, with the list-wait count
+coal_threshold,          coalescing by threshold and timer, on many
+coal_timer, coal_mix,    vectors, with masks and across a controller
+coal_mask, coal_disable  reset
+wrr_shares(_single),     arbitration shares and urgent grants
+rr_shares, wrr_urgent
+fw_write_rate            back-to-back firmware register writes
+======================== ===============================================
+
+The random mix keeps three queues six deep with 40 commands each, drawn from
+Reads, Writes and Flushes with every PRP and SGL shape. In ``random_coal``
+every queue gets 1 to 7 commands more, so the last count of a vector is often
+left to its timer. Interrupt Coalescing (a threshold of 0 to 7 and a time of
+0 to 2) and Interrupt Vector Configuration go through the admin queue. Vector
+1 always coalesces, one other vector has CD set and the rest draw it, and
+vector 0 is written with CD clear, which it must ignore. Firmware then gives
+about half of the coalescing vectors a threshold and time of their own
+through FW_COAL_CFG and FW_COAL_VEC. The model checks every MSI-X write of a
+coalescing vector against its count and timer, and the test fails when no
+message was coalesced.
+
+The corner cases of the statement of work are pinned by these tests:
+
+=============================================== =========================
+Corner case                                     Test
+=============================================== =========================
+2-entry CQ shared by three SQs, head doorbell   ``cq_shared``,
+withheld through 200 completions                ``cq_shared_stretches``
+CC.EN cleared with 1,024 commands and 48 reads  ``cc_disable_full``
+in flight
+PRP list with a nonzero PRP1 offset whose last  ``prp_list_chain``
+entry chains to a new page
+SLVERR on a PRP list fetch, 04h Data Transfer   ``prp_list_slverr``
+Error
+tail doorbell written past the queue size       ``db_past_size``
+=============================================== =========================
+
 Coverage
 --------
 
@@ -206,6 +337,22 @@ any task that does not end in PASS.
 
 Results
 -------
+
+Test runs
+~~~~~~~~~
+
+``make test JOBS=2`` ran all 244 registered unit and top-level runs in 55
+minutes on an 8-core machine shared with other jobs, and ended with ``240
+passed, 0 failed`` and four known failures, each listed in
+``dv/known_issues.rst``: ``random_abort_race`` (seed 2), ``tput_wr128k_sgl``,
+``wrr_shares_single`` and ``cc_disable_mixed`` at NUM_RD = 4.
+``qdel_recreate``, the six runs of ``random_coal`` and the four of
+``cq_shared_stretches`` pass in it. ``make formal`` was not run again with
+these checker changes, because the proofs read only the RTL lists and
+``formal/*_fv.sv``, none of which changed. ``make coverage`` was not run
+with them either. Verilator's lint of the unit testbench of nd_cq, which
+binds the checkers with their creation inputs tied off, is clean, and a lint
+of the top-level testbench in Verilator did not finish within 400 seconds.
 
 Coverage
 ~~~~~~~~
