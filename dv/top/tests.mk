@@ -90,6 +90,11 @@ TOP_TESTS += cq_shared
 cq_shared_SEEDS := 1
 cq_shared_PARAMS := - $(MIN_BUILD)
 
+# the same CQ with its head doorbell withheld in stretches through 200 completions
+TOP_TESTS += cq_shared_stretches
+cq_shared_stretches_SEEDS := 1 2
+cq_shared_stretches_PARAMS := - $(MIN_BUILD)
+
 TOP_TESTS += prp_list_chain
 prp_list_chain_SEEDS := 1
 
@@ -148,6 +153,12 @@ random_known_SEEDS := 1 2
 # the random mix under weighted round robin, each SQ in a random class
 TOP_TESTS += random_wrr
 random_wrr_SEEDS := 1 2 3
+
+# the random mix with coalescing on random vectors, set through Set Features
+# and the firmware's own vector settings
+TOP_TESTS += random_coal
+random_coal_SEEDS := 1 2 3
+random_coal_PARAMS := - $(MIN_BUILD)
 
 # the random mix with firmware writing the abort command ID while BUSY is set
 TOP_TESTS += random_abort_race
