@@ -321,13 +321,14 @@ $(SYNTH_ONE): synth-%:
 SBY ?= sby
 FORMAL := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
-FORMAL_PROOFS := nd_cq nd_tags nd_ptrwalk nd_wdma
+FORMAL_PROOFS := nd_cq nd_tags nd_ptrwalk nd_wdma nd_buffer
 nd_cq_FORMAL_LISTS := $(STUB_FILES) rtl/cq/cq.f rtl/qctx/qctx.f
 nd_tags_FORMAL_LISTS := $(STUB_FILES) rtl/tags/tags.f
 # the line store of nd_ptrwalk and the burst buffer of nd_wdma are built from
 # register-file macros
 nd_ptrwalk_FORMAL_LISTS := $(SIM_MODELS) rtl/ptrwalk/ptrwalk.f
 nd_wdma_FORMAL_LISTS := $(SIM_MODELS) rtl/wdma/wdma.f
+nd_buffer_FORMAL_LISTS := $(SIM_MODELS) rtl/ptrwalk/ptrwalk.f rtl/wdma/wdma.f
 
 formal_list = printf '%s\n' '--dir-prefix $(CURDIR)/' '-I $(CURDIR)/rtl/include' \
 	'-I $(CURDIR)/rtl/ptrwalk' \
