@@ -6,8 +6,8 @@ write_in_buffer
 [options]
 mode bmc
 segment_in_buffer: depth 16
-lists_in_buffer: depth 28
-write_in_buffer: depth 22
+lists_in_buffer: depth 26
+write_in_buffer: depth 21
 
 [engines]
 smtbmc bitwuzla
