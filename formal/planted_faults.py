@@ -1,0 +1,243 @@
+#!/usr/bin/env python3
+"""Deliberate test bugs of the formal planted-fault table, each on a copy of rtl/.
+
+usage: formal/planted_faults.py [-j JOBS] [NAME ...]
+"""
+
+import argparse
+import concurrent.futures
+import json
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+OUT = ROOT / "build" / "formal_faults"
+TIMEOUT = 1800
+
+LISTS = {
+    "nd_cq": ["dv/sim/stubs.f", "rtl/cq/cq.f", "rtl/qctx/qctx.f"],
+    "nd_tags": ["dv/sim/stubs.f", "rtl/tags/tags.f"],
+    "nd_ptrwalk": ["dv/sim/sim.f", "rtl/ptrwalk/ptrwalk.f"],
+    "nd_wdma": ["dv/sim/sim.f", "rtl/wdma/wdma.f"],
+    "nd_buffer": ["dv/sim/sim.f", "rtl/ptrwalk/ptrwalk.f", "rtl/wdma/wdma.f"],
+}
+
+CQ = "rtl/cq/nd_cq.v"
+HOLD = "rtl/cq/nd_cq_hold.v"
+DISPATCH = "rtl/tags/nd_tags_dispatch.v"
+JOIN = "rtl/tags/nd_tags_join.v"
+PIPE = "rtl/ptrwalk/nd_ptrwalk_pipe.v"
+PACK = "rtl/wdma/nd_wdma_pack.v"
+WR = "rtl/wdma/nd_wdma_wr.v"
+
+# name, file, old text, new text, proof, task, property, and a depth that
+# replaces the task's own where a row needs a deeper run
+FAULTS = [
+    ("ring_page", CQ,
+     "{1'b0, cq_tail_c2[QPTR_W-1:SLOT_LO_W]};",
+     "{1'b0, cq_tail_c2[QPTR_W-1:SLOT_LO_W]} + 1'b1;",
+     "nd_cq", "ring_slots", "cqe_in_ring"),
+    ("ring_slot", CQ,
+     "    cq_tail_c2[SLOT_LO_W-1:0],",
+     "    cq_tail_next_c2[SLOT_LO_W-1:0],",
+     "nd_cq", "ring_slots", "cqe_at_tail"),
+    ("ring_head", CQ,
+     "wire cq_full_db_c2 = (cq_tail_next_c2 == regs_db_wr_value);",
+     "wire cq_full_db_c2 = (cq_tail_next_c2 == regs_db_wr_value + 1'b1);",
+     "nd_cq", "ring_slots", "cqe_not_over_unreleased"),
+    ("ring_phase", CQ,
+     "(cq_phase_read_c1 ^ cq_wrap_read_c1);",
+     "cq_phase_read_c1;",
+     "nd_cq", "ring_slots", "cqe_phase", 22),
+    ("cqe_cid", CQ,
+     "cq_cqe_c2[CQE_CID_LSB+:16] = cq_cid_c2;",
+     "cq_cqe_c2[CQE_CID_LSB+:16] = cq_cid_c2 ^ 16'd1;",
+     "nd_cq", "cqe_of_queued_record", "cqe_of_queued_record"),
+    ("cqe_dw1", CQ,
+     "cq_cqe_c2[CQE_DW1_LSB+:32] = cq_dw1_c2;",
+     "cq_cqe_c2[CQE_DW1_LSB+:32] = cq_dw0_c2;",
+     "nd_cq", "cqe_fields", "cqe_fields"),
+    ("fresh_overtakes", CQ,
+     "(cq_full_c2 || (!cq_replay_c2 && cq_held_c2));",
+     "cq_full_c2;",
+     "nd_cq", "cqe_in_arrival_order", "cqe_in_arrival_order", 22),
+    ("free_on_post", CQ,
+     "cq_free_valid <= cq_bvalid || cq_drop_c2;",
+     "cq_free_valid <= cq_bvalid || cq_drop_c2 || cq_post_c2;",
+     "nd_cq", "free_after_response", "free_after_response"),
+    ("replay_tag", HOLD,
+     "assign cq_rpl_tag = hold_rq_tag;",
+     "assign cq_rpl_tag = hold_rq_tag + 1'b1;",
+     "nd_cq", "replay_of_parked", "replay_of_parked", 22),
+    ("no_drain_mark", HOLD,
+     "if ((hold_db_dec[q] && hold_busy[q]) ||",
+     "if ((hold_db_dec[q] && hold_busy[q] && 1'b0) ||",
+     "nd_cq", "posted_within_bound", "posted_within_bound"),
+    ("no_drain_mark_step", HOLD,
+     "if ((hold_db_dec[q] && hold_busy[q]) ||",
+     "if ((hold_db_dec[q] && hold_busy[q] && 1'b0) ||",
+     "nd_cq", "posted_per_record", "posted_within_bound"),
+    ("read_skips_mover", DISPATCH,
+     "wire tags_s1_mover = (tags_s1_route_q == ROUTE_READ) || (tags_s1_route_q == ROUTE_WRITE);",
+     "wire tags_s1_mover = (tags_s1_route_q == ROUTE_WRITE);",
+     "nd_tags", "record_after_events", "record_after_events"),
+    ("pend_kept", JOIN,
+     "(tags_join_pend_q | tags_finish) & ~tags_take_dec & tags_keep;",
+     "(tags_join_pend_q | tags_finish) & tags_keep;",
+     "nd_tags", "record_once", "record_once"),
+    ("record_cid", JOIN,
+     "assign tags_rec_cid = tags_ra_rd_data[RA_CID_LSB+:SQE_CID_W];",
+     "assign tags_rec_cid = tags_ra_rd_data[RA_CID_LSB+:SQE_CID_W] ^ 16'd4;",
+     "nd_tags", "record_of_open_sqe", "record_of_open_sqe"),
+    ("replay_read_tag", JOIN,
+     "tags_rpl_take ? cq_rpl_tag :",
+     "tags_rpl_take ? cq_rpl_tag + 1'b1 :",
+     "nd_tags", "replay_answers_request", "replay_answers_request"),
+    ("stage2_stays", DISPATCH,
+     "end else if (tags_be_fire) begin\n      tags_s2_valid_q <= 1'b0;",
+     "end else if (tags_be_fire) begin\n      tags_s2_valid_q <= 1'b1;",
+     "nd_tags", "dispatch_of_open_sqe", "dispatch_of_open_sqe"),
+    ("read_from_write", DISPATCH,
+     "assign be_cmd_read = (tags_s2_route_q == ROUTE_READ);",
+     "assign be_cmd_read = (tags_s2_route_q == ROUTE_WRITE);",
+     "nd_tags", "dispatch_route", "dispatch_route"),
+    ("flush_to_mailbox", DISPATCH,
+     "wire tags_dec_flush_ok = tags_dec_common_ok && (tags_dec_ns_ok || tags_dec_nsid == NSID_ALL);",
+     "wire tags_dec_flush_ok = 1'b0;",
+     "nd_tags", "mailbox_of_open_sqe", "mailbox_of_open_sqe"),
+    ("no_req_max", PIPE,
+     "lim_w3        <= (max_w2 < rem_sat_w2) ? max_w2 : rem_sat_w2;",
+     "lim_w3        <= rem_sat_w2;",
+     "nd_ptrwalk", "segment_within_req_max", "segment_within_req_max"),
+    ("whole_page_room", PIPE,
+     "wire [SEG_W-1:0] room_w3 = PAGE_BYTES - {1'b0, off_w3};",
+     "wire [SEG_W-1:0] room_w3 = PAGE_BYTES;",
+     "nd_ptrwalk", "segment_within_page", "segment_within_page"),
+    ("retire_without_b", WR,
+     "wire trk_retire = trk_valid && (trk_dataless || bq_valid || wdma_bvalid);",
+     "wire trk_retire = trk_valid;",
+     "nd_wdma", "finish_after_data", "finish_after_data"),
+    ("finish_every_burst", WR,
+     "assign wdma_fin_valid = trk_retire && trk_last;",
+     "assign wdma_fin_valid = trk_retire;",
+     "nd_wdma", "write_of_open_command", "write_of_open_command"),
+    ("prp_entry_next", PIPE,
+     "wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1;",
+     "wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1 + 1'b1;",
+     "nd_buffer", "lists_in_buffer", "segment_in_buffer"),
+    ("chain_as_data", PIPE,
+     "wire prp_page_end_w3 = (fa_w3[PAGE_SHIFT-1:LINE_SHIFT] == {(PAGE_SHIFT - LINE_SHIFT) {1'b1}});",
+     "wire prp_page_end_w3 = 1'b0;",
+     "nd_buffer", "lists_in_buffer", "segment_in_buffer"),
+    ("bucket_as_data", PIPE,
+     "src_bucket_w2 = (desc_type_w2 == SGL_TYPE_BUCKET);",
+     "src_bucket_w2 = 1'b0;",
+     "nd_buffer", "lists_in_buffer", "segment_in_buffer"),
+    ("bucket_written", PACK,
+     "wire seg_drop = seg_bucket || seg_err ||",
+     "wire seg_drop = seg_err ||",
+     "nd_buffer", "write_in_buffer", "write_in_buffer"),
+    ("segment_longer", PACK,
+     "sg_left_q    <= seg_len;",
+     "sg_left_q    <= seg_len + 13'd4;",
+     "nd_buffer", "write_in_buffer", "write_in_buffer"),
+    ("page_skipped", PIPE,
+     "wire [UP_W:0] addr_up_w3 = {1'b0, src_addr_w3[HALF_W-1:PAGE_SHIFT]} + 1'b1;",
+     "wire [UP_W:0] addr_up_w3 = {1'b0, src_addr_w3[HALF_W-1:PAGE_SHIFT]} + 2'd2;",
+     "nd_buffer", "lists_in_buffer", "segment_in_buffer"),
+]
+
+# The ring proof runs by induction, which gives no counterexample step, so its
+# property also runs alone as a BMC without the invariants.
+RING_BMC = """[options]
+vcd off
+mode bmc
+depth 18
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -f ../../nd_cq.f --top nd_cq_fv
+prep -top nd_cq_fv
+delete nd_cq_fv/t:$check nd_cq_fv/{prop} %d
+"""
+
+
+def file_list(copy, proof):
+    lines = [f"--dir-prefix {copy}/", f"-I {copy}/rtl/include", f"-I {copy}/rtl/ptrwalk"]
+    lines += [f"-f {copy}/{name}" for name in ["rtl/common/common.f"] + LISTS[proof]]
+    lines.append(f"{copy}/formal/{proof}_fv.sv")
+    (copy / f"{proof}.f").write_text("\n".join(lines) + "\n")
+
+
+def run_sby(copy, sby, task, folder):
+    log = copy / f"{folder}.log"
+    command = ["timeout", str(TIMEOUT), "sby", "-f", "-d", f"../{folder}", sby]
+    if task:
+        command.append(task)
+    with open(log, "w") as handle:
+        code = subprocess.call(command, cwd=copy / "formal", stdout=handle, stderr=subprocess.STDOUT)
+    status = "TIMEOUT" if code == 124 else "ERROR"
+    status_file = copy / folder / "status"
+    if code != 124 and status_file.exists():
+        status = status_file.read_text().split()[0]
+    step = "-"
+    for trace in sorted((copy / folder).glob("engine_*/trace*.yw")):
+        step = str(len(json.loads(trace.read_text())["steps"]) - 1)
+        break
+    seconds = re.findall(r"Elapsed clock time.*\((\d+)\)", log.read_text())
+    return status, step, seconds[0] if seconds else "?"
+
+
+def run_fault(fault):
+    name, path, old, new, proof, task, prop = fault[:7]
+    depth = fault[7] if len(fault) > 7 else None
+    copy = OUT / name
+    if copy.exists():
+        shutil.rmtree(copy)
+    for folder in ["rtl", "dv/sim", "formal"]:
+        shutil.copytree(ROOT / folder, copy / folder)
+    target = copy / path
+    text = target.read_text()
+    if text.count(old) != 1:
+        return f"{name:20} {prop:26} line not found once in {path}"
+    target.write_text(text.replace(old, new))
+    file_list(copy, proof)
+    # A VCD of the large RAM models takes minutes to write, and the step
+    # comes from the witness trace.
+    sby = copy / "formal" / f"{proof}.sby"
+    sby.write_text(sby.read_text().replace("[options]\n", "[options]\nvcd off\n", 1))
+    if depth:
+        config = re.sub(rf"^({task}: )?depth \d+$", rf"\g<1>depth {depth}",
+                        sby.read_text(), flags=re.M)
+        sby.write_text(config)
+
+    status, step, seconds = run_sby(copy, f"{proof}.sby", task, "task")
+    result = f"{name:20} {proof} {task:24} depth {depth or '-':3} {status:8} step {step:3} ({seconds} s)"
+    if task == "ring_slots":
+        ring = RING_BMC.format(prop=prop).replace("depth 18", f"depth {depth or 18}")
+        (copy / "formal" / "ring_bmc.sby").write_text(ring)
+        status, step, seconds = run_sby(copy, "ring_bmc.sby", None, "bmc")
+        result += f", {prop} alone: {status} step {step} ({seconds} s)"
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("names", nargs="*")
+    args = parser.parse_args()
+    chosen = [f for f in FAULTS if not args.names or f[0] in args.names]
+    OUT.mkdir(parents=True, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for line in pool.map(run_fault, chosen):
+            print(line, flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
