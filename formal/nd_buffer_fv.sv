@@ -486,6 +486,9 @@ module nd_buffer_fv #(
                       !prp_chain[rsp_user] && prp_index != 3'd0 && prp_pages[rsp_user] > 3'd2);
       cover_prp_chain :
       cover property (@(posedge clk) host_answer && !shape_sgl[rsp_user] && prp_chain[rsp_user] &&
+                      prp_index != 3'd0);
+      cover_prp_behind_chain :
+      cover property (@(posedge clk) host_answer && !shape_sgl[rsp_user] && prp_chain[rsp_user] &&
                       {7'd0, prp_index} >= prp_slots[rsp_user]);
       cover_sgl_list :
       cover property (@(posedge clk) host_answer && shape_sgl[rsp_user] &&
