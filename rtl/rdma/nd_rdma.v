@@ -71,7 +71,9 @@ module nd_rdma (
   localparam SLOT_W = (RD_W > 0) ? RD_W : 1;
   localparam SLOT_CNT_W = $clog2(NUM_RD + 1);
   localparam SEQ_W = SLOT_W + 1;
-  localparam JOB_DEPTH = 4;
+  localparam FW_JOBS = 4;
+  localparam JOB_DEPTH = NUM_TAGS + FW_JOBS;
+  localparam FW_CNT_W = $clog2(FW_JOBS + 1);
   localparam SEG_DEPTH = 4;
   localparam PF_DEPTH = 4;
   localparam JOB_W = TAG_W + LEN_W + 1 + FWB_ADDR_W;
@@ -85,6 +87,7 @@ module nd_rdma (
   localparam [SLOT_CNT_W-1:0] SLOTS_ALL = NUM_RD[SLOT_CNT_W-1:0];
   localparam [LEN_W-1:0] SEG_MAX = 19'd4096;
   localparam [PF_CNT_W-1:0] PF_LIMIT = PF_DEPTH[PF_CNT_W-1:0];
+  localparam [FW_CNT_W-1:0] FW_JOBS_ALL = FW_JOBS[FW_CNT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -151,14 +154,21 @@ module nd_rdma (
   end
 
   // job queue, both sources in acceptance order
+  // Writes never wait for room: a tag has at most one Write job, and firmware
+  // jobs are held to FW_JOBS of their own, so the queue never fills against
+  // nd_tags and dispatch keeps going until the tags run out.
   reg job_prefer_fw_q;
+  reg [FW_CNT_W-1:0] job_fw_count_q;
   wire job_in_ready;
   wire job_valid;
   wire job_pop;
   wire [JOB_W-1:0] job_data;
   wire [$clog2(JOB_DEPTH+1)-1:0] job_count;
-  wire job_pick_fw = regs_rjob_valid && (!tags_rjob_valid || job_prefer_fw_q);
-  wire job_take = (tags_rjob_valid || regs_rjob_valid) && job_in_ready && run_q;
+  wire job_fw_room = (job_fw_count_q != FW_JOBS_ALL);
+  wire job_pick_fw = regs_rjob_valid && job_fw_room && (!tags_rjob_valid || job_prefer_fw_q);
+  wire job_take = (tags_rjob_valid || job_pick_fw) && job_in_ready && run_q;
+  wire job_fw_in = job_take && job_pick_fw;
+  wire job_fw_out = job_pop && job_data[FWB_ADDR_W];
 
   assign tags_rjob_ready = job_in_ready && run_q && !job_pick_fw;
   assign regs_rjob_ready = job_in_ready && run_q && job_pick_fw;
@@ -166,12 +176,20 @@ module nd_rdma (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_prefer_fw_q <= 1'b0;
-    end else if (job_take) begin
-      job_prefer_fw_q <= !job_pick_fw;
+      job_fw_count_q  <= {FW_CNT_W{1'b0}};
+    end else begin
+      if (job_take) begin
+        job_prefer_fw_q <= !job_pick_fw;
+      end
+      if (job_fw_in && !job_fw_out) begin
+        job_fw_count_q <= job_fw_count_q + 1'b1;
+      end else if (!job_fw_in && job_fw_out) begin
+        job_fw_count_q <= job_fw_count_q - 1'b1;
+      end
     end
   end
 
-  nd_fifo #(
+  nd_fifo_ram #(
       .WIDTH(JOB_W),
       .DEPTH(JOB_DEPTH)
   ) u_job_fifo (
