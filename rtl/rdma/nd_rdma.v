@@ -70,11 +70,13 @@ module nd_rdma (
   localparam SLOT_BEATS_W = 4;
   localparam SLOT_W = (RD_W > 0) ? RD_W : 1;
   localparam SLOT_CNT_W = $clog2(NUM_RD + 1);
-  localparam SEQ_W = SLOT_W + 1;
   localparam FW_JOBS = 4;
   localparam JOB_DEPTH = NUM_TAGS + FW_JOBS;
   localparam FW_CNT_W = $clog2(FW_JOBS + 1);
   localparam SEG_DEPTH = 4;
+  // Job numbers must tell apart every job from the request stage to the
+  // oldest slot, one per slot and segment entry at worst, with a bit spare.
+  localparam SEQ_W = $clog2(NUM_RD + SEG_DEPTH + 2) + 1;
   localparam PF_DEPTH = 4;
   localparam JOB_W = TAG_W + LEN_W + 1 + FWB_ADDR_W;
   localparam SEG_FIFO_W = ADDR_W + SEG_W + 1 + 1 + SC_W + 1 + TAG_W + 1 + FWB_ADDR_W + SEQ_W;
