@@ -224,10 +224,25 @@ module nd_rdma (
   reg [SEQ_W-1:0] ar_stop_seq_q;
   wire seg_in_ready;
 
+  // The abort mark of the job's tag is selected from the next tag and
+  // registered, so the 1,024-way select from the port ends in a flop. The
+  // mark is thus seen one cycle after it rises.
+  reg rq_abort_q;
+  wire [TAG_W-1:0] job_tag = job_data[FWB_ADDR_W+1+LEN_W+:TAG_W];
+  wire [TAG_W-1:0] rq_tag_next = job_pop ? job_tag : rq_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_abort_q <= 1'b0;
+    end else begin
+      rq_abort_q <= tags_abort_vec[rq_tag_next];
+    end
+  end
+
   // A stopped job asks for nothing more. It still ends with one empty final
   // entry, which the issue stage drops or turns into the early end.
   wire rq_busy = req_valid_q || rq_wait_q;
-  wire rq_stop = tags_abort_vec[rq_tag_q] || (ar_stop_q && (ar_stop_seq_q == rq_seq_q));
+  wire rq_stop = rq_abort_q || (ar_stop_q && (ar_stop_seq_q == rq_seq_q));
   wire rq_issue = rq_valid_q && !rq_busy && !rq_end_q && !rq_stop && (rq_left_q != {LEN_W{1'b0}});
   wire rq_done = rq_valid_q && !rq_busy && rq_end_q;
   wire [SEG_W-1:0] rq_max = (rq_left_q > SEG_MAX) ? SEG_MAX[SEG_W-1:0] : rq_left_q[SEG_W-1:0];
@@ -366,8 +381,17 @@ module nd_rdma (
   wire [4:0] read_lo = sg_pos_q[BEAT_SHIFT-1:0];
   wire [4:0] read_end_lane = read_is_last ? (sg_end_m1_q[BEAT_SHIFT-1:0] + 1'b1) : 5'd0;
 
+  // Abort marks of the segment being cut and of the one behind it, both
+  // registered. The load decision depends on rdma_arready, so it cannot
+  // steer the select; the mark of the loaded tag is taken from the head copy
+  // in the cycle after a load instead.
+  reg sg_abort_cur_q;
+  reg sg_abort_head_q;
+  reg sg_loaded_q;
+  wire sg_abort = sg_loaded_q ? sg_abort_head_q : sg_abort_cur_q;
+
   wire act_drop = sg_valid_q && ar_stop_q && (sg_seq_q == ar_stop_seq_q);
-  wire act_stop = sg_valid_q && !act_drop && (sg_bucket_q || sg_err_q || tags_abort_vec[sg_tag_q] ||
+  wire act_stop = sg_valid_q && !act_drop && (sg_bucket_q || sg_err_q || sg_abort ||
       (ar_err_q && (sg_seq_q == ar_seq_q)));
   wire act_zero = sg_valid_q && !act_drop && !act_stop && sg_zero_q;
   wire act_read = sg_valid_q && !act_drop && !act_stop && !sg_zero_q;
@@ -382,6 +406,18 @@ module nd_rdma (
   wire [PAGE_SHIFT:0] seg_pos = {1'b0, seg_addr[PAGE_SHIFT-1:0]};
 
   assign seg_pop = sg_load;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sg_abort_cur_q  <= 1'b0;
+      sg_abort_head_q <= 1'b0;
+      sg_loaded_q     <= 1'b0;
+    end else begin
+      sg_abort_cur_q  <= tags_abort_vec[sg_tag_q];
+      sg_abort_head_q <= tags_abort_vec[seg_tag];
+      sg_loaded_q     <= sg_load;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
