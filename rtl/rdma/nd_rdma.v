@@ -361,15 +361,11 @@ module nd_rdma (
 
   reg [SEQ_W-1:0] ar_seq_q;
   reg ar_err_q;
-  reg arvalid_q;
-  reg [SLOT_W-1:0] arslot_q;
-  reg [ADDR_W-1:0] araddr_q;
-  reg [SLOT_BEATS_W-1:0] arlen_q;
   reg [SLOT_W-1:0] alloc_ptr_q;
   reg [SLOT_CNT_W-1:0] slot_count_q;
 
   wire slot_free = (slot_count_q != SLOTS_ALL);
-  wire ar_free = !arvalid_q || rdma_arready;
+  wire ar_free;
 
   wire [BLOCK_IDX_W-1:0] pos_block = sg_pos_q[PAGE_SHIFT:BLOCK_SHIFT];
   wire [BLOCK_IDX_W-1:0] end_block = sg_end_m1_q[PAGE_SHIFT:BLOCK_SHIFT];
@@ -603,15 +599,11 @@ module nd_rdma (
     end
   end
 
-  // slot ring, read address and stop state
+  // slot ring and stop state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_ptr_q   <= {SLOT_W{1'b0}};
       slot_count_q  <= {SLOT_CNT_W{1'b0}};
-      arvalid_q     <= 1'b0;
-      arslot_q      <= {SLOT_W{1'b0}};
-      araddr_q      <= {ADDR_W{1'b0}};
-      arlen_q       <= {SLOT_BEATS_W{1'b0}};
       ar_stop_q     <= 1'b0;
       ar_stop_seq_q <= {SEQ_W{1'b0}};
       ar_seq_q      <= {SEQ_W{1'b0}};
@@ -624,15 +616,6 @@ module nd_rdma (
         slot_count_q <= slot_count_q + 1'b1;
       end else if (!slot_alloc && slot_release) begin
         slot_count_q <= slot_count_q - 1'b1;
-      end
-
-      if (fire_read) begin
-        arvalid_q <= 1'b1;
-        arslot_q  <= alloc_ptr_q;
-        araddr_q  <= {sg_page_q, sg_pos_q[PAGE_SHIFT-1:0]};
-        arlen_q   <= read_beats_m1;
-      end else if (rdma_arready) begin
-        arvalid_q <= 1'b0;
       end
 
       if (fire_stop) begin
@@ -652,10 +635,29 @@ module nd_rdma (
     end
   end
 
-  assign rdma_arvalid = arvalid_q;
-  assign rdma_arid = {RID_SRC_RDMA, {(RID_SLOT_W - SLOT_W) {1'b0}}, arslot_q};
-  assign rdma_araddr = araddr_q;
-  assign rdma_arlen = {{(AXI_LEN_W - SLOT_BEATS_W) {1'b0}}, arlen_q};
+  // Read addresses leave through a register slice, so that rdma_arready
+  // reaches only its flops and not the issue decision with its wide slot
+  // writes behind.
+  wire [SLOT_W-1:0] arslot;
+  wire [ADDR_W-1:0] araddr;
+  wire [SLOT_BEATS_W-1:0] arlen;
+
+  nd_skid #(
+      .WIDTH(SLOT_W + ADDR_W + SLOT_BEATS_W)
+  ) u_ar_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fire_read),
+      .in_ready (ar_free),
+      .in_data  ({alloc_ptr_q, sg_page_q, sg_pos_q[PAGE_SHIFT-1:0], read_beats_m1}),
+      .out_valid(rdma_arvalid),
+      .out_ready(rdma_arready),
+      .out_data ({arslot, araddr, arlen})
+  );
+
+  assign rdma_arid   = {RID_SRC_RDMA, {(RID_SLOT_W - SLOT_W) {1'b0}}, arslot};
+  assign rdma_araddr = araddr;
+  assign rdma_arlen  = {{(AXI_LEN_W - SLOT_BEATS_W) {1'b0}}, arlen};
 
   // reorder buffer
   wire rob_rd_en;
@@ -769,6 +771,6 @@ module nd_rdma (
   );
 
   assign rdma_idle = (slot_count_q == {SLOT_CNT_W{1'b0}}) && !job_valid && !rq_valid_q &&
-      !seg_valid && !sg_valid_q && !arvalid_q && !rd_pend_q && pack_idle;
+      !seg_valid && !sg_valid_q && !rdma_arvalid && !rd_pend_q && pack_idle;
 
 endmodule
