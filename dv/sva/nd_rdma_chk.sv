@@ -1,9 +1,9 @@
-// Host-to-device mover checks: handshakes, read shape and IDs, slot ring in
-// range, returning beats only for slots in use, H2D packet rules
+// Host-to-device mover checks
 
 module nd_rdma_chk #(
     parameter int NUM_TAGS = 1024,
     parameter int NUM_RD = 48,
+    parameter int FW_JOBS = 4,
     localparam int TAG_W = $clog2(NUM_TAGS),
     localparam int SLOT_W = (NUM_RD > 1) ? $clog2(NUM_RD) : 1,
     localparam int SLOT_CNT_W = $clog2(NUM_RD + 1)
@@ -44,6 +44,11 @@ module nd_rdma_chk #(
     input logic rdma_fin_err,
     input logic [7:0] rdma_fin_sc,
     input logic rdma_idle,
+    input logic [NUM_TAGS-1:0] tags_abort_vec,
+    input logic run_q,
+    input logic [$clog2(FW_JOBS+1)-1:0] job_fw_count_q,
+    input logic fire_read,
+    input logic [TAG_W-1:0] sg_tag_q,
     input logic [SLOT_CNT_W-1:0] slot_count_q,
     input logic [SLOT_W-1:0] drain_ptr_q,
     input logic [SLOT_W-1:0] alloc_ptr_q,
@@ -119,6 +124,28 @@ module nd_rdma_chk #(
     rdma_seg_req_valid |-> (rdma_seg_req_max != 13'd0) && (rdma_seg_req_max <= 13'd4096))
   else $error("%m: segment request of %0d bytes", rdma_seg_req_max);
 
+  // job queue: a Write waits only for the firmware's turn, never for room
+  write_job_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tags_rjob_valid && run_q && !tags_rjob_ready |-> regs_rjob_valid && regs_rjob_ready)
+  else $error("%m: Write job for tag %0d refused", tags_rjob_tag);
+
+  fw_jobs_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) job_fw_count_q <= FW_JOBS)
+  else $error("%m: %0d firmware jobs queued", job_fw_count_q);
+
+  // no read is issued for a tag whose mark was set in the cycle before
+  logic [NUM_TAGS-1:0] abort_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_seen_q <= '0;
+    else abort_seen_q <= tags_abort_vec;
+  end
+
+  no_read_after_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) fire_read |-> !abort_seen_q[sg_tag_q])
+  else $error("%m: read issued for tag %0d after its abort mark", sg_tag_q);
+
   // reads
   ar_id :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -182,7 +209,8 @@ endmodule
 
 bind nd_rdma nd_rdma_chk #(
     .NUM_TAGS(NUM_TAGS),
-    .NUM_RD  (NUM_RD)
+    .NUM_RD  (NUM_RD),
+    .FW_JOBS (FW_JOBS)
 ) u_nd_rdma_chk (
     .*,
     .r_beats_m1 (slot_beats_m1_q[r_slot_q]),

@@ -12,7 +12,10 @@ module tb;
   `include "nd_defs.vh"
   `include "nd_params.vh"
 
-  localparam int ALL_JOBS = NUM_JOBS + PERF_JOBS;
+  localparam int BIG_JOB = NUM_JOBS;
+  localparam int FILL_FIRST = BIG_JOB + 1;
+  localparam int PERF_FIRST = FILL_FIRST + NUM_TAGS;
+  localparam int ALL_JOBS = PERF_FIRST + PERF_JOBS - 1;
   localparam int MAX_ACTIVE = 12;
   localparam int REGION_SHIFT = 24;
   localparam int WATCHDOG = 400000;
@@ -175,6 +178,8 @@ module tb;
   bit perf = 1'b0;
   bit hold_h2d = 1'b0;
   bit big_job = 1'b0;
+  bit short_job = 1'b0;
+  bit hold_walk = 1'b0;
   bit fw_busy = 1'b0;
   int issued = 0;
   int dropped = 0;
@@ -240,6 +245,7 @@ module tb;
     else job_len[job] = 512 * $urandom_range(1, 16);
     if (!fw && !aligned && $urandom_range(19) == 0) job_len[job] = 512 * $urandom_range(17, 64);
     if (big_job) job_len[job] = 65536;
+    if (short_job && !fw) job_len[job] = 4 * $urandom_range(1, 128);
     cursor = (longint'(job) + 1) << REGION_SHIFT;
     cursor += longint'($urandom_range(0, 3071)) << 12;
     pos = 0;
@@ -327,6 +333,27 @@ module tb;
         be_pend.push_back(job);
       end
       if (!perf && $urandom_range(3) == 0) repeat ($urandom_range(1, 30)) @(posedge clk);
+    end
+  endtask
+
+  // A Write for every tag but one and a firmware transfer on the last, all
+  // offered while the walker answers nothing.
+  task automatic fill_jobs(int first);
+    int fw_at = $urandom_range(0, NUM_TAGS - 1);
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      automatic int job = first + tag;
+      automatic bit fw = (tag == fw_at);
+      tag_owner[tag] = job;
+      job_tag[job]   = tag;
+      gen_job(job, fw, 1'b0);
+      active_jobs++;
+      issued++;
+      if (fw) begin
+        fw_busy = 1'b1;
+        fw_pend.push_back(job);
+      end else begin
+        be_pend.push_back(job);
+      end
     end
   endtask
 
@@ -435,7 +462,7 @@ module tb;
         void'(seg_q.pop_front());
         rsp_showing = 1'b0;
       end
-      seg_req_ready <= perf || ($urandom_range(99) >= walk_stall_pct);
+      seg_req_ready <= !hold_walk && (perf || ($urandom_range(99) >= walk_stall_pct));
       if (!rsp_showing && seg_q.size() > 0 && seg_q[0].ready_at <= cycle) begin
         rsp_showing = 1'b1;
         seg_rsp_valid  <= 1'b1;
@@ -847,7 +874,7 @@ module tb;
     begin
       int reads_before;
       reads_before = reads_issued;
-      issue_jobs(NUM_JOBS, 1, 1'b1);
+      issue_jobs(BIG_JOB, 1, 1'b1);
       big_job = 1'b0;
       repeat (1500) @(posedge clk);
       if (reads_issued - reads_before < NUM_RD) begin
@@ -857,11 +884,26 @@ module tb;
       end
     end
     hold_h2d = 1'b0;
-    while (fins + dropped < NUM_JOBS + 1) @(posedge clk);
+    while (fins + dropped < FILL_FIRST) @(posedge clk);
+
+    // The job queue holds a job for every tag, so with the walker held
+    // every job offered must still be taken.
+    hold_walk = 1'b1;
+    short_job = 1'b1;
+    fill_jobs(FILL_FIRST);
+    short_job = 1'b0;
+    repeat (2 * NUM_TAGS + 20) @(posedge clk);
+    if (be_pend.size() + fw_pend.size() != 0) begin
+      $error("%0d of %0d jobs taken while the walker was held",
+             NUM_TAGS - be_pend.size() - fw_pend.size(), NUM_TAGS);
+      errors++;
+    end
+    hold_walk = 1'b0;
+    while (fins + dropped < PERF_FIRST) @(posedge clk);
 
     // full rate: 4 KiB page-aligned Writes, 1 us reads in order
     perf = 1'b1;
-    issue_jobs(NUM_JOBS + 1, PERF_JOBS - 1, 1'b1);
+    issue_jobs(PERF_FIRST, PERF_JOBS - 1, 1'b1);
     while (fins + dropped < ALL_JOBS) @(posedge clk);
     repeat (50) @(posedge clk);
     perf_cycles = perf_last_h2d - perf_first_h2d + 1;
