@@ -196,6 +196,8 @@ module nd_be_model
       begin
         bit scheduled = 0;
         foreach (done_queue[i]) if (done_queue[i].tag == c.tag) scheduled = 1;
+        // a done already on the port has left the queue but not yet the table
+        if (done_valid && done_tag == c.tag) scheduled = 1;
         if (!scheduled && in_flight.exists(c.tag) && in_flight[c.tag] == c) schedule_done(c);
       end
     end else if (c.got >= c.bytes) begin
