@@ -28,7 +28,7 @@ nd_sqfetch  SQE bursts, in-order retire           16 x 512 B fetch buffer
 nd_tags     tags, decode, dispatch, join, aborts  command table, join vectors
 nd_ptrwalk  PRP and SGL walk                      walk state and two list lines
                                                   per tag
-nd_rdma     host-to-device data                   reorder buffer
+nd_rdma     host-to-device data                   job queue, reorder buffer
 nd_wdma     device-to-host data                   beat queue, burst buffer,
                                                   write tracker
 nd_cq       CQE posting, holding lists, drain     link RAM, outstanding writes
@@ -430,11 +430,21 @@ Host-to-device mover
 --------------------
 
 nd_rdma serves one job queue, holding the Writes of nd_tags and the firmware
-transfers in the order it accepted them. For the oldest job it asks the walker
-for up to 4 KiB at a time and cuts each segment into reads that stay inside a
-512-byte block. It keeps the bytes of the job not yet answered, so a returned
-length meets one subtract and one compare with that count before its
-register. A segment of 0x300 bytes at 0x80170, for example, becomes
+transfers in the order it accepted them. The queue is a RAM FIFO of
+NUM_TAGS + 4 entries. A tag has at most one Write job, and at most four
+firmware jobs may wait in the queue, so a Write is never refused for lack of
+room, only for a firmware job that takes its turn. That matters because
+nd_tags dispatches in order and presents a Write to the back end only after
+its job is queued. With a short queue the Writes waiting for their data would
+hold every later command, Reads included, away from the back end, and the
+tags would not all fill. ``make top-cc_disable_mixed`` checks that every tag
+reaches the back end or the firmware when Writes are fetched ahead of Reads
+at NUM_RD = 4 with 1 µs host reads.
+
+For the oldest job nd_rdma asks the walker for up to 4 KiB at a time and cuts
+each segment into reads that stay inside a 512-byte block. It keeps the bytes
+of the job not yet answered, so a returned length meets one subtract and one
+compare with that count before its register. A segment of 0x300 bytes at 0x80170, for example, becomes
 reads of 5, 16 and 4 beats. Each read takes the next slot of the reorder ring
 and is issued only when one is free, and the slot number is its ARID[5:0].
 Returning beats are written at slot x 16 + beat.
@@ -449,6 +459,19 @@ The realigner then ends the packet with TLAST and TUSER, swallows the rest of
 the job and reports the finish with the error code. The last slot of a job
 waits while the job's walk is still being asked for, so the finish never lets
 the tag go ahead of a segment request.
+
+Each job gets a number when the request stage takes it, and the stop and
+read-error logic compares these numbers between stages. They are wide enough
+to tell apart every job from the request stage to the oldest slot, which is
+NUM_RD + 6 jobs when every job is a single short read.
+
+The abort marks of the tag being asked for and of the tag being cut are
+selected from ``tags_abort_vec`` and registered before use, because picking
+one of 1,024 bits from the port leaves no time for the issue logic behind it.
+A mark is thus seen one cycle after it rises, and a read decided in that cycle
+still goes out. In the same way read addresses leave through a two-entry
+register slice, so ``rdma_arready`` ends in the slice and not in the issue
+decision with the slot table writes behind it.
 
 Device-to-host mover
 --------------------
@@ -949,8 +972,10 @@ Dispatch, data pointers and movers
   has failed. An error segment is consumed like a bucket and every later
   segment of the tag is an error segment, so a mover always reaches
   ``last``. A tag whose abort mark is set gets bucket segments.
-* ``tags_abort_vec[t]`` is tag t's abort mark. A mover issues no new host
-  transaction for a marked tag.
+* ``tags_abort_vec[t]`` is tag t's abort mark. A mover presents no new host
+  transaction for a marked tag later than one cycle after the mark rises.
+  nd_rdma registers the mark before it uses it, so a read that it decided in
+  the cycle the mark rose still goes out in the next cycle.
 * ``rdma_fin`` and ``wdma_fin`` pulse once per job (per command for
   nd_wdma) when its last byte has been consumed and every host transaction of
   it has finished, with ``fw`` for firmware transfers and ``err``/``sc`` for
