@@ -71,7 +71,6 @@ module nd_rdma (
   localparam SLOT_W = (RD_W > 0) ? RD_W : 1;
   localparam SLOT_CNT_W = $clog2(NUM_RD + 1);
   localparam FW_JOBS = 4;
-  localparam JOB_DEPTH = NUM_TAGS + FW_JOBS;
   localparam FW_CNT_W = $clog2(FW_JOBS + 1);
   localparam SEG_DEPTH = 4;
   // Job numbers must tell apart every job from the request stage to the
@@ -157,15 +156,21 @@ module nd_rdma (
 
   // job queue, both sources in acceptance order
   // Writes never wait for room: a tag has at most one Write job, and firmware
-  // jobs are held to FW_JOBS of their own, so the queue never fills against
-  // nd_tags and dispatch keeps going until the tags run out.
+  // jobs are held to FW_JOBS of their own, so the NUM_TAGS + FW_JOBS entries
+  // never fill against nd_tags and dispatch keeps going until the tags run
+  // out. The entries are split into a flop FIFO of FW_JOBS in front of a RAM
+  // FIFO of NUM_TAGS, so that both are a power of two deep.
   reg job_prefer_fw_q;
   reg [FW_CNT_W-1:0] job_fw_count_q;
   wire job_in_ready;
+  wire job_front_valid;
+  wire job_front_ready;
+  wire [JOB_W-1:0] job_front_data;
+  wire [FW_CNT_W-1:0] job_count_front;
   wire job_valid;
   wire job_pop;
   wire [JOB_W-1:0] job_data;
-  wire [$clog2(JOB_DEPTH+1)-1:0] job_count;
+  wire [TAG_W:0] job_count;
   wire job_fw_room = (job_fw_count_q != FW_JOBS_ALL);
   wire job_pick_fw = regs_rjob_valid && job_fw_room && (!tags_rjob_valid || job_prefer_fw_q);
   wire job_take = (tags_rjob_valid || job_pick_fw) && job_in_ready && run_q;
@@ -191,10 +196,10 @@ module nd_rdma (
     end
   end
 
-  nd_fifo_ram #(
+  nd_fifo #(
       .WIDTH(JOB_W),
-      .DEPTH(JOB_DEPTH)
-  ) u_job_fifo (
+      .DEPTH(FW_JOBS)
+  ) u_job_front (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(job_take),
@@ -202,10 +207,25 @@ module nd_rdma (
       .in_data  (job_pick_fw ? {regs_rjob_tag, regs_rjob_len, 1'b1,
                                 regs_rjob_off[FWB_OFF_W-1:BEAT_SHIFT]} :
                                {tags_rjob_tag, tags_rjob_len, 1'b0, {FWB_ADDR_W{1'b0}}}),
+      .out_valid(job_front_valid),
+      .out_ready(job_front_ready),
+      .out_data(job_front_data),
+      .count(job_count_front)
+  );
+
+  nd_fifo_ram #(
+      .WIDTH(JOB_W),
+      .DEPTH(NUM_TAGS)
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_front_valid),
+      .in_ready (job_front_ready),
+      .in_data  (job_front_data),
       .out_valid(job_valid),
       .out_ready(job_pop),
-      .out_data(job_data),
-      .count(job_count)
+      .out_data (job_data),
+      .count    (job_count)
   );
 
   // segment requests for the oldest job
@@ -770,7 +790,7 @@ module nd_rdma (
       .pack_idle        (pack_idle)
   );
 
-  assign rdma_idle = (slot_count_q == {SLOT_CNT_W{1'b0}}) && !job_valid && !rq_valid_q &&
-      !seg_valid && !sg_valid_q && !rdma_arvalid && !rd_pend_q && pack_idle;
+  assign rdma_idle = (slot_count_q == {SLOT_CNT_W{1'b0}}) && !job_front_valid && !job_valid &&
+      !rq_valid_q && !seg_valid && !sg_valid_q && !rdma_arvalid && !rd_pend_q && pack_idle;
 
 endmodule
