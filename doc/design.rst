@@ -430,10 +430,11 @@ Host-to-device mover
 --------------------
 
 nd_rdma serves one job queue, holding the Writes of nd_tags and the firmware
-transfers in the order it accepted them. The queue is a RAM FIFO of
-NUM_TAGS + 4 entries. A tag has at most one Write job, and at most four
-firmware jobs may wait in the queue, so a Write is never refused for lack of
-room, only for a firmware job that takes its turn. That matters because
+transfers in the order it accepted them. The queue holds NUM_TAGS + 4
+entries, a flop FIFO of four in front of a RAM FIFO of NUM_TAGS, so that the
+RAM stays a power of two deep. A tag has at most one Write job, and at most
+four firmware jobs may wait in the queue, so a Write is never refused for
+lack of room, only for a firmware job that takes its turn. That matters because
 nd_tags dispatches in order and presents a Write to the back end only after
 its job is queued. With a short queue the Writes waiting for their data would
 hold every later command, Reads included, away from the back end, and the
