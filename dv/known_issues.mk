@@ -16,7 +16,3 @@ KNOWN_FAIL += wrr_shares_single
 # the bound CQ checkers keep a deleted CQ's base, tail and head, so a CQ
 # created again under the same ID is reported by them
 KNOWN_FAIL += qdel_recreate
-
-# at NUM_RD = 4, Writes waiting for nd_rdma hold the Reads behind them from
-# the back end and only 872 of 1,024 tags fill
-KNOWN_FAIL += cc_disable_mixed

@@ -216,7 +216,7 @@ cc_disable_full_PARAMS := - NUM_TAGS=64 NUM_RD=4
 # the same with the Writes submitted together with the Reads
 TOP_TESTS += cc_disable_mixed
 cc_disable_mixed_SEEDS := 1
-cc_disable_mixed_PARAMS := - NUM_RD=4
+cc_disable_mixed_PARAMS := - NUM_TAGS=64 NUM_RD=4
 # firmware port
 TOP_TESTS += fw_write_rate
 fw_write_rate_SEEDS := 1
