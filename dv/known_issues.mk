@@ -5,6 +5,3 @@
 # consumes in about one host read, so it waits on list lines
 KNOWN_FAIL += tput_wr128k_sgl
 
-# at NUM_RD = 4, Writes waiting for nd_rdma hold the Reads behind them from
-# the back end and only 872 of 1,024 tags fill
-KNOWN_FAIL += cc_disable_mixed

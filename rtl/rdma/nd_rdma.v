@@ -70,9 +70,12 @@ module nd_rdma (
   localparam SLOT_BEATS_W = 4;
   localparam SLOT_W = (RD_W > 0) ? RD_W : 1;
   localparam SLOT_CNT_W = $clog2(NUM_RD + 1);
-  localparam SEQ_W = SLOT_W + 1;
-  localparam JOB_DEPTH = 4;
+  localparam FW_JOBS = 4;
+  localparam FW_CNT_W = $clog2(FW_JOBS + 1);
   localparam SEG_DEPTH = 4;
+  // Job numbers must tell apart every job from the request stage to the
+  // oldest slot, one per slot and segment entry at worst, with a bit spare.
+  localparam SEQ_W = $clog2(NUM_RD + SEG_DEPTH + 2) + 1;
   localparam PF_DEPTH = 4;
   localparam JOB_W = TAG_W + LEN_W + 1 + FWB_ADDR_W;
   localparam SEG_FIFO_W = ADDR_W + SEG_W + 1 + 1 + SC_W + 1 + TAG_W + 1 + FWB_ADDR_W + SEQ_W;
@@ -85,6 +88,7 @@ module nd_rdma (
   localparam [SLOT_CNT_W-1:0] SLOTS_ALL = NUM_RD[SLOT_CNT_W-1:0];
   localparam [LEN_W-1:0] SEG_MAX = 19'd4096;
   localparam [PF_CNT_W-1:0] PF_LIMIT = PF_DEPTH[PF_CNT_W-1:0];
+  localparam [FW_CNT_W-1:0] FW_JOBS_ALL = FW_JOBS[FW_CNT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -151,14 +155,27 @@ module nd_rdma (
   end
 
   // job queue, both sources in acceptance order
+  // Writes never wait for room: a tag has at most one Write job, and firmware
+  // jobs are held to FW_JOBS of their own, so the NUM_TAGS + FW_JOBS entries
+  // never fill against nd_tags and dispatch keeps going until the tags run
+  // out. The entries are split into a flop FIFO of FW_JOBS in front of a RAM
+  // FIFO of NUM_TAGS, so that both are a power of two deep.
   reg job_prefer_fw_q;
+  reg [FW_CNT_W-1:0] job_fw_count_q;
   wire job_in_ready;
+  wire job_front_valid;
+  wire job_front_ready;
+  wire [JOB_W-1:0] job_front_data;
+  wire [FW_CNT_W-1:0] job_count_front;
   wire job_valid;
   wire job_pop;
   wire [JOB_W-1:0] job_data;
-  wire [$clog2(JOB_DEPTH+1)-1:0] job_count;
-  wire job_pick_fw = regs_rjob_valid && (!tags_rjob_valid || job_prefer_fw_q);
-  wire job_take = (tags_rjob_valid || regs_rjob_valid) && job_in_ready && run_q;
+  wire [TAG_W:0] job_count;
+  wire job_fw_room = (job_fw_count_q != FW_JOBS_ALL);
+  wire job_pick_fw = regs_rjob_valid && job_fw_room && (!tags_rjob_valid || job_prefer_fw_q);
+  wire job_take = (tags_rjob_valid || job_pick_fw) && job_in_ready && run_q;
+  wire job_fw_in = job_take && job_pick_fw;
+  wire job_fw_out = job_pop && job_data[FWB_ADDR_W];
 
   assign tags_rjob_ready = job_in_ready && run_q && !job_pick_fw;
   assign regs_rjob_ready = job_in_ready && run_q && job_pick_fw;
@@ -166,15 +183,23 @@ module nd_rdma (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_prefer_fw_q <= 1'b0;
-    end else if (job_take) begin
-      job_prefer_fw_q <= !job_pick_fw;
+      job_fw_count_q  <= {FW_CNT_W{1'b0}};
+    end else begin
+      if (job_take) begin
+        job_prefer_fw_q <= !job_pick_fw;
+      end
+      if (job_fw_in && !job_fw_out) begin
+        job_fw_count_q <= job_fw_count_q + 1'b1;
+      end else if (!job_fw_in && job_fw_out) begin
+        job_fw_count_q <= job_fw_count_q - 1'b1;
+      end
     end
   end
 
   nd_fifo #(
       .WIDTH(JOB_W),
-      .DEPTH(JOB_DEPTH)
-  ) u_job_fifo (
+      .DEPTH(FW_JOBS)
+  ) u_job_front (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(job_take),
@@ -182,10 +207,25 @@ module nd_rdma (
       .in_data  (job_pick_fw ? {regs_rjob_tag, regs_rjob_len, 1'b1,
                                 regs_rjob_off[FWB_OFF_W-1:BEAT_SHIFT]} :
                                {tags_rjob_tag, tags_rjob_len, 1'b0, {FWB_ADDR_W{1'b0}}}),
+      .out_valid(job_front_valid),
+      .out_ready(job_front_ready),
+      .out_data(job_front_data),
+      .count(job_count_front)
+  );
+
+  nd_fifo_ram #(
+      .WIDTH(JOB_W),
+      .DEPTH(NUM_TAGS)
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_front_valid),
+      .in_ready (job_front_ready),
+      .in_data  (job_front_data),
       .out_valid(job_valid),
       .out_ready(job_pop),
-      .out_data(job_data),
-      .count(job_count)
+      .out_data (job_data),
+      .count    (job_count)
   );
 
   // segment requests for the oldest job
@@ -204,10 +244,25 @@ module nd_rdma (
   reg [SEQ_W-1:0] ar_stop_seq_q;
   wire seg_in_ready;
 
+  // The abort mark of the job's tag is selected from the next tag and
+  // registered, so the 1,024-way select from the port ends in a flop. The
+  // mark is thus seen one cycle after it rises.
+  reg rq_abort_q;
+  wire [TAG_W-1:0] job_tag = job_data[FWB_ADDR_W+1+LEN_W+:TAG_W];
+  wire [TAG_W-1:0] rq_tag_next = job_pop ? job_tag : rq_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_abort_q <= 1'b0;
+    end else begin
+      rq_abort_q <= tags_abort_vec[rq_tag_next];
+    end
+  end
+
   // A stopped job asks for nothing more. It still ends with one empty final
   // entry, which the issue stage drops or turns into the early end.
   wire rq_busy = req_valid_q || rq_wait_q;
-  wire rq_stop = tags_abort_vec[rq_tag_q] || (ar_stop_q && (ar_stop_seq_q == rq_seq_q));
+  wire rq_stop = rq_abort_q || (ar_stop_q && (ar_stop_seq_q == rq_seq_q));
   wire rq_issue = rq_valid_q && !rq_busy && !rq_end_q && !rq_stop && (rq_left_q != {LEN_W{1'b0}});
   wire rq_done = rq_valid_q && !rq_busy && rq_end_q;
   wire [SEG_W-1:0] rq_max = (rq_left_q > SEG_MAX) ? SEG_MAX[SEG_W-1:0] : rq_left_q[SEG_W-1:0];
@@ -326,15 +381,11 @@ module nd_rdma (
 
   reg [SEQ_W-1:0] ar_seq_q;
   reg ar_err_q;
-  reg arvalid_q;
-  reg [SLOT_W-1:0] arslot_q;
-  reg [ADDR_W-1:0] araddr_q;
-  reg [SLOT_BEATS_W-1:0] arlen_q;
   reg [SLOT_W-1:0] alloc_ptr_q;
   reg [SLOT_CNT_W-1:0] slot_count_q;
 
   wire slot_free = (slot_count_q != SLOTS_ALL);
-  wire ar_free = !arvalid_q || rdma_arready;
+  wire ar_free;
 
   wire [BLOCK_IDX_W-1:0] pos_block = sg_pos_q[PAGE_SHIFT:BLOCK_SHIFT];
   wire [BLOCK_IDX_W-1:0] end_block = sg_end_m1_q[PAGE_SHIFT:BLOCK_SHIFT];
@@ -346,8 +397,17 @@ module nd_rdma (
   wire [4:0] read_lo = sg_pos_q[BEAT_SHIFT-1:0];
   wire [4:0] read_end_lane = read_is_last ? (sg_end_m1_q[BEAT_SHIFT-1:0] + 1'b1) : 5'd0;
 
+  // Abort marks of the segment being cut and of the one behind it, both
+  // registered. The load decision depends on rdma_arready, so it cannot
+  // steer the select; the mark of the loaded tag is taken from the head copy
+  // in the cycle after a load instead.
+  reg sg_abort_cur_q;
+  reg sg_abort_head_q;
+  reg sg_loaded_q;
+  wire sg_abort = sg_loaded_q ? sg_abort_head_q : sg_abort_cur_q;
+
   wire act_drop = sg_valid_q && ar_stop_q && (sg_seq_q == ar_stop_seq_q);
-  wire act_stop = sg_valid_q && !act_drop && (sg_bucket_q || sg_err_q || tags_abort_vec[sg_tag_q] ||
+  wire act_stop = sg_valid_q && !act_drop && (sg_bucket_q || sg_err_q || sg_abort ||
       (ar_err_q && (sg_seq_q == ar_seq_q)));
   wire act_zero = sg_valid_q && !act_drop && !act_stop && sg_zero_q;
   wire act_read = sg_valid_q && !act_drop && !act_stop && !sg_zero_q;
@@ -362,6 +422,18 @@ module nd_rdma (
   wire [PAGE_SHIFT:0] seg_pos = {1'b0, seg_addr[PAGE_SHIFT-1:0]};
 
   assign seg_pop = sg_load;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sg_abort_cur_q  <= 1'b0;
+      sg_abort_head_q <= 1'b0;
+      sg_loaded_q     <= 1'b0;
+    end else begin
+      sg_abort_cur_q  <= tags_abort_vec[sg_tag_q];
+      sg_abort_head_q <= tags_abort_vec[seg_tag];
+      sg_loaded_q     <= sg_load;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -547,15 +619,11 @@ module nd_rdma (
     end
   end
 
-  // slot ring, read address and stop state
+  // slot ring and stop state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_ptr_q   <= {SLOT_W{1'b0}};
       slot_count_q  <= {SLOT_CNT_W{1'b0}};
-      arvalid_q     <= 1'b0;
-      arslot_q      <= {SLOT_W{1'b0}};
-      araddr_q      <= {ADDR_W{1'b0}};
-      arlen_q       <= {SLOT_BEATS_W{1'b0}};
       ar_stop_q     <= 1'b0;
       ar_stop_seq_q <= {SEQ_W{1'b0}};
       ar_seq_q      <= {SEQ_W{1'b0}};
@@ -568,15 +636,6 @@ module nd_rdma (
         slot_count_q <= slot_count_q + 1'b1;
       end else if (!slot_alloc && slot_release) begin
         slot_count_q <= slot_count_q - 1'b1;
-      end
-
-      if (fire_read) begin
-        arvalid_q <= 1'b1;
-        arslot_q  <= alloc_ptr_q;
-        araddr_q  <= {sg_page_q, sg_pos_q[PAGE_SHIFT-1:0]};
-        arlen_q   <= read_beats_m1;
-      end else if (rdma_arready) begin
-        arvalid_q <= 1'b0;
       end
 
       if (fire_stop) begin
@@ -596,10 +655,29 @@ module nd_rdma (
     end
   end
 
-  assign rdma_arvalid = arvalid_q;
-  assign rdma_arid = {RID_SRC_RDMA, {(RID_SLOT_W - SLOT_W) {1'b0}}, arslot_q};
-  assign rdma_araddr = araddr_q;
-  assign rdma_arlen = {{(AXI_LEN_W - SLOT_BEATS_W) {1'b0}}, arlen_q};
+  // Read addresses leave through a register slice, so that rdma_arready
+  // reaches only its flops and not the issue decision with its wide slot
+  // writes behind.
+  wire [SLOT_W-1:0] arslot;
+  wire [ADDR_W-1:0] araddr;
+  wire [SLOT_BEATS_W-1:0] arlen;
+
+  nd_skid #(
+      .WIDTH(SLOT_W + ADDR_W + SLOT_BEATS_W)
+  ) u_ar_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fire_read),
+      .in_ready (ar_free),
+      .in_data  ({alloc_ptr_q, sg_page_q, sg_pos_q[PAGE_SHIFT-1:0], read_beats_m1}),
+      .out_valid(rdma_arvalid),
+      .out_ready(rdma_arready),
+      .out_data ({arslot, araddr, arlen})
+  );
+
+  assign rdma_arid   = {RID_SRC_RDMA, {(RID_SLOT_W - SLOT_W) {1'b0}}, arslot};
+  assign rdma_araddr = araddr;
+  assign rdma_arlen  = {{(AXI_LEN_W - SLOT_BEATS_W) {1'b0}}, arlen};
 
   // reorder buffer
   wire rob_rd_en;
@@ -712,7 +790,7 @@ module nd_rdma (
       .pack_idle        (pack_idle)
   );
 
-  assign rdma_idle = (slot_count_q == {SLOT_CNT_W{1'b0}}) && !job_valid && !rq_valid_q &&
-      !seg_valid && !sg_valid_q && !arvalid_q && !rd_pend_q && pack_idle;
+  assign rdma_idle = (slot_count_q == {SLOT_CNT_W{1'b0}}) && !job_front_valid && !job_valid &&
+      !rq_valid_q && !seg_valid && !sg_valid_q && !rdma_arvalid && !rd_pend_q && pack_idle;
 
 endmodule
