@@ -290,12 +290,18 @@ within MDTS, PSDT 00b, 01b or 10b and FUSE 00b go to the back end. Everything
 else goes to the mailbox unchanged.
 
 The command table is three RAMs read together with one address. One holds
-SQID, CQID, CID, the firmware flag and the error code of nd_rdma, one the back
-end or firmware status with DW0 and DW1, and one the error code of nd_wdma.
-Each has a write bypass, so the join can read a tag in the cycle its last
-status lands. Where two writers share a RAM port one waits a cycle. An nd_rdma
-error holds back a new entry, and a back end done holds back a firmware post,
-because ``be_done_ready`` is always high.
+SQID, CQID, CID and the error code of nd_rdma, one the back end or firmware
+status with DW0 and DW1, and one the error code of nd_wdma. A back end done
+writes DW0 and DW1 as zero beside its status, so the DW0 and DW1 of a record
+come straight from the table. Each RAM has a write bypass, so the join can
+read a tag in the cycle its last status lands. The bypass compares the write
+address with every read candidate (the replay, the pending pick and the four
+event tags) before the read port chooses one, so the compare adds nothing to
+the finish path. Where two writers share a RAM port one waits a cycle. An
+nd_rdma error holds back a new entry, and a back end done holds back a
+firmware post, because ``be_done_ready`` is always high. The grant of a new
+entry leaves from a flop of its own, apart from the copy that drives the
+join's 1,024-bit decode, so the dispatch outputs do not wait for that net.
 
 Flop vectors hold what each tag still waits for: the back end done, the finish
 of its mover, the firmware post, and the finish of each firmware transfer that
@@ -309,7 +315,8 @@ J0    register every event from another unit (back end done, firmware post,
       transfer start, the finishes of nd_rdma and nd_wdma) with its tag,
       both as a number and decoded to one bit per tag
 J1    update the vectors and, for a tag whose last awaited event is in J0,
-      start the table read, whose output register is the completion record
+      start the table read, whose output register is the completion record,
+      and register the tag's error and abort flags beside it
 ===== ======================================================================
 
 A record therefore shows two cycles after the last event at the port of
@@ -327,6 +334,14 @@ pending tag of the registered group is then taken. When the fast path takes
 the only finishing tag of the chosen group, the next cycle gives no pick.
 The status of the record is a transfer error of the walker or a mover, else an
 abort (07h, or 08h for SQ deletion), else the back end or firmware status.
+The flags that choose it are looked up in J1 for each read candidate and
+registered with the record, so the record ports carry only the table outputs
+and a small mux. For a tag that finishes in J1 the lookup adds an error or
+abort mark that lands in the same cycle. A replayed or pending tag finished
+earlier, so its flags no longer change. The command error event of a fresh
+record is registered as well and leaves nd_tags one cycle after the record
+first shows. A path from the record register through a 1,024-way flag lookup
+to the ports did not fit the cycle in layout (``make pnr-tags``).
 
 A second copy of each tag's SQID, CID and credit class sits in a queue table.
 Its read port serves tag frees first, which return the credit class to
@@ -717,8 +732,8 @@ fetch buffer            nd_sqfetch 256 x 256      16 slots of 512 B
 static SQ context       nd_qctx    128 x 76       base, size, CQID
 static CQ context       nd_qctx    128 x 77       base, size, vector, IEN
 queue sizes             nd_qctx    128 x 32       for the doorbell check
-record table            nd_tags    1024 x 41      SQID, CQID, CID, firmware
-                                                  flag, nd_rdma error
+record table            nd_tags    1024 x 40      SQID, CQID, CID, nd_rdma
+                                                  error
 status table            nd_tags    1024 x 79      status, DW0, DW1
 write error table       nd_tags    1024 x 8       nd_wdma error
 queue table             nd_tags    1024 x 26      SQID, CID, credit class

@@ -381,3 +381,69 @@ bind nd_tags nd_tags_chk #(
     .tags_idle            (tags_idle),
     .tags_qidle           (tags_qidle)
 );
+
+// The registered record flags match the per-tag flags while the record shows.
+module nd_tags_join_chk #(
+    parameter int NUM_TAGS = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_clear,
+    input logic tags_rec_valid_q,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_rec_tag_q,
+    input logic [2:0] tags_rec_code_q,
+    input logic [NUM_TAGS-1:0] tags_join_err_q,
+    input logic [NUM_TAGS-1:0] tags_join_err_wdma_q,
+    input logic [NUM_TAGS-1:0] tags_join_abort_q,
+    input logic [NUM_TAGS-1:0] tags_join_abort_del_q,
+    input logic [NUM_TAGS-1:0] tags_join_live_q
+);
+
+  logic live_err;
+  logic live_abort;
+  logic [2:0] live_code;
+
+  assign live_err = tags_join_err_q[tags_rec_tag_q];
+  assign live_abort = tags_join_abort_q[tags_rec_tag_q];
+  assign live_code = {
+    live_err,
+    live_err ? tags_join_err_wdma_q[tags_rec_tag_q] : live_abort,
+    !live_err && live_abort && tags_join_abort_del_q[tags_rec_tag_q]
+  };
+
+  record_flags :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+    tags_rec_valid_q && tags_join_live_q[tags_rec_tag_q] |-> tags_rec_code_q == live_code)
+  else
+    $error(
+        "%m: record of tag %0d carries flags %b, the tag has %b",
+        tags_rec_tag_q,
+        tags_rec_code_q,
+        live_code
+    );
+
+endmodule
+
+// The caller's bypass hit equals the address compare.
+module nd_tags_table_chk #(
+    parameter int DEPTH = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic wr_en,
+    input logic [$clog2(DEPTH)-1:0] wr_addr,
+    input logic rd_en,
+    input logic [$clog2(DEPTH)-1:0] rd_addr,
+    input logic rd_hit
+);
+
+  bypass_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_en && wr_en |-> rd_hit == (wr_addr == rd_addr))
+  else $error("%m: bypass hit %b for write %0d and read %0d", rd_hit, wr_addr, rd_addr);
+
+endmodule
+
+bind nd_tags_join nd_tags_join_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_tags_join_chk (.*);
+
+bind nd_tags_table nd_tags_table_chk #(.DEPTH(DEPTH)) u_nd_tags_table_chk (.*);

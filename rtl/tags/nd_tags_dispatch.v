@@ -167,6 +167,11 @@ module nd_tags_dispatch (
   reg [CREDIT_CLS_W-1:0] tags_s1_cls_q;
   reg [SQE_W-1:0] tags_s1_sqe_q;
 
+  // The route drives the join's 1,024-bit vectors, so the valids of the
+  // mailbox and the pointer load take their route bits from copies.
+  reg tags_s1_mb_q;
+  reg tags_s1_mover_q;
+
   // stage 2: H2D job and back end command
   reg tags_s2_valid_q;
   reg tags_s2_rjob_done_q;
@@ -182,8 +187,8 @@ module nd_tags_dispatch (
   reg [BE_TAG_W-1:0] tags_s2_tag_wide;
 
   wire tags_sqe_take = sqfetch_sqe_valid && sqfetch_sqe_ready;
-  wire tags_s1_mb = (tags_s1_route_q == ROUTE_MB);
-  wire tags_s1_mover = (tags_s1_route_q == ROUTE_READ) || (tags_s1_route_q == ROUTE_WRITE);
+  wire tags_s1_mb = tags_s1_mb_q;
+  wire tags_s1_mover = tags_s1_mover_q;
   wire tags_s1_write_now = new_valid && new_grant;
   wire tags_s1_written = tags_s1_written_q || tags_s1_write_now;
   wire [NLB_W-1:0] tags_s1_nlb = tags_s1_sqe_q[SQE_NLB_LSB+:NLB_W];
@@ -231,6 +236,8 @@ module nd_tags_dispatch (
   always @(posedge clk) begin
     if (tags_sqe_take) begin
       tags_s1_route_q <= tags_dec_route;
+      tags_s1_mb_q    <= (tags_dec_route == ROUTE_MB);
+      tags_s1_mover_q <= (tags_dec_route == ROUTE_READ) || (tags_dec_route == ROUTE_WRITE);
       tags_s1_tag_q   <= alloc_tag;
       tags_s1_qid_q   <= sqfetch_sqe_qid;
       tags_s1_cqid_q  <= sqfetch_sqe_cqid;
@@ -280,9 +287,9 @@ module nd_tags_dispatch (
   assign new_cqid = tags_s1_cqid_q;
   assign new_cid = tags_s1_sqe_q[SQE_CID_LSB+:SQE_CID_W];
   assign new_cls = tags_s1_cls_q;
-  assign new_mb = tags_s1_mb;
-  assign new_be = !tags_s1_mb;
-  assign new_mover = tags_s1_mover;
+  assign new_mb = (tags_s1_route_q == ROUTE_MB);
+  assign new_be = (tags_s1_route_q != ROUTE_MB);
+  assign new_mover = (tags_s1_route_q == ROUTE_READ) || (tags_s1_route_q == ROUTE_WRITE);
   assign s1_busy = tags_s1_valid_q;
 
   // mailbox

@@ -14,7 +14,8 @@ module nd_tags_pick (
     req_new,
     take,
     found,
-    index
+    index,
+    onehot
 );
 
   parameter NUM_TAGS = 1024;
@@ -32,6 +33,7 @@ module nd_tags_pick (
   input wire take;
   output wire found;
   output wire [TAG_W-1:0] index;
+  output wire [GROUP-1:0] onehot;
 
   generate
     if (GROUPS > 1) begin : g_groups
@@ -50,11 +52,12 @@ module nd_tags_pick (
       integer group_index;
       integer bit_index;
 
-      nd_ffs #(
+      nd_find_first #(
           .WIDTH(GROUP)
       ) u_bit (
           .in_vec(tags_pick_slice),
           .found (tags_pick_slice_found),
+          .onehot(onehot),
           .index (tags_pick_bit)
       );
 
@@ -156,6 +159,11 @@ module nd_tags_pick (
           .found(found),
           .index(index)
       );
+
+      genvar bit_index;
+      for (bit_index = 0; bit_index < NUM_TAGS; bit_index = bit_index + 1) begin : g_onehot
+        assign onehot[bit_index] = (index == bit_index);
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -1,6 +1,7 @@
 // Command-table RAM with a same-cycle write bypass. A read that meets a write
 // to the same address returns the newly written bits, so the join can read a
-// tag in the cycle its last status lands.
+// tag in the cycle its last status lands. The caller compares the addresses
+// (rd_hit), because it can do so for each read candidate ahead of its choice.
 
 module nd_tags_table (
     clk,
@@ -11,6 +12,7 @@ module nd_tags_table (
     wr_mask,
     rd_en,
     rd_addr,
+    rd_hit,
     rd_data
 );
 
@@ -27,6 +29,7 @@ module nd_tags_table (
   input wire [WIDTH-1:0] wr_mask;
   input wire rd_en;
   input wire [ADDR_W-1:0] rd_addr;
+  input wire rd_hit;
   output wire [WIDTH-1:0] rd_data;
 
   wire [WIDTH-1:0] tags_table_ram_data;
@@ -52,7 +55,7 @@ module nd_tags_table (
     if (!rst_n) begin
       tags_table_byp_mask_q <= {WIDTH{1'b0}};
     end else if (rd_en) begin
-      tags_table_byp_mask_q <= (wr_en && wr_addr == rd_addr) ? wr_mask : {WIDTH{1'b0}};
+      tags_table_byp_mask_q <= (wr_en && rd_hit) ? wr_mask : {WIDTH{1'b0}};
     end
   end
 

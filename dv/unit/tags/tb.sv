@@ -338,6 +338,8 @@ module tb;
   int records = 0;
   int replays = 0;
   int error_events = 0;
+  int event_expect = -1;
+  bit record_shown = 1'b0;
   int aborted_records = 0;
   int fresh_dispatch_checks = 0;
   int next_cid = 1;
@@ -635,7 +637,6 @@ module tb;
       if (cmds[id].recorded) fail($sformatf("second record for tag %0d", tags_rec_tag));
       cmds[id].recorded = 1'b1;
       records++;
-      if (cmds[id].err && !cmds[id].evented) fail("transfer error without its event");
     end
     status = expected_status(id);
     // an abort that raced with the command's end may or may not have marked it
@@ -864,6 +865,18 @@ module tb;
         fast_expect = -1;
       end
       if (tags_ev_valid) check_event();
+      // the error event follows the first showing of a fresh record by a cycle
+      if (event_expect >= 0) begin
+        if (!cmds[event_expect].evented)
+          fail($sformatf(
+               "tag %0d: transfer error without its event a cycle after the record",
+               cmds[event_expect].tag
+               ));
+        event_expect = -1;
+      end
+      if (tags_rec_valid && !record_shown && !tags_rec_replay && tag_cmd[tags_rec_tag] >= 0)
+        if (cmds[tag_cmd[tags_rec_tag]].err) event_expect = tag_cmd[tags_rec_tag];
+      record_shown = tags_rec_valid && !tags_rec_ready;
       if (tags_rec_valid && tags_rec_ready) begin
         if (!tags_rec_replay) unrecorded--;
         check_record();
