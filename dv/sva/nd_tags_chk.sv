@@ -396,7 +396,11 @@ module nd_tags_join_chk #(
     input logic [NUM_TAGS-1:0] tags_join_err_wdma_q,
     input logic [NUM_TAGS-1:0] tags_join_abort_q,
     input logic [NUM_TAGS-1:0] tags_join_abort_del_q,
-    input logic [NUM_TAGS-1:0] tags_join_live_q
+    input logic [NUM_TAGS-1:0] tags_join_live_q,
+    input logic tags_new_write,
+    input logic [$clog2(NUM_TAGS)-1:0] new_tag,
+    input logic tags_read_en,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_read_tag
 );
 
   logic live_err;
@@ -421,6 +425,12 @@ module nd_tags_join_chk #(
         tags_rec_code_q,
         live_code
     );
+
+  // the record table keeps no bypass for the fields of a new entry
+  new_entry_unread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(tags_new_write && tags_read_en && new_tag == tags_read_tag))
+  else $error("%m: tag %0d read in the cycle of its new entry", new_tag);
 
 endmodule
 

@@ -270,6 +270,12 @@ module nd_tags_join (
   reg [NUM_TAGS-1:0] tags_join_err_wdma_q;
   reg [NUM_TAGS-1:0] tags_join_pend_q;
 
+  // Any live tag, and any live tag not held by firmware, reduced from the
+  // next state. The reduction spans the whole vector, so it ends in a flop
+  // rather than at the idle ports.
+  reg tags_live_any_q;
+  reg tags_hw_live_q;
+
   // record output
   reg tags_rec_valid_q;
   reg tags_rec_replay_q;
@@ -633,6 +639,8 @@ module nd_tags_join (
       tags_join_err_q        <= TAG_NONE;
       tags_join_err_wdma_q   <= TAG_NONE;
       tags_join_pend_q       <= TAG_NONE;
+      tags_live_any_q        <= 1'b0;
+      tags_hw_live_q         <= 1'b0;
     end else if (ctl_clear) begin
       tags_join_live_q       <= TAG_NONE;
       tags_join_wait_be_q    <= TAG_NONE;
@@ -645,6 +653,8 @@ module nd_tags_join (
       tags_join_err_q        <= TAG_NONE;
       tags_join_err_wdma_q   <= TAG_NONE;
       tags_join_pend_q       <= TAG_NONE;
+      tags_live_any_q        <= 1'b0;
+      tags_hw_live_q         <= 1'b0;
     end else begin
       tags_join_live_q       <= tags_live_next;
       tags_join_wait_be_q    <= tags_wait_be_next;
@@ -657,6 +667,8 @@ module nd_tags_join (
       tags_join_err_q        <= tags_err_next;
       tags_join_err_wdma_q   <= tags_err_wdma_next;
       tags_join_pend_q       <= tags_pend_next;
+      tags_live_any_q        <= |tags_live_next;
+      tags_hw_live_q         <= |(tags_live_next & ~tags_wait_post_next);
     end
   end
 
@@ -673,9 +685,12 @@ module nd_tags_join (
   wire [RB_W-1:0] tags_rb_rd_data;
   wire [SC_W-1:0] tags_rc_rd_data;
 
+  // A new entry never meets a read, because it takes a tag that is not live,
+  // so only the nd_rdma error code has a bypass.
   nd_tags_table #(
-      .WIDTH(RA_W),
-      .DEPTH(NUM_TAGS)
+      .WIDTH (RA_W),
+      .DEPTH (NUM_TAGS),
+      .BYPASS(RA_SC_MASK)
   ) u_table_a (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -821,7 +836,7 @@ module nd_tags_join (
 
   assign tags_abort_vec = tags_join_abort_q;
   assign active_vec = tags_active;
-  assign live_any = |tags_join_live_q;
-  assign hw_busy = |(tags_join_live_q & ~tags_join_wait_post_q) || tags_post_fire;
+  assign live_any = tags_live_any_q;
+  assign hw_busy = tags_hw_live_q || tags_post_fire;
 
 endmodule

@@ -18,6 +18,7 @@ module nd_tags_table (
 
   parameter WIDTH = 32;
   parameter DEPTH = 64;
+  parameter [WIDTH-1:0] BYPASS = {WIDTH{1'b1}};
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
@@ -55,7 +56,7 @@ module nd_tags_table (
     if (!rst_n) begin
       tags_table_byp_mask_q <= {WIDTH{1'b0}};
     end else if (rd_en) begin
-      tags_table_byp_mask_q <= (wr_en && rd_hit) ? wr_mask : {WIDTH{1'b0}};
+      tags_table_byp_mask_q <= (wr_en && rd_hit) ? (wr_mask & BYPASS) : {WIDTH{1'b0}};
     end
   end
 
