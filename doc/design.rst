@@ -294,14 +294,17 @@ SQID, CQID, CID and the error code of nd_rdma, one the back end or firmware
 status with DW0 and DW1, and one the error code of nd_wdma. A back end done
 writes DW0 and DW1 as zero beside its status, so the DW0 and DW1 of a record
 come straight from the table. Each RAM has a write bypass, so the join can
-read a tag in the cycle its last status lands. The bypass compares the write
+read a tag in the cycle its last status lands. In the first it covers only
+the error code, because a new entry takes a tag that is not live and so is
+never read in the cycle of its write. The bypass compares the write
 address with every read candidate (the replay, the pending pick and the four
 event tags) before the read port chooses one, so the compare adds nothing to
 the finish path. Where two writers share a RAM port one waits a cycle. An
 nd_rdma error holds back a new entry, and a back end done holds back a
 firmware post, because ``be_done_ready`` is always high. The grant of a new
-entry leaves from a flop of its own, apart from the copy that drives the
-join's 1,024-bit decode, so the dispatch outputs do not wait for that net.
+entry and the route bits of the mailbox and pointer-load valids leave from
+flops of their own, apart from the copies that drive the join's 1,024-bit
+vectors, so the dispatch outputs do not wait for those nets.
 
 Flop vectors hold what each tag still waits for: the back end done, the finish
 of its mover, the firmware post, and the finish of each firmware transfer that
@@ -341,7 +344,10 @@ abort mark that lands in the same cycle. A replayed or pending tag finished
 earlier, so its flags no longer change. The command error event of a fresh
 record is registered as well and leaves nd_tags one cycle after the record
 first shows. A path from the record register through a 1,024-way flag lookup
-to the ports did not fit the cycle in layout (``make pnr-tags``).
+to the ports did not fit the cycle in layout (``make pnr-tags``). For the
+same reason the idle outputs come from flops that reduce the next state of
+the live vectors, which gives the values of a reduction of the vectors
+themselves.
 
 A second copy of each tag's SQID, CID and credit class sits in a queue table.
 Its read port serves tag frees first, which return the credit class to
