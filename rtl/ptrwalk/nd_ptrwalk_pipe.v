@@ -129,6 +129,7 @@ module nd_ptrwalk_pipe (
   reg [KIND_W-1:0] kind_w3;
   reg [ADDR_W-1:0] src_addr_w3;
   reg [SGL_LEN_W-1:0] src_left_w3;
+  reg left_big_w3;
   reg src_bucket_w3;
   reg abort_w3;
 
@@ -562,6 +563,7 @@ module nd_ptrwalk_pipe (
     kind_w3       <= kind_w2;
     src_addr_w3   <= src_addr_w2;
     src_left_w3   <= src_left_w2;
+    left_big_w3   <= (src_left_w2[SGL_LEN_W-1:PAGE_SHIFT] != {(SGL_LEN_W - PAGE_SHIFT) {1'b0}});
     src_bucket_w3 <= src_bucket_w2;
     abort_w3      <= abort_w2;
   end
@@ -572,7 +574,9 @@ module nd_ptrwalk_pipe (
   // The segment is the least of the first limit, the source length and the
   // room to the page end. Every sum and difference below is formed for each
   // of the three candidates in parallel with the compares, and the pick
-  // selects among them, so no add waits for the segment length.
+  // selects among them, so no add waits for the segment length. The source
+  // length over a page is flagged a stage early, and the compare against it
+  // is split the same way, so the pick does not wait for the saturated length.
   localparam UP_W = HALF_W - PAGE_SHIFT;
   localparam LEFT_UP_W = SGL_LEN_W - PAGE_SHIFT;
   localparam REM_UP_W = LEN_W - PAGE_SHIFT;
@@ -581,31 +585,32 @@ module nd_ptrwalk_pipe (
   wire has_src_w3 = (kind_w3 == KIND_DATA) || (kind_w3 == KIND_BUCKET);
   wire [PAGE_SHIFT-1:0] off_w3 = src_addr_w3[PAGE_SHIFT-1:0];
   wire [SEG_W-1:0] room_w3 = PAGE_BYTES - {1'b0, off_w3};
-  wire left_big_w3 = (src_left_w3[SGL_LEN_W-1:PAGE_SHIFT] != {LEFT_UP_W{1'b0}});
   wire [PAGE_SHIFT-1:0] left_lo_w3 = src_left_w3[PAGE_SHIFT-1:0];
   wire [SEG_W-1:0] left_sat_w3 = left_big_w3 ? PAGE_BYTES : {1'b0, left_lo_w3};
   wire [PAGE_SHIFT-1:0] rem_lo_w3 = rem_w3[PAGE_SHIFT-1:0];
 
   // candidate pick, where a < 4096 - off is a <= ~off
   wire left_below_room_w3 = !left_big_w3 && (left_lo_w3 <= ~off_w3);
-  wire lim_below_left_w3 = (lim_w3 < left_sat_w3);
+  wire lim_below_left_w3 = left_big_w3 ? !lim_w3[PAGE_SHIFT] : (lim_w3 < {1'b0, left_lo_w3});
   wire lim_below_room_w3 = !lim_w3[PAGE_SHIFT] && (lim_w3[PAGE_SHIFT-1:0] <= ~off_w3);
   wire bound_left_w3 = (kind_w3 == KIND_BUCKET) || left_below_room_w3;
   wire pick_lim_w3 = !has_src_w3 || (bound_left_w3 ? lim_below_left_w3 : lim_below_room_w3);
   wire pick_left_w3 = !pick_lim_w3 && bound_left_w3;
   wire [SEG_W-1:0] seg_len_w3 = pick_lim_w3 ? lim_w3 : pick_left_w3 ? left_sat_w3 : room_w3;
 
-  // address low half
+  // address low half, one per candidate
+  wire [UP_W:0] page_same_w3 = {1'b0, src_addr_w3[HALF_W-1:PAGE_SHIFT]};
+  wire [UP_W:0] page_next_w3 = page_same_w3 + 1'b1;
   wire [PAGE_SHIFT:0] addr_lim_w3 = {1'b0, off_w3} + lim_w3;
-  wire [PAGE_SHIFT:0] addr_left_w3 = {1'b0, off_w3} + left_sat_w3;
-  wire [PAGE_SHIFT:0] addr_sum_w3 = pick_lim_w3 ? addr_lim_w3 : pick_left_w3 ? addr_left_w3 :
-      {1'b1, {PAGE_SHIFT{1'b0}}};
-  wire [UP_W:0] addr_up_w3 = {1'b0, src_addr_w3[HALF_W-1:PAGE_SHIFT]} + 1'b1;
-  wire [HALF_W:0] cur_lo_sum_w3 = {
-    addr_sum_w3[PAGE_SHIFT] && addr_up_w3[UP_W],
-    addr_sum_w3[PAGE_SHIFT] ? addr_up_w3[UP_W-1:0] : src_addr_w3[HALF_W-1:PAGE_SHIFT],
-    addr_sum_w3[PAGE_SHIFT-1:0]
+  wire [PAGE_SHIFT:0] addr_part_w3 = {1'b0, off_w3} + {1'b0, left_lo_w3};
+  wire [HALF_W:0] lo_lim_w3 = {
+    addr_lim_w3[PAGE_SHIFT] ? page_next_w3 : page_same_w3, addr_lim_w3[PAGE_SHIFT-1:0]
   };
+  wire [HALF_W:0] lo_left_w3 = left_big_w3 ? {page_next_w3, off_w3} : {
+    addr_part_w3[PAGE_SHIFT] ? page_next_w3 : page_same_w3, addr_part_w3[PAGE_SHIFT-1:0]
+  };
+  wire [HALF_W:0] cur_lo_sum_w3 = pick_lim_w3 ? lo_lim_w3 : pick_left_w3 ? lo_left_w3 :
+      {page_next_w3, {PAGE_SHIFT{1'b0}}};
 
   // source length left
   wire [LEFT_UP_W-1:0] left_up_w3 = src_left_w3[SGL_LEN_W-1:PAGE_SHIFT];
