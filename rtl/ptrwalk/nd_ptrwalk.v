@@ -1,9 +1,10 @@
 // PRP and SGL walker. Each tag keeps its data pointer and walk position in a
 // state RAM and two 64-byte list lines in a line store, and one walk pipeline
 // serves loads, the segment requests of both movers and arriving list lines.
-// A line is fetched as soon as the tag's older line slot is free, so a walk
-// at full rate always has the next eight PRP entries or four SGL descriptors
-// on chip, however many commands interleave.
+// A line is fetched as soon as the tag's older line slot is free, so every
+// walk has the next eight PRP entries or four SGL descriptors on chip, however
+// many commands interleave. For the oldest SGL walks the list prefetch reads
+// further ahead, across segments, into a small shared pool.
 
 module nd_ptrwalk (
     clk,
@@ -68,6 +69,9 @@ module nd_ptrwalk (
   `include "nd_ptrwalk_defs.vh"
 
   localparam NUM_IDS = 32;
+  localparam AHEAD_STREAMS = 2;
+  localparam AHEAD_DEPTH = 16;
+  localparam AHEAD_W = $clog2(AHEAD_STREAMS * AHEAD_DEPTH);
   localparam STAGES = 4;
   localparam LINE_AW = TAG_W + 2;
   localparam BANK_AW = TAG_W + 1;
@@ -171,6 +175,40 @@ module nd_ptrwalk (
   wire [LINE_AW-1:0] line_wr_addr;
   wire [DATA_W-1:0] line_wr_data;
   wire fetch_idle;
+  wire alloc_hit;
+  wire [$clog2(NUM_IDS)-1:0] alloc_id;
+
+  // list prefetch
+  wire ahead_req_valid;
+  wire ahead_req_take;
+  wire [TAG_W-1:0] ahead_req_tag;
+  wire ahead_res_valid;
+  wire [ADDR_W-1:0] ahead_res_list_addr;
+  wire [SGL_LEN_W-1:0] ahead_res_list_len;
+  wire ahead_res_list_last;
+  wire ahead_res_list_phase;
+  wire [FST_W-1:0] ahead_res_fetch_state;
+  wire ahead_res_sgl;
+  wire ahead_res_fail;
+  wire ahead_res_rem_zero;
+  wire ahead_res_abort;
+  wire ahead_ar_valid;
+  wire ahead_ar_take;
+  wire [AHEAD_W-1:0] ahead_ar_index;
+  wire [LINE_ADDR_W-1:0] ahead_ar_line;
+  wire ahead_r_valid;
+  wire [AHEAD_W-1:0] ahead_r_index;
+  wire [DATA_W-1:0] ahead_r_data;
+  wire ahead_r_err;
+  wire ahead_r_last;
+  wire ahead_port_free;
+  wire copy_wr_en;
+  wire [LINE_AW-1:0] copy_wr_addr;
+  wire [DATA_W-1:0] copy_wr_data;
+  wire copy_done;
+  wire [$clog2(NUM_IDS)-1:0] copy_id;
+  wire copy_err;
+  wire ahead_idle;
 
   wire [RSP_W-1:0] res_data = {res_addr, res_len, res_last, res_bucket, res_err, res_sc};
 
@@ -304,6 +342,9 @@ module nd_ptrwalk (
   wire wdma_ok_w0 = open_w0 && wdma_send_valid && !load_hold && !tag_in_pipe(
       wdma_send_tag, busy_valid, busy_tags
   );
+  wire ahead_ok_w0 = open_w0 && ahead_req_valid && !load_hold && !tag_in_pipe(
+      ahead_req_tag, busy_valid, busy_tags
+  );
 
   // Fills go first because they free read IDs, then loads, which dispatch
   // sends at most every other cycle, then the two ports.
@@ -314,11 +355,15 @@ module nd_ptrwalk (
   assign regs_load_take = regs_ok_w0 && !fill_ok_w0 && !tags_ok_w0;
   assign rdma_send_take = rdma_ok_w0 && !fill_ok_w0 && !load_w0;
   assign wdma_send_take = wdma_ok_w0 && !fill_ok_w0 && !load_w0 && !rdma_ok_w0;
+  assign ahead_req_take = ahead_ok_w0 && !fill_ok_w0 && !load_w0 && !rdma_ok_w0 && !wdma_ok_w0;
 
-  wire op_valid_w0 = fill_ok_w0 || load_w0 || rdma_ok_w0 || wdma_ok_w0;
-  wire [OP_W-1:0] op_type_w0 = fill_ok_w0 ? OP_FILL : load_w0 ? OP_LOAD : OP_SEG;
+  wire seg_w0 = rdma_ok_w0 || wdma_ok_w0;
+  wire op_valid_w0 = fill_ok_w0 || load_w0 || seg_w0 || ahead_ok_w0;
+  wire [OP_W-1:0] op_type_w0 = fill_ok_w0 ? OP_FILL : load_w0 ? OP_LOAD : seg_w0 ? OP_SEG :
+      OP_AHEAD;
   wire [TAG_W-1:0] op_tag_w0 = fill_ok_w0 ? fill_tag : tags_ok_w0 ? tags_load_tag :
-      regs_ok_w0 ? regs_load_tag : rdma_ok_w0 ? rdma_send_tag : wdma_send_tag;
+      regs_ok_w0 ? regs_load_tag : rdma_ok_w0 ? rdma_send_tag : wdma_ok_w0 ? wdma_send_tag :
+      ahead_req_tag;
   wire op_port_w0 = rdma_ok_w0 ? PORT_RDMA : PORT_WDMA;
   wire [SEG_W-1:0] op_max_w0 = rdma_ok_w0 ? rdma_send_max : wdma_send_max;
   wire [DPTR_W-1:0] op_dptr_w0 = tags_ok_w0 ? tags_load_dptr : regs_load_dptr;
@@ -328,41 +373,51 @@ module nd_ptrwalk (
   nd_ptrwalk_pipe #(
       .NUM_TAGS(NUM_TAGS)
   ) u_pipe (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .clear            (ctl_clear),
-      .op_valid_w0      (op_valid_w0),
-      .op_type_w0       (op_type_w0),
-      .op_tag_w0        (op_tag_w0),
-      .op_port_w0       (op_port_w0),
-      .op_max_w0        (op_max_w0),
-      .op_slot_w0       (fill_slot),
-      .op_err_w0        (fill_err),
-      .op_dptr_w0       (op_dptr_w0),
-      .op_sgl_w0        (op_sgl_w0),
-      .op_len_w0        (op_len_w0),
-      .busy_valid       (busy_valid),
-      .busy_tags        (busy_tags),
-      .abort_vec        (tags_abort_vec),
-      .line_rd_en       (line_rd_en),
-      .line_rd_even_addr(line_rd_even_addr),
-      .line_rd_odd_addr (line_rd_odd_addr),
-      .line_rd_data     (line_rd_data),
-      .res_valid        (res_valid),
-      .res_port         (res_port),
-      .res_action       (res_action),
-      .res_addr         (res_addr),
-      .res_len          (res_len),
-      .res_last         (res_last),
-      .res_bucket       (res_bucket),
-      .res_err          (res_err),
-      .res_sc           (res_sc),
-      .wake             (wake),
-      .alloc_valid      (alloc_valid),
-      .alloc_ready      (alloc_ready),
-      .alloc_tag        (alloc_tag),
-      .alloc_slot       (alloc_slot),
-      .alloc_line       (alloc_line)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .clear                (ctl_clear),
+      .op_valid_w0          (op_valid_w0),
+      .op_type_w0           (op_type_w0),
+      .op_tag_w0            (op_tag_w0),
+      .op_port_w0           (op_port_w0),
+      .op_max_w0            (op_max_w0),
+      .op_slot_w0           (fill_slot),
+      .op_err_w0            (fill_err),
+      .op_dptr_w0           (op_dptr_w0),
+      .op_sgl_w0            (op_sgl_w0),
+      .op_len_w0            (op_len_w0),
+      .busy_valid           (busy_valid),
+      .busy_tags            (busy_tags),
+      .abort_vec            (tags_abort_vec),
+      .line_rd_en           (line_rd_en),
+      .line_rd_even_addr    (line_rd_even_addr),
+      .line_rd_odd_addr     (line_rd_odd_addr),
+      .line_rd_data         (line_rd_data),
+      .res_valid            (res_valid),
+      .res_port             (res_port),
+      .res_action           (res_action),
+      .res_addr             (res_addr),
+      .res_len              (res_len),
+      .res_last             (res_last),
+      .res_bucket           (res_bucket),
+      .res_err              (res_err),
+      .res_sc               (res_sc),
+      .wake                 (wake),
+      .alloc_valid          (alloc_valid),
+      .alloc_ready          (alloc_ready),
+      .alloc_tag            (alloc_tag),
+      .alloc_slot           (alloc_slot),
+      .alloc_line           (alloc_line),
+      .ahead_res_valid      (ahead_res_valid),
+      .ahead_res_list_addr  (ahead_res_list_addr),
+      .ahead_res_list_len   (ahead_res_list_len),
+      .ahead_res_list_last  (ahead_res_list_last),
+      .ahead_res_list_phase (ahead_res_list_phase),
+      .ahead_res_fetch_state(ahead_res_fetch_state),
+      .ahead_res_sgl        (ahead_res_sgl),
+      .ahead_res_fail       (ahead_res_fail),
+      .ahead_res_rem_zero   (ahead_res_rem_zero),
+      .ahead_res_abort      (ahead_res_abort)
   );
 
   // Two 64-byte lines per tag, the even and odd 32-byte words of every line
@@ -398,7 +453,8 @@ module nd_ptrwalk (
 
   nd_ptrwalk_fetch #(
       .NUM_TAGS(NUM_TAGS),
-      .NUM_IDS (NUM_IDS)
+      .NUM_IDS (NUM_IDS),
+      .AHEAD_W (AHEAD_W)
   ) u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -408,6 +464,24 @@ module nd_ptrwalk (
       .alloc_tag      (alloc_tag),
       .alloc_slot     (alloc_slot),
       .alloc_line     (alloc_line),
+      .alloc_hit      (alloc_hit),
+      .alloc_id       (alloc_id),
+      .ahead_ar_valid (ahead_ar_valid),
+      .ahead_ar_take  (ahead_ar_take),
+      .ahead_ar_index (ahead_ar_index),
+      .ahead_ar_line  (ahead_ar_line),
+      .ahead_r_valid  (ahead_r_valid),
+      .ahead_r_index  (ahead_r_index),
+      .ahead_r_data   (ahead_r_data),
+      .ahead_r_err    (ahead_r_err),
+      .ahead_r_last   (ahead_r_last),
+      .ahead_port_free(ahead_port_free),
+      .copy_wr_en     (copy_wr_en),
+      .copy_wr_addr   (copy_wr_addr),
+      .copy_wr_data   (copy_wr_data),
+      .copy_done      (copy_done),
+      .copy_id        (copy_id),
+      .copy_err       (copy_err),
       .fill_valid     (fill_valid),
       .fill_take      (fill_take),
       .fill_tag       (fill_tag),
@@ -429,6 +503,57 @@ module nd_ptrwalk (
       .fetch_idle     (fetch_idle)
   );
 
-  assign ptrwalk_idle = fetch_idle;
+  nd_ptrwalk_ahead #(
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_IDS (NUM_IDS),
+      .STREAMS (AHEAD_STREAMS),
+      .DEPTH   (AHEAD_DEPTH)
+  ) u_ahead (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (ctl_clear),
+      .load_valid     (tags_load_take || regs_load_take),
+      .load_tag       (tags_load_take ? tags_load_tag : regs_load_tag),
+      .load_sgl       (tags_load_take && tags_load_sgl),
+      .abort_vec      (tags_abort_vec),
+      .req_valid      (ahead_req_valid),
+      .req_take       (ahead_req_take),
+      .req_tag        (ahead_req_tag),
+      .res_valid      (ahead_res_valid),
+      .res_list_addr  (ahead_res_list_addr),
+      .res_list_len   (ahead_res_list_len),
+      .res_list_last  (ahead_res_list_last),
+      .res_list_phase (ahead_res_list_phase),
+      .res_fetch_state(ahead_res_fetch_state),
+      .res_sgl        (ahead_res_sgl),
+      .res_fail       (ahead_res_fail),
+      .res_rem_zero   (ahead_res_rem_zero),
+      .res_abort      (ahead_res_abort),
+      .alloc_valid    (alloc_valid),
+      .alloc_tag      (alloc_tag),
+      .alloc_slot     (alloc_slot),
+      .alloc_line     (alloc_line),
+      .alloc_id       (alloc_id),
+      .alloc_hit      (alloc_hit),
+      .ar_valid       (ahead_ar_valid),
+      .ar_take        (ahead_ar_take),
+      .ar_index       (ahead_ar_index),
+      .ar_line        (ahead_ar_line),
+      .r_valid        (ahead_r_valid),
+      .r_index        (ahead_r_index),
+      .r_data         (ahead_r_data),
+      .r_err          (ahead_r_err),
+      .r_last         (ahead_r_last),
+      .port_free      (ahead_port_free),
+      .copy_wr_en     (copy_wr_en),
+      .copy_wr_addr   (copy_wr_addr),
+      .copy_wr_data   (copy_wr_data),
+      .copy_done      (copy_done),
+      .copy_id        (copy_id),
+      .copy_err       (copy_err),
+      .ahead_idle     (ahead_idle)
+  );
+
+  assign ptrwalk_idle = fetch_idle && ahead_idle;
 
 endmodule

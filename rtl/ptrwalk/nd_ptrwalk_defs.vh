@@ -5,6 +5,7 @@ localparam OP_W = 2;
 localparam [OP_W-1:0] OP_SEG = 2'd0;
 localparam [OP_W-1:0] OP_FILL = 2'd1;
 localparam [OP_W-1:0] OP_LOAD = 2'd2;
+localparam [OP_W-1:0] OP_AHEAD = 2'd3;
 
 // requesting port
 localparam PORT_RDMA = 1'b0;

@@ -1,8 +1,10 @@
 // List line fetches of the pointer walker. The walk pipeline hands over one
 // 64-byte line at a time, already owning the tag's line slot it lands in, so
 // the buffer space is reserved before the read goes out. Each fetch holds one
-// read ID until its line has been written to the line store and the walk
-// pipeline has taken the fill.
+// entry until its line has been written to the line store and the walk
+// pipeline has taken the fill. A line that the prefetch already holds is
+// copied from its pool instead of being read, and the prefetch's own reads
+// share the read address register, behind the walk's, under IDs 32 and up.
 
 module nd_ptrwalk_fetch (
     clk,
@@ -13,6 +15,24 @@ module nd_ptrwalk_fetch (
     alloc_tag,
     alloc_slot,
     alloc_line,
+    alloc_hit,
+    alloc_id,
+    ahead_ar_valid,
+    ahead_ar_take,
+    ahead_ar_index,
+    ahead_ar_line,
+    ahead_r_valid,
+    ahead_r_index,
+    ahead_r_data,
+    ahead_r_err,
+    ahead_r_last,
+    ahead_port_free,
+    copy_wr_en,
+    copy_wr_addr,
+    copy_wr_data,
+    copy_done,
+    copy_id,
+    copy_err,
     fill_valid,
     fill_take,
     fill_tag,
@@ -36,6 +56,7 @@ module nd_ptrwalk_fetch (
 
   parameter NUM_TAGS = 1024;
   parameter NUM_IDS = 32;
+  parameter AHEAD_W = 5;
 
   `include "nd_defs.vh"
   `include "nd_ptrwalk_defs.vh"
@@ -53,6 +74,24 @@ module nd_ptrwalk_fetch (
   input wire [TAG_W-1:0] alloc_tag;
   input wire alloc_slot;
   input wire [LINE_ADDR_W-1:0] alloc_line;
+  input wire alloc_hit;
+  output wire [ID_W-1:0] alloc_id;
+  input wire ahead_ar_valid;
+  output wire ahead_ar_take;
+  input wire [AHEAD_W-1:0] ahead_ar_index;
+  input wire [LINE_ADDR_W-1:0] ahead_ar_line;
+  output wire ahead_r_valid;
+  output wire [AHEAD_W-1:0] ahead_r_index;
+  output wire [DATA_W-1:0] ahead_r_data;
+  output wire ahead_r_err;
+  output wire ahead_r_last;
+  output wire ahead_port_free;
+  input wire copy_wr_en;
+  input wire [LINE_AW-1:0] copy_wr_addr;
+  input wire [DATA_W-1:0] copy_wr_data;
+  input wire copy_done;
+  input wire [ID_W-1:0] copy_id;
+  input wire copy_err;
   output wire fill_valid;
   input wire fill_take;
   output wire [TAG_W-1:0] fill_tag;
@@ -84,12 +123,12 @@ module nd_ptrwalk_fetch (
   reg [LINE_ADDR_W-1:0] line_q[0:NUM_IDS-1];
 
   reg ar_valid_q;
-  reg [ID_W-1:0] ar_id_q;
+  reg [RID_SLOT_W-1:0] ar_id_q;
   reg [LINE_ADDR_W-1:0] ar_line_q;
   reg [ID_W-1:0] ar_ptr_q;
 
   reg r_valid_q;
-  reg [ID_W-1:0] r_id_q;
+  reg [RID_SLOT_W-1:0] r_id_q;
   reg [DATA_W-1:0] r_data_q;
   reg r_err_q;
   reg r_last_q;
@@ -127,9 +166,42 @@ module nd_ptrwalk_fetch (
   );
 
   assign alloc_ready = free_found;
+  assign alloc_id = free_id;
 
-  wire ar_load = pick_found && (!ar_valid_q || ptrwalk_arready);
-  wire r_write = r_valid_q && used_q[r_id_q];
+  // The walk's reads go first, and the prefetch's read waits in a holding
+  // register of its own until the walk has none queued. The register keeps
+  // the prefetch off ARREADY, which arrives late in the cycle.
+  reg ahead_held_q;
+  reg [AHEAD_W-1:0] ahead_held_index_q;
+  reg [LINE_ADDR_W-1:0] ahead_held_line_q;
+
+  wire ar_open = !ar_valid_q || ptrwalk_arready;
+  wire ar_load = pick_found && ar_open;
+  wire ar_ahead = !pick_found && ahead_held_q && ar_open;
+  assign ahead_ar_take = ahead_ar_valid && !ahead_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_held_q <= 1'b0;
+    end else if (clear) begin
+      ahead_held_q <= 1'b0;
+    end else if (ahead_ar_take) begin
+      ahead_held_q <= 1'b1;
+    end else if (ar_ahead) begin
+      ahead_held_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ahead_ar_take) begin
+      ahead_held_index_q <= ahead_ar_index;
+      ahead_held_line_q  <= ahead_ar_line;
+    end
+  end
+
+  wire r_ahead = r_id_q[RID_SLOT_W-1];
+  wire [ID_W-1:0] r_walk_id = r_id_q[ID_W-1:0];
+  wire r_write = r_valid_q && !r_ahead && used_q[r_walk_id];
 
   // entry flags
   always @(posedge clk or negedge rst_n) begin
@@ -144,13 +216,16 @@ module nd_ptrwalk_fetch (
     end else begin
       if (alloc_valid) begin
         used_q[free_id]   <= 1'b1;
-        queued_q[free_id] <= 1'b1;
+        queued_q[free_id] <= !alloc_hit;
       end
       if (ar_load) begin
         queued_q[pick_id] <= 1'b0;
       end
       if (r_write && r_last_q) begin
-        done_q[r_id_q] <= 1'b1;
+        done_q[r_walk_id] <= 1'b1;
+      end
+      if (copy_done) begin
+        done_q[copy_id] <= 1'b1;
       end
       if (fill_take) begin
         used_q[done_id] <= 1'b0;
@@ -169,8 +244,11 @@ module nd_ptrwalk_fetch (
       err_q[free_id]  <= 1'b0;
     end
     if (r_write) begin
-      beat_q[r_id_q] <= 1'b1;
-      err_q[r_id_q]  <= err_q[r_id_q] || r_err_q;
+      beat_q[r_walk_id] <= 1'b1;
+      err_q[r_walk_id]  <= err_q[r_walk_id] || r_err_q;
+    end
+    if (copy_done) begin
+      err_q[copy_id] <= copy_err;
     end
   end
 
@@ -186,6 +264,8 @@ module nd_ptrwalk_fetch (
       if (ar_load) begin
         ar_valid_q <= 1'b1;
         ar_ptr_q   <= pick_id + 1'b1;
+      end else if (ar_ahead) begin
+        ar_valid_q <= 1'b1;
       end else if (ptrwalk_arready) begin
         ar_valid_q <= 1'b0;
       end
@@ -194,13 +274,16 @@ module nd_ptrwalk_fetch (
 
   always @(posedge clk) begin
     if (ar_load) begin
-      ar_id_q   <= pick_id;
+      ar_id_q   <= {{(RID_SLOT_W - ID_W) {1'b0}}, pick_id};
       ar_line_q <= line_q[pick_id];
+    end else if (ar_ahead) begin
+      ar_id_q   <= {1'b1, {(RID_SLOT_W - 1 - AHEAD_W) {1'b0}}, ahead_held_index_q};
+      ar_line_q <= ahead_held_line_q;
     end
   end
 
   assign ptrwalk_arvalid = ar_valid_q;
-  assign ptrwalk_arid = {RID_SRC_PTRWALK, {(RID_SLOT_W - ID_W) {1'b0}}, ar_id_q};
+  assign ptrwalk_arid = {RID_SRC_PTRWALK, ar_id_q};
   assign ptrwalk_araddr = {ar_line_q, {LINE_SHIFT{1'b0}}};
   assign ptrwalk_arlen = LINE_BEATS_M1;
 
@@ -217,23 +300,32 @@ module nd_ptrwalk_fetch (
 
   always @(posedge clk) begin
     if (ptrwalk_rvalid) begin
-      r_id_q   <= rd_rid[ID_W-1:0];
+      r_id_q   <= rd_rid[RID_SLOT_W-1:0];
       r_data_q <= rd_rdata;
       r_err_q  <= rd_rresp[1];
       r_last_q <= rd_rlast;
     end
   end
 
-  assign line_wr_en   = r_write;
-  assign line_wr_addr = {tag_q[r_id_q], slot_q[r_id_q], beat_q[r_id_q]};
-  assign line_wr_data = r_data_q;
+  // A copy writes only in a cycle that the list beats leave free.
+  assign ahead_port_free = !(ptrwalk_rvalid && !rd_rid[RID_SLOT_W-1]);
+  assign ahead_r_valid = r_valid_q && r_ahead;
+  assign ahead_r_index = r_id_q[AHEAD_W-1:0];
+  assign ahead_r_data = r_data_q;
+  assign ahead_r_err = r_err_q;
+  assign ahead_r_last = r_last_q;
+
+  assign line_wr_en = r_write || copy_wr_en;
+  assign line_wr_addr = r_write ? {tag_q[r_walk_id], slot_q[r_walk_id], beat_q[r_walk_id]} :
+      copy_wr_addr;
+  assign line_wr_data = r_write ? r_data_q : copy_wr_data;
 
   // finished lines, one fill at a time
-  assign fill_valid   = done_found;
-  assign fill_tag     = tag_q[done_id];
-  assign fill_slot    = slot_q[done_id];
-  assign fill_err     = err_q[done_id];
+  assign fill_valid = done_found;
+  assign fill_tag = tag_q[done_id];
+  assign fill_slot = slot_q[done_id];
+  assign fill_err = err_q[done_id];
 
-  assign fetch_idle   = !(|used_q) && !ar_valid_q;
+  assign fetch_idle = !(|used_q) && !ar_valid_q && !ahead_held_q;
 
 endmodule

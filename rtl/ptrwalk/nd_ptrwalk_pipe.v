@@ -1,5 +1,6 @@
 // Walk pipeline of the pointer walker. Every operation (a load, a segment
-// request of one mover, or a list line that has arrived) reads its tag's walk
+// request of one mover, a list line that has arrived, or a look by the list
+// prefetch at where the walk stands) reads its tag's walk
 // state in w0, reads one line-store word in w1, decides in w2, sizes the
 // segment in w3 and writes the state back in w4, where it may also start the
 // next list fetch. Operations of one tag never overlap, the caller holds a new
@@ -40,7 +41,17 @@ module nd_ptrwalk_pipe (
     alloc_ready,
     alloc_tag,
     alloc_slot,
-    alloc_line
+    alloc_line,
+    ahead_res_valid,
+    ahead_res_list_addr,
+    ahead_res_list_len,
+    ahead_res_list_last,
+    ahead_res_list_phase,
+    ahead_res_fetch_state,
+    ahead_res_sgl,
+    ahead_res_fail,
+    ahead_res_rem_zero,
+    ahead_res_abort
 );
 
   parameter NUM_TAGS = 1024;
@@ -87,6 +98,16 @@ module nd_ptrwalk_pipe (
   output wire [TAG_W-1:0] alloc_tag;
   output wire alloc_slot;
   output wire [LINE_ADDR_W-1:0] alloc_line;
+  output wire ahead_res_valid;
+  output wire [ADDR_W-1:0] ahead_res_list_addr;
+  output wire [SGL_LEN_W-1:0] ahead_res_list_len;
+  output wire ahead_res_list_last;
+  output wire ahead_res_list_phase;
+  output wire [FST_W-1:0] ahead_res_fetch_state;
+  output wire ahead_res_sgl;
+  output wire ahead_res_fail;
+  output wire ahead_res_rem_zero;
+  output wire ahead_res_abort;
 
   // ---------------------------------------------------------------------
   // stage registers
@@ -244,7 +265,7 @@ module nd_ptrwalk_pipe (
   wire back_w1 = phase_w1 && (ridx_w1[1:0] == 2'd0);
   wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1;
 
-  assign line_rd_en        = valid_w1 && (type_w1 != OP_LOAD);
+  assign line_rd_en        = valid_w1 && (type_w1 != OP_LOAD) && (type_w1 != OP_AHEAD);
   assign line_rd_even_addr = {tag_w1, rslot_w1};
   assign line_rd_odd_addr  = {tag_w1, rslot_w1 ^ back_w1};
 
@@ -447,6 +468,11 @@ module nd_ptrwalk_pipe (
         end else begin
           nst_w2[WS_SLOTS_LSB+SL_W*slot_w2+:SL_W] = ptr_w2 ? psl_w2 : sl_w2;
         end
+      end
+
+      // the prefetch only reads the state
+      OP_AHEAD: begin
+        kind_w2 = KIND_NONE;
       end
 
       // segment request
@@ -820,5 +846,17 @@ module nd_ptrwalk_pipe (
   assign res_err = (kind_w4 == KIND_ERR);
   assign res_sc = (kind_w4 == KIND_ERR) ? st_w4[WS_SC_LSB+:SC_W] : SC_SUCCESS;
   assign wake = valid_w4 && is_fill_w4;
+
+  // where the walk stands, with this operation's own fetch in it
+  assign ahead_res_valid = valid_w4 && (type_w4 == OP_AHEAD);
+  assign ahead_res_list_addr = st_wr_data[WS_FA_LSB+:ADDR_W];
+  assign ahead_res_list_len = st_wr_data[WS_FL_LSB+:SGL_LEN_W];
+  assign ahead_res_list_last = st_wr_data[WS_FLAST];
+  assign ahead_res_list_phase = st_wr_data[WS_FPHASE];
+  assign ahead_res_fetch_state = st_wr_data[WS_FSTATE_LSB+:FST_W];
+  assign ahead_res_sgl = st_wr_data[WS_SGL];
+  assign ahead_res_fail = st_wr_data[WS_FAIL];
+  assign ahead_res_rem_zero = (st_wr_data[WS_REM_LSB+:LEN_W] == {LEN_W{1'b0}});
+  assign ahead_res_abort = abort_w4;
 
 endmodule

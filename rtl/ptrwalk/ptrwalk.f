@@ -1,5 +1,6 @@
 +incdir+rtl/ptrwalk
 rtl/ptrwalk/nd_ptrwalk_port.v
 rtl/ptrwalk/nd_ptrwalk_fetch.v
+rtl/ptrwalk/nd_ptrwalk_ahead.v
 rtl/ptrwalk/nd_ptrwalk_pipe.v
 rtl/ptrwalk/nd_ptrwalk.v
