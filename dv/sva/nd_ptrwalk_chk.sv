@@ -51,7 +51,13 @@ module nd_ptrwalk_chk #(
     input logic ptrwalk_rvalid,
     input logic [7:0] rd_rid,
     input logic rd_rlast,
-    input logic ptrwalk_idle
+    input logic ptrwalk_idle,
+    input logic list_beat_wr,
+    input logic copy_wr_en,
+    input logic copy_done,
+    input logic [4:0] copy_id,
+    input logic [31:0] walk_used,
+    input logic [31:0] walk_queued
 );
 
   localparam int RSP_W = 64 + 13 + 3 + 8;
@@ -261,6 +267,17 @@ module nd_ptrwalk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ptrwalk_idle |-> ids_out == '0 && !ptrwalk_arvalid)
   else $error("%m: idle with list reads outstanding");
 
+  // prefetched lines: a copy takes the line store only in a cycle without a
+  // list beat, and only for a walk fetch that put no read on the bus
+  copy_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(list_beat_wr && copy_wr_en))
+  else $error("%m: pool copy and list beat write the line store in one cycle");
+
+  copy_for_local :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_done |-> walk_used[copy_id] && !walk_queued[copy_id])
+  else $error("%m: pool copy for fetch %0d, which is free or reads from the host", copy_id);
+
   // a clear comes only once the list reads have drained
   clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |-> ptrwalk_idle)
@@ -340,5 +357,11 @@ bind nd_ptrwalk nd_ptrwalk_chk #(
     .ptrwalk_rvalid     (ptrwalk_rvalid),
     .rd_rid             (rd_rid),
     .rd_rlast           (rd_rlast),
-    .ptrwalk_idle       (ptrwalk_idle)
+    .ptrwalk_idle       (ptrwalk_idle),
+    .list_beat_wr       (u_fetch.r_write),
+    .copy_wr_en         (u_ahead.copy_wr_en),
+    .copy_done          (u_ahead.copy_done),
+    .copy_id            (u_ahead.copy_id),
+    .walk_used          (u_fetch.used_q),
+    .walk_queued        (u_fetch.queued_q)
 );
