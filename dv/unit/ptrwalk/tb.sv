@@ -124,6 +124,7 @@ module tb;
   int unsigned ar_ready_pct = 90;
   int unsigned r_gap_pct = 10;
   int unsigned reads_seen;
+  int unsigned ahead_reads;
 
   typedef struct {
     bit [7:0] id;
@@ -153,6 +154,7 @@ module tb;
         r.beat = 0;
         reads.push_back(r);
         reads_seen++;
+        if (arid[5]) ahead_reads++;
       end
       rvalid <= 0;
       ready_idx.delete();
@@ -550,6 +552,32 @@ module tb;
     lat_max = old_max;
   endtask
 
+  // SGL lists of short segments behind 400-cycle host reads, so the list
+  // prefetch reads ahead of the walks. Some lists fail on a line that was read
+  // ahead, some commands are aborted or end before their list does, segments
+  // at odd qwords end a stream, and freed tags often come straight back.
+  task automatic prefetched_lists(int count);
+    int unsigned old_min = lat_min;
+    int unsigned old_max = lat_max;
+    int unsigned reads_before = ahead_reads;
+    lat_min   = 400;
+    lat_max   = 460;
+    reuse_pct = 50;
+    for (int i = 0; i < count; i++) begin
+      bit h2d = i % 2;
+      sgl_fault_e f = (i % 5 == 4) ? SF_SLVERR : SF_NONE;
+      cmd_t c = make_sgl(8192 + 2048 * $urandom_range(0, 8), h2d, 0, 1024, (i % 7 == 3) ? 8 : 0, f);
+      if (i % 6 == 5) c.abort_at = $urandom_range(2, 8);
+      submit(c, "prefetched list", h2d);
+    end
+    drain($sformatf("%0d lists read ahead", count));
+    $display("%0d list lines read ahead of their walks", ahead_reads - reads_before);
+    if (ahead_reads == reads_before) fail("no list line was read ahead of its walk");
+    reuse_pct = 0;
+    lat_min   = old_min;
+    lat_max   = old_max;
+  endtask
+
   task automatic random_mix(int count);
     random_submit(count);
     drain("random mix");
@@ -659,6 +687,7 @@ module tb;
 
     interleaved_lists((NUM_TAGS < 40) ? NUM_TAGS : 40, 131072);
     paced_stream();
+    prefetched_lists(30);
     $display("list waits checked on %0d segments, %0d too long", measured, long_waits);
     if (measured == 0) fail("no list wait measured");
 
