@@ -26,8 +26,8 @@ nd_qctx     context of every SQ and CQ            static fields in RAM, pointers
 nd_sqarb    one SQ grant per cycle, credits       candidates, credit counters
 nd_sqfetch  SQE bursts, in-order retire           16 x 512 B fetch buffer
 nd_tags     tags, decode, dispatch, join, aborts  command table, join vectors
-nd_ptrwalk  PRP and SGL walk                      walk state and two list lines
-                                                  per tag
+nd_ptrwalk  PRP and SGL walk, list prefetch       walk state and two list lines
+                                                  per tag, prefetch pool
 nd_rdma     host-to-device data                   reorder buffer
 nd_wdma     device-to-host data                   beat queue, burst buffer,
                                                   write tracker
@@ -356,7 +356,7 @@ next eight PRP entries or up to four SGL descriptors on chip, however many
 commands interleave.
 
 One five-stage pipeline serves data pointer loads, the segment requests of
-both movers and returning list lines.
+both movers, returning list lines and the looks of the list prefetch.
 
 ===== ======================================================================
 Stage Work
@@ -373,7 +373,8 @@ w4    pick the high halves, start a list fetch, write the state back,
 ===== ======================================================================
 
 Fills go first at w0 because they free read IDs, then loads, then the nd_rdma
-and nd_wdma ports. A request never overtakes the load of its tag. Each port
+and nd_wdma ports, and the prefetch's look last. A request never overtakes
+the load of its tag. Each port
 has one request in flight and answers about 6 cycles after the request. A
 request that meets a line still on the bus parks until a fill arrives and is
 then sent again, and one that meets a descriptor to skip is sent again at
@@ -425,6 +426,46 @@ fill, and the slot until the walk has left the line. Once a walk has failed (a
 bad offset, a bad descriptor, a short SGL or an error on a list read) every
 later segment of the tag is an error segment with the code, and a tag with its
 abort mark set gets bucket segments, so a mover always reaches the last byte.
+
+List prefetch
+~~~~~~~~~~~~~
+
+A tag's own two lines keep a walk fed only while the list runs in long
+segments. The address of the next segment is known only once the line
+holding the Segment descriptor has arrived, so a list of short segments comes
+in one segment per host read. With segments of three 4 KiB blocks and 1 µs
+reads that is 12 KiB per µs, less than nd_rdma takes at full rate, and the
+list of a command has to be read well before nd_rdma starts on it.
+
+``nd_ptrwalk_ahead`` reads the lists of the oldest SGL walks ahead into a
+pool of 32 lines, 16 for each of two streams. Every SGL load puts its tag
+into a queue of NUM_TAGS entries. When a stream is free, the oldest queued
+tag goes down the walk pipeline as a look operation, which changes nothing
+and returns where the walk's own fetches stand: the next list address and
+length and the fetch state. The stream starts there, so its lines are
+exactly the ones the walk will ask for next. It reads them one by one under
+read IDs 32 to 63 (stream and pool line), each into a pool line reserved
+before its AR. From the line that holds a segment's last descriptor it takes
+the Segment or Last Segment descriptor and goes on at the next segment
+without waiting for the walk. A stream ends at the Last Segment, at a
+descriptor that is not a valid pointer, after a read error, and before a
+segment at an odd qword, which it leaves to the walk.
+
+When the walk starts a fetch, its line is compared with the next line of the
+stream that has the tag. On a match the fetch takes a read ID and the line
+slot as usual but puts no read on the bus, and once the pool line is in it is
+copied into the slot, one 32-byte word per cycle in cycles that list beats
+leave free. The fill then goes down the pipeline as for a host read, with
+the error of the host read if it had one. Anything else drops the stream: a
+fetch that does not match, a new load or the abort mark of the tag, or
+32,768 cycles without a match, which is how streams of Reads whose data the
+back end sends much later give their lines back. A dropped stream frees its
+lines as their reads return. A walk never waits for a stream, so the
+prefetch changes when lines arrive but never what the walk does with them.
+
+With commands of 4 KiB blocks in segments of three, nd_rdma finds the list
+of each command from the second on already read
+(``tput_wr128k_sgl``, dv/known_issues.rst).
 
 Host-to-device mover
 --------------------
@@ -696,7 +737,8 @@ source has one write ID, so its responses return in issue order.
 Four rules keep the block free of deadlock.
 
 #. A read master reserves room for every beat before its AR (a fetch slot,
-   the tag's line slot, a reorder slot), and RREADY is high outside reset.
+   the tag's line slot, a prefetch pool line, a reorder slot), and RREADY is
+   high outside reset.
 #. A write master presents AW only with its whole burst buffered, and BREADY
    is high outside reset.
 #. ``be_done_ready`` is high outside reset, because the table already holds
@@ -726,6 +768,8 @@ free tags               nd_tags    1024 x 10      FIFO
 walk state              nd_ptrwalk 1024 x 267     walk position per tag
 line store, even words  nd_ptrwalk 2048 x 256     two 64 B lines per tag
 line store, odd words   nd_ptrwalk 2048 x 256
+prefetch queue          nd_ptrwalk 1024 x 10      SGL loads, oldest first
+prefetch pool           nd_ptrwalk 64 x 256       32 lines of 64 B
 reorder buffer          nd_rdma    768 x 256      NUM_RD slots of 512 B
 beat queue              nd_wdma    64 x 257       D2H beats and TLAST
 burst buffer            nd_wdma    64 x 256       2 KiB
