@@ -1,9 +1,14 @@
 # Top-level tests that fail on the design as it stands, one KNOWN_FAIL line
 # each with its reason (see dv/known_issues.rst).
 
-# nd_ptrwalk keeps one SGL list line ahead of the walk, which nd_rdma
-# consumes in about one host read, so it waits on list lines
+# the first command of the run reads a list of three-block segments, which
+# arrive one per host read, and it is still running in the measured window
 KNOWN_FAIL += tput_wr128k_sgl
+
+# a Read walks on its own two list lines, and a burst of its packets can use
+# them up within one host read; the packet order is random (seed 2 failed
+# the same way before the list prefetch was added)
+KNOWN_FAIL += tput_rd128k_sgl
 
 # nd_regs changes a pending abort request when FW_ABORT_CID is written
 # while BUSY is set
