@@ -224,13 +224,6 @@ module nd_ptrwalk_ahead (
 
   integer s;
 
-  function [ENT_W-1:0] ent;
-    input [STREAM_W-1:0] stream;
-    input [SLOT_W-1:0] slot;
-    begin
-      ent = {stream, slot};
-    end
-  endfunction
 
   // ---------------------------------------------------------------------
   // stream picks
@@ -251,14 +244,14 @@ module nd_ptrwalk_ahead (
       same_tag_vec[s] = live_q[s] && (tag_q[s] == cand_tag_q);
       tag_hit_vec[s] = live_q[s] && !dead_q[s] && (tag_q[s] == alloc_tag);
       line_ok_vec[s] = (unmatched_q[s] != {CNT_W{1'b0}}) &&
-          (ent_line_q[ent(s[STREAM_W-1:0], match_q[s])] == alloc_line);
-      copy_vec[s] = ent_att_q[ent(s[STREAM_W-1:0], copy_q[s])] && !ent_copied_q[
-          ent(s[STREAM_W-1:0], copy_q[s])] && ent_in_q[ent(s[STREAM_W-1:0], copy_q[s])];
+          (ent_line_q[{s[STREAM_W-1:0], match_q[s]}] == alloc_line);
+      copy_vec[s] = ent_att_q[{s[STREAM_W-1:0], copy_q[s]}] && !ent_copied_q[
+          {s[STREAM_W-1:0], copy_q[s]}] && ent_in_q[{s[STREAM_W-1:0], copy_q[s]}];
       // the oldest entry leaves once copied, or once its stream is dropped
       leave_vec[s] = (count_q[s] != {CNT_W{1'b0}}) &&
-          (ent_copied_q[ent(s[STREAM_W-1:0], head_q[s])] ||
-           (dead_q[s] && !ent_att_q[ent(s[STREAM_W-1:0], head_q[s])] &&
-            !ent_pend_q[ent(s[STREAM_W-1:0], head_q[s])]));
+          (ent_copied_q[{s[STREAM_W-1:0], head_q[s]}] ||
+           (dead_q[s] && !ent_att_q[{s[STREAM_W-1:0], head_q[s]}] &&
+            !ent_pend_q[{s[STREAM_W-1:0], head_q[s]}]));
     end
   end
 
@@ -349,7 +342,7 @@ module nd_ptrwalk_ahead (
 
   always @(*) begin
     for (s = 0; s < STREAMS; s = s + 1) begin
-      ptr_beat_vec[s] = r_valid && ptr_out_q[s] && (r_index == ent(s[STREAM_W-1:0], ptr_slot_q[s]));
+      ptr_beat_vec[s] = r_valid && ptr_out_q[s] && (r_index == {s[STREAM_W-1:0], ptr_slot_q[s]});
     end
   end
 
@@ -491,8 +484,6 @@ module nd_ptrwalk_ahead (
       ptr_out_q <= {STREAMS{1'b0}};
       ptr_err_q <= {STREAMS{1'b0}};
       stream_abort_q <= {STREAMS{1'b0}};
-      for (s = 0; s < STREAMS; s = s + 1) begin
-      end
       ent_att_q <= {ENTRIES{1'b0}};
       ent_copied_q <= {ENTRIES{1'b0}};
       copy_busy_q <= 1'b0;
@@ -612,9 +603,7 @@ module nd_ptrwalk_ahead (
         unmatched_q[s] <= unmatched_q[s] +
             {{SLOT_W{1'b0}}, ar_take && issue_stream == s[STREAM_W-1:0]} -
             {{SLOT_W{1'b0}}, alloc_hit && alloc_stream == s[STREAM_W-1:0]} -
-            {{SLOT_W{1'b0}}, leave_vec[s] && !ent_att_q[ent(
-            s[STREAM_W-1:0], head_q[s]
-        )]};
+            {{SLOT_W{1'b0}}, leave_vec[s] && !ent_att_q[{s[STREAM_W-1:0], head_q[s]}]};
       end
 
       // entries
@@ -642,9 +631,9 @@ module nd_ptrwalk_ahead (
       end
       for (s = 0; s < STREAMS; s = s + 1) begin
         if (leave_vec[s]) begin
-          ent_att_q[ent(s[STREAM_W-1:0], head_q[s])] <= 1'b0;
-          ent_copied_q[ent(s[STREAM_W-1:0], head_q[s])] <= 1'b0;
-          ent_in_q[ent(s[STREAM_W-1:0], head_q[s])] <= 1'b0;
+          ent_att_q[{s[STREAM_W-1:0], head_q[s]}] <= 1'b0;
+          ent_copied_q[{s[STREAM_W-1:0], head_q[s]}] <= 1'b0;
+          ent_in_q[{s[STREAM_W-1:0], head_q[s]}] <= 1'b0;
         end
       end
 
