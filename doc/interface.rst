@@ -303,6 +303,12 @@ a Bit Bucket counts as length 0 and is skipped, as the NVMe base
 specification gives for a source buffer. An SGL longer than the transfer is
 cut at the transfer length.
 
+The block may read an SGL ahead of its use, up to 18 lines of 64 bytes past
+the descriptor that the transfer needs next, across Segment descriptors, and
+also lines that hold only descriptors past the transfer length. An error on
+such a read ends the command with 04h only when the transfer reaches that
+line. The host must leave a command's list in place until its CQE.
+
 Completion queues
 -----------------
 
