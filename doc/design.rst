@@ -460,8 +460,12 @@ the error of the host read if it had one. Anything else drops the stream: a
 fetch that does not match, a new load or the abort mark of the tag, or
 32,768 cycles without a match, which is how streams of Reads whose data the
 back end sends much later give their lines back. A dropped stream frees its
-lines as their reads return. A walk never waits for a stream, so the
-prefetch changes when lines arrive but never what the walk does with them.
+lines as their reads return. A line that the walk takes from a stream may
+still be on the bus, and then the walk waits for that read. Its address went
+out before the walk asked for the line, unless it was still waiting behind
+list reads of the walk itself, which go first. The prefetch changes when
+lines arrive but never what the walk does with them, and a dropped stream
+only means that the walk reads its lines itself.
 
 With commands of 4 KiB blocks in segments of three, nd_rdma finds the list
 of each command from the second on already read
