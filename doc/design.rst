@@ -438,7 +438,7 @@ reads that is 12 KiB per µs, less than nd_rdma takes at full rate, and the
 list of a command has to be read well before nd_rdma starts on it.
 
 ``nd_ptrwalk_ahead`` reads the lists of the oldest SGL walks ahead into a
-pool of 32 lines, 16 for each of two streams. Every SGL load puts its tag
+pool of 32 lines, 8 for each of four streams. Every SGL load puts its tag
 into a queue of NUM_TAGS entries. When a stream is free, the oldest queued
 tag goes down the walk pipeline as a look operation, which changes nothing
 and returns where the walk's own fetches stand: the next list address and

@@ -69,8 +69,8 @@ module nd_ptrwalk (
   `include "nd_ptrwalk_defs.vh"
 
   localparam NUM_IDS = 32;
-  localparam AHEAD_STREAMS = 2;
-  localparam AHEAD_DEPTH = 16;
+  localparam AHEAD_STREAMS = 4;
+  localparam AHEAD_DEPTH = 8;
   localparam AHEAD_W = $clog2(AHEAD_STREAMS * AHEAD_DEPTH);
   localparam STAGES = 4;
   localparam LINE_AW = TAG_W + 2;
