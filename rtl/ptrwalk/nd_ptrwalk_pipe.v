@@ -1,5 +1,6 @@
 // Walk pipeline of the pointer walker. Every operation (a load, a segment
-// request of one mover, or a list line that has arrived) reads its tag's walk
+// request of one mover, a list line that has arrived, or a look by the list
+// prefetch at where the walk stands) reads its tag's walk
 // state in w0, reads one line-store word in w1, decides in w2, sizes the
 // segment in w3 and writes the state back in w4, where it may also start the
 // next list fetch. Operations of one tag never overlap, the caller holds a new
@@ -40,7 +41,17 @@ module nd_ptrwalk_pipe (
     alloc_ready,
     alloc_tag,
     alloc_slot,
-    alloc_line
+    alloc_line,
+    ahead_res_valid,
+    ahead_res_list_addr,
+    ahead_res_list_len,
+    ahead_res_list_last,
+    ahead_res_list_phase,
+    ahead_res_fetch_state,
+    ahead_res_sgl,
+    ahead_res_fail,
+    ahead_res_rem_zero,
+    ahead_res_abort
 );
 
   parameter NUM_TAGS = 1024;
@@ -87,6 +98,16 @@ module nd_ptrwalk_pipe (
   output wire [TAG_W-1:0] alloc_tag;
   output wire alloc_slot;
   output wire [LINE_ADDR_W-1:0] alloc_line;
+  output wire ahead_res_valid;
+  output wire [ADDR_W-1:0] ahead_res_list_addr;
+  output wire [SGL_LEN_W-1:0] ahead_res_list_len;
+  output wire ahead_res_list_last;
+  output wire ahead_res_list_phase;
+  output wire [FST_W-1:0] ahead_res_fetch_state;
+  output wire ahead_res_sgl;
+  output wire ahead_res_fail;
+  output wire ahead_res_rem_zero;
+  output wire ahead_res_abort;
 
   // ---------------------------------------------------------------------
   // stage registers
@@ -129,6 +150,7 @@ module nd_ptrwalk_pipe (
   reg [KIND_W-1:0] kind_w3;
   reg [ADDR_W-1:0] src_addr_w3;
   reg [SGL_LEN_W-1:0] src_left_w3;
+  reg left_big_w3;
   reg src_bucket_w3;
   reg abort_w3;
 
@@ -243,7 +265,7 @@ module nd_ptrwalk_pipe (
   wire back_w1 = phase_w1 && (ridx_w1[1:0] == 2'd0);
   wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1;
 
-  assign line_rd_en        = valid_w1 && (type_w1 != OP_LOAD);
+  assign line_rd_en        = valid_w1 && (type_w1 != OP_LOAD) && (type_w1 != OP_AHEAD);
   assign line_rd_even_addr = {tag_w1, rslot_w1};
   assign line_rd_odd_addr  = {tag_w1, rslot_w1 ^ back_w1};
 
@@ -448,6 +470,11 @@ module nd_ptrwalk_pipe (
         end
       end
 
+      // the prefetch only reads the state
+      OP_AHEAD: begin
+        kind_w2 = KIND_NONE;
+      end
+
       // segment request
       default: begin
         if (st_w2[WS_FAIL]) begin
@@ -562,6 +589,7 @@ module nd_ptrwalk_pipe (
     kind_w3       <= kind_w2;
     src_addr_w3   <= src_addr_w2;
     src_left_w3   <= src_left_w2;
+    left_big_w3   <= (src_left_w2[SGL_LEN_W-1:PAGE_SHIFT] != {(SGL_LEN_W - PAGE_SHIFT) {1'b0}});
     src_bucket_w3 <= src_bucket_w2;
     abort_w3      <= abort_w2;
   end
@@ -572,7 +600,9 @@ module nd_ptrwalk_pipe (
   // The segment is the least of the first limit, the source length and the
   // room to the page end. Every sum and difference below is formed for each
   // of the three candidates in parallel with the compares, and the pick
-  // selects among them, so no add waits for the segment length.
+  // selects among them, so no add waits for the segment length. The source
+  // length over a page is flagged a stage early, and the compare against it
+  // is split the same way, so the pick does not wait for the saturated length.
   localparam UP_W = HALF_W - PAGE_SHIFT;
   localparam LEFT_UP_W = SGL_LEN_W - PAGE_SHIFT;
   localparam REM_UP_W = LEN_W - PAGE_SHIFT;
@@ -581,31 +611,32 @@ module nd_ptrwalk_pipe (
   wire has_src_w3 = (kind_w3 == KIND_DATA) || (kind_w3 == KIND_BUCKET);
   wire [PAGE_SHIFT-1:0] off_w3 = src_addr_w3[PAGE_SHIFT-1:0];
   wire [SEG_W-1:0] room_w3 = PAGE_BYTES - {1'b0, off_w3};
-  wire left_big_w3 = (src_left_w3[SGL_LEN_W-1:PAGE_SHIFT] != {LEFT_UP_W{1'b0}});
   wire [PAGE_SHIFT-1:0] left_lo_w3 = src_left_w3[PAGE_SHIFT-1:0];
   wire [SEG_W-1:0] left_sat_w3 = left_big_w3 ? PAGE_BYTES : {1'b0, left_lo_w3};
   wire [PAGE_SHIFT-1:0] rem_lo_w3 = rem_w3[PAGE_SHIFT-1:0];
 
   // candidate pick, where a < 4096 - off is a <= ~off
   wire left_below_room_w3 = !left_big_w3 && (left_lo_w3 <= ~off_w3);
-  wire lim_below_left_w3 = (lim_w3 < left_sat_w3);
+  wire lim_below_left_w3 = left_big_w3 ? !lim_w3[PAGE_SHIFT] : (lim_w3 < {1'b0, left_lo_w3});
   wire lim_below_room_w3 = !lim_w3[PAGE_SHIFT] && (lim_w3[PAGE_SHIFT-1:0] <= ~off_w3);
   wire bound_left_w3 = (kind_w3 == KIND_BUCKET) || left_below_room_w3;
   wire pick_lim_w3 = !has_src_w3 || (bound_left_w3 ? lim_below_left_w3 : lim_below_room_w3);
   wire pick_left_w3 = !pick_lim_w3 && bound_left_w3;
   wire [SEG_W-1:0] seg_len_w3 = pick_lim_w3 ? lim_w3 : pick_left_w3 ? left_sat_w3 : room_w3;
 
-  // address low half
+  // address low half, one per candidate
+  wire [UP_W:0] page_same_w3 = {1'b0, src_addr_w3[HALF_W-1:PAGE_SHIFT]};
+  wire [UP_W:0] page_next_w3 = page_same_w3 + 1'b1;
   wire [PAGE_SHIFT:0] addr_lim_w3 = {1'b0, off_w3} + lim_w3;
-  wire [PAGE_SHIFT:0] addr_left_w3 = {1'b0, off_w3} + left_sat_w3;
-  wire [PAGE_SHIFT:0] addr_sum_w3 = pick_lim_w3 ? addr_lim_w3 : pick_left_w3 ? addr_left_w3 :
-      {1'b1, {PAGE_SHIFT{1'b0}}};
-  wire [UP_W:0] addr_up_w3 = {1'b0, src_addr_w3[HALF_W-1:PAGE_SHIFT]} + 1'b1;
-  wire [HALF_W:0] cur_lo_sum_w3 = {
-    addr_sum_w3[PAGE_SHIFT] && addr_up_w3[UP_W],
-    addr_sum_w3[PAGE_SHIFT] ? addr_up_w3[UP_W-1:0] : src_addr_w3[HALF_W-1:PAGE_SHIFT],
-    addr_sum_w3[PAGE_SHIFT-1:0]
+  wire [PAGE_SHIFT:0] addr_part_w3 = {1'b0, off_w3} + {1'b0, left_lo_w3};
+  wire [HALF_W:0] lo_lim_w3 = {
+    addr_lim_w3[PAGE_SHIFT] ? page_next_w3 : page_same_w3, addr_lim_w3[PAGE_SHIFT-1:0]
   };
+  wire [HALF_W:0] lo_left_w3 = left_big_w3 ? {page_next_w3, off_w3} : {
+    addr_part_w3[PAGE_SHIFT] ? page_next_w3 : page_same_w3, addr_part_w3[PAGE_SHIFT-1:0]
+  };
+  wire [HALF_W:0] cur_lo_sum_w3 = pick_lim_w3 ? lo_lim_w3 : pick_left_w3 ? lo_left_w3 :
+      {page_next_w3, {PAGE_SHIFT{1'b0}}};
 
   // source length left
   wire [LEFT_UP_W-1:0] left_up_w3 = src_left_w3[SGL_LEN_W-1:PAGE_SHIFT];
@@ -815,5 +846,17 @@ module nd_ptrwalk_pipe (
   assign res_err = (kind_w4 == KIND_ERR);
   assign res_sc = (kind_w4 == KIND_ERR) ? st_w4[WS_SC_LSB+:SC_W] : SC_SUCCESS;
   assign wake = valid_w4 && is_fill_w4;
+
+  // where the walk stands, with this operation's own fetch in it
+  assign ahead_res_valid = valid_w4 && (type_w4 == OP_AHEAD);
+  assign ahead_res_list_addr = st_wr_data[WS_FA_LSB+:ADDR_W];
+  assign ahead_res_list_len = st_wr_data[WS_FL_LSB+:SGL_LEN_W];
+  assign ahead_res_list_last = st_wr_data[WS_FLAST];
+  assign ahead_res_list_phase = st_wr_data[WS_FPHASE];
+  assign ahead_res_fetch_state = st_wr_data[WS_FSTATE_LSB+:FST_W];
+  assign ahead_res_sgl = st_wr_data[WS_SGL];
+  assign ahead_res_fail = st_wr_data[WS_FAIL];
+  assign ahead_res_rem_zero = (st_wr_data[WS_REM_LSB+:LEN_W] == {LEN_W{1'b0}});
+  assign ahead_res_abort = abort_w4;
 
 endmodule
