@@ -34,6 +34,11 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
 export CORE_UTILIZATION ?= 40
+# The walker's prefetch pool adds wide line multiplexers beside its list
+# store, and at 40% global routing overflowed 11 gcell edges near them.
+ifeq ($(PNR_UNIT),ptrwalk)
+  export CORE_UTILIZATION = 35
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
