@@ -567,6 +567,13 @@ bit drain_end_seen;
 bit drain_busy_at_end;
 int unsigned drain_late_fetches;
 
+`ifdef ND_GATE_LEVEL
+// The drain watch reads the unit ports inside nd_top, which a netlist does
+// not keep, so the drain tests run on the RTL only.
+task automatic watch_drain(bit deletion, int qid);
+  $fatal(1, "watch_drain: needs the units of nd_top, not available on a netlist");
+endtask
+`else
 task automatic watch_drain(bit deletion, int qid);
   drain_stop_seen = 0;
   drain_end_seen = 0;
@@ -591,8 +598,14 @@ task automatic watch_drain(bit deletion, int qid);
       drain_late_fetches++;
   end
 endtask
+`endif
 
 // a grant of SQ 1 waiting behind full fetch read slots
+`ifdef ND_GATE_LEVEL
+task automatic hold_fetches_of_sq1(string name);
+  $fatal(1, "hold_fetches_of_sq1: needs the units of nd_top, not available on a netlist");
+endtask
+`else
 task automatic hold_fetches_of_sq1(string name);
   nd_cmd c;
   int polls = 0;
@@ -611,6 +624,7 @@ task automatic hold_fetches_of_sq1(string name);
   end
   expect_true(polls < 4000, {name, ": no grant of SQ 1 waiting at the fetch unit"});
 endtask
+`endif
 
 task automatic test_drain_in_flight();
   bit [31:0] status;
