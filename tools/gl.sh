@@ -42,6 +42,7 @@ done
 {
   echo "-Irtl/include"
   echo "-Idv/top"
+  echo "+define+ND_GATE_LEVEL"
   ls "$cells"/asap7sc7p5t_*_RVT_*.v "$cells"/empty.v
   echo "dv/sim/nd_macro_models.v"
   echo "$out/nd_top_gl.v"
