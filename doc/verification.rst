@@ -341,30 +341,30 @@ Results
 Test runs
 ~~~~~~~~~
 
-``make test JOBS=2`` ran all 244 registered unit and top-level runs in 55
-minutes on an 8-core machine shared with other jobs, and ended with ``240
-passed, 0 failed`` and four known failures, each listed in
-``dv/known_issues.rst``: ``random_abort_race`` (seed 2), ``tput_wr128k_sgl``,
-``wrr_shares_single`` and ``cc_disable_mixed`` at NUM_RD = 4.
-``qdel_recreate``, the six runs of ``random_coal`` and the four of
-``cq_shared_stretches`` pass in it. ``make formal`` was not run again with
-these checker changes, because the proofs read only the RTL lists and
-``formal/*_fv.sv``, none of which changed. ``make coverage`` was not run
-with them either. Verilator's lint of the unit testbench of nd_cq, which
-binds the checkers with their creation inputs tied off, is clean, and a lint
-of the top-level testbench in Verilator did not finish within 400 seconds.
+The CI entry point (``.ci/run``, the test command of the README) ran on a
+fresh clone of the design as it stands, with an empty HOME, in 31 minutes on
+an 8-core machine that was also running layout and synthesis jobs. It ended
+with ``266 passed, 0 failed``: the 244 registered unit and top-level runs of
+``make test`` and the 22 tasks of ``make formal``. The one known failure,
+``tput_wr128k_sgl``, failed as listed in ``dv/known_issues.rst`` and is
+counted apart. ``make lint`` was clean on the four builds and ``make elab``
+clean with the warnings that the log names, and ``make mutants`` killed 30
+of 30 rows. After that run the drain tasks of the top-level testbench were
+put behind ``ND_GATE_LEVEL`` for the netlist run. ``smoke`` and
+``drain_in_flight`` were run again on the RTL afterwards and pass, and the
+rest of ``make test`` was not run again for that change.
 
 Coverage
 ~~~~~~~~
 
-``make coverage JOBS=6`` took 340 seconds for 143 unit runs in 52 builds on
-an 8-core machine that was also running layout jobs. Every unit run passed.
-The top-level runs are left out: the report lists each one with the reason,
-which is that the top-level testbench becomes one C++ function of about
-469,000 lines that gcc did not compile within the time of a CI run. With
-only ``smoke`` in its dispatch task the same build finished in 16.5 minutes
-at ``-O0``, and ``smoke`` passed in it, so the top-level runs themselves do
-complete in Verilator. ``COV_TOP=1`` puts them back in for a run outside CI.
+``make coverage`` in the same CI run took 350 seconds for 145 unit runs in
+52 builds. Every unit run passed. The top-level runs are left out: the
+report lists each one with the reason, which is that the top-level testbench
+becomes one C++ function of about 469,000 lines that gcc did not compile
+within the time of a CI run. With only ``smoke`` in its dispatch task the
+same build finished in 16.5 minutes at ``-O0``, and ``smoke`` passed in it,
+so the top-level runs themselves do complete in Verilator. ``COV_TOP=1``
+puts them back in for a run outside CI.
 
 ========== ============ ======= ============ ========
 Unit       Lines        Lines % Branches     Branch %
@@ -373,15 +373,15 @@ common     176 of 176   100.0   100 of 100   100.0
 nd_cq      305 of 305   100.0   138 of 138   100.0
 nd_ctl     91 of 91     100.0   30 of 30     100.0
 nd_irq     127 of 127   100.0   47 of 48     97.9
-nd_ptrwalk 453 of 464   97.6    194 of 198   98.0
+nd_ptrwalk 733 of 746   98.3    288 of 294   98.0
 nd_qctx    126 of 126   100.0   76 of 76     100.0
-nd_rdma    311 of 311   100.0   116 of 118   98.3
-nd_regs    488 of 488   100.0   142 of 142   100.0
-nd_sqarb   212 of 212   100.0   62 of 62     100.0
+nd_rdma    322 of 322   100.0   126 of 128   98.4
+nd_regs    490 of 490   100.0   142 of 142   100.0
+nd_sqarb   226 of 226   100.0   62 of 62     100.0
 nd_sqfetch 222 of 222   100.0   72 of 72     100.0
-nd_tags    346 of 348   99.4    90 of 90     100.0
+nd_tags    397 of 399   99.5    94 of 94     100.0
 nd_wdma    196 of 198   99.0    110 of 112   98.2
-Total      3053 of 3068 99.5    1177 of 1186 99.2
+Total      3411 of 3428 99.5    1285 of 1296 99.2
 ========== ============ ======= ============ ========
 
 Verilator counts lines only in procedural blocks, so continuous assignments
@@ -391,12 +391,12 @@ functions of the RAM wrappers, which run only at elaboration, and the cover
 point ``c_tags_clear_in_use``, because nd_ctl raises ``ctl_clear`` only after
 every tag is free.
 
-In that run 37 of the 38 cover points that are not excluded were hit.
+In that run all 38 cover points that are not excluded were hit.
 ``c_tags_abort_completing`` (an abort mark that finds a command with every
-event joined and its CQE still to be written) was not, because the extra
-join stage of nd_tags moved the window of the abort scan. Seed 7 of the
-nd_tags unit test hits it once at NUM_TAGS = 64, so that seed was added to
-the test's seeds. It is a thin hit, by one seed.
+event joined and its CQE still to be written) is hit once, by seed 7 of the
+nd_tags unit test at NUM_TAGS = 64, which was added to the test's seeds
+after the extra join stage of nd_tags moved the window of the abort scan. It
+is a thin hit, by one seed.
 
 Mutants
 ~~~~~~~
