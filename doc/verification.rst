@@ -342,22 +342,18 @@ Test runs
 ~~~~~~~~~
 
 The CI entry point (``.ci/run``, the test command of the README) ran on a
-fresh clone of the design as it stands, with an empty HOME, in 31 minutes on
-an 8-core machine that was also running layout and synthesis jobs. It ended
-with ``266 passed, 0 failed``: the 244 registered unit and top-level runs of
-``make test`` and the 22 tasks of ``make formal``. The one known failure,
-``tput_wr128k_sgl``, failed as listed in ``dv/known_issues.rst`` and is
-counted apart. ``make lint`` was clean on the four builds and ``make elab``
-clean with the warnings that the log names, and ``make mutants`` killed 30
-of 30 rows. After that run the drain tasks of the top-level testbench were
-put behind ``ND_GATE_LEVEL`` for the netlist run. ``smoke`` and
-``drain_in_flight`` were run again on the RTL afterwards and pass, and the
-rest of ``make test`` was not run again for that change.
+fresh clone of the design as it stands, with an empty HOME, in 25 minutes on
+an 8-core machine. It ended with ``266 passed, 0 failed``: the 244
+registered unit and top-level runs of ``make test`` and the 22 tasks of
+``make formal`` (334 seconds). The one known failure, ``tput_wr128k_sgl``,
+failed as listed in ``dv/known_issues.rst`` and is counted apart. ``make
+lint`` was clean on the four builds and ``make elab`` clean with the
+warnings that the log names, and ``make mutants`` killed 30 of 30 rows.
 
 Coverage
 ~~~~~~~~
 
-``make coverage`` in the same CI run took 350 seconds for 145 unit runs in
+``make coverage`` in the same CI run took 261 seconds for 145 unit runs in
 52 builds. Every unit run passed. The top-level runs are left out: the
 report lists each one with the reason, which is that the top-level testbench
 becomes one C++ function of about 469,000 lines that gcc did not compile
