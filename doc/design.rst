@@ -157,24 +157,33 @@ so the pick is formed without them and they only decide whether the grant
 register, the candidates, the pointers and the credit counters take it. The burst granted is 2^AB SQEs (8 for AB = 3 or
 more), cut to the tags the class may take.
 
-The weighted round robin runs in rounds. At the start of a round each of the
-high, medium and low classes gets weight + 1 grants (the weights are 0's
-based), and every grant spends one of its class. The turn stays with the
-class of the last grant while it has a candidate and a grant left, and then
-passes in the order high, medium, low. A class whose SQs all have a fetch in
-flight has no candidate for a few cycles, but it keeps its grants, and the
-other classes go ahead on their own. A new round starts when no class that
-has work (masked SQs included) has a grant left. So with AB = 0, HPW = 7,
-MPW = 3 and LPW = 1 every round gives 8, 4 and 2 grants, and the shares are
-8/14, 4/14 and 2/14 however few SQs a class has. The price is that the arbiter
-waits at the end of a round while the one class with grants left has all its
-SQs in flight. With two SQs per class and one SQE per grant that leaves about
-one grant in two cycles (``make unit-sqarb``).
+The weighted round robin counts commands, as the Arbitration feature of the
+NVMe base specification does. Each of the high, medium and low classes has a
+signed credit counter. A grant debits the burst granted (2^AB SQEs, or fewer
+where the tag credit cuts it) in the cycle of the grant, and
+``sqfetch_done`` returns the SQEs that the fetch did not read
+(``sqfetch_done_unused``), so in the end a class pays exactly the SQEs fetched
+for it. A class may be granted while its credit is above zero, so a credit
+goes below zero by less than one burst, and that debt is carried into the
+next round.
 
-The weights count grants, where the Arbitration feature counts commands. With
-AB = 0 the two are the same. With a larger AB a grant of a full SQ is 2^AB
-SQEs in every class, so the shares still hold, but an SQ that holds fewer
-entries than the burst takes fewer SQEs per grant (dv/known_issues.rst).
+The turn stays with the class of the last grant while that class has a
+candidate and credit, and otherwise passes to the next class in the order
+high, medium, low that has both. A class whose SQs all have a fetch in flight
+has no candidate, so the turn passes on at once and the arbiter never waits
+for it. A new round starts in the first cycle in which some class has a
+candidate and no class with a candidate has credit left. Each class then adds
+weight + 1 (the weights are 0's based) to its credit, capped at
+2 x (weight + 1). So a class that was in flight when the round ended keeps
+what it did not use for one more round, and a class in debt starts with less.
+A class none of whose SQs has work gets min(credit, 0) + weight + 1 instead,
+so an idle class never banks credit.
+
+As an example take AB = 0, HPW = 7, MPW = 3 and LPW = 1 with every SQ full.
+Each round then grants 8, 4 and 2 commands, and the shares are 8/14, 4/14 and
+2/14. With AB = 3 and a high SQ that the host rings one entry at a time, a
+grant of 8 reads one SQE and returns 7, so the high class pays one command
+per grant and the low class takes every cycle that high cannot use.
 
 A work-vector change reaches the grant register in 3 cycles: the work
 register, stage 1 and stage 2. The queue stays masked from the grant until
@@ -306,6 +315,34 @@ H2D job of a Write is queued before the back end sees the command. Read, Write
 and Flush on an I/O queue with an active NSID (Flush also FFFFFFFFh), a length
 within MDTS, PSDT 00b, 01b or 10b and FUSE 00b go to the back end. Everything
 else goes to the mailbox unchanged.
+
+Held Reads
+~~~~~~~~~~
+
+A Read whose SGL1 is a Segment or Last Segment descriptor would reach the back
+end before the walker has any of its list, and the back end may send its D2H
+data at once. nd_wdma would then ask for a segment that cannot be answered for
+a host read's time, and because D2H is one stream every other Read would wait
+behind it. So such a Read is held until its first list line is on chip. S1
+loads its data pointer with ``tags_pwl_hold`` set, and S2 parks its back end
+command in one of HOLD_N (32) hold entries instead of presenting it. The
+walker reads the first list line at once and reports the tag on
+``ptrwalk_first`` when the line has arrived, when its read failed, or at once
+when the walk failed at load. The report is matched against the tags of the
+hold entries (32 flop compares), marks the entry ready, and ready entries go
+to the back end in the cycles that S2 leaves the port free, lowest entry
+first. S2 keeps the port first, so Flush, Writes, PRP Reads and Reads with a
+data block in SGL1 keep their dispatch latency. When every hold entry is taken
+an SGL Read waits in S2 until one frees, and so does dispatch behind it.
+
+A held Read is always dispatched in the end, because every list read returns.
+An abort mark, an SQ deletion or a controller reset does not take it out of
+its entry. It goes to the back end when its report comes, the back end sends
+its data and returns done as for any Read, and the data is discarded. A Read
+whose first list read failed is dispatched too, its segments are error
+segments, and it completes with 04h. ``tags_idle`` is low while any hold
+entry is taken.
+
 
 The command table is three RAMs read together with one address. One holds
 SQID, CQID, CID and the error code of nd_rdma, one the back end or firmware
@@ -465,6 +502,21 @@ fill, and the slot until the walk has left the line. Once a walk has failed (a
 bad offset, a bad descriptor, a short SGL or an error on a list read) every
 later segment of the tag is an error segment with the code, and a tag with its
 abort mark set gets bucket segments, so a mover always reaches the last byte.
+
+First list line
+~~~~~~~~~~~~~~~
+
+A load with ``hold`` set (an SGL Read whose SGL1 is a Segment or Last
+Segment descriptor) starts the read of its first list line at load, into the
+tag's first line slot, as the walk would on its first segment request. The
+walker then reports the tag once on ``ptrwalk_first``: when the fill of that
+line has been taken by the walk pipeline, when the read returned SLVERR or
+DECERR (the walk then fails with 04h as usual), or at once when the load
+itself failed the walk (a bad segment length or address). A load without
+``hold`` gets no report. The report does not wait for a free read ID in a way
+that depends on dispatch, because list read IDs are freed by fills alone. The
+walker may start the first line at load for other SGL loads too, where that
+costs nothing, but reports only those with ``hold``.
 
 List prefetch
 ~~~~~~~~~~~~~
@@ -1031,6 +1083,10 @@ Arbitration and fetch
   The done always follows the count raise of its fetch (``sqfetch_cnt_inc``).
 * ``sqarb_sq_busy`` and ``sqarb_gnt_busy`` go to nd_ctl, as described in
   `Controller state and sequencing`_.
+* ``sqfetch_done_unused`` comes with ``sqfetch_done_valid`` and gives the
+  SQEs of the grant that the fetch did not read (burst granted minus SQEs
+  requested, all of them for a grant that was dropped). nd_sqarb returns them
+  to the weighted round robin credit of the SQ's class.
 * ``sqfetch_rfd`` returns tag credits a grant did not use (burst granted minus
   SQEs requested) and every credit of SQEs dropped after a failed read.
 * ``sqfetch_slot_free`` returns one fetch slot: after the slot's last SQE has
@@ -1048,7 +1104,11 @@ Dispatch, data pointers and movers
 * ``tags_pwl`` and ``regs_pwl`` (handshakes) load a tag's data pointer into
   nd_ptrwalk: the 128-bit DPTR of the SQE, ``sgl`` for PSDT 01b or 10b, and
   the transfer length in bytes. A load always precedes the first segment
-  request of its tag.
+  request of its tag. ``tags_pwl_hold`` asks for a report of the first list
+  line.
+* ``ptrwalk_first_valid`` pulses with ``ptrwalk_first_tag`` once per load
+  with ``hold``, when its first list line is on chip, its read failed or the
+  walk failed at load. It has no ready, and nd_tags takes every report.
 * ``tags_rjob`` (handshake) queues a Write's H2D job; ``regs_rjob`` a firmware
   transfer into the firmware buffer at a 32-byte aligned offset. nd_rdma
   serves jobs in the order it accepts them.

@@ -178,7 +178,12 @@ be_cmd_bytes    out 19    transfer length, (NLB + 1) x 512, 0 for Flush
 
 The logical block size is 512 bytes. A command is dispatched to the back end
 only after its data pointer has been taken by the walker, so the back end may
-start moving data at once.
+start moving data at once. A Read whose SGL1 is a Segment or Last Segment
+descriptor is dispatched only once the first 64-byte line of its list has
+been read from host memory (or the read failed), which adds one host read to
+its latency. Such Reads can therefore reach the back end after commands that
+were fetched later. Every other command reaches the back end in the order of
+the SQEs it was fetched from, within one SQ.
 
 Back end data
 ~~~~~~~~~~~~~
@@ -253,6 +258,17 @@ Write or Flush that fails one of the checks above
 
 Fields used: opcode, FUSE and PSDT (DW0), CID (DW0), NSID (DW1), DPTR
 (DW6 to DW9), SLBA (DW10, DW11), NLB and FUA (DW12).
+
+SQs are fetched in the order of the arbitration mechanism that CC.AMS
+selects. With round robin the admin SQ goes first and the I/O SQs take turns.
+With weighted round robin the admin SQ goes first, then the urgent class, and
+the high, medium and low classes share what is left by their weights (FW_ARB,
+0's based), counted in commands as in the Arbitration feature of the NVMe
+base specification. A fetch reads at most 2^AB SQEs (8 at most) from one SQ.
+While every class always has SQEs to fetch, the shares of the three classes
+are (HPW + 1), (MPW + 1) and (LPW + 1) over their sum, to within one burst per
+round. A class that cannot be fetched at the moment (all its SQs already
+have a fetch in flight) never holds up the others.
 
 Each CQE carries DW0 and DW1 (0 for commands the hardware executes, as posted
 by firmware otherwise), the SQ head pointer, the SQID, the CID, the phase tag
