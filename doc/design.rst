@@ -159,31 +159,40 @@ more), cut to the tags the class may take.
 
 The weighted round robin counts commands, as the Arbitration feature of the
 NVMe base specification does. Each of the high, medium and low classes has a
-signed credit counter. A grant debits the burst granted (2^AB SQEs, or fewer
-where the tag credit cuts it) in the cycle of the grant, and
-``sqfetch_done`` returns the SQEs that the fetch did not read
-(``sqfetch_done_unused``), so in the end a class pays exactly the SQEs fetched
-for it. A class may be granted while its credit is above zero, so a credit
-goes below zero by less than one burst, and that debt is carried into the
-next round.
+credit counter of 11 bits (weights up to 255 give up to 512). A grant debits
+the burst granted in the cycle of the grant, and ``sqfetch_done`` returns the
+SQEs that the fetch did not read (``sqfetch_done_unused``), so in the end a
+class pays exactly the SQEs fetched for it. The burst of a weighted class is
+cut to its credit as well as to 2^AB and to the tag credit, so a credit never
+goes below zero, and a class may be granted while its credit is above zero.
+Refunds are always taken, also while a stop holds the grants back.
 
 The turn stays with the class of the last grant while that class has a
 candidate and credit, and otherwise passes to the next class in the order
 high, medium, low that has both. A class whose SQs all have a fetch in flight
 has no candidate, so the turn passes on at once and the arbiter never waits
-for it. A new round starts in the first cycle in which some class has a
-candidate and no class with a candidate has credit left. Each class then adds
-weight + 1 (the weights are 0's based) to its credit, capped at
-2 x (weight + 1). So a class that was in flight when the round ended keeps
-what it did not use for one more round, and a class in debt starts with less.
-A class none of whose SQs has work gets min(credit, 0) + weight + 1 instead,
-so an idle class never banks credit.
+for it. A new round starts in a cycle in which some class has a candidate and
+no class with a candidate has credit. Each class then adds weight + 1 (the
+weights are 0's based) to its credit, and the grant of that same cycle is
+decided on the new credits, so a round start costs no cycle. Every update of a
+credit, round add and refund alike, is capped at 2 x (weight + 1), so a class
+that was in flight when a round ended keeps what it did not use for one more
+round at most. A class that has no work and no grant in flight is held at
+weight + 1, which is also its value after reset and after ``ctl_clear``, so an
+idle class never banks credit and the first grant after an idle period is
+never held back. A change of FW_ARB takes effect in the next cycle, and a
+credit above the new cap is cut at its next update.
 
-As an example take AB = 0, HPW = 7, MPW = 3 and LPW = 1 with every SQ full.
-Each round then grants 8, 4 and 2 commands, and the shares are 8/14, 4/14 and
-2/14. With AB = 3 and a high SQ that the host rings one entry at a time, a
-grant of 8 reads one SQE and returns 7, so the high class pays one command
-per grant and the low class takes every cycle that high cannot use.
+As an example take AB = 0, HPW = 7, MPW = 3 and LPW = 1, with enough SQs in
+every class that each class has a candidate in every cycle. Each round then
+grants 8, 4 and 2 commands, and the shares are 8/14, 4/14 and 2/14. With AB = 3
+and weights of 0 every grant is one SQE, so a round is three grants. With a
+high SQ that the host rings one entry at a time, a grant reads one SQE and
+returns the rest, so the high class pays one command per grant and the low
+class takes every cycle that high cannot use. With a single SQ per class the
+shares follow how often each SQ can be granted again, because an SQ is masked
+from the grant for about eight cycles after each grant and the other classes
+go ahead meanwhile.
 
 A work-vector change reaches the grant register in 3 cycles: the work
 register, stage 1 and stage 2. The queue stays masked from the grant until
@@ -323,43 +332,34 @@ A Read whose SGL1 is a Segment or Last Segment descriptor would reach the back
 end before the walker has any of its list, and the back end may send its D2H
 data at once. nd_wdma would then ask for a segment that cannot be answered for
 a host read's time, and because D2H is one stream every other Read would wait
-behind it. So such a Read is held until its first list line is on chip. S1
-loads its data pointer with ``tags_pwl_hold`` set, and S2 parks its back end
-command in one of HOLD_N (32) hold entries instead of presenting it. The
-walker reads the first list line at once and reports the tag on
-``ptrwalk_first`` when the line has arrived, when its read failed, or at once
-when the walk failed at load. The report is matched against the tags of the
-hold entries (32 flop compares), marks the entry ready, and ready entries go
-to the back end in the cycles that S2 leaves the port free, lowest entry
-first. S2 keeps the port first, so Flush, Writes, PRP Reads and Reads with a
-data block in SGL1 keep their dispatch latency. When every hold entry is taken
-an SGL Read waits in S2 until one frees, and so does dispatch behind it.
+behind it. So such a Read is held until its first list line is on chip.
+
+The hold entries are HOLD_N = min(32, NUM_TAGS) registers of a back end
+command each. S1 takes a free entry for such a Read and writes its tag into it
+before the pointer load goes out with ``tags_pwl_hold`` set. When no entry is
+free the Read waits in S1, and dispatch waits behind it. S2 then parks the
+command in its entry instead of presenting it. The walker reads the first list
+line at once and reports the tag on ``ptrwalk_first`` when the line is on
+chip, when its read failed, or at once when the walk failed at load. Because
+the entry holds the tag before the load, a report can never come for a tag
+that has no entry. The report is matched against the tags of the entries (one
+flop compare each) and marks its entry ready, also when it lands in the cycle
+in which S2 parks the command.
+
+Ready entries go to the back end lowest entry first. When only S2 or only a
+ready entry waits for the port, it goes at once, so Flush, Writes, PRP Reads
+and Reads with a data block in SGL1 keep their dispatch latency. When both
+wait, they take turns, so a back end that takes fewer commands than arrive
+cannot hold ready entries back for longer than every second command.
 
 A held Read is always dispatched in the end, because every list read returns.
 An abort mark, an SQ deletion or a controller reset does not take it out of
-its entry. It goes to the back end when its report comes, the back end sends
-its data and returns done as for any Read, and the data is discarded. A Read
-whose first list read failed is dispatched too, its segments are error
-segments, and it completes with 04h. ``tags_idle`` is low while any hold
-entry is taken.
-
-
-The command table is three RAMs read together with one address. One holds
-SQID, CQID, CID and the error code of nd_rdma, one the back end or firmware
-status with DW0 and DW1, and one the error code of nd_wdma. A back end done
-writes DW0 and DW1 as zero beside its status, so the DW0 and DW1 of a record
-come straight from the table. Each RAM has a write bypass, so the join can
-read a tag in the cycle its last status lands. In the first it covers only
-the error code, because a new entry takes a tag that is not live and so is
-never read in the cycle of its write. The bypass compares the write
-address with every read candidate (the replay, the pending pick and the four
-event tags) before the read port chooses one, so the compare adds nothing to
-the finish path. Where two writers share a RAM port one waits a cycle. An
-nd_rdma error holds back a new entry, and a back end done holds back a
-firmware post, because ``be_done_ready`` is always high. The grant of a new
-entry and the route bits of the mailbox and pointer-load valids leave from
-flops of their own, apart from the copies that drive the join's 1,024-bit
-vectors, so the dispatch outputs do not wait for those nets.
+its entry, so it can reach the back end after CC.EN has been cleared or a
+deletion has started. The back end sends its data and returns done as for any
+Read, and the data is discarded. A Read whose first list read failed, or whose
+walk failed at load, is dispatched too. Its segments are then error segments
+and it completes with the walker's status. ``tags_idle`` and the queue counts
+stay busy while its entry is taken.
 
 Flop vectors hold what each tag still waits for: the back end done, the finish
 of its mover, the firmware post, and the finish of each firmware transfer that
@@ -507,15 +507,30 @@ First list line
 ~~~~~~~~~~~~~~~
 
 A load with ``hold`` set (an SGL Read whose SGL1 is a Segment or Last
-Segment descriptor) starts the read of its first list line at load, into the
-tag's first line slot, as the walk would on its first segment request. The
-walker then reports the tag once on ``ptrwalk_first``: when the fill of that
-line has been taken by the walk pipeline, when the read returned SLVERR or
-DECERR (the walk then fails with 04h as usual), or at once when the load
+Segment descriptor) starts the read of the lines that hold its first
+descriptor at load, into the tag's line slots, as the walk would on its first
+segment request. That is one line, or two when the segment starts in the last
+qword of a line (address bits 5:3 all ones), because the first descriptor
+then straddles two lines. The walker reports the tag once on
+``ptrwalk_first``: when the fills of those lines have been taken by the walk
+pipeline, when a read returned SLVERR or DECERR, or at once when the load
 itself failed the walk (a bad segment length or address). A load without
-``hold`` gets no report. The report does not wait for a free read ID in a way
-that depends on dispatch, because list read IDs are freed by fills alone. The
-walker may start the first line at load for other SGL loads too, where that
+``hold`` gets no report.
+
+The load never waits for a read ID. It records that its first lines are
+wanted, and the walker issues them as IDs become free. Refills of walks
+already under way take free IDs first, and first-line reads may hold at most
+16 of the 32 list read IDs, so a burst of new SGL Reads cannot starve the
+list reads of Reads that are already moving data. Sixteen first lines per
+host read is far more than the Reads need (about 0.1 per microsecond at
+128 KiB and 3.4 at 4 KiB). Since IDs are freed by fills alone, a report never
+depends on dispatch.
+
+The first lines are read whatever the tag's abort mark, so every hold load
+gets its report. An error on such a read follows the rule for lists read
+ahead: it counts only when the transfer reaches the line, and an aborted tag
+gets bucket segments and never does, so it completes with 07h or 08h. The
+walker may read the first line at load for other SGL loads too, where that
 costs nothing, but reports only those with ``hold``.
 
 List prefetch
@@ -1107,8 +1122,9 @@ Dispatch, data pointers and movers
   request of its tag. ``tags_pwl_hold`` asks for a report of the first list
   line.
 * ``ptrwalk_first_valid`` pulses with ``ptrwalk_first_tag`` once per load
-  with ``hold``, when its first list line is on chip, its read failed or the
-  walk failed at load. It has no ready, and nd_tags takes every report.
+  with ``hold``, when the lines of its first descriptor are on chip, a read
+  of them failed or the walk failed at load. It has no ready, and nd_tags
+  takes every report.
 * ``tags_rjob`` (handshake) queues a Write's H2D job; ``regs_rjob`` a firmware
   transfer into the firmware buffer at a 32-byte aligned offset. nd_rdma
   serves jobs in the order it accepts them.

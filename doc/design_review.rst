@@ -18,7 +18,9 @@ fall-through of nd_irq) were reviewed the same way by a reviewer who had no
 part in them, which gave R21 to R23. The re-timing of nd_tags (the event
 and count registers of the join, the look-ahead group pick, the delayed pop of
 recycled tags), nd_ptrwalk, nd_rdma and the finish of nd_wdma was reviewed
-the same way and gave no row. Each row gives the failing case, its
+the same way and gave no row. Holding SGL Reads until their first list line
+and counting the weighted round robin in commands were reviewed the same way
+before their RTL was written, which gave R24 to R31. Each row gives the failing case, its
 severity, the fix now in the design (or why there is none) and the test or
 run that covers it.
 
@@ -231,3 +233,84 @@ run that covers it.
        specification (2n + 9).
      - ``make unit-irq`` (39 cycles over 16 vectors); no top-level run
        reaches the bound (``drain_burst`` peaks at 32 of 40)
+   * - R24
+     - All hold entries hold Reads whose first lines are on the bus. A Read
+       with a Last Segment SGL1 of length 0 is loaded with hold while it
+       waits in S2 for an entry, the walk fails at load and the report comes
+       about 5 cycles later, matches no entry and is dropped. When an entry
+       frees the Read parks and is never marked ready, so it never completes
+       and a controller reset or an SQ deletion never ends.
+     - high
+     - S1 takes the entry and writes its tag before the load goes out with
+       hold, and waits there when none is free. A report that lands in the
+       cycle of parking still marks the entry.
+     - ``dv/unit/tags`` (entries full with a failed load); top-level
+       ``sgl_hold_full``
+   * - R25
+     - CC.AMS = 1, AB = 3, every weight 0. A low SQ is granted 8 and all 8
+       SQEs are read (credit 1 to -7), then the controller goes idle. Rounds
+       start only while a class has a candidate, so the debt stays, and the
+       next doorbell on that SQ waits 7 round starts: the first SQE read
+       address comes at cycle 18 against the target of 10.
+     - high
+     - The burst of a weighted class is cut to its credit, so no credit goes
+       below zero. A class with no work and no grant in flight is held at
+       weight + 1, and the grant of a round-start cycle uses the new credits.
+     - ``dv/unit/sqarb`` (doorbell after an idle period); top-level
+       ``wrr_latency``
+   * - R26
+     - SGL1 is a Segment at 0x1038. The hold reads line 0x1000, which holds
+       only the first 8 bytes of the first descriptor, and reports it. The
+       back end sends D2H at once and the first segment request waits a host
+       read for line 0x1040, so D2H stops for every Read. With every list at
+       offset 0x38, 128 KiB Reads move about 12.5 GB/s.
+     - high
+     - A hold load whose segment starts in the last qword of a line reads
+       both lines at load and reports after both fills.
+     - ``dv/unit/ptrwalk`` (hold load at qword 7); top-level
+       ``sgl_read_fast``
+   * - R27
+     - 32 Segment-SGL Reads retire within 64 cycles and their first-line
+       reads take all 32 list read IDs for a host read. A Read already
+       moving data needs its next line, waits a host read for an ID and
+       another for the read, and D2H stops.
+     - medium
+     - Walk refills take free IDs first and first-line reads hold at most
+       16 of the 32 IDs.
+     - ``dv/unit/ptrwalk`` (32 hold loads against a refill); top-level
+       ``tput_rd128k_sgl`` list waits
+   * - R28
+     - Firmware serves a data-in command with a Last Segment SGL1. The
+       firmware buffer streams to nd_wdma at once, the first segment waits a
+       host read, and back end D2H waits behind it for about 1 us.
+     - medium
+     - None in the design. Firmware transfers are at most 4 KiB and serve
+       admin and vendor commands, so the stall is one host read for such a
+       transfer. It is listed as a weakness in the known issues.
+     - none (listed in ``dv/known_issues.rst``)
+   * - R29
+     - HPW = 255, AB = 3. A round start caps the high credit at 512 while
+       three grants of one SQE each are in flight, and their refunds of 7
+       then raise it to 533, past the cap and past a 10-bit counter.
+     - low
+     - Every update of a credit is capped at 2 x (weight + 1), and the
+       counters are 11 bits.
+     - ``dv/unit/sqarb`` (bound assertion on the credit); top-level
+       ``wrr_ab7_weights``
+   * - R30
+     - One SQ per class, AB = 0, weights 7, 3 and 1, every SQ full. Each SQ
+       can be granted again only about every 8 cycles, so the shares come out
+       as a third each, not 8/14, 4/14 and 2/14 as the interface stated.
+     - low
+     - The interface gives the shares only while every class has an SQ that
+       can be fetched in every cycle.
+     - ``dv/unit/sqarb`` (one SQ per class); top-level ``wrr_ab0_weights``
+       with several SQs per class
+   * - R31
+     - The back end takes one command per 4 cycles while SQEs arrive every 2.
+       S2 always has a command waiting and kept the port first, so ready
+       hold entries wait until the tags run out.
+     - medium
+     - When S2 and a ready entry both wait, they take turns.
+     - ``dv/unit/tags`` (slow back end with held Reads); top-level
+       ``sgl_read_fast``

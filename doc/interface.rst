@@ -179,11 +179,14 @@ be_cmd_bytes    out 19    transfer length, (NLB + 1) x 512, 0 for Flush
 The logical block size is 512 bytes. A command is dispatched to the back end
 only after its data pointer has been taken by the walker, so the back end may
 start moving data at once. A Read whose SGL1 is a Segment or Last Segment
-descriptor is dispatched only once the first 64-byte line of its list has
-been read from host memory (or the read failed), which adds one host read to
-its latency. Such Reads can therefore reach the back end after commands that
-were fetched later. Every other command reaches the back end in the order of
-the SQEs it was fetched from, within one SQ.
+descriptor is dispatched only once the 64-byte lines that hold its first
+descriptor have been read from host memory, or a read of them failed, or its
+SGL1 was found invalid. That adds one host read to its latency. Such Reads can
+therefore reach the back end after commands that were fetched later, and
+after CC.EN has been cleared or the deletion of their SQ has started, in which
+case their data is discarded. At most min(32, NUM_TAGS) Reads are held at
+once. Every other command reaches the back end in the order of the SQEs it
+was fetched from, within one SQ.
 
 Back end data
 ~~~~~~~~~~~~~
@@ -264,11 +267,13 @@ selects. With round robin the admin SQ goes first and the I/O SQs take turns.
 With weighted round robin the admin SQ goes first, then the urgent class, and
 the high, medium and low classes share what is left by their weights (FW_ARB,
 0's based), counted in commands as in the Arbitration feature of the NVMe
-base specification. A fetch reads at most 2^AB SQEs (8 at most) from one SQ.
-While every class always has SQEs to fetch, the shares of the three classes
-are (HPW + 1), (MPW + 1) and (LPW + 1) over their sum, to within one burst per
-round. A class that cannot be fetched at the moment (all its SQs already
-have a fetch in flight) never holds up the others.
+base specification. A fetch reads at most 2^AB SQEs (8 at most) from one SQ,
+and fewer where the class has fewer commands left in its round. While every
+class has an SQ that can be fetched in every cycle (an SQ with entries and no
+fetch in flight), the shares of the three classes are (HPW + 1), (MPW + 1)
+and (LPW + 1) over their sum, to within one burst per round. A class that
+cannot be fetched at the moment never holds up the others, and the first
+fetch after an idle period is never held back by the weights.
 
 Each CQE carries DW0 and DW1 (0 for commands the hardware executes, as posted
 by firmware otherwise), the SQ head pointer, the SQID, the CID, the phase tag
