@@ -213,6 +213,15 @@ bind nd_rdma nd_rdma_chk #(
     .FW_JOBS (FW_JOBS)
 ) u_nd_rdma_chk (
     .*,
-    .r_beats_m1 (slot_beats_m1_q[r_slot_q]),
-    .r_slot_null(slot_null_q[r_slot_q])
+    .run_q         (u_req.run_q),
+    .job_fw_count_q(u_req.job_fw_count_q),
+    .sg_tag_q      (u_issue.sg_tag_q),
+    .slot_count_q  (u_reorder.slot_count_q),
+    .drain_ptr_q   (u_reorder.drain_ptr_q),
+    .alloc_ptr_q   (u_reorder.alloc_ptr_q),
+    .r_valid_q     (u_reorder.r_valid_q),
+    .r_slot_q      (u_reorder.r_slot_q),
+    .r_beat        (u_reorder.r_beat),
+    .r_beats_m1    (u_reorder.slot_beats_m1_q[u_reorder.r_slot_q]),
+    .r_slot_null   (u_reorder.slot_null_q[u_reorder.r_slot_q])
 );
