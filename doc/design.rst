@@ -558,6 +558,12 @@ still goes out. In the same way read addresses leave through a two-entry
 register slice, so ``rdma_arready`` ends in the slice and not in the issue
 decision with the slot table writes behind it.
 
+The stages sit in modules of their own under ``nd_rdma``. ``nd_rdma_req``
+holds the job queue, the request stage and the segment FIFO,
+``nd_rdma_issue`` cuts the segments into reads and keeps the abort marks, the
+stop state and the AR slice, and ``nd_rdma_reorder`` holds the slot ring, the
+slot table, the reorder buffer and the drain into ``nd_rdma_pack``.
+
 Device-to-host mover
 --------------------
 
