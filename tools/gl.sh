@@ -16,7 +16,7 @@ rm -rf "$out"
 mkdir -p "$out"
 start=$(date +%s)
 
-"$tools_dir/synth.sh" "$out/synth" "$platform" "$cores" syn/nd_top.sdc "$params" nd_top:rtl/nd_top.f \
+"$tools_dir/synth.sh" "$out/synth" "$platform" "$cores" syn/nd_top.sdc pnr/nd_unit.sdc "$params" nd_top:rtl/nd_top.f \
   > "$out/synth.log" 2>&1 || { cat "$out/synth.log"; echo "gate level: synthesis failed" >&2; exit 1; }
 echo "synth $(( $(date +%s) - start ))" > "$out/times.txt"
 

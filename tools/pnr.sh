@@ -45,15 +45,20 @@ step_done() {
 if ! gatesyn "$tools_dir/synth.tcl" top "$design" out "$out/synth" sdc "$sdc" threads "$cores" \
     effort high libs "${libs[*]}" lefs "${lefs[*]}" dont_use "$dont_use" \
     lists "rtl/common/common.f rtl/$unit/$unit.f" stages "$out/eq/in/stages" \
-    reference "$out/eq/in/ref.v" > "$out/synth/synth.log" 2>&1; then
+    reference "$out/eq/in/ref.v" tree_at_ports 0 > "$out/synth/synth.log" 2>&1; then
   echo "pnr $unit: synthesis failed ($out/synth/synth.log)" >&2
+  exit 1
+fi
+if ! "$tools_dir/sdc_check.sh" "$out/synth/synth.log"; then
+  echo "pnr $unit: a constraint was not applied in synthesis ($out/synth/synth.log)" >&2
   exit 1
 fi
 step_done synth
 
-# layout
+# Layout. The flow's make must not join the job server of a parallel make
+# above it, whose jobs would run its steps out of order.
 flow_status=0
-timeout "$flow_timeout" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" PNR_UNIT="$unit" \
+MAKEFLAGS= MFLAGS= timeout "$flow_timeout" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" PNR_UNIT="$unit" \
   PNR_NETLIST="$out/synth/$design.v" WORK_HOME="$out/flow" OPENROAD_EXE="$(command -v laypnr)" \
   NUM_CORES="$cores" finish > "$out/flow.log" 2>&1 || flow_status=$?
 step_done flow

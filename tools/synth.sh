@@ -1,14 +1,17 @@
 #!/usr/bin/env bash
 # Synthesis of several designs at the slow ASAP7 corner, with one summary
-#   synth.sh OUT PLATFORM_DIR JOBS SDC "PARAMS" DESIGN:LIST[,LIST].. ..
+#   synth.sh OUT PLATFORM_DIR JOBS TOP_SDC UNIT_SDC "PARAMS" DESIGN:LIST[,LIST].. ..
+# nd_top takes TOP_SDC, and every unit UNIT_SDC with its ports timed from
+# its own registers.
 set -euo pipefail
 
 out=$1
 platform=$2
 jobs=$3
-sdc=$4
-params=$5
-shift 5
+top_sdc=$4
+unit_sdc=$5
+params=$6
+shift 6
 designs=("$@")
 
 timeout_s=${SYNTH_TIMEOUT:-1800}
@@ -31,7 +34,7 @@ libs+=("$lib_dir"/fakeregfile_*.lib "$lib_dir"/fakeram7_*.lib)
 lefs=("$platform"/lef/asap7_tech_1x_201209.lef "$platform"/lef/asap7sc7p5t_28_R_1x_220121a.lef)
 dont_use='*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*'
 
-for file in "${libs[@]}" "${lefs[@]}" "$sdc"; do
+for file in "${libs[@]}" "${lefs[@]}" "$top_sdc" "$unit_sdc"; do
   [ -f "$file" ] || { echo "synth: missing $file" >&2; exit 1; }
 done
 
@@ -40,22 +43,33 @@ mkdir -p "$out"
 start=$(date +%s)
 
 # one run per design, in the order given
-export out sdc jobs params timeout_s effort tools_dir dont_use start
+export out top_sdc unit_sdc jobs params timeout_s effort tools_dir dont_use start
 export lib_files="${libs[*]}" lef_files="${lefs[*]}"
 run_one() {
   local design=${1%%:*}
   local lists=${1#*:}
   local dir=$out/$design
+  local sdc=$unit_sdc
+  local tree=0
+  if [ "$design" = nd_top ]; then
+    sdc=$top_sdc
+    tree=1
+  fi
+  local code=0
   mkdir -p "$dir"
-  if timeout "$timeout_s" gatesyn "$tools_dir/synth.tcl" \
-      top "$design" out "$dir" sdc "$sdc" threads "$jobs" effort "$effort" libs "$lib_files" lefs "$lef_files" \
-      dont_use "$dont_use" lists "${lists//,/ }" params "$params" > "$dir/synth.log" 2>&1; then
+  timeout "$timeout_s" gatesyn "$tools_dir/synth.tcl" \
+    top "$design" out "$dir" sdc "$sdc" threads "$jobs" effort "$effort" libs "$lib_files" lefs "$lef_files" \
+    dont_use "$dont_use" lists "${lists//,/ }" params "$params" tree_at_ports "$tree" > "$dir/synth.log" 2>&1 ||
+    code=$?
+  if [ $code -ne 0 ]; then
+    echo $code > "$dir/exit_code"
+    echo "synth $design: FAILED with exit code $code ($dir/synth.log)"
+  elif "$tools_dir/sdc_check.sh" "$dir/synth.log"; then
     echo 0 > "$dir/exit_code"
     echo "synth $design: done at $(( $(date +%s) - start )) s"
   else
-    local code=$?
-    echo $code > "$dir/exit_code"
-    echo "synth $design: FAILED with exit code $code ($dir/synth.log)"
+    echo 1 > "$dir/exit_code"
+    echo "synth $design: FAILED, a constraint was not applied ($dir/synth.log)"
   fi
 }
 export -f run_one
@@ -94,7 +108,7 @@ for entry in "${designs[@]}"; do
 done >> "$summary_file"
 
 {
-  echo "synth: $(( $(date +%s) - start )) s on $jobs cores, slow corner, slack against the clock of $sdc"
+  echo "synth: $(( $(date +%s) - start )) s on $jobs cores, slow corner, slack against the clock of $top_sdc and $unit_sdc"
   if [ $status -ne 0 ]; then
     echo "synth: FAILED, a run did not finish or a report is missing"
   elif [ ${#missed[@]} -ne 0 ]; then

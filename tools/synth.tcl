@@ -14,6 +14,7 @@ array set option {
   threads 1
   paths 10
   effort medium
+  tree_at_ports 1
 }
 foreach {key value} $argv {
   if {![info exists option($key)]} {
@@ -69,8 +70,14 @@ if {$option(dont_use) ne {}} {
 set_thread_count $option(threads)
 
 # Data-pin trees are buffered here rather than left to layout, so that the
-# reported paths carry the load of wide enables and write data.
-set_layout_estimate -figures {pin_trees 4}
+# reported paths carry the load of wide enables and write data. A unit of
+# nd_top times its ports from the clock at one of its own registers, so the
+# estimate puts no clock tree between its ports and its registers.
+set figures {pin_trees 4}
+if {!$option(tree_at_ports)} {
+  lappend figures latency 0
+}
+set_layout_estimate -figures $figures
 
 # Every register keeps the polarity of the RTL, so that the equivalence
 # check can pair the registers of the netlist with those of the source.
@@ -106,6 +113,9 @@ report_estimate -path_count 4 > $base.estimate.txt
 report_cell_usage > $base.cells.txt
 report_checks -path_count $option(paths) > $base.paths.txt
 report_checks -path_count [expr {10 * $option(paths)}] -format end > $base.ends.txt
+
+# paths from an input straight to an output
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 10000 -format end > $base.through.txt
 
 proc read_file {name} {
   set channel [open $name r]
