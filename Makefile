@@ -284,13 +284,14 @@ gate-level:
 # ---------------------------------------------------------------------------
 # synthesis
 #
-# The default build and every unit alone, each against the top's SDC at the
-# slow ASAP7 corner, with the RAM macros as hard macros. Negative slack is
-# reported in the summary and does not fail the target; a run that does not
-# finish or a missing report does.
+# The default build against the top's SDC and every unit alone against the
+# port budgets of the layout, at the slow ASAP7 corner, with the RAM macros as
+# hard macros. Negative slack is reported in the summary and does not fail
+# the target; a run that does not finish, a constraint that is not applied or
+# a missing report does.
 
 SYNTH := $(BUILD)/synth
-SYNTH_SDC := syn/nd_top.sdc
+SYNTH_SDC := syn/nd_top.sdc pnr/nd_unit.sdc
 SYNTH_PARAMS := NUM_IOQ=128 NUM_TAGS=1024 NUM_RD=48
 SYNTH_UNITS := regs ctl qctx sqarb sqfetch tags ptrwalk rdma wdma cq irq
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
