@@ -78,7 +78,7 @@ lappend driver_share 30 {sqfetch_rfd_* sqfetch_sqe_data wdma_awvalid wdma_awaddr
 # through nd_sqfetch from the grant
 lappend driver_share 25 {sqfetch_ctx_rd_qid}
 
-# one register, whose net reaches every unit in nd_top
+# one register, ahead of paths through nd_sqfetch and nd_tags
 lappend driver_share 20 {ctl_clear}
 
 # registers at the port, ahead of a path through the next unit
