@@ -876,8 +876,9 @@ address in w3 and picks the high half, incremented in w3, in w4.
 Timing of the front units
 -------------------------
 
-A unit synthesized alone sees its inputs arrive 40% into the cycle, so the
-front units keep deep logic off their input ports. nd_sqarb registers the
+A unit synthesized alone sees its inputs arrive as late as the budgets of
+pnr/README.rst allow, most of them 30% into the cycle, so the front units
+keep deep logic off their input ports. nd_sqarb registers the
 work vector, the group membership and CC.AMS, and forms its pick without the
 stops and the grant ready. nd_sqfetch registers the context answer before it
 sizes a burst. nd_qctx registers creation requests, and makes the doorbell
