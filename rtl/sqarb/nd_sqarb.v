@@ -24,6 +24,7 @@ module nd_sqarb (
     sqarb_gnt_cls,
     sqfetch_done_valid,
     sqfetch_done_qid,
+    sqfetch_done_unused,
     sqfetch_rfd_valid,
     sqfetch_rfd_cls,
     sqfetch_rfd_cnt,
@@ -48,6 +49,7 @@ module nd_sqarb (
   localparam NUM_CLS = 3;
   localparam WEIGHT_W = 8;
   localparam WRR_W = 2;
+  localparam CREDIT_W = 11;
 
   // credit arithmetic carries one bit beyond the counts as a sign
   localparam TAG_SUM_W = TAGCNT_W + 1;
@@ -58,6 +60,10 @@ module nd_sqarb (
   localparam [SLOT_SUM_W-1:0] SLOT_TOTAL = FETCH_SLOTS;
   localparam [SLOT_SUM_W-1:0] SLOT_RSV = 1;
   localparam [BURST_W-1:0] BURST_CAP = SQ_BURST_MAX;
+  localparam [WEIGHT_W:0] FULL_CUT = SQ_BURST_MAX;
+  localparam [CREDIT_W-1:0] CREDIT_CUT = SQ_BURST_MAX;
+  localparam [WEIGHT_W:0] FULL_RESET = 1;
+  localparam [CREDIT_W-1:0] CREDIT_RESET = 1;
   localparam [CLS_W-1:0] RR_GROUP = QPRIO_HIGH;
 
   input wire clk;
@@ -79,6 +85,7 @@ module nd_sqarb (
   output reg [CREDIT_CLS_W-1:0] sqarb_gnt_cls;
   input wire sqfetch_done_valid;
   input wire [QID_W-1:0] sqfetch_done_qid;
+  input wire [BURST_W-1:0] sqfetch_done_unused;
   input wire sqfetch_rfd_valid;
   input wire [CREDIT_CLS_W-1:0] sqfetch_rfd_cls;
   input wire [BURST_W-1:0] sqfetch_rfd_cnt;
@@ -306,37 +313,39 @@ module nd_sqarb (
   wire ok_rr = !wrr_mode && cand_valid_q[RR_GROUP] && credit_io;
   wire ok_urgent = wrr_mode && cand_valid_q[QPRIO_URGENT] && credit_urg;
 
-  // Weighted round robin over high, medium and low. Every class holds
-  // weight + 1 credits per round and spends one per grant. A class whose
-  // queues are all masked for a fetch in flight keeps its credits, and the
-  // others go ahead on theirs. The round restarts only when no class that
-  // has work holds a credit, so a class is never cut short for being masked.
+  // Weighted round robin over high, medium and low, counted in commands.
+  // Entry k of the arrays below is class QPRIO_HIGH + k. A grant debits the
+  // burst from its class and a done refunds the SQEs that the fetch did not
+  // read, so in the end a class pays for the SQEs fetched for it.
   reg [WRR_W-1:0] wrr_cur_q;
-  reg [WEIGHT_W:0] wrr_left_q[0:NUM_CLS-1];
+  reg [CREDIT_W-1:0] wrr_credit_q[0:NUM_CLS-1];
+  reg [WEIGHT_W:0] wrr_full_q[0:NUM_CLS-1];
   reg [NUM_CLS-1:0] wrr_work_in_q;
   reg [NUM_CLS-1:0] wrr_work_q;
+  reg [NUM_CLS-1:0] wrr_busy_q;
+  reg [NUM_CLS-1:0] wrr_refund_q;
+  reg [BURST_W-1:0] wrr_refund_cnt_q;
+  reg [NUM_CLS-1:0] wrr_has_credit;
   reg [WRR_W-1:0] wrr_pick;
-  reg [NUM_CLS-1:0] wrr_credit;
-  reg [WEIGHT_W:0] wrr_full[0:NUM_CLS-1];
+  wire [NUM_CLS-1:0] wrr_cand = {
+    cand_valid_q[QPRIO_LOW], cand_valid_q[QPRIO_MEDIUM], cand_valid_q[QPRIO_HIGH]
+  };
   wire [WRR_W-1:0] wrr_after1 = (wrr_cur_q == 2'd2) ? 2'd0 : wrr_cur_q + 1'b1;
   wire [WRR_W-1:0] wrr_after2 = (wrr_after1 == 2'd2) ? 2'd0 : wrr_after1 + 1'b1;
 
   always @(*) begin
     for (k = 0; k < NUM_CLS; k = k + 1) begin
-      wrr_credit[k] = wrr_left_q[k] != {(WEIGHT_W + 1) {1'b0}};
+      wrr_has_credit[k] = wrr_credit_q[k] != {CREDIT_W{1'b0}};
     end
   end
 
-  wire wrr_refill = !(|(wrr_work_q & wrr_credit));
+  // A round starts when no class with a candidate has credit left. The
+  // round add counts for the grant of the same cycle, so a round start
+  // costs no cycle.
+  wire wrr_start = wrr_mode && (|wrr_cand) && !(|(wrr_cand & wrr_has_credit));
 
-  // The pick among the weighted classes leaves out the credit check, which
-  // is the same for all three and comes late, so it only gates the grant.
   // The turn register never holds 3, the top bit only pads the index range.
-  wire [3:0] wrr_ok = {
-    1'b0,
-    {cand_valid_q[QPRIO_LOW], cand_valid_q[QPRIO_MEDIUM], cand_valid_q[QPRIO_HIGH]} &
-        (wrr_credit | {NUM_CLS{wrr_refill}})
-  };
+  wire [3:0] wrr_ok = {1'b0, wrr_cand & (wrr_has_credit | {NUM_CLS{wrr_start}})};
 
   always @(*) begin
     if (wrr_ok[wrr_cur_q]) begin
@@ -346,12 +355,11 @@ module nd_sqarb (
     end else begin
       wrr_pick = wrr_after2;
     end
-    wrr_full[0] = {1'b0, regs_arb_hpw} + 1'b1;
-    wrr_full[1] = {1'b0, regs_arb_mpw} + 1'b1;
-    wrr_full[2] = {1'b0, regs_arb_lpw} + 1'b1;
   end
 
-  wire wrr_grant = !ok_admin && !ok_urgent && (|wrr_ok) && wrr_mode && credit_io;
+  // Some class is always ok when one has a candidate, so the grant leaves
+  // the credits out and only the pick depends on them.
+  wire wrr_grant = !ok_admin && !ok_urgent && wrr_mode && (|wrr_cand) && credit_io;
 
   assign grant_admin = ok_admin;
   assign grant_group[QPRIO_URGENT] = !ok_admin && ok_urgent;
@@ -377,9 +385,8 @@ module nd_sqarb (
   assign grant_index = grant_admin ? {PICK_W{1'b0}} : group_index;
 
   // The work of each class ignores the grant mask and lines up with the
-  // candidates, so a class with a candidate always shows work. It is taken
-  // from the work input a cycle early and delayed, because more load on the
-  // work register slows the candidate search.
+  // candidates. It is taken from the work input a cycle early and delayed,
+  // because more load on the work register slows the candidate search.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wrr_work_in_q <= {NUM_CLS{1'b0}};
@@ -391,26 +398,6 @@ module nd_sqarb (
         |(qctx_sq_work & member_d[QPRIO_HIGH])
       };
       wrr_work_q <= wrr_work_in_q;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wrr_cur_q <= 2'd2;
-      for (k = 0; k < NUM_CLS; k = k + 1) begin
-        wrr_left_q[k] <= {(WEIGHT_W + 1) {1'b0}};
-      end
-    end else if (ctl_clear) begin
-      wrr_cur_q <= 2'd2;
-      for (k = 0; k < NUM_CLS; k = k + 1) begin
-        wrr_left_q[k] <= {(WEIGHT_W + 1) {1'b0}};
-      end
-    end else if (take && wrr_grant) begin
-      wrr_cur_q <= wrr_pick;
-      for (k = 0; k < NUM_CLS; k = k + 1) begin
-        wrr_left_q[k] <= (wrr_refill ? wrr_full[k] : wrr_left_q[k]) -
-            {{WEIGHT_W{1'b0}}, wrr_pick == k[WRR_W-1:0]};
-      end
     end
   end
 
@@ -428,8 +415,117 @@ module nd_sqarb (
       burst_limit;
   wire [BURST_W-1:0] burst_io = (tag_avail_io < limit_wide) ? tag_avail_io[BURST_W-1:0] :
       burst_limit;
+
+  // A weighted burst is also cut to the credit of its class, after the
+  // round add in a round-start cycle, so that no credit goes below zero.
+  // The cut is taken with the burst limit first, which keeps the late tag
+  // compare as short as for the other classes.
+  reg [BURST_W-1:0] wrr_cut[0:NUM_CLS-1];
+  reg [BURST_W-1:0] wrr_limit[0:NUM_CLS-1];
+  reg [BURST_W-1:0] burst_wrr[0:NUM_CLS-1];
+  reg [BURST_W-1:0] burst_wrr_pick;
+
+  always @(*) begin
+    for (k = 0; k < NUM_CLS; k = k + 1) begin
+      if (wrr_start) begin
+        wrr_cut[k] = (wrr_full_q[k] > FULL_CUT) ? BURST_CAP : wrr_full_q[k][BURST_W-1:0];
+      end else begin
+        wrr_cut[k] = (wrr_credit_q[k] > CREDIT_CUT) ? BURST_CAP : wrr_credit_q[k][BURST_W-1:0];
+      end
+      wrr_limit[k] = (wrr_cut[k] < burst_limit) ? wrr_cut[k] : burst_limit;
+      burst_wrr[k] = (tag_avail_io < {{(TAG_SUM_W - BURST_W) {1'b0}}, wrr_limit[k]}) ?
+          tag_avail_io[BURST_W-1:0] : wrr_limit[k];
+    end
+    case (wrr_pick)
+      2'd0: burst_wrr_pick = burst_wrr[0];
+      2'd1: burst_wrr_pick = burst_wrr[1];
+      default: burst_wrr_pick = burst_wrr[2];
+    endcase
+  end
+
+  wire [BURST_W-1:0] burst_nrm = wrr_mode ? burst_wrr_pick : burst_io;
   wire [BURST_W-1:0] grant_burst = grant_admin ? burst_adm :
-                                   grant_group[QPRIO_URGENT] ? burst_urg : burst_io;
+                                   grant_group[QPRIO_URGENT] ? burst_urg : burst_nrm;
+
+  // Credit update. The round add and the refund come first and the debit
+  // of a grant last, and the result is capped at 2 x (weight + 1), so a
+  // class that was in flight at a round end keeps one round more at most.
+  // A class with no work and no grant in flight is held at weight + 1, so
+  // an idle class never banks credit and never owes any.
+  reg [CREDIT_W-1:0] wrr_cap[0:NUM_CLS-1];
+  reg [CREDIT_W-1:0] wrr_sum[0:NUM_CLS-1];
+  reg [CREDIT_W-1:0] wrr_left[0:NUM_CLS-1];
+  reg [CREDIT_W-1:0] wrr_kept[0:NUM_CLS-1];
+  reg [CREDIT_W-1:0] wrr_spent[0:NUM_CLS-1];
+  reg [NUM_CLS-1:0] wrr_idle;
+  reg [NUM_CLS-1:0] wrr_take;
+
+  always @(*) begin
+    for (k = 0; k < NUM_CLS; k = k + 1) begin
+      wrr_cap[k] = {{(CREDIT_W - WEIGHT_W - 2) {1'b0}}, wrr_full_q[k], 1'b0};
+      wrr_sum[k] = wrr_credit_q[k] +
+          (wrr_start ? {{(CREDIT_W - WEIGHT_W - 1) {1'b0}}, wrr_full_q[k]} : {CREDIT_W{1'b0}}) +
+          (wrr_refund_q[k] ? {{(CREDIT_W - BURST_W) {1'b0}}, wrr_refund_cnt_q} : {CREDIT_W{1'b0}});
+      wrr_left[k] = wrr_sum[k] - {{(CREDIT_W - BURST_W) {1'b0}}, burst_wrr[k]};
+      wrr_kept[k] = (wrr_sum[k] > wrr_cap[k]) ? wrr_cap[k] : wrr_sum[k];
+      wrr_spent[k] = (wrr_left[k] > wrr_cap[k]) ? wrr_cap[k] : wrr_left[k];
+      wrr_idle[k] = !wrr_mode || (!wrr_work_q[k] && !wrr_busy_q[k]);
+      wrr_take[k] = take && wrr_grant && (wrr_pick == k[WRR_W-1:0]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrr_cur_q <= 2'd2;
+      wrr_busy_q <= {NUM_CLS{1'b0}};
+      wrr_refund_q <= {NUM_CLS{1'b0}};
+      wrr_refund_cnt_q <= {BURST_W{1'b0}};
+      for (k = 0; k < NUM_CLS; k = k + 1) begin
+        wrr_full_q[k]   <= FULL_RESET;
+        wrr_credit_q[k] <= CREDIT_RESET;
+      end
+    end else begin
+      wrr_full_q[0] <= {1'b0, regs_arb_hpw} + 1'b1;
+      wrr_full_q[1] <= {1'b0, regs_arb_mpw} + 1'b1;
+      wrr_full_q[2] <= {1'b0, regs_arb_lpw} + 1'b1;
+      if (ctl_clear) begin
+        wrr_cur_q <= 2'd2;
+        wrr_busy_q <= {NUM_CLS{1'b0}};
+        wrr_refund_q <= {NUM_CLS{1'b0}};
+        for (k = 0; k < NUM_CLS; k = k + 1) begin
+          wrr_credit_q[k] <= {{(CREDIT_W - WEIGHT_W - 1) {1'b0}}, wrr_full_q[k]};
+        end
+      end else begin
+        if (take && wrr_grant) begin
+          wrr_cur_q <= wrr_pick;
+        end
+
+        // A done is registered before its refund is added, which is still
+        // ahead of the next candidate of its SQ.
+        wrr_busy_q <= {
+          |(mask_q & member[QPRIO_LOW]),
+          |(mask_q & member[QPRIO_MEDIUM]),
+          |(mask_q & member[QPRIO_HIGH])
+        };
+        wrr_refund_q <= {
+          |(done_dec & member[QPRIO_LOW]),
+          |(done_dec & member[QPRIO_MEDIUM]),
+          |(done_dec & member[QPRIO_HIGH])
+        };
+        wrr_refund_cnt_q <= sqfetch_done_unused;
+
+        for (k = 0; k < NUM_CLS; k = k + 1) begin
+          if (wrr_idle[k]) begin
+            wrr_credit_q[k] <= {{(CREDIT_W - WEIGHT_W - 1) {1'b0}}, wrr_full_q[k]};
+          end else if (wrr_take[k]) begin
+            wrr_credit_q[k] <= wrr_spent[k];
+          end else begin
+            wrr_credit_q[k] <= wrr_kept[k];
+          end
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,7 +578,7 @@ module nd_sqarb (
   always @(*) begin
     cls_burst[CRD_ADMIN] = burst_adm;
     cls_burst[CRD_URGENT] = burst_urg;
-    cls_burst[CRD_NORMAL] = burst_io;
+    cls_burst[CRD_NORMAL] = burst_nrm;
     tag_credit_total = {TAGCNT_W{1'b0}};
     slot_debit_total = {SLOT_CNT_W{1'b0}};
     slot_credit_total = {SLOT_CNT_W{1'b0}};

@@ -16,6 +16,7 @@ module nd_sqfetch (
     sqarb_gnt_cls,
     sqfetch_done_valid,
     sqfetch_done_qid,
+    sqfetch_done_unused,
     sqfetch_rfd_valid,
     sqfetch_rfd_cls,
     sqfetch_rfd_cnt,
@@ -100,6 +101,7 @@ module nd_sqfetch (
   input wire [CREDIT_CLS_W-1:0] sqarb_gnt_cls;
   output reg sqfetch_done_valid;
   output reg [QID_W-1:0] sqfetch_done_qid;
+  output reg [BURST_W-1:0] sqfetch_done_unused;
   output wire sqfetch_rfd_valid;
   output wire [CREDIT_CLS_W-1:0] sqfetch_rfd_cls;
   output wire [BURST_W-1:0] sqfetch_rfd_cnt;
@@ -299,6 +301,7 @@ module nd_sqfetch (
   reg f3_fetching_q;
   reg [QID_W-1:0] f3_qid_q;
   reg [QPTR_W-1:0] f3_head_q;
+  reg [BURST_W-1:0] f3_unused_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,20 +309,23 @@ module nd_sqfetch (
       f3_fetching_q <= 1'b0;
       sqfetch_done_valid <= 1'b0;
       sqfetch_done_qid <= {QID_W{1'b0}};
+      sqfetch_done_unused <= {BURST_W{1'b0}};
     end else begin
       f3_valid_q <= f2_valid_q;
       f3_fetching_q <= f2_fetching;
       sqfetch_done_valid <= f3_valid_q;
       if (f3_valid_q) begin
         sqfetch_done_qid <= f3_qid_q;
+        sqfetch_done_unused <= f3_unused_q;
       end
     end
   end
 
   always @(posedge clk) begin
     if (f2_valid_q) begin
-      f3_qid_q  <= f2_qid_q;
+      f3_qid_q <= f2_qid_q;
       f3_head_q <= f2_new_head;
+      f3_unused_q <= f2_refund;
     end
   end
 

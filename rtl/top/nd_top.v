@@ -386,6 +386,7 @@ module nd_top (
   wire [CREDIT_CLS_W-1:0] sqarb_gnt_cls;
   wire sqfetch_done_valid;
   wire [QID_W-1:0] sqfetch_done_qid;
+  wire [BURST_W-1:0] sqfetch_done_unused;
   wire sqfetch_rfd_valid;
   wire [CREDIT_CLS_W-1:0] sqfetch_rfd_cls;
   wire [BURST_W-1:0] sqfetch_rfd_cnt;
@@ -876,6 +877,7 @@ module nd_top (
       .sqarb_gnt_cls          (sqarb_gnt_cls),
       .sqfetch_done_valid     (sqfetch_done_valid),
       .sqfetch_done_qid       (sqfetch_done_qid),
+      .sqfetch_done_unused    (sqfetch_done_unused),
       .sqfetch_rfd_valid      (sqfetch_rfd_valid),
       .sqfetch_rfd_cls        (sqfetch_rfd_cls),
       .sqfetch_rfd_cnt        (sqfetch_rfd_cnt),
@@ -902,6 +904,7 @@ module nd_top (
       .sqarb_gnt_cls          (sqarb_gnt_cls),
       .sqfetch_done_valid     (sqfetch_done_valid),
       .sqfetch_done_qid       (sqfetch_done_qid),
+      .sqfetch_done_unused    (sqfetch_done_unused),
       .sqfetch_rfd_valid      (sqfetch_rfd_valid),
       .sqfetch_rfd_cls        (sqfetch_rfd_cls),
       .sqfetch_rfd_cnt        (sqfetch_rfd_cnt),
