@@ -325,7 +325,7 @@ module nd_sqarb (
   reg [NUM_CLS-1:0] wrr_busy_q;
   reg [NUM_CLS-1:0] wrr_refund_q;
   reg [BURST_W-1:0] wrr_refund_cnt_q;
-  reg [NUM_CLS-1:0] wrr_has_credit;
+  reg [NUM_CLS-1:0] wrr_has_credit_q;
   reg [WRR_W-1:0] wrr_pick;
   wire [NUM_CLS-1:0] wrr_cand = {
     cand_valid_q[QPRIO_LOW], cand_valid_q[QPRIO_MEDIUM], cand_valid_q[QPRIO_HIGH]
@@ -333,19 +333,16 @@ module nd_sqarb (
   wire [WRR_W-1:0] wrr_after1 = (wrr_cur_q == 2'd2) ? 2'd0 : wrr_cur_q + 1'b1;
   wire [WRR_W-1:0] wrr_after2 = (wrr_after1 == 2'd2) ? 2'd0 : wrr_after1 + 1'b1;
 
-  always @(*) begin
-    for (k = 0; k < NUM_CLS; k = k + 1) begin
-      wrr_has_credit[k] = wrr_credit_q[k] != {CREDIT_W{1'b0}};
-    end
-  end
-
   // A round starts when no class with a candidate has credit left. The
-  // round add counts for the grant of the same cycle, so a round start
-  // costs no cycle.
-  wire wrr_start = wrr_mode && (|wrr_cand) && !(|(wrr_cand & wrr_has_credit));
+  // round add counts for the grant of the same cycle, so every class with a
+  // candidate may then be picked, and a round start costs no cycle. The
+  // credit flags are registered, because the pick selects the candidate
+  // registers.
+  wire [NUM_CLS-1:0] wrr_ready = wrr_cand & wrr_has_credit_q;
+  wire wrr_start = wrr_mode && (|wrr_cand) && !(|wrr_ready);
 
   // The turn register never holds 3, the top bit only pads the index range.
-  wire [3:0] wrr_ok = {1'b0, wrr_cand & (wrr_has_credit | {NUM_CLS{wrr_start}})};
+  wire [3:0] wrr_ok = {1'b0, (|wrr_ready) ? wrr_ready : wrr_cand};
 
   always @(*) begin
     if (wrr_ok[wrr_cur_q]) begin
@@ -404,8 +401,19 @@ module nd_sqarb (
   // burst and class of the grant
   wire [CREDIT_CLS_W-1:0] grant_cls = grant_admin ? CRD_ADMIN :
                                       grant_group[QPRIO_URGENT] ? CRD_URGENT : CRD_NORMAL;
-  wire [BURST_W-1:0] burst_limit = (regs_arb_ab >= 3'd3) ? BURST_CAP : (4'd1 << regs_arb_ab);
+
+  // AB is registered like the weights, which keeps the input off the credit
+  // update
+  reg [BURST_W-1:0] burst_limit;
   wire [TAG_SUM_W-1:0] limit_wide = {{(TAG_SUM_W - BURST_W) {1'b0}}, burst_limit};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_limit <= BURST_CAP;
+    end else begin
+      burst_limit <= (regs_arb_ab >= 3'd3) ? BURST_CAP : (4'd1 << regs_arb_ab);
+    end
+  end
 
   // The burst of each class is formed before the pick, so the counters
   // below can add it ahead of the class choice.
@@ -459,6 +467,8 @@ module nd_sqarb (
   reg [CREDIT_W-1:0] wrr_spent[0:NUM_CLS-1];
   reg [NUM_CLS-1:0] wrr_idle;
   reg [NUM_CLS-1:0] wrr_take;
+  reg [NUM_CLS-1:0] wrr_left_nz;
+  reg [NUM_CLS-1:0] wrr_sum_nz;
 
   always @(*) begin
     for (k = 0; k < NUM_CLS; k = k + 1) begin
@@ -469,6 +479,9 @@ module nd_sqarb (
       wrr_left[k] = wrr_sum[k] - {{(CREDIT_W - BURST_W) {1'b0}}, burst_wrr[k]};
       wrr_kept[k] = (wrr_sum[k] > wrr_cap[k]) ? wrr_cap[k] : wrr_sum[k];
       wrr_spent[k] = (wrr_left[k] > wrr_cap[k]) ? wrr_cap[k] : wrr_left[k];
+      wrr_left_nz[k] = (wrr_sum[k][CREDIT_W-1:BURST_W] != {(CREDIT_W - BURST_W) {1'b0}}) ||
+          (wrr_sum[k][BURST_W-1:0] != burst_wrr[k]);
+      wrr_sum_nz[k] = wrr_sum[k] != {CREDIT_W{1'b0}};
       wrr_idle[k] = !wrr_mode || (!wrr_work_q[k] && !wrr_busy_q[k]);
       wrr_take[k] = take && wrr_grant && (wrr_pick == k[WRR_W-1:0]);
     end
@@ -480,6 +493,7 @@ module nd_sqarb (
       wrr_busy_q <= {NUM_CLS{1'b0}};
       wrr_refund_q <= {NUM_CLS{1'b0}};
       wrr_refund_cnt_q <= {BURST_W{1'b0}};
+      wrr_has_credit_q <= {NUM_CLS{1'b1}};
       for (k = 0; k < NUM_CLS; k = k + 1) begin
         wrr_full_q[k]   <= FULL_RESET;
         wrr_credit_q[k] <= CREDIT_RESET;
@@ -492,6 +506,7 @@ module nd_sqarb (
         wrr_cur_q <= 2'd2;
         wrr_busy_q <= {NUM_CLS{1'b0}};
         wrr_refund_q <= {NUM_CLS{1'b0}};
+        wrr_has_credit_q <= {NUM_CLS{1'b1}};
         for (k = 0; k < NUM_CLS; k = k + 1) begin
           wrr_credit_q[k] <= {{(CREDIT_W - WEIGHT_W - 1) {1'b0}}, wrr_full_q[k]};
         end
@@ -514,13 +529,18 @@ module nd_sqarb (
         };
         wrr_refund_cnt_q <= sqfetch_done_unused;
 
+        // The flag of a nonzero credit comes from the sums, not from the
+        // capped result, since a cap is never below 2.
         for (k = 0; k < NUM_CLS; k = k + 1) begin
           if (wrr_idle[k]) begin
             wrr_credit_q[k] <= {{(CREDIT_W - WEIGHT_W - 1) {1'b0}}, wrr_full_q[k]};
+            wrr_has_credit_q[k] <= 1'b1;
           end else if (wrr_take[k]) begin
             wrr_credit_q[k] <= wrr_spent[k];
+            wrr_has_credit_q[k] <= wrr_left_nz[k];
           end else begin
             wrr_credit_q[k] <= wrr_kept[k];
+            wrr_has_credit_q[k] <= wrr_sum_nz[k];
           end
         end
       end
