@@ -43,7 +43,12 @@ module nd_sqarb_cover (
     input logic rst_n,
     input logic grant,
     input logic [3:0] burst,
-    input logic [1:0] credit_class
+    input logic [1:0] credit_class,
+    input logic round_start,
+    input logic [2:0] candidates,
+    input logic [2:0] in_flight,
+    input logic [2:0] refund,
+    input logic [2:0] weighted_take
 );
   default clocking @(posedge clk);
   endclocking
@@ -53,6 +58,10 @@ module nd_sqarb_cover (
   cover property (grant && burst == 4'd1);
   c_sqarb_urgent_grant :
   cover property (grant && credit_class == 2'd1);
+  c_sqarb_round_start_in_flight :
+  cover property (round_start && |(in_flight & ~candidates));
+  c_sqarb_refund_at_grant :
+  cover property (|(refund & weighted_take));
 endmodule
 
 bind nd_sqarb nd_sqarb_cover u_nd_sqarb_cover (
@@ -60,7 +69,12 @@ bind nd_sqarb nd_sqarb_cover u_nd_sqarb_cover (
     .rst_n(rst_n),
     .grant(sqarb_gnt_valid),
     .burst(sqarb_gnt_burst),
-    .credit_class(sqarb_gnt_cls)
+    .credit_class(sqarb_gnt_cls),
+    .round_start(wrr_start),
+    .candidates(wrr_cand),
+    .in_flight(wrr_busy_q),
+    .refund(wrr_refund_q),
+    .weighted_take(wrr_take)
 );
 
 // write data responses

@@ -26,7 +26,25 @@ module nd_sqarb_chk #(
     input logic [4:0] slot_total_q,
     input logic [4:0] slot_used_admin,
     input logic [4:0] slot_used_urgent,
-    input logic [4:0] slot_used_normal
+    input logic [4:0] slot_used_normal,
+    input logic ctl_clear,
+    input logic ctl_stop_all,
+    input logic ctl_stop_io,
+    input logic wrr_mode,
+    input logic [2:0] wrr_cand,
+    input logic wrr_start,
+    input logic wrr_grant,
+    input logic [1:0] wrr_pick,
+    input logic take,
+    input logic credit_io,
+    input logic [3:0] grant_burst,
+    input logic [10:0] credit_high,
+    input logic [10:0] credit_medium,
+    input logic [10:0] credit_low,
+    input logic [8:0] full_high,
+    input logic [8:0] full_medium,
+    input logic [8:0] full_low,
+    input logic [2:0] wrr_has_credit_q
 );
 
   localparam int SLOTS = 16;
@@ -93,6 +111,68 @@ module nd_sqarb_chk #(
         slot_used_normal
     );
 
+  // weighted round robin credits, in commands
+  wire [10:0] credit_picked = wrr_pick == 2'd0 ? credit_high :
+      wrr_pick == 2'd1 ? credit_medium : credit_low;
+  wire [8:0] full_picked = wrr_pick == 2'd0 ? full_high : wrr_pick == 2'd1 ? full_medium : full_low;
+  wire [10:0] credit_usable = wrr_start ? {2'b0, full_picked} : credit_picked;
+
+  weighted_grant_in_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) take && wrr_grant |->
+      credit_usable != 0 && grant_burst <= credit_usable)
+  else
+    $error(
+        "%m: class %0d granted %0d SQEs on a credit of %0d",
+        $sampled(
+            wrr_pick
+        ),
+        $sampled(
+            grant_burst
+        ),
+        $sampled(
+            credit_usable
+        )
+    );
+
+  // A credit that went below zero would wrap far above its cap. The cap is
+  // the one of the last cycle, because a new weight cuts a credit a cycle
+  // after it arrives.
+  logic [9:0] cap_high_q;
+  logic [9:0] cap_medium_q;
+  logic [9:0] cap_low_q;
+
+  always_ff @(posedge clk) begin
+    cap_high_q   <= {full_high, 1'b0};
+    cap_medium_q <= {full_medium, 1'b0};
+    cap_low_q    <= {full_low, 1'b0};
+  end
+
+  credit_high_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_high <= cap_high_q)
+  else $error("%m: high credit %0d, cap %0d", $sampled(credit_high), $sampled(cap_high_q));
+
+  credit_medium_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_medium <= cap_medium_q)
+  else $error("%m: medium credit %0d, cap %0d", $sampled(credit_medium), $sampled(cap_medium_q));
+
+  credit_low_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_low <= cap_low_q)
+  else $error("%m: low credit %0d, cap %0d", $sampled(credit_low), $sampled(cap_low_q));
+
+  credit_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) wrr_has_credit_q ==
+      {credit_low != 0, credit_medium != 0, credit_high != 0})
+  else $error("%m: credit flags %b", $sampled(wrr_has_credit_q));
+
+  // A weighted class with a candidate is always granted when nothing holds
+  // the arbiter back, whatever the credits, because a round start gives
+  // every class credit in the same cycle.
+  no_idle_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) wrr_mode && (|wrr_cand) && credit_io &&
+      (!sqarb_gnt_valid || sqarb_gnt_ready) && !ctl_stop_all && !ctl_stop_io && !ctl_clear |=>
+      sqarb_gnt_valid)
+  else $error("%m: no grant while a weighted class had a candidate");
+
 endmodule
 
 bind nd_sqarb nd_sqarb_chk #(
@@ -106,5 +186,11 @@ bind nd_sqarb nd_sqarb_chk #(
     .slot_used_admin (slot_used_q[0]),
     .slot_used_urgent(slot_used_q[1]),
     .slot_used_normal(slot_used_q[2]),
+    .credit_high     (wrr_credit_q[0]),
+    .credit_medium   (wrr_credit_q[1]),
+    .credit_low      (wrr_credit_q[2]),
+    .full_high       (wrr_full_q[0]),
+    .full_medium     (wrr_full_q[1]),
+    .full_low        (wrr_full_q[2]),
     .*
 );

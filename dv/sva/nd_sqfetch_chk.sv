@@ -34,7 +34,9 @@ module nd_sqfetch_chk #(
     input logic sqfetch_cnt_inc_valid,
     input logic [7:0] sqfetch_cnt_inc_qid,
     input logic sqfetch_done_valid,
-    input logic [7:0] sqfetch_done_qid
+    input logic [7:0] sqfetch_done_qid,
+    input logic [3:0] sqfetch_done_unused,
+    input logic [3:0] sqfetch_cnt_inc_cnt
 );
 
   nd_hs_chk #(
@@ -105,6 +107,25 @@ module nd_sqfetch_chk #(
       sqfetch_cnt_inc_qid, 2
   ))
   else $error("%m: done of SQ %0d not two cycles after its count raise", sqfetch_done_qid);
+
+  // the SQEs read and those returned with the done make up one burst
+  done_unused_in_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_done_valid |->
+      sqfetch_done_unused + ($past(
+      sqfetch_cnt_inc_valid, 2
+  ) ? $past(
+      sqfetch_cnt_inc_cnt, 2
+  ) : 0) <= 8)
+  else
+    $error(
+        "%m: done of SQ %0d returns %0d SQEs",
+        $sampled(
+            sqfetch_done_qid
+        ),
+        $sampled(
+            sqfetch_done_unused
+        )
+    );
 
 endmodule
 

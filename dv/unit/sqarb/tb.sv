@@ -36,6 +36,7 @@ module tb;
   wire [CREDIT_CLS_W-1:0] sqarb_gnt_cls;
   logic sqfetch_done_valid;
   logic [QID_W-1:0] sqfetch_done_qid;
+  logic [BURST_W-1:0] sqfetch_done_unused;
   logic sqfetch_rfd_valid;
   logic [CREDIT_CLS_W-1:0] sqfetch_rfd_cls;
   logic [BURST_W-1:0] sqfetch_rfd_cnt;
@@ -70,6 +71,7 @@ module tb;
       .sqarb_gnt_cls          (sqarb_gnt_cls),
       .sqfetch_done_valid     (sqfetch_done_valid),
       .sqfetch_done_qid       (sqfetch_done_qid),
+      .sqfetch_done_unused    (sqfetch_done_unused),
       .sqfetch_rfd_valid      (sqfetch_rfd_valid),
       .sqfetch_rfd_cls        (sqfetch_rfd_cls),
       .sqfetch_rfd_cnt        (sqfetch_rfd_cnt),
@@ -92,6 +94,7 @@ module tb;
   typedef struct {
     int due;
     int qid;
+    int unused;
   } done_t;
 
   int pending[NUM_Q];
@@ -117,16 +120,24 @@ module tb;
 
   bit wrr;
   bit [NUM_Q-1:0] mask;
+  bit [NUM_Q-1:0] mask_before;
   bit [NUM_Q-1:0] elig_prev;
   bit [NUM_Q-1:0] work_prev;
   bit class_work_prev[4];
   int ptr[4];
   int wrr_cur;
-  int credit[4];
   int tag_used[NUM_CLS];
   int slot_used[NUM_CLS];
   int tag_total;
   int slot_total;
+
+  // Weighted round robin credits in commands, per class. The weights are
+  // registered, so full holds weight + 1 as of the last cycle.
+  int credit[4];
+  int full[4];
+  int burst_cap = SQ_BURST_MAX;
+  int refund_class;
+  int refund_cnt;
 
   // grant output of the last cycle
   bit prev_valid;
@@ -140,8 +151,14 @@ module tb;
   int exp_qid;
   int exp_burst;
   int exp_cls;
+  int exp_wrr;
   bit exp_shared_full;
-  bit exp_refill;
+  bit exp_start;
+  bit exp_clear;
+  bit exp_idle[4];
+  int exp_full[4];
+  int exp_refund_class;
+  int exp_refund_cnt;
   bit last_decided;
   int last_qid;
 
@@ -151,11 +168,27 @@ module tb;
   int admin_reserve_grants = 0;
   int busy_cycles = 0;
   int busy_grants = 0;
+  int missed_grants = 0;
+  bit could_last = 0;
+  int round_starts = 0;
   int weighted_grants[4];
+  int weighted_sqes[4];
+
+  // rounds of the weighted grants, for the share measurements: the round of
+  // each grant waits until its fetch is modelled
+  int round = 0;
+  int exp_round;
+  int grant_round[$];
+  int round_sqes[int][4];
+  bit count_rounds = 0;
 
   function automatic int group_of(int q);
     if (!wrr) return QPRIO_HIGH;
     return prio[q];
+  endfunction
+
+  function automatic bit weighted_class(int q);
+    return wrr && q != 0 && prio[q] != QPRIO_URGENT;
   endfunction
 
   function automatic int cls_of(int q);
@@ -219,21 +252,49 @@ module tb;
     endcase
   endfunction
 
-  // Weighted round robin: each class has weight + 1 grants per round, the
-  // Arbitration feature's weights being 0's based. The turn stays with the
-  // class of the last grant while it has a candidate and a grant left, and
-  // then passes in the order high, medium, low to the next class that has
-  // both. A new round starts once no class that holds SQEs (fetch in flight
-  // or not) has a grant left.
+  function automatic int min2(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
+  // Weighted round robin in commands. A class may be granted while its
+  // credit is above zero, and its burst is cut to that credit. The turn
+  // stays with the class of the last grant while it has a candidate and
+  // credit, and then passes in the order high, medium, low to the next class
+  // that has both. A round starts in a cycle in which some class has a
+  // candidate and no class with a candidate has credit, and that cycle's
+  // grant sees the credits after the round add.
   task automatic predict();
     bit out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
     bit adm_cand = elig_prev[0] && !(last_decided && last_qid == 0);
+    bit any_weighted = 0;
+    bit weighted_credit = 0;
+    bit in_flight[4];
     int cand[4];
-    int cap = (regs_arb_ab >= 3) ? SQ_BURST_MAX : (1 << regs_arb_ab);
+    int cap = burst_cap;
     for (int g = 0; g < 4; g++) cand[g] = candidate(g);
-    exp_valid  = 0;
-    exp_qid    = -1;
-    exp_refill = 0;
+
+    // credit state of this cycle, whatever the decision
+    foreach (in_flight[g]) in_flight[g] = 0;
+    for (int q = 1; q < NUM_Q; q++) if (mask_before[q]) in_flight[group_of(q)] = 1;
+    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) begin
+      exp_full[g] = full[g];
+      exp_idle[g] = !wrr || (!class_work_prev[g] && !in_flight[g]);
+      if (cand[g] >= 0) begin
+        any_weighted = 1;
+        if (credit[g] > 0) weighted_credit = 1;
+      end
+    end
+    exp_start = wrr && any_weighted && !weighted_credit;
+    exp_clear = ctl_clear;
+    exp_refund_class = refund_class;
+    exp_refund_cnt = refund_cnt;
+    if (exp_start) round++;
+    exp_round = round;
+    mask_before = mask;
+
+    exp_valid = 0;
+    exp_qid = -1;
+    exp_wrr = -1;
     if (!out_free || ctl_stop_all || ctl_clear) return;
     if (adm_cand && credit_ok(CRD_ADMIN)) begin
       exp_valid = 1;
@@ -250,25 +311,60 @@ module tb;
       end else if (credit_ok(CRD_NORMAL)) begin
         int order[3];
         int cur = wrr_cur - 1;
-        order[0]   = wrr_cur;
-        order[1]   = 1 + (cur + 1) % 3;
-        order[2]   = 1 + (cur + 2) % 3;
-        exp_refill = 1;
-        for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) begin
-          if (class_work_prev[g] && credit[g] > 0) exp_refill = 0;
-        end
+        order[0] = wrr_cur;
+        order[1] = 1 + (cur + 1) % 3;
+        order[2] = 1 + (cur + 2) % 3;
         foreach (order[i]) begin
-          if (!exp_valid && cand[order[i]] >= 0 && (credit[order[i]] > 0 || exp_refill)) begin
+          if (!exp_valid && cand[order[i]] >= 0 && (credit[order[i]] > 0 || exp_start)) begin
             exp_valid = 1;
             exp_qid   = cand[order[i]];
+            exp_wrr   = order[i];
           end
         end
       end
     end
     if (exp_valid) begin
-      exp_cls = cls_of(exp_qid);
-      exp_burst = tag_avail(exp_cls) < cap ? tag_avail(exp_cls) : cap;
+      exp_cls   = cls_of(exp_qid);
+      exp_burst = min2(tag_avail(exp_cls), cap);
+      if (exp_wrr >= 0) exp_burst = min2(exp_burst, exp_start ? full[exp_wrr] : credit[exp_wrr]);
       exp_shared_full = tag_avail(CRD_NORMAL) <= 0 || slot_avail(CRD_NORMAL) <= 0;
+    end
+  endtask
+
+  // Whether anything could be granted in this cycle, from the candidates and
+  // credits alone: the weighted classes go by candidate, since a round start
+  // gives every class credit.
+  function automatic bit could_grant();
+    bit out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
+    bit adm_cand = elig_prev[0] && !(last_decided && last_qid == 0);
+    bit io = 0;
+    if (!out_free || ctl_stop_all || ctl_clear) return 0;
+    if (adm_cand && credit_ok(CRD_ADMIN)) return 1;
+    if (ctl_stop_io) return 0;
+    if (!wrr) return candidate(QPRIO_HIGH) >= 0 && credit_ok(CRD_NORMAL);
+    if (candidate(QPRIO_URGENT) >= 0 && credit_ok(CRD_URGENT)) return 1;
+    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) if (candidate(g) >= 0) io = 1;
+    return io && credit_ok(CRD_NORMAL);
+  endfunction
+
+  // Credit update of the cycle just decided: the round add and the refund
+  // first, then the debit of a weighted grant, capped at 2 x (weight + 1).
+  // An idle class is held at weight + 1.
+  task automatic update_credits(bit decided, int burst);
+    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) begin
+      int sum = credit[g];
+      if (exp_clear || exp_idle[g]) begin
+        credit[g] = exp_full[g];
+        continue;
+      end
+      if (exp_start) sum += exp_full[g];
+      if (exp_refund_class == g) sum += exp_refund_cnt;
+      if (decided && exp_wrr == g) sum -= burst;
+      if (sum < 0) begin
+        $error("t=%0d: class %0d credit %0d after a grant of %0d", now, g, sum, burst);
+        errors++;
+      end
+      credit[g] = min2(sum, 2 * exp_full[g]);
     end
   endtask
 
@@ -281,26 +377,21 @@ module tb;
     slot_used[cls] += 1;
     slot_total += 1;
     if (qid != 0) ptr[group] = (qid + 1) % NUM_Q;
-    if (wrr && qid != 0 && group != QPRIO_URGENT) begin
-      if (exp_refill) begin
-        for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) credit[g] = weight(g) + 1;
-      end
-      credit[group]--;
+    if (weighted_class(qid)) begin
       wrr_cur = group;
       weighted_grants[group]++;
+      grant_round.push_back(exp_round);
     end
   endtask
 
   task automatic reset_model();
     mask = '0;
+    mask_before = '0;
     elig_prev = '0;
     work_prev = '0;
     foreach (ptr[i]) ptr[i] = 0;
     wrr_cur = QPRIO_LOW;
-    foreach (credit[i]) begin
-      credit[i] = 0;
-      class_work_prev[i] = 0;
-    end
+    foreach (class_work_prev[i]) class_work_prev[i] = 0;
     foreach (tag_used[i]) begin
       tag_used[i]  = 0;
       slot_used[i] = 0;
@@ -309,11 +400,13 @@ module tb;
     slot_total = 0;
     exp_valid = 0;
     last_decided = 0;
+    refund_class = -1;
     rfd_list.delete();
     slot_list.delete();
     tag_list.delete();
     done_list.delete();
     drain_list.delete();
+    grant_round.delete();
     prev_take = 0;
     prev_valid = 0;
     sqfetch_done_valid = 0;
@@ -335,8 +428,8 @@ module tb;
     if (prev_take) begin
       int fetched = pending[take_qid] < take_burst ? pending[take_qid] : take_burst;
       pending[take_qid] -= fetched;
-      drain_list.push_back('{due: now + 3, qid: take_qid});
-      done_list.push_back('{due: now + 3, qid: take_qid});
+      drain_list.push_back('{due: now + 3, qid: take_qid, unused: 0});
+      done_list.push_back('{due: now + 3, qid: take_qid, unused: take_burst - fetched});
       if (fetched < take_burst) begin
         rfd_list.push_back('{due: now + 2, cls: take_cls, cnt: take_burst - fetched});
       end
@@ -345,6 +438,14 @@ module tb;
       for (int i = 0; i < fetched; i++) begin
         tag_list.push_back('{due: now + $urandom_range(6, tag_delay_max), cls: take_cls, cnt: 1
                            });
+      end
+      if (weighted_class(take_qid)) begin
+        int r = grant_round.pop_front();
+        weighted_sqes[group_of(take_qid)] += fetched;
+        if (count_rounds) begin
+          if (!round_sqes.exists(r)) round_sqes[r] = '{0, 0, 0, 0};
+          round_sqes[r][group_of(take_qid)] += fetched;
+        end
       end
     end
 
@@ -368,12 +469,26 @@ module tb;
       if (exp_shared_full && exp_cls == CRD_URGENT) urgent_reserve_grants++;
       if (exp_shared_full && exp_cls == CRD_ADMIN) admin_reserve_grants++;
     end
+    if (could_last && !decided) begin
+      $error("t=%0d: no grant in a cycle that could grant", now);
+      errors++;
+      missed_grants++;
+    end
+    update_credits(decided && exp_valid, sqarb_gnt_burst);
     if (decided) apply_decision(sqarb_gnt_qid, sqarb_gnt_burst, sqarb_gnt_cls);
     last_decided = decided;
     last_qid = sqarb_gnt_qid;
 
-    // returns driven in the last cycle
-    if (sqfetch_done_valid) mask[sqfetch_done_qid] = 0;
+    // returns driven in the last cycle; a done's refund reaches the credit
+    // in the cycle after it
+    refund_class = -1;
+    if (sqfetch_done_valid) begin
+      mask[sqfetch_done_qid] = 0;
+      if (weighted_class(sqfetch_done_qid)) begin
+        refund_class = group_of(sqfetch_done_qid);
+        refund_cnt   = sqfetch_done_unused;
+      end
+    end
 
     // grants in flight, per class
     if (sqarb_gnt_busy != {|mask[NUM_Q-1:1], mask[0]}) begin
@@ -417,12 +532,18 @@ module tb;
     take_qid   = sqarb_gnt_qid;
     take_burst = sqarb_gnt_burst;
     take_cls   = sqarb_gnt_cls;
+    could_last = could_grant();
     predict();
-    // the arbiter registers the work vector before its candidate search
+    if (exp_start) round_starts++;
+    // the arbiter registers the work vector and the weights
     for (int q = 0; q < NUM_Q; q++) elig_prev[q] = work_prev[q] && !mask[q];
     foreach (class_work_prev[g]) class_work_prev[g] = 0;
     for (int q = 1; q < NUM_Q; q++) if (work_prev[q]) class_work_prev[group_of(q)] = 1;
     work_prev = qctx_sq_work;
+    full[QPRIO_HIGH] = regs_arb_hpw + 1;
+    full[QPRIO_MEDIUM] = regs_arb_mpw + 1;
+    full[QPRIO_LOW] = regs_arb_lpw + 1;
+    burst_cap = (regs_arb_ab >= 3) ? SQ_BURST_MAX : (1 << regs_arb_ab);
 
     if (qctx_sq_work[NUM_Q-1:1] != 0 && !ctl_stop_all && !ctl_stop_io) begin
       busy_cycles++;
@@ -449,13 +570,17 @@ module tb;
   // taken from pending at once, so work is kept from the drained copy.
   int work_count[NUM_Q];
 
+  // an SQ that the host rings one entry at a time, whenever it is empty
+  int trickle_q = 0;
+
   task automatic drive_inputs();
     ret_t entry;
     sqfetch_done_valid = 0;
     foreach (done_list[i]) begin
       if (done_list[i].due <= now) begin
         sqfetch_done_valid = 1;
-        sqfetch_done_qid   = QID_W'(done_list[i].qid);
+        sqfetch_done_qid = QID_W'(done_list[i].qid);
+        sqfetch_done_unused = BURST_W'(done_list[i].unused);
         done_list.delete(i);
         break;
       end
@@ -476,6 +601,10 @@ module tb;
     tags_free_cls = CREDIT_CLS_W'(entry.cls);
 
     // doorbells
+    if (trickle_q > 0 && pending[trickle_q] == 0) begin
+      pending[trickle_q] = 1;
+      if (!in_drain(trickle_q)) work_count[trickle_q] = 1;
+    end
     if ($urandom_range(99) < ring_pct) begin
       int q = $urandom_range(active_hi, active_lo);
       pending[q] += $urandom_range(1, 12);
@@ -508,6 +637,7 @@ module tb;
   // stop fetches, let every return come back, then pulse ctl_clear and
   // change the arbitration setup, as nd_ctl does at a controller reset
   task automatic quiesce_and_clear(bit new_wrr);
+    trickle_q = 0;
     set_phase(0, 100, 50, 0, 0, 0, NUM_Q - 1);
     ctl_stop_all = 1;
     repeat (400) cycle();
@@ -540,6 +670,12 @@ module tb;
     for (int i = 0; i < cycles; i++) begin
       if (i % 1000 == 0) begin
         ctl_stop_io = $urandom_range(9) == 0;
+        // new weights under traffic, so a credit can lie above the new cap
+        if (wrr && $urandom_range(2) == 0) begin
+          regs_arb_hpw = $urandom_range(3) == 0 ? 8'd255 : 8'($urandom_range(4));
+          regs_arb_mpw = 8'($urandom_range(3));
+          regs_arb_lpw = 8'($urandom_range(2));
+        end
         set_phase($urandom_range(5, 90), $urandom_range(30, 100), $urandom_range(20, 400), 0, 0, 0,
                   NUM_Q - 1);
       end
@@ -602,24 +738,22 @@ module tb;
   endtask
 
   // Two SQs per weighted class that never run dry, one SQE per grant and
-  // fast credit returns, so every class loses its candidates for a few
-  // cycles after each grant. The shares must still follow the weights.
+  // fast credit returns. Each SQ is masked for about eight cycles after its
+  // grant, so no class can be granted in every cycle. The turn then passes
+  // on at once, every SQ is granted whenever it can be, and each class takes
+  // a third whatever its weight.
   task automatic share_test();
-    int total = 0;
-    int hpw = 7;
-    int mpw = 3;
-    int lpw = 1;
-    real sum = hpw + mpw + lpw + 3;
+    int  total = 0;
+    int  hpw = 7;
+    int  mpw = 3;
+    int  lpw = 1;
     real share;
-    real expected[4];
+    real expected = 1.0 / 3;
     quiesce_and_clear(1);
-    regs_arb_ab = 3'd0;
+    regs_arb_ab  = 3'd0;
     regs_arb_hpw = 8'(hpw);
     regs_arb_mpw = 8'(mpw);
     regs_arb_lpw = 8'(lpw);
-    expected[QPRIO_HIGH] = (hpw + 1) / sum;
-    expected[QPRIO_MEDIUM] = (mpw + 1) / sum;
-    expected[QPRIO_LOW] = (lpw + 1) / sum;
     for (int q = 1; q < NUM_Q; q++) begin
       prio[q] = (q > 6) ? QPRIO_URGENT : QPRIO_HIGH + (q - 1) / 2;
       qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
@@ -637,15 +771,262 @@ module tb;
     for (int g = QPRIO_HIGH; g <= QPRIO_LOW && NUM_IOQ >= 6; g++) begin
       share = real'(weighted_grants[g]) / total;
       $display("sqarb: class %0d took %0d of %0d weighted grants, share %0.3f, expected %0.3f", g,
-               weighted_grants[g], total, share, expected[g]);
-      if (share < 0.9 * expected[g] || share > 1.1 * expected[g]) begin
-        $error("class %0d share %0.3f, expected %0.3f within 10%%", g, share, expected[g]);
+               weighted_grants[g], total, share, expected);
+      if (share < 0.9 * expected || share > 1.1 * expected) begin
+        $error("class %0d share %0.3f, expected %0.3f within 10%%", g, share, expected);
         errors++;
       end
     end
-    if (NUM_IOQ >= 6 && total < 1000) begin
+    if (NUM_IOQ >= 6 && total < 2400) begin
       $error("only %0d weighted grants in 3000 cycles", total);
       errors++;
+    end
+  endtask
+
+  // Weighted round robin in commands. The share phases count the SQEs that
+  // the fetch model reads for each class, over whole rounds of the model.
+
+  function automatic real share_of(int sqes[4], int g);
+    int total = sqes[QPRIO_HIGH] + sqes[QPRIO_MEDIUM] + sqes[QPRIO_LOW];
+    return total == 0 ? 0.0 : real'(sqes[g]) / total;
+  endfunction
+
+  task automatic check_shares(string name, int sqes[4], real expected[4], real tolerance);
+    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) begin
+      real share = share_of(sqes, g);
+      $display("sqarb: %s: class %0d took %0d SQEs, share %0.4f, expected %0.4f", name, g, sqes[g],
+               share, expected[g]);
+      if (share < (1.0 - tolerance) * expected[g] || share > (1.0 + tolerance) * expected[g]) begin
+        $error("%s: class %0d share %0.4f, expected %0.4f within %0.0f%%", name, g, share,
+               expected[g], 100 * tolerance);
+        errors++;
+      end
+    end
+  endtask
+
+  // SQEs per class over the rounds that start after the call, until they
+  // hold at least min_sqes. A round's last grants are read a few cycles
+  // after the next round starts, so the count waits for them.
+  task automatic measure_rounds(string name, int min_sqes, output int sqes[4]);
+    int first;
+    int last = -1;
+    int start = now;
+    foreach (sqes[g]) sqes[g] = 0;
+    round_sqes.delete();
+    count_rounds = 1;
+    first = round + 1;
+    while (last < 0 && now - start < 40000) begin
+      int total = 0;
+      cycle();
+      for (int r = first; r < round; r++) begin
+        if (round_sqes.exists(r)) total += round_sqes[r][1] + round_sqes[r][2] + round_sqes[r][3];
+      end
+      if (total >= min_sqes) last = round - 1;
+    end
+    repeat (4) cycle();
+    count_rounds = 0;
+    if (last < 0) begin
+      $error("%s: fewer than %0d weighted SQEs in whole rounds", name, min_sqes);
+      errors++;
+      return;
+    end
+    for (int r = first; r <= last; r++) begin
+      if (round_sqes.exists(r)) begin
+        for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) sqes[g] += round_sqes[r][g];
+      end
+    end
+    $display("sqarb: %s: rounds %0d to %0d, %0d SQEs", name, first, last,
+             sqes[1] + sqes[2] + sqes[3]);
+  endtask
+
+  // SQEs per class over a window of at least min_sqes, whatever the rounds
+  task automatic measure_window(string name, int min_sqes, output int sqes[4]);
+    int start_sqes  [4] = weighted_sqes;
+    int start = now;
+    int total = 0;
+    while (total < min_sqes && now - start < 40000) begin
+      cycle();
+      total = 0;
+      for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) total += weighted_sqes[g] - start_sqes[g];
+    end
+    for (int g = 0; g < 4; g++) sqes[g] = weighted_sqes[g] - start_sqes[g];
+    if (total < min_sqes) begin
+      $error("%s: only %0d weighted SQEs", name, total);
+      errors++;
+    end
+  endtask
+
+  // Weighted classes of equal size from SQ 1 up, every other SQ urgent and
+  // never rung. Fast credit returns and a ready fetch.
+  task automatic weighted_setup(int ab, int hpw, int mpw, int lpw, int per_class);
+    quiesce_and_clear(1);
+    regs_arb_ab  = 3'(ab);
+    regs_arb_hpw = 8'(hpw);
+    regs_arb_mpw = 8'(mpw);
+    regs_arb_lpw = 8'(lpw);
+    for (int q = 1; q < NUM_Q; q++) begin
+      prio[q] = (q <= 3 * per_class) ? QPRIO_HIGH + (q - 1) % 3 : QPRIO_URGENT;
+      qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
+    end
+    set_phase(0, 100, 10, 0, 0, 1, 1);
+    cycle();
+  endtask
+
+  task automatic fill(int lo, int hi, int entries);
+    for (int q = lo; q <= hi && q < NUM_Q; q++) begin
+      pending[q] = entries;
+      if (!in_drain(q)) work_count[q] = entries;
+    end
+  endtask
+
+  // Twelve SQs per class, so that every class has a candidate in every
+  // cycle. Each round then grants weight + 1 commands per class.
+  task automatic weighted_shares(int ab, int hpw, int mpw, int lpw);
+    string name = $sformatf("AB %0d, weights %0d %0d %0d", ab, hpw, mpw, lpw);
+    int per_class = 12;
+    int sqes[4];
+    real sum = hpw + mpw + lpw + 3;
+    real expected[4];
+    expected[QPRIO_HIGH] = (hpw + 1) / sum;
+    expected[QPRIO_MEDIUM] = (mpw + 1) / sum;
+    expected[QPRIO_LOW] = (lpw + 1) / sum;
+    weighted_setup(ab, hpw, mpw, lpw, per_class);
+    fill(1, 3 * per_class, 1000000);
+    repeat (50) cycle();
+    measure_rounds(name, 1000, sqes);
+    check_shares(name, sqes, expected, 0.05);
+  endtask
+
+  // A high SQ that the host rings one entry at a time against a full low
+  // SQ, AB = 3. A high grant reads one SQE and returns the rest, so high
+  // pays one command per grant. With weights of 0 every grant is one SQE,
+  // and both SQs are granted each time their fetch is done.
+  task automatic one_entry_high(int weight);
+    string name = $sformatf("one-entry high SQ, weights %0d", weight);
+    int sqes[4];
+    int start_grants[4] = weighted_grants;
+    real expected[4];
+    weighted_setup(3, weight, weight, weight, 1);
+    prio[1] = QPRIO_HIGH;
+    prio[2] = QPRIO_LOW;
+    prio[3] = QPRIO_URGENT;
+    for (int q = 1; q <= 3; q++) qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
+    cycle();
+    fill(2, 2, 1000000);
+    trickle_q = 1;
+    repeat (50) cycle();
+    measure_window(name, 1000, sqes);
+    trickle_q = 0;
+    $display("sqarb: %s: %0d high grants, %0d high SQEs, %0d low SQEs", name,
+             weighted_grants[QPRIO_HIGH] - start_grants[QPRIO_HIGH], sqes[QPRIO_HIGH],
+             sqes[QPRIO_LOW]);
+    if (weight == 0) begin
+      expected[QPRIO_HIGH] = 0.5;
+      expected[QPRIO_MEDIUM] = 0.0;
+      expected[QPRIO_LOW] = 0.5;
+      check_shares(name, sqes, expected, 0.05);
+    end
+  endtask
+
+  function automatic bit medium_left(int per_class);
+    for (int q = 1; q <= 3 * per_class; q++) begin
+      if (prio[q] == QPRIO_MEDIUM && (pending[q] != 0 || mask[q])) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The medium class runs out of entries within a round, and the shares of
+  // high and low then follow their own weights.
+  task automatic drain_mid_round();
+    string name = "medium drained";
+    int per_class = 12;
+    int sqes[4];
+    real expected[4];
+    weighted_setup(3, 7, 3, 1, per_class);
+    for (int q = 1; q <= 3 * per_class; q++) begin
+      pending[q] = (prio[q] == QPRIO_MEDIUM) ? 3 : 1000000;
+      work_count[q] = pending[q];
+    end
+    for (int i = 0; i < 3000 && medium_left(per_class); i++) cycle();
+    repeat (10) cycle();
+    for (int q = 1; q <= 3 * per_class; q++) begin
+      if (prio[q] == QPRIO_MEDIUM && (pending[q] != 0 || mask[q])) begin
+        $error("%s: SQ %0d still holds %0d entries", name, q, pending[q]);
+        errors++;
+      end
+    end
+    measure_rounds(name, 1000, sqes);
+    expected[QPRIO_HIGH] = 0.8;
+    expected[QPRIO_MEDIUM] = 0.0;
+    expected[QPRIO_LOW] = 0.2;
+    check_shares(name, sqes, expected, 0.05);
+  endtask
+
+  // A doorbell after an idle period is granted as soon as the pipeline
+  // allows, whatever the class used before it went idle: the work input,
+  // the work register, stage 1 and stage 2.
+  task automatic idle_doorbell(int weight);
+    string name = $sformatf("doorbell after idle, weight %0d", weight);
+    int start_decisions;
+    int rung;
+    weighted_setup(3, weight, weight, weight, 1);
+    fill(3, 3, 8);
+    repeat (60) cycle();
+    if (pending[3] != 0) begin
+      $error("%s: %0d entries left before the idle period", name, pending[3]);
+      errors++;
+    end
+    repeat (100) cycle();
+    start_decisions = decisions;
+    rung = now + 1;
+    fill(3, 3, 8);
+    while (decisions == start_decisions && now - rung < 50) cycle();
+    $display("sqarb: %s: granted %0d cycles after the doorbell", name, now - rung);
+    if (now - rung > 3) begin
+      $error("%s: granted %0d cycles after the doorbell, expected 3", name, now - rung);
+      errors++;
+    end
+    repeat (40) cycle();
+  endtask
+
+  // One full SQ per class. Each SQ is masked for about eight cycles after
+  // its grant, so no class can take its weighted share and each SQ is
+  // granted whenever it can be, a third each.
+  task automatic one_sq_per_class();
+    string name = "one SQ per class";
+    int sqes[4];
+    real expected[4];
+    weighted_setup(0, 7, 3, 1, 1);
+    fill(1, 3, 1000000);
+    repeat (50) cycle();
+    measure_window(name, 1000, sqes);
+    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) expected[g] = 1.0 / 3;
+    check_shares(name, sqes, expected, 0.05);
+  endtask
+
+  task automatic weighted_tests();
+    if (NUM_IOQ < 36) begin
+      $display("sqarb: weighted share phases skipped, they need 36 I/O SQs and the build has %0d",
+               NUM_IOQ);
+    end else begin
+      weighted_shares(0, 7, 3, 1);
+      weighted_shares(0, 0, 1, 3);
+      weighted_shares(0, 255, 0, 1);
+      weighted_shares(0, 3, 255, 255);
+      weighted_shares(7, 0, 0, 0);
+      weighted_shares(7, 3, 1, 0);
+      weighted_shares(7, 1, 255, 3);
+      weighted_shares(7, 255, 255, 255);
+      drain_mid_round();
+    end
+    if (NUM_IOQ < 3) begin
+      $display("sqarb: phases of one SQ per class skipped, the build has %0d I/O SQ", NUM_IOQ);
+    end else begin
+      one_entry_high(0);
+      one_entry_high(7);
+      idle_doorbell(0);
+      idle_doorbell(7);
+      one_sq_per_class();
     end
   endtask
 
@@ -667,6 +1048,15 @@ module tb;
     tags_free_valid = 0;
     prev_valid = 0;
     prev_take = 0;
+    for (int g = 0; g < 4; g++) begin
+      credit[g] = 1;
+      full[g] = 1;
+      exp_full[g] = 1;
+      exp_idle[g] = 1;
+    end
+    exp_refund_class = -1;
+    exp_clear = 0;
+    exp_start = 0;
     for (int q = 0; q < NUM_Q; q++) begin
       pending[q] = 0;
       work_count[q] = 0;
@@ -690,11 +1080,14 @@ module tb;
     reserve_test(1, 0, 0);
     reserve_test(1, 1, 0);
     share_test();
+    weighted_tests();
     quiesce_and_clear(1);
 
     $display(
         "sqarb: %0d decisions, %0d of %0d busy cycles granted, %0d urgent and %0d admin grants on reserves",
         decisions, busy_grants, busy_cycles, urgent_reserve_grants, admin_reserve_grants);
+    $display("sqarb: %0d round starts, %0d cycles could grant and did not", round_starts,
+             missed_grants);
     if (decisions < CYCLES / 10) begin
       $error("only %0d decisions", decisions);
       errors++;

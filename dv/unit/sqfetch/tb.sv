@@ -27,6 +27,7 @@ module tb;
   logic [CREDIT_CLS_W-1:0] sqarb_gnt_cls;
   wire sqfetch_done_valid;
   wire [QID_W-1:0] sqfetch_done_qid;
+  wire [BURST_W-1:0] sqfetch_done_unused;
   wire sqfetch_rfd_valid;
   wire [CREDIT_CLS_W-1:0] sqfetch_rfd_cls;
   wire [BURST_W-1:0] sqfetch_rfd_cnt;
@@ -88,6 +89,7 @@ module tb;
       .sqarb_gnt_cls          (sqarb_gnt_cls),
       .sqfetch_done_valid     (sqfetch_done_valid),
       .sqfetch_done_qid       (sqfetch_done_qid),
+      .sqfetch_done_unused    (sqfetch_done_unused),
       .sqfetch_rfd_valid      (sqfetch_rfd_valid),
       .sqfetch_rfd_cls        (sqfetch_rfd_cls),
       .sqfetch_rfd_cnt        (sqfetch_rfd_cnt),
@@ -172,6 +174,7 @@ module tb;
   typedef struct {
     int qid;
     int due;
+    int unused;
   } done_t;
 
   typedef struct {
@@ -303,9 +306,15 @@ module tb;
     // done, one cycle after the head write
     if (done_list.size() != 0 && done_list[0].due == now) begin
       done_t d = done_list.pop_front();
-      if (!sqfetch_done_valid || sqfetch_done_qid != d.qid) begin
+      if (!sqfetch_done_valid || sqfetch_done_qid != d.qid || sqfetch_done_unused != d.unused) begin
         error($sformatf(
-              "done %0d SQ %0d, expected SQ %0d", sqfetch_done_valid, sqfetch_done_qid, d.qid));
+              "done %0d SQ %0d with %0d unused, expected SQ %0d with %0d unused",
+              sqfetch_done_valid,
+              sqfetch_done_qid,
+              sqfetch_done_unused,
+              d.qid,
+              d.unused
+              ));
       end
       inflight[d.qid] = 0;
     end else if (sqfetch_done_valid) begin
@@ -482,7 +491,7 @@ module tb;
       end
       refund_expected[ctx_cls] += ctx_burst - n;
       slot_grants[ctx_cls]++;
-      done_list.push_back('{qid: q, due: ctx_time + 5});
+      done_list.push_back('{qid: q, due: ctx_time + 5, unused: ctx_burst - n});
     end else begin
       qctx_sf_base  = 'x;
       qctx_sf_size  = 'x;
