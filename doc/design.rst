@@ -183,6 +183,19 @@ idle class never banks credit and the first grant after an idle period is
 never held back. A change of FW_ARB takes effect in the next cycle, and a
 credit above the new cap is cut at its next update.
 
+In the RTL weight + 1 of each class is registered beside its credit, and AB
+is registered as the burst limit. Every credit is written in every cycle, so
+a credit above a new cap is cut one cycle after the new weight is registered.
+Within a cycle the round add and the refund come first and the debit of a
+grant last, and the sum is capped. A done is registered before its refund is
+added, so the refund reaches the credit a cycle after ``sqfetch_done``, which
+is still ahead of the next candidate of that SQ. A class counts as idle when
+its work, taken from the work input and delayed to line up with the
+candidates, is clear and none of its SQs was masked in the cycle before. The
+credits choose the weighted class and cut its burst, but whether a weighted
+grant is made depends only on the candidates and on the tag and slot credits,
+because whenever a class has a candidate some class can be granted.
+
 As an example take AB = 0, HPW = 7, MPW = 3 and LPW = 1, with enough SQs in
 every class that each class has a candidate in every cycle. Each round then
 grants 8, 4 and 2 commands, and the shares are 8/14, 4/14 and 2/14. With AB = 3
@@ -264,7 +277,7 @@ F2    count the SQEs into the queue's count in nd_tags, take the next slot
       of the 16-slot ring, pick the upper address by the carry, present AR
       (or queue it), refund unused credits
 F3    write the new fetch head to nd_qctx from a register
-F4    pulse ``sqfetch_done``
+F4    pulse ``sqfetch_done`` with the SQEs of the grant that were not read
 ===== =====================================================================
 
 The burst is the smallest of the granted burst, 8 - (head mod 8), the entries
@@ -961,7 +974,7 @@ them:
 Unit       Estimate   Netlist    Worst netlist path
 ========== ========== ========== ================================================
 nd_ctl     782.5 ps   787.2 ps
-nd_sqarb   3.0 ps     -17.4 ps   ``mask_q`` to ``cand_above_q``, the candidate
+nd_sqarb   4.5 ps     -17.8 ps   ``mask_q`` to ``cand_above_q``, the candidate
                                  search, about 30 gates ending in the choice
                                  between the two searches, a net of fanout 61
 nd_sqfetch 27.7 ps    161.0 ps
@@ -975,8 +988,11 @@ nd_regs    61.7 ps    148.8 ps
 The candidate search of nd_sqarb stays in one cycle. Split over two, it would
 add a cycle to the idle doorbell latency, which is at its target of 10 cycles
 (``make top-latency``). With the two-level search the netlist misses by
-17.4 ps (``make synth-sqarb``), and most of that is in the final choice
-between the two searches, a net that is not yet buffered.
+17.8 ps (``make synth-sqarb``), and most of that is in the final choice
+between the two searches, a net that is not yet buffered. The weighted
+credits stay off this path. The pick of the weighted class reads registered
+flags of a nonzero credit, and the credit update starts from registered
+weights and AB.
 
 Unit interfaces
 ---------------

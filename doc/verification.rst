@@ -241,6 +241,11 @@ walker status codes            ``c_walk_data_xfer_err``,
 tag pool empty with the admin  ``c_sqarb_pool_empty_reserves``
 and urgent reserves in use
 arbitration                    ``c_sqarb_burst_1``, ``c_sqarb_urgent_grant``
+weighted round robin round     ``c_sqarb_round_start_in_flight``
+start while a class has a
+grant in flight
+refund of unused SQEs in the   ``c_sqarb_refund_at_grant``
+cycle of a grant to its class
 ============================== ================================================
 
 The target fails when a build or a run fails, when lines or branches are
