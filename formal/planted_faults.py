@@ -30,6 +30,8 @@ HOLD = "rtl/cq/nd_cq_hold.v"
 DISPATCH = "rtl/tags/nd_tags_dispatch.v"
 JOIN = "rtl/tags/nd_tags_join.v"
 PIPE = "rtl/ptrwalk/nd_ptrwalk_pipe.v"
+DECIDE = "rtl/ptrwalk/nd_ptrwalk_decide.v"
+SIZE = "rtl/ptrwalk/nd_ptrwalk_size.v"
 PACK = "rtl/wdma/nd_wdma_pack.v"
 WR = "rtl/wdma/nd_wdma_wr.v"
 
@@ -108,11 +110,11 @@ FAULTS = [
      "wire tags_dec_flush_ok = tags_dec_common_ok && (tags_dec_ns_ok || tags_dec_nsid == NSID_ALL);",
      "wire tags_dec_flush_ok = 1'b0;",
      "nd_tags", "mailbox_of_open_sqe", "mailbox_of_open_sqe"),
-    ("no_req_max", PIPE,
+    ("no_req_max", DECIDE,
      "lim_w3        <= (max_w2 < rem_sat_w2) ? max_w2 : rem_sat_w2;",
      "lim_w3        <= rem_sat_w2;",
      "nd_ptrwalk", "segment_within_req_max", "segment_within_req_max"),
-    ("whole_page_room", PIPE,
+    ("whole_page_room", SIZE,
      "wire [SEG_W-1:0] room_w3 = PAGE_BYTES - {1'b0, off_w3};",
      "wire [SEG_W-1:0] room_w3 = PAGE_BYTES;",
      "nd_ptrwalk", "segment_within_page", "segment_within_page"),
@@ -128,11 +130,11 @@ FAULTS = [
      "wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1;",
      "wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1 + 1'b1;",
      "nd_buffer", "lists_in_buffer", "segment_in_buffer"),
-    ("chain_as_data", PIPE,
+    ("chain_as_data", SIZE,
      "wire prp_page_end_w3 = (fa_w3[PAGE_SHIFT-1:LINE_SHIFT] == {(PAGE_SHIFT - LINE_SHIFT) {1'b1}});",
      "wire prp_page_end_w3 = 1'b0;",
      "nd_buffer", "lists_in_buffer", "segment_in_buffer"),
-    ("bucket_as_data", PIPE,
+    ("bucket_as_data", DECIDE,
      "src_bucket_w2 = (desc_type_w2 == SGL_TYPE_BUCKET);",
      "src_bucket_w2 = 1'b0;",
      "nd_buffer", "lists_in_buffer", "segment_in_buffer"),
@@ -144,7 +146,7 @@ FAULTS = [
      "sg_left_q    <= seg_len;",
      "sg_left_q    <= seg_len + 13'd4;",
      "nd_buffer", "write_in_buffer", "write_in_buffer"),
-    ("page_skipped", PIPE,
+    ("page_skipped", SIZE,
      "wire [UP_W:0] addr_up_w3 = {1'b0, src_addr_w3[HALF_W-1:PAGE_SHIFT]} + 1'b1;",
      "wire [UP_W:0] addr_up_w3 = {1'b0, src_addr_w3[HALF_W-1:PAGE_SHIFT]} + 2'd2;",
      "nd_buffer", "lists_in_buffer", "segment_in_buffer"),

@@ -229,8 +229,8 @@ bind nd_ptrwalk_pipe nd_ptrwalk_pipe_cover u_nd_ptrwalk_pipe_cover (
     .clk  (clk),
     .rst_n(rst_n),
     .valid(valid_w3),
-    .sgl  (sgl_w3),
-    .chain(cand_chain_w3)
+    .sgl  (u_size.sgl_w3),
+    .chain(u_size.cand_chain_w3)
 );
 
 // submission bursts

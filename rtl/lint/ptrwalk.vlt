@@ -5,4 +5,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ptrwalk/nd_ptrwalk_fetch.v" -match "*rd_
 // SLVERR and DECERR both set RRESP[1], which is all a list fetch needs
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ptrwalk/nd_ptrwalk_fetch.v" -match "*rd_rresp*"
 // Bytes 12 to 14 of an SGL descriptor are reserved
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ptrwalk/nd_ptrwalk_pipe.v" -match "*desc_w2*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ptrwalk/nd_ptrwalk_decide.v" -match "*desc_w2*"

@@ -4,7 +4,8 @@
 // state in w0, reads one line-store word in w1, decides in w2, sizes the
 // segment in w3 and writes the state back in w4, where it may also start the
 // next list fetch. Operations of one tag never overlap, the caller holds a new
-// one back while its tag is anywhere in w1 to w4.
+// one back while its tag is anywhere in w1 to w4. Stages w2 and w3 sit in
+// nd_ptrwalk_decide and nd_ptrwalk_size.
 
 module nd_ptrwalk_pipe (
     clk,
@@ -141,45 +142,45 @@ module nd_ptrwalk_pipe (
   reg [LEN_W-1:0] span_w2;
 
   reg valid_w3;
-  reg [OP_W-1:0] type_w3;
-  reg [TAG_W-1:0] tag_w3;
-  reg port_w3;
-  reg [SEG_W-1:0] lim_w3;
-  reg slot_w3;
-  reg [WS_W-1:0] st_w3;
-  reg [KIND_W-1:0] kind_w3;
-  reg [ADDR_W-1:0] src_addr_w3;
-  reg [SGL_LEN_W-1:0] src_left_w3;
-  reg left_big_w3;
-  reg src_bucket_w3;
-  reg abort_w3;
+  wire [OP_W-1:0] type_w3;
+  wire [TAG_W-1:0] tag_w3;
+  wire port_w3;
+  wire [SEG_W-1:0] lim_w3;
+  wire slot_w3;
+  wire [WS_W-1:0] st_w3;
+  wire [KIND_W-1:0] kind_w3;
+  wire [ADDR_W-1:0] src_addr_w3;
+  wire [SGL_LEN_W-1:0] src_left_w3;
+  wire left_big_w3;
+  wire src_bucket_w3;
+  wire abort_w3;
 
   reg valid_w4;
-  reg [OP_W-1:0] type_w4;
-  reg [TAG_W-1:0] tag_w4;
-  reg port_w4;
-  reg slot_w4;
-  reg [WS_W-1:0] st_w4;
-  reg [KIND_W-1:0] kind_w4;
-  reg [ADDR_W-1:0] src_addr_w4;
-  reg [SEG_W-1:0] seg_len_w4;
-  reg seg_last_w4;
-  reg [HALF_W-1:0] cur_lo_w4;
-  reg cur_carry_w4;
-  reg cur_next_w4;
-  reg abort_w4;
-  reg [1:0] busy_w4;
-  reg cand_chain_w4;
-  reg [IDX_W-1:0] cand_start_w4;
-  reg [IDX_W-1:0] cand_end_w4;
-  reg cand_ptr_w4;
-  reg [SGL_LEN_W-1:0] cand_fl_w4;
-  reg [FST_W-1:0] cand_fstate_w4;
-  reg cand_nodata_w4;
-  reg [HALF_W-1:0] cand_fa_lo_w4;
-  reg cand_fa_carry_w4;
-  reg [HALF_W-1:0] cur_hi_up_w4;
-  reg [HALF_W-1:0] cand_fa_hi_up_w4;
+  wire [OP_W-1:0] type_w4;
+  wire [TAG_W-1:0] tag_w4;
+  wire port_w4;
+  wire slot_w4;
+  wire [WS_W-1:0] st_w4;
+  wire [KIND_W-1:0] kind_w4;
+  wire [ADDR_W-1:0] src_addr_w4;
+  wire [SEG_W-1:0] seg_len_w4;
+  wire seg_last_w4;
+  wire [HALF_W-1:0] cur_lo_w4;
+  wire cur_carry_w4;
+  wire cur_next_w4;
+  wire abort_w4;
+  wire [1:0] busy_w4;
+  wire cand_chain_w4;
+  wire [IDX_W-1:0] cand_start_w4;
+  wire [IDX_W-1:0] cand_end_w4;
+  wire cand_ptr_w4;
+  wire [SGL_LEN_W-1:0] cand_fl_w4;
+  wire [FST_W-1:0] cand_fstate_w4;
+  wire cand_nodata_w4;
+  wire [HALF_W-1:0] cand_fa_lo_w4;
+  wire cand_fa_carry_w4;
+  wire [HALF_W-1:0] cur_hi_up_w4;
+  wire [HALF_W-1:0] cand_fa_hi_up_w4;
 
   // per tag and slot: a list fetch is on the bus
   reg [2*NUM_TAGS-1:0] busy_q;
@@ -290,482 +291,88 @@ module nd_ptrwalk_pipe (
   // ---------------------------------------------------------------------
   // w2: decide
 
-  // entry picked out of the line-store word
-  wire [2:0] qsel_hi_w2 = qsel_w2 + 1'b1;
-  wire [PRP_W-1:0] prp_entry_w2 = line_rd_data[qsel_w2*PRP_W+:PRP_W];
-  wire [DESC_W-1:0] desc_w2 = {line_rd_data[qsel_hi_w2*PRP_W+:PRP_W], prp_entry_w2};
-  wire [3:0] desc_type_w2 = desc_w2[SGL_TYPE_LSB+:4];
-  wire [3:0] desc_subtype_w2 = desc_w2[SGL_SUBTYPE_LSB+:4];
-  wire [SGL_LEN_W-1:0] desc_len_w2 = desc_w2[SGL_LEN_LSB+:SGL_LEN_W];
-  wire [ADDR_W-1:0] desc_addr_w2 = desc_w2[SGL_ADDR_LSB+:ADDR_W];
-  wire desc_is_ptr_w2 = (desc_type_w2 == SGL_TYPE_SEG) || (desc_type_w2 == SGL_TYPE_LAST);
-  wire desc_seg_bad_len_w2 = (desc_len_w2 == {SGL_LEN_W{1'b0}}) || (desc_len_w2[3:0] != 4'd0);
-  wire desc_ptr_bad_len_w2 = desc_seg_bad_len_w2 || (desc_addr_w2[2:0] != 3'd0);
-
-  // load decode
-  wire [ADDR_W-1:0] prp1_w2 = dptr_w2[0+:ADDR_W];
-  wire [ADDR_W-1:0] prp2_w2 = dptr_w2[ADDR_W+:ADDR_W];
-  wire [SEG_W-1:0] first_w2 = PAGE_BYTES - {1'b0, prp1_w2[PAGE_SHIFT-1:0]};
-  wire fits_one_w2 = (span_w2 <= {{(LEN_W - SEG_W) {1'b0}}, PAGE_BYTES});
-  wire fits_two_w2 = (span_w2 <= {{(LEN_W - SEG_W - 1) {1'b0}}, PAGE_BYTES, 1'b0});
-  wire [LEN_W-PAGE_SHIFT-1:0] entries_w2 = (span_w2[PAGE_SHIFT-1:0] != {PAGE_SHIFT{1'b0}}) ?
-      span_w2[LEN_W-1:PAGE_SHIFT] : span_w2[LEN_W-1:PAGE_SHIFT] - 1'b1;
-  wire [3:0] sgl1_type_w2 = dptr_w2[SGL_TYPE_LSB+:4];
-  wire [3:0] sgl1_subtype_w2 = dptr_w2[SGL_SUBTYPE_LSB+:4];
-  wire [SGL_LEN_W-1:0] sgl1_len_w2 = dptr_w2[SGL_LEN_LSB+:SGL_LEN_W];
-  wire [ADDR_W-1:0] sgl1_addr_w2 = dptr_w2[SGL_ADDR_LSB+:ADDR_W];
-  wire sgl1_bad_len_w2 = (sgl1_len_w2 == {SGL_LEN_W{1'b0}}) || (sgl1_len_w2[3:0] != 4'd0) ||
-      (sgl1_addr_w2[2:0] != 3'd0);
-
-  wire cs_w2 = st_w2[WS_CS];
-  wire [SL_W-1:0] cur_sl_w2 = st_w2[WS_SLOTS_LSB+SL_W*cs_w2+:SL_W];
-  wire [SL_W-1:0] fill_sl_w2 = st_w2[WS_SLOTS_LSB+SL_W*slot_w2+:SL_W];
-  wire other_w2 = ~slot_w2;
-  wire left_w2 = ~cs_w2;
-  wire [SL_W-1:0] other_sl_w2 = st_w2[WS_SLOTS_LSB+SL_W*other_w2+:SL_W];
-  wire [SL_W-1:0] left_sl_w2 = st_w2[WS_SLOTS_LSB+SL_W*left_w2+:SL_W];
-  wire [FST_W-1:0] fstate_w2 = st_w2[WS_FSTATE_LSB+:FST_W];
-
-  reg [WS_W-1:0] nst_w2;
-  reg [KIND_W-1:0] kind_w2;
-  reg [ADDR_W-1:0] src_addr_w2;
-  reg [SGL_LEN_W-1:0] src_left_w2;
-  reg src_bucket_w2;
-  reg have_src_w2;
-  reg [SL_W-1:0] sl_w2;
-  reg [SL_W-1:0] psl_w2;
-  reg ptr_w2;
-
-  always @(*) begin
-    nst_w2 = st_w2;
-    kind_w2 = KIND_NONE;
-    src_addr_w2 = st_w2[WS_CUR_ADDR_LSB+:ADDR_W];
-    src_left_w2 = st_w2[WS_CUR_LEFT_LSB+:SGL_LEN_W];
-    src_bucket_w2 = st_w2[WS_CUR_BUCKET];
-    have_src_w2 = 1'b0;
-    sl_w2 = cur_sl_w2;
-    psl_w2 = other_sl_w2;
-    ptr_w2 = 1'b0;
-
-    case (type_w2)
-      // fresh walk
-      OP_LOAD: begin
-        nst_w2 = {WS_W{1'b0}};
-        nst_w2[WS_SGL] = sgl_w2;
-        nst_w2[WS_REM_LSB+:LEN_W] = len_w2;
-        nst_w2[WS_AT_START] = 1'b1;
-        nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
-        if (!sgl_w2) begin
-          nst_w2[WS_CUR_VALID] = 1'b1;
-          nst_w2[WS_CUR_ADDR_LSB+:ADDR_W] = prp1_w2;
-          nst_w2[WS_CUR_LEFT_LSB+:SGL_LEN_W] = {{(SGL_LEN_W - SEG_W) {1'b0}}, first_w2};
-          if (!fits_one_w2) begin
-            nst_w2[WS_FA_LSB+:ADDR_W] = prp2_w2;
-            nst_w2[WS_FL_LSB+:SGL_LEN_W] = {{(SGL_LEN_W - LEN_W + PAGE_SHIFT) {1'b0}}, entries_w2};
-            nst_w2[WS_FSTATE_LSB+:FST_W] = fits_two_w2 ? FST_DIRECT : FST_ACTIVE;
-          end
-          if ((prp1_w2[1:0] != 2'd0) || (!fits_one_w2 && fits_two_w2 &&
-                                         (prp2_w2[PAGE_SHIFT-1:0] != {PAGE_SHIFT{1'b0}})) ||
-              (!fits_two_w2 && (prp2_w2[2:0] != 3'd0))) begin
-            nst_w2[WS_FAIL] = 1'b1;
-            nst_w2[WS_SC_LSB+:SC_W] = SC_PRP_OFFSET;
-          end
-        end else begin
-          nst_w2[WS_CUR_ADDR_LSB+:ADDR_W] = sgl1_addr_w2;
-          nst_w2[WS_CUR_LEFT_LSB+:SGL_LEN_W] = sgl1_len_w2;
-          if (sgl1_subtype_w2 != 4'd0) begin
-            nst_w2[WS_FAIL] = 1'b1;
-            nst_w2[WS_SC_LSB+:SC_W] = SC_SGL_TYPE;
-          end else if (sgl1_type_w2 == SGL_TYPE_DATA || sgl1_type_w2 == SGL_TYPE_BUCKET) begin
-            nst_w2[WS_CUR_VALID]  = (sgl1_len_w2 != {SGL_LEN_W{1'b0}});
-            nst_w2[WS_CUR_BUCKET] = (sgl1_type_w2 == SGL_TYPE_BUCKET);
-          end else if (sgl1_type_w2 == SGL_TYPE_SEG || sgl1_type_w2 == SGL_TYPE_LAST) begin
-            nst_w2[WS_FA_LSB+:ADDR_W] = sgl1_addr_w2;
-            nst_w2[WS_FL_LSB+:SGL_LEN_W] = sgl1_len_w2;
-            nst_w2[WS_FLAST] = (sgl1_type_w2 == SGL_TYPE_LAST);
-            nst_w2[WS_FPHASE] = sgl1_addr_w2[3];
-            nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ACTIVE;
-            if (sgl1_bad_len_w2) begin
-              nst_w2[WS_FAIL] = 1'b1;
-              nst_w2[WS_SC_LSB+:SC_W] = SC_SGL_NUM_DESC;
-            end
-          end else begin
-            nst_w2[WS_FAIL] = 1'b1;
-            nst_w2[WS_SC_LSB+:SC_W] = SC_SGL_TYPE;
-          end
-        end
-      end
-
-      // list line arrived
-      OP_FILL: begin
-        sl_w2 = fill_sl_w2;
-        // A fill for a slot that is not pending belongs to a walk that a
-        // load has since replaced, so only its busy bit is cleared.
-        if (fill_sl_w2[SL_STATE_LSB+:SLS_W] == SLS_PEND) begin
-          sl_w2[SL_STATE_LSB+:SLS_W] = SLS_FULL;
-          sl_w2[SL_ERR] = err_w2;
-          if (err_w2) begin
-            sl_w2[SL_PTR] = 1'b0;
-            if (fstate_w2 != FST_ERR) nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
-          end else if (held_w2) begin
-            // this line completes the pointer of the other one
-            ptr_w2 = 1'b1;
-          end else if (fill_sl_w2[SL_PTR]) begin
-            // A pointer that starts in the line before waits for that line,
-            // and fails with it.
-            if (st_w2[WS_SGL] && fill_sl_w2[SL_PHASE] &&
-                fill_sl_w2[SL_END_LSB+:IDX_W] == {IDX_W{1'b0}} &&
-                other_sl_w2[SL_STATE_LSB+:SLS_W] != SLS_FULL) begin
-              sl_w2[SL_STATE_LSB+:SLS_W] = SLS_HELD;
-            end else if (st_w2[WS_SGL] && fill_sl_w2[SL_PHASE] &&
-                         fill_sl_w2[SL_END_LSB+:IDX_W] == {IDX_W{1'b0}} && other_sl_w2[SL_ERR]) begin
-              sl_w2[SL_PTR] = 1'b0;
-              sl_w2[SL_ERR] = 1'b1;
-              if (fstate_w2 != FST_ERR) nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
-            end else begin
-              ptr_w2 = 1'b1;
-              psl_w2 = sl_w2;
-            end
-          end
-        end
-
-        // pointer at the end of a line: next page or segment
-        if (ptr_w2) begin
-          psl_w2[SL_STATE_LSB+:SLS_W] = SLS_FULL;
-          psl_w2[SL_PTR] = 1'b0;
-          if (!st_w2[WS_SGL] || desc_is_ptr_w2) begin
-            psl_w2[SL_NODATA] = (psl_w2[SL_END_LSB+:IDX_W] == psl_w2[SL_START_LSB+:IDX_W]);
-            psl_w2[SL_END_LSB+:IDX_W] = psl_w2[SL_END_LSB+:IDX_W] - 1'b1;
-          end
-          if (!st_w2[WS_SGL]) begin
-            if (prp_entry_w2[PAGE_SHIFT-1:0] != {PAGE_SHIFT{1'b0}}) begin
-              nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ERR;
-              nst_w2[WS_FSC_LSB+:SC_W] = SC_PRP_OFFSET;
-            end else begin
-              nst_w2[WS_FA_LSB+:ADDR_W] = prp_entry_w2;
-              nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ACTIVE;
-            end
-          end else if (!desc_is_ptr_w2) begin
-            nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
-          end else if (desc_subtype_w2 != 4'd0) begin
-            nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ERR;
-            nst_w2[WS_FSC_LSB+:SC_W] = SC_SGL_TYPE;
-          end else if (desc_ptr_bad_len_w2) begin
-            nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ERR;
-            nst_w2[WS_FSC_LSB+:SC_W] = SC_SGL_NUM_DESC;
-          end else begin
-            nst_w2[WS_FA_LSB+:ADDR_W] = desc_addr_w2;
-            nst_w2[WS_FL_LSB+:SGL_LEN_W] = desc_len_w2;
-            nst_w2[WS_FLAST] = (desc_type_w2 == SGL_TYPE_LAST);
-            nst_w2[WS_FPHASE] = desc_addr_w2[3];
-            nst_w2[WS_FSTATE_LSB+:FST_W] = FST_ACTIVE;
-          end
-        end
-
-        if (held_w2) begin
-          nst_w2[WS_SLOTS_LSB+SL_W*slot_w2+:SL_W]  = sl_w2;
-          nst_w2[WS_SLOTS_LSB+SL_W*other_w2+:SL_W] = psl_w2;
-        end else begin
-          nst_w2[WS_SLOTS_LSB+SL_W*slot_w2+:SL_W] = ptr_w2 ? psl_w2 : sl_w2;
-        end
-      end
-
-      // the prefetch only reads the state
-      OP_AHEAD: begin
-        kind_w2 = KIND_NONE;
-      end
-
-      // segment request
-      default: begin
-        if (st_w2[WS_FAIL]) begin
-          kind_w2 = KIND_ERR;
-        end else if (abort_w2 || (st_w2[WS_REM_LSB+:LEN_W] == {LEN_W{1'b0}})) begin
-          kind_w2 = KIND_ABORT;
-        end else if (st_w2[WS_CUR_VALID]) begin
-          have_src_w2 = 1'b1;
-          nst_w2[WS_CUR_VALID] = 1'b0;
-        end else if (!st_w2[WS_SGL] && fstate_w2 == FST_DIRECT) begin
-          have_src_w2 = 1'b1;
-          src_addr_w2 = st_w2[WS_FA_LSB+:ADDR_W];
-          src_left_w2 = {{(SGL_LEN_W - SEG_W) {1'b0}}, PAGE_BYTES};
-          src_bucket_w2 = 1'b0;
-          nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
-        end else if (cur_sl_w2[SL_STATE_LSB+:SLS_W] == SLS_FULL) begin
-          // The line left last is kept until this one is read, because its
-          // last qword may start a descriptor of this one.
-          if (st_w2[WS_HOLD]) begin
-            psl_w2 = left_sl_w2;
-            psl_w2[SL_STATE_LSB+:SLS_W] = SLS_EMPTY;
-            nst_w2[WS_SLOTS_LSB+SL_W*left_w2+:SL_W] = psl_w2;
-            nst_w2[WS_HOLD] = 1'b0;
-          end
-
-          // leave the slot after its last entry
-          if (cur_sl_w2[SL_ERR] || cur_sl_w2[SL_NODATA] ||
-              ridx_w2 == cur_sl_w2[SL_END_LSB+:IDX_W]) begin
-            if (st_w2[WS_SGL] && cur_sl_w2[SL_PHASE] && !cur_sl_w2[SL_ERR]) begin
-              nst_w2[WS_HOLD] = 1'b1;
-            end else begin
-              sl_w2[SL_STATE_LSB+:SLS_W] = SLS_EMPTY;
-            end
-            nst_w2[WS_CS] = ~cs_w2;
-            nst_w2[WS_AT_START] = 1'b1;
-          end else begin
-            nst_w2[WS_IDX_LSB+:IDX_W] = ridx_w2 + 1'b1;
-            nst_w2[WS_AT_START] = 1'b0;
-          end
-          nst_w2[WS_SLOTS_LSB+SL_W*cs_w2+:SL_W] = sl_w2;
-
-          if (cur_sl_w2[SL_ERR]) begin
-            kind_w2 = KIND_ERR;
-            nst_w2[WS_FAIL] = 1'b1;
-            nst_w2[WS_SC_LSB+:SC_W] = SC_DATA_XFER_ERR;
-          end else if (cur_sl_w2[SL_NODATA]) begin
-            kind_w2 = KIND_SKIP;
-          end else if (!st_w2[WS_SGL]) begin
-            if (prp_entry_w2[PAGE_SHIFT-1:0] != {PAGE_SHIFT{1'b0}}) begin
-              kind_w2 = KIND_ERR;
-              nst_w2[WS_FAIL] = 1'b1;
-              nst_w2[WS_SC_LSB+:SC_W] = SC_PRP_OFFSET;
-            end else begin
-              have_src_w2   = 1'b1;
-              src_addr_w2   = prp_entry_w2;
-              src_left_w2   = {{(SGL_LEN_W - SEG_W) {1'b0}}, PAGE_BYTES};
-              src_bucket_w2 = 1'b0;
-            end
-          end else if (desc_subtype_w2 == 4'd0 && desc_is_ptr_w2) begin
-            // A Segment or Last Segment where data belongs, so also one inside
-            // the last segment, is 0Dh once its length passes.
-            kind_w2 = KIND_ERR;
-            nst_w2[WS_FAIL] = 1'b1;
-            nst_w2[WS_SC_LSB+:SC_W] = desc_seg_bad_len_w2 ? SC_SGL_NUM_DESC : SC_SGL_LAST_DESC;
-          end else if ((desc_subtype_w2 != 4'd0) ||
-                       (desc_type_w2 != SGL_TYPE_DATA && desc_type_w2 != SGL_TYPE_BUCKET)) begin
-            kind_w2 = KIND_ERR;
-            nst_w2[WS_FAIL] = 1'b1;
-            nst_w2[WS_SC_LSB+:SC_W] = SC_SGL_TYPE;
-          end else begin
-            have_src_w2   = 1'b1;
-            src_addr_w2   = desc_addr_w2;
-            src_left_w2   = desc_len_w2;
-            src_bucket_w2 = (desc_type_w2 == SGL_TYPE_BUCKET);
-          end
-        end else if (cur_sl_w2[SL_STATE_LSB+:SLS_W] == SLS_EMPTY && fstate_w2 == FST_ERR) begin
-          kind_w2 = KIND_ERR;
-          nst_w2[WS_FAIL] = 1'b1;
-          nst_w2[WS_SC_LSB+:SC_W] = st_w2[WS_FSC_LSB+:SC_W];
-        end else if (cur_sl_w2[SL_STATE_LSB+:SLS_W] == SLS_EMPTY && fstate_w2 == FST_DONE) begin
-          kind_w2 = KIND_ERR;
-          nst_w2[WS_FAIL] = 1'b1;
-          nst_w2[WS_SC_LSB+:SC_W] = SC_SGL_DATA_LEN;
-        end else begin
-          kind_w2 = KIND_WAIT;
-        end
-
-        // Bit buckets in a host-to-device source count as length zero.
-        if (have_src_w2) begin
-          if (src_left_w2 == {SGL_LEN_W{1'b0}} || (src_bucket_w2 && port_w2 == PORT_RDMA)) begin
-            kind_w2 = KIND_SKIP;
-          end else begin
-            kind_w2 = src_bucket_w2 ? KIND_BUCKET : KIND_DATA;
-          end
-        end
-      end
-    endcase
-  end
-
-  // The limits that need no source are compared here, a stage early.
-  wire [LEN_W-1:0] rem_w2 = st_w2[WS_REM_LSB+:LEN_W];
-  wire [SEG_W-1:0] rem_sat_w2 = (rem_w2 >= {{(LEN_W - SEG_W) {1'b0}}, PAGE_BYTES}) ? PAGE_BYTES :
-      rem_w2[SEG_W-1:0];
-
-  always @(posedge clk) begin
-    lim_w3        <= (max_w2 < rem_sat_w2) ? max_w2 : rem_sat_w2;
-    type_w3       <= type_w2;
-    tag_w3        <= tag_w2;
-    port_w3       <= port_w2;
-    slot_w3       <= slot_w2;
-    st_w3         <= nst_w2;
-    kind_w3       <= kind_w2;
-    src_addr_w3   <= src_addr_w2;
-    src_left_w3   <= src_left_w2;
-    left_big_w3   <= (src_left_w2[SGL_LEN_W-1:PAGE_SHIFT] != {(SGL_LEN_W - PAGE_SHIFT) {1'b0}});
-    src_bucket_w3 <= src_bucket_w2;
-    abort_w3      <= abort_w2;
-  end
+  nd_ptrwalk_decide #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_decide (
+      .clk          (clk),
+      .type_w2      (type_w2),
+      .tag_w2       (tag_w2),
+      .port_w2      (port_w2),
+      .max_w2       (max_w2),
+      .slot_w2      (slot_w2),
+      .err_w2       (err_w2),
+      .dptr_w2      (dptr_w2),
+      .sgl_w2       (sgl_w2),
+      .len_w2       (len_w2),
+      .st_w2        (st_w2),
+      .ridx_w2      (ridx_w2),
+      .qsel_w2      (qsel_w2),
+      .held_w2      (held_w2),
+      .abort_w2     (abort_w2),
+      .span_w2      (span_w2),
+      .line_rd_data (line_rd_data),
+      .lim_w3       (lim_w3),
+      .type_w3      (type_w3),
+      .tag_w3       (tag_w3),
+      .port_w3      (port_w3),
+      .slot_w3      (slot_w3),
+      .st_w3        (st_w3),
+      .kind_w3      (kind_w3),
+      .src_addr_w3  (src_addr_w3),
+      .src_left_w3  (src_left_w3),
+      .left_big_w3  (left_big_w3),
+      .src_bucket_w3(src_bucket_w3),
+      .abort_w3     (abort_w3)
+  );
 
   // ---------------------------------------------------------------------
   // w3: segment length, low halves of the address adds, fetch candidate
 
-  // The segment is the least of the first limit, the source length and the
-  // room to the page end. Every sum and difference below is formed for each
-  // of the three candidates in parallel with the compares, and the pick
-  // selects among them, so no add waits for the segment length. The source
-  // length over a page is flagged a stage early, and the compare against it
-  // is split the same way, so the pick does not wait for the saturated length.
-  localparam UP_W = HALF_W - PAGE_SHIFT;
-  localparam LEFT_UP_W = SGL_LEN_W - PAGE_SHIFT;
-  localparam REM_UP_W = LEN_W - PAGE_SHIFT;
-
-  wire [LEN_W-1:0] rem_w3 = st_w3[WS_REM_LSB+:LEN_W];
-  wire has_src_w3 = (kind_w3 == KIND_DATA) || (kind_w3 == KIND_BUCKET);
-  wire [PAGE_SHIFT-1:0] off_w3 = src_addr_w3[PAGE_SHIFT-1:0];
-  wire [SEG_W-1:0] room_w3 = PAGE_BYTES - {1'b0, off_w3};
-  wire [PAGE_SHIFT-1:0] left_lo_w3 = src_left_w3[PAGE_SHIFT-1:0];
-  wire [SEG_W-1:0] left_sat_w3 = left_big_w3 ? PAGE_BYTES : {1'b0, left_lo_w3};
-  wire [PAGE_SHIFT-1:0] rem_lo_w3 = rem_w3[PAGE_SHIFT-1:0];
-
-  // candidate pick, where a < 4096 - off is a <= ~off
-  wire left_below_room_w3 = !left_big_w3 && (left_lo_w3 <= ~off_w3);
-  wire lim_below_left_w3 = left_big_w3 ? !lim_w3[PAGE_SHIFT] : (lim_w3 < {1'b0, left_lo_w3});
-  wire lim_below_room_w3 = !lim_w3[PAGE_SHIFT] && (lim_w3[PAGE_SHIFT-1:0] <= ~off_w3);
-  wire bound_left_w3 = (kind_w3 == KIND_BUCKET) || left_below_room_w3;
-  wire pick_lim_w3 = !has_src_w3 || (bound_left_w3 ? lim_below_left_w3 : lim_below_room_w3);
-  wire pick_left_w3 = !pick_lim_w3 && bound_left_w3;
-  wire [SEG_W-1:0] seg_len_w3 = pick_lim_w3 ? lim_w3 : pick_left_w3 ? left_sat_w3 : room_w3;
-
-  // address low half, one per candidate
-  wire [UP_W:0] page_same_w3 = {1'b0, src_addr_w3[HALF_W-1:PAGE_SHIFT]};
-  wire [UP_W:0] page_next_w3 = page_same_w3 + 1'b1;
-  wire [PAGE_SHIFT:0] addr_lim_w3 = {1'b0, off_w3} + lim_w3;
-  wire [PAGE_SHIFT:0] addr_part_w3 = {1'b0, off_w3} + {1'b0, left_lo_w3};
-  wire [HALF_W:0] lo_lim_w3 = {
-    addr_lim_w3[PAGE_SHIFT] ? page_next_w3 : page_same_w3, addr_lim_w3[PAGE_SHIFT-1:0]
-  };
-  wire [HALF_W:0] lo_left_w3 = left_big_w3 ? {page_next_w3, off_w3} : {
-    addr_part_w3[PAGE_SHIFT] ? page_next_w3 : page_same_w3, addr_part_w3[PAGE_SHIFT-1:0]
-  };
-  wire [HALF_W:0] cur_lo_sum_w3 = pick_lim_w3 ? lo_lim_w3 : pick_left_w3 ? lo_left_w3 :
-      {page_next_w3, {PAGE_SHIFT{1'b0}}};
-
-  // source length left
-  wire [LEFT_UP_W-1:0] left_up_w3 = src_left_w3[SGL_LEN_W-1:PAGE_SHIFT];
-  wire [LEFT_UP_W-1:0] left_down_w3 = left_up_w3 - 1'b1;
-  wire [PAGE_SHIFT:0] left_lim_w3 = {1'b0, left_lo_w3} - {1'b0, lim_w3[PAGE_SHIFT-1:0]};
-  wire [PAGE_SHIFT:0] left_room_w3 = {1'b0, left_lo_w3} + {1'b0, off_w3};
-  wire [SGL_LEN_W-1:0] left_next_w3 = pick_lim_w3 ?
-      {(lim_w3[PAGE_SHIFT] || left_lim_w3[PAGE_SHIFT]) ? left_down_w3 : left_up_w3,
-       left_lim_w3[PAGE_SHIFT-1:0]} :
-      pick_left_w3 ? (left_big_w3 ? {left_down_w3, left_lo_w3} : {SGL_LEN_W{1'b0}}) :
-      {left_room_w3[PAGE_SHIFT] ? left_up_w3 : left_down_w3, left_room_w3[PAGE_SHIFT-1:0]};
-  wire left_more_w3 = pick_lim_w3 ? (src_left_w3 != {{(SGL_LEN_W - SEG_W) {1'b0}}, lim_w3}) :
-      pick_left_w3 ? (left_big_w3 && (src_left_w3 != {{(SGL_LEN_W - SEG_W) {1'b0}}, PAGE_BYTES})) :
-      (src_left_w3 != {{(SGL_LEN_W - SEG_W) {1'b0}}, room_w3});
-
-  // transfer length left
-  wire [REM_UP_W-1:0] rem_up_w3 = rem_w3[LEN_W-1:PAGE_SHIFT];
-  wire [REM_UP_W-1:0] rem_down_w3 = rem_up_w3 - 1'b1;
-  wire [PAGE_SHIFT:0] rem_lim_w3 = {1'b0, rem_lo_w3} - {1'b0, lim_w3[PAGE_SHIFT-1:0]};
-  wire [PAGE_SHIFT:0] rem_left_w3 = {1'b0, rem_lo_w3} - {1'b0, left_lo_w3};
-  wire [PAGE_SHIFT:0] rem_room_w3 = {1'b0, rem_lo_w3} + {1'b0, off_w3};
-  wire [LEN_W-1:0] rem_next_w3 = pick_lim_w3 ?
-      {(lim_w3[PAGE_SHIFT] || rem_lim_w3[PAGE_SHIFT]) ? rem_down_w3 : rem_up_w3,
-       rem_lim_w3[PAGE_SHIFT-1:0]} :
-      pick_left_w3 ? (left_big_w3 ? {rem_down_w3, rem_lo_w3} :
-                      {rem_left_w3[PAGE_SHIFT] ? rem_down_w3 : rem_up_w3, rem_left_w3[PAGE_SHIFT-1:0]}) :
-      {rem_room_w3[PAGE_SHIFT] ? rem_up_w3 : rem_down_w3, rem_room_w3[PAGE_SHIFT-1:0]};
-  wire rem_end_w3 = pick_lim_w3 ? (rem_w3 == {{(LEN_W - SEG_W) {1'b0}}, lim_w3}) :
-      pick_left_w3 ? (rem_w3 == {{(LEN_W - SEG_W) {1'b0}}, left_sat_w3}) :
-      (rem_w3 == {{(LEN_W - SEG_W) {1'b0}}, room_w3});
-
-  // next list line, with the entries of this walk in it
-  wire [HALF_W-1:3] fa_w3 = st_w3[WS_FA_LSB+3+:HALF_W-3];
-  wire [SGL_LEN_W-1:0] fl_w3 = st_w3[WS_FL_LSB+:SGL_LEN_W];
-  wire sgl_w3 = st_w3[WS_SGL];
-  wire [IDX_W-1:0] prp_start_w3 = fa_w3[5:3];
-  wire [IDX_W:0] prp_room_w3 = 4'd8 - {1'b0, prp_start_w3};
-  wire prp_page_end_w3 = (fa_w3[PAGE_SHIFT-1:LINE_SHIFT] == {(PAGE_SHIFT - LINE_SHIFT) {1'b1}});
-  wire prp_chain_w3 = prp_page_end_w3 && (fl_w3 > {{(SGL_LEN_W - IDX_W - 1) {1'b0}}, prp_room_w3});
-  wire [IDX_W:0] prp_count_w3 = prp_chain_w3 ? prp_room_w3 - 1'b1 :
-      (fl_w3 < {{(SGL_LEN_W - IDX_W - 1) {1'b0}}, prp_room_w3}) ? fl_w3[IDX_W:0] : prp_room_w3;
-  wire [SGL_LEN_W-5:0] fl_up_down_w3 = fl_w3[SGL_LEN_W-1:4] - 1'b1;
-  wire [4:0] prp_fl_lo_w3 = {1'b0, fl_w3[3:0]} - {1'b0, prp_count_w3};
-  wire [SGL_LEN_W-1:0] prp_fl_next_w3 = {
-    prp_fl_lo_w3[4] ? fl_up_down_w3 : fl_w3[SGL_LEN_W-1:4], prp_fl_lo_w3[3:0]
-  };
-  // In a segment at an odd qword a line holds the descriptors that end in
-  // it. The first line of such a segment starts one descriptor later, and
-  // holds none when the segment starts in its last qword.
-  wire sgl_lead_w3 = fa_w3[3] && (fa_w3[5:4] == 2'd3);
-  wire [1:0] sgl_start_w3 = fa_w3[5:4] + {1'b0, fa_w3[3]};
-  wire [2:0] sgl_room_w3 = sgl_lead_w3 ? 3'd0 : 3'd4 - {1'b0, sgl_start_w3};
-  wire [SGL_LEN_W-5:0] sgl_descs_w3 = fl_w3[SGL_LEN_W-1:4];
-  wire [2:0] sgl_count_w3 = (sgl_descs_w3 < {{(SGL_LEN_W - 7) {1'b0}}, sgl_room_w3}) ?
-      sgl_descs_w3[2:0] : sgl_room_w3;
-  wire [SGL_LEN_W-8:0] fl_top_down_w3 = fl_w3[SGL_LEN_W-1:7] - 1'b1;
-  wire [3:0] sgl_fl_lo_w3 = {1'b0, fl_w3[6:4]} - {1'b0, sgl_count_w3};
-  wire [SGL_LEN_W-1:0] sgl_fl_next_w3 = {
-    sgl_fl_lo_w3[3] ? fl_top_down_w3 : fl_w3[SGL_LEN_W-1:7], sgl_fl_lo_w3[2:0], fl_w3[3:0]
-  };
-  wire sgl_seg_end_w3 = (sgl_descs_w3 <= {{(SGL_LEN_W - 7) {1'b0}}, sgl_room_w3});
-  wire [HALF_W-LINE_SHIFT:0] fa_lo_sum_w3 = {1'b0, fa_w3[HALF_W-1:LINE_SHIFT]} + 1'b1;
-
-  reg cand_chain_w3;
-  reg [IDX_W-1:0] cand_start_w3;
-  reg [IDX_W-1:0] cand_end_w3;
-  reg cand_ptr_w3;
-  reg [SGL_LEN_W-1:0] cand_fl_w3;
-  reg [FST_W-1:0] cand_fstate_w3;
-  reg cand_nodata_w3;
-
-  always @(*) begin
-    cand_nodata_w3 = 1'b0;
-    if (!sgl_w3) begin
-      cand_chain_w3 = prp_chain_w3;
-      cand_start_w3 = prp_start_w3;
-      cand_end_w3 = prp_chain_w3 ? 3'd7 : prp_start_w3 + prp_count_w3[IDX_W-1:0] - 1'b1;
-      cand_ptr_w3 = prp_chain_w3;
-      cand_fl_w3 = prp_fl_next_w3;
-      cand_fstate_w3 = prp_chain_w3 ? FST_WAIT :
-          (fl_w3 <= {{(SGL_LEN_W - IDX_W - 1) {1'b0}}, prp_room_w3}) ? FST_DONE : FST_ACTIVE;
-    end else begin
-      cand_chain_w3 = sgl_seg_end_w3;
-      cand_start_w3 = {1'b0, sgl_start_w3};
-      cand_end_w3 = {1'b0, sgl_start_w3} + sgl_count_w3 - 1'b1;
-      cand_ptr_w3 = sgl_seg_end_w3 && !st_w3[WS_FLAST];
-      cand_nodata_w3 = sgl_lead_w3;
-      cand_fl_w3 = sgl_fl_next_w3;
-      cand_fstate_w3 = !sgl_seg_end_w3 ? FST_ACTIVE : st_w3[WS_FLAST] ? FST_DONE : FST_WAIT;
-    end
-  end
-
   wire [1:0] busy_bits_w3 = busy_q[2*tag_w3+:2];
 
-  always @(posedge clk) begin
-    type_w4          <= type_w3;
-    tag_w4           <= tag_w3;
-    port_w4          <= port_w3;
-    slot_w4          <= slot_w3;
-    kind_w4          <= kind_w3;
-    src_addr_w4      <= src_addr_w3;
-    seg_len_w4       <= seg_len_w3;
-    seg_last_w4      <= rem_end_w3;
-    cur_lo_w4        <= cur_lo_sum_w3[HALF_W-1:0];
-    cur_carry_w4     <= cur_lo_sum_w3[HALF_W];
-    cur_next_w4      <= left_more_w3;
-    cur_hi_up_w4     <= src_addr_w3[ADDR_W-1:HALF_W] + 1'b1;
-    cand_fa_hi_up_w4 <= st_w3[WS_FA_LSB+HALF_W+:HALF_W] + 1'b1;
-    abort_w4         <= abort_w3;
-    busy_w4          <= busy_bits_w3;
-    cand_chain_w4    <= cand_chain_w3;
-    cand_start_w4    <= cand_start_w3;
-    cand_end_w4      <= cand_end_w3;
-    cand_ptr_w4      <= cand_ptr_w3;
-    cand_fl_w4       <= cand_fl_w3;
-    cand_fstate_w4   <= cand_fstate_w3;
-    cand_nodata_w4   <= cand_nodata_w3;
-    cand_fa_lo_w4    <= {fa_lo_sum_w3[HALF_W-LINE_SHIFT-1:0], {LINE_SHIFT{1'b0}}};
-    cand_fa_carry_w4 <= fa_lo_sum_w3[HALF_W-LINE_SHIFT];
-    st_w4            <= st_w3;
-    if (kind_w3 == KIND_DATA || kind_w3 == KIND_BUCKET || kind_w3 == KIND_ERR ||
-        kind_w3 == KIND_ABORT) begin
-      st_w4[WS_REM_LSB+:LEN_W] <= rem_next_w3;
-    end
-    if (has_src_w3) begin
-      st_w4[WS_CUR_LEFT_LSB+:SGL_LEN_W] <= left_next_w3;
-      st_w4[WS_CUR_BUCKET] <= src_bucket_w3;
-    end
-  end
+  nd_ptrwalk_size #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_size (
+      .clk             (clk),
+      .lim_w3          (lim_w3),
+      .type_w3         (type_w3),
+      .tag_w3          (tag_w3),
+      .port_w3         (port_w3),
+      .slot_w3         (slot_w3),
+      .st_w3           (st_w3),
+      .kind_w3         (kind_w3),
+      .src_addr_w3     (src_addr_w3),
+      .src_left_w3     (src_left_w3),
+      .left_big_w3     (left_big_w3),
+      .src_bucket_w3   (src_bucket_w3),
+      .abort_w3        (abort_w3),
+      .busy_bits_w3    (busy_bits_w3),
+      .type_w4         (type_w4),
+      .tag_w4          (tag_w4),
+      .port_w4         (port_w4),
+      .slot_w4         (slot_w4),
+      .st_w4           (st_w4),
+      .kind_w4         (kind_w4),
+      .src_addr_w4     (src_addr_w4),
+      .seg_len_w4      (seg_len_w4),
+      .seg_last_w4     (seg_last_w4),
+      .cur_lo_w4       (cur_lo_w4),
+      .cur_carry_w4    (cur_carry_w4),
+      .cur_next_w4     (cur_next_w4),
+      .abort_w4        (abort_w4),
+      .busy_w4         (busy_w4),
+      .cand_chain_w4   (cand_chain_w4),
+      .cand_start_w4   (cand_start_w4),
+      .cand_end_w4     (cand_end_w4),
+      .cand_ptr_w4     (cand_ptr_w4),
+      .cand_fl_w4      (cand_fl_w4),
+      .cand_fstate_w4  (cand_fstate_w4),
+      .cand_nodata_w4  (cand_nodata_w4),
+      .cand_fa_lo_w4   (cand_fa_lo_w4),
+      .cand_fa_carry_w4(cand_fa_carry_w4),
+      .cur_hi_up_w4    (cur_hi_up_w4),
+      .cand_fa_hi_up_w4(cand_fa_hi_up_w4)
+  );
 
   // ---------------------------------------------------------------------
   // w4: high halves, list fetch, write back, answer
