@@ -394,8 +394,10 @@ the walk has read from the next line), so a walk at full rate always has the
 next eight PRP entries or up to four SGL descriptors on chip, however many
 commands interleave.
 
-One five-stage pipeline serves data pointer loads, the segment requests of
-both movers, returning list lines and the looks of the list prefetch.
+One five-stage pipeline (``nd_ptrwalk_pipe``) serves data pointer loads, the
+segment requests of both movers, returning list lines and the looks of the
+list prefetch. Stage w2 sits in ``nd_ptrwalk_decide`` and stage w3 in
+``nd_ptrwalk_size``.
 
 ===== ======================================================================
 Stage Work
