@@ -147,8 +147,8 @@ FAULTS = [
      "sg_left_q    <= seg_len + 13'd4;",
      "nd_buffer", "write_in_buffer", "write_in_buffer"),
     ("page_skipped", SIZE,
-     "wire [UP_W:0] addr_up_w3 = {1'b0, src_addr_w3[HALF_W-1:PAGE_SHIFT]} + 1'b1;",
-     "wire [UP_W:0] addr_up_w3 = {1'b0, src_addr_w3[HALF_W-1:PAGE_SHIFT]} + 2'd2;",
+     "wire [UP_W:0] page_next_w3 = page_same_w3 + 1'b1;",
+     "wire [UP_W:0] page_next_w3 = page_same_w3 + 2'd2;",
      "nd_buffer", "lists_in_buffer", "segment_in_buffer"),
 ]
 
