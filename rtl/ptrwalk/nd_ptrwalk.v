@@ -16,6 +16,9 @@ module nd_ptrwalk (
     tags_pwl_dptr,
     tags_pwl_sgl,
     tags_pwl_len,
+    tags_pwl_hold,
+    ptrwalk_first_valid,
+    ptrwalk_first_tag,
     regs_pwl_valid,
     regs_pwl_ready,
     regs_pwl_tag,
@@ -69,6 +72,8 @@ module nd_ptrwalk (
   `include "nd_ptrwalk_defs.vh"
 
   localparam NUM_IDS = 32;
+  localparam FIRST_IDS = 16;
+  localparam FIRST_DEPTH = 32;
   localparam AHEAD_STREAMS = 4;
   localparam AHEAD_DEPTH = 8;
   localparam AHEAD_W = $clog2(AHEAD_STREAMS * AHEAD_DEPTH);
@@ -87,6 +92,9 @@ module nd_ptrwalk (
   input wire [DPTR_W-1:0] tags_pwl_dptr;
   input wire tags_pwl_sgl;
   input wire [LEN_W-1:0] tags_pwl_len;
+  input wire tags_pwl_hold;
+  output wire ptrwalk_first_valid;
+  output wire [TAG_W-1:0] ptrwalk_first_tag;
   input wire regs_pwl_valid;
   output wire regs_pwl_ready;
   input wire [TAG_W-1:0] regs_pwl_tag;
@@ -178,6 +186,21 @@ module nd_ptrwalk (
   wire alloc_hit;
   wire [$clog2(NUM_IDS)-1:0] alloc_id;
 
+  // first lines of held loads
+  wire first_push_valid;
+  wire [TAG_W-1:0] first_push_tag;
+  wire first_push_slot;
+  wire first_push_two;
+  wire [LINE_ADDR_W-1:0] first_push_line;
+  wire first_report_valid;
+  wire [TAG_W-1:0] first_report_tag;
+  wire first_issue_valid;
+  wire first_issue_take;
+  wire [TAG_W-1:0] first_issue_tag;
+  wire first_issue_slot;
+  wire [LINE_ADDR_W-1:0] first_issue_line;
+  wire first_idle;
+
   // list prefetch
   wire ahead_req_valid;
   wire ahead_req_take;
@@ -220,6 +243,7 @@ module nd_ptrwalk (
   wire [DPTR_W-1:0] tags_load_dptr;
   wire tags_load_sgl;
   wire [LEN_W-1:0] tags_load_len;
+  wire tags_load_hold;
   wire regs_load_valid;
   wire regs_load_take;
   wire [TAG_W-1:0] regs_load_tag;
@@ -228,16 +252,16 @@ module nd_ptrwalk (
   wire [LEN_W-1:0] regs_load_len;
 
   nd_skid #(
-      .WIDTH(LOAD_W)
+      .WIDTH(LOAD_W + 1)
   ) u_tags_load (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (tags_pwl_valid),
       .in_ready (tags_pwl_ready),
-      .in_data  ({tags_pwl_tag, tags_pwl_dptr, tags_pwl_sgl, tags_pwl_len}),
+      .in_data  ({tags_pwl_tag, tags_pwl_dptr, tags_pwl_sgl, tags_pwl_len, tags_pwl_hold}),
       .out_valid(tags_load_valid),
       .out_ready(tags_load_take),
-      .out_data ({tags_load_tag, tags_load_dptr, tags_load_sgl, tags_load_len})
+      .out_data ({tags_load_tag, tags_load_dptr, tags_load_sgl, tags_load_len, tags_load_hold})
   );
 
   nd_skid #(
@@ -369,6 +393,7 @@ module nd_ptrwalk (
   wire [DPTR_W-1:0] op_dptr_w0 = tags_ok_w0 ? tags_load_dptr : regs_load_dptr;
   wire op_sgl_w0 = tags_ok_w0 ? tags_load_sgl : regs_load_sgl;
   wire [LEN_W-1:0] op_len_w0 = tags_ok_w0 ? tags_load_len : regs_load_len;
+  wire op_hold_w0 = tags_ok_w0 && tags_load_hold;
 
   nd_ptrwalk_pipe #(
       .NUM_TAGS(NUM_TAGS)
@@ -386,6 +411,7 @@ module nd_ptrwalk (
       .op_dptr_w0           (op_dptr_w0),
       .op_sgl_w0            (op_sgl_w0),
       .op_len_w0            (op_len_w0),
+      .op_hold_w0           (op_hold_w0),
       .busy_valid           (busy_valid),
       .busy_tags            (busy_tags),
       .abort_vec            (tags_abort_vec),
@@ -408,6 +434,13 @@ module nd_ptrwalk (
       .alloc_tag            (alloc_tag),
       .alloc_slot           (alloc_slot),
       .alloc_line           (alloc_line),
+      .first_push_valid     (first_push_valid),
+      .first_push_tag       (first_push_tag),
+      .first_push_slot      (first_push_slot),
+      .first_push_two       (first_push_two),
+      .first_push_line      (first_push_line),
+      .first_report_valid   (first_report_valid),
+      .first_report_tag     (first_report_tag),
       .ahead_res_valid      (ahead_res_valid),
       .ahead_res_list_addr  (ahead_res_list_addr),
       .ahead_res_list_len   (ahead_res_list_len),
@@ -452,9 +485,10 @@ module nd_ptrwalk (
   );
 
   nd_ptrwalk_fetch #(
-      .NUM_TAGS(NUM_TAGS),
-      .NUM_IDS (NUM_IDS),
-      .AHEAD_W (AHEAD_W)
+      .NUM_TAGS (NUM_TAGS),
+      .NUM_IDS  (NUM_IDS),
+      .AHEAD_W  (AHEAD_W),
+      .FIRST_IDS(FIRST_IDS)
   ) u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -466,6 +500,11 @@ module nd_ptrwalk (
       .alloc_line     (alloc_line),
       .alloc_hit      (alloc_hit),
       .alloc_id       (alloc_id),
+      .first_valid    (first_issue_valid),
+      .first_take     (first_issue_take),
+      .first_tag      (first_issue_tag),
+      .first_slot     (first_issue_slot),
+      .first_line     (first_issue_line),
       .ahead_ar_valid (ahead_ar_valid),
       .ahead_ar_take  (ahead_ar_take),
       .ahead_ar_index (ahead_ar_index),
@@ -554,6 +593,30 @@ module nd_ptrwalk (
       .ahead_idle     (ahead_idle)
   );
 
-  assign ptrwalk_idle = fetch_idle && ahead_idle;
+  nd_ptrwalk_first #(
+      .NUM_TAGS(NUM_TAGS),
+      .DEPTH   (FIRST_DEPTH)
+  ) u_first (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (ctl_clear),
+      .push_valid         (first_push_valid),
+      .push_tag           (first_push_tag),
+      .push_slot          (first_push_slot),
+      .push_two           (first_push_two),
+      .push_line          (first_push_line),
+      .report_valid       (first_report_valid),
+      .report_tag         (first_report_tag),
+      .issue_valid        (first_issue_valid),
+      .issue_take         (first_issue_take),
+      .issue_tag          (first_issue_tag),
+      .issue_slot         (first_issue_slot),
+      .issue_line         (first_issue_line),
+      .ptrwalk_first_valid(ptrwalk_first_valid),
+      .ptrwalk_first_tag  (ptrwalk_first_tag),
+      .first_idle         (first_idle)
+  );
+
+  assign ptrwalk_idle = fetch_idle && ahead_idle && first_idle;
 
 endmodule

@@ -15,6 +15,7 @@ module nd_ptrwalk_decide (
     dptr_w2,
     sgl_w2,
     len_w2,
+    hold_w2,
     st_w2,
     ridx_w2,
     qsel_w2,
@@ -33,7 +34,8 @@ module nd_ptrwalk_decide (
     src_left_w3,
     left_big_w3,
     src_bucket_w3,
-    abort_w3
+    abort_w3,
+    report_w3
 );
 
   parameter NUM_TAGS = 1024;
@@ -53,6 +55,7 @@ module nd_ptrwalk_decide (
   input wire [DPTR_W-1:0] dptr_w2;
   input wire sgl_w2;
   input wire [LEN_W-1:0] len_w2;
+  input wire hold_w2;
   input wire [WS_W-1:0] st_w2;
   input wire [IDX_W-1:0] ridx_w2;
   input wire [2:0] qsel_w2;
@@ -72,6 +75,7 @@ module nd_ptrwalk_decide (
   output reg left_big_w3;
   output reg src_bucket_w3;
   output reg abort_w3;
+  output reg report_w3;
 
   // entry picked out of the line-store word
   wire [2:0] qsel_hi_w2 = qsel_w2 + 1'b1;
@@ -109,6 +113,11 @@ module nd_ptrwalk_decide (
   wire [SL_W-1:0] left_sl_w2 = st_w2[WS_SLOTS_LSB+SL_W*left_w2+:SL_W];
   wire [FST_W-1:0] fstate_w2 = st_w2[WS_FSTATE_LSB+:FST_W];
 
+  // first lines of a held load, reported once both are in or one failed
+  wire first_fill_w2 = (type_w2 == OP_FILL) &&
+      (fill_sl_w2[SL_STATE_LSB+:SLS_W] == SLS_PEND) && fill_sl_w2[SL_FIRST];
+  wire first_done_w2 = first_fill_w2 && (err_w2 || !other_sl_w2[SL_FIRST]);
+
   reg [WS_W-1:0] nst_w2;
   reg [KIND_W-1:0] kind_w2;
   reg [ADDR_W-1:0] src_addr_w2;
@@ -136,6 +145,7 @@ module nd_ptrwalk_decide (
         nst_w2 = {WS_W{1'b0}};
         nst_w2[WS_SGL] = sgl_w2;
         nst_w2[WS_REM_LSB+:LEN_W] = len_w2;
+        nst_w2[WS_WANT] = hold_w2;
         nst_w2[WS_AT_START] = 1'b1;
         nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
         if (!sgl_w2) begin
@@ -187,6 +197,7 @@ module nd_ptrwalk_decide (
         if (fill_sl_w2[SL_STATE_LSB+:SLS_W] == SLS_PEND) begin
           sl_w2[SL_STATE_LSB+:SLS_W] = SLS_FULL;
           sl_w2[SL_ERR] = err_w2;
+          sl_w2[SL_FIRST] = 1'b0;
           if (err_w2) begin
             sl_w2[SL_PTR] = 1'b0;
             if (fstate_w2 != FST_ERR) nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
@@ -250,6 +261,12 @@ module nd_ptrwalk_decide (
           nst_w2[WS_SLOTS_LSB+SL_W*other_w2+:SL_W] = psl_w2;
         end else begin
           nst_w2[WS_SLOTS_LSB+SL_W*slot_w2+:SL_W] = ptr_w2 ? psl_w2 : sl_w2;
+        end
+
+        // A first line that failed is reported at once, so the other one
+        // no longer counts.
+        if (first_fill_w2 && err_w2) begin
+          nst_w2[WS_SLOTS_LSB+SL_W*other_w2+SL_FIRST] = 1'b0;
         end
       end
 
@@ -375,6 +392,7 @@ module nd_ptrwalk_decide (
     left_big_w3   <= (src_left_w2[SGL_LEN_W-1:PAGE_SHIFT] != {(SGL_LEN_W - PAGE_SHIFT) {1'b0}});
     src_bucket_w3 <= src_bucket_w2;
     abort_w3      <= abort_w2;
+    report_w3     <= first_done_w2;
   end
 
 endmodule

@@ -49,7 +49,8 @@ localparam SL_END_LSB = 3;
 localparam SL_START_LSB = 6;
 localparam SL_STATE_LSB = 9;
 localparam SL_PHASE = 11;
-localparam SL_W = 12;
+localparam SL_FIRST = 12;
+localparam SL_W = 13;
 
 // Invalid SGL Last Segment Descriptor, which only the walker reports
 localparam SC_SGL_LAST_DESC = 8'h0D;
@@ -83,4 +84,5 @@ localparam WS_REM_LSB = WS_FAIL + 1;
 localparam WS_SGL = WS_REM_LSB + LEN_W;
 localparam WS_FPHASE = WS_SGL + 1;
 localparam WS_HOLD = WS_FPHASE + 1;
-localparam WS_W = WS_HOLD + 1;
+localparam WS_WANT = WS_HOLD + 1;
+localparam WS_W = WS_WANT + 1;

@@ -5,6 +5,8 @@
 // pipeline has taken the fill. A line that the prefetch already holds is
 // copied from its pool instead of being read, and the prefetch's own reads
 // share the read address register, behind the walk's, under IDs 32 and up.
+// First lines of held loads come from a queue of their own and take an ID
+// only in a cycle that no refill takes one.
 
 module nd_ptrwalk_fetch (
     clk,
@@ -17,6 +19,11 @@ module nd_ptrwalk_fetch (
     alloc_line,
     alloc_hit,
     alloc_id,
+    first_valid,
+    first_take,
+    first_tag,
+    first_slot,
+    first_line,
     ahead_ar_valid,
     ahead_ar_take,
     ahead_ar_index,
@@ -57,6 +64,7 @@ module nd_ptrwalk_fetch (
   parameter NUM_TAGS = 1024;
   parameter NUM_IDS = 32;
   parameter AHEAD_W = 5;
+  parameter FIRST_IDS = 16;
 
   `include "nd_defs.vh"
   `include "nd_ptrwalk_defs.vh"
@@ -65,6 +73,8 @@ module nd_ptrwalk_fetch (
   localparam ID_W = (NUM_IDS > 1) ? $clog2(NUM_IDS) : 1;
   localparam LINE_AW = TAG_W + 2;
   localparam [AXI_LEN_W-1:0] LINE_BEATS_M1 = 8'd1;
+  localparam FIRST_W = $clog2(FIRST_IDS + 1);
+  localparam [FIRST_W-1:0] FIRST_MAX = FIRST_IDS[FIRST_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -76,6 +86,11 @@ module nd_ptrwalk_fetch (
   input wire [LINE_ADDR_W-1:0] alloc_line;
   input wire alloc_hit;
   output wire [ID_W-1:0] alloc_id;
+  input wire first_valid;
+  output wire first_take;
+  input wire [TAG_W-1:0] first_tag;
+  input wire first_slot;
+  input wire [LINE_ADDR_W-1:0] first_line;
   input wire ahead_ar_valid;
   output wire ahead_ar_take;
   input wire [AHEAD_W-1:0] ahead_ar_index;
@@ -119,6 +134,8 @@ module nd_ptrwalk_fetch (
   reg [NUM_IDS-1:0] beat_q;
   reg [NUM_IDS-1:0] err_q;
   reg [NUM_IDS-1:0] slot_q;
+  reg [NUM_IDS-1:0] first_q;
+  reg [FIRST_W-1:0] first_count_q;
   reg [TAG_W-1:0] tag_q[0:NUM_IDS-1];
   reg [LINE_ADDR_W-1:0] line_q[0:NUM_IDS-1];
 
@@ -168,6 +185,16 @@ module nd_ptrwalk_fetch (
   assign alloc_ready = free_found;
   assign alloc_id = free_id;
 
+  // A first line takes a free ID only in a cycle that the walk's own
+  // refill leaves it, and never more than FIRST_IDS of them.
+  assign first_take = first_valid && !alloc_valid && free_found && (first_count_q != FIRST_MAX);
+
+  wire new_valid = alloc_valid || first_take;
+  wire [TAG_W-1:0] new_tag = alloc_valid ? alloc_tag : first_tag;
+  wire new_slot = alloc_valid ? alloc_slot : first_slot;
+  wire [LINE_ADDR_W-1:0] new_line = alloc_valid ? alloc_line : first_line;
+  wire first_free = fill_take && first_q[done_id];
+
   // The walk's reads go first, and the prefetch's read waits in a holding
   // register of its own until the walk has none queued. The register keeps
   // the prefetch off ARREADY, which arrives late in the cycle.
@@ -206,18 +233,25 @@ module nd_ptrwalk_fetch (
   // entry flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_q   <= {NUM_IDS{1'b0}};
-      queued_q <= {NUM_IDS{1'b0}};
-      done_q   <= {NUM_IDS{1'b0}};
+      used_q        <= {NUM_IDS{1'b0}};
+      queued_q      <= {NUM_IDS{1'b0}};
+      done_q        <= {NUM_IDS{1'b0}};
+      first_q       <= {NUM_IDS{1'b0}};
+      first_count_q <= {FIRST_W{1'b0}};
     end else if (clear) begin
-      used_q   <= {NUM_IDS{1'b0}};
-      queued_q <= {NUM_IDS{1'b0}};
-      done_q   <= {NUM_IDS{1'b0}};
+      used_q        <= {NUM_IDS{1'b0}};
+      queued_q      <= {NUM_IDS{1'b0}};
+      done_q        <= {NUM_IDS{1'b0}};
+      first_q       <= {NUM_IDS{1'b0}};
+      first_count_q <= {FIRST_W{1'b0}};
     end else begin
-      if (alloc_valid) begin
+      if (new_valid) begin
         used_q[free_id]   <= 1'b1;
-        queued_q[free_id] <= !alloc_hit;
+        queued_q[free_id] <= !alloc_valid || !alloc_hit;
+        first_q[free_id]  <= !alloc_valid;
       end
+      first_count_q <= first_count_q + {{(FIRST_W - 1) {1'b0}}, first_take} -
+          {{(FIRST_W - 1) {1'b0}}, first_free};
       if (ar_load) begin
         queued_q[pick_id] <= 1'b0;
       end
@@ -236,10 +270,10 @@ module nd_ptrwalk_fetch (
 
   // entry payload
   always @(posedge clk) begin
-    if (alloc_valid) begin
-      tag_q[free_id]  <= alloc_tag;
-      line_q[free_id] <= alloc_line;
-      slot_q[free_id] <= alloc_slot;
+    if (new_valid) begin
+      tag_q[free_id]  <= new_tag;
+      line_q[free_id] <= new_line;
+      slot_q[free_id] <= new_slot;
       beat_q[free_id] <= 1'b0;
       err_q[free_id]  <= 1'b0;
     end

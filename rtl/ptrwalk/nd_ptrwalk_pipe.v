@@ -21,6 +21,7 @@ module nd_ptrwalk_pipe (
     op_dptr_w0,
     op_sgl_w0,
     op_len_w0,
+    op_hold_w0,
     busy_valid,
     busy_tags,
     abort_vec,
@@ -43,6 +44,13 @@ module nd_ptrwalk_pipe (
     alloc_tag,
     alloc_slot,
     alloc_line,
+    first_push_valid,
+    first_push_tag,
+    first_push_slot,
+    first_push_two,
+    first_push_line,
+    first_report_valid,
+    first_report_tag,
     ahead_res_valid,
     ahead_res_list_addr,
     ahead_res_list_len,
@@ -77,6 +85,7 @@ module nd_ptrwalk_pipe (
   input wire [DPTR_W-1:0] op_dptr_w0;
   input wire op_sgl_w0;
   input wire [LEN_W-1:0] op_len_w0;
+  input wire op_hold_w0;
   output wire [STAGES-1:0] busy_valid;
   output wire [STAGES*TAG_W-1:0] busy_tags;
   input wire [NUM_TAGS-1:0] abort_vec;
@@ -99,6 +108,13 @@ module nd_ptrwalk_pipe (
   output wire [TAG_W-1:0] alloc_tag;
   output wire alloc_slot;
   output wire [LINE_ADDR_W-1:0] alloc_line;
+  output wire first_push_valid;
+  output wire [TAG_W-1:0] first_push_tag;
+  output wire first_push_slot;
+  output wire first_push_two;
+  output wire [LINE_ADDR_W-1:0] first_push_line;
+  output wire first_report_valid;
+  output wire [TAG_W-1:0] first_report_tag;
   output wire ahead_res_valid;
   output wire [ADDR_W-1:0] ahead_res_list_addr;
   output wire [SGL_LEN_W-1:0] ahead_res_list_len;
@@ -123,6 +139,7 @@ module nd_ptrwalk_pipe (
   reg [DPTR_W-1:0] dptr_w1;
   reg sgl_w1;
   reg [LEN_W-1:0] len_w1;
+  reg hold_w1;
 
   reg valid_w2;
   reg [OP_W-1:0] type_w2;
@@ -134,6 +151,7 @@ module nd_ptrwalk_pipe (
   reg [DPTR_W-1:0] dptr_w2;
   reg sgl_w2;
   reg [LEN_W-1:0] len_w2;
+  reg hold_w2;
   reg [WS_W-1:0] st_w2;
   reg [IDX_W-1:0] ridx_w2;
   reg [2:0] qsel_w2;
@@ -154,6 +172,7 @@ module nd_ptrwalk_pipe (
   wire left_big_w3;
   wire src_bucket_w3;
   wire abort_w3;
+  wire report_w3;
 
   reg valid_w4;
   wire [OP_W-1:0] type_w4;
@@ -181,6 +200,14 @@ module nd_ptrwalk_pipe (
   wire cand_fa_carry_w4;
   wire [HALF_W-1:0] cur_hi_up_w4;
   wire [HALF_W-1:0] cand_fa_hi_up_w4;
+  wire report_w4;
+  wire second_chain_w4;
+  wire [IDX_W-1:0] second_end_w4;
+  wire second_ptr_w4;
+  wire [SGL_LEN_W-1:0] second_fl_w4;
+  wire [FST_W-1:0] second_fstate_w4;
+  wire [HALF_W-1:0] second_fa_lo_w4;
+  wire second_fa_carry_w4;
 
   // per tag and slot: a list fetch is on the bus
   reg [2*NUM_TAGS-1:0] busy_q;
@@ -238,6 +265,7 @@ module nd_ptrwalk_pipe (
     dptr_w1 <= op_dptr_w0;
     sgl_w1  <= op_sgl_w0;
     len_w1  <= op_len_w0;
+    hold_w1 <= op_hold_w0;
   end
 
   // ---------------------------------------------------------------------
@@ -280,6 +308,7 @@ module nd_ptrwalk_pipe (
     dptr_w2  <= dptr_w1;
     sgl_w2   <= sgl_w1;
     len_w2   <= len_w1;
+    hold_w2  <= hold_w1;
     st_w2    <= st_rd_data;
     ridx_w2  <= ridx_w1;
     qsel_w2  <= qsel_w1;
@@ -304,6 +333,7 @@ module nd_ptrwalk_pipe (
       .dptr_w2      (dptr_w2),
       .sgl_w2       (sgl_w2),
       .len_w2       (len_w2),
+      .hold_w2      (hold_w2),
       .st_w2        (st_w2),
       .ridx_w2      (ridx_w2),
       .qsel_w2      (qsel_w2),
@@ -322,7 +352,8 @@ module nd_ptrwalk_pipe (
       .src_left_w3  (src_left_w3),
       .left_big_w3  (left_big_w3),
       .src_bucket_w3(src_bucket_w3),
-      .abort_w3     (abort_w3)
+      .abort_w3     (abort_w3),
+      .report_w3    (report_w3)
   );
 
   // ---------------------------------------------------------------------
@@ -333,45 +364,54 @@ module nd_ptrwalk_pipe (
   nd_ptrwalk_size #(
       .NUM_TAGS(NUM_TAGS)
   ) u_size (
-      .clk             (clk),
-      .lim_w3          (lim_w3),
-      .type_w3         (type_w3),
-      .tag_w3          (tag_w3),
-      .port_w3         (port_w3),
-      .slot_w3         (slot_w3),
-      .st_w3           (st_w3),
-      .kind_w3         (kind_w3),
-      .src_addr_w3     (src_addr_w3),
-      .src_left_w3     (src_left_w3),
-      .left_big_w3     (left_big_w3),
-      .src_bucket_w3   (src_bucket_w3),
-      .abort_w3        (abort_w3),
-      .busy_bits_w3    (busy_bits_w3),
-      .type_w4         (type_w4),
-      .tag_w4          (tag_w4),
-      .port_w4         (port_w4),
-      .slot_w4         (slot_w4),
-      .st_w4           (st_w4),
-      .kind_w4         (kind_w4),
-      .src_addr_w4     (src_addr_w4),
-      .seg_len_w4      (seg_len_w4),
-      .seg_last_w4     (seg_last_w4),
-      .cur_lo_w4       (cur_lo_w4),
-      .cur_carry_w4    (cur_carry_w4),
-      .cur_next_w4     (cur_next_w4),
-      .abort_w4        (abort_w4),
-      .busy_w4         (busy_w4),
-      .cand_chain_w4   (cand_chain_w4),
-      .cand_start_w4   (cand_start_w4),
-      .cand_end_w4     (cand_end_w4),
-      .cand_ptr_w4     (cand_ptr_w4),
-      .cand_fl_w4      (cand_fl_w4),
-      .cand_fstate_w4  (cand_fstate_w4),
-      .cand_nodata_w4  (cand_nodata_w4),
-      .cand_fa_lo_w4   (cand_fa_lo_w4),
-      .cand_fa_carry_w4(cand_fa_carry_w4),
-      .cur_hi_up_w4    (cur_hi_up_w4),
-      .cand_fa_hi_up_w4(cand_fa_hi_up_w4)
+      .clk               (clk),
+      .lim_w3            (lim_w3),
+      .type_w3           (type_w3),
+      .tag_w3            (tag_w3),
+      .port_w3           (port_w3),
+      .slot_w3           (slot_w3),
+      .st_w3             (st_w3),
+      .kind_w3           (kind_w3),
+      .src_addr_w3       (src_addr_w3),
+      .src_left_w3       (src_left_w3),
+      .left_big_w3       (left_big_w3),
+      .src_bucket_w3     (src_bucket_w3),
+      .abort_w3          (abort_w3),
+      .report_w3         (report_w3),
+      .busy_bits_w3      (busy_bits_w3),
+      .type_w4           (type_w4),
+      .tag_w4            (tag_w4),
+      .port_w4           (port_w4),
+      .slot_w4           (slot_w4),
+      .st_w4             (st_w4),
+      .kind_w4           (kind_w4),
+      .src_addr_w4       (src_addr_w4),
+      .seg_len_w4        (seg_len_w4),
+      .seg_last_w4       (seg_last_w4),
+      .cur_lo_w4         (cur_lo_w4),
+      .cur_carry_w4      (cur_carry_w4),
+      .cur_next_w4       (cur_next_w4),
+      .abort_w4          (abort_w4),
+      .busy_w4           (busy_w4),
+      .cand_chain_w4     (cand_chain_w4),
+      .cand_start_w4     (cand_start_w4),
+      .cand_end_w4       (cand_end_w4),
+      .cand_ptr_w4       (cand_ptr_w4),
+      .cand_fl_w4        (cand_fl_w4),
+      .cand_fstate_w4    (cand_fstate_w4),
+      .cand_nodata_w4    (cand_nodata_w4),
+      .cand_fa_lo_w4     (cand_fa_lo_w4),
+      .cand_fa_carry_w4  (cand_fa_carry_w4),
+      .cur_hi_up_w4      (cur_hi_up_w4),
+      .cand_fa_hi_up_w4  (cand_fa_hi_up_w4),
+      .report_w4         (report_w4),
+      .second_chain_w4   (second_chain_w4),
+      .second_end_w4     (second_end_w4),
+      .second_ptr_w4     (second_ptr_w4),
+      .second_fl_w4      (second_fl_w4),
+      .second_fstate_w4  (second_fstate_w4),
+      .second_fa_lo_w4   (second_fa_lo_w4),
+      .second_fa_carry_w4(second_fa_carry_w4)
   );
 
   // ---------------------------------------------------------------------
@@ -386,11 +426,31 @@ module nd_ptrwalk_pipe (
   wire [HALF_W-1:0] cur_hi_w4 = cur_carry_w4 ? cur_hi_up_w4 : src_addr_w4[ADDR_W-1:HALF_W];
   wire [HALF_W-1:0] cand_fa_hi_w4 = cand_fa_carry_w4 ? cand_fa_hi_up_w4 :
       fa_line_w4[LINE_ADDR_W-1:HALF_W-LINE_SHIFT];
+  wire want_w4 = st_w4[WS_WANT];
   wire fetch_w4 = valid_w4 && (st_w4[WS_FSTATE_LSB+:FST_W] == FST_ACTIVE) &&
       (fs_state_w4 == SLS_EMPTY) && !fs_busy_w4 && !abort_w4 &&
-      !st_w4[WS_FAIL] && (st_w4[WS_REM_LSB+:LEN_W] != {LEN_W{1'b0}}) && alloc_ready;
+      !st_w4[WS_FAIL] && (st_w4[WS_REM_LSB+:LEN_W] != {LEN_W{1'b0}}) && alloc_ready && !want_w4;
+
+  // The first lines of a held load go to the first-line queue, which finds
+  // them a read ID later, so they start whatever the IDs and the abort mark.
+  // A slot that still waits for a line of the tag's last walk holds them
+  // back until that fill has passed. A load that cannot read any list line
+  // is reported at once.
+  wire other_w4 = ~fs_w4;
+  wire [SLS_W-1:0] other_state_w4 = st_w4[WS_SLOTS_LSB+SL_W*other_w4+SL_STATE_LSB+:SLS_W];
+  wire other_busy_w4 = busy_w4[other_w4] && !(is_fill_w4 && slot_w4 == other_w4);
+  wire first_two_w4 = cand_nodata_w4 && !cand_chain_w4;
+  wire first_can_w4 = (st_w4[WS_FSTATE_LSB+:FST_W] == FST_ACTIVE) && !st_w4[WS_FAIL] &&
+      (st_w4[WS_REM_LSB+:LEN_W] != {LEN_W{1'b0}});
+  wire first_start_w4 = valid_w4 && want_w4 && first_can_w4 && (fs_state_w4 == SLS_EMPTY) &&
+      !fs_busy_w4 && (!first_two_w4 || ((other_state_w4 == SLS_EMPTY) && !other_busy_w4));
+  wire first_none_w4 = valid_w4 && want_w4 && !first_can_w4;
+  wire first_second_w4 = first_start_w4 && first_two_w4;
+  wire [HALF_W-1:0] second_fa_hi_w4 = second_fa_carry_w4 ? cand_fa_hi_up_w4 :
+      fa_line_w4[LINE_ADDR_W-1:HALF_W-LINE_SHIFT];
 
   reg [SL_W-1:0] new_sl_w4;
+  reg [SL_W-1:0] second_sl_w4;
 
   always @(*) begin
     st_wr_data = st_w4;
@@ -405,7 +465,8 @@ module nd_ptrwalk_pipe (
     new_sl_w4[SL_PTR] = cand_ptr_w4;
     new_sl_w4[SL_NODATA] = cand_nodata_w4;
     new_sl_w4[SL_PHASE] = st_w4[WS_SGL] && st_w4[WS_FPHASE];
-    if (fetch_w4) begin
+    new_sl_w4[SL_FIRST] = first_start_w4;
+    if (fetch_w4 || first_start_w4) begin
       st_wr_data[WS_SLOTS_LSB+SL_W*fs_w4+:SL_W] = new_sl_w4;
       st_wr_data[WS_FS] = ~fs_w4;
       st_wr_data[WS_FL_LSB+:SGL_LEN_W] = cand_fl_w4;
@@ -413,6 +474,26 @@ module nd_ptrwalk_pipe (
       if (!cand_chain_w4) begin
         st_wr_data[WS_FA_LSB+:ADDR_W] = {cand_fa_hi_w4, cand_fa_lo_w4};
       end
+    end
+
+    // the line after one that holds no descriptor
+    second_sl_w4 = {SL_W{1'b0}};
+    second_sl_w4[SL_STATE_LSB+:SLS_W] = SLS_PEND;
+    second_sl_w4[SL_END_LSB+:IDX_W] = second_end_w4;
+    second_sl_w4[SL_PTR] = second_ptr_w4;
+    second_sl_w4[SL_PHASE] = new_sl_w4[SL_PHASE];
+    second_sl_w4[SL_FIRST] = 1'b1;
+    if (first_second_w4) begin
+      st_wr_data[WS_SLOTS_LSB+SL_W*other_w4+:SL_W] = second_sl_w4;
+      st_wr_data[WS_FS] = fs_w4;
+      st_wr_data[WS_FL_LSB+:SGL_LEN_W] = second_fl_w4;
+      st_wr_data[WS_FSTATE_LSB+:FST_W] = second_fstate_w4;
+      if (!second_chain_w4) begin
+        st_wr_data[WS_FA_LSB+:ADDR_W] = {second_fa_hi_w4, second_fa_lo_w4};
+      end
+    end
+    if (first_start_w4 || first_none_w4) begin
+      st_wr_data[WS_WANT] = 1'b0;
     end
   end
 
@@ -422,6 +503,14 @@ module nd_ptrwalk_pipe (
   assign alloc_tag   = tag_w4;
   assign alloc_slot  = fs_w4;
   assign alloc_line  = fa_line_w4;
+
+  assign first_push_valid = first_start_w4;
+  assign first_push_tag = tag_w4;
+  assign first_push_slot = fs_w4;
+  assign first_push_two = first_two_w4;
+  assign first_push_line = fa_line_w4;
+  assign first_report_valid = first_none_w4 || (valid_w4 && report_w4);
+  assign first_report_tag = tag_w4;
 
   // busy bits
   always @(posedge clk or negedge rst_n) begin
@@ -433,8 +522,11 @@ module nd_ptrwalk_pipe (
       if (is_fill_w4) begin
         busy_q[2*tag_w4+slot_w4] <= 1'b0;
       end
-      if (fetch_w4) begin
+      if (fetch_w4 || first_start_w4) begin
         busy_q[2*tag_w4+fs_w4] <= 1'b1;
+      end
+      if (first_second_w4) begin
+        busy_q[2*tag_w4+other_w4] <= 1'b1;
       end
     end
   end
@@ -460,7 +552,9 @@ module nd_ptrwalk_pipe (
   assign ahead_res_list_len = st_wr_data[WS_FL_LSB+:SGL_LEN_W];
   assign ahead_res_list_last = st_wr_data[WS_FLAST];
   assign ahead_res_list_phase = st_wr_data[WS_FPHASE];
-  assign ahead_res_fetch_state = st_wr_data[WS_FSTATE_LSB+:FST_W];
+  // A walk whose first lines have not started yet is looked at again later,
+  // so a stream never starts at a line the first-line queue will read.
+  assign ahead_res_fetch_state = st_wr_data[WS_WANT] ? FST_WAIT : st_wr_data[WS_FSTATE_LSB+:FST_W];
   assign ahead_res_sgl = st_wr_data[WS_SGL];
   assign ahead_res_fail = st_wr_data[WS_FAIL];
   assign ahead_res_rem_zero = (st_wr_data[WS_REM_LSB+:LEN_W] == {LEN_W{1'b0}});

@@ -16,6 +16,7 @@ module nd_ptrwalk_size (
     left_big_w3,
     src_bucket_w3,
     abort_w3,
+    report_w3,
     busy_bits_w3,
     type_w4,
     tag_w4,
@@ -41,7 +42,15 @@ module nd_ptrwalk_size (
     cand_fa_lo_w4,
     cand_fa_carry_w4,
     cur_hi_up_w4,
-    cand_fa_hi_up_w4
+    cand_fa_hi_up_w4,
+    report_w4,
+    second_chain_w4,
+    second_end_w4,
+    second_ptr_w4,
+    second_fl_w4,
+    second_fstate_w4,
+    second_fa_lo_w4,
+    second_fa_carry_w4
 );
 
   parameter NUM_TAGS = 1024;
@@ -64,6 +73,7 @@ module nd_ptrwalk_size (
   input wire left_big_w3;
   input wire src_bucket_w3;
   input wire abort_w3;
+  input wire report_w3;
   input wire [1:0] busy_bits_w3;
   output reg [OP_W-1:0] type_w4;
   output reg [TAG_W-1:0] tag_w4;
@@ -90,6 +100,14 @@ module nd_ptrwalk_size (
   output reg cand_fa_carry_w4;
   output reg [HALF_W-1:0] cur_hi_up_w4;
   output reg [HALF_W-1:0] cand_fa_hi_up_w4;
+  output reg report_w4;
+  output reg second_chain_w4;
+  output reg [IDX_W-1:0] second_end_w4;
+  output reg second_ptr_w4;
+  output reg [SGL_LEN_W-1:0] second_fl_w4;
+  output reg [FST_W-1:0] second_fstate_w4;
+  output reg [HALF_W-1:0] second_fa_lo_w4;
+  output reg second_fa_carry_w4;
 
   // The segment is the least of the first limit, the source length and the
   // room to the page end. Every sum and difference below is formed for each
@@ -194,6 +212,18 @@ module nd_ptrwalk_size (
   wire sgl_seg_end_w3 = (sgl_descs_w3 <= {{(SGL_LEN_W - 7) {1'b0}}, sgl_room_w3});
   wire [HALF_W-LINE_SHIFT:0] fa_lo_sum_w3 = {1'b0, fa_w3[HALF_W-1:LINE_SHIFT]} + 1'b1;
 
+  // A held load whose segment starts in the last qword of a line fetches the
+  // next line at once as well. That line starts at qword 0 with the list
+  // length still whole, because the first one holds no descriptor.
+  wire second_end_seg_w3 = (sgl_descs_w3 <= {{(SGL_LEN_W - 7) {1'b0}}, 3'd4});
+  wire [2:0] second_count_w3 = second_end_seg_w3 ? sgl_descs_w3[2:0] : 3'd4;
+  wire [3:0] second_fl_lo_w3 = {1'b0, fl_w3[6:4]} - {1'b0, second_count_w3};
+  wire [SGL_LEN_W-1:0] second_fl_next_w3 = {
+    second_fl_lo_w3[3] ? fl_top_down_w3 : fl_w3[SGL_LEN_W-1:7], second_fl_lo_w3[2:0], fl_w3[3:0]
+  };
+  wire [HALF_W-LINE_SHIFT:0] second_fa_sum_w3 = {1'b0, fa_w3[HALF_W-1:LINE_SHIFT]} +
+      {{(HALF_W - LINE_SHIFT - 1) {1'b0}}, 2'd2};
+
   reg cand_chain_w3;
   reg [IDX_W-1:0] cand_start_w3;
   reg [IDX_W-1:0] cand_end_w3;
@@ -257,6 +287,17 @@ module nd_ptrwalk_size (
       st_w4[WS_CUR_LEFT_LSB+:SGL_LEN_W] <= left_next_w3;
       st_w4[WS_CUR_BUCKET] <= src_bucket_w3;
     end
+  end
+
+  always @(posedge clk) begin
+    report_w4          <= report_w3;
+    second_chain_w4    <= second_end_seg_w3;
+    second_end_w4      <= second_count_w3 - 1'b1;
+    second_ptr_w4      <= second_end_seg_w3 && !st_w3[WS_FLAST];
+    second_fl_w4       <= second_fl_next_w3;
+    second_fstate_w4   <= !second_end_seg_w3 ? FST_ACTIVE : st_w3[WS_FLAST] ? FST_DONE : FST_WAIT;
+    second_fa_lo_w4    <= {second_fa_sum_w3[HALF_W-LINE_SHIFT-1:0], {LINE_SHIFT{1'b0}}};
+    second_fa_carry_w4 <= second_fa_sum_w3[HALF_W-LINE_SHIFT];
   end
 
 endmodule
