@@ -233,6 +233,32 @@ bind nd_ptrwalk_pipe nd_ptrwalk_pipe_cover u_nd_ptrwalk_pipe_cover (
     .chain(u_size.cand_chain_w3)
 );
 
+// first list lines of held Reads
+module nd_ptrwalk_first_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic report_on_error,
+    input logic hold_qword7,
+    input logic [4:0] first_ids
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_walk_first_on_error :
+  cover property (report_on_error);
+  c_walk_first_qword7 :
+  cover property (hold_qword7);
+  c_walk_first_ids_cap :
+  cover property (first_ids == 5'd16);
+endmodule
+
+bind nd_ptrwalk nd_ptrwalk_first_cover u_nd_ptrwalk_first_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .report_on_error(u_pipe.valid_w2 && u_pipe.u_decide.first_done_w2 && u_pipe.err_w2),
+    .hold_qword7(tags_pwl_valid && tags_pwl_ready && tags_pwl_hold && tags_pwl_dptr[5:3] == 3'd7),
+    .first_ids(u_fetch.first_count_q)
+);
+
 // submission bursts
 module nd_sqfetch_cover (
     input logic clk,

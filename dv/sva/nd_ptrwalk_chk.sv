@@ -13,6 +13,9 @@ module nd_ptrwalk_chk #(
     input logic [127:0] tags_pwl_dptr,
     input logic tags_pwl_sgl,
     input logic [18:0] tags_pwl_len,
+    input logic tags_pwl_hold,
+    input logic ptrwalk_first_valid,
+    input logic [TAG_W-1:0] ptrwalk_first_tag,
     input logic regs_pwl_valid,
     input logic regs_pwl_ready,
     input logic [TAG_W-1:0] regs_pwl_tag,
@@ -57,20 +60,22 @@ module nd_ptrwalk_chk #(
     input logic copy_done,
     input logic [4:0] copy_id,
     input logic [31:0] walk_used,
-    input logic [31:0] walk_queued
+    input logic [31:0] walk_queued,
+    input logic fill_take,
+    input logic [TAG_W-1:0] fill_tag
 );
 
   localparam int RSP_W = 64 + 13 + 3 + 8;
 
   // handshakes
   nd_hs_chk #(
-      .WIDTH(TAG_W + 128 + 1 + 19)
+      .WIDTH(TAG_W + 128 + 1 + 19 + 1)
   ) u_tags_pwl (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(tags_pwl_valid),
       .ready(tags_pwl_ready),
-      .data ({tags_pwl_tag, tags_pwl_dptr, tags_pwl_sgl, tags_pwl_len})
+      .data ({tags_pwl_tag, tags_pwl_dptr, tags_pwl_sgl, tags_pwl_len, tags_pwl_hold})
   );
 
   nd_hs_chk #(
@@ -295,6 +300,76 @@ module nd_ptrwalk_chk #(
     end
   end
 
+  // Held loads: one report each, after a fill of the tag since the load, or
+  // for a first descriptor that fails at load without one. nd_tags holds at
+  // most HOLD_MAX Reads that wait for their report.
+  localparam int HOLD_MAX = 32;
+  localparam int LOST_AFTER = 32;
+  logic [NUM_TAGS-1:0] hold_open;
+  logic [NUM_TAGS-1:0] hold_filled;
+  logic [NUM_TAGS-1:0] hold_bad;
+  int idle_open;
+
+  wire hold_load = tags_pwl_valid && tags_pwl_ready && tags_pwl_hold;
+  wire [3:0] sgl1_type = tags_pwl_dptr[127:124];
+  wire [31:0] sgl1_len = tags_pwl_dptr[95:64];
+  wire sgl1_lines = tags_pwl_sgl && (sgl1_type == 4'h2 || sgl1_type == 4'h3) &&
+      tags_pwl_dptr[123:120] == 4'h0 && sgl1_len != 0 && sgl1_len[3:0] == 4'h0 &&
+      tags_pwl_dptr[2:0] == 3'd0 && tags_pwl_len != 0;
+  wire tags_load = tags_pwl_valid && tags_pwl_ready;
+  wire regs_load = regs_pwl_valid && regs_pwl_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_open <= '0;
+      hold_filled <= '0;
+      hold_bad <= '0;
+      idle_open <= 0;
+    end else if (ctl_clear) begin
+      hold_open <= '0;
+      idle_open <= 0;
+    end else begin
+      if (fill_take) hold_filled[fill_tag] <= 1'b1;
+      if (ptrwalk_first_valid) hold_open[ptrwalk_first_tag] <= 1'b0;
+      if (hold_load) begin
+        hold_open[tags_pwl_tag]   <= 1'b1;
+        hold_filled[tags_pwl_tag] <= 1'b0;
+        hold_bad[tags_pwl_tag]    <= !sgl1_lines;
+      end
+      idle_open <= (ptrwalk_idle && hold_open != '0) ? idle_open + 1 : 0;
+    end
+  end
+
+  first_of_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ptrwalk_first_valid |-> hold_open[ptrwalk_first_tag])
+  else
+    $error("%m: first-line report of tag %0d, which has no held load waiting", ptrwalk_first_tag);
+
+  first_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ptrwalk_first_valid |-> hold_filled[ptrwalk_first_tag] || hold_bad[ptrwalk_first_tag])
+  else $error("%m: tag %0d reported before any line of it came in", ptrwalk_first_tag);
+
+  held_not_reloaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tags_load |-> !hold_open[tags_pwl_tag]) and (regs_load |-> !hold_open[regs_pwl_tag]))
+  else $error("%m: a tag loaded again before its held load was reported");
+
+  held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_load |-> $countones(
+      hold_open
+  ) < HOLD_MAX)
+  else $error("%m: more than %0d held loads wait for their report", HOLD_MAX);
+
+  held_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_open < LOST_AFTER)
+  else $error("%m: walker idle while a held load waits for its report");
+
+  clear_without_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |-> hold_open == '0)
+  else $error("%m: clear while a held load waits for its report");
+
   rdma_req_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
     rdma_seg_req_valid |-> loaded[rdma_seg_req_tag])
@@ -319,6 +394,9 @@ bind nd_ptrwalk nd_ptrwalk_chk #(
     .tags_pwl_dptr      (tags_pwl_dptr),
     .tags_pwl_sgl       (tags_pwl_sgl),
     .tags_pwl_len       (tags_pwl_len),
+    .tags_pwl_hold      (tags_pwl_hold),
+    .ptrwalk_first_valid(ptrwalk_first_valid),
+    .ptrwalk_first_tag  (ptrwalk_first_tag),
     .regs_pwl_valid     (regs_pwl_valid),
     .regs_pwl_ready     (regs_pwl_ready),
     .regs_pwl_tag       (regs_pwl_tag),
@@ -363,5 +441,7 @@ bind nd_ptrwalk nd_ptrwalk_chk #(
     .copy_done          (u_ahead.copy_done),
     .copy_id            (u_ahead.copy_id),
     .walk_used          (u_fetch.used_q),
-    .walk_queued        (u_fetch.queued_q)
+    .walk_queued        (u_fetch.queued_q),
+    .fill_take          (fill_take),
+    .fill_tag           (fill_tag)
 );

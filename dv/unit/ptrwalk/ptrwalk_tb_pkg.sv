@@ -287,6 +287,18 @@ package ptrwalk_tb_pkg;
     u64 last_req;
     string name;
 
+    // held Read: the lines of its first descriptor and when each came back
+    bit hold;
+    bit abort_load;
+    bit at_once;
+    bit check_both_ar;
+    bit reported;
+    u64 load_at;
+    u64 first_line[$];
+    u64 first_ar[$];
+    u64 first_done[$];
+    bit first_err[$];
+
     function void add_region(u64 lo, u64 len);
       region_lo.push_back(lo);
       region_len.push_back(len);
@@ -315,9 +327,21 @@ package ptrwalk_tb_pkg;
     return next_list;
   endfunction
 
+  // Held Reads get lines of their own, so a read of such a line is theirs.
+  // A qword of 0 to 7 places the first segment there.
+  bit fresh_lines;
+  int fresh_qword = -1;
+
   function automatic u64 alloc_seg(int unsigned bytes);
     // segments at odd qwords too, so descriptors straddle lines
     u64 at = next_seg + 8 * $urandom_range(0, 11);
+    if (fresh_lines) begin
+      at = ((next_seg + 63) & ~64'd63) + 64;
+      at += 8 * ((fresh_qword >= 0) ? fresh_qword : $urandom_range(0, 7));
+      fresh_qword = -1;
+      next_seg = ((at + bytes + 63) & ~64'd63) + 64;
+      return at;
+    end
     next_seg = at + bytes + 16;
     return at;
   endfunction
@@ -433,6 +457,7 @@ package ptrwalk_tb_pkg;
     int fault_item;
     int fault_seg;
     bit [127:0] d;
+    bit keep_fresh;
     c.sgl = 1;
     c.len = len;
     c.h2d = h2d;
@@ -499,11 +524,16 @@ package ptrwalk_tb_pkg;
         if (n + seg_size[$] > items.size()) seg_size[$] = items.size() - n;
         n += seg_size[$];
       end
-      // a segment ahead of another holds one more descriptor, the pointer
+      // A segment ahead of another holds one more descriptor, the pointer.
+      // Segments with a line that answers SLVERR get lines of their own, so
+      // the error never reaches a list of another command.
+      keep_fresh = fresh_lines;
+      if (fault == SF_SLVERR) fresh_lines = 1;
       foreach (seg_first[s]) begin
         seg_at.push_back(alloc_seg(16 * (seg_size[s] + 1)));
       end
-      fault_seg = $urandom_range(0, seg_first.size() - 1);
+      fresh_lines = keep_fresh;
+      fault_seg   = $urandom_range(0, seg_first.size() - 1);
       // a pointer fault needs a segment that has a pointer
       if ((fault == SF_SEG_LEN || fault == SF_SEG_ZERO) && seg_first.size() > 1)
         fault_seg = $urandom_range(0, seg_first.size() - 2);

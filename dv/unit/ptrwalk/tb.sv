@@ -17,6 +17,9 @@ module tb;
   logic [127:0] tags_pwl_dptr;
   logic tags_pwl_sgl;
   logic [18:0] tags_pwl_len;
+  logic tags_pwl_hold = 0;
+  logic first_valid;
+  logic [TAG_W-1:0] first_tag;
   logic regs_pwl_valid = 0;
   logic regs_pwl_ready;
   logic [TAG_W-1:0] regs_pwl_tag;
@@ -67,6 +70,9 @@ module tb;
       .tags_pwl_dptr      (tags_pwl_dptr),
       .tags_pwl_sgl       (tags_pwl_sgl),
       .tags_pwl_len       (tags_pwl_len),
+      .tags_pwl_hold      (tags_pwl_hold),
+      .ptrwalk_first_valid(first_valid),
+      .ptrwalk_first_tag  (first_tag),
       .regs_pwl_valid     (regs_pwl_valid),
       .regs_pwl_ready     (regs_pwl_ready),
       .regs_pwl_tag       (regs_pwl_tag),
@@ -125,12 +131,16 @@ module tb;
   int unsigned r_gap_pct = 10;
   int unsigned reads_seen;
   int unsigned ahead_reads;
+  int walk_reads_out;
+  int first_reads_out;
 
   typedef struct {
     bit [7:0] id;
     u64 addr;
     u64 due;
     int beat;
+    int first_tag;
+    int first_idx;
   } read_t;
   read_t reads[$];
 
@@ -139,6 +149,8 @@ module tb;
       arready <= 0;
       rvalid  <= 0;
       reads.delete();
+      walk_reads_out  = 0;
+      first_reads_out = 0;
     end else begin
       read_t r;
       int ready_idx[$];
@@ -152,6 +164,7 @@ module tb;
         r.addr = araddr;
         r.due  = cycle + $urandom_range(lat_min, lat_max);
         r.beat = 0;
+        note_first_ar(r);
         reads.push_back(r);
         reads_seen++;
         if (arid[5]) ahead_reads++;
@@ -169,8 +182,10 @@ module tb;
         rdata <= {rd64(at + 24), rd64(at + 16), rd64(at + 8), rd64(at)};
         rresp <= poisoned(at) ? 2'b10 : 2'b00;
         rlast <= (reads[pick].beat == 1);
-        if (reads[pick].beat == 1) reads.delete(pick);
-        else reads[pick].beat = 1;
+        if (reads[pick].beat == 1) begin
+          note_first_done(reads[pick]);
+          reads.delete(pick);
+        end else reads[pick].beat = 1;
       end
     end
   end
@@ -189,6 +204,8 @@ module tb;
   int max_pct_4k = 60;
   int reuse_pct = 0;
 
+  `include "ptrwalk_held.svh"
+
   // Each side takes commands off its queue and loads them with a free tag.
   // Valid stays high from one load to the next, because one step that both
   // lowers and raises it is ordered differently by the two simulators.
@@ -201,10 +218,17 @@ module tb;
       free_tags.delete(0);
       c.model = new(c.sgl, c.dptr, c.len);
       if (!regs_side) begin
+        // as nd_tags, at most HOLD_MAX held loads wait for their report
+        if (c.hold && held.size() >= HOLD_MAX) begin
+          tags_pwl_valid <= 0;
+          while (held.size() >= HOLD_MAX) @(posedge clk);
+        end
+        if (c.abort_load) tags_abort_vec[c.tag] = 1;
         tags_pwl_tag   <= c.tag[TAG_W-1:0];
         tags_pwl_dptr  <= c.dptr;
         tags_pwl_sgl   <= c.sgl;
         tags_pwl_len   <= c.len;
+        tags_pwl_hold  <= c.hold;
         tags_pwl_valid <= 1;
         do @(negedge clk); while (!tags_pwl_ready);
       end else begin
@@ -216,7 +240,14 @@ module tb;
         do @(negedge clk); while (!regs_pwl_ready);
       end
       @(posedge clk);
-      active[c.h2d?0 : 1].push_back(c);
+      // a held Read reaches its port only once it has been reported
+      if (c.hold) begin
+        c.load_at = cycle;
+        if (walk_reads_out >= 32) loads_on_full_ids++;
+        held[c.tag] = c;
+      end else begin
+        active[c.h2d?0 : 1].push_back(c);
+      end
       if (pending[regs_side].size() == 0 || free_tags.size() == 0 || $urandom_range(
               0, 2
           ) == 0) begin
@@ -358,6 +389,7 @@ module tb;
     c.name = name;
     c.h2d = h2d;
     c.use_regs = ($urandom_range(0, 3) == 0);
+    if (c.hold) c.use_regs = 0;
     c.id = cmds_open;
     pending[c.use_regs].push_back(c);
     cmds_open++;
@@ -595,8 +627,12 @@ module tb;
       end else begin
         sgl_fault_e f = ($urandom_range(0, 9) == 0) ? sgl_fault_e'($urandom_range(1, 9)) : SF_NONE;
         if (len < 8) len = 8;
-        c = make_sgl(len, h2d, $urandom_range(0, 30), 4 * $urandom_range(1, 2048),
-                     $urandom_range(0, 3), f);
+        if (hold_pct != 0 && !h2d && $urandom_range(0, 99) < hold_pct) begin
+          c = make_held(len, $urandom_range(0, 30), 4 * $urandom_range(1, 2048), -1, f);
+        end else begin
+          c = make_sgl(len, h2d, $urandom_range(0, 30), 4 * $urandom_range(1, 2048),
+                       $urandom_range(0, 3), f);
+        end
       end
       if ($urandom_range(0, 15) == 0) c.abort_at = $urandom_range(0, 4);
       submit(c, "random", h2d);
@@ -634,6 +670,8 @@ module tb;
     active[0].delete();
     active[1].delete();
     free_tags.delete();
+    held.delete();
+    first_reads_out = 0;
     for (int t = 0; t < NUM_TAGS; t++) free_tags.push_back(t);
     free_tags.shuffle();
     $display("[%0d] reset with %0d of %0d commands done", cycle, cmds_done, cmds_open);
@@ -685,6 +723,10 @@ module tb;
     wait_idle();
     stale_lines(24);
 
+    held_directed();
+    held_on_full_ids();
+    held_against_refill();
+
     interleaved_lists((NUM_TAGS < 40) ? NUM_TAGS : 40, 131072);
     paced_stream();
     prefetched_lists(30);
@@ -715,10 +757,14 @@ module tb;
     random_mix(200);
     ar_ready_pct = 90;
     r_gap_pct = 10;
+    hold_pct = 40;
+    random_mix(300);
+    hold_pct = 0;
     reset_under_traffic(1500 + $urandom_range(0, 1000));
     wait_idle();
 
     $display("%0d list reads, %0d segments waited over 40 cycles", reads_seen, waits_seen);
+    held_summary();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
