@@ -535,6 +535,22 @@ gets bucket segments and never does, so it completes with 07h or 08h. The
 walker may read the first line at load for other SGL loads too, where that
 costs nothing, but reports only those with ``hold``.
 
+In the walker the load sets a want bit in the walk state. When the load
+passes w4 the walk state is written as if the walk had fetched those lines
+itself (the slots pending and marked as first lines, the list position past
+them), and the lines go into a queue in ``nd_ptrwalk_first`` instead of taking
+an ID there and then. For the second line w3 sizes the line after the first
+one as well. The queue holds 32 entries, one per held load, which is the most
+nd_tags can hold (HOLD_N), and the fetch takes an entry only in a cycle in
+which no refill takes an ID. A fill of a first line reports the tag from w4
+once the other slot holds no first line still on the bus, or at once when its
+read failed, and the report leaves through a register. Other SGL loads start
+their first line at w4 as before, when an ID is free. Two cases keep the want
+bit set past the load. A slot may still wait for a line of the tag's previous
+walk, and then the first lines start when that fill passes w4. And a look of
+the list prefetch at such a walk answers as if the walk waited for a pointer,
+so a stream never starts at a line that the queue will read.
+
 List prefetch
 ~~~~~~~~~~~~~
 
@@ -907,11 +923,12 @@ status table            nd_tags    1024 x 79      status, DW0, DW1
 write error table       nd_tags    1024 x 8       nd_wdma error
 queue table             nd_tags    1024 x 26      SQID, CID, credit class
 free tags               nd_tags    1024 x 10      FIFO
-walk state              nd_ptrwalk 1024 x 267     walk position per tag
+walk state              nd_ptrwalk 1024 x 270     walk position per tag
 line store, even words  nd_ptrwalk 2048 x 256     two 64 B lines per tag
 line store, odd words   nd_ptrwalk 2048 x 256
 prefetch queue          nd_ptrwalk 1024 x 10      SGL loads, oldest first
 prefetch pool           nd_ptrwalk 64 x 256       32 lines of 64 B
+first-line queue        nd_ptrwalk 32 x 70        first lines of held Reads
 reorder buffer          nd_rdma    768 x 256      NUM_RD slots of 512 B
 beat queue              nd_wdma    64 x 257       D2H beats and TLAST
 burst buffer            nd_wdma    64 x 256       2 KiB

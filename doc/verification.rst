@@ -238,6 +238,10 @@ every SLVERR source            ``c_sqfetch_slverr`` (SQE read),
 walker status codes            ``c_walk_data_xfer_err``,
                                ``c_walk_sgl_num_desc``, ``c_walk_sgl_data_len``,
                                ``c_walk_sgl_type``, ``c_walk_prp_offset``
+first list line of a held Read ``c_walk_first_on_error`` (reported on a failed
+                               read), ``c_walk_first_qword7`` (held load at
+                               qword 7), ``c_walk_first_ids_cap`` (first-line
+                               reads at their cap of 16 IDs)
 tag pool empty with the admin  ``c_sqarb_pool_empty_reserves``
 and urgent reserves in use
 arbitration                    ``c_sqarb_burst_1``, ``c_sqarb_urgent_grant``
