@@ -4,6 +4,3 @@
 // their constants. Verilator files the unused ones under the including module,
 // so the rule is off for RTL sources.
 lint_off -rule UNUSEDPARAM -file "*rtl/*.v"
-
-// The first-line report has no reader until nd_tags holds SGL Reads
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nd_top.v" -match "*ptrwalk_first*"

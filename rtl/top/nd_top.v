@@ -431,8 +431,6 @@ module nd_top (
   wire [DPTR_W-1:0] tags_pwl_dptr;
   wire tags_pwl_sgl;
   wire [LEN_W-1:0] tags_pwl_len;
-  wire ptrwalk_first_valid;
-  wire [TAG_W-1:0] ptrwalk_first_tag;
   wire tags_rjob_valid;
   wire tags_rjob_ready;
   wire [TAG_W-1:0] tags_rjob_tag;
@@ -1069,9 +1067,6 @@ module nd_top (
       .tags_pwl_dptr      (tags_pwl_dptr),
       .tags_pwl_sgl       (tags_pwl_sgl),
       .tags_pwl_len       (tags_pwl_len),
-      .tags_pwl_hold      (1'b0),
-      .ptrwalk_first_valid(ptrwalk_first_valid),
-      .ptrwalk_first_tag  (ptrwalk_first_tag),
       .regs_pwl_valid     (regs_pwl_valid),
       .regs_pwl_ready     (regs_pwl_ready),
       .regs_pwl_tag       (regs_pwl_tag),
