@@ -340,6 +340,11 @@ J1    update the vectors and, for a tag whose last awaited event is in J0,
       and register the tag's error and abort flags beside it
 ===== ======================================================================
 
+The join is built from three modules under nd_tags_join. nd_tags_event holds
+J0. J1 is shared by nd_tags_finish, which keeps the vectors, looks up the
+flags and holds the pending pick, and nd_tags_record, which reads the table
+into the record register and raises the command error event.
+
 A record therefore shows two cycles after the last event at the port of
 nd_tags. The decode in J0 keeps the 1,024-wide vectors and the finish logic
 behind flops. ``ctl_abort_all`` passes J0 too, so an abort still marks exactly

@@ -28,7 +28,8 @@ LISTS = {
 CQ = "rtl/cq/nd_cq.v"
 HOLD = "rtl/cq/nd_cq_hold.v"
 DISPATCH = "rtl/tags/nd_tags_dispatch.v"
-JOIN = "rtl/tags/nd_tags_join.v"
+FINISH = "rtl/tags/nd_tags_finish.v"
+RECORD = "rtl/tags/nd_tags_record.v"
 PIPE = "rtl/ptrwalk/nd_ptrwalk_pipe.v"
 PACK = "rtl/wdma/nd_wdma_pack.v"
 WR = "rtl/wdma/nd_wdma_wr.v"
@@ -84,15 +85,15 @@ FAULTS = [
      "wire tags_s1_mover = (tags_s1_route_q == ROUTE_READ) || (tags_s1_route_q == ROUTE_WRITE);",
      "wire tags_s1_mover = (tags_s1_route_q == ROUTE_WRITE);",
      "nd_tags", "record_after_events", "record_after_events"),
-    ("pend_kept", JOIN,
+    ("pend_kept", FINISH,
      "(tags_join_pend_q | tags_finish) & ~tags_take_dec & tags_keep;",
      "(tags_join_pend_q | tags_finish) & tags_keep;",
      "nd_tags", "record_once", "record_once"),
-    ("record_cid", JOIN,
+    ("record_cid", RECORD,
      "assign tags_rec_cid = tags_ra_rd_data[RA_CID_LSB+:SQE_CID_W];",
      "assign tags_rec_cid = tags_ra_rd_data[RA_CID_LSB+:SQE_CID_W] ^ 16'd4;",
      "nd_tags", "record_of_open_sqe", "record_of_open_sqe"),
-    ("replay_read_tag", JOIN,
+    ("replay_read_tag", RECORD,
      "tags_rpl_take ? cq_rpl_tag :",
      "tags_rpl_take ? cq_rpl_tag + 1'b1 :",
      "nd_tags", "replay_answers_request", "replay_answers_request"),

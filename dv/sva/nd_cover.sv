@@ -334,7 +334,7 @@ module nd_tags_join_cover #(
   cover property (mark_valid && live[mark_tag] && !waiting);
 endmodule
 
-bind nd_tags_join nd_tags_join_cover #(
+bind nd_tags_finish nd_tags_join_cover #(
     .NUM_TAGS(NUM_TAGS)
 ) u_nd_tags_join_cover (
     .clk       (clk),

@@ -454,6 +454,26 @@ module nd_tags_table_chk #(
 
 endmodule
 
-bind nd_tags_join nd_tags_join_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_tags_join_chk (.*);
+// The flags and the record sit in two parts of the join, so the checker is
+// bound to the join and reaches into both.
+bind nd_tags_join nd_tags_join_chk #(
+    .NUM_TAGS(NUM_TAGS)
+) u_nd_tags_join_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ctl_clear            (ctl_clear),
+    .tags_rec_valid_q     (u_record.tags_rec_valid_q),
+    .tags_rec_tag_q       (u_record.tags_rec_tag_q),
+    .tags_rec_code_q      (u_record.tags_rec_code_q),
+    .tags_join_err_q      (u_finish.tags_join_err_q),
+    .tags_join_err_wdma_q (u_finish.tags_join_err_wdma_q),
+    .tags_join_abort_q    (u_finish.tags_join_abort_q),
+    .tags_join_abort_del_q(u_finish.tags_join_abort_del_q),
+    .tags_join_live_q     (u_finish.tags_join_live_q),
+    .tags_new_write       (u_finish.tags_new_write),
+    .new_tag              (new_tag),
+    .tags_read_en         (u_record.tags_read_en),
+    .tags_read_tag        (u_record.tags_read_tag)
+);
 
 bind nd_tags_table nd_tags_table_chk #(.DEPTH(DEPTH)) u_nd_tags_table_chk (.*);
