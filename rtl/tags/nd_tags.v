@@ -45,6 +45,9 @@ module nd_tags (
     tags_pwl_dptr,
     tags_pwl_sgl,
     tags_pwl_len,
+    tags_pwl_hold,
+    ptrwalk_first_valid,
+    ptrwalk_first_tag,
     tags_rjob_valid,
     tags_rjob_ready,
     tags_rjob_tag,
@@ -151,6 +154,9 @@ module nd_tags (
   output wire [DPTR_W-1:0] tags_pwl_dptr;
   output wire tags_pwl_sgl;
   output wire [LEN_W-1:0] tags_pwl_len;
+  output wire tags_pwl_hold;
+  input wire ptrwalk_first_valid;
+  input wire [TAG_W-1:0] ptrwalk_first_tag;
   output wire tags_rjob_valid;
   input wire tags_rjob_ready;
   output wire [TAG_W-1:0] tags_rjob_tag;
@@ -224,6 +230,7 @@ module nd_tags (
   wire tags_new_scan_mark;
   wire tags_new_scan_del;
   wire tags_s1_busy;
+  wire tags_hold_busy;
   wire [NUM_TAGS-1:0] tags_active_vec;
   wire tags_live_any;
   wire tags_hw_busy;
@@ -260,56 +267,60 @@ module nd_tags (
       .NUM_TAGS(NUM_TAGS),
       .NUM_RD  (NUM_RD)
   ) u_dispatch (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ctl_clear        (ctl_clear),
-      .regs_ns_active   (regs_ns_active),
-      .sqfetch_sqe_valid(sqfetch_sqe_valid),
-      .sqfetch_sqe_ready(sqfetch_sqe_ready),
-      .sqfetch_sqe_qid  (sqfetch_sqe_qid),
-      .sqfetch_sqe_cqid (sqfetch_sqe_cqid),
-      .sqfetch_sqe_cls  (sqfetch_sqe_cls),
-      .sqfetch_sqe_data (sqfetch_sqe_data),
-      .alloc_avail      (tags_alloc_avail),
-      .alloc_take       (tags_alloc_take),
-      .alloc_tag        (tags_alloc_tag),
-      .new_valid        (tags_new_valid),
-      .new_grant        (tags_new_grant),
-      .new_tag          (tags_new_tag),
-      .new_sqid         (tags_new_sqid),
-      .new_cqid         (tags_new_cqid),
-      .new_cid          (tags_new_cid),
-      .new_cls          (tags_new_cls),
-      .new_mb           (tags_new_mb),
-      .new_be           (tags_new_be),
-      .new_mover        (tags_new_mover),
-      .s1_busy          (tags_s1_busy),
-      .tags_pwl_valid   (tags_pwl_valid),
-      .tags_pwl_ready   (tags_pwl_ready),
-      .tags_pwl_tag     (tags_pwl_tag),
-      .tags_pwl_dptr    (tags_pwl_dptr),
-      .tags_pwl_sgl     (tags_pwl_sgl),
-      .tags_pwl_len     (tags_pwl_len),
-      .tags_rjob_valid  (tags_rjob_valid),
-      .tags_rjob_ready  (tags_rjob_ready),
-      .tags_rjob_tag    (tags_rjob_tag),
-      .tags_rjob_len    (tags_rjob_len),
-      .tags_mb_valid    (tags_mb_valid),
-      .tags_mb_ready    (tags_mb_ready),
-      .tags_mb_tag      (tags_mb_tag),
-      .tags_mb_sqid     (tags_mb_sqid),
-      .tags_mb_sqe      (tags_mb_sqe),
-      .be_cmd_valid     (be_cmd_valid),
-      .be_cmd_ready     (be_cmd_ready),
-      .be_cmd_tag       (be_cmd_tag),
-      .be_cmd_read      (be_cmd_read),
-      .be_cmd_write     (be_cmd_write),
-      .be_cmd_flush     (be_cmd_flush),
-      .be_cmd_nsid      (be_cmd_nsid),
-      .be_cmd_slba      (be_cmd_slba),
-      .be_cmd_nlb       (be_cmd_nlb),
-      .be_cmd_fua       (be_cmd_fua),
-      .be_cmd_bytes     (be_cmd_bytes)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctl_clear          (ctl_clear),
+      .regs_ns_active     (regs_ns_active),
+      .sqfetch_sqe_valid  (sqfetch_sqe_valid),
+      .sqfetch_sqe_ready  (sqfetch_sqe_ready),
+      .sqfetch_sqe_qid    (sqfetch_sqe_qid),
+      .sqfetch_sqe_cqid   (sqfetch_sqe_cqid),
+      .sqfetch_sqe_cls    (sqfetch_sqe_cls),
+      .sqfetch_sqe_data   (sqfetch_sqe_data),
+      .alloc_avail        (tags_alloc_avail),
+      .alloc_take         (tags_alloc_take),
+      .alloc_tag          (tags_alloc_tag),
+      .new_valid          (tags_new_valid),
+      .new_grant          (tags_new_grant),
+      .new_tag            (tags_new_tag),
+      .new_sqid           (tags_new_sqid),
+      .new_cqid           (tags_new_cqid),
+      .new_cid            (tags_new_cid),
+      .new_cls            (tags_new_cls),
+      .new_mb             (tags_new_mb),
+      .new_be             (tags_new_be),
+      .new_mover          (tags_new_mover),
+      .s1_busy            (tags_s1_busy),
+      .tags_pwl_valid     (tags_pwl_valid),
+      .tags_pwl_ready     (tags_pwl_ready),
+      .tags_pwl_tag       (tags_pwl_tag),
+      .tags_pwl_dptr      (tags_pwl_dptr),
+      .tags_pwl_sgl       (tags_pwl_sgl),
+      .tags_pwl_len       (tags_pwl_len),
+      .tags_pwl_hold      (tags_pwl_hold),
+      .ptrwalk_first_valid(ptrwalk_first_valid),
+      .ptrwalk_first_tag  (ptrwalk_first_tag),
+      .hold_busy          (tags_hold_busy),
+      .tags_rjob_valid    (tags_rjob_valid),
+      .tags_rjob_ready    (tags_rjob_ready),
+      .tags_rjob_tag      (tags_rjob_tag),
+      .tags_rjob_len      (tags_rjob_len),
+      .tags_mb_valid      (tags_mb_valid),
+      .tags_mb_ready      (tags_mb_ready),
+      .tags_mb_tag        (tags_mb_tag),
+      .tags_mb_sqid       (tags_mb_sqid),
+      .tags_mb_sqe        (tags_mb_sqe),
+      .be_cmd_valid       (be_cmd_valid),
+      .be_cmd_ready       (be_cmd_ready),
+      .be_cmd_tag         (be_cmd_tag),
+      .be_cmd_read        (be_cmd_read),
+      .be_cmd_write       (be_cmd_write),
+      .be_cmd_flush       (be_cmd_flush),
+      .be_cmd_nsid        (be_cmd_nsid),
+      .be_cmd_slba        (be_cmd_slba),
+      .be_cmd_nlb         (be_cmd_nlb),
+      .be_cmd_fua         (be_cmd_fua),
+      .be_cmd_bytes       (be_cmd_bytes)
   );
 
   nd_tags_join #(
@@ -436,7 +447,7 @@ module nd_tags (
 
   // idle outputs
   assign tags_free_valid = tags_free_done_valid;
-  assign tags_idle = !tags_live_any && !tags_s1_busy && !tags_free_done_valid;
-  assign tags_hw_idle = !tags_hw_busy && !tags_s1_busy;
+  assign tags_idle = !tags_live_any && !tags_s1_busy && !tags_free_done_valid && !tags_hold_busy;
+  assign tags_hw_idle = !tags_hw_busy && !tags_s1_busy && !tags_hold_busy;
 
 endmodule

@@ -35,6 +35,10 @@ module nd_tags_dispatch (
     tags_pwl_dptr,
     tags_pwl_sgl,
     tags_pwl_len,
+    tags_pwl_hold,
+    ptrwalk_first_valid,
+    ptrwalk_first_tag,
+    hold_busy,
     tags_rjob_valid,
     tags_rjob_ready,
     tags_rjob_tag,
@@ -94,6 +98,10 @@ module nd_tags_dispatch (
   output wire [DPTR_W-1:0] tags_pwl_dptr;
   output wire tags_pwl_sgl;
   output wire [LEN_W-1:0] tags_pwl_len;
+  output wire tags_pwl_hold;
+  input wire ptrwalk_first_valid;
+  input wire [TAG_W-1:0] ptrwalk_first_tag;
+  output wire hold_busy;
   output wire tags_rjob_valid;
   input wire tags_rjob_ready;
   output wire [TAG_W-1:0] tags_rjob_tag;
@@ -145,6 +153,12 @@ module nd_tags_dispatch (
   wire tags_dec_flush_ok = tags_dec_common_ok && (tags_dec_ns_ok || tags_dec_nsid == NSID_ALL);
   reg [ROUTE_W-1:0] tags_dec_route;
 
+  // An SGL Read whose SGL1 points to a segment is held until its first list
+  // line is on chip.
+  wire [3:0] tags_dec_sgl1_type = sqfetch_sqe_data[SQE_DPTR_LSB+SGL_TYPE_LSB+:4];
+  wire tags_dec_hold = (tags_dec_opc == OPC_READ) && (tags_dec_psdt != PSDT_PRP) &&
+      ((tags_dec_sgl1_type == SGL_TYPE_SEG) || (tags_dec_sgl1_type == SGL_TYPE_LAST));
+
   always @(*) begin
     tags_dec_route = ROUTE_MB;
     if (tags_dec_opc == OPC_READ && tags_dec_rw_ok) begin
@@ -166,6 +180,9 @@ module nd_tags_dispatch (
   reg [QID_W-1:0] tags_s1_cqid_q;
   reg [CREDIT_CLS_W-1:0] tags_s1_cls_q;
   reg [SQE_W-1:0] tags_s1_sqe_q;
+  reg tags_s1_hold_q;
+  reg tags_s1_entry_done_q;
+  reg [HOLD_W-1:0] tags_s1_entry_q;
 
   // The route drives the join's 1,024-bit vectors, so the valids of the
   // mailbox and the pointer load take their route bits from copies.
@@ -182,6 +199,19 @@ module nd_tags_dispatch (
   reg [NLB_W-1:0] tags_s2_nlb_q;
   reg tags_s2_fua_q;
   reg [LEN_W-1:0] tags_s2_len_q;
+  reg tags_s2_hold_q;
+  reg [HOLD_W-1:0] tags_s2_entry_q;
+
+  // hold entries and the turn between S1 and a ready entry
+  reg tags_turn_hold_q;
+  wire tags_hold_free_any;
+  wire [HOLD_W-1:0] tags_hold_free_entry;
+  wire tags_hold_out_valid;
+  wire [TAG_W-1:0] tags_hold_out_tag;
+  wire [NSID_W-1:0] tags_hold_out_nsid;
+  wire [LBA_W-1:0] tags_hold_out_slba;
+  wire [NLB_W-1:0] tags_hold_out_nlb;
+  wire tags_hold_out_fua;
 
   reg tags_run_q;
   reg [BE_TAG_W-1:0] tags_s2_tag_wide;
@@ -190,7 +220,13 @@ module nd_tags_dispatch (
   wire tags_s1_mb = tags_s1_mb_q;
   wire tags_s1_mover = tags_s1_mover_q;
   wire tags_s1_write_now = new_valid && new_grant;
-  wire tags_s1_written = tags_s1_written_q || tags_s1_write_now;
+
+  // A held Read counts as written only once it holds an entry, so that neither
+  // its pointer load nor its move to S2 can go ahead of the entry.
+  wire tags_s1_take = tags_s1_valid_q && tags_s1_hold_q && !tags_s1_entry_done_q && tags_hold_free_any;
+  wire tags_s1_entry_ok = !tags_s1_hold_q || tags_s1_entry_done_q || tags_hold_free_any;
+  wire [HOLD_W-1:0] tags_s1_entry = tags_s1_entry_done_q ? tags_s1_entry_q : tags_hold_free_entry;
+  wire tags_s1_written = (tags_s1_written_q || tags_s1_write_now) && tags_s1_entry_ok;
   wire [NLB_W-1:0] tags_s1_nlb = tags_s1_sqe_q[SQE_NLB_LSB+:NLB_W];
   wire [MDTS_NLB_W:0] tags_s1_blocks = {1'b0, tags_s1_nlb[MDTS_NLB_W-1:0]} + 1'b1;
   wire [LEN_W-1:0] tags_s1_len = {tags_s1_blocks, {LBA_SHIFT{1'b0}}};
@@ -198,9 +234,16 @@ module nd_tags_dispatch (
   wire tags_pwl_fire = tags_pwl_valid && tags_pwl_ready;
   wire tags_rjob_fire = tags_rjob_valid && tags_rjob_ready;
   wire tags_be_fire = be_cmd_valid && be_cmd_ready;
-  wire tags_s2_free = !tags_s2_valid_q || tags_be_fire;
-  wire tags_s1_to_s2 = tags_s1_valid_q && !tags_s1_mb && tags_s2_free && tags_s1_written &&
+  wire tags_s2_park = tags_s2_valid_q && tags_s2_hold_q;
+  wire tags_s2_free = !tags_s2_valid_q || tags_be_fire || tags_s2_park;
+  wire tags_s1_ready = tags_s1_valid_q && !tags_s1_mb && tags_s1_written &&
       (!tags_s1_mover || tags_s1_pwl_done_q || tags_pwl_fire);
+
+  // S2 takes S1 or the lowest ready entry, and the two take turns when both wait.
+  wire tags_hold_wins = tags_hold_out_valid && (!tags_s1_ready || tags_turn_hold_q);
+  wire tags_s1_to_s2 = tags_s1_ready && tags_s2_free && !tags_hold_wins;
+  wire tags_hold_to_s2 = tags_hold_wins && tags_s2_free;
+  wire tags_contest = tags_s1_ready && tags_hold_out_valid && tags_s2_free;
   wire tags_s1_leave = tags_mb_fire || tags_s1_to_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -214,22 +257,32 @@ module nd_tags_dispatch (
   // stage 1 control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tags_s1_valid_q    <= 1'b0;
-      tags_s1_written_q  <= 1'b0;
-      tags_s1_pwl_done_q <= 1'b0;
+      tags_s1_valid_q      <= 1'b0;
+      tags_s1_written_q    <= 1'b0;
+      tags_s1_pwl_done_q   <= 1'b0;
+      tags_s1_entry_done_q <= 1'b0;
     end else if (ctl_clear) begin
-      tags_s1_valid_q    <= 1'b0;
-      tags_s1_written_q  <= 1'b0;
-      tags_s1_pwl_done_q <= 1'b0;
+      tags_s1_valid_q      <= 1'b0;
+      tags_s1_written_q    <= 1'b0;
+      tags_s1_pwl_done_q   <= 1'b0;
+      tags_s1_entry_done_q <= 1'b0;
     end else if (tags_sqe_take) begin
-      tags_s1_valid_q    <= 1'b1;
-      tags_s1_written_q  <= 1'b0;
-      tags_s1_pwl_done_q <= 1'b0;
+      tags_s1_valid_q      <= 1'b1;
+      tags_s1_written_q    <= 1'b0;
+      tags_s1_pwl_done_q   <= 1'b0;
+      tags_s1_entry_done_q <= 1'b0;
     end else if (tags_s1_leave) begin
       tags_s1_valid_q <= 1'b0;
     end else begin
-      tags_s1_written_q  <= tags_s1_written_q || tags_s1_write_now;
-      tags_s1_pwl_done_q <= tags_s1_pwl_done_q || tags_pwl_fire;
+      tags_s1_written_q    <= tags_s1_written_q || tags_s1_write_now;
+      tags_s1_pwl_done_q   <= tags_s1_pwl_done_q || tags_pwl_fire;
+      tags_s1_entry_done_q <= tags_s1_entry_done_q || tags_s1_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tags_s1_take) begin
+      tags_s1_entry_q <= tags_hold_free_entry;
     end
   end
 
@@ -238,6 +291,7 @@ module nd_tags_dispatch (
       tags_s1_route_q <= tags_dec_route;
       tags_s1_mb_q    <= (tags_dec_route == ROUTE_MB);
       tags_s1_mover_q <= (tags_dec_route == ROUTE_READ) || (tags_dec_route == ROUTE_WRITE);
+      tags_s1_hold_q  <= (tags_dec_route == ROUTE_READ) && tags_dec_hold;
       tags_s1_tag_q   <= alloc_tag;
       tags_s1_qid_q   <= sqfetch_sqe_qid;
       tags_s1_cqid_q  <= sqfetch_sqe_cqid;
@@ -251,18 +305,36 @@ module nd_tags_dispatch (
     if (!rst_n) begin
       tags_s2_valid_q     <= 1'b0;
       tags_s2_rjob_done_q <= 1'b0;
+      tags_s2_hold_q      <= 1'b0;
     end else if (ctl_clear) begin
       tags_s2_valid_q     <= 1'b0;
       tags_s2_rjob_done_q <= 1'b0;
-    end else if (tags_s1_to_s2) begin
+      tags_s2_hold_q      <= 1'b0;
+    end else if (tags_s1_to_s2 || tags_hold_to_s2) begin
       tags_s2_valid_q     <= 1'b1;
       tags_s2_rjob_done_q <= 1'b0;
+      tags_s2_hold_q      <= tags_s1_to_s2 && tags_s1_hold_q;
     end else if (tags_be_fire) begin
+      tags_s2_valid_q <= 1'b0;
+    end else if (tags_s2_park) begin
       tags_s2_valid_q <= 1'b0;
     end else if (tags_rjob_fire) begin
       tags_s2_rjob_done_q <= 1'b1;
     end
   end
+
+  // The entry wins the next contest after S1 has won one, and the other way round.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_turn_hold_q <= 1'b0;
+    end else if (ctl_clear) begin
+      tags_turn_hold_q <= 1'b0;
+    end else if (tags_contest) begin
+      tags_turn_hold_q <= !tags_turn_hold_q;
+    end
+  end
+
+  wire [MDTS_NLB_W:0] tags_hold_blocks = {1'b0, tags_hold_out_nlb[MDTS_NLB_W-1:0]} + 1'b1;
 
   always @(posedge clk) begin
     if (tags_s1_to_s2) begin
@@ -273,8 +345,46 @@ module nd_tags_dispatch (
       tags_s2_nlb_q   <= tags_s1_nlb;
       tags_s2_fua_q   <= tags_s1_sqe_q[SQE_FUA_BIT];
       tags_s2_len_q   <= (tags_s1_route_q == ROUTE_FLUSH) ? {LEN_W{1'b0}} : tags_s1_len;
+      tags_s2_entry_q <= tags_s1_entry;
+    end else if (tags_hold_to_s2) begin
+      tags_s2_route_q <= ROUTE_READ;
+      tags_s2_tag_q   <= tags_hold_out_tag;
+      tags_s2_nsid_q  <= tags_hold_out_nsid;
+      tags_s2_slba_q  <= tags_hold_out_slba;
+      tags_s2_nlb_q   <= tags_hold_out_nlb;
+      tags_s2_fua_q   <= tags_hold_out_fua;
+      tags_s2_len_q   <= {tags_hold_blocks, {LBA_SHIFT{1'b0}}};
     end
   end
+
+  nd_tags_hold #(
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_RD  (NUM_RD)
+  ) u_hold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .take_valid (tags_s1_take),
+      .take_tag   (tags_s1_tag_q),
+      .free_any   (tags_hold_free_any),
+      .free_entry (tags_hold_free_entry),
+      .park_valid (tags_s2_park),
+      .park_entry (tags_s2_entry_q),
+      .park_nsid  (tags_s2_nsid_q),
+      .park_slba  (tags_s2_slba_q),
+      .park_nlb   (tags_s2_nlb_q),
+      .park_fua   (tags_s2_fua_q),
+      .first_valid(ptrwalk_first_valid),
+      .first_tag  (ptrwalk_first_tag),
+      .out_valid  (tags_hold_out_valid),
+      .out_take   (tags_hold_to_s2),
+      .out_tag    (tags_hold_out_tag),
+      .out_nsid   (tags_hold_out_nsid),
+      .out_slba   (tags_hold_out_slba),
+      .out_nlb    (tags_hold_out_nlb),
+      .out_fua    (tags_hold_out_fua),
+      .busy       (hold_busy)
+  );
 
   // allocation
   assign sqfetch_sqe_ready = tags_run_q && !tags_s1_valid_q && alloc_avail && !ctl_clear;
@@ -304,6 +414,7 @@ module nd_tags_dispatch (
   assign tags_pwl_dptr = tags_s1_sqe_q[SQE_DPTR_LSB+:DPTR_W];
   assign tags_pwl_sgl = (tags_s1_sqe_q[SQE_PSDT_LSB+:SQE_PSDT_W] != PSDT_PRP);
   assign tags_pwl_len = tags_s1_len;
+  assign tags_pwl_hold = tags_s1_hold_q;
 
   // H2D job of a Write
   assign tags_rjob_valid = tags_s2_valid_q && (tags_s2_route_q == ROUTE_WRITE) && !tags_s2_rjob_done_q;
@@ -316,7 +427,8 @@ module nd_tags_dispatch (
     tags_s2_tag_wide[TAG_W-1:0] = tags_s2_tag_q;
   end
 
-  assign be_cmd_valid = tags_s2_valid_q && ((tags_s2_route_q != ROUTE_WRITE) || tags_s2_rjob_done_q);
+  assign be_cmd_valid = tags_s2_valid_q && !tags_s2_hold_q &&
+      ((tags_s2_route_q != ROUTE_WRITE) || tags_s2_rjob_done_q);
   assign be_cmd_tag = tags_s2_tag_wide;
   assign be_cmd_read = (tags_s2_route_q == ROUTE_READ);
   assign be_cmd_write = (tags_s2_route_q == ROUTE_WRITE);

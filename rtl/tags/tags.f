@@ -1,6 +1,7 @@
 rtl/tags/nd_tags_table.v
 rtl/tags/nd_tags_pick.v
 rtl/tags/nd_tags_alloc.v
+rtl/tags/nd_tags_hold.v
 rtl/tags/nd_tags_dispatch.v
 rtl/tags/nd_tags_event.v
 rtl/tags/nd_tags_finish.v
