@@ -350,6 +350,36 @@ bind nd_tags_finish nd_tags_join_cover #(
     .xfer      (tags_join_xfer_h2d_q | tags_join_xfer_d2h_q)
 );
 
+// held SGL Reads
+module nd_tags_hold_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic all_taken,
+    input logic report_at_park,
+    input logic contest,
+    input logic report_of_aborted
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_tags_hold_all_taken :
+  cover property (all_taken);
+  c_tags_hold_report_at_park :
+  cover property (report_at_park);
+  c_tags_hold_turn :
+  cover property (contest);
+  c_tags_hold_aborted :
+  cover property (report_of_aborted);
+endmodule
+
+bind nd_tags nd_tags_hold_cover u_nd_tags_hold_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .all_taken(&u_dispatch.u_hold.tags_hold_taken_q),
+    .report_at_park   (u_dispatch.tags_s2_park && u_dispatch.u_hold.tags_hold_first_hit[u_dispatch.tags_s2_entry_q]),
+    .contest(u_dispatch.tags_contest),
+    .report_of_aborted(ptrwalk_first_valid && tags_abort_vec[ptrwalk_first_tag])
+);
+
 // list fetch responses
 module nd_ptrwalk_list_cover (
     input logic clk,

@@ -25,6 +25,9 @@ module nd_tags_chk #(
     input logic tags_pwl_ready,
     input logic [$clog2(NUM_TAGS)-1:0] tags_pwl_tag,
     input logic [18:0] tags_pwl_len,
+    input logic tags_pwl_hold,
+    input logic ptrwalk_first_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] ptrwalk_first_tag,
     input logic tags_rjob_valid,
     input logic tags_rjob_ready,
     input logic [$clog2(NUM_TAGS)-1:0] tags_rjob_tag,
@@ -183,6 +186,8 @@ module nd_tags_chk #(
   logic [NUM_TAGS-1:0] record_taken;
   logic [NUM_TAGS-1:0] replay_asked;
   logic [NUM_TAGS-1:0] with_firmware;
+  logic [NUM_TAGS-1:0] held;
+  logic [NUM_TAGS-1:0] first_seen;
   int unsigned queue_count[NUM_Q];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -193,6 +198,8 @@ module nd_tags_chk #(
       record_taken <= '0;
       replay_asked <= '0;
       with_firmware <= '0;
+      held <= '0;
+      first_seen <= '0;
     end else if (ctl_clear) begin
       assert (in_use == '0)
       else $error("%m: clear with tags in use");
@@ -206,6 +213,17 @@ module nd_tags_chk #(
         assert (in_use[tags_pwl_tag])
         else $error("%m: pointer load for free tag %0d", tags_pwl_tag);
         pointer_loaded[tags_pwl_tag] <= 1'b1;
+        if (tags_pwl_hold) begin
+          assert (!held[tags_pwl_tag])
+          else $error("%m: second hold load for tag %0d", tags_pwl_tag);
+          held[tags_pwl_tag] <= 1'b1;
+        end
+      end
+      // a held Read leaves once, after the one report of its first line
+      if (ptrwalk_first_valid) begin
+        assert (held[ptrwalk_first_tag] && !first_seen[ptrwalk_first_tag])
+        else $error("%m: first line report for tag %0d, which waits for none", ptrwalk_first_tag);
+        first_seen[ptrwalk_first_tag] <= 1'b1;
       end
       // firmware transfers start before the post of their command
       if (tags_mb_valid && tags_mb_ready) with_firmware[tags_mb_tag] <= 1'b1;
@@ -224,6 +242,12 @@ module nd_tags_chk #(
         assert (be_cmd_flush || pointer_loaded[be_cmd_tag[TAG_W-1:0]])
         else $error("%m: back end command for tag %0d before its pointer", be_cmd_tag);
         at_back_end[be_cmd_tag[TAG_W-1:0]] <= 1'b1;
+        if (held[be_cmd_tag[TAG_W-1:0]]) begin
+          assert (first_seen[be_cmd_tag[TAG_W-1:0]])
+          else $error("%m: held Read on tag %0d at the back end before its report", be_cmd_tag);
+          held[be_cmd_tag[TAG_W-1:0]] <= 1'b0;
+          first_seen[be_cmd_tag[TAG_W-1:0]] <= 1'b0;
+        end
       end
       if (be_done_valid) begin
         assert (at_back_end[be_done_tag[TAG_W-1:0]])
@@ -344,6 +368,9 @@ bind nd_tags nd_tags_chk #(
     .tags_pwl_ready       (tags_pwl_ready),
     .tags_pwl_tag         (tags_pwl_tag),
     .tags_pwl_len         (tags_pwl_len),
+    .tags_pwl_hold        (tags_pwl_hold),
+    .ptrwalk_first_valid  (ptrwalk_first_valid),
+    .ptrwalk_first_tag    (ptrwalk_first_tag),
     .tags_rjob_valid      (tags_rjob_valid),
     .tags_rjob_ready      (tags_rjob_ready),
     .tags_rjob_tag        (tags_rjob_tag),
@@ -434,6 +461,65 @@ module nd_tags_join_chk #(
 
 endmodule
 
+// Hold entries: a take finds a free entry, the command parks in the entry its
+// tag took, every report matches exactly one waiting entry, and an entry is
+// released once, ready, before it is taken again.
+module nd_tags_hold_chk #(
+    parameter int NUM_TAGS = 1024,
+    parameter int HOLD_N   = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic take_valid,
+    input logic free_any,
+    input logic park_valid,
+    input logic [$clog2(HOLD_N)-1:0] park_entry,
+    input logic first_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] first_tag,
+    input logic out_valid,
+    input logic out_take,
+    input logic [HOLD_N-1:0] tags_hold_taken_q,
+    input logic [HOLD_N-1:0] tags_hold_parked_q,
+    input logic [HOLD_N-1:0] tags_hold_reported_q,
+    input logic [HOLD_N-1:0] tags_hold_take_dec,
+    input logic [HOLD_N-1:0] tags_hold_release,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_hold_tag_q[HOLD_N]
+);
+
+  int waiting_hits;
+  always_comb begin
+    waiting_hits = 0;
+    for (int e = 0; e < HOLD_N; e++) begin
+      if (tags_hold_taken_q[e] && !tags_hold_reported_q[e] && tags_hold_tag_q[e] == first_tag)
+        waiting_hits++;
+    end
+  end
+
+  take_of_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> free_any)
+  else $error("%m: hold entry taken with none free");
+
+  take_never_overwrites :
+  assert property (@(posedge clk) disable iff (!rst_n) (tags_hold_take_dec & tags_hold_taken_q) == '0)
+  else $error("%m: hold entry taken twice");
+
+  park_in_own_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_valid |-> tags_hold_taken_q[park_entry] && !tags_hold_parked_q[park_entry])
+  else $error("%m: command parked in hold entry %0d, which is free or full", park_entry);
+
+  report_of_waiting_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid |-> waiting_hits == 1)
+  else $error("%m: report for tag %0d matches %0d waiting entries", first_tag, waiting_hits);
+
+  release_once_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) out_take |-> out_valid && $onehot(
+      tags_hold_release
+  ) && (tags_hold_release & ~(tags_hold_taken_q & tags_hold_parked_q & tags_hold_reported_q)) == '0)
+  else $error("%m: hold entry released that is not ready");
+
+endmodule
+
 // The caller's bypass hit equals the address compare.
 module nd_tags_table_chk #(
     parameter int DEPTH = 64
@@ -475,5 +561,10 @@ bind nd_tags_join nd_tags_join_chk #(
     .tags_read_en         (u_record.tags_read_en),
     .tags_read_tag        (u_record.tags_read_tag)
 );
+
+bind nd_tags_hold nd_tags_hold_chk #(
+    .NUM_TAGS(NUM_TAGS),
+    .HOLD_N  (HOLD_N)
+) u_nd_tags_hold_chk (.*);
 
 bind nd_tags_table nd_tags_table_chk #(.DEPTH(DEPTH)) u_nd_tags_table_chk (.*);

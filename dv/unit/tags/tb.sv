@@ -36,6 +36,10 @@ module tb;
   localparam int SCAN_WAIT = 4 * NUM_TAGS + 100;
 
   localparam int IO_QUEUES = (NUM_IOQ < 7) ? NUM_IOQ : 7;
+
+  // Reads held until the walker reports their first list line, at most
+  // min(32, NUM_TAGS) at once
+  localparam int HELD_MAX = (NUM_TAGS < 32) ? NUM_TAGS : 32;
   localparam int COMMANDS = (RANDOM_COMMANDS != 0) ? RANDOM_COMMANDS :
       ((NUM_TAGS * 6 > 3000) ? NUM_TAGS * 3 : NUM_TAGS * 6);
 
@@ -84,6 +88,9 @@ module tb;
   logic [DPTR_W-1:0] tags_pwl_dptr;
   logic tags_pwl_sgl;
   logic [LEN_W-1:0] tags_pwl_len;
+  logic tags_pwl_hold;
+  logic ptrwalk_first_valid;
+  logic [TAG_W-1:0] ptrwalk_first_tag;
   logic tags_rjob_valid;
   logic tags_rjob_ready;
   logic [TAG_W-1:0] tags_rjob_tag;
@@ -187,6 +194,9 @@ module tb;
       .tags_pwl_dptr        (tags_pwl_dptr),
       .tags_pwl_sgl         (tags_pwl_sgl),
       .tags_pwl_len         (tags_pwl_len),
+      .tags_pwl_hold        (tags_pwl_hold),
+      .ptrwalk_first_valid  (ptrwalk_first_valid),
+      .ptrwalk_first_tag    (ptrwalk_first_tag),
       .tags_rjob_valid      (tags_rjob_valid),
       .tags_rjob_ready      (tags_rjob_ready),
       .tags_rjob_tag        (tags_rjob_tag),
@@ -274,6 +284,13 @@ module tb;
     bit evented;
     bit freed;
     bit hold;
+    bit held;
+    bit first_fast;
+    bit first_reported;
+    longint first_cycle;
+    longint pwl_cycle;
+    longint be_cycle;
+    int prev_plain;
     longint abort_seen;
     bit abort_maybe;
     logic [STATUS_W-1:0] first_status;
@@ -343,6 +360,16 @@ module tb;
   int aborted_records = 0;
   int fresh_dispatch_checks = 0;
   int next_cid = 1;
+  int held_loaded = 0;
+  int held_dispatched = 0;
+  int last_plain = -1;
+  int first_tags[$];
+  longint first_due[$];
+  bit first_hold_all = 1'b0;
+  int plain_since_ready[int];
+  bit turn_check = 1'b0;
+  int turn_checks = 0;
+  int turn_worst = 0;
   int fake_dec_qid = -1;
   longint fake_dec_due = 0;
   int fake_dec_cnt = 0;
@@ -359,6 +386,8 @@ module tb;
 
   // stimulus knobs
   int ready_pct = 70;
+  int be_ready_pct = 70;
+  int first_delay_max = 40;
   int rec_ready_pct = 60;
   int send_pct = 60;
   int max_delay = 40;
@@ -392,6 +421,12 @@ module tb;
     if (opc == 8'h01 && ns_active && length_ok) return ROUTE_WRITE;
     if (opc == 8'h00 && (ns_active || nsid == 32'hFFFF_FFFF)) return ROUTE_FLUSH;
     return ROUTE_MB;
+  endfunction
+
+  // a Read with an SGL whose first descriptor is a Segment or Last Segment
+  function automatic bit predict_held(input logic [SQE_W-1:0] sqe, input int route);
+    logic [3:0] sgl1_type = sqe[319:316];
+    return route == ROUTE_READ && sqe[15:14] != 2'b00 && (sgl1_type == 4'h2 || sgl1_type == 4'h3);
   endfunction
 
   function automatic logic [STATUS_W-1:0] expected_status(input int id);
@@ -441,7 +476,12 @@ module tb;
     sqe[9:8] = chance(95) ? 2'b00 : 2'($urandom % 3 + 1);
     sqe[13:10] = 4'd0;
     pick = $urandom % 100;
-    sqe[15:14] = (pick < 80) ? 2'b00 : (pick < 88) ? 2'b01 : (pick < 95) ? 2'b10 : 2'b11;
+    sqe[15:14] = (pick < 70) ? 2'b00 : (pick < 83) ? 2'b01 : (pick < 95) ? 2'b10 : 2'b11;
+    if (sqe[15:14] == 2'b01 || sqe[15:14] == 2'b10) begin
+      pick = $urandom % 100;
+      if (pick < 35) sqe[319:316] = 4'h2;
+      else if (pick < 65) sqe[319:316] = 4'h3;
+    end
     sqe[31:16] = 16'(next_cid);
     next_cid++;
     pick = $urandom % 100;
@@ -463,6 +503,8 @@ module tb;
     c.cqid = 8'($urandom);
     c.cls = (qid == 0) ? CRD_ADMIN : (chance(20) ? CRD_URGENT : CRD_NORMAL);
     c.route = predict_route(sqe, 8'(qid));
+    c.held = predict_held(sqe, c.route);
+    c.prev_plain = -1;
     c.tag = -1;
     c.hold = hold || hold_sq[qid];
     cmds.push_back(c);
@@ -477,6 +519,42 @@ module tb;
     cmds[id].sqe[15:8] = 8'h00;
     cmds[id].sqe[63:32] = 32'hFFFF_FFFF;
     cmds[id].route = predict_route(cmds[id].sqe, cmds[id].sqid);
+    cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
+    return id;
+  endfunction
+
+  // a Read that the hardware runs, with a Segment or Last Segment SGL1
+  function automatic int held_read(input int qid, input bit last);
+    int id = new_command(qid, 1'b0);
+    int nsid = 1;
+    while (!regs_ns_active[nsid-1]) nsid++;
+    cmds[id].sqe[7:0] = 8'h02;
+    cmds[id].sqe[9:8] = 2'b00;
+    cmds[id].sqe[15:14] = chance(50) ? 2'b01 : 2'b10;
+    cmds[id].sqe[63:32] = 32'(nsid);
+    cmds[id].sqe[399:384] = 16'(rand_range(0, 63));
+    cmds[id].sqe[319:316] = last ? 4'h3 : 4'h2;
+    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].sqid);
+    cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
+    if (!cmds[id].held) $fatal(1, "held_read built a command that is not held");
+    return id;
+  endfunction
+
+  // a command on an I/O queue that reaches the back end without a hold
+  function automatic int plain_command(input int qid);
+    int id = new_command(qid, 1'b0);
+    int nsid = 1;
+    while (!regs_ns_active[nsid-1]) nsid++;
+    case ($urandom % 3)
+      0: cmds[id].sqe[7:0] = 8'h01;
+      1: cmds[id].sqe[7:0] = 8'h00;
+      default: cmds[id].sqe[7:0] = 8'h02;
+    endcase
+    cmds[id].sqe[15:8] = 8'h00;
+    cmds[id].sqe[63:32] = 32'(nsid);
+    cmds[id].sqe[399:384] = 16'(rand_range(0, 63));
+    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].sqid);
+    cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
     return id;
   endfunction
 
@@ -532,7 +610,21 @@ module tb;
     if (tags_pwl_dptr !== cmds[id].sqe[319:192]) fail("pointer load DPTR");
     if (tags_pwl_sgl !== (cmds[id].sqe[15:14] != 2'b00)) fail("pointer load SGL flag");
     if (tags_pwl_len !== LEN_W'((nlb + 1) * 512)) fail("pointer load length");
-    cmds[id].pwl_done = 1'b1;
+    if (tags_pwl_hold !== cmds[id].held)
+      fail($sformatf("pointer load of tag %0d with hold %b", tags_pwl_tag, tags_pwl_hold));
+    cmds[id].pwl_done  = 1'b1;
+    cmds[id].pwl_cycle = cycle;
+    // the walker's report, once per load with hold, some cycles later
+    // One Read more may be at the back end port, having left its entry.
+    if (cmds[id].held) begin
+      if (held_loaded > HELD_MAX)
+        fail($sformatf("hold load of tag %0d with %0d held Reads loaded", tags_pwl_tag, held_loaded
+             ));
+      held_loaded++;
+      first_tags.push_back(int'(tags_pwl_tag));
+      first_due.push_back(cycle + (cmds[id].first_fast ? rand_range(1, 3) : rand_range(
+                          1, first_delay_max)));
+    end
   endtask
 
   task automatic check_rjob();
@@ -552,11 +644,24 @@ module tb;
   task automatic check_be();
     int id;
     event_t e;
-    if (exp_be.size() == 0) begin
+    // A held Read leaves once its first line is reported, the rest in order.
+    id = tag_cmd[be_cmd_tag[TAG_W-1:0]];
+    if (id >= 0 && cmds[id].held && !cmds[id].dispatched) begin
+      if (!cmds[id].first_reported)
+        fail($sformatf("held Read on tag %0d before its report", cmds[id].tag));
+      held_loaded--;
+      held_dispatched++;
+      check_turn(id);
+      // a Read that another held Read overtook is no longer counted
+      plain_since_ready.delete();
+    end else if (exp_be.size() == 0) begin
       fail("unexpected back end command");
       return;
+    end else begin
+      id = exp_be.pop_front();
+      foreach (plain_since_ready[h]) plain_since_ready[h]++;
     end
-    id = exp_be.pop_front();
+    cmds[id].be_cycle = cycle;
     if ((be_cmd_tag >> TAG_W) != 0) fail("back end tag has high bits set");
     if (cmds[id].route == ROUTE_FLUSH) take_tag(id, int'(be_cmd_tag[TAG_W-1:0]));
     else if (int'(be_cmd_tag[TAG_W-1:0]) != cmds[id].tag) fail("back end tag");
@@ -580,6 +685,38 @@ module tb;
     if (cmds[id].route == ROUTE_READ) begin
       e = make_event(KIND_WDMA, id, rand_range(1, max_delay));
       wdma_events.push_back(e);
+    end
+  endtask
+
+  // A parked Read that is reported waits for at most the command already at the
+  // port and one command of S1 that wins the turn. The count runs from the
+  // report, or from two cycles after the command ahead of it left S2.
+  task automatic check_turn(input int id);
+    if (!turn_check || !plain_since_ready.exists(id)) return;
+    turn_checks++;
+    if (plain_since_ready[id] > turn_worst) turn_worst = plain_since_ready[id];
+    if (plain_since_ready[id] > 2)
+      fail($sformatf(
+           "held Read on tag %0d waited for %0d other commands after it was ready",
+           cmds[id].tag,
+           plain_since_ready[id]
+           ));
+    plain_since_ready.delete(id);
+  endtask
+
+  // start counting once the Read is both reported and parked in the model
+  task automatic held_ready_watch();
+    foreach (cmds[i]) begin
+      longint ready;
+      if (!cmds[i].held || cmds[i].dispatched || !cmds[i].first_reported || !cmds[i].pwl_done)
+        continue;
+      if (plain_since_ready.exists(i)) continue;
+      if (cmds[i].prev_plain >= 0 && !cmds[cmds[i].prev_plain].dispatched) continue;
+      ready = cmds[i].first_cycle;
+      if (cmds[i].pwl_cycle + 1 > ready) ready = cmds[i].pwl_cycle + 1;
+      if (cmds[i].prev_plain >= 0 && cmds[cmds[i].prev_plain].be_cycle + 1 > ready)
+        ready = cmds[cmds[i].prev_plain].be_cycle + 1;
+      if (cycle >= ready) plain_since_ready[i] = 0;
     end
   endtask
 
@@ -797,9 +934,24 @@ module tb;
           default: begin
             cmds[id].need = NEED_BE | NEED_MOVER;
             exp_pwl.push_back(id);
-            exp_be.push_back(id);
+            if (!cmds[id].held) exp_be.push_back(id);
           end
         endcase
+        if (cmds[id].route != ROUTE_MB) begin
+          if (cmds[id].held) cmds[id].prev_plain = last_plain;
+          else last_plain = id;
+        end
+      end
+
+      // first line reports of the walker
+      if (ptrwalk_first_valid) begin
+        id = tag_cmd[ptrwalk_first_tag];
+        if (id < 0 || !cmds[id].held || !cmds[id].pwl_done || cmds[id].first_reported)
+          fail($sformatf("walker report for tag %0d not expected", ptrwalk_first_tag));
+        else begin
+          cmds[id].first_reported = 1'b1;
+          cmds[id].first_cycle = cycle;
+        end
       end
 
       // dispatch channels
@@ -807,6 +959,7 @@ module tb;
       if (tags_mb_valid && tags_mb_ready) check_mb();
       if (tags_rjob_valid && tags_rjob_ready) check_rjob();
       if (be_cmd_valid && be_cmd_ready) check_be();
+      if (turn_check) held_ready_watch();
 
       // events into the join
       if (regs_xfer_start_valid) begin
@@ -956,10 +1109,25 @@ module tb;
     tags_pwl_ready <= chance(ready_pct);
     tags_rjob_ready <= chance(ready_pct);
     tags_mb_ready <= chance(ready_pct);
-    be_cmd_ready <= chance(ready_pct);
+    be_cmd_ready <= chance(be_ready_pct);
     tags_rec_ready <= chance(
         rec_ready_pct
     ) && !(meet_id >= 0 && cycle + 1 >= meet_done_cycle && cycle + 1 <= meet_done_cycle + 4);
+
+    // walker reports, one per cycle
+    ptrwalk_first_valid <= 1'b0;
+    index = -1;
+    foreach (first_tags[i]) begin
+      if (index < 0 && first_due[i] <= cycle &&
+          (!first_hold_all || cmds[tag_cmd[first_tags[i]]].first_fast))
+        index = i;
+    end
+    if (index >= 0) begin
+      ptrwalk_first_valid <= 1'b1;
+      ptrwalk_first_tag   <= TAG_W'(first_tags[index]);
+      first_tags.delete(index);
+      first_due.delete(index);
+    end
 
     // back end done, one per cycle, in any order
     be_done_valid <= 1'b0;
@@ -1096,7 +1264,8 @@ module tb;
 
   task automatic wait_quiet();
     int guard = 0;
-    while (send_list.size() != 0 || in_use_count != 0 || sqe_pending || exp_free_cls.size() != 0) begin
+    while (send_list.size() != 0 || in_use_count != 0 || sqe_pending || exp_free_cls.size() != 0 ||
+           first_tags.size() != 0) begin
       @(posedge clk);
       guard++;
       if (guard > 200000)
@@ -1219,6 +1388,71 @@ module tb;
     wait_quiet();
   endtask
 
+  // Every entry holds a Read whose report is withheld. One more held Read, whose
+  // report will come a cycle or two after its load as for a walk that fails at
+  // load, must wait in S1 for an entry rather than load without one.
+  task automatic hold_full_phase();
+    int ids[$];
+    int extra;
+    wait_quiet();
+    first_hold_all = 1'b1;
+    for (int i = 0; i < HELD_MAX; i++)
+      ids.push_back(held_read(rand_range(1, IO_QUEUES), chance(50)));
+    for (int i = 0; i < 4; i++) void'(plain_command(rand_range(1, IO_QUEUES)));
+    while (held_loaded < HELD_MAX) @(posedge clk);
+    extra = held_read(1, 1'b1);
+    cmds[extra].first_fast = 1'b1;
+    for (int i = 0; i < 4; i++) void'(plain_command(rand_range(1, IO_QUEUES)));
+    wait_cycles(200);
+    @(negedge clk);
+    if (cmds[extra].pwl_done) fail("hold load with every entry taken");
+    if (!cmds[extra].accepted) fail("the Read beyond the entries was never taken from sqfetch");
+    // the entries leave one at a time as their reports come
+    first_hold_all = 1'b0;
+    wait_quiet();
+    if (!cmds[extra].recorded) fail("the Read beyond the entries never completed");
+  endtask
+
+  // A back end that takes a command in about four cycles while SQEs come in
+  // every cycle or two: held Reads take turns with the commands behind them.
+  task automatic slow_backend_phase();
+    wait_quiet();
+    be_ready_pct = 25;
+    send_pct = 100;
+    first_delay_max = 12;
+    turn_check = 1'b1;
+    for (int i = 0; i < 24; i++) begin
+      void'(held_read(rand_range(1, IO_QUEUES), chance(50)));
+      for (int j = 0; j < 10; j++) void'(plain_command(rand_range(1, IO_QUEUES)));
+    end
+    wait_quiet();
+    turn_check = 1'b0;
+    be_ready_pct = ready_pct;
+    send_pct = 60;
+    first_delay_max = 40;
+    $display("slow back end: %0d held Reads checked, at most %0d commands ahead once ready",
+             turn_checks, turn_worst);
+    if (turn_checks < 12)
+      fail($sformatf("only %0d held Reads were checked for their turn", turn_checks));
+  endtask
+
+  // a held Read marked by a firmware abort before its report
+  task automatic held_abort_phase();
+    int id;
+    wait_quiet();
+    first_hold_all = 1'b1;
+    id = held_read(2, 1'b0);
+    while (!cmds[id].pwl_done) @(posedge clk);
+    firmware_abort(1'b1, 2, int'(cmds[id].sqe[31:16]));
+    wait_cycles(SCAN_WAIT);
+    @(negedge clk);
+    if (tags_abort_vec[cmds[id].tag] !== 1'b1) fail("held Read not marked by the abort");
+    if (cmds[id].dispatched) fail("held Read dispatched before its report");
+    cmds[id].abort_code = 7;
+    first_hold_all = 1'b0;
+    wait_quiet();
+  endtask
+
   // a firmware command whose two transfers fail in one cycle
   task automatic pair_phase();
     int id;
@@ -1272,6 +1506,8 @@ module tb;
     be_done_tag = '0;
     be_done_status = '0;
     tags_pwl_ready = 1'b0;
+    ptrwalk_first_valid = 1'b0;
+    ptrwalk_first_tag = '0;
     tags_rjob_ready = 1'b0;
     tags_mb_ready = 1'b0;
     regs_post_valid = 1'b0;
@@ -1345,6 +1581,12 @@ module tb;
 
     pair_phase();
 
+    // held SGL Reads
+    hold_full_phase();
+    slow_backend_phase();
+    held_abort_phase();
+    check_idle("after the held Reads");
+
     // shutdown with a firmware-held tag: hw idle, but not idle
     aer = directed_command(0, 8'h0C, 1'b1);
     for (int i = 0; i < 40; i++) void'(new_command(-1, 1'b0));
@@ -1374,11 +1616,13 @@ module tb;
     check_idle("end");
 
     $display(
-        "%0d records, %0d replays, %0d error events, %0d aborted, %0d fresh tag checks, %0d latency checks",
-        records, replays, error_events, aborted_records, fresh_dispatch_checks, fast_checks);
+        "%0d records, %0d replays, %0d error events, %0d aborted, %0d fresh tag checks, %0d latency checks, %0d held Reads",
+        records, replays, error_events, aborted_records, fresh_dispatch_checks, fast_checks,
+        held_dispatched);
     if (fast_checks == 0) fail("no record latency was checked");
     if (exp_mb.size() || exp_pwl.size() || exp_rjob.size() || exp_be.size())
       fail("dispatches expected but not seen");
+    if (held_dispatched == 0) fail("no held Read was dispatched");
     foreach (cmds[i]) begin
       if (!cmds[i].recorded || !cmds[i].freed) fail($sformatf("command %0d never completed", i));
     end
