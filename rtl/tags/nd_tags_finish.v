@@ -1,9 +1,9 @@
 // J1 of the completion join. Flop vectors hold what each tag still waits for,
-// so a tag finishes in the cycle its last awaited event leaves J0, and the
-// first finishing event tag can take the table read at once. Tags that finish
-// while the read port is taken wait in the pending vector for the round-robin
-// pick. The error and abort flags of every read candidate are looked up here,
-// so that nd_tags_record registers them beside the record.
+// so a tag finishes in the cycle its last awaited event leaves J0. A tag that
+// finishes on a mover finish and writes nothing into the table in that cycle
+// can take the table read at once, and every other one waits in the pending
+// vector for the round-robin pick. The error and abort flags of every read
+// candidate are looked up here for nd_tags_record.
 
 module nd_tags_finish (
     clk,
@@ -41,20 +41,17 @@ module nd_tags_finish (
     mark_del,
     free_valid,
     free_tag,
-    cq_rpl_tag,
     pick_take,
     fast_take,
+    requeue_valid,
+    requeue_tag,
     new_write,
     rdma_err_write,
     wdma_err_write,
     fast_found,
     fast_tag,
-    finish_be,
-    finish_rdma,
-    finish_wdma,
     pick_found,
     pick_tag,
-    code_rpl,
     code_pick,
     code_fast,
     tags_abort_vec,
@@ -118,20 +115,17 @@ module nd_tags_finish (
   input wire mark_del;
   input wire free_valid;
   input wire [TAG_W-1:0] free_tag;
-  input wire [TAG_W-1:0] cq_rpl_tag;
   input wire pick_take;
   input wire fast_take;
+  input wire requeue_valid;
+  input wire [TAG_W-1:0] requeue_tag;
   output wire new_write;
   output wire rdma_err_write;
   output wire wdma_err_write;
   output wire fast_found;
   output wire [TAG_W-1:0] fast_tag;
-  output wire finish_be;
-  output wire finish_rdma;
-  output wire finish_wdma;
   output wire pick_found;
   output wire [TAG_W-1:0] pick_tag;
-  output wire [CODE_W-1:0] code_rpl;
   output wire [CODE_W-1:0] code_pick;
   output wire [CODE_W-1:0] code_fast;
   output wire [NUM_TAGS-1:0] tags_abort_vec;
@@ -288,27 +282,29 @@ module nd_tags_finish (
   wire [NUM_TAGS-1:0] tags_abort_del_next = ((tags_join_abort_q & tags_join_abort_del_q) |
       (~tags_join_abort_q & tags_abort_del_set)) & tags_keep;
 
-  // finishing event that can take the read port at once
-  // A tag freed in this cycle is compared by number rather than by its decode.
-  wire tags_free_be = free_valid && (free_tag == ev_be_tag);
+  // Finishing event that can take the read port at once. The table has no
+  // write bypass, so a mover finish qualifies only when no done, post or
+  // transfer error writes its tag in this cycle. A tag freed in this cycle is
+  // compared by number rather than by its decode.
   wire tags_free_rdma = free_valid && (free_tag == ev_rdma_tag);
   wire tags_free_wdma = free_valid && (free_tag == ev_wdma_tag);
-  wire tags_free_post = free_valid && (free_tag == ev_post_tag);
-  wire tags_finish_be = |(tags_finish_set & tags_be_dec) && !tags_free_be;
+  wire tags_rdma_quiet = !ev_rdma_err && !(ev_be_valid && ev_be_tag == ev_rdma_tag) &&
+      !(ev_post_valid && ev_post_tag == ev_rdma_tag) &&
+      !(ev_wdma_valid && ev_wdma_err && ev_wdma_tag == ev_rdma_tag);
+  wire tags_wdma_quiet = !ev_wdma_err && !(ev_be_valid && ev_be_tag == ev_wdma_tag) &&
+      !(ev_post_valid && ev_post_tag == ev_wdma_tag) &&
+      !(ev_rdma_valid && ev_rdma_err && ev_rdma_tag == ev_wdma_tag);
   wire tags_finish_rdma = |(tags_finish_set & ev_rdma_hot & {NUM_TAGS{ev_rdma_valid}}) &&
-      !tags_free_rdma;
+      !tags_free_rdma && tags_rdma_quiet;
   wire tags_finish_wdma = |(tags_finish_set & ev_wdma_hot & {NUM_TAGS{ev_wdma_valid}}) &&
-      !tags_free_wdma;
-  wire tags_finish_post = |(tags_finish_set & tags_post_dec) && !tags_free_post;
-  wire tags_fast_found = tags_finish_be || tags_finish_rdma || tags_finish_wdma || tags_finish_post;
-  wire [TAG_W-1:0] tags_fast_tag = tags_finish_be ? ev_be_tag :
-      tags_finish_rdma ? ev_rdma_tag : tags_finish_wdma ? ev_wdma_tag : ev_post_tag;
+      !tags_free_wdma && tags_wdma_quiet;
+  wire tags_fast_found = tags_finish_rdma || tags_finish_wdma;
+  wire [TAG_W-1:0] tags_fast_tag = tags_finish_rdma ? ev_rdma_tag : ev_wdma_tag;
 
   // The fast tag is cleared from the pending vector through the event decoders,
   // to keep a decoder off the end of the finish path.
-  wire [NUM_TAGS-1:0] tags_fast_dec = tags_finish_be ? tags_be_dec :
-      tags_finish_rdma ? (tags_rdma_dec | tags_rdma_fw_dec) :
-      tags_finish_wdma ? (tags_wdma_dec | tags_wdma_fw_dec) : tags_post_dec;
+  wire [NUM_TAGS-1:0] tags_fast_dec = tags_finish_rdma ? (tags_rdma_dec | tags_rdma_fw_dec) :
+      (tags_wdma_dec | tags_wdma_fw_dec);
 
   // record flags of every read candidate
   wire [NUM_TAGS-1:0] tags_code_err = tags_join_err_q;
@@ -318,17 +314,6 @@ module nd_tags_finish (
   wire tags_rdma_err_now = ev_rdma_valid && ev_rdma_err;
   wire tags_wdma_err_now = ev_wdma_valid && ev_wdma_err;
 
-  wire [CODE_W-1:0] tags_code_be = code_after(
-      {
-        hot_bit(tags_code_err, ev_be_hot),
-        hot_bit(tags_code_sel, ev_be_hot),
-        hot_bit(tags_code_del, ev_be_hot)
-      },
-      tags_rdma_err_now && (ev_rdma_tag == ev_be_tag),
-      tags_wdma_err_now && (ev_wdma_tag == ev_be_tag),
-      ev_abort_all || (mark_valid && mark_tag == ev_be_tag),
-      ev_abort_all || (mark_valid && mark_del && mark_tag == ev_be_tag)
-  );
   wire [CODE_W-1:0] tags_code_rdma = code_after(
       {
         hot_bit(tags_code_err, ev_rdma_hot),
@@ -351,21 +336,12 @@ module nd_tags_finish (
       ev_abort_all || (mark_valid && mark_tag == ev_wdma_tag),
       ev_abort_all || (mark_valid && mark_del && mark_tag == ev_wdma_tag)
   );
-  wire [CODE_W-1:0] tags_code_post = code_after(
-      {
-        hot_bit(tags_code_err, ev_post_hot),
-        hot_bit(tags_code_sel, ev_post_hot),
-        hot_bit(tags_code_del, ev_post_hot)
-      },
-      tags_rdma_err_now && (ev_rdma_tag == ev_post_tag),
-      tags_wdma_err_now && (ev_wdma_tag == ev_post_tag),
-      ev_abort_all || (mark_valid && mark_tag == ev_post_tag),
-      ev_abort_all || (mark_valid && mark_del && mark_tag == ev_post_tag)
-  );
-  wire [CODE_W-1:0] tags_code_fast = tags_finish_be ? tags_code_be :
-      tags_finish_rdma ? tags_code_rdma : tags_finish_wdma ? tags_code_wdma : tags_code_post;
+  wire [CODE_W-1:0] tags_code_fast = tags_finish_rdma ? tags_code_rdma : tags_code_wdma;
 
-  // pending records
+  // Pending records. A fresh record that needs its status fixed while the fix
+  // stage is busy comes back a cycle after its read.
+  wire [NUM_TAGS-1:0] tags_requeue_dec = tag_dec(requeue_valid, requeue_tag);
+
   wire tags_pick_found;
   wire [TAG_W-1:0] tags_pick_tag;
   wire [PICK_GROUP-1:0] tags_pick_onehot;
@@ -377,23 +353,33 @@ module nd_tags_finish (
       .rst_n  (rst_n),
       .clr    (ctl_clear),
       .req    (tags_join_pend_q),
-      .req_new(tags_finish_set),
+      .req_new(tags_finish_set | tags_requeue_dec),
       .take   (pick_take),
       .found  (tags_pick_found),
       .index  (tags_pick_tag),
       .onehot (tags_pick_onehot)
   );
 
-  wire [NUM_TAGS-1:0] tags_take_dec = tag_dec(
-      pick_take, tags_pick_tag
-  ) | (fast_take ? tags_fast_dec : TAG_NONE);
-  wire [NUM_TAGS-1:0] tags_pend_next = (tags_join_pend_q | tags_finish) & ~tags_take_dec & tags_keep;
+  // The pick is cleared through its group and its one-hot bit, because the
+  // encoded bit comes last out of the search.
+  reg [NUM_TAGS-1:0] tags_pick_dec;
+  wire [31:0] tags_pick_wide = {{(32 - TAG_W) {1'b0}}, tags_pick_tag};
+  integer pick_index;
 
-  // A replayed or pending tag has finished in an earlier cycle, so its flags
-  // are final in the flops.
-  wire [CODE_W-1:0] tags_code_rpl = {
-    tags_code_err[cq_rpl_tag], tags_code_sel[cq_rpl_tag], tags_code_del[cq_rpl_tag]
-  };
+  always @(*) begin
+    for (pick_index = 0; pick_index < NUM_TAGS; pick_index = pick_index + 1) begin
+      tags_pick_dec[pick_index] = pick_take &&
+          ((tags_pick_wide >> PICK_BIT_W) == (pick_index[31:0] >> PICK_BIT_W)) &&
+          tags_pick_onehot[pick_index%PICK_GROUP];
+    end
+  end
+
+  wire [NUM_TAGS-1:0] tags_take_dec = tags_pick_dec | (fast_take ? tags_fast_dec : TAG_NONE);
+  wire [NUM_TAGS-1:0] tags_pend_kept = (tags_join_pend_q | tags_finish) & ~tags_take_dec & tags_keep;
+  wire [NUM_TAGS-1:0] tags_pend_next = tags_pend_kept | tags_requeue_dec;
+
+  // A pending tag has finished in an earlier cycle, so its flags are final in
+  // the flops.
   wire [CODE_W-1:0] tags_code_pick = {
     pick_bit(tags_code_err, tags_pick_tag, tags_pick_onehot),
     pick_bit(tags_code_sel, tags_pick_tag, tags_pick_onehot),
@@ -452,12 +438,8 @@ module nd_tags_finish (
   assign wdma_err_write = tags_wdma_err_write;
   assign fast_found = tags_fast_found;
   assign fast_tag = tags_fast_tag;
-  assign finish_be = tags_finish_be;
-  assign finish_rdma = tags_finish_rdma;
-  assign finish_wdma = tags_finish_wdma;
   assign pick_found = tags_pick_found;
   assign pick_tag = tags_pick_tag;
-  assign code_rpl = tags_code_rpl;
   assign code_pick = tags_code_pick;
   assign code_fast = tags_code_fast;
 

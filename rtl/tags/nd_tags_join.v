@@ -177,16 +177,14 @@ module nd_tags_join (
   wire tags_wdma_err_write;
   wire tags_fast_found;
   wire [TAG_W-1:0] tags_fast_tag;
-  wire tags_finish_be;
-  wire tags_finish_rdma;
-  wire tags_finish_wdma;
   wire tags_pick_found;
   wire [TAG_W-1:0] tags_pick_tag;
-  wire [CODE_W-1:0] tags_code_rpl;
   wire [CODE_W-1:0] tags_code_pick;
   wire [CODE_W-1:0] tags_code_fast;
   wire tags_pick_take;
   wire tags_fast_take;
+  wire tags_requeue_valid;
+  wire [TAG_W-1:0] tags_requeue_tag;
 
   nd_tags_event #(
       .NUM_IOQ (NUM_IOQ),
@@ -289,20 +287,17 @@ module nd_tags_join (
       .mark_del      (mark_del),
       .free_valid    (free_valid),
       .free_tag      (free_tag),
-      .cq_rpl_tag    (cq_rpl_tag),
       .pick_take     (tags_pick_take),
       .fast_take     (tags_fast_take),
+      .requeue_valid (tags_requeue_valid),
+      .requeue_tag   (tags_requeue_tag),
       .new_write     (tags_new_write),
       .rdma_err_write(tags_rdma_err_write),
       .wdma_err_write(tags_wdma_err_write),
       .fast_found    (tags_fast_found),
       .fast_tag      (tags_fast_tag),
-      .finish_be     (tags_finish_be),
-      .finish_rdma   (tags_finish_rdma),
-      .finish_wdma   (tags_finish_wdma),
       .pick_found    (tags_pick_found),
       .pick_tag      (tags_pick_tag),
-      .code_rpl      (tags_code_rpl),
       .code_pick     (tags_code_pick),
       .code_fast     (tags_code_fast),
       .tags_abort_vec(tags_abort_vec),
@@ -340,16 +335,14 @@ module nd_tags_join (
       .wdma_err_write (tags_wdma_err_write),
       .fast_found     (tags_fast_found),
       .fast_tag       (tags_fast_tag),
-      .finish_be      (tags_finish_be),
-      .finish_rdma    (tags_finish_rdma),
-      .finish_wdma    (tags_finish_wdma),
       .pick_found     (tags_pick_found),
       .pick_tag       (tags_pick_tag),
-      .code_rpl       (tags_code_rpl),
       .code_pick      (tags_code_pick),
       .code_fast      (tags_code_fast),
       .pick_take      (tags_pick_take),
       .fast_take      (tags_fast_take),
+      .requeue_valid  (tags_requeue_valid),
+      .requeue_tag    (tags_requeue_tag),
       .tags_rec_valid (tags_rec_valid),
       .tags_rec_ready (tags_rec_ready),
       .tags_rec_replay(tags_rec_replay),

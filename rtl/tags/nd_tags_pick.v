@@ -50,7 +50,6 @@ module nd_tags_pick (
       reg [GROUPS-1:0] tags_pick_multi;
       reg [GROUPS-1:0] tags_pick_multi_q;
       integer group_index;
-      integer bit_index;
 
       nd_find_first #(
           .WIDTH(GROUP)
@@ -63,20 +62,20 @@ module nd_tags_pick (
 
       // Groups that held two or more requests a cycle ago. A group that had
       // one loses it with a take, so it is left out of the next choice. The
-      // flag can only be too high, which costs one cycle without a pick.
+      // flag can only be too high, which costs one cycle without a pick. A
+      // group has two requests when a request has another below it, found
+      // with a log-depth prefix OR rather than a chain along the group.
       reg [GROUP-1:0] tags_pick_next_slice;
-      reg tags_pick_seen;
+      reg [GROUP-1:0] tags_pick_below;
+      integer level;
       always @(*) begin
         for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
           tags_pick_next_slice = req[group_index*GROUP+:GROUP] | req_new[group_index*GROUP+:GROUP];
-          tags_pick_seen = 1'b0;
-          tags_pick_multi[group_index] = 1'b0;
-          for (bit_index = 0; bit_index < GROUP; bit_index = bit_index + 1) begin
-            if (tags_pick_next_slice[bit_index]) begin
-              tags_pick_multi[group_index] = tags_pick_multi[group_index] || tags_pick_seen;
-              tags_pick_seen = 1'b1;
-            end
+          tags_pick_below = tags_pick_next_slice << 1;
+          for (level = 0; level < BIT_W; level = level + 1) begin
+            tags_pick_below = tags_pick_below | (tags_pick_below << (1 << level));
           end
+          tags_pick_multi[group_index] = |(tags_pick_next_slice & tags_pick_below);
         end
       end
 

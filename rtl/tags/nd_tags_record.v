@@ -1,8 +1,9 @@
 // Command table and completion record. The table read starts in J1 with a
-// replay request of nd_cq, else the pending pick, else the tag that finishes
-// now, and the output register of the table is the record. The flags that
-// choose the final status are registered beside it, so the record ports carry
-// only the table outputs and a small mux.
+// replay request of nd_cq, else the final read of a fixed record, else the
+// pending pick, else the tag that finishes now. The status in the table is
+// the final one, so the record ports are the table outputs with nothing after
+// them. A fresh record with an error or abort first takes a fix pass, which
+// reads the error codes, writes the final status and reads the record again.
 
 module nd_tags_record (
     clk,
@@ -29,16 +30,14 @@ module nd_tags_record (
     wdma_err_write,
     fast_found,
     fast_tag,
-    finish_be,
-    finish_rdma,
-    finish_wdma,
     pick_found,
     pick_tag,
-    code_rpl,
     code_pick,
     code_fast,
     pick_take,
     fast_take,
+    requeue_valid,
+    requeue_tag,
     tags_rec_valid,
     tags_rec_ready,
     tags_rec_replay,
@@ -89,6 +88,7 @@ module nd_tags_record (
   localparam RB_DW0_LSB = RB_STATUS_LSB + STATUS_W;
   localparam RB_DW1_LSB = RB_DW0_LSB + 32;
   localparam RB_W = RB_DW1_LSB + 32;
+  localparam [RB_W-1:0] RB_STATUS_MASK = {{64{1'b0}}, {STATUS_W{1'b1}}};
 
   input wire clk;
   input wire rst_n;
@@ -114,16 +114,14 @@ module nd_tags_record (
   input wire wdma_err_write;
   input wire fast_found;
   input wire [TAG_W-1:0] fast_tag;
-  input wire finish_be;
-  input wire finish_rdma;
-  input wire finish_wdma;
   input wire pick_found;
   input wire [TAG_W-1:0] pick_tag;
-  input wire [CODE_W-1:0] code_rpl;
   input wire [CODE_W-1:0] code_pick;
   input wire [CODE_W-1:0] code_fast;
   output wire pick_take;
   output wire fast_take;
+  output wire requeue_valid;
+  output wire [TAG_W-1:0] requeue_tag;
   output wire tags_rec_valid;
   input wire tags_rec_ready;
   output wire tags_rec_replay;
@@ -140,17 +138,16 @@ module nd_tags_record (
   output wire tags_ev_valid;
   output wire [EV_W-1:0] tags_ev_data;
 
-  // one-hot choice of the record status: nd_rdma error, nd_wdma error, abort,
-  // SQ deletion abort, back end or firmware status
-  function [4:0] status_pick;
+  // one-hot choice of the fixed status: nd_rdma error, nd_wdma error, abort,
+  // SQ deletion abort
+  function [3:0] fix_pick;
     input [CODE_W-1:0] code;
     begin
-      status_pick = {
+      fix_pick = {
         code[CODE_ERR] && !code[CODE_SEL],
         code[CODE_ERR] && code[CODE_SEL],
         !code[CODE_ERR] && code[CODE_SEL] && !code[CODE_DEL],
-        !code[CODE_ERR] && code[CODE_SEL] && code[CODE_DEL],
-        !code[CODE_ERR] && !code[CODE_SEL]
+        !code[CODE_ERR] && code[CODE_SEL] && code[CODE_DEL]
       };
     end
   endfunction
@@ -162,67 +159,53 @@ module nd_tags_record (
     end
   endfunction
 
+  // fix stage
+  localparam FIX_W = 2;
+  localparam [FIX_W-1:0] FIX_IDLE = 2'd0;
+  localparam [FIX_W-1:0] FIX_CHOOSE = 2'd1;
+  localparam [FIX_W-1:0] FIX_WRITE = 2'd2;
+  localparam [FIX_W-1:0] FIX_READ = 2'd3;
+
   // record output
   reg tags_rec_valid_q;
   reg tags_rec_replay_q;
   reg tags_rec_first_q;
   reg [TAG_W-1:0] tags_rec_tag_q;
   reg [CODE_W-1:0] tags_rec_code_q;
-  reg [4:0] tags_rec_pick_q;
+
+  // status fix and requeue
+  reg [FIX_W-1:0] tags_fix_state_q;
+  reg [TAG_W-1:0] tags_fix_tag_q;
+  reg [CODE_W-1:0] tags_fix_code_q;
+  reg [3:0] tags_fix_pick_q;
+  reg [STATUS_W-1:0] tags_fix_status_q;
+  reg tags_requeue_valid_q;
+  reg [TAG_W-1:0] tags_requeue_tag_q;
 
   // command error event
   reg tags_err_ev_valid_q;
   reg [EV_W-1:0] tags_err_ev_data_q;
 
-  // table read arbitration
+  // Table read arbitration. Any read replaces the table outputs, so every read
+  // waits until the record shown has been taken.
   wire tags_out_free = !tags_rec_valid_q || tags_rec_ready;
+  wire tags_fix_due = (tags_fix_state_q == FIX_READ);
   wire tags_rpl_take = cq_rpl_valid && tags_out_free;
-  wire tags_fresh_slot = tags_out_free && !cq_rpl_valid;
+  wire tags_fix_read = tags_fix_due && tags_out_free && !cq_rpl_valid;
+  wire tags_fresh_slot = tags_out_free && !cq_rpl_valid && !tags_fix_due;
   wire tags_pick_take = tags_fresh_slot && pick_found;
   wire tags_fast_take = tags_fresh_slot && !pick_found && fast_found;
-  wire tags_read_en = tags_rpl_take || tags_pick_take || tags_fast_take;
+  wire tags_read_en = tags_rpl_take || tags_fix_read || tags_pick_take || tags_fast_take;
   wire [TAG_W-1:0] tags_read_tag = tags_rpl_take ? cq_rpl_tag :
-      tags_pick_take ? pick_tag : fast_tag;
-  wire [CODE_W-1:0] tags_read_code = tags_rpl_take ? code_rpl :
-      tags_pick_take ? code_pick : code_fast;
+      tags_fix_read ? tags_fix_tag_q : tags_pick_take ? pick_tag : fast_tag;
+  wire [CODE_W-1:0] tags_read_code = tags_pick_take ? code_pick : code_fast;
 
-  // Table bypass hits are compared for every candidate and chosen like the
-  // address, to keep the compare off the end of the finish path.
-  wire [5:0] tags_hit_a = {
-    rdma_err_write ? (cq_rpl_tag == ev_rdma_tag) : (cq_rpl_tag == new_tag),
-    rdma_err_write ? (pick_tag == ev_rdma_tag) : (pick_tag == new_tag),
-    rdma_err_write ? (ev_be_tag == ev_rdma_tag) : (ev_be_tag == new_tag),
-    rdma_err_write ? 1'b1 : (ev_rdma_tag == new_tag),
-    rdma_err_write ? (ev_wdma_tag == ev_rdma_tag) : (ev_wdma_tag == new_tag),
-    rdma_err_write ? (ev_post_tag == ev_rdma_tag) : (ev_post_tag == new_tag)
-  };
-  wire [5:0] tags_hit_b = {
-    ev_be_valid ? (cq_rpl_tag == ev_be_tag) : (cq_rpl_tag == ev_post_tag),
-    ev_be_valid ? (pick_tag == ev_be_tag) : (pick_tag == ev_post_tag),
-    ev_be_valid ? 1'b1 : (ev_be_tag == ev_post_tag),
-    ev_be_valid ? (ev_rdma_tag == ev_be_tag) : (ev_rdma_tag == ev_post_tag),
-    ev_be_valid ? (ev_wdma_tag == ev_be_tag) : (ev_wdma_tag == ev_post_tag),
-    ev_be_valid ? (ev_post_tag == ev_be_tag) : 1'b1
-  };
-  wire [5:0] tags_hit_c = {
-    cq_rpl_tag == ev_wdma_tag,
-    pick_tag == ev_wdma_tag,
-    ev_be_tag == ev_wdma_tag,
-    ev_rdma_tag == ev_wdma_tag,
-    1'b1,
-    ev_post_tag == ev_wdma_tag
-  };
-  wire [5:0] tags_read_sel = {
-    tags_rpl_take,
-    tags_pick_take,
-    tags_fast_take && finish_be,
-    tags_fast_take && !finish_be && finish_rdma,
-    tags_fast_take && !finish_be && !finish_rdma && finish_wdma,
-    tags_fast_take && !finish_be && !finish_rdma && !finish_wdma
-  };
-  wire tags_read_hit_a = |(tags_hit_a & tags_read_sel);
-  wire tags_read_hit_b = |(tags_hit_b & tags_read_sel);
-  wire tags_read_hit_c = |(tags_hit_c & tags_read_sel);
+  // A fresh read with an error or abort flag is a fix pass and shows no
+  // record. It goes back to the pending vector if a fix is under way.
+  wire tags_read_fix = (tags_pick_take || tags_fast_take) && (tags_read_code != {CODE_W{1'b0}});
+  wire tags_fix_start = tags_read_fix && (tags_fix_state_q == FIX_IDLE);
+  wire tags_requeue = tags_read_fix && (tags_fix_state_q != FIX_IDLE);
+  wire tags_read_final = tags_read_en && !tags_read_fix;
 
   // record tables
   wire tags_ra_wr_en = rdma_err_write || new_write;
@@ -230,29 +213,31 @@ module nd_tags_record (
   wire [RA_W-1:0] tags_ra_wr_mask = rdma_err_write ? RA_SC_MASK : RA_STATIC_MASK;
   wire [TAG_W-1:0] tags_ra_wr_addr = rdma_err_write ? ev_rdma_tag : new_tag;
   wire [RA_W-1:0] tags_ra_rd_data;
-  wire tags_rb_wr_en = ev_be_valid || ev_post_valid;
+
+  // A done or post writes the status table every time, and the fixed status
+  // waits for a cycle without one.
+  wire tags_rb_event = ev_be_valid || ev_post_valid;
+  wire tags_fix_write = (tags_fix_state_q == FIX_WRITE) && !tags_rb_event;
+  wire tags_rb_wr_en = tags_rb_event || tags_fix_write;
   wire [RB_W-1:0] tags_rb_wr_data = ev_be_valid ? {64'd0, ev_be_status} :
-      {ev_post_dw1, ev_post_dw0, ev_post_status};
-  wire [TAG_W-1:0] tags_rb_wr_addr = ev_be_valid ? ev_be_tag : ev_post_tag;
+      ev_post_valid ? {ev_post_dw1, ev_post_dw0, ev_post_status} : {64'd0, tags_fix_status_q};
+  wire [RB_W-1:0] tags_rb_wr_mask = tags_rb_event ? {RB_W{1'b1}} : RB_STATUS_MASK;
+  wire [TAG_W-1:0] tags_rb_wr_addr = ev_be_valid ? ev_be_tag :
+      ev_post_valid ? ev_post_tag : tags_fix_tag_q;
   wire [RB_W-1:0] tags_rb_rd_data;
   wire [SC_W-1:0] tags_rc_rd_data;
 
-  // A new entry never meets a read, because it takes a tag that is not live,
-  // so only the nd_rdma error code has a bypass.
   nd_tags_table #(
-      .WIDTH (RA_W),
-      .DEPTH (NUM_TAGS),
-      .BYPASS(RA_SC_MASK)
+      .WIDTH(RA_W),
+      .DEPTH(NUM_TAGS)
   ) u_table_a (
       .clk    (clk),
-      .rst_n  (rst_n),
       .wr_en  (tags_ra_wr_en),
       .wr_addr(tags_ra_wr_addr),
       .wr_data(tags_ra_wr_data),
       .wr_mask(tags_ra_wr_mask),
       .rd_en  (tags_read_en),
       .rd_addr(tags_read_tag),
-      .rd_hit (tags_read_hit_a),
       .rd_data(tags_ra_rd_data)
   );
 
@@ -261,14 +246,12 @@ module nd_tags_record (
       .DEPTH(NUM_TAGS)
   ) u_table_b (
       .clk    (clk),
-      .rst_n  (rst_n),
       .wr_en  (tags_rb_wr_en),
       .wr_addr(tags_rb_wr_addr),
       .wr_data(tags_rb_wr_data),
-      .wr_mask({RB_W{1'b1}}),
+      .wr_mask(tags_rb_wr_mask),
       .rd_en  (tags_read_en),
       .rd_addr(tags_read_tag),
-      .rd_hit (tags_read_hit_b),
       .rd_data(tags_rb_rd_data)
   );
 
@@ -277,14 +260,12 @@ module nd_tags_record (
       .DEPTH(NUM_TAGS)
   ) u_table_c (
       .clk    (clk),
-      .rst_n  (rst_n),
       .wr_en  (wdma_err_write),
       .wr_addr(ev_wdma_tag),
       .wr_data(ev_wdma_sc),
       .wr_mask({SC_W{1'b1}}),
       .rd_en  (tags_read_en),
       .rd_addr(tags_read_tag),
-      .rd_hit (tags_read_hit_c),
       .rd_data(tags_rc_rd_data)
   );
 
@@ -298,7 +279,7 @@ module nd_tags_record (
     end else if (ctl_clear) begin
       tags_rec_valid_q <= 1'b0;
       tags_rec_first_q <= 1'b0;
-    end else if (tags_read_en) begin
+    end else if (tags_read_final) begin
       tags_rec_valid_q  <= 1'b1;
       tags_rec_replay_q <= tags_rpl_take;
       tags_rec_first_q  <= 1'b1;
@@ -311,34 +292,85 @@ module nd_tags_record (
     end
   end
 
+  // The flags of a fresh record are kept for its error event. A replay shows
+  // the status fixed before its first showing.
   always @(posedge clk) begin
-    if (tags_read_en) begin
-      tags_rec_code_q <= tags_read_code;
-      tags_rec_pick_q <= status_pick(tags_read_code);
+    if (tags_read_final && !tags_rpl_take) begin
+      tags_rec_code_q <= tags_fix_read ? tags_fix_code_q : tags_read_code;
     end
   end
 
-  // final status: transfer error, then abort, then back end or firmware
-  wire tags_rec_err = tags_rec_code_q[CODE_ERR];
-  wire tags_rec_err_wdma = tags_rec_code_q[CODE_SEL];
-  wire [SC_W-1:0] tags_rec_err_sc = tags_rec_err_wdma ? tags_rc_rd_data : tags_ra_rd_data[RA_SC_LSB+:SC_W];
-  wire [STATUS_W-1:0] tags_rec_err_status = generic_status(tags_rec_err_sc);
-  wire [STATUS_W-1:0] tags_rec_done_status = tags_rb_rd_data[RB_STATUS_LSB+:STATUS_W];
+  // Fix pass: the table outputs of the fix read give the error codes in the
+  // next cycle, the chosen status is registered, written when the status table
+  // port is free, and the record is read again.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_fix_state_q <= FIX_IDLE;
+    end else if (ctl_clear) begin
+      tags_fix_state_q <= FIX_IDLE;
+    end else begin
+      case (tags_fix_state_q)
+        FIX_IDLE: begin
+          if (tags_fix_start) begin
+            tags_fix_state_q <= FIX_CHOOSE;
+          end
+        end
+        FIX_CHOOSE: begin
+          tags_fix_state_q <= FIX_WRITE;
+        end
+        FIX_WRITE: begin
+          if (tags_fix_write) begin
+            tags_fix_state_q <= FIX_READ;
+          end
+        end
+        default: begin
+          if (tags_fix_read) begin
+            tags_fix_state_q <= FIX_IDLE;
+          end
+        end
+      endcase
+    end
+  end
 
-  // The status is an AND-OR of the table outputs with registered choices,
-  // because it leaves the unit straight from the RAM.
-  wire [STATUS_W-1:0] tags_rec_rdma_status = generic_status(tags_ra_rd_data[RA_SC_LSB+:SC_W]);
-  wire [STATUS_W-1:0] tags_rec_wdma_status = generic_status(tags_rc_rd_data);
-  wire [STATUS_W-1:0] tags_rec_req_status = generic_status(SC_ABORT_REQ);
-  wire [STATUS_W-1:0] tags_rec_del_status = generic_status(SC_ABORT_SQ_DEL);
-  wire [STATUS_W-1:0] tags_rec_final_status = (tags_rec_rdma_status & {STATUS_W{tags_rec_pick_q[4]}}) |
-      (tags_rec_wdma_status & {STATUS_W{tags_rec_pick_q[3]}}) |
-      (tags_rec_req_status & {STATUS_W{tags_rec_pick_q[2]}}) |
-      (tags_rec_del_status & {STATUS_W{tags_rec_pick_q[1]}}) |
-      (tags_rec_done_status & {STATUS_W{tags_rec_pick_q[0]}});
+  wire [STATUS_W-1:0] tags_fix_rdma_status = generic_status(tags_ra_rd_data[RA_SC_LSB+:SC_W]);
+  wire [STATUS_W-1:0] tags_fix_wdma_status = generic_status(tags_rc_rd_data);
+  wire [STATUS_W-1:0] tags_fix_req_status = generic_status(SC_ABORT_REQ);
+  wire [STATUS_W-1:0] tags_fix_del_status = generic_status(SC_ABORT_SQ_DEL);
+
+  // The fix registers follow every read while the stage is idle, so the late
+  // fix decision only moves the state.
+  always @(posedge clk) begin
+    if (tags_fix_state_q == FIX_IDLE) begin
+      tags_fix_tag_q  <= tags_read_tag;
+      tags_fix_code_q <= tags_read_code;
+      tags_fix_pick_q <= fix_pick(tags_read_code);
+    end
+    if (tags_fix_state_q == FIX_CHOOSE) begin
+      tags_fix_status_q <= (tags_fix_rdma_status & {STATUS_W{tags_fix_pick_q[3]}}) |
+          (tags_fix_wdma_status & {STATUS_W{tags_fix_pick_q[2]}}) |
+          (tags_fix_req_status & {STATUS_W{tags_fix_pick_q[1]}}) |
+          (tags_fix_del_status & {STATUS_W{tags_fix_pick_q[0]}});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_requeue_valid_q <= 1'b0;
+    end else if (ctl_clear) begin
+      tags_requeue_valid_q <= 1'b0;
+    end else begin
+      tags_requeue_valid_q <= tags_requeue;
+    end
+  end
+
+  always @(posedge clk) begin
+    tags_requeue_tag_q <= tags_read_tag;
+  end
 
   assign pick_take = tags_pick_take;
   assign fast_take = tags_fast_take;
+  assign requeue_valid = tags_requeue_valid_q;
+  assign requeue_tag = tags_requeue_tag_q;
   assign cq_rpl_ready = tags_out_free;
 
   assign tags_rec_valid = tags_rec_valid_q;
@@ -347,13 +379,14 @@ module nd_tags_record (
   assign tags_rec_sqid = tags_ra_rd_data[RA_SQID_LSB+:QID_W];
   assign tags_rec_cqid = tags_ra_rd_data[RA_CQID_LSB+:QID_W];
   assign tags_rec_cid = tags_ra_rd_data[RA_CID_LSB+:SQE_CID_W];
-  assign tags_rec_status = tags_rec_final_status;
+  assign tags_rec_status = tags_rb_rd_data[RB_STATUS_LSB+:STATUS_W];
   assign tags_rec_dw0 = tags_rb_rd_data[RB_DW0_LSB+:32];
   assign tags_rec_dw1 = tags_rb_rd_data[RB_DW1_LSB+:32];
 
   // Command error event, one cycle after the first showing of a fresh
   // record. It is registered because nd_regs queues it without a ready.
-  wire tags_err_ev_fire = tags_rec_valid_q && tags_rec_first_q && !tags_rec_replay_q && tags_rec_err;
+  wire tags_err_ev_fire = tags_rec_valid_q && tags_rec_first_q && !tags_rec_replay_q &&
+      tags_rec_code_q[CODE_ERR];
   reg [EV_W-1:0] tags_err_ev_word;
 
   always @(*) begin
@@ -362,7 +395,7 @@ module nd_tags_record (
     tags_err_ev_word[TAG_W-1:0] = tags_rec_tag_q;
     tags_err_ev_word[EVC_SQID_LSB+:QID_W] = tags_rec_sqid;
     tags_err_ev_word[EVC_CID_LSB+:SQE_CID_W] = tags_rec_cid;
-    tags_err_ev_word[EVC_STATUS_LSB+:STATUS_W] = tags_rec_err_status;
+    tags_err_ev_word[EVC_STATUS_LSB+:STATUS_W] = tags_rec_status;
   end
 
   always @(posedge clk or negedge rst_n) begin
