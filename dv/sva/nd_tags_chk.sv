@@ -409,7 +409,8 @@ bind nd_tags nd_tags_chk #(
     .tags_qidle           (tags_qidle)
 );
 
-// The registered record flags match the per-tag flags while the record shows.
+// The registered flags of a fresh record match the per-tag flags while the
+// record shows.
 module nd_tags_join_chk #(
     parameter int NUM_TAGS = 1024
 ) (
@@ -417,6 +418,7 @@ module nd_tags_join_chk #(
     input logic rst_n,
     input logic ctl_clear,
     input logic tags_rec_valid_q,
+    input logic tags_rec_replay_q,
     input logic [$clog2(NUM_TAGS)-1:0] tags_rec_tag_q,
     input logic [2:0] tags_rec_code_q,
     input logic [NUM_TAGS-1:0] tags_join_err_q,
@@ -444,7 +446,8 @@ module nd_tags_join_chk #(
 
   record_flags :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
-    tags_rec_valid_q && tags_join_live_q[tags_rec_tag_q] |-> tags_rec_code_q == live_code)
+    tags_rec_valid_q && !tags_rec_replay_q && tags_join_live_q[tags_rec_tag_q] |->
+        tags_rec_code_q == live_code)
   else
     $error(
         "%m: record of tag %0d carries flags %b, the tag has %b",
@@ -520,23 +523,29 @@ module nd_tags_hold_chk #(
 
 endmodule
 
-// The caller's bypass hit equals the address compare.
-module nd_tags_table_chk #(
-    parameter int DEPTH = 64
+// The command table has no write bypass, so no read may meet a write of its
+// address in any of the three tables.
+module nd_tags_record_chk #(
+    parameter int NUM_TAGS = 1024
 ) (
     input logic clk,
     input logic rst_n,
-    input logic wr_en,
-    input logic [$clog2(DEPTH)-1:0] wr_addr,
-    input logic rd_en,
-    input logic [$clog2(DEPTH)-1:0] rd_addr,
-    input logic rd_hit
+    input logic tags_read_en,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_read_tag,
+    input logic tags_ra_wr_en,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_ra_wr_addr,
+    input logic tags_rb_wr_en,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_rb_wr_addr,
+    input logic wdma_err_write,
+    input logic [$clog2(NUM_TAGS)-1:0] ev_wdma_tag
 );
 
-  bypass_hit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rd_en && wr_en |-> rd_hit == (wr_addr == rd_addr))
-  else $error("%m: bypass hit %b for write %0d and read %0d", rd_hit, wr_addr, rd_addr);
+  read_never_meets_write :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_read_en |->
+      !(tags_ra_wr_en && tags_ra_wr_addr == tags_read_tag) &&
+      !(tags_rb_wr_en && tags_rb_wr_addr == tags_read_tag) &&
+      !(wdma_err_write && ev_wdma_tag == tags_read_tag))
+  else $error("%m: read of tag %0d in the cycle of its table write", tags_read_tag);
 
 endmodule
 
@@ -549,6 +558,7 @@ bind nd_tags_join nd_tags_join_chk #(
     .rst_n                (rst_n),
     .ctl_clear            (ctl_clear),
     .tags_rec_valid_q     (u_record.tags_rec_valid_q),
+    .tags_rec_replay_q    (u_record.tags_rec_replay_q),
     .tags_rec_tag_q       (u_record.tags_rec_tag_q),
     .tags_rec_code_q      (u_record.tags_rec_code_q),
     .tags_join_err_q      (u_finish.tags_join_err_q),
@@ -567,4 +577,4 @@ bind nd_tags_hold nd_tags_hold_chk #(
     .HOLD_N  (HOLD_N)
 ) u_nd_tags_hold_chk (.*);
 
-bind nd_tags_table nd_tags_table_chk #(.DEPTH(DEPTH)) u_nd_tags_table_chk (.*);
+bind nd_tags_record nd_tags_record_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_tags_record_chk (.*);
