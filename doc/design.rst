@@ -352,6 +352,17 @@ and Reads with a data block in SGL1 keep their dispatch latency. When both
 wait, they take turns, so a back end that takes fewer commands than arrive
 cannot hold ready entries back for longer than every second command.
 
+S2 is the register that drives the back end command, so the back end outputs
+leave from flops. A ready entry reaches the port by loading S2 in place of the
+next command of S1, and the turn is decided between those two loads. A Read
+that has left its entry for S2 no longer counts against HOLD_N, so one Read
+more than the entries can be loaded with ``tags_pwl_hold`` and not yet
+dispatched. The entries sit in flops (in nd_tags_hold). At 32 entries of 90
+bits the RAM wrapper would build flops as well, and flops let the chosen entry
+load S2 in the cycle it is picked. An entry keeps six bits of NSID and nine of
+NLB, because a command that reaches the back end has an active namespace and a
+length within MDTS.
+
 A held Read is always dispatched in the end, because every list read returns.
 An abort mark, an SQ deletion or a controller reset does not take it out of
 its entry, so it can reach the back end after CC.EN has been cleared or a
@@ -373,41 +384,83 @@ J0    register every event from another unit (back end done, firmware post,
       transfer start, the finishes of nd_rdma and nd_wdma) with its tag,
       both as a number and decoded to one bit per tag
 J1    update the vectors and, for a tag whose last awaited event is in J0,
-      start the table read, whose output register is the completion record,
-      and register the tag's error and abort flags beside it
+      start the table read, whose output register is the completion record
 ===== ======================================================================
 
 The join is built from three modules under nd_tags_join. nd_tags_event holds
 J0. J1 is shared by nd_tags_finish, which keeps the vectors, looks up the
 flags and holds the pending pick, and nd_tags_record, which reads the table
-into the record register and raises the command error event.
+into the record register, fixes the status of records with an error or abort
+and raises the command error event.
 
-A record therefore shows two cycles after the last event at the port of
-nd_tags. The decode in J0 keeps the 1,024-wide vectors and the finish logic
+The decode in J0 keeps the 1,024-wide vectors and the finish logic
 behind flops. ``ctl_abort_all`` passes J0 too, so an abort still marks exactly
 the commands whose last event reaches the port after it. A tag freed by
 nd_cq in the J1 cycle of an event is compared by number, so the free mask
 stays off the finish path. Replay requests of nd_cq take the read port first.
-Tags that finish while the port is taken wait in a pending vector and leave in
-round-robin order, picked in groups of 32 because a flat find-first over 1,024
+Tags that finish while the port is taken, or that cannot take it at once (see
+below), wait in a pending vector and leave in round-robin order, picked in groups of 32 because a flat find-first over 1,024
 bits would not fit one cycle. The group is chosen a cycle ahead and
 registered, from the pending vector together with the tags finishing in that
 cycle and without a group whose last pending tag is being taken. The lowest
-pending tag of the registered group is then taken. When the fast path takes
+pending tag of the registered group is then taken, cleared from the vector
+through the group and the one-hot bit of the search. When the fast path takes
 the only finishing tag of the chosen group, the next cycle gives no pick.
-The status of the record is a transfer error of the walker or a mover, else an
-abort (07h, or 08h for SQ deletion), else the back end or firmware status.
-The flags that choose it are looked up in J1 for each read candidate and
-registered with the record, so the record ports carry only the table outputs
-and a small mux. For a tag that finishes in J1 the lookup adds an error or
-abort mark that lands in the same cycle. A replayed or pending tag finished
-earlier, so its flags no longer change. The command error event of a fresh
-record is registered as well and leaves nd_tags one cycle after the record
-first shows. A path from the record register through a 1,024-way flag lookup
-to the ports did not fit the cycle in layout (``make pnr-tags``). For the
-same reason the idle outputs come from flops that reduce the next state of
-the live vectors, which gives the values of a reduction of the vectors
-themselves.
+
+Record path
+~~~~~~~~~~~
+
+The command table is three RAMs read together with one address. Table A holds
+SQID, CQID, CID and the error code of nd_rdma, table B the status with DW0
+and DW1, and table C the error code of nd_wdma. The status in table B is the
+final status of the record by the time the record is read, so the record
+ports are the RAM outputs with no bypass and no choice after them. Earlier the
+status was chosen behind the RAM from the three tables through a write
+bypass, and that path missed setup at the slow corner in layout
+(``make pnr-tags``).
+
+A back end done writes its status into table B with DW0 and DW1 as zero, and a
+firmware post writes its status, DW0 and DW1. The status of a record is a
+transfer error of the walker or a mover, else an abort (07h, or 08h for SQ
+deletion), else the back end or firmware status. The error and abort flags
+are looked up in J1 for each fresh read candidate. For a tag that finishes in
+J1 the lookup adds an error or abort mark that lands in the same cycle, and a
+pending tag finished earlier, so its flags no longer change.
+
+No tag is read in the cycle in which it is written, which a bound check
+asserts on every table. A tag may therefore take the read port at once only
+when its last event is a finish of nd_rdma or nd_wdma without an error and
+no done, post or transfer error of the same tag lands in that cycle. A tag
+whose last event is a done or a post goes through the pending vector.
+
+A fresh read of a tag with an error or abort flag is a fix pass and shows no
+record. The next cycle the error codes of tables A and C are at the RAM
+outputs, and the status chosen from them and the flags is registered. It is
+written into table B in the first cycle that no done or post uses that port,
+and the tag is then read again, after replays and ahead of the pending pick,
+as a final record. One fix runs at a time. A fresh read that needs a fix while
+one is under way shows no record either, and its tag goes back into the
+pending vector a cycle later. A replay shows the status that was fixed before
+the first showing.
+
+With nothing else in the way the record shows at the port of nd_tags as
+follows, counted from the cycle in which the last event is at the port.
+
+=============================================== ===========
+Last event of the command                       Record
+=============================================== ===========
+finish of nd_rdma or nd_wdma, no error or abort 2 cycles
+back end done or firmware post                  3 cycles
+any, with an error or abort                     5 or more
+=============================================== ===========
+
+A Read ends with the nd_wdma finish of its last data response, so the CQE
+latency target is met on the first row. The command error event of a fresh
+record is registered and leaves nd_tags one cycle after the record first
+shows. The idle outputs come from flops that reduce the next state of the
+live vectors, which gives the values of a reduction of the vectors
+themselves, because a path from the vectors to the ports did not fit the
+cycle in layout.
 
 A second copy of each tag's SQID, CID and credit class sits in a queue table.
 Its read port serves tag frees first, which return the credit class to
