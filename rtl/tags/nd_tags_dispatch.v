@@ -261,16 +261,19 @@ module nd_tags_dispatch (
       tags_s1_written_q    <= 1'b0;
       tags_s1_pwl_done_q   <= 1'b0;
       tags_s1_entry_done_q <= 1'b0;
+      tags_s1_hold_q       <= 1'b0;
     end else if (ctl_clear) begin
       tags_s1_valid_q      <= 1'b0;
       tags_s1_written_q    <= 1'b0;
       tags_s1_pwl_done_q   <= 1'b0;
       tags_s1_entry_done_q <= 1'b0;
+      tags_s1_hold_q       <= 1'b0;
     end else if (tags_sqe_take) begin
       tags_s1_valid_q      <= 1'b1;
       tags_s1_written_q    <= 1'b0;
       tags_s1_pwl_done_q   <= 1'b0;
       tags_s1_entry_done_q <= 1'b0;
+      tags_s1_hold_q       <= (tags_dec_route == ROUTE_READ) && tags_dec_hold;
     end else if (tags_s1_leave) begin
       tags_s1_valid_q <= 1'b0;
     end else begin
@@ -291,7 +294,6 @@ module nd_tags_dispatch (
       tags_s1_route_q <= tags_dec_route;
       tags_s1_mb_q    <= (tags_dec_route == ROUTE_MB);
       tags_s1_mover_q <= (tags_dec_route == ROUTE_READ) || (tags_dec_route == ROUTE_WRITE);
-      tags_s1_hold_q  <= (tags_dec_route == ROUTE_READ) && tags_dec_hold;
       tags_s1_tag_q   <= alloc_tag;
       tags_s1_qid_q   <= sqfetch_sqe_qid;
       tags_s1_cqid_q  <= sqfetch_sqe_cqid;

@@ -13,13 +13,9 @@ module nd_tags_event (
     be_done_valid,
     be_done_ready,
     be_done_tag,
-    be_done_status,
     regs_post_valid,
     regs_post_ready,
     regs_post_tag,
-    regs_post_dw0,
-    regs_post_dw1,
-    regs_post_status,
     regs_xfer_start_valid,
     regs_xfer_start_tag,
     regs_xfer_start_d2h,
@@ -36,13 +32,9 @@ module nd_tags_event (
     ev_abort_all,
     ev_be_valid,
     ev_be_tag,
-    ev_be_status,
     ev_be_hot,
     ev_post_valid,
     ev_post_tag,
-    ev_post_dw0,
-    ev_post_dw1,
-    ev_post_status,
     ev_post_hot,
     ev_xfer_valid,
     ev_xfer_tag,
@@ -76,13 +68,9 @@ module nd_tags_event (
   input wire be_done_valid;
   output wire be_done_ready;
   input wire [TAG_W-1:0] be_done_tag;
-  input wire [STATUS_W-1:0] be_done_status;
   input wire regs_post_valid;
   output wire regs_post_ready;
   input wire [TAG_W-1:0] regs_post_tag;
-  input wire [31:0] regs_post_dw0;
-  input wire [31:0] regs_post_dw1;
-  input wire [STATUS_W-1:0] regs_post_status;
   input wire regs_xfer_start_valid;
   input wire [TAG_W-1:0] regs_xfer_start_tag;
   input wire regs_xfer_start_d2h;
@@ -99,13 +87,9 @@ module nd_tags_event (
   output wire ev_abort_all;
   output wire ev_be_valid;
   output wire [TAG_W-1:0] ev_be_tag;
-  output wire [STATUS_W-1:0] ev_be_status;
   output wire [NUM_TAGS-1:0] ev_be_hot;
   output wire ev_post_valid;
   output wire [TAG_W-1:0] ev_post_tag;
-  output wire [31:0] ev_post_dw0;
-  output wire [31:0] ev_post_dw1;
-  output wire [STATUS_W-1:0] ev_post_status;
   output wire [NUM_TAGS-1:0] ev_post_hot;
   output wire ev_xfer_valid;
   output wire [TAG_W-1:0] ev_xfer_tag;
@@ -141,13 +125,9 @@ module nd_tags_event (
   reg tags_grant_q;
   reg tags_ev_be_valid_q;
   reg [TAG_W-1:0] tags_ev_be_tag_q;
-  reg [STATUS_W-1:0] tags_ev_be_status_q;
   reg [NUM_TAGS-1:0] tags_ev_be_hot_q;
   reg tags_ev_post_valid_q;
   reg [TAG_W-1:0] tags_ev_post_tag_q;
-  reg [31:0] tags_ev_post_dw0_q;
-  reg [31:0] tags_ev_post_dw1_q;
-  reg [STATUS_W-1:0] tags_ev_post_status_q;
   reg [NUM_TAGS-1:0] tags_ev_post_hot_q;
   reg tags_ev_xfer_valid_q;
   reg [TAG_W-1:0] tags_ev_xfer_tag_q;
@@ -204,26 +184,22 @@ module nd_tags_event (
 
   // event payloads and tag decodes
   always @(posedge clk) begin
-    tags_ev_be_tag_q      <= be_done_tag;
-    tags_ev_be_status_q   <= be_done_status;
-    tags_ev_be_hot_q      <= tag_dec(1'b1, be_done_tag);
-    tags_ev_post_tag_q    <= regs_post_tag;
-    tags_ev_post_dw0_q    <= regs_post_dw0;
-    tags_ev_post_dw1_q    <= regs_post_dw1;
-    tags_ev_post_status_q <= regs_post_status;
-    tags_ev_post_hot_q    <= tag_dec(1'b1, regs_post_tag);
-    tags_ev_xfer_tag_q    <= regs_xfer_start_tag;
-    tags_ev_xfer_d2h_q    <= regs_xfer_start_d2h;
-    tags_ev_rdma_tag_q    <= rdma_fin_tag;
-    tags_ev_rdma_fw_q     <= rdma_fin_fw;
-    tags_ev_rdma_err_q    <= rdma_fin_err;
-    tags_ev_rdma_sc_q     <= rdma_fin_sc;
-    tags_ev_rdma_hot_q    <= tag_dec(1'b1, rdma_fin_tag);
-    tags_ev_wdma_tag_q    <= wdma_fin_tag;
-    tags_ev_wdma_fw_q     <= wdma_fin_fw;
-    tags_ev_wdma_err_q    <= wdma_fin_err;
-    tags_ev_wdma_sc_q     <= wdma_fin_sc;
-    tags_ev_wdma_hot_q    <= tag_dec(1'b1, wdma_fin_tag);
+    tags_ev_be_tag_q   <= be_done_tag;
+    tags_ev_be_hot_q   <= tag_dec(1'b1, be_done_tag);
+    tags_ev_post_tag_q <= regs_post_tag;
+    tags_ev_post_hot_q <= tag_dec(1'b1, regs_post_tag);
+    tags_ev_xfer_tag_q <= regs_xfer_start_tag;
+    tags_ev_xfer_d2h_q <= regs_xfer_start_d2h;
+    tags_ev_rdma_tag_q <= rdma_fin_tag;
+    tags_ev_rdma_fw_q  <= rdma_fin_fw;
+    tags_ev_rdma_err_q <= rdma_fin_err;
+    tags_ev_rdma_sc_q  <= rdma_fin_sc;
+    tags_ev_rdma_hot_q <= tag_dec(1'b1, rdma_fin_tag);
+    tags_ev_wdma_tag_q <= wdma_fin_tag;
+    tags_ev_wdma_fw_q  <= wdma_fin_fw;
+    tags_ev_wdma_err_q <= wdma_fin_err;
+    tags_ev_wdma_sc_q  <= wdma_fin_sc;
+    tags_ev_wdma_hot_q <= tag_dec(1'b1, wdma_fin_tag);
   end
 
   // An nd_rdma error takes the port of the record table. The grant leaves
@@ -236,13 +212,9 @@ module nd_tags_event (
   assign ev_abort_all = tags_ev_abort_all_q;
   assign ev_be_valid = tags_ev_be_valid_q;
   assign ev_be_tag = tags_ev_be_tag_q;
-  assign ev_be_status = tags_ev_be_status_q;
   assign ev_be_hot = tags_ev_be_hot_q;
   assign ev_post_valid = tags_ev_post_valid_q;
   assign ev_post_tag = tags_ev_post_tag_q;
-  assign ev_post_dw0 = tags_ev_post_dw0_q;
-  assign ev_post_dw1 = tags_ev_post_dw1_q;
-  assign ev_post_status = tags_ev_post_status_q;
   assign ev_post_hot = tags_ev_post_hot_q;
   assign ev_xfer_valid = tags_ev_xfer_valid_q;
   assign ev_xfer_tag = tags_ev_xfer_tag_q;

@@ -1,8 +1,8 @@
 // J1 of the completion join. Flop vectors hold what each tag still waits for,
-// so a tag finishes in the cycle its last awaited event leaves J0. A tag that
-// finishes on a mover finish and writes nothing into the table in that cycle
-// can take the table read at once, and every other one waits in the pending
-// vector for the round-robin pick. The error and abort flags of every read
+// so a tag finishes in the cycle its last awaited event leaves J0 and can take
+// the table read at once, unless a transfer error of the tag is written into
+// the table in that cycle. Tags that do not take it wait in the pending vector
+// for the round-robin pick. The error and abort flags of every read
 // candidate are looked up here for nd_tags_record.
 
 module nd_tags_finish (
@@ -283,37 +283,54 @@ module nd_tags_finish (
       (~tags_join_abort_q & tags_abort_del_set)) & tags_keep;
 
   // Finishing event that can take the read port at once. The table has no
-  // write bypass, so a mover finish qualifies only when no done, post or
-  // transfer error writes its tag in this cycle. A tag freed in this cycle is
-  // compared by number rather than by its decode.
+  // write bypass. A done or post lands in the table in the cycle it reaches
+  // the port, a cycle ahead of this one, but a transfer error is written here,
+  // so a tag with an error event in this cycle waits for the pending pick. A
+  // tag freed in this cycle is compared by number rather than by its decode.
+  wire tags_rdma_err_now = ev_rdma_valid && ev_rdma_err;
+  wire tags_wdma_err_now = ev_wdma_valid && ev_wdma_err;
+  wire tags_free_be = free_valid && (free_tag == ev_be_tag);
   wire tags_free_rdma = free_valid && (free_tag == ev_rdma_tag);
   wire tags_free_wdma = free_valid && (free_tag == ev_wdma_tag);
-  wire tags_rdma_quiet = !ev_rdma_err && !(ev_be_valid && ev_be_tag == ev_rdma_tag) &&
-      !(ev_post_valid && ev_post_tag == ev_rdma_tag) &&
-      !(ev_wdma_valid && ev_wdma_err && ev_wdma_tag == ev_rdma_tag);
-  wire tags_wdma_quiet = !ev_wdma_err && !(ev_be_valid && ev_be_tag == ev_wdma_tag) &&
-      !(ev_post_valid && ev_post_tag == ev_wdma_tag) &&
-      !(ev_rdma_valid && ev_rdma_err && ev_rdma_tag == ev_wdma_tag);
+  wire tags_free_post = free_valid && (free_tag == ev_post_tag);
+  wire tags_be_quiet = !(tags_rdma_err_now && ev_rdma_tag == ev_be_tag) &&
+      !(tags_wdma_err_now && ev_wdma_tag == ev_be_tag);
+  wire tags_rdma_quiet = !ev_rdma_err && !(tags_wdma_err_now && ev_wdma_tag == ev_rdma_tag);
+  wire tags_wdma_quiet = !ev_wdma_err && !(tags_rdma_err_now && ev_rdma_tag == ev_wdma_tag);
+  wire tags_post_quiet = !(tags_rdma_err_now && ev_rdma_tag == ev_post_tag) &&
+      !(tags_wdma_err_now && ev_wdma_tag == ev_post_tag);
+  wire tags_finish_be = |(tags_finish_set & tags_be_dec) && !tags_free_be && tags_be_quiet;
   wire tags_finish_rdma = |(tags_finish_set & ev_rdma_hot & {NUM_TAGS{ev_rdma_valid}}) &&
       !tags_free_rdma && tags_rdma_quiet;
   wire tags_finish_wdma = |(tags_finish_set & ev_wdma_hot & {NUM_TAGS{ev_wdma_valid}}) &&
       !tags_free_wdma && tags_wdma_quiet;
-  wire tags_fast_found = tags_finish_rdma || tags_finish_wdma;
-  wire [TAG_W-1:0] tags_fast_tag = tags_finish_rdma ? ev_rdma_tag : ev_wdma_tag;
+  wire tags_finish_post = |(tags_finish_set & tags_post_dec) && !tags_free_post && tags_post_quiet;
+  wire tags_fast_found = tags_finish_be || tags_finish_rdma || tags_finish_wdma || tags_finish_post;
+  wire [TAG_W-1:0] tags_fast_tag = tags_finish_be ? ev_be_tag :
+      tags_finish_rdma ? ev_rdma_tag : tags_finish_wdma ? ev_wdma_tag : ev_post_tag;
 
   // The fast tag is cleared from the pending vector through the event decoders,
   // to keep a decoder off the end of the finish path.
-  wire [NUM_TAGS-1:0] tags_fast_dec = tags_finish_rdma ? (tags_rdma_dec | tags_rdma_fw_dec) :
-      (tags_wdma_dec | tags_wdma_fw_dec);
+  wire [NUM_TAGS-1:0] tags_fast_dec = tags_finish_be ? tags_be_dec :
+      tags_finish_rdma ? (tags_rdma_dec | tags_rdma_fw_dec) :
+      tags_finish_wdma ? (tags_wdma_dec | tags_wdma_fw_dec) : tags_post_dec;
 
   // record flags of every read candidate
   wire [NUM_TAGS-1:0] tags_code_err = tags_join_err_q;
   wire [NUM_TAGS-1:0] tags_code_sel = (tags_join_err_q & tags_join_err_wdma_q) |
       (~tags_join_err_q & tags_join_abort_q);
   wire [NUM_TAGS-1:0] tags_code_del = ~tags_join_err_q & tags_join_abort_q & tags_join_abort_del_q;
-  wire tags_rdma_err_now = ev_rdma_valid && ev_rdma_err;
-  wire tags_wdma_err_now = ev_wdma_valid && ev_wdma_err;
-
+  wire [CODE_W-1:0] tags_code_be = code_after(
+      {
+        hot_bit(tags_code_err, ev_be_hot),
+        hot_bit(tags_code_sel, ev_be_hot),
+        hot_bit(tags_code_del, ev_be_hot)
+      },
+      tags_rdma_err_now && (ev_rdma_tag == ev_be_tag),
+      tags_wdma_err_now && (ev_wdma_tag == ev_be_tag),
+      ev_abort_all || (mark_valid && mark_tag == ev_be_tag),
+      ev_abort_all || (mark_valid && mark_del && mark_tag == ev_be_tag)
+  );
   wire [CODE_W-1:0] tags_code_rdma = code_after(
       {
         hot_bit(tags_code_err, ev_rdma_hot),
@@ -336,7 +353,19 @@ module nd_tags_finish (
       ev_abort_all || (mark_valid && mark_tag == ev_wdma_tag),
       ev_abort_all || (mark_valid && mark_del && mark_tag == ev_wdma_tag)
   );
-  wire [CODE_W-1:0] tags_code_fast = tags_finish_rdma ? tags_code_rdma : tags_code_wdma;
+  wire [CODE_W-1:0] tags_code_post = code_after(
+      {
+        hot_bit(tags_code_err, ev_post_hot),
+        hot_bit(tags_code_sel, ev_post_hot),
+        hot_bit(tags_code_del, ev_post_hot)
+      },
+      tags_rdma_err_now && (ev_rdma_tag == ev_post_tag),
+      tags_wdma_err_now && (ev_wdma_tag == ev_post_tag),
+      ev_abort_all || (mark_valid && mark_tag == ev_post_tag),
+      ev_abort_all || (mark_valid && mark_del && mark_tag == ev_post_tag)
+  );
+  wire [CODE_W-1:0] tags_code_fast = tags_finish_be ? tags_code_be :
+      tags_finish_rdma ? tags_code_rdma : tags_finish_wdma ? tags_code_wdma : tags_code_post;
 
   // Pending records. A fresh record that needs its status fixed while the fix
   // stage is busy comes back a cycle after its read.

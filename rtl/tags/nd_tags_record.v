@@ -14,14 +14,16 @@ module nd_tags_record (
     new_sqid,
     new_cqid,
     new_cid,
-    ev_be_valid,
-    ev_be_tag,
-    ev_be_status,
-    ev_post_valid,
-    ev_post_tag,
-    ev_post_dw0,
-    ev_post_dw1,
-    ev_post_status,
+    be_done_valid,
+    be_done_ready,
+    be_done_tag,
+    be_done_status,
+    regs_post_valid,
+    regs_post_ready,
+    regs_post_tag,
+    regs_post_dw0,
+    regs_post_dw1,
+    regs_post_status,
     ev_rdma_tag,
     ev_rdma_sc,
     ev_wdma_tag,
@@ -98,14 +100,16 @@ module nd_tags_record (
   input wire [QID_W-1:0] new_sqid;
   input wire [QID_W-1:0] new_cqid;
   input wire [SQE_CID_W-1:0] new_cid;
-  input wire ev_be_valid;
-  input wire [TAG_W-1:0] ev_be_tag;
-  input wire [STATUS_W-1:0] ev_be_status;
-  input wire ev_post_valid;
-  input wire [TAG_W-1:0] ev_post_tag;
-  input wire [31:0] ev_post_dw0;
-  input wire [31:0] ev_post_dw1;
-  input wire [STATUS_W-1:0] ev_post_status;
+  input wire be_done_valid;
+  input wire be_done_ready;
+  input wire [TAG_W-1:0] be_done_tag;
+  input wire [STATUS_W-1:0] be_done_status;
+  input wire regs_post_valid;
+  input wire regs_post_ready;
+  input wire [TAG_W-1:0] regs_post_tag;
+  input wire [31:0] regs_post_dw0;
+  input wire [31:0] regs_post_dw1;
+  input wire [STATUS_W-1:0] regs_post_status;
   input wire [TAG_W-1:0] ev_rdma_tag;
   input wire [SC_W-1:0] ev_rdma_sc;
   input wire [TAG_W-1:0] ev_wdma_tag;
@@ -214,16 +218,20 @@ module nd_tags_record (
   wire [TAG_W-1:0] tags_ra_wr_addr = rdma_err_write ? ev_rdma_tag : new_tag;
   wire [RA_W-1:0] tags_ra_rd_data;
 
-  // A done or post writes the status table every time, and the fixed status
-  // waits for a cycle without one.
-  wire tags_rb_event = ev_be_valid || ev_post_valid;
+  // A done or post writes the status table in the cycle it is taken at the
+  // port, a cycle before the join sees it, so that its tag can be read in the
+  // next cycle. The fixed status waits for a cycle without one.
+  wire tags_be_write = be_done_valid && be_done_ready;
+  wire tags_post_write = regs_post_valid && regs_post_ready;
+  wire tags_rb_event = tags_be_write || tags_post_write;
   wire tags_fix_write = (tags_fix_state_q == FIX_WRITE) && !tags_rb_event;
   wire tags_rb_wr_en = tags_rb_event || tags_fix_write;
-  wire [RB_W-1:0] tags_rb_wr_data = ev_be_valid ? {64'd0, ev_be_status} :
-      ev_post_valid ? {ev_post_dw1, ev_post_dw0, ev_post_status} : {64'd0, tags_fix_status_q};
+  wire [RB_W-1:0] tags_rb_wr_data = tags_be_write ? {64'd0, be_done_status} :
+      tags_post_write ? {regs_post_dw1, regs_post_dw0, regs_post_status} :
+      {64'd0, tags_fix_status_q};
   wire [RB_W-1:0] tags_rb_wr_mask = tags_rb_event ? {RB_W{1'b1}} : RB_STATUS_MASK;
-  wire [TAG_W-1:0] tags_rb_wr_addr = ev_be_valid ? ev_be_tag :
-      ev_post_valid ? ev_post_tag : tags_fix_tag_q;
+  wire [TAG_W-1:0] tags_rb_wr_addr = tags_be_write ? be_done_tag :
+      tags_post_write ? regs_post_tag : tags_fix_tag_q;
   wire [RB_W-1:0] tags_rb_rd_data;
   wire [SC_W-1:0] tags_rc_rd_data;
 
