@@ -290,7 +290,6 @@ module tb;
     longint first_cycle;
     longint pwl_cycle;
     longint be_cycle;
-    longint write_cycle;
     int prev_plain;
     longint abort_seen;
     bit abort_maybe;
@@ -348,9 +347,6 @@ module tb;
   int last_finished = -1;
   int fast_wait = -1;
   int fast_expect = -1;
-  int fast_cycles = 2;
-  int pick_wait = -1;
-  int pick_checks = 0;
   int fast_checks = 0;
   int queue_count[NUM_Q];
   bit hold_sq[NUM_Q];
@@ -840,8 +836,7 @@ module tb;
       fail($sformatf("done for tag %0d not at the back end", tag));
       return;
     end
-    cmds[id].be_status   = status;
-    cmds[id].write_cycle = cycle;
+    cmds[id].be_status = status;
     cmds[id].need &= ~NEED_BE;
     touched.push_back(id);
   endtask
@@ -859,7 +854,6 @@ module tb;
       cmds[id].err = 1'b1;
       cmds[id].err_sc = sc;
     end
-    if (err) cmds[id].write_cycle = cycle;
     touched.push_back(id);
   endtask
 
@@ -997,7 +991,6 @@ module tb;
           cmds[id].post_status = regs_post_status;
           cmds[id].dw0 = regs_post_dw0;
           cmds[id].dw1 = regs_post_dw1;
-          cmds[id].write_cycle = cycle;
           cmds[id].need &= ~NEED_POST;
           touched.push_back(id);
         end
@@ -1021,10 +1014,7 @@ module tb;
         fast_checks++;
         if (!tags_rec_valid || tags_rec_replay || int'(tags_rec_tag) != cmds[fast_expect].tag)
           fail($sformatf(
-               "record of tag %0d not %0d cycles after its last event",
-               cmds[fast_expect].tag,
-               fast_cycles
-               ));
+               "record of tag %0d not two cycles after its last event", cmds[fast_expect].tag));
         fast_expect = -1;
       end
       if (tags_ev_valid) check_event();
@@ -1044,24 +1034,11 @@ module tb;
         if (!tags_rec_replay) unrecorded--;
         check_record();
       end
-      // With nothing ahead of it, a record whose last event is a mover finish
-      // that writes nothing follows the registered event at once, so it shows
-      // two cycles after the event at the port. One whose last event writes
-      // the table (a done, a post) goes through the pending pick a cycle later.
-      // Records with an error or abort take a status fix and are not timed.
-      if (pick_wait >= 0 && unrecorded == 1 && (!tags_rec_valid || tags_rec_ready) && !cq_rpl_valid) begin
-        fast_expect = pick_wait;
-        fast_cycles = 3;
-        pick_checks++;
-      end
-      pick_wait = -1;
-      if (fast_wait >= 0 && unrecorded == 1 && (!tags_rec_valid || tags_rec_ready) && !cq_rpl_valid) begin
-        if (cmds[fast_wait].write_cycle == cycle - 1) pick_wait = fast_wait;
-        else begin
-          fast_expect = fast_wait;
-          fast_cycles = 2;
-        end
-      end
+      // With nothing ahead of it, the record follows the registered last event
+      // at once, so it shows two cycles after the event at the port. Records
+      // with an error or abort take a status fix and are not timed.
+      if (fast_wait >= 0 && unrecorded == 1 && (!tags_rec_valid || tags_rec_ready) && !cq_rpl_valid)
+        fast_expect = fast_wait;
       fast_wait = -1;
       if (finished_now == 1 && unrecorded == 1 && !cmds[last_finished].err &&
           cmds[last_finished].abort_code == 0 && !cmds[last_finished].abort_maybe &&
@@ -1643,10 +1620,10 @@ module tb;
     check_idle("end");
 
     $display(
-        "%0d records, %0d replays, %0d error events, %0d aborted, %0d fresh tag checks, %0d and %0d latency checks, %0d held Reads",
-        records, replays, error_events, aborted_records, fresh_dispatch_checks,
-        fast_checks - pick_checks, pick_checks, held_dispatched);
-    if (fast_checks == 0 || pick_checks == 0) fail("no record latency was checked");
+        "%0d records, %0d replays, %0d error events, %0d aborted, %0d fresh tag checks, %0d latency checks, %0d held Reads",
+        records, replays, error_events, aborted_records, fresh_dispatch_checks, fast_checks,
+        held_dispatched);
+    if (fast_checks == 0) fail("no record latency was checked");
     if (exp_mb.size() || exp_pwl.size() || exp_rjob.size() || exp_be.size())
       fail("dispatches expected but not seen");
     if (held_dispatched == 0) fail("no held Read was dispatched");
