@@ -398,8 +398,8 @@ behind flops. ``ctl_abort_all`` passes J0 too, so an abort still marks exactly
 the commands whose last event reaches the port after it. A tag freed by
 nd_cq in the J1 cycle of an event is compared by number, so the free mask
 stays off the finish path. Replay requests of nd_cq take the read port first.
-Tags that finish while the port is taken, or that cannot take it at once (see
-below), wait in a pending vector and leave in round-robin order, picked in groups of 32 because a flat find-first over 1,024
+Tags that finish while the port is taken, or with a transfer error in that
+cycle (see below), wait in a pending vector and leave in round-robin order, picked in groups of 32 because a flat find-first over 1,024
 bits would not fit one cycle. The group is chosen a cycle ahead and
 registered, from the pending vector together with the tags finishing in that
 cycle and without a group whose last pending tag is being taken. The lowest
@@ -420,43 +420,33 @@ bypass, and that path missed setup at the slow corner in layout
 (``make pnr-tags``).
 
 A back end done writes its status into table B with DW0 and DW1 as zero, and a
-firmware post writes its status, DW0 and DW1. The status of a record is a
-transfer error of the walker or a mover, else an abort (07h, or 08h for SQ
-deletion), else the back end or firmware status. The error and abort flags
-are looked up in J1 for each fresh read candidate. For a tag that finishes in
-J1 the lookup adds an error or abort mark that lands in the same cycle, and a
-pending tag finished earlier, so its flags no longer change.
+firmware post writes its status, DW0 and DW1. Both write in the cycle in which
+they are taken at the port, a cycle before the join sees them, so a tag whose
+last event is a done or a post can be read in J1. The error codes of nd_rdma
+and nd_wdma are written in J1, for the first error of a tag only. No tag is
+read in the cycle in which it is written, which a bound check asserts, so a
+tag with a transfer error in J1 does not take the read at once and goes
+through the pending vector.
 
-No tag is read in the cycle in which it is written, which a bound check
-asserts on every table. A tag may therefore take the read port at once only
-when its last event is a finish of nd_rdma or nd_wdma without an error and
-no done, post or transfer error of the same tag lands in that cycle. A tag
-whose last event is a done or a post goes through the pending vector.
+The status of a record is a transfer error of the walker or a mover, else an
+abort (07h, or 08h for SQ deletion), else the back end or firmware status.
+The error and abort flags are looked up in J1 for each fresh read candidate.
+For a tag that finishes in J1 the lookup adds an error or abort mark that
+lands in the same cycle, and a pending tag finished earlier, so its flags no
+longer change. A fresh read of a tag with an error or abort flag is a fix
+pass and shows no record. In the next cycle the error codes of tables A and C
+are at the RAM outputs, and the status chosen from them and the flags is
+registered. It is written into table B in the first cycle in which no done or
+post uses that port, and the tag is then read again, after replays and ahead
+of the pending pick, as a final record. One fix runs at a time. A fresh read
+that needs a fix while one is under way shows no record either, and its tag
+goes back into the pending vector a cycle later. A replay shows the status
+that was fixed before the first showing.
 
-A fresh read of a tag with an error or abort flag is a fix pass and shows no
-record. The next cycle the error codes of tables A and C are at the RAM
-outputs, and the status chosen from them and the flags is registered. It is
-written into table B in the first cycle that no done or post uses that port,
-and the tag is then read again, after replays and ahead of the pending pick,
-as a final record. One fix runs at a time. A fresh read that needs a fix while
-one is under way shows no record either, and its tag goes back into the
-pending vector a cycle later. A replay shows the status that was fixed before
-the first showing.
-
-With nothing else in the way the record shows at the port of nd_tags as
-follows, counted from the cycle in which the last event is at the port.
-
-=============================================== ===========
-Last event of the command                       Record
-=============================================== ===========
-finish of nd_rdma or nd_wdma, no error or abort 2 cycles
-back end done or firmware post                  3 cycles
-any, with an error or abort                     5 or more
-=============================================== ===========
-
-A Read ends with the nd_wdma finish of its last data response, so the CQE
-latency target is met on the first row. The command error event of a fresh
-record is registered and leaves nd_tags one cycle after the record first
+With nothing else in the way, a record without an error or abort shows at
+the port of nd_tags two cycles after its last event was at the port, and a
+record with one five cycles or more after it. The command error event of a
+fresh record is registered and leaves nd_tags one cycle after the record first
 shows. The idle outputs come from flops that reduce the next state of the
 live vectors, which gives the values of a reduction of the vectors
 themselves, because a path from the vectors to the ports did not fit the

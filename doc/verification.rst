@@ -238,6 +238,12 @@ every SLVERR source            ``c_sqfetch_slverr`` (SQE read),
 walker status codes            ``c_walk_data_xfer_err``,
                                ``c_walk_sgl_num_desc``, ``c_walk_sgl_data_len``,
                                ``c_walk_sgl_type``, ``c_walk_prp_offset``
+held SGL Reads                 ``c_tags_hold_all_taken`` (every hold entry
+                               taken), ``c_tags_hold_report_at_park`` (report
+                               in the cycle of parking), ``c_tags_hold_turn``
+                               (S1 and a ready entry both wait),
+                               ``c_tags_hold_aborted`` (report of a Read
+                               aborted while held)
 tag pool empty with the admin  ``c_sqarb_pool_empty_reserves``
 and urgent reserves in use
 arbitration                    ``c_sqarb_burst_1``, ``c_sqarb_urgent_grant``
