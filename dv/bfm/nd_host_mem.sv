@@ -38,6 +38,7 @@ module nd_host_mem
 
   // settings, changed by tests between phases
   int unsigned read_latency = 20;
+  int list_read_latency = -1;  // PRP and SGL list reads, read_latency when negative
   int unsigned write_latency = 20;
   int unsigned ar_ready_pct = 100;
   int unsigned aw_ready_pct = 100;
@@ -53,6 +54,8 @@ module nd_host_mem
   bit [1:0] fail_read_source = 0;
   int unsigned fail_write_nth = 0;
   bit [7:0] fail_write_id = 0;
+
+  localparam bit [1:0] SRC_LIST = 2'd1;  // arid[7:6] of list reads
 
   class nd_rd_burst;
     bit [7:0] id;
@@ -236,12 +239,13 @@ module nd_host_mem
       if (arvalid && arready) begin
         automatic nd_rd_burst burst = new();
         u64 bytes;
-        burst.id = arid;
+        burst.id   = arid;
         burst.addr = araddr;
-        burst.len = arlen;
+        burst.len  = arlen;
         burst.size = arsize;
         burst.beat = 0;
-        burst.due = cycle + read_latency;
+        burst.due  = cycle + read_latency;
+        if (arid[7:6] == SRC_LIST && list_read_latency >= 0) burst.due = cycle + list_read_latency;
         bytes = u64'(arlen + 1) << arsize;
         burst.resp = err_take(araddr, bytes - (araddr & ((1 << arsize) - 1)), 0);
         reads_seen_by_source[arid[7:6]]++;

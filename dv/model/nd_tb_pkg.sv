@@ -405,7 +405,7 @@ package nd_tb_pkg;
           if (remaining == 0) return 0;
         end
         4'h2, 4'h3: begin
-          if (len == 0 || len % 16 != 0) return 8'h0E;
+          if (len == 0 || len % 16 != 0 || addr[2:0] != 0) return 8'h0E;
           // a Last Segment may hold neither kind (Invalid SGL Last Segment Descriptor)
           if (in_last) return 8'h0D;
           seg_addr  = addr;
