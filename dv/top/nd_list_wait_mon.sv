@@ -92,16 +92,9 @@ module nd_list_wait_mon
     if (ready > start) begin
       list_waits++;
       list_wait_cycles += ready - start;
-      if (list_waits <= 5)
-        $display(
-            "list wait: %s request of SQ %0d CID %0d at %0d, list line 0x%0h at %0d",
-            mover,
-            c.sqid,
-            c.cid,
-            start,
-            hit.line,
-            ready
-        );
+      $display(
+          "list wait %0d: %s request of SQ %0d CID %0d at %0d, list line 0x%0h at %0d, %0d cycles",
+          list_waits, mover, c.sqid, c.cid, start, hit.line, ready, ready - start);
     end
   endfunction
 

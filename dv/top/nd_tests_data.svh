@@ -765,6 +765,18 @@ task automatic test_tput_list(bit [7:0] opcode, int shape);
   if (list_waits != 0)
     fail($sformatf(
          "tput list: %0d segment requests waited on a list line in steady state", list_waits));
+
+  // A Read with a Segment SGL1 reaches the back end only once its first list
+  // line is on chip, so no segment request of it can come before that line.
+  if (opcode == 8'h02 && shape == SHAPE_SGL_4K) begin
+    $display("FIGURE 128 KiB SGL reads: %0.2f GB/s of host writes (target 13.8)", rate);
+    if (rate < 13.8) fail($sformatf("target missed: 128 KiB SGL reads at %0.2f GB/s", rate));
+    if (list_first_waits != 0)
+      fail($sformatf(
+           "tput list: %0d segment requests came before their command's first list line",
+           list_first_waits
+           ));
+  end
   if (list_later_lines == 0) fail("tput list: no answer came from a later list line");
 
   // the same shape end to end after the reset
