@@ -1,0 +1,670 @@
+// SGL Reads held until their first list line: fast back end, list errors, disable, full hold
+
+// ---------------------------------------------------------------------
+// held Reads, seen at the host and back end ports
+// ---------------------------------------------------------------------
+// A Read whose SGL1 is a Segment or Last Segment descriptor may reach the back
+// end only once the lines of its first descriptor have come back from host
+// memory. The watch records when every list line first returns and checks each
+// such Read at its back end command. It also counts the other commands that
+// the back end takes while a held Read has had its lines for HOLD_READY_SLACK
+// cycles, which must stay within one command for dispatch ahead of the Read and
+// one for its turn.
+localparam int HOLD_READY_SLACK = 32;
+localparam int HOLD_RUN_LIMIT = 2;
+
+// read shapes
+localparam int RD_SEG_PAGE = 0;  // segments at the start of a page
+localparam int RD_SEG_LINE = 1;  // segments at byte 48 of a line
+localparam int RD_SEG_QWORD7 = 2;  // segments in the last qword of a line
+localparam int RD_SEG_CROSS = 3;  // segments across a page boundary
+localparam int RD_LAST_ONLY = 4;  // one Last Segment
+localparam int RD_BUCKETS = 5;  // segments with bit buckets among the blocks
+localparam int RD_SQE_BLOCK = 6;  // one data block in SGL1
+localparam int RD_SQE_BUCKET = 7;  // one bit bucket in SGL1
+localparam int RD_SHAPES = 8;
+
+bit hold_watch;
+nd_cmd hold_by_lba[u64];  // held Reads with a valid SGL1, by SLBA
+bit hold_bad_lba[u64];  // held Reads whose SGL1 fails at load
+nd_cmd hold_waiting[$];  // held Reads not yet at the back end
+u64 hold_sent_at[u64];  // back end command cycle by SLBA
+u64 list_line_back[u64];  // first return of a list line
+bit list_line_asked[u64];
+u64 list_read_lines[int][$];  // open list reads by ID: first line, then line count
+int unsigned hold_early;
+int unsigned hold_sent;
+int unsigned hold_run;
+int unsigned hold_run_max;
+
+function automatic void hold_watch_clear();
+  hold_by_lba.delete();
+  hold_bad_lba.delete();
+  hold_waiting.delete();
+  hold_sent_at.delete();
+  list_line_back.delete();
+  list_line_asked.delete();
+  list_read_lines.delete();
+  hold_early = 0;
+  hold_sent = 0;
+  hold_run = 0;
+  hold_run_max = 0;
+endfunction
+
+function automatic bit is_held_read(nd_cmd c);
+  return c.opcode == 8'h02 && c.psdt == 2'b01 && (c.prp2[63:60] == SGL_SEGMENT ||
+                                                    c.prp2[63:60] == SGL_LAST);
+endfunction
+
+// the lines that hold the first descriptor: two when it starts in the last qword
+function automatic void first_lines(nd_cmd c, ref u64 lines[$]);
+  u64 line = c.prp1 & ~u64'(63);
+  lines = '{line};
+  if (c.prp1[5:3] == 3'b111) lines.push_back(line + 64);
+endfunction
+
+// cycle by which every first line was back, or all ones
+function automatic u64 first_lines_back(nd_cmd c);
+  u64 lines[$];
+  u64 last = 0;
+  first_lines(c, lines);
+  foreach (lines[i]) begin
+    if (!list_line_back.exists(lines[i])) return '1;
+    if (list_line_back[lines[i]] > last) last = list_line_back[lines[i]];
+  end
+  return last;
+endfunction
+
+// register a command with the watch before it is submitted
+function automatic void hold_note(nd_cmd c);
+  if (!is_held_read(c)) return;
+  if (hold_by_lba.exists(c.slba) || hold_bad_lba.exists(c.slba))
+    fail($sformatf("hold: SLBA 0x%0h used twice by the test", c.slba));
+  if (c.walk_sc == 8'h0E) begin
+    hold_bad_lba[c.slba] = 1;
+    return;
+  end
+  hold_by_lba[c.slba] = c;
+  hold_waiting.push_back(c);
+endfunction
+
+function automatic void hold_take_command();
+  u64 back;
+  bit held = hold_by_lba.exists(be_cmd_slba) || hold_bad_lba.exists(be_cmd_slba);
+  bit ready_waiting = 0;
+  if (be_cmd_read && hold_by_lba.exists(be_cmd_slba)) begin
+    nd_cmd c = hold_by_lba[be_cmd_slba];
+    hold_sent++;
+    hold_sent_at[be_cmd_slba] = cycle;
+    foreach (hold_waiting[i])
+    if (hold_waiting[i] == c) begin
+      hold_waiting.delete(i);
+      break;
+    end
+    back = first_lines_back(c);
+    if (back == '1 || back >= cycle) begin
+      hold_early++;
+      if (hold_early <= 10)
+        fail($sformatf(
+             "hold: SQ %0d CID %0d (SGL1 at 0x%0h) reached the back end at %0d, its first lines %s",
+             c.sqid,
+             c.cid,
+             c.prp1,
+             cycle,
+             (back == '1) ? "not yet back" : $sformatf(
+                 "back at %0d", back
+             )
+             ));
+    end
+  end
+  if (held) begin
+    hold_run = 0;
+    return;
+  end
+  foreach (hold_waiting[i]) begin
+    back = first_lines_back(hold_waiting[i]);
+    if (back != '1 && back + HOLD_READY_SLACK <= cycle) ready_waiting = 1;
+  end
+  if (!ready_waiting) begin
+    hold_run = 0;
+    return;
+  end
+  hold_run++;
+  if (hold_run > hold_run_max) hold_run_max = hold_run;
+  if (hold_run == HOLD_RUN_LIMIT + 1)
+    fail($sformatf(
+         "hold: %0d other commands in a row reached the back end by %0d while a held Read was ready",
+         hold_run,
+         cycle
+         ));
+endfunction
+
+function automatic void hold_take_ar();
+  u64 first = host_araddr & ~u64'(63);
+  u64 last = (host_araddr + 32 * (host_arlen + 1) - 1) & ~u64'(63);
+  list_read_lines[host_arid].push_back(first);
+  list_read_lines[host_arid].push_back((last - first) / 64 + 1);
+  for (u64 line = first; line <= last; line += 64) list_line_asked[line] = 1;
+endfunction
+
+function automatic void hold_take_r();
+  u64 first;
+  u64 count;
+  if (!list_read_lines.exists(host_rid) || list_read_lines[host_rid].size() < 2) return;
+  first = list_read_lines[host_rid].pop_front();
+  count = list_read_lines[host_rid].pop_front();
+  for (u64 i = 0; i < count; i++)
+  if (!list_line_back.exists(first + 64 * i)) list_line_back[first+64*i] = cycle;
+endfunction
+
+always @(posedge clk) begin
+  if (hold_watch && rst_n) begin
+    if (host_arvalid && host_arready && host_arid[7:6] == RID_SRC_PTRWALK) hold_take_ar();
+    if (host_rvalid && host_rready && host_rlast && host_rid[7:6] == RID_SRC_PTRWALK) hold_take_r();
+    if (be_cmd_valid && be_cmd_ready) hold_take_command();
+  end
+end
+
+// every first line of every listed Read has been asked for
+function automatic bit first_lines_asked(nd_cmd held[$]);
+  foreach (held[i]) begin
+    u64 lines[$];
+    first_lines(held[i], lines);
+    foreach (lines[j]) if (!list_line_asked.exists(lines[j])) return 0;
+  end
+  return 1;
+endfunction
+
+task automatic hold_watch_check(string name);
+  expect_true(hold_early == 0, $sformatf(
+              "%s: %0d held Reads reached the back end before their first lines", name, hold_early
+              ));
+endtask
+
+// ---------------------------------------------------------------------
+// SGL Reads of every shape
+// ---------------------------------------------------------------------
+// Blocks and bit buckets that add up to bytes. Buckets are dword multiples.
+function automatic void read_pieces(nd_cmd c, int unsigned bytes, bit buckets,
+                                    ref bit [127:0] descs[$]);
+  int unsigned left = bytes;
+  while (left > 0) begin
+    int unsigned piece = 4 * $urandom_range(1024, 16);
+    if (piece > left) piece = left;
+    if (buckets && $urandom_range(2, 0) == 0) descs.push_back(sgl_make(SGL_BUCKET, 0, piece));
+    else data_blocks(c, piece, piece, $urandom_range(3, 0) == 0 && piece >= 8, descs);
+    left -= piece;
+  end
+endfunction
+
+function automatic nd_cmd sgl_read(int sqid, u64 slba, int unsigned bytes, int shape);
+  nd_cmd c = host.new_cmd(sqid, 8'h02);
+  bit [127:0] descs[$];
+  int places[4] = '{PLACE_PAGE, PLACE_LINE, PLACE_QWORD_LINE, PLACE_CROSS};
+  sgl_start(c, slba, bytes);
+  case (shape)
+    RD_SQE_BLOCK:
+    sgl_in_sqe(c, sgl_make(SGL_DATA, take_region(bytes + PAGE) + 4 * $urandom_range(1023, 0), bytes
+               ));
+    RD_SQE_BUCKET: sgl_in_sqe(c, sgl_make(SGL_BUCKET, 0, bytes));
+    RD_LAST_ONLY: begin
+      read_pieces(c, bytes, 0, descs);
+      sgl_link(c, descs, descs.size(), $urandom_range(1, 0) ? PLACE_QWORD_LINE : PLACE_LINE);
+    end
+    RD_BUCKETS: begin
+      read_pieces(c, bytes, 1, descs);
+      sgl_link(c, descs, $urandom_range(6, 2), $urandom_range(4, 0) ? places[$urandom_range(3, 0
+               )] : PLACE_QWORD_CROSS);
+    end
+    default: begin
+      read_pieces(c, bytes, 0, descs);
+      sgl_link(c, descs, $urandom_range(6, 2), places[shape]);
+    end
+  endcase
+  return c;
+endfunction
+
+// transfers of 512 B to 64 KiB, one in ten of 128 KiB
+function automatic int unsigned sgl_read_bytes();
+  if ($urandom_range(9, 0) == 0) return 131072;
+  return 512 * $urandom_range(128, 1);
+endfunction
+
+// one command of the fast-back-end mix: SGL Reads of every shape, and PRP
+// Reads, Writes and Flushes that are never held
+function automatic nd_cmd fast_mix_cmd(int sqid, u64 slba, int draw);
+  nd_cmd c;
+  if (draw < RD_SHAPES) return sgl_read(sqid, slba, sgl_read_bytes(), draw);
+  case (draw - RD_SHAPES)
+    0: c = host.new_cmd(sqid, 8'h00);
+    1: c = host.new_cmd(sqid, 8'h01);
+    default: c = host.new_cmd(sqid, 8'h02);
+  endcase
+  host.build_rw(c, slba, 512 * $urandom_range(16, 1), 4 * $urandom_range(1023, 0));
+  return c;
+endfunction
+
+task automatic submit_held(nd_cmd c, bit ring = 1);
+  host.submit(c, 0);
+  hold_note(c);
+  if (ring) host.ring_sq(c.sqid);
+endtask
+
+// SGL Reads with the back end sending D2H data as soon as it may, first at
+// 1 us host latency with every shape, then with the back end taking one
+// command in four cycles while the SQs hold held and other commands mixed.
+task automatic test_sgl_read_fast();
+  nd_cmd all[$];
+  int shape_count[RD_SHAPES];
+  u64 expect_bytes = 0;
+  int unsigned bytes_before;
+  int unsigned qword7 = 0;
+  max_cycles = 2_000_000;
+  backend.min_latency = 0;
+  backend.max_latency = 0;
+  backend.d2h_window = NUM_TAGS;
+  backend.min_packet_beats = 1;
+  backend.max_packet_beats = 128;
+  boot();
+  create_io_queues(4, 64, 64);
+  hold_watch_clear();
+  hold_watch = 1;
+  bytes_before = model.data_bytes_checked;
+
+  // every shape at 1 us, eight deep on each queue
+  host_mem.read_latency = 480;
+  host_mem.write_latency = 100;
+  for (int q = 1; q <= io_queues; q++)
+  fork
+    automatic int sqid = q;
+    begin
+      nd_cmd open[$];
+      u64 lba = 64'h1000_0000 + (u64'(sqid) << 20);
+      for (int i = 0; i < 3 * RD_SHAPES; i++) begin
+        nd_cmd c = sgl_read(sqid, lba, sgl_read_bytes(), i % RD_SHAPES);
+        while (open.size() >= 8) begin
+          for (int k = open.size() - 1; k >= 0; k--) if (open[k].reaped) open.delete(k);
+          @(posedge clk);
+        end
+        submit_held(c);
+        open.push_back(c);
+        all.push_back(c);
+        shape_count[i%RD_SHAPES]++;
+        lba += 256;
+      end
+    end
+  join_none
+  wait fork;
+
+  // a back end that takes one command in four cycles, with SQEs arriving
+  // faster than that
+  foreach (all[i]) host.wait_cmd(all[i], 400000);
+  host_mem.read_latency  = 40;
+  host_mem.write_latency = 40;
+  backend.cmd_ready_pct  = 25;
+  for (int q = 1; q <= io_queues; q++) begin
+    u64 lba = 64'h2000_0000 + (u64'(q) << 20);
+    for (int i = 0; i < 56; i++) begin
+      int draw = (i % 2) ? $urandom_range(
+          RD_SHAPES + 2, RD_SHAPES
+      ) : $urandom_range(
+          RD_SHAPES - 1, 0
+      );
+      nd_cmd c = fast_mix_cmd(q, lba, draw);
+      submit_held(c, 0);
+      all.push_back(c);
+      if (draw < RD_SHAPES) shape_count[draw]++;
+      lba += 256;
+    end
+  end
+  for (int q = 1; q <= io_queues; q++) host.ring_sq(q);
+  foreach (all[i]) host.wait_cmd(all[i], 400000);
+  backend.cmd_ready_pct = 100;
+  settle();
+  hold_watch = 0;
+
+  foreach (all[i]) begin
+    if (all[i].kind == DATA_READ) expect_bytes += data_bytes(all[i]);
+    if (is_held_read(all[i]) && all[i].prp1[5:3] == 3'b111) qword7++;
+    expect_true(all[i].exp_status == 0 && all[i].got_status == 0, $sformatf(
+                "sgl_read_fast: SQ %0d CID %0d status %h, the model predicts %h",
+                all[i].sqid,
+                all[i].cid,
+                all[i].got_status,
+                all[i].exp_status
+                ));
+  end
+  $display(
+      "sgl_read_fast: %0d commands, %0d held Reads (%0d with SGL1 in the last qword of a line), %0d data bytes",
+      all.size(), hold_by_lba.num(), qword7, expect_bytes);
+  $display(
+      "FIGURE held Reads: %0d at the back end, %0d before their first lines, at most %0d other commands in a row while one was ready",
+      hold_sent, hold_early, hold_run_max);
+  expect_true(
+      hold_sent == hold_by_lba.num(), $sformatf(
+      "sgl_read_fast: %0d of %0d held Reads seen at the back end", hold_sent, hold_by_lba.num()));
+  expect_true(qword7 > 0, "sgl_read_fast: no SGL1 in the last qword of a line");
+  hold_watch_check("sgl_read_fast");
+  expect_true(model.data_bytes_checked - bytes_before == expect_bytes, $sformatf(
+              "sgl_read_fast: %0d data bytes written, the commands describe %0d",
+              model.data_bytes_checked - bytes_before,
+              expect_bytes
+              ));
+endtask
+
+// ---------------------------------------------------------------------
+// list errors
+// ---------------------------------------------------------------------
+// SGL Reads whose first list fetch fails, beside good traffic on both queues
+task automatic test_sgl_read_list_slverr();
+  nd_cmd failed[$];
+  nd_cmd good[$];
+  bit [31:0] csts;
+  int polls = 0;
+  u64 lba = 64'hB0_0000;
+  max_cycles = 1_000_000;
+  backend.min_latency = 0;
+  backend.max_latency = 0;
+  backend.d2h_window = NUM_TAGS;
+  host_mem.read_latency = 200;
+  boot();
+  create_io_queues(2, 32, 32);
+  hold_watch_clear();
+  hold_watch   = 1;
+
+  // the good traffic runs on both queues throughout
+  traffic_stop = 0;
+  for (int q = 1; q <= io_queues; q++)
+  fork
+    automatic int sqid = q;
+    begin
+      nd_cmd open[$];
+      u64 next = 64'h1000_0000 + (u64'(sqid) << 20);
+      while (!traffic_stop) begin
+        for (int k = open.size() - 1; k >= 0; k--) if (open[k].reaped) open.delete(k);
+        if (open.size() < 4) begin
+          nd_cmd c = fast_mix_cmd(sqid, next, $urandom_range(RD_SHAPES + 2, 0));
+          submit_held(c);
+          good.push_back(c);
+          open.push_back(c);
+          next += 256;
+        end else begin
+          @(posedge clk);
+        end
+      end
+      foreach (open[k]) host.wait_cmd(open[k], 400000);
+    end
+  join_none
+
+  for (int i = 0; i < 8; i++) begin
+    nd_cmd c;
+    u64 lines[$];
+    bit [1:0] resp = (i % 2) ? 2'b11 : 2'b10;
+    int shape = (i < 2) ? RD_SEG_PAGE : (i < 4) ? RD_LAST_ONLY : RD_SEG_QWORD7;
+    c = sgl_read(1 + i % 2, lba, 512 * $urandom_range(64, 1), shape);
+    first_lines(c, lines);
+    // from the sixth on, only the line with the upper half of the first descriptor fails
+    if (i >= 6) add_err_range(lines[1], 64, 1, 0, resp);
+    else add_err_range(lines[0], 64, 1, 0, resp);
+    submit_held(c);
+    failed.push_back(c);
+    lba += 256;
+    repeat ($urandom_range(400, 0)) @(posedge clk);
+  end
+  foreach (failed[i]) host.wait_cmd(failed[i], 200000);
+  traffic_stop = 1;
+  wait fork;
+  settle();
+  hold_watch = 0;
+  wait_events();
+
+  foreach (failed[i]) begin
+    expect_true(failed[i].exp_status == ST_XFER && failed[i].got_status == ST_XFER, $sformatf(
+                "sgl_read_list_slverr: SQ %0d CID %0d status %h, expected %h (model %h)",
+                failed[i].sqid,
+                failed[i].cid,
+                failed[i].got_status,
+                ST_XFER,
+                failed[i].exp_status
+                ));
+    expect_true(failed[i].bytes_written == 0, $sformatf(
+                "sgl_read_list_slverr: SQ %0d CID %0d wrote %0d data bytes",
+                failed[i].sqid,
+                failed[i].cid,
+                failed[i].bytes_written
+                ));
+    expect_true(
+        cmd_error_event(failed[i], ST_XFER), $sformatf(
+        "sgl_read_list_slverr: no error event for SQ %0d CID %0d", failed[i].sqid, failed[i].cid));
+  end
+  foreach (good[i])
+    expect_true(good[i].got_status == 0, $sformatf(
+                "sgl_read_list_slverr: good SQ %0d CID %0d status %h",
+                good[i].sqid,
+                good[i].cid,
+                good[i].got_status
+                ));
+  $display("sgl_read_list_slverr: %0d failing Reads, %0d good commands beside them", failed.size(),
+           good.size());
+  hold_watch_check("sgl_read_list_slverr");
+  err_ranges.delete();
+
+  // A controller reset waits for every tag, so it ends only if the failed
+  // Reads gave theirs back.
+  host.reaper_on = 0;
+  host.bar_write(BAR_CC, host.cc_value & ~32'h1);
+  do begin
+    repeat (64) @(posedge clk);
+    host.bar_read(BAR_CSTS, csts);
+    polls++;
+  end while (csts[CSTS_RDY_BIT] && polls < 2000);
+  expect_true(!csts[CSTS_RDY_BIT], "sgl_read_list_slverr: CSTS.RDY still set, a tag was not freed");
+endtask
+
+// ---------------------------------------------------------------------
+// controller reset with held Reads
+// ---------------------------------------------------------------------
+// CC.EN cleared while SGL Reads wait 6,000 cycles for their first list lines.
+// They reach the back end after the clear, their data is discarded, and
+// CSTS.RDY falls only after their lines, their back end done and every host
+// transaction have finished.
+task automatic test_sgl_read_cc_disable();
+  nd_cmd held[$];
+  nd_cmd after[$];
+  nd_cmd c;
+  bit [31:0] csts;
+  int polls = 0;
+  u64 disabled_at;
+  u64 ready_low_at;
+  u64 lba = 64'hD0_0000;
+  int shapes[4] = '{RD_SEG_PAGE, RD_SEG_LINE, RD_SEG_QWORD7, RD_LAST_ONLY};
+  max_cycles = 1_000_000;
+  backend.min_latency = 0;
+  backend.max_latency = 0;
+  backend.d2h_window = NUM_TAGS;
+  host_mem.read_latency = 40;
+  host_mem.write_latency = 40;
+  host_mem.list_read_latency = 6000;
+  boot();
+  create_io_queues(3, 32, 32);
+  hold_watch_clear();
+  hold_watch = 1;
+
+  for (int q = 1; q <= io_queues; q++) begin
+    for (int i = 0; i < 4; i++) begin
+      c = sgl_read(q, lba, 512 * $urandom_range(64, 1), shapes[i]);
+      submit_held(c, 0);
+      held.push_back(c);
+      lba += 256;
+    end
+    for (int i = 0; i < 3; i++) begin
+      c = host.new_cmd(q, (i == 2) ? 8'h01 : 8'h02);
+      host.build_rw(c, lba, 16384, 0);
+      host.submit(c, 0);
+      lba += 256;
+    end
+    host.ring_sq(q);
+  end
+  while (!first_lines_asked(
+      held
+  ) && polls < 4000) begin
+    @(posedge clk);
+    polls++;
+  end
+  expect_true(polls < 4000, "sgl_read_cc_disable: the first list lines were never asked for");
+  repeat (100) @(posedge clk);
+
+  foreach (commands[k]) commands[k].lost = 1;
+  host.reaper_on = 0;
+  model.cqe_forbidden_after = cycle + 16;
+  model.forget_interrupts();
+  disabled_at = cycle;
+  host.bar_write(BAR_CC, host.cc_value & ~32'h1);
+  polls = 0;
+  do begin
+    repeat (64) @(posedge clk);
+    host.bar_read(BAR_CSTS, csts);
+    polls++;
+  end while (csts[CSTS_RDY_BIT] && polls < 4000);
+  ready_low_at = cycle;
+  expect_true(!csts[CSTS_RDY_BIT], "sgl_read_cc_disable: CSTS.RDY still set");
+  expect_true(backend.open_count() == 0,
+              "sgl_read_cc_disable: RDY cleared with back end tags open");
+  expect_true(host_mem.reads.size() == 0 && host_mem.aw_queue.size() == 0,
+              "sgl_read_cc_disable: RDY cleared with host transactions open");
+  foreach (held[i]) begin
+    u64 back = first_lines_back(held[i]);
+    string who = $sformatf("SQ %0d CID %0d", held[i].sqid, held[i].cid);
+    expect_true(back != '1 && back > disabled_at && back < ready_low_at, $sformatf(
+                "sgl_read_cc_disable: %s first lines back at %0d, disabled at %0d, RDY low by %0d",
+                who,
+                back,
+                disabled_at,
+                ready_low_at
+                ));
+    expect_true(hold_sent_at.exists(held[i].slba) && hold_sent_at[held[i].slba] > disabled_at,
+                $sformatf("sgl_read_cc_disable: %s not sent to the back end after the clear", who));
+    expect_true(held[i].bytes_written == 0, $sformatf(
+                "sgl_read_cc_disable: %s wrote %0d data bytes", who, held[i].bytes_written));
+  end
+  $display(
+      "sgl_read_cc_disable: EN cleared at %0d, RDY read 0 at %0d, %0d held Reads at the back end",
+      disabled_at, ready_low_at, hold_sent);
+  hold_watch_check("sgl_read_cc_disable");
+
+  // enabled again, the same shapes complete
+  model.cqe_forbidden_after = '1;
+  forget_all();
+  host.forget();
+  hold_watch_clear();
+  host.reaper_on = 1;
+  host_mem.list_read_latency = -1;
+  host.enable(32, 0, 0);
+  create_io_queues(2, 32, 32);
+  for (int i = 0; i < 16; i++) begin
+    c = (i % 4 == 3) ? fast_mix_cmd(1 + i % 2, lba, RD_SHAPES + 1) :
+        sgl_read(1 + i % 2, lba, 512 * $urandom_range(64, 1), shapes[i%4]);
+    submit_held(c);
+    after.push_back(c);
+    lba += 256;
+  end
+  foreach (after[i]) host.wait_cmd(after[i]);
+  settle();
+  hold_watch = 0;
+  hold_watch_check("sgl_read_cc_disable");
+  foreach (after[i])
+    expect_true(after[i].got_status == 0, $sformatf(
+                "sgl_read_cc_disable: SQ %0d CID %0d status %h after the enable",
+                after[i].sqid,
+                after[i].cid,
+                after[i].got_status
+                ));
+endtask
+
+// ---------------------------------------------------------------------
+// more held Reads than hold entries
+// ---------------------------------------------------------------------
+// Twelve Reads more than the hold entries, on one SQ with list reads of 3,000
+// cycles, and among the later ones SGL1s that fail at load (a Last Segment of
+// length 0, and a Segment at an address that is not qword aligned), which wait
+// for an entry like any other. A controller reset at the end waits for every
+// tag, so a Read left in an entry shows as a hang.
+task automatic test_sgl_hold_full();
+  int entries = (NUM_TAGS < 32) ? NUM_TAGS : 32;
+  int count = entries + 12;
+  int shapes[4] = '{RD_SEG_PAGE, RD_SEG_LINE, RD_SEG_QWORD7, RD_LAST_ONLY};
+  nd_cmd list[$];
+  bit [14:0] expected[$];
+  nd_cmd c;
+  bit [31:0] csts;
+  int polls = 0;
+  u64 lba = 64'hE0_0000;
+  max_cycles = 1_000_000;
+  backend.min_latency = 0;
+  backend.max_latency = 0;
+  backend.d2h_window = NUM_TAGS;
+  host_mem.read_latency = 20;
+  host_mem.list_read_latency = 3000;
+  boot();
+  create_io_queues(2, 128, 128);
+  hold_watch_clear();
+  hold_watch = 1;
+
+  for (int i = 0; i < count; i++) begin
+    if (i == entries + 2) begin
+      c = host.new_cmd(1, 8'h02);
+      sgl_start(c, lba, 4096);
+      sgl_in_sqe(c, sgl_make(SGL_LAST, segment_place(PLACE_PAGE), 0));
+      expected.push_back(ST_SGL_COUNT);
+    end else if (i == entries + 6) begin
+      c = host.new_cmd(1, 8'h02);
+      sgl_start(c, lba, 4096);
+      sgl_in_sqe(c, sgl_make(SGL_SEGMENT, segment_place(PLACE_PAGE) + 4, 32));
+      expected.push_back(ST_SGL_COUNT);
+    end else begin
+      c = sgl_read(1, lba, 512 * $urandom_range(32, 1), shapes[i%4]);
+      expected.push_back(0);
+    end
+    submit_held(c, 0);
+    list.push_back(c);
+    lba += 256;
+  end
+  host.ring_sq(1);
+
+  // PRP Reads and Flushes that dispatch behind the held ones
+  for (int i = 0; i < 6; i++) begin
+    c = host.new_cmd(io_queues, (i % 3 == 2) ? 8'h00 : 8'h02);
+    host.build_rw(c, lba, 4096, 0);
+    host.submit(c, 0);
+    list.push_back(c);
+    expected.push_back(0);
+    lba += 256;
+  end
+  host.ring_sq(io_queues);
+
+  foreach (list[i]) host.wait_cmd(list[i], 100000);
+  settle();
+  hold_watch = 0;
+  foreach (list[i])
+    expect_true(list[i].exp_status == expected[i] && list[i].got_status == expected[i], $sformatf(
+                "sgl_hold_full: command %0d (SQ %0d CID %0d) status %h, expected %h (model %h)",
+                i,
+                list[i].sqid,
+                list[i].cid,
+                list[i].got_status,
+                expected[i],
+                list[i].exp_status
+                ));
+  $display("sgl_hold_full: %0d held Reads for %0d entries, %0d at the back end after their lines",
+           hold_by_lba.num() + hold_bad_lba.num(), entries, hold_sent - hold_early);
+  hold_watch_check("sgl_hold_full");
+
+  host.reaper_on = 0;
+  host.bar_write(BAR_CC, host.cc_value & ~32'h1);
+  do begin
+    repeat (64) @(posedge clk);
+    host.bar_read(BAR_CSTS, csts);
+    polls++;
+  end while (csts[CSTS_RDY_BIT] && polls < 2000);
+  expect_true(!csts[CSTS_RDY_BIT], "sgl_hold_full: CSTS.RDY still set, a tag was not freed");
+endtask
