@@ -1414,6 +1414,8 @@ task automatic measure(bit [7:0] opcode, int unsigned bytes);
 endtask
 
 `include "nd_tests_irq.svh"
+`include "nd_tests_sgl.svh"
+`include "nd_tests_wrr.svh"
 
 // ---------------------------------------------------------------------
 // dispatch
@@ -1483,6 +1485,16 @@ task automatic run_test(string name);
     "flush_mix": test_flush_mix();
     "cc_disable_full": test_cc_disable_full(FILL_WRITES_AFTER);
     "cc_disable_mixed": test_cc_disable_full(FILL_WRITES_LAST);
+    "sgl_read_fast": test_sgl_read_fast();
+    "sgl_read_list_slverr": test_sgl_read_list_slverr();
+    "sgl_read_cc_disable": test_sgl_read_cc_disable();
+    "sgl_hold_full": test_sgl_hold_full();
+    "wrr_ab3_trickle": test_wrr_ab3_trickle();
+    "wrr_ab0_weights": test_wrr_ab0_weights();
+    "wrr_ab7_weights": test_wrr_ab7_weights();
+    "wrr_drain_midround": test_wrr_drain_midround();
+    "wrr_no_idle": test_wrr_no_idle();
+    "wrr_latency": test_wrr_latency();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
