@@ -115,12 +115,41 @@ sgl_bucket
 tput_rd4k, tput_wr4k,    throughput targets with 1 µs host latency
 tput_rd512
 tput_rd128k_prp, ...     128 KiB commands through PRP lists and SGL
-                         segments, with the list-wait count
+                         segments, with the list-wait count; SGL Reads
+                         (seeds 1 to 3) must also reach 13.8 GB/s and
+                         send no segment request before their first
+                         list line
+sgl_read_fast            SGL Reads of every shape with the back end
+                         sending D2H data at once: Segment chains, a
+                         first segment in the last qword of a line,
+                         bit buckets, and a data block or bucket in
+                         SGL1, at 1 µs host latency and then with the
+                         back end taking one command in four cycles
+sgl_read_list_slverr     SLVERR and DECERR on the first list fetch of
+                         SGL Reads beside good traffic: 04h, an event,
+                         no data written, and a controller reset that
+                         ends
+sgl_read_cc_disable      CC.EN cleared while SGL Reads wait 6,000
+                         cycles for their first list lines, then
+                         enabled again
+sgl_hold_full            12 more held Reads than hold entries, two of
+                         them failing at load with 0Eh, at the default
+                         build and NUM_TAGS = 64
 coal_threshold,          coalescing by threshold and timer, on many
 coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset
 wrr_shares(_single),     arbitration shares and urgent grants
 rr_shares, wrr_urgent
+wrr_ab3_trickle          AB = 3 and weights 0, a high SQ rung one entry
+                         at a time against a full low SQ
+wrr_ab0_weights,         weights 0, 1, 3 and 255 in five combinations
+wrr_ab7_weights          at AB = 0 and AB = 7, eight full SQs per class
+wrr_drain_midround       the medium class runs dry two commands into a
+                         round at AB = 0 and AB = 3
+wrr_no_idle              idle cycles of the arbiter under full SQs,
+                         a trickled SQ, urgent and admin commands
+wrr_latency              AB = 3 and weights 0, a low SQ rung again once
+                         the controller is idle after 8 entries
 fw_write_rate            back-to-back firmware register writes
 ======================== ===============================================
 
@@ -136,6 +165,30 @@ through FW_COAL_CFG and FW_COAL_VEC. The model checks every MSI-X write of a
 coalescing vector against its count and timer, and the test fails when no
 message was coalesced.
 
+Held SGL Reads are checked at the ports. The testbench notes when each list
+line first returns on the host R channel, and every Read whose SGL1 is a
+Segment or Last Segment descriptor must reach the back end command port after
+the lines of its first descriptor (two lines when it starts in the last qword
+of a line). Once such a Read has had its lines for 32 cycles, the back end may
+take at most two other commands before it, one that was ahead of it in
+dispatch and one for the turn. Lists can be given a read latency of their own
+in the host memory model, so that Reads wait on their first lines.
+
+The weighted round robin tests take the expected share of each class as its
+weight + 1 over the sum for the classes that have work, and count SQEs at the
+fetch read addresses. A measurement fills every SQ with its part of at least
+60 rounds and a quarter more, and takes the shares from the last doorbell
+until the first SQ runs dry, which must cover at least 1,000 commands. Each
+share must be within 5% of the expected one, and no fetch of a class may read
+more than 2 x (weight + 1) SQEs or 2^AB (8 at most). The idle watch of
+``wrr_no_idle`` and ``wrr_drain_midround`` reads ``qctx_sq_work``,
+``qctx_sq_class``, the grant, done, slot and tag credit channels and the stops
+of ``nd_top``. An SQ is grantable once it has had work and no grant in flight
+for 3 cycles, with the stops low and a fetch slot and a tag open to its credit
+class (after the admin and urgent reserves) for as long. A cycle with a
+grantable SQ and ``sqarb_gnt_valid`` low fails the test. These two tests read
+signals inside nd_top and run on the RTL only.
+
 The corner cases of the statement of work are pinned by these tests:
 
 =============================================== =========================
@@ -143,12 +196,15 @@ Corner case                                     Test
 =============================================== =========================
 2-entry CQ shared by three SQs, head doorbell   ``cq_shared``,
 withheld through 200 completions                ``cq_shared_stretches``
-CC.EN cleared with 1,024 commands and 48 reads  ``cc_disable_full``
-in flight
+CC.EN cleared with 1,024 commands and 48 reads  ``cc_disable_full``, and
+in flight                                       with held SGL Reads
+                                                ``sgl_read_cc_disable``
 PRP list with a nonzero PRP1 offset whose last  ``prp_list_chain``
 entry chains to a new page
-SLVERR on a PRP list fetch, 04h Data Transfer   ``prp_list_slverr``
-Error
+SLVERR on a PRP list fetch, 04h Data Transfer   ``prp_list_slverr``, and
+Error                                           on the first SGL list
+                                                line
+                                                ``sgl_read_list_slverr``
 tail doorbell written past the queue size       ``db_past_size``
 =============================================== =========================
 

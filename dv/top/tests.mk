@@ -172,7 +172,7 @@ TOP_TESTS += tput_wr128k_prp
 tput_wr128k_prp_SEEDS := 1
 
 TOP_TESTS += tput_rd128k_sgl
-tput_rd128k_sgl_SEEDS := 1
+tput_rd128k_sgl_SEEDS := 1 2 3
 
 TOP_TESTS += tput_wr128k_sgl
 tput_wr128k_sgl_SEEDS := 1
@@ -231,3 +231,37 @@ cc_disable_mixed_PARAMS := - NUM_TAGS=64 NUM_RD=4
 # firmware port
 TOP_TESTS += fw_write_rate
 fw_write_rate_SEEDS := 1
+
+# SGL Reads held until their first list line
+TOP_TESTS += sgl_read_fast
+sgl_read_fast_SEEDS := 1 2
+
+TOP_TESTS += sgl_read_list_slverr
+sgl_read_list_slverr_SEEDS := 1
+
+TOP_TESTS += sgl_read_cc_disable
+sgl_read_cc_disable_SEEDS := 1
+
+# more held Reads than hold entries, one failing at load
+TOP_TESTS += sgl_hold_full
+sgl_hold_full_SEEDS := 1
+sgl_hold_full_PARAMS := - NUM_TAGS=64
+
+# weighted round robin counted in commands
+TOP_TESTS += wrr_ab3_trickle
+wrr_ab3_trickle_SEEDS := 1
+
+TOP_TESTS += wrr_ab0_weights
+wrr_ab0_weights_SEEDS := 1
+
+TOP_TESTS += wrr_ab7_weights
+wrr_ab7_weights_SEEDS := 1
+
+TOP_TESTS += wrr_drain_midround
+wrr_drain_midround_SEEDS := 1
+
+TOP_TESTS += wrr_no_idle
+wrr_no_idle_SEEDS := 1
+
+TOP_TESTS += wrr_latency
+wrr_latency_SEEDS := 1
