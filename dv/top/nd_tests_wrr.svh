@@ -173,12 +173,15 @@ endtask
 // ---------------------------------------------------------------------
 // idle cycles of the arbiter
 // ---------------------------------------------------------------------
-// A work-vector change reaches the grant register in 3 cycles, and so does an
-// SQ whose mask lifts the cycle after its fetch done. An SQ counts as
-// grantable once it has had work and no grant in flight for ARB_LAG cycles, with
-// the stops low and a tag and a fetch slot open to its credit class for as
-// long. A cycle with a grantable SQ and no grant offered is an idle cycle.
+// A work-vector change reaches the grant register in 3 cycles, and an SQ whose
+// mask lifts the cycle after its fetch done reaches it 2 cycles after the lift.
+// An SQ counts as grantable once that lag has passed with work and no grant in
+// flight, the stops have been low for 3 cycles, and a tag and a fetch slot are
+// open to its credit class. Credit returns are counted ARB_LAG cycles late,
+// because the arbiter registers them before its grant stage sees them. A cycle
+// with a grantable SQ and no grant offered is an idle cycle.
 localparam int ARB_LAG = 3;
+localparam int LIFT_LAG = 2;
 
 bit idle_watch;
 int unsigned idle_cycles;
@@ -193,21 +196,31 @@ endtask
 `else
 task automatic arb_idle_watch(bit wrr);
   longint ready_since[NUM_Q];
+  int ready_lag[NUM_Q];
   bit in_flight[NUM_Q];
   bit lift[NUM_Q];
+  bit lifted[NUM_Q];
+  bit work_before[NUM_Q];
   int slots_used[3] = '{0, 0, 0};
   int tags_used[3] = '{0, 0, 0};
-  longint credit_since[3] = '{-1, -1, -1};
+  bit credit_ok[3];
   longint stop_all_since = -1;
   longint stop_io_since = -1;
+  longint return_at[$];
+  int return_slot[$];
+  int return_cls[$];
+  int return_tags[$];
   idle_cycles = 0;
   idle_busy_cycles = 0;
   idle_grants = 0;
   idle_watched = 0;
   for (int q = 0; q < NUM_Q; q++) begin
     ready_since[q] = -1;
+    ready_lag[q] = ARB_LAG;
     in_flight[q] = 0;
     lift[q] = 0;
+    lifted[q] = 0;
+    work_before[q] = 0;
   end
   while (idle_watch) begin
     longint now;
@@ -218,10 +231,20 @@ task automatic arb_idle_watch(bit wrr);
     idle_watched++;
 
     // masks lifted by the done of the cycle before
-    for (int q = 0; q < NUM_Q; q++)
-    if (lift[q]) begin
-      in_flight[q] = 0;
-      lift[q] = 0;
+    for (int q = 0; q < NUM_Q; q++) begin
+      lifted[q] = lift[q];
+      if (lift[q]) begin
+        in_flight[q] = 0;
+        lift[q] = 0;
+      end
+    end
+
+    // credit returns that the grant stage can see by now
+    while (return_at.size() > 0 && return_at[0] + ARB_LAG <= now) begin
+      int cls = return_cls.pop_front();
+      void'(return_at.pop_front());
+      slots_used[cls] -= return_slot.pop_front();
+      tags_used[cls] -= return_tags.pop_front();
     end
 
     // credit classes with a tag and a slot open, given the reserves left
@@ -230,7 +253,6 @@ task automatic arb_idle_watch(bit wrr);
       int tags_free = NUM_TAGS - tags_used[0] - tags_used[1] - tags_used[2];
       int slot_left = 0;
       int tag_left = 0;
-      bit ok;
       if (cls != CRD_ADMIN) begin
         slot_left += (slots_used[CRD_ADMIN] < 1) ? 1 - slots_used[CRD_ADMIN] : 0;
         tag_left += (tags_used[CRD_ADMIN] < TAG_RESERVE) ? TAG_RESERVE - tags_used[CRD_ADMIN] : 0;
@@ -239,9 +261,7 @@ task automatic arb_idle_watch(bit wrr);
         slot_left += (slots_used[CRD_URGENT] < 1) ? 1 - slots_used[CRD_URGENT] : 0;
         tag_left += (tags_used[CRD_URGENT] < TAG_RESERVE) ? TAG_RESERVE - tags_used[CRD_URGENT] : 0;
       end
-      ok = (slots_free - slot_left > 0) && (tags_free - tag_left > 0);
-      if (!ok) credit_since[cls] = -1;
-      else if (credit_since[cls] < 0) credit_since[cls] = now;
+      credit_ok[cls] = (slots_free - slot_left > 0) && (tags_free - tag_left > 0);
     end
     if (dut.ctl_stop_all) stop_all_since = -1;
     else if (stop_all_since < 0) stop_all_since = now;
@@ -251,15 +271,21 @@ task automatic arb_idle_watch(bit wrr);
     // SQs with work and no grant in flight, and whether one is grantable
     for (int q = 0; q < NUM_Q; q++) begin
       int cls;
-      if (!dut.qctx_sq_work[q] || in_flight[q]) begin
+      bit work = dut.qctx_sq_work[q];
+      bit had_work = work_before[q];
+      work_before[q] = work;
+      if (!work || in_flight[q]) begin
         ready_since[q] = -1;
         continue;
       end
-      if (ready_since[q] < 0) ready_since[q] = now;
-      if (now - ready_since[q] < ARB_LAG) continue;
+      if (ready_since[q] < 0) begin
+        ready_since[q] = now;
+        ready_lag[q]   = (lifted[q] && had_work) ? LIFT_LAG : ARB_LAG;
+      end
+      if (now - ready_since[q] < ready_lag[q]) continue;
       cls = (q == 0) ? CRD_ADMIN :
           (wrr && dut.qctx_sq_class[CLS_W*q+:CLS_W] == QPRIO_URGENT) ? CRD_URGENT : CRD_NORMAL;
-      if (credit_since[cls] < 0 || now - credit_since[cls] < ARB_LAG) continue;
+      if (!credit_ok[cls]) continue;
       if (stop_all_since < 0 || now - stop_all_since < ARB_LAG) continue;
       if (q != 0 && (stop_io_since < 0 || now - stop_io_since < ARB_LAG)) continue;
       grantable = 1;
@@ -286,9 +312,24 @@ task automatic arb_idle_watch(bit wrr);
       idle_grants++;
     end
     if (dut.sqfetch_done_valid) lift[dut.sqfetch_done_qid] = 1;
-    if (dut.sqfetch_slot_free_valid) slots_used[dut.sqfetch_slot_free_cls]--;
-    if (dut.sqfetch_rfd_valid) tags_used[dut.sqfetch_rfd_cls] -= dut.sqfetch_rfd_cnt;
-    if (dut.tags_free_valid) tags_used[dut.tags_free_cls]--;
+    if (dut.sqfetch_slot_free_valid) begin
+      return_at.push_back(now);
+      return_cls.push_back(dut.sqfetch_slot_free_cls);
+      return_slot.push_back(1);
+      return_tags.push_back(0);
+    end
+    if (dut.sqfetch_rfd_valid) begin
+      return_at.push_back(now);
+      return_cls.push_back(dut.sqfetch_rfd_cls);
+      return_slot.push_back(0);
+      return_tags.push_back(dut.sqfetch_rfd_cnt);
+    end
+    if (dut.tags_free_valid) begin
+      return_at.push_back(now);
+      return_cls.push_back(dut.tags_free_cls);
+      return_slot.push_back(0);
+      return_tags.push_back(1);
+    end
   end
 endtask
 `endif
