@@ -138,8 +138,12 @@ sgl_hold_full            12 more held Reads than hold entries, two of
 coal_threshold,          coalescing by threshold and timer, on many
 coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset
-wrr_shares(_single),     arbitration shares and urgent grants
-rr_shares, wrr_urgent
+wrr_shares, rr_shares,   arbitration shares and urgent grants
+wrr_urgent
+wrr_shares_single        two SQs per class at one SQE per grant, where
+                         the interface gives no weighted shares: one
+                         SQE per fetch and no idle cycle of the
+                         arbiter
 wrr_ab3_trickle          AB = 3 and weights 0, a high SQ rung one entry
                          at a time against a full low SQ
 wrr_ab0_weights,         weights 0, 1, 3 and 255 in five combinations
@@ -181,13 +185,15 @@ fetch read addresses. A measurement fills every SQ with its part of at least
 until the first SQ runs dry, which must cover at least 1,000 commands. Each
 share must be within 5% of the expected one, and no fetch of a class may read
 more than 2 x (weight + 1) SQEs or 2^AB (8 at most). The idle watch of
-``wrr_no_idle`` and ``wrr_drain_midround`` reads ``qctx_sq_work``,
+``wrr_no_idle``, ``wrr_drain_midround`` and ``wrr_shares_single`` reads ``qctx_sq_work``,
 ``qctx_sq_class``, the grant, done, slot and tag credit channels and the stops
 of ``nd_top``. An SQ is grantable once it has had work and no grant in flight
-for 3 cycles, with the stops low and a fetch slot and a tag open to its credit
-class (after the admin and urgent reserves) for as long. A cycle with a
-grantable SQ and ``sqarb_gnt_valid`` low fails the test. These two tests read
-signals inside nd_top and run on the RTL only.
+for 3 cycles, or for 2 cycles after the cycle in which its fetch done lifts
+its mask, with the stops low for 3 cycles and a fetch slot and a tag open to
+its credit class after the admin and urgent reserves. Credit returns count
+only 3 cycles after their pulse, because the arbiter registers them first. A
+cycle with a grantable SQ and ``sqarb_gnt_valid`` low fails the test. These
+tests read signals inside nd_top and run on the RTL only.
 
 The corner cases of the statement of work are pinned by these tests:
 

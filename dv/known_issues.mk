@@ -5,10 +5,6 @@
 # arrive one per host read, and it is still running in the measured window
 KNOWN_FAIL += tput_wr128k_sgl
 
-# two SQs per class at one SQE per grant cannot keep the high class busy, and
-# the arbiter gives the cycles it leaves to the other classes
-KNOWN_FAIL += wrr_shares_single
-
 # SGL Reads with a list SGL1 are dispatched before their first list line
 KNOWN_FAIL += tput_rd128k_sgl sgl_read_fast sgl_read_list_slverr sgl_read_cc_disable
 KNOWN_FAIL += sgl_hold_full

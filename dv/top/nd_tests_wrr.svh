@@ -184,6 +184,7 @@ localparam int ARB_LAG = 3;
 localparam int LIFT_LAG = 2;
 
 bit idle_watch;
+bit idle_watch_busy;
 int unsigned idle_cycles;
 int unsigned idle_busy_cycles;
 int unsigned idle_grants;
@@ -214,6 +215,7 @@ task automatic arb_idle_watch(bit wrr);
   idle_busy_cycles = 0;
   idle_grants = 0;
   idle_watched = 0;
+  idle_watch_busy = 1;
   for (int q = 0; q < NUM_Q; q++) begin
     ready_since[q] = -1;
     ready_lag[q] = ARB_LAG;
@@ -331,8 +333,22 @@ task automatic arb_idle_watch(bit wrr);
       return_tags.push_back(1);
     end
   end
+  idle_watch_busy = 0;
 endtask
 `endif
+
+task automatic idle_watch_start(bit wrr);
+  idle_watch = 1;
+  fork
+    arb_idle_watch(wrr);
+  join_none
+endtask
+
+task automatic idle_watch_stop(string name);
+  idle_watch = 0;
+  wait (!idle_watch_busy);
+  idle_watch_report(name);
+endtask
 
 task automatic idle_watch_report(string name);
   $display(
@@ -430,10 +446,7 @@ task automatic test_wrr_drain_midround();
   for (int cls = 0; cls < 3; cls++) for (int i = 0; i < 4; i++) classes.push_back(cls);
   wrr_boot(classes, 1024);
   settle();
-  idle_watch = 1;
-  fork
-    arb_idle_watch(1);
-  join_none
+  idle_watch_start(1);
   foreach (abs[a]) begin
     int counts[3];
     int total;
@@ -493,9 +506,7 @@ task automatic test_wrr_drain_midround();
     wrr_check_shares("wrr_drain_midround", high_low, pair_total, weights, two_busy);
     wrr_check_bursts("wrr_drain_midround", abs[a], weights);
   end
-  idle_watch = 0;
-  wait fork;
-  idle_watch_report("wrr_drain_midround");
+  idle_watch_stop("wrr_drain_midround");
   settle();
 endtask
 
@@ -512,10 +523,7 @@ task automatic test_wrr_no_idle();
   wrr_boot(classes, 1024);
   host_mem.read_latency = 8;
   settle();
-  idle_watch = 1;
-  fork
-    arb_idle_watch(1);
-  join_none
+  idle_watch_start(1);
 
   // one full SQ per class
   foreach (abs[a]) begin
@@ -563,9 +571,7 @@ task automatic test_wrr_no_idle();
     host.submit(c);
     wrr_wait_all();
   end
-  idle_watch = 0;
-  wait fork;
-  idle_watch_report("wrr_no_idle");
+  idle_watch_stop("wrr_no_idle");
   settle();
 endtask
 
