@@ -183,6 +183,19 @@ idle class never banks credit and the first grant after an idle period is
 never held back. A change of FW_ARB takes effect in the next cycle, and a
 credit above the new cap is cut at its next update.
 
+In the RTL weight + 1 of each class is registered beside its credit, and AB
+is registered as the burst limit. Every credit is written in every cycle, so
+a credit above a new cap is cut one cycle after the new weight is registered.
+Within a cycle the round add and the refund come first and the debit of a
+grant last, and the sum is capped. A done is registered before its refund is
+added, so the refund reaches the credit a cycle after ``sqfetch_done``, which
+is still ahead of the next candidate of that SQ. A class counts as idle when
+its work, taken from the work input and delayed to line up with the
+candidates, is clear and none of its SQs was masked in the cycle before. The
+credits choose the weighted class and cut its burst, but whether a weighted
+grant is made depends only on the candidates and on the tag and slot credits,
+because whenever a class has a candidate some class can be granted.
+
 As an example take AB = 0, HPW = 7, MPW = 3 and LPW = 1, with enough SQs in
 every class that each class has a candidate in every cycle. Each round then
 grants 8, 4 and 2 commands, and the shares are 8/14, 4/14 and 2/14. With AB = 3
@@ -264,7 +277,7 @@ F2    count the SQEs into the queue's count in nd_tags, take the next slot
       of the 16-slot ring, pick the upper address by the carry, present AR
       (or queue it), refund unused credits
 F3    write the new fetch head to nd_qctx from a register
-F4    pulse ``sqfetch_done``
+F4    pulse ``sqfetch_done`` with the SQEs of the grant that were not read
 ===== =====================================================================
 
 The burst is the smallest of the granted burst, 8 - (head mod 8), the entries
@@ -479,8 +492,10 @@ the walk has read from the next line), so a walk at full rate always has the
 next eight PRP entries or up to four SGL descriptors on chip, however many
 commands interleave.
 
-One five-stage pipeline serves data pointer loads, the segment requests of
-both movers, returning list lines and the looks of the list prefetch.
+One five-stage pipeline (``nd_ptrwalk_pipe``) serves data pointer loads, the
+segment requests of both movers, returning list lines and the looks of the
+list prefetch. Stage w2 sits in ``nd_ptrwalk_decide`` and stage w3 in
+``nd_ptrwalk_size``.
 
 ===== ======================================================================
 Stage Work
@@ -580,6 +595,22 @@ ahead: it counts only when the transfer reaches the line, and an aborted tag
 gets bucket segments and never does, so it completes with 07h or 08h. The
 walker may read the first line at load for other SGL loads too, where that
 costs nothing, but reports only those with ``hold``.
+
+In the walker the load sets a want bit in the walk state. When the load
+passes w4 the walk state is written as if the walk had fetched those lines
+itself (the slots pending and marked as first lines, the list position past
+them), and the lines go into a queue in ``nd_ptrwalk_first`` instead of taking
+an ID there and then. For the second line w3 sizes the line after the first
+one as well. The queue holds 32 entries, one per held load, which is the most
+nd_tags can hold (HOLD_N), and the fetch takes an entry only in a cycle in
+which no refill takes an ID. A fill of a first line reports the tag from w4
+once the other slot holds no first line still on the bus, or at once when its
+read failed, and the report leaves through a register. Other SGL loads start
+their first line at w4 as before, when an ID is free. Two cases keep the want
+bit set past the load. A slot may still wait for a line of the tag's previous
+walk, and then the first lines start when that fill passes w4. And a look of
+the list prefetch at such a walk answers as if the walk waited for a pointer,
+so a stream never starts at a line that the queue will read.
 
 List prefetch
 ~~~~~~~~~~~~~
@@ -953,11 +984,12 @@ status table            nd_tags    1024 x 79      status, DW0, DW1
 write error table       nd_tags    1024 x 8       nd_wdma error
 queue table             nd_tags    1024 x 26      SQID, CID, credit class
 free tags               nd_tags    1024 x 10      FIFO
-walk state              nd_ptrwalk 1024 x 267     walk position per tag
+walk state              nd_ptrwalk 1024 x 270     walk position per tag
 line store, even words  nd_ptrwalk 2048 x 256     two 64 B lines per tag
 line store, odd words   nd_ptrwalk 2048 x 256
 prefetch queue          nd_ptrwalk 1024 x 10      SGL loads, oldest first
 prefetch pool           nd_ptrwalk 64 x 256       32 lines of 64 B
+first-line queue        nd_ptrwalk 32 x 70        first lines of held Reads
 reorder buffer          nd_rdma    768 x 256      NUM_RD slots of 512 B
 beat queue              nd_wdma    64 x 257       D2H beats and TLAST
 burst buffer            nd_wdma    64 x 256       2 KiB
@@ -997,8 +1029,9 @@ address in w3 and picks the high half, incremented in w3, in w4.
 Timing of the front units
 -------------------------
 
-A unit synthesized alone sees its inputs arrive 40% into the cycle, so the
-front units keep deep logic off their input ports. nd_sqarb registers the
+A unit synthesized alone sees its inputs arrive as late as the budgets of
+pnr/README.rst allow, most of them 30% into the cycle, so the front units
+keep deep logic off their input ports. nd_sqarb registers the
 work vector, the group membership and CC.AMS, and forms its pick without the
 stops and the grant ready. nd_sqfetch registers the context answer before it
 sizes a burst. nd_qctx registers creation requests, and makes the doorbell
@@ -1015,7 +1048,7 @@ them:
 Unit       Estimate   Netlist    Worst netlist path
 ========== ========== ========== ================================================
 nd_ctl     782.5 ps   787.2 ps
-nd_sqarb   3.0 ps     -17.4 ps   ``mask_q`` to ``cand_above_q``, the candidate
+nd_sqarb   4.5 ps     -17.8 ps   ``mask_q`` to ``cand_above_q``, the candidate
                                  search, about 30 gates ending in the choice
                                  between the two searches, a net of fanout 61
 nd_sqfetch 27.7 ps    161.0 ps
@@ -1029,8 +1062,11 @@ nd_regs    61.7 ps    148.8 ps
 The candidate search of nd_sqarb stays in one cycle. Split over two, it would
 add a cycle to the idle doorbell latency, which is at its target of 10 cycles
 (``make top-latency``). With the two-level search the netlist misses by
-17.4 ps (``make synth-sqarb``), and most of that is in the final choice
-between the two searches, a net that is not yet buffered.
+17.8 ps (``make synth-sqarb``), and most of that is in the final choice
+between the two searches, a net that is not yet buffered. The weighted
+credits stay off this path. The pick of the weighted class reads registered
+flags of a nonzero credit, and the credit update starts from registered
+weights and AB.
 
 Unit interfaces
 ---------------

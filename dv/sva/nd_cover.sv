@@ -43,7 +43,12 @@ module nd_sqarb_cover (
     input logic rst_n,
     input logic grant,
     input logic [3:0] burst,
-    input logic [1:0] credit_class
+    input logic [1:0] credit_class,
+    input logic round_start,
+    input logic [2:0] candidates,
+    input logic [2:0] in_flight,
+    input logic [2:0] refund,
+    input logic [2:0] weighted_take
 );
   default clocking @(posedge clk);
   endclocking
@@ -53,6 +58,10 @@ module nd_sqarb_cover (
   cover property (grant && burst == 4'd1);
   c_sqarb_urgent_grant :
   cover property (grant && credit_class == 2'd1);
+  c_sqarb_round_start_in_flight :
+  cover property (round_start && |(in_flight & ~candidates));
+  c_sqarb_refund_at_grant :
+  cover property (|(refund & weighted_take));
 endmodule
 
 bind nd_sqarb nd_sqarb_cover u_nd_sqarb_cover (
@@ -60,7 +69,12 @@ bind nd_sqarb nd_sqarb_cover u_nd_sqarb_cover (
     .rst_n(rst_n),
     .grant(sqarb_gnt_valid),
     .burst(sqarb_gnt_burst),
-    .credit_class(sqarb_gnt_cls)
+    .credit_class(sqarb_gnt_cls),
+    .round_start(wrr_start),
+    .candidates(wrr_cand),
+    .in_flight(wrr_busy_q),
+    .refund(wrr_refund_q),
+    .weighted_take(wrr_take)
 );
 
 // write data responses
@@ -229,8 +243,34 @@ bind nd_ptrwalk_pipe nd_ptrwalk_pipe_cover u_nd_ptrwalk_pipe_cover (
     .clk  (clk),
     .rst_n(rst_n),
     .valid(valid_w3),
-    .sgl  (sgl_w3),
-    .chain(cand_chain_w3)
+    .sgl  (u_size.sgl_w3),
+    .chain(u_size.cand_chain_w3)
+);
+
+// first list lines of held Reads
+module nd_ptrwalk_first_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic report_on_error,
+    input logic hold_qword7,
+    input logic [4:0] first_ids
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_walk_first_on_error :
+  cover property (report_on_error);
+  c_walk_first_qword7 :
+  cover property (hold_qword7);
+  c_walk_first_ids_cap :
+  cover property (first_ids == 5'd16);
+endmodule
+
+bind nd_ptrwalk nd_ptrwalk_first_cover u_nd_ptrwalk_first_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .report_on_error(u_pipe.valid_w2 && u_pipe.u_decide.first_done_w2 && u_pipe.err_w2),
+    .hold_qword7(tags_pwl_valid && tags_pwl_ready && tags_pwl_hold && tags_pwl_dptr[5:3] == 3'd7),
+    .first_ids(u_fetch.first_count_q)
 );
 
 // submission bursts
