@@ -432,6 +432,9 @@ module nd_top (
   wire [DPTR_W-1:0] tags_pwl_dptr;
   wire tags_pwl_sgl;
   wire [LEN_W-1:0] tags_pwl_len;
+  wire tags_pwl_hold;
+  wire ptrwalk_first_valid;
+  wire [TAG_W-1:0] ptrwalk_first_tag;
   wire tags_rjob_valid;
   wire tags_rjob_ready;
   wire [TAG_W-1:0] tags_rjob_tag;
@@ -998,6 +1001,9 @@ module nd_top (
       .tags_pwl_dptr        (tags_pwl_dptr),
       .tags_pwl_sgl         (tags_pwl_sgl),
       .tags_pwl_len         (tags_pwl_len),
+      .tags_pwl_hold        (tags_pwl_hold),
+      .ptrwalk_first_valid  (ptrwalk_first_valid),
+      .ptrwalk_first_tag    (ptrwalk_first_tag),
       .tags_rjob_valid      (tags_rjob_valid),
       .tags_rjob_ready      (tags_rjob_ready),
       .tags_rjob_tag        (tags_rjob_tag),
@@ -1070,6 +1076,9 @@ module nd_top (
       .tags_pwl_dptr      (tags_pwl_dptr),
       .tags_pwl_sgl       (tags_pwl_sgl),
       .tags_pwl_len       (tags_pwl_len),
+      .tags_pwl_hold      (tags_pwl_hold),
+      .ptrwalk_first_valid(ptrwalk_first_valid),
+      .ptrwalk_first_tag  (ptrwalk_first_tag),
       .regs_pwl_valid     (regs_pwl_valid),
       .regs_pwl_ready     (regs_pwl_ready),
       .regs_pwl_tag       (regs_pwl_tag),
