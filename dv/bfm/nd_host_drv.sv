@@ -302,6 +302,18 @@ nd_axil_master #(
     endcase
   endfunction
 
+  // The model's walk of the data pointer, the source data and the SQE itself
+  // are built in a class method, which Verilator compiles once. As module
+  // tasks they were inlined into every caller of submit, thousands of C++
+  // lines each.
+  class sqe_writer;
+    static function void place(nd_cmd c, u64 slot_addr);
+      prepare(c);
+      fill_source(c);
+      for (int n = 0; n < 16; n++) mem_wr32(slot_addr + 4 * n, sqe_dword(c, n));
+    endfunction
+  endclass
+
   // place the SQE, register it with the model and ring the tail
   task automatic submit(nd_cmd c, bit ring = 1);
     int sqid = c.sqid;
@@ -311,9 +323,7 @@ nd_axil_master #(
     if (!c.admin && c.opcode <= 8'h02 && !c.to_firmware) c.to_firmware = 0;
     c.sq_slot = sq_tail[sqid];
     slot_addr = q.base + 64 * c.sq_slot;
-    prepare(c);
-    fill_source(c);
-    for (int n = 0; n < 16; n++) mem_wr32(slot_addr + 4 * n, sqe_dword(c, n));
+    sqe_writer::place(c, slot_addr);
     c.submit_cycle = cycle;
     commands[cmd_key(sqid, c.cid)] = c;
     commands_open++;
