@@ -233,81 +233,91 @@ module tb;
     if (cycle > max_cycles)
       $fatal(1, "watchdog: test still running after %0d cycles", cycle);
 
-  // ---------------------------------------------------------------------
-  // common steps
-  // ---------------------------------------------------------------------
-  task automatic apply_reset(int cycles = 10);
-    rst_n = 0;
-    repeat (cycles) @(posedge clk);
-    #0.5 rst_n = 1;
-  endtask
+  `include "nd_monitors.svh"
 
-  // the testbench forgets every queue and command
-  function automatic void forget_all();
-    foreach (commands[k]) unindex(commands[k]);
-    commands.delete();
-    commands_open = 0;
-    sq_table.delete();
-    cq_table.delete();
-    page_segs.delete();
-    seg_owner.delete();
-  endfunction
+  // The tests and their steps are methods of one class, because Verilator
+  // inlines a module task into every caller but compiles a class method once.
+  // With the tasks in the module, the test selection became one C++ function
+  // too large for gcc to compile in a CI run.
+  class nd_tests;
 
-  task automatic boot(int admin_entries = 32);
-    apply_reset();
-    repeat (20) @(posedge clk);
-    wait (firmware.configured);
-    host.enable(admin_entries);
-  endtask
+    // ---------------------------------------------------------------------
+    // common steps
+    // ---------------------------------------------------------------------
+    task automatic apply_reset(int cycles = 10);
+      rst_n = 0;
+      repeat (cycles) @(posedge clk);
+      #0.5 rst_n = 1;
+    endtask
 
-  // all commands reaped and every message sent
-  task automatic settle(int unsigned timeout = 100000);
-    int unsigned waited = 0;
-    while ((commands_open != 0) && waited < timeout) begin
-      @(posedge clk);
-      waited++;
-    end
-    // write responses and messages owed, up to 100 us
-    waited = 0;
-    while (!model.idle() && waited < 48000) begin
-      @(posedge clk);
-      waited++;
-    end
-    repeat (200) @(posedge clk);
-  endtask
+    // the testbench forgets every queue and command
+    function automatic void forget_all();
+      foreach (commands[k]) unindex(commands[k]);
+      commands.delete();
+      commands_open = 0;
+      sq_table.delete();
+      cq_table.delete();
+      page_segs.delete();
+      seg_owner.delete();
+    endfunction
 
-  task automatic finish_test();
-    int unsigned total;
-    bit [31:0] pending;
-    model.final_check();
-    foreach (model.irq_credit[v])
-      if (model.irq_credit[v] != 0) begin
-        host.bar_read(BAR_PBA_BASE + 4 * (v / 32), pending);
-        $display("vector %0d: PBA bit %0d, vector control read below", v, pending[v%32]);
-        host.bar_read(BAR_MSIX_BASE + 16 * v + 12, pending);
-        $display("vector %0d: vector control %h", v, pending);
+    task automatic boot(int admin_entries = 32);
+      apply_reset();
+      repeat (20) @(posedge clk);
+      wait (firmware.configured);
+      host.enable(admin_entries);
+    endtask
+
+    // all commands reaped and every message sent
+    task automatic settle(int unsigned timeout = 100000);
+      int unsigned waited = 0;
+      while ((commands_open != 0) && waited < timeout) begin
+        @(posedge clk);
+        waited++;
       end
-    model.report();
-    total = errors + dut.u_inv_chk.faults + host.bar.bad_responses + firmware.bus.bad_responses;
-    $display("checks: %0d CQEs, %0d MSI-X, %0d data bytes; %0d back end commands, %0d dones",
-             model.cqes_checked, model.msix_checked, model.data_bytes_checked,
-             backend.commands_seen, backend.dones_sent);
-    if (total == 0 && model.cqes_checked > 0) $display("TEST PASSED");
-    else $error("TEST FAILED: %0d errors", total);
-    $finish;
-  endtask
+      // write responses and messages owed, up to 100 us
+      waited = 0;
+      while (!model.idle() && waited < 48000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (200) @(posedge clk);
+    endtask
 
-  task automatic expect_true(bit condition, string what);
-    if (!condition) fail(what);
-  endtask
+    task automatic finish_test();
+      int unsigned total;
+      bit [31:0] pending;
+      model.final_check();
+      foreach (model.irq_credit[v])
+        if (model.irq_credit[v] != 0) begin
+          host.bar_read(BAR_PBA_BASE + 4 * (v / 32), pending);
+          $display("vector %0d: PBA bit %0d, vector control read below", v, pending[v%32]);
+          host.bar_read(BAR_MSIX_BASE + 16 * v + 12, pending);
+          $display("vector %0d: vector control %h", v, pending);
+        end
+      model.report();
+      total = errors + dut.u_inv_chk.faults + host.bar.bad_responses + firmware.bus.bad_responses;
+      $display("checks: %0d CQEs, %0d MSI-X, %0d data bytes; %0d back end commands, %0d dones",
+               model.cqes_checked, model.msix_checked, model.data_bytes_checked,
+               backend.commands_seen, backend.dones_sent);
+      if (total == 0 && model.cqes_checked > 0) $display("TEST PASSED");
+      else $error("TEST FAILED: %0d errors", total);
+      $finish;
+    endtask
 
-  function automatic bit has_event(bit [7:0] code, bit [55:0] mask, bit [55:0] value);
-    foreach (firmware.events[i])
-    if (firmware.events[i][63:56] == code && (firmware.events[i][55:0] & mask) == value) return 1;
-    return 0;
-  endfunction
+    task automatic expect_true(bit condition, string what);
+      if (!condition) fail(what);
+    endtask
 
-  `include "nd_tests.svh"
+    function automatic bit has_event(bit [7:0] code, bit [55:0] mask, bit [55:0] value);
+      foreach (firmware.events[i])
+      if (firmware.events[i][63:56] == code && (firmware.events[i][55:0] & mask) == value) return 1;
+      return 0;
+    endfunction
+
+    `include "nd_tests.svh"
+
+  endclass
 
   // ---------------------------------------------------------------------
   // test selection
@@ -315,13 +325,22 @@ module tb;
   initial begin
     string name;
     int unsigned seed;
+    string state;
+    nd_tests tests;
+
+    // Creating the object draws from the random stream of this process, so the
+    // stream is put back and the draws of every seed stay as they were.
+    state = process::self().get_randstate();
+    tests = new();
+    process::self().set_randstate(state);
+
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     pattern_seed = $urandom();
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     $display("test %s, NUM_IOQ %0d NUM_TAGS %0d NUM_RD %0d", name, NUM_IOQ, NUM_TAGS, NUM_RD);
-    run_test(name);
-    finish_test();
+    tests.run_test(name);
+    tests.finish_test();
   end
 
 endmodule
