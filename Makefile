@@ -367,27 +367,26 @@ formal:
 # The registered runs are repeated in Verilator, which counts lines, branches
 # and the cover points bound in from dv/sva/nd_cover.sv. Each testbench is
 # built once per parameter set, and every seed and top-level test of that set
-# runs from the one binary. All builds come first, top level first, and then
-# the runs, top level first. COV_SKIP leaves tests out, with the reason given
-# in COV_SKIP_WHY, and the report lists every run left out.
+# runs from the one binary. All builds come first, the top level first, and
+# then the runs, the longest first. Every run left out is listed in the report
+# with its reason.
 
 COV := $(BUILD)/cov
 COV_EXCLUDE := dv/coverage_exclusions.txt
 COV_MIN := 90
 COV_COVER := dv/sva/nd_cover.sv
+COV_CONTROL := dv/coverage.vlt
 
 # registers start from random values, seeded by the run's seed
 COV_INIT ?= +verilator+rand+reset+2
 
 COV_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	--output-split 20000 --output-split-cfuncs 2000
+	--output-split 20000 --output-split-cfuncs 2000 $(COV_CONTROL)
 
-# The top-level testbench inlines every test task into one process, one
-# function of several hundred thousand lines that gcc cannot optimize in
-# reasonable time. Generated files larger than COV_BIG bytes are compiled at
-# -O0 without the precompiled header, and the split remainder at -O1.
-COV_BIG := 8000000
+# The design and the models are compiled at -O1. Testbench classes, the
+# top-level tests among them, run little and are compiled at -O0, with the
+# precompiled header of the same flags.
 COV_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # the simulator runtime library, compiled once and copied into every build
@@ -396,23 +395,53 @@ COV_RUNTIME := verilated verilated_cov verilated_covergroup verilated_timing ver
 # A compile that runs past this many seconds fails its build, so that CI ends.
 COV_BUILD_TIMEOUT ?= 1800
 
+# COV_SKIP leaves tests out, with the reason given in COV_SKIP_WHY.
 COV_SKIP ?=
 COV_SKIP_WHY ?=
 
-cov_build = $(if $(filter top,$(RUN_KIND_$(1))),top$(patsubst $(RUN_TEST_$(1))%,%,$(basename $(1))),$(basename $(1)))
-# Top-level runs take the default build only. The other parameter sets reach
-# the same RTL lines, and the unit runs cover their parameter-dependent code.
-#
-# The top-level testbench becomes one C++ function of about 469,000 lines,
-# which gcc did not finish compiling within the time of a CI run, so its runs
-# are left out unless COV_TOP=1. The figures are then those of the unit runs.
-COV_TOP ?= 0
-COV_TOP_WHY := the top-level testbench does not compile in Verilator within the time of a CI run
-cov_left_out = $(or $(filter $(COV_SKIP),$(RUN_TEST_$(1))),$(and $(filter top,$(RUN_KIND_$(1))),$(or $(RUN_PARAMS_$(1)),$(filter-out 1,$(COV_TOP)))))
-cov_runs = $(foreach r,$(ALL_RUNS),$(if $(filter $(1),$(RUN_KIND_$(r))),$(if $(call cov_left_out,$(r)),,$(r))))
-COV_RUNS := $(call cov_runs,top) $(call cov_runs,unit)
-COV_LEFT_OUT := $(foreach r,$(ALL_RUNS),$(if $(call cov_left_out,$(r)),$(r)))
+# Top-level runs take the default build. A run of another parameter set is
+# left out, because the same test runs at the default build and the unit runs
+# cover the code that depends on the parameters. A registration that differs
+# from an earlier one only in its start values (NAME_INIT) is left out as
+# well, because every run here starts from random values.
+cov_key = $(or $($(RUN_TEST_$(1))_TEST),$(RUN_TEST_$(1))).s$(RUN_SEED_$(1))
+
+define COV_TOP_RULE
+ifneq ($$(filter $$(RUN_TEST_$(1)),$$(COV_SKIP)),)
+COV_LEFT_$(1) := $$(COV_SKIP_WHY)
+else ifneq ($$(RUN_PARAMS_$(1)),)
+COV_LEFT_$(1) := top-level run of a parameter set other than the default build
+else ifneq ($$(COV_KEY_$$(call cov_key,$(1))),)
+COV_LEFT_$(1) := the same run as $$(COV_KEY_$$(call cov_key,$(1))), since every run here starts from random values
+else
+COV_KEY_$$(call cov_key,$(1)) := $(1)
+endif
+endef
+$(foreach r,$(ALL_RUNS),$(if $(filter top,$(RUN_KIND_$(r))),$(eval $(call COV_TOP_RULE,$(r)))))
+$(foreach r,$(ALL_RUNS),$(if $(filter unit,$(RUN_KIND_$(r))),$(if $(filter $(RUN_TEST_$(r)),$(COV_SKIP)),\
+  $(eval COV_LEFT_$(r) := $(COV_SKIP_WHY)))))
+
+cov_runs = $(foreach r,$(ALL_RUNS),$(if $(filter $(1),$(RUN_KIND_$(r))),$(if $(COV_LEFT_$(r)),,$(r))))
+COV_LEFT_OUT := $(foreach r,$(ALL_RUNS),$(if $(COV_LEFT_$(r)),$(r)))
+
+# The longest top-level tests start first, in this order, so that the runs
+# end together. The list only orders the runs.
+COV_LONG := tput_rd128k_prp tput_rd128k_sgl tput_wr128k_prp tput_wr128k_sgl tput_wr4k tput_rd4k \
+	random coal_disable coal_timer random_coal cc_disable_full prp_list_lengths cc_disable_mixed \
+	random_abort_race random_wrr random_known tput_rd512 coal_mix cc_disable abort_data
+cov_top_all := $(call cov_runs,top)
+COV_TOP_RUNS := $(foreach t,$(COV_LONG),$(foreach r,$(cov_top_all),$(if $(filter $(t),$(RUN_TEST_$(r))),$(r)))) \
+	$(foreach r,$(cov_top_all),$(if $(filter $(RUN_TEST_$(r)),$(COV_LONG)),,$(r)))
+COV_UNIT_RUNS := $(call cov_runs,unit)
+COV_RUNS := $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
 COV_DATA := $(addprefix $(COV)/,$(addsuffix .dat,$(COV_RUNS)))
+
+# A failing run whose test or run name is listed in KNOWN_FAIL or
+# COV_KNOWN_FAIL (dv/known_issues.mk) is reported as a known failure and gives
+# no data.
+COV_KNOWN := $(KNOWN_FAIL) $(COV_KNOWN_FAIL)
+
+cov_build = $(if $(filter top,$(RUN_KIND_$(1))),top$(patsubst $(RUN_TEST_$(1))%,%,$(basename $(1))),$(basename $(1)))
 
 define COV_RULE
 COV_BUILDS += $(2)
@@ -422,19 +451,30 @@ endef
 COV_BUILDS :=
 $(foreach r,$(COV_RUNS),$(eval $(call COV_RULE,$(r),$(call cov_build,$(r)))))
 
+# the top-level builds take longest, so they start first
+COV_BUILD_ORDER = $(filter top top.%,$(sort $(COV_BUILDS))) $(filter-out top top.%,$(sort $(COV_BUILDS)))
+
+cov_data_of = $$(for run in $(1); do [ -f $(COV)/$$run.known ] || echo $(COV)/$$run.dat; done)
+
 # A line that calls $(MAKE) runs even under make -n, so the old data is
 # removed on a line of its own.
 coverage:
-	@rm -f $(COV)/*.dat; mkdir -p $(COV); date +%s > $(COV)/start
-	@printf '%s\n' $(foreach r,$(COV_LEFT_OUT),'$(r): $(if $(filter $(COV_SKIP),$(RUN_TEST_$(r))),$(COV_SKIP_WHY),$(if $(RUN_PARAMS_$(r)),top-level run of a parameter set other than the default build,$(COV_TOP_WHY)))') \
-	  > $(COV)/skipped.txt
+	@rm -f $(COV)/*.dat $(COV)/*.known; mkdir -p $(COV); date +%s > $(COV)/start
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach b,$(COV_BUILD_ORDER),$(COV)/$(b)/sim) || status=1; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) COV_BUILT=1 $(COV_DATA) || status=1; \
-	scripts/coverage_report.py --exclude $(COV_EXCLUDE) --min $(COV_MIN) --out $(COV) \
-	  --skipped $(COV)/skipped.txt $(COV_DATA) || status=1; \
-	echo "coverage: $$(( $$(date +%s) - $$(cat $(COV)/start) )) s, $(words $(COV_RUNS)) runs in $(words $(sort $(COV_BUILDS))) builds"; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	echo "coverage: $$(( $$(date +%s) - $$(cat $(COV)/start) )) s, $(words $(COV_TOP_RUNS)) top-level and $(words $(COV_UNIT_RUNS)) unit runs in $(words $(sort $(COV_BUILDS))) builds"; \
 	exit $$status
+
+# the report alone, from the data of the last coverage run
+.PHONY: coverage-report
+coverage-report:
+	@printf '%s\n' $(foreach r,$(COV_LEFT_OUT),'not run: $(r): $(COV_LEFT_$(r))') > $(COV)/notes.txt
+	@cat $(COV)/*.known >> $(COV)/notes.txt 2> /dev/null || true
+	@scripts/coverage_report.py --exclude $(COV_EXCLUDE) --min $(COV_MIN) --out $(COV) \
+	  --notes $(COV)/notes.txt --top $(call cov_data_of,$(COV_TOP_RUNS)) \
+	  --unit $(call cov_data_of,$(COV_UNIT_RUNS))
 
 $(COV)/runtime.stamp: FORCE
 	@mkdir -p $(COV)/runtime
@@ -448,16 +488,18 @@ $(COV)/runtime.stamp: FORCE
 	  tail -n 20 $(COV)/runtime/build.log; echo "coverage runtime: FAILED ($(COV)/runtime/build.log)"; exit 1; \
 	fi
 
-# one build per testbench and parameter set
+# One build per testbench and parameter set. The class files get their -O0
+# flags and header in opt.mk.
 $(COV)/%/sim: $(COV)/runtime.stamp FORCE
 	@mkdir -p $(@D)
 	@log=$(@D)/build.log; start=$$(date +%s); \
 	if $(VERILATOR) $(COV_FLAGS) --top-module tb -Mdir $(@D) -o sim \
 	    $(addprefix -G,$(COV_PARAMS_$*)) $(addprefix -f ,$(COV_FILES_$*)) $(COV_COVER) > $$log 2>&1 && \
 	  cp $(addprefix $(COV)/runtime/,$(addsuffix .o,$(COV_RUNTIME))) $(@D)/ && \
-	  for file in $$(cd $(@D) && find . -maxdepth 1 -name '*.cpp' -size +$(COV_BIG)c -printf '%f\n'); do \
-	    echo "$${file%.cpp}.o: private override OPT_FAST = -O0"; \
-	    echo "$${file%.cpp}.o: private override VK_PCH_I_FAST = -include Vtb__pch.h"; \
+	  for file in $$(cd $(@D) && find . -maxdepth 1 -name '*__Vclpkg*.cpp' ! -name '*__Slow*' -printf '%f\n'); do \
+	    echo "$${file%.cpp}.o: Vtb__pch.h.slow.gch"; \
+	    echo "$${file%.cpp}.o: private override OPT_FAST = \$$(OPT_SLOW)"; \
+	    echo "$${file%.cpp}.o: private override VK_PCH_I_FAST = \$$(VK_PCH_I_SLOW)"; \
 	  done > $(@D)/opt.mk && \
 	  { [ "$$(cat $(@D)/opt.flags 2>/dev/null)" = "$(COV_OPT)" ] || rm -f $(@D)/Vtb*.o $(@D)/*.gch; } && \
 	  echo "$(COV_OPT)" > $(@D)/opt.flags && \
@@ -468,18 +510,17 @@ $(COV)/%/sim: $(COV)/runtime.stamp FORCE
 	  tail -n 20 $$log; echo "coverage build $*: FAILED ($$log)"; exit 1; \
 	fi
 
-# the top-level builds take longest, so they start first
-COV_BUILD_ORDER = $(filter top top.%,$(sort $(COV_BUILDS))) $(filter-out top top.%,$(sort $(COV_BUILDS)))
-
 # A run builds its testbench first, unless the coverage target has built them
 # all already (COV_BUILT).
 .SECONDEXPANSION:
 $(COV)/%.dat: $$(if $$(COV_BUILT),,$(COV)/$$(call cov_build,$$*)/sim)
-	@log=$(COV)/$*.log; rm -f $@; start=$$(date +%s); \
+	@log=$(COV)/$*.log; rm -f $@ $(COV)/$*.known; start=$$(date +%s); \
 	if timeout $(TEST_TIMEOUT) $(COV)/$(call cov_build,$*)/sim +verilator+seed+$(RUN_SEED_$*) \
 	    $(COV_INIT) +verilator+coverage+file+$@ $(call run_args,$*) > $$log 2>&1 \
 	  && grep -q '^TEST PASSED' $$log && [ -f $@ ]; then \
 	  echo "coverage run $* ($$(( $$(date +%s) - start )) s)"; \
+	elif [ -n "$(filter $(RUN_TEST_$*) $*,$(COV_KNOWN))" ]; then \
+	  rm -f $@; echo "known failure: $* ($$log)" | tee $(COV)/$*.known; \
 	else \
 	  rm -f $@; echo "coverage run $*: FAILED ($$log)"; exit 1; \
 	fi

@@ -31,7 +31,7 @@ def line_span(fields):
 
 
 def read_exclusions(path):
-    """Rules as (file, kind, key, text, number); kind is function, cover or line."""
+    """Rules as (file, kind, key, text, number); kind is function, cover, unit or line."""
     rules = []
     for number, text in enumerate(open(path), 1):
         text = text.strip()
@@ -43,9 +43,9 @@ def read_exclusions(path):
             sys.exit(f"{path}:{number}: {error}")
         kind = words[1] if len(words) > 1 else ""
         need = 5 if kind == "line" else 4
-        if kind not in ("function", "cover", "line") or len(words) < need:
-            sys.exit(f"{path}:{number}: expected FILE function NAME, FILE cover NAME or "
-                     f"FILE line N \"TEXT\", then the reason")
+        if kind not in ("function", "cover", "unit", "line") or len(words) < need:
+            sys.exit(f"{path}:{number}: expected FILE function NAME, FILE cover NAME, "
+                     f"FILE unit NAME or FILE line N \"TEXT\", then the reason")
         rules.append((words[0], kind, words[2], words[3] if kind == "line" else None, number))
     return rules
 
@@ -54,7 +54,7 @@ def place_rules(rules):
     """Line spans of every rule in the sources as they are now, and the rules that match nothing."""
     spans, stale = {}, []
     for file, kind, key, text, number in rules:
-        if kind == "cover":
+        if kind in ("cover", "unit"):
             continue
         if not os.path.exists(file):
             stale.append((number, f"{file} does not exist"))
@@ -100,19 +100,23 @@ def main():
     parser.add_argument("--design", help="data whose points count, not its hits")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--skipped", default="", help="runs left out, one a line with the reason")
-    parser.add_argument("data", nargs="+")
+    parser.add_argument("--notes", default="", help="runs left out or changed, one a line with the reason")
+    parser.add_argument("--top", nargs="*", default=[], help="data of the top-level runs")
+    parser.add_argument("--unit", nargs="*", default=[], help="data of the unit runs")
     args = parser.parse_args()
 
     rules = read_exclusions(args.exclude)
     spans, stale = place_rules(rules)
     cover_rules = {(file, key): number for file, kind, key, _, number in rules if kind == "cover"}
+    unit_rules = {(file, key): number for file, kind, key, _, number in rules if kind == "unit"}
     used = set()
     lines = collections.defaultdict(int)
     branches = collections.defaultdict(int)
-    covers = collections.defaultdict(int)
+    # cover point hits of the top-level runs and of the unit runs
+    covers = collections.defaultdict(lambda: [0, 0])
 
-    inputs = ([args.design] if args.design else []) + args.data
+    top = set(args.top)
+    inputs = ([args.design] if args.design else []) + args.top + args.unit
     missing = [path for path in inputs if not os.path.exists(path)]
     for path in [p for p in inputs if p not in missing]:
         scale = 0 if path == args.design else 1
@@ -121,7 +125,7 @@ def main():
             if kind in ("user", "covergroup"):
                 # one point per source line, summed over every instance
                 name = fields.get("o") or fields.get("h", "")
-                covers[(file, int(fields["l"]), name)] += count * scale
+                covers[(file, int(fields["l"]), name)][0 if path in top else 1] += count * scale
             elif file.startswith("rtl/") and kind == "line":
                 for line in line_span(fields):
                     lines[(file, line)] += count * scale
@@ -148,6 +152,8 @@ def main():
         files[file][3] += 1
 
     def row(name, hit, total, bhit, btotal, skip):
+        if not total and not btotal:
+            return f"{name:44} {'no line or branch points':>36} {skip:5}"
         return (f"{name:44} {hit:5}/{total:<5} {percent(hit, total):5.1f}% "
                 f"{bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}% {skip:5}")
 
@@ -157,6 +163,13 @@ def main():
         report.append(row(file, *files[file]))
         unit = file.split("/")[1] if file.count("/") > 1 else "top"
         units[unit] = [a + b for a, b in zip(units[unit], files[file])]
+    # every unit is listed, with or without points (nd_top holds wiring only)
+    for entry in sorted(os.listdir("rtl")) if os.path.isdir("rtl") else []:
+        folder = os.path.join("rtl", entry)
+        if os.path.isdir(folder) and any(name.endswith(".v") for name in os.listdir(folder)):
+            units[entry]
+        elif entry.endswith(".v"):
+            units["top"]
     report += ["", f"{'unit':44} {'lines':>11}{'':7} {'branches':>11}{'':7} excluded"]
     total = [sum(u[i] for u in units.values()) for i in range(5)]
     for unit in sorted(units):
@@ -176,29 +189,44 @@ def main():
         if arms:
             report.append(f"{file} branches not taken: {', '.join(arms)}")
 
+    # cover points count from the top-level runs, the unit hits are shown beside them
     report.append("")
     unhit = []
-    for (file, line, name), count in covers.items():
+    for (file, line, name), (top_count, unit_count) in covers.items():
         number = cover_rules.get((file, name))
+        unit_rule = unit_rules.get((file, name))
         if number:
             used.add(number)
-        elif not count:
+        elif unit_rule:
+            used.add(unit_rule)
+            if not top_count and not unit_count:
+                unhit.append((file, line, name))
+        elif not top_count:
             unhit.append((file, line, name))
-    report.append(f"cover points: {len(covers) - len(unhit)} of {len(covers)} hit or excluded")
-    for (file, line, name), count in sorted(covers.items()):
+    report.append(f"cover points: {len(covers) - len(unhit)} of {len(covers)} hit in the top-level "
+                  f"runs or excluded")
+    report.append(f"  {'top':>9} {'unit':>9} {'state':12} point")
+    for (file, line, name), (top_count, unit_count) in sorted(covers.items()):
         state = "NOT HIT" if (file, line, name) in unhit else \
-            "excluded" if cover_rules.get((file, name)) else "hit"
-        report.append(f"  {count:9} {state:8} {file}:{line} {name}")
+            "excluded" if cover_rules.get((file, name)) else \
+            "unit runs" if unit_rules.get((file, name)) and not top_count else "hit"
+        report.append(f"  {top_count:9} {unit_count:9} {state:12} {file}:{line} {name}")
 
     # exclusions that no longer fit the sources
     stale += [(number, f"cover point {key} of {file} not found")
-              for (file, key), number in cover_rules.items() if number not in used]
+              for (file, key), number in list(cover_rules.items()) + list(unit_rules.items())
+              if number not in used]
+    # a point of a unit rule that a top-level run now hits no longer needs it
+    report += [f"exclusion {args.exclude}:{number} is no longer needed: {key} is hit in the "
+               f"top-level runs" for (file, key), number in unit_rules.items()
+               if any(top_count for (f, _, n), (top_count, _) in covers.items() if (f, n) == (file, key))]
     stale += [(number, f"{spans[number][0]}:{spans[number][1]}-{spans[number][2]} holds no point")
               for number in spans if number not in used]
     report += [f"exclusion {args.exclude}:{number} matches nothing: {why}" for number, why in sorted(stale)]
     report += [f"no data (build or run failed): {path}" for path in missing]
-    skipped = [line.strip() for line in open(args.skipped)] if args.skipped else []
-    report += [f"not run: {line}" for line in skipped if line]
+    notes = [line.strip() for line in open(args.notes)] if args.notes else []
+    report += [line for line in notes if line]
+    report.append(f"runs: {len(args.top)} top-level, {len(args.unit)} unit")
 
     failures = []
     if not count_lines:
@@ -213,8 +241,10 @@ def main():
                             f"{percent(ubhit, ubranches):.1f}%, under {args.min:g}%")
     if not covers:
         failures.append("the testbenches hold no cover points")
+    if not args.top:
+        failures.append("no top-level run")
     if unhit:
-        failures.append(f"{len(unhit)} cover points not hit")
+        failures.append(f"{len(unhit)} cover points not hit in the top-level runs")
     if stale:
         failures.append(f"{len(stale)} exclusions match nothing")
     if missing:
