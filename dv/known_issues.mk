@@ -8,3 +8,10 @@ KNOWN_FAIL += tput_wr128k_sgl
 # SGL Reads with a list SGL1 are dispatched before their first list line
 KNOWN_FAIL += tput_rd128k_sgl sgl_read_fast sgl_read_list_slverr sgl_read_cc_disable
 KNOWN_FAIL += sgl_hold_full
+
+# Runs of make coverage in Verilator that fail, by test or run name, where the
+# same runs pass in the simulator of make test (dv/known_issues.rst)
+
+# a coalesced MSI-X of vector 1 comes about 9,000 cycles after the model's
+# timer bound
+COV_KNOWN_FAIL += random_coal.s2

@@ -6,11 +6,6 @@ localparam bit [14:0] ST_SGL_LENGTH = 15'h000F;
 localparam bit [14:0] ST_SGL_LAST = 15'h000D;
 localparam bit [14:0] ST_XFER = 15'h0004;
 
-localparam bit [3:0] SGL_DATA = 4'h0;
-localparam bit [3:0] SGL_BUCKET = 4'h1;
-localparam bit [3:0] SGL_SEGMENT = 4'h2;
-localparam bit [3:0] SGL_LAST = 4'h3;
-
 // segment placement
 localparam int PLACE_PAGE = 0;  // at the start of a page
 localparam int PLACE_LINE = 1;  // runs from the end of a 64-byte line into the next
