@@ -165,14 +165,20 @@ always @(posedge clk) begin
   end
 end
 
-// every first line of every listed Read has been asked for
+// The first lines of the listed Reads have been asked for, as many as the 16
+// list read IDs that first-line reads may hold allow.
 function automatic bit first_lines_asked(nd_cmd held[$]);
+  int wanted = 0;
+  int asked = 0;
   foreach (held[i]) begin
     u64 lines[$];
     first_lines(held[i], lines);
-    foreach (lines[j]) if (!list_line_asked.exists(lines[j])) return 0;
+    foreach (lines[j]) begin
+      wanted++;
+      if (list_line_asked.exists(lines[j])) asked++;
+    end
   end
-  return 1;
+  return asked >= ((wanted < 16) ? wanted : 16);
 endfunction
 
 task automatic hold_watch_check(string name);
