@@ -5,6 +5,6 @@
 # arrive one per host read, and it is still running in the measured window
 KNOWN_FAIL += tput_wr128k_sgl
 
-# SGL Reads with a list SGL1 are dispatched before their first list line
-KNOWN_FAIL += tput_rd128k_sgl sgl_read_fast sgl_read_list_slverr sgl_read_cc_disable
-KNOWN_FAIL += sgl_hold_full
+# a few segment requests of 128 KiB SGL Reads wait a host read for a later
+# list line when the back end sends packets of one Read close together
+KNOWN_FAIL += tput_rd128k_sgl
