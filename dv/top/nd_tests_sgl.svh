@@ -330,13 +330,9 @@ task automatic test_sgl_read_cc_disable();
     end
     host.ring_sq(q);
   end
-  // First-line reads hold at most 16 list read IDs, so the lines past the
-  // 16th go out only when the first reads return.
   while (!first_lines_asked(
       held
-  ) && first_lines_asked_count(
-      held
-  ) < 16 && polls < 4000) begin
+  ) && polls < 4000) begin
     @(posedge clk);
     polls++;
   end
