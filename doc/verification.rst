@@ -33,6 +33,16 @@ when the model has checked at least one CQE and nothing failed. The seeds and
 builds of each test are in ``dv/top/tests.mk``, where ``MIN_BUILD`` is
 NUM_IOQ = 1, NUM_TAGS = 64 and NUM_RD = 4.
 
+The tests and their common steps are tasks of the class ``nd_tests``, which
+``tb_top.sv`` declares around ``nd_tests.svh`` and the files it includes, and
+``run_test`` maps each test name to its task. A new test is a task in one of
+those files, a line in ``run_test`` and its registration in
+``dv/top/tests.mk``. A class cannot hold an ``always`` block, so port monitors
+and the variables they write go in ``nd_monitors.svh`` at module scope, where
+the tasks still see them. We use a class because Verilator inlines a module
+task into every caller but compiles a class method once (Coverage, below). For
+the same reason the host driver builds each SQE in a class method.
+
 At the top level the CQ checkers ``nd_cq_chk`` and ``nd_fv_cq_chk``, which
 are bound into nd_cq, also watch queue creation and deletion on their way
 into nd_qctx (``regs_qc_*`` and ``ctl_qdis_*``), through the define
@@ -159,22 +169,30 @@ Coverage
 and user coverage, using the same seeds (``+verilator+seed+N``), parameter
 sets and plusargs. Registers start from random values in these runs. Each
 testbench is built once per parameter set in ``build/cov``, and every seed and
-top-level test of that set runs from the one binary. Top-level runs use the
-default build only, because the other parameter sets reach the same RTL
-lines and the unit runs cover the code that depends on the parameters, so the
-target has one top-level build and one build per unit parameter set. All
-builds run first, the top-level one ahead of the rest, and then the runs, top
-level first. Builds and runs share ``JOBS`` processes.
+top-level test of that set runs from the one binary. All builds run first, the
+top-level one ahead of the rest, and then the runs, the longest top-level runs
+first (``COV_LONG``). Builds and runs share ``JOBS`` processes.
 
-The top-level testbench calls its tests from one ``initial`` block, and
-Verilator inlines every task it calls, so that block becomes one C++ function
-of several hundred thousand lines. gcc cannot optimize it in reasonable time,
-so the builds split the generated C++ (``--output-split``) and compile any
-file larger than 8 MB at ``-O0`` without the precompiled header, which leaves
-that one function unoptimized. The rest of a top-level build is compiled at
-``-O1``, like the unit builds. Verilator's runtime library is compiled once
-and copied into every build, and a build whose compiler options have changed
-is compiled again from scratch. A compile that runs past 30 minutes
+Every top-level test runs at the default build. Its registrations at other
+parameter sets are left out, because the unit runs cover the code that depends
+on the parameters and a second top-level build would cost as much as the
+first. A registration that differs from an earlier one only in ``NAME_INIT``
+(``random_init``, ``reset_traffic_init``) is left out too, because here it
+would repeat that run exactly. No top-level run needed a reduced build or a
+shorter run to fit the time of CI. The report lists every run left out with
+its reason.
+
+Verilator inlines a module task into every caller. When the tests were module
+tasks called from one ``initial`` block, that block became one C++ function
+of about 469,000 lines, which gcc did not compile within the time of a CI run.
+With the tests as class methods (Top-level tests) the top-level build
+generates 41 MB of C++ where it generated 125 MB, and its largest function
+has about 7,000 lines. Testbench classes run little, so they are compiled at
+``-O0`` with a precompiled header of the same flags, and the rest at ``-O1``.
+``dv/coverage.vlt`` turns line coverage off for the testbench, whose lines
+are not counted anyway. Verilator's runtime library is compiled once and
+copied into every build, and a build whose compiler options have changed is
+compiled again from scratch. A compile that runs past 30 minutes
 (``COV_BUILD_TIMEOUT``) fails its build, so that CI always ends.
 
 Only files under ``rtl/`` are counted. A source line is covered when any
@@ -189,13 +207,15 @@ whose text is no longer at its number, and any rule that matches nothing, is
 reported and fails the target, so a moved line is never excluded by accident.
 
 The cover points of the test plan are ``cover property`` statements in
-``dv/sva/nd_cover.sv``, bound into the units, so they count in the unit and
-the top-level runs alike. Hits of one point are added over every instance and
-run, and the report lists every point with its count. A point that is never
-hit fails the target unless it is excluded by name with a reason. Where the
-plan's event is visible at a port, the point uses the port. The others use
-internal signals of the unit, and a renamed signal stops the build rather
-than the count.
+``dv/sva/nd_cover.sv``, bound into the units. They are counted from the
+top-level runs, with hits added over every instance and run, and the report
+lists every point with its top-level count and, beside it, its count in the
+unit runs. A point that no top-level run hits fails the target, unless it is
+excluded by name with a reason or a ``unit`` rule, also with a reason, counts
+it from the unit runs, where it must then be hit. The report notes a ``unit``
+rule whose point a top-level run has since hit. Where the plan's event is
+visible at a port, the point uses the port. The others use internal signals
+of the unit, and a renamed signal stops the build rather than the count.
 
 ============================== ================================================
 Test plan item                 Cover points
@@ -244,10 +264,13 @@ arbitration                    ``c_sqarb_burst_1``, ``c_sqarb_urgent_grant``
 ============================== ================================================
 
 The target fails when a build or a run fails, when lines or branches are
-under 90% in total or in any unit, when a cover point is never hit (or there
-is none), or when an exclusion matches nothing. Tests left out with
-``COV_SKIP`` are listed in the report with the reason in ``COV_SKIP_WHY``.
-The report is written to ``build/cov/report.txt``.
+under 90% in total or in any unit, when a cover point is not hit in the
+top-level runs (or there is none), or when an exclusion matches nothing. A
+failing run whose test or run name is listed in ``KNOWN_FAIL`` or
+``COV_KNOWN_FAIL`` (``dv/known_issues.mk``) is reported as a known failure,
+gives no data and does not fail the target. Tests left out with ``COV_SKIP``
+are listed in the report with the reason in ``COV_SKIP_WHY``. The report is
+written to ``build/cov/report.txt``.
 
 Mutants
 -------
@@ -353,14 +376,20 @@ warnings that the log names, and ``make mutants`` killed 30 of 30 rows.
 Coverage
 ~~~~~~~~
 
-``make coverage`` in the same CI run took 261 seconds for 145 unit runs in
-52 builds. Every unit run passed. The top-level runs are left out: the
-report lists each one with the reason, which is that the top-level testbench
-becomes one C++ function of about 469,000 lines that gcc did not compile
-within the time of a CI run. With only ``smoke`` in its dispatch task the
-same build finished in 16.5 minutes at ``-O0``, and ``smoke`` passed in it,
-so the top-level runs themselves do complete in Verilator. ``COV_TOP=1``
-puts them back in for a run outside CI.
+``make coverage JOBS=3`` ran on the design as it stands, on an 8-core machine
+that was shared with other work (load average 10 to 44). It took 2,778
+seconds of wall clock and 86 minutes of CPU time for 74 top-level and 145
+unit runs in 53 builds. The top-level build took 810 seconds of that, its
+Verilator step about 40 seconds, and the longest run (``tput_rd128k_prp``)
+305 seconds. On 8 free cores the same work comes to about 11 minutes plus
+the tail of the longest run. The CI entry point was not run again with the
+top-level runs in.
+
+Of the 74 top-level runs, 72 passed and two failed as known failures:
+``tput_wr128k_sgl`` as in ``make test``, and seed 2 of ``random_coal``,
+which fails only in Verilator (``dv/known_issues.rst``). Every unit run
+passed. The report lists the 26 top-level registrations left out, 21 at
+other parameter sets and 5 that would repeat a run exactly.
 
 ========== ============ ======= ============ ========
 Unit       Lines        Lines % Branches     Branch %
@@ -369,30 +398,34 @@ common     176 of 176   100.0   100 of 100   100.0
 nd_cq      305 of 305   100.0   138 of 138   100.0
 nd_ctl     91 of 91     100.0   30 of 30     100.0
 nd_irq     127 of 127   100.0   47 of 48     97.9
-nd_ptrwalk 733 of 746   98.3    288 of 294   98.0
+nd_ptrwalk 734 of 746   98.4    289 of 294   98.3
 nd_qctx    126 of 126   100.0   76 of 76     100.0
 nd_rdma    322 of 322   100.0   126 of 128   98.4
 nd_regs    490 of 490   100.0   142 of 142   100.0
 nd_sqarb   226 of 226   100.0   62 of 62     100.0
 nd_sqfetch 222 of 222   100.0   72 of 72     100.0
 nd_tags    397 of 399   99.5    94 of 94     100.0
-nd_wdma    196 of 198   99.0    110 of 112   98.2
-Total      3411 of 3428 99.5    1285 of 1296 99.2
+nd_top     no points            no points
+nd_wdma    198 of 198   100.0   110 of 112   98.2
+Total      3414 of 3428 99.6    1286 of 1296 99.2
 ========== ============ ======= ============ ========
 
-Verilator counts lines only in procedural blocks, so continuous assignments
-appear only through the branches of their conditional operators, and nd_top
-itself (instances and wiring) has no points. The exclusions are the constant
-functions of the RAM wrappers, which run only at elaboration, and the cover
-point ``c_tags_clear_in_use``, because nd_ctl raises ``ctl_clear`` only after
-every tag is free.
+The top-level runs add three lines and one branch to what the unit runs
+reach, all in nd_ptrwalk and nd_wdma. Verilator counts lines only in
+procedural blocks, so continuous assignments appear only through the
+branches of their conditional operators, and nd_top itself (instances and
+wiring) has no points. The exclusions are the constant functions of the RAM
+wrappers, which run only at elaboration, and the cover point
+``c_tags_clear_in_use``, because nd_ctl raises ``ctl_clear`` only after every
+tag is free.
 
-In that run all 38 cover points that are not excluded were hit.
-``c_tags_abort_completing`` (an abort mark that finds a command with every
-event joined and its CQE still to be written) is hit once, by seed 7 of the
-nd_tags unit test at NUM_TAGS = 64, which was added to the test's seeds
-after the extra join stage of nd_tags moved the window of the abort scan. It
-is a thin hit, by one seed.
+Of the 39 cover points, 30 were hit in the top-level runs. Eight are hit only
+in the unit runs and are counted from there through ``unit`` rules, each with
+its reason, and ``dv/known_issues.rst`` lists the stimulus that each would
+need at the top level. They are the pending-unmask point of nd_irq, the SLVERR
+points of nd_cq and nd_irq, the tag pool empty under weighted round robin, and
+four of the abort states of nd_tags. ``c_tags_abort_completing`` is hit once,
+by seed 7 of the nd_tags unit test at NUM_TAGS = 64, a thin hit by one seed.
 
 Mutants
 ~~~~~~~
