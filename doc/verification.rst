@@ -184,11 +184,14 @@ its reason.
 
 Verilator inlines a module task into every caller. When the tests were module
 tasks called from one ``initial`` block, that block became one C++ function
-of about 469,000 lines, which gcc did not compile within the time of a CI run.
-With the tests as class methods (Top-level tests) the top-level build
-generates 41 MB of C++ where it generated 125 MB, and its largest function
-has about 7,000 lines. Testbench classes run little, so they are compiled at
-``-O0`` with a precompiled header of the same flags, and the rest at ``-O1``.
+of about 1.27 million lines (85 MB), which gcc did not compile within the
+time of a CI run. With the tests as class methods (Top-level tests) the
+top-level build generates 41 MB of C++ where it generated 125 MB, and its
+largest function has about 7,000 lines. We chose this over one compile per
+group of tests, which would compile the design once for each group, and over
+Verilator's function split alone, which had left that one function whole.
+Testbench classes run little, so they are compiled at ``-O0`` with a
+precompiled header of the same flags, and the rest at ``-O1``.
 ``dv/coverage.vlt`` turns line coverage off for the testbench, whose lines
 are not counted anyway. Verilator's runtime library is compiled once and
 copied into every build, and a build whose compiler options have changed is
