@@ -595,6 +595,22 @@ With commands of 4 KiB blocks in segments of three, nd_rdma finds the list
 of each command from the second on already read
 (``tput_wr128k_sgl``, dv/known_issues.rst).
 
+The list of one command comes in at one segment per host read at best,
+because the address of each segment is in the one before, and that sets the
+limit for a Read whose packets the back end sends in a run. The lists of
+``tput_rd128k_sgl`` have segments of 3, 7 or 8 blocks of 4 KiB, which is
+12, 28 or 32 KiB per host read of 480 cycles, or 25.6, 59.7 and 68.3 bytes a
+cycle, against the 32 bytes a cycle of D2H. Only lists of three blocks can
+therefore be outrun, and only by a run of one Read's packets that lasts
+longer than the lines already read for it. A Read outside the four streams
+has its own two lines, which in that shape hold at least three blocks ahead
+of the walk, so four of its packets within one host read can make the fourth
+wait. A stream holds up to eight lines, four segments of three blocks, and
+once they are used a run that goes on waits as well, whatever the prefetch
+does. The back end of the test picks each packet at random among the Reads
+it holds, some 500, so a run of one Read cannot be foreseen from load or
+dispatch order, and four streams cover too few Reads to matter there.
+
 Host-to-device mover
 --------------------
 
