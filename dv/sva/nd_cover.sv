@@ -43,7 +43,12 @@ module nd_sqarb_cover (
     input logic rst_n,
     input logic grant,
     input logic [3:0] burst,
-    input logic [1:0] credit_class
+    input logic [1:0] credit_class,
+    input logic round_start,
+    input logic [2:0] candidates,
+    input logic [2:0] in_flight,
+    input logic [2:0] refund,
+    input logic [2:0] weighted_take
 );
   default clocking @(posedge clk);
   endclocking
@@ -53,6 +58,10 @@ module nd_sqarb_cover (
   cover property (grant && burst == 4'd1);
   c_sqarb_urgent_grant :
   cover property (grant && credit_class == 2'd1);
+  c_sqarb_round_start_in_flight :
+  cover property (round_start && |(in_flight & ~candidates));
+  c_sqarb_refund_at_grant :
+  cover property (|(refund & weighted_take));
 endmodule
 
 bind nd_sqarb nd_sqarb_cover u_nd_sqarb_cover (
@@ -60,7 +69,12 @@ bind nd_sqarb nd_sqarb_cover u_nd_sqarb_cover (
     .rst_n(rst_n),
     .grant(sqarb_gnt_valid),
     .burst(sqarb_gnt_burst),
-    .credit_class(sqarb_gnt_cls)
+    .credit_class(sqarb_gnt_cls),
+    .round_start(wrr_start),
+    .candidates(wrr_cand),
+    .in_flight(wrr_busy_q),
+    .refund(wrr_refund_q),
+    .weighted_take(wrr_take)
 );
 
 // write data responses
@@ -360,7 +374,7 @@ module nd_tags_join_cover #(
   cover property (mark_valid && live[mark_tag] && !waiting);
 endmodule
 
-bind nd_tags_join nd_tags_join_cover #(
+bind nd_tags_finish nd_tags_join_cover #(
     .NUM_TAGS(NUM_TAGS)
 ) u_nd_tags_join_cover (
     .clk       (clk),
@@ -374,6 +388,36 @@ bind nd_tags_join nd_tags_join_cover #(
     .wait_mover(tags_join_wait_mover_q),
     .wait_post (tags_join_wait_post_q),
     .xfer      (tags_join_xfer_h2d_q | tags_join_xfer_d2h_q)
+);
+
+// held SGL Reads
+module nd_tags_hold_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic all_taken,
+    input logic report_at_park,
+    input logic contest,
+    input logic report_of_aborted
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_tags_hold_all_taken :
+  cover property (all_taken);
+  c_tags_hold_report_at_park :
+  cover property (report_at_park);
+  c_tags_hold_turn :
+  cover property (contest);
+  c_tags_hold_aborted :
+  cover property (report_of_aborted);
+endmodule
+
+bind nd_tags nd_tags_hold_cover u_nd_tags_hold_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .all_taken(&u_dispatch.u_hold.tags_hold_taken_q),
+    .report_at_park   (u_dispatch.tags_s2_park && u_dispatch.u_hold.tags_hold_first_hit[u_dispatch.tags_s2_entry_q]),
+    .contest(u_dispatch.tags_contest),
+    .report_of_aborted(ptrwalk_first_valid && tags_abort_vec[ptrwalk_first_tag])
 );
 
 // list fetch responses

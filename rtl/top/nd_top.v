@@ -386,6 +386,7 @@ module nd_top (
   wire [CREDIT_CLS_W-1:0] sqarb_gnt_cls;
   wire sqfetch_done_valid;
   wire [QID_W-1:0] sqfetch_done_qid;
+  wire [BURST_W-1:0] sqfetch_done_unused;
   wire sqfetch_rfd_valid;
   wire [CREDIT_CLS_W-1:0] sqfetch_rfd_cls;
   wire [BURST_W-1:0] sqfetch_rfd_cnt;
@@ -431,6 +432,9 @@ module nd_top (
   wire [DPTR_W-1:0] tags_pwl_dptr;
   wire tags_pwl_sgl;
   wire [LEN_W-1:0] tags_pwl_len;
+  wire tags_pwl_hold;
+  wire ptrwalk_first_valid;
+  wire [TAG_W-1:0] ptrwalk_first_tag;
   wire tags_rjob_valid;
   wire tags_rjob_ready;
   wire [TAG_W-1:0] tags_rjob_tag;
@@ -876,6 +880,7 @@ module nd_top (
       .sqarb_gnt_cls          (sqarb_gnt_cls),
       .sqfetch_done_valid     (sqfetch_done_valid),
       .sqfetch_done_qid       (sqfetch_done_qid),
+      .sqfetch_done_unused    (sqfetch_done_unused),
       .sqfetch_rfd_valid      (sqfetch_rfd_valid),
       .sqfetch_rfd_cls        (sqfetch_rfd_cls),
       .sqfetch_rfd_cnt        (sqfetch_rfd_cnt),
@@ -902,6 +907,7 @@ module nd_top (
       .sqarb_gnt_cls          (sqarb_gnt_cls),
       .sqfetch_done_valid     (sqfetch_done_valid),
       .sqfetch_done_qid       (sqfetch_done_qid),
+      .sqfetch_done_unused    (sqfetch_done_unused),
       .sqfetch_rfd_valid      (sqfetch_rfd_valid),
       .sqfetch_rfd_cls        (sqfetch_rfd_cls),
       .sqfetch_rfd_cnt        (sqfetch_rfd_cnt),
@@ -995,6 +1001,9 @@ module nd_top (
       .tags_pwl_dptr        (tags_pwl_dptr),
       .tags_pwl_sgl         (tags_pwl_sgl),
       .tags_pwl_len         (tags_pwl_len),
+      .tags_pwl_hold        (tags_pwl_hold),
+      .ptrwalk_first_valid  (ptrwalk_first_valid),
+      .ptrwalk_first_tag    (ptrwalk_first_tag),
       .tags_rjob_valid      (tags_rjob_valid),
       .tags_rjob_ready      (tags_rjob_ready),
       .tags_rjob_tag        (tags_rjob_tag),
@@ -1067,6 +1076,9 @@ module nd_top (
       .tags_pwl_dptr      (tags_pwl_dptr),
       .tags_pwl_sgl       (tags_pwl_sgl),
       .tags_pwl_len       (tags_pwl_len),
+      .tags_pwl_hold      (tags_pwl_hold),
+      .ptrwalk_first_valid(ptrwalk_first_valid),
+      .ptrwalk_first_tag  (ptrwalk_first_tag),
       .regs_pwl_valid     (regs_pwl_valid),
       .regs_pwl_ready     (regs_pwl_ready),
       .regs_pwl_tag       (regs_pwl_tag),
