@@ -5,10 +5,6 @@
 # arrive one per host read, and it is still running in the measured window
 KNOWN_FAIL += tput_wr128k_sgl
 
-# a few segment requests of 128 KiB SGL Reads wait a host read for a later
-# list line when the back end sends packets of one Read close together
-KNOWN_FAIL += tput_rd128k_sgl
-
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst)
 
