@@ -512,7 +512,7 @@ w4    pick the high halves, start a list fetch, write the state back,
 ===== ======================================================================
 
 Fills go first at w0 because they free read IDs, then loads, then the nd_rdma
-and nd_wdma ports, and the prefetch's look or a refill retry last. A request never overtakes
+and nd_wdma ports, and the prefetch's look last. A request never overtakes
 the load of its tag. Each port
 has one request in flight and answers about 6 cycles after the request. A
 request that meets a line still on the bus parks until a fill arrives and is
@@ -561,15 +561,7 @@ any other fails with 0Eh.
 
 List reads use 32 read IDs. A fetch takes an ID and the tag's free line slot
 before its AR goes out. It keeps the ID until the walk pipeline takes the
-fill, and the slot until the walk has left the line. A refill that finds no
-free ID leaves its tag in a retry queue of NUM_TAGS entries, which sends the
-tag down the pipeline again as a retry once an ID is free. A retry changes
-nothing in w2 and only fetches in w4, and a tag that meets a full queue is
-dropped, so its walk reads the line at its next operation as before. The
-queue matters for Reads whose packets the back end spreads over all open
-Reads. A refill that found no ID while many Reads started would otherwise
-wait for the Read's next packet, many microseconds later, and that request
-would then wait a whole host read. Once a walk has failed (a
+fill, and the slot until the walk has left the line. Once a walk has failed (a
 bad offset, a bad descriptor, a short SGL or an error on a list read) every
 later segment of the tag is an error segment with the code, and a tag with its
 abort mark set gets bucket segments, so a mover always reaches the last byte.
@@ -611,7 +603,7 @@ them), and the lines go into a queue in ``nd_ptrwalk_first`` instead of taking
 an ID there and then. For the second line w3 sizes the line after the first
 one as well. The queue holds 32 entries, one per held load, which is the most
 nd_tags can hold (HOLD_N), and the fetch takes an entry only in a cycle in
-which no refill takes an ID and no refill waits in the retry queue. A fill of a first line reports the tag from w4
+which no refill takes an ID. A fill of a first line reports the tag from w4
 once the other slot holds no first line still on the bus, or at once when its
 read failed, and the report leaves through a register. Other SGL loads start
 their first line at w4 as before, when an ID is free. Two cases keep the want
@@ -679,9 +671,6 @@ once they are used a run that goes on waits as well, whatever the prefetch
 does. The back end of the test picks each packet at random among the Reads
 it holds, some 500, so a run of one Read cannot be foreseen from load or
 dispatch order, and four streams cover too few Reads to matter there.
-With Reads held until their first line and refused refills tried again,
-``make top-tput_rd128k_sgl`` moved 15.36 GB/s of host writes on each of
-seeds 1, 2 and 3 with no list wait and no answer later than 13 cycles.
 
 Host-to-device mover
 --------------------
@@ -1017,7 +1006,6 @@ line store, odd words   nd_ptrwalk 2048 x 256
 prefetch queue          nd_ptrwalk 1024 x 10      SGL loads, oldest first
 prefetch pool           nd_ptrwalk 64 x 256       32 lines of 64 B
 first-line queue        nd_ptrwalk 32 x 70        first lines of held Reads
-refill retry queue      nd_ptrwalk 1024 x 10      tags of refused refills
 reorder buffer          nd_rdma    768 x 256      NUM_RD slots of 512 B
 beat queue              nd_wdma    64 x 257       D2H beats and TLAST
 burst buffer            nd_wdma    64 x 256       2 KiB
