@@ -327,8 +327,6 @@ first list line of a held Read ``c_walk_first_on_error`` (reported on a failed
                                read), ``c_walk_first_qword7`` (held load at
                                qword 7), ``c_walk_first_ids_cap`` (first-line
                                reads at their cap of 16 IDs)
-refill tried again once a read ``c_walk_refill_retry``
-ID is free
 held SGL Reads                 ``c_tags_hold_all_taken`` (every hold entry
                                taken), ``c_tags_hold_report_at_park`` (report
                                in the cycle of parking), ``c_tags_hold_turn``

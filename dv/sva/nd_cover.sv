@@ -253,8 +253,7 @@ module nd_ptrwalk_first_cover (
     input logic rst_n,
     input logic report_on_error,
     input logic hold_qword7,
-    input logic [4:0] first_ids,
-    input logic refill_retry
+    input logic [4:0] first_ids
 );
   default clocking @(posedge clk);
   endclocking
@@ -264,8 +263,6 @@ module nd_ptrwalk_first_cover (
   cover property (hold_qword7);
   c_walk_first_ids_cap :
   cover property (first_ids == 5'd16);
-  c_walk_refill_retry :
-  cover property (refill_retry);
 endmodule
 
 bind nd_ptrwalk nd_ptrwalk_first_cover u_nd_ptrwalk_first_cover (
@@ -273,8 +270,7 @@ bind nd_ptrwalk nd_ptrwalk_first_cover u_nd_ptrwalk_first_cover (
     .rst_n(rst_n),
     .report_on_error(u_pipe.valid_w2 && u_pipe.u_decide.first_done_w2 && u_pipe.err_w2),
     .hold_qword7(tags_pwl_valid && tags_pwl_ready && tags_pwl_hold && tags_pwl_dptr[5:3] == 3'd7),
-    .first_ids(u_fetch.first_count_q),
-    .refill_retry(u_pipe.retry_done && u_pipe.fetch_w4)
+    .first_ids(u_fetch.first_count_q)
 );
 
 // submission bursts

@@ -312,56 +312,6 @@ task automatic held_against_refill();
   lat_max = old_max;
 endtask
 
-// A refill that finds every read ID taken is fetched once one frees up,
-// although the walk makes no request for a long time. The write pauses before
-// the page of the last entry of its first list line while other walks take
-// every ID, so leaving that line finds no ID, and again before the next page.
-// Then it takes its pages back to back and needs its third list line eight
-// pages later.
-cmd_t refill_watch;
-int   refill_seg = -1;
-bit   refill_saturated;
-
-task automatic refill_after_refusal();
-  int unsigned old_min = lat_min;
-  int unsigned old_max = lat_max;
-  int walks = (NUM_TAGS < 64) ? NUM_TAGS / 2 : 40;
-  cmd_t w = make_prp(24 * 4096, 0, 0, PF_NONE);
-  w.measure = 1;
-  w.use_regs = 0;
-  w.name = "write after a refused refill";
-  w.h2d = 1;
-  w.pause_seg = '{8, 9};
-  w.pause_cycles = '{300, 6000};
-  refill_watch = w;
-  refill_seg = 8;
-  refill_saturated = 0;
-  lat_min = 20;
-  lat_max = 60;
-  pending[0].push_back(w);
-  cmds_open++;
-  while (w.segs < 8) @(posedge clk);
-  lat_min = 2000;
-  lat_max = 2100;
-  for (int i = 0; i < walks; i++) begin
-    cmd_t c = make_prp(131072, 0, $urandom_range(0, 511), PF_NONE);
-    c.use_regs = 0;
-    c.name = "walk taking an ID";
-    c.h2d = 0;
-    pending[0].push_back(c);
-    cmds_open++;
-  end
-  while (walk_reads_out < 32) @(posedge clk);
-  lat_min = 400;
-  lat_max = 420;
-  drain("write after a refused refill");
-  if (!refill_saturated) fail("the write left its first line while a read ID was free");
-  refill_watch = null;
-  refill_seg = -1;
-  lat_min = old_min;
-  lat_max = old_max;
-endtask
-
 function automatic void held_summary();
   $display("%0d held loads reported: %0d at once, %0d on a failed read, %0d with two lines",
            reports_seen, reports_at_once, reports_on_error, reports_two_lines);

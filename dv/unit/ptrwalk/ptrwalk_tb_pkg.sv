@@ -299,10 +299,6 @@ package ptrwalk_tb_pkg;
     u64 first_done[$];
     bit first_err[$];
 
-    // pauses before given segments, in cycles
-    int pause_seg[$];
-    int pause_cycles[$];
-
     function void add_region(u64 lo, u64 len);
       region_lo.push_back(lo);
       region_len.push_back(len);

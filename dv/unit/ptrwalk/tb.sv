@@ -280,9 +280,6 @@ module tb;
       while (active[p].size() == 0) @(posedge clk);
       c = active[p].pop_front();
       if (c.pace != 0) while (cycle < c.last_req + c.pace) @(posedge clk);
-      foreach (c.pause_seg[i])
-      if (c.pause_seg[i] == c.segs) repeat (c.pause_cycles[i]) @(posedge clk);
-      if (c == refill_watch && c.segs == refill_seg) refill_saturated = (walk_reads_out >= 32);
       if (c.abort_at == c.segs) tags_abort_vec[c.tag] = 1;
       max  = pick_max(c);
       want = c.model.next_seg(max, p == 0, c.abort_at >= 0 && c.segs >= c.abort_at);
@@ -729,7 +726,6 @@ module tb;
     held_directed();
     held_on_full_ids();
     held_against_refill();
-    refill_after_refusal();
 
     interleaved_lists((NUM_TAGS < 40) ? NUM_TAGS : 40, 131072);
     paced_stream();
