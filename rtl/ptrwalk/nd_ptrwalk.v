@@ -200,13 +200,6 @@ module nd_ptrwalk (
   wire first_issue_slot;
   wire [LINE_ADDR_W-1:0] first_issue_line;
   wire first_idle;
-  wire refill_miss_valid;
-  wire [TAG_W-1:0] refill_miss_tag;
-  wire retry_done;
-  wire retry_req_valid;
-  wire retry_req_take;
-  wire [TAG_W-1:0] retry_req_tag;
-  wire retry_pending;
 
   // list prefetch
   wire ahead_req_valid;
@@ -373,12 +366,8 @@ module nd_ptrwalk (
   wire wdma_ok_w0 = open_w0 && wdma_send_valid && !load_hold && !tag_in_pipe(
       wdma_send_tag, busy_valid, busy_tags
   );
-  // Looks of the prefetch and refill retries share the last place, the look
-  // first, so their tags are chosen before the pipeline compare.
-  wire spare_valid = ahead_req_valid || retry_req_valid;
-  wire [TAG_W-1:0] spare_tag = ahead_req_valid ? ahead_req_tag : retry_req_tag;
-  wire spare_ok_w0 = open_w0 && spare_valid && !load_hold && !tag_in_pipe(
-      spare_tag, busy_valid, busy_tags
+  wire ahead_ok_w0 = open_w0 && ahead_req_valid && !load_hold && !tag_in_pipe(
+      ahead_req_tag, busy_valid, busy_tags
   );
 
   // Fills go first because they free read IDs, then loads, which dispatch
@@ -390,17 +379,15 @@ module nd_ptrwalk (
   assign regs_load_take = regs_ok_w0 && !fill_ok_w0 && !tags_ok_w0;
   assign rdma_send_take = rdma_ok_w0 && !fill_ok_w0 && !load_w0;
   assign wdma_send_take = wdma_ok_w0 && !fill_ok_w0 && !load_w0 && !rdma_ok_w0;
-  wire spare_take = spare_ok_w0 && !fill_ok_w0 && !load_w0 && !rdma_ok_w0 && !wdma_ok_w0;
-  assign ahead_req_take = spare_take && ahead_req_valid;
-  assign retry_req_take = spare_take && !ahead_req_valid;
+  assign ahead_req_take = ahead_ok_w0 && !fill_ok_w0 && !load_w0 && !rdma_ok_w0 && !wdma_ok_w0;
 
   wire seg_w0 = rdma_ok_w0 || wdma_ok_w0;
-  wire op_valid_w0 = fill_ok_w0 || load_w0 || seg_w0 || spare_ok_w0;
+  wire op_valid_w0 = fill_ok_w0 || load_w0 || seg_w0 || ahead_ok_w0;
   wire [OP_W-1:0] op_type_w0 = fill_ok_w0 ? OP_FILL : load_w0 ? OP_LOAD : seg_w0 ? OP_SEG :
-      ahead_req_valid ? OP_AHEAD : OP_RETRY;
+      OP_AHEAD;
   wire [TAG_W-1:0] op_tag_w0 = fill_ok_w0 ? fill_tag : tags_ok_w0 ? tags_load_tag :
       regs_ok_w0 ? regs_load_tag : rdma_ok_w0 ? rdma_send_tag : wdma_ok_w0 ? wdma_send_tag :
-      spare_tag;
+      ahead_req_tag;
   wire op_port_w0 = rdma_ok_w0 ? PORT_RDMA : PORT_WDMA;
   wire [SEG_W-1:0] op_max_w0 = rdma_ok_w0 ? rdma_send_max : wdma_send_max;
   wire [DPTR_W-1:0] op_dptr_w0 = tags_ok_w0 ? tags_load_dptr : regs_load_dptr;
@@ -454,9 +441,6 @@ module nd_ptrwalk (
       .first_push_line      (first_push_line),
       .first_report_valid   (first_report_valid),
       .first_report_tag     (first_report_tag),
-      .refill_miss_valid    (refill_miss_valid),
-      .refill_miss_tag      (refill_miss_tag),
-      .retry_done           (retry_done),
       .ahead_res_valid      (ahead_res_valid),
       .ahead_res_list_addr  (ahead_res_list_addr),
       .ahead_res_list_len   (ahead_res_list_len),
@@ -521,7 +505,6 @@ module nd_ptrwalk (
       .first_tag      (first_issue_tag),
       .first_slot     (first_issue_slot),
       .first_line     (first_issue_line),
-      .first_hold     (retry_pending),
       .ahead_ar_valid (ahead_ar_valid),
       .ahead_ar_take  (ahead_ar_take),
       .ahead_ar_index (ahead_ar_index),
@@ -631,14 +614,6 @@ module nd_ptrwalk (
       .issue_line         (first_issue_line),
       .ptrwalk_first_valid(ptrwalk_first_valid),
       .ptrwalk_first_tag  (ptrwalk_first_tag),
-      .miss_valid         (refill_miss_valid),
-      .miss_tag           (refill_miss_tag),
-      .id_free            (alloc_ready),
-      .retry_valid        (retry_req_valid),
-      .retry_take         (retry_req_take),
-      .retry_tag          (retry_req_tag),
-      .retry_done         (retry_done),
-      .retry_pending      (retry_pending),
       .first_idle         (first_idle)
   );
 

@@ -24,7 +24,6 @@ module nd_ptrwalk_fetch (
     first_tag,
     first_slot,
     first_line,
-    first_hold,
     ahead_ar_valid,
     ahead_ar_take,
     ahead_ar_index,
@@ -92,7 +91,6 @@ module nd_ptrwalk_fetch (
   input wire [TAG_W-1:0] first_tag;
   input wire first_slot;
   input wire [LINE_ADDR_W-1:0] first_line;
-  input wire first_hold;
   input wire ahead_ar_valid;
   output wire ahead_ar_take;
   input wire [AHEAD_W-1:0] ahead_ar_index;
@@ -188,10 +186,8 @@ module nd_ptrwalk_fetch (
   assign alloc_id = free_id;
 
   // A first line takes a free ID only in a cycle that the walk's own
-  // refill leaves it, never while a refill waits to be tried again, and
-  // never more than FIRST_IDS of them.
-  assign first_take = first_valid && !first_hold && !alloc_valid && free_found &&
-      (first_count_q != FIRST_MAX);
+  // refill leaves it, and never more than FIRST_IDS of them.
+  assign first_take = first_valid && !alloc_valid && free_found && (first_count_q != FIRST_MAX);
 
   wire new_valid = alloc_valid || first_take;
   wire [TAG_W-1:0] new_tag = alloc_valid ? alloc_tag : first_tag;

@@ -51,9 +51,6 @@ module nd_ptrwalk_pipe (
     first_push_line,
     first_report_valid,
     first_report_tag,
-    refill_miss_valid,
-    refill_miss_tag,
-    retry_done,
     ahead_res_valid,
     ahead_res_list_addr,
     ahead_res_list_len,
@@ -118,9 +115,6 @@ module nd_ptrwalk_pipe (
   output wire [LINE_ADDR_W-1:0] first_push_line;
   output wire first_report_valid;
   output wire [TAG_W-1:0] first_report_tag;
-  output wire refill_miss_valid;
-  output wire [TAG_W-1:0] refill_miss_tag;
-  output wire retry_done;
   output wire ahead_res_valid;
   output wire [ADDR_W-1:0] ahead_res_list_addr;
   output wire [SGL_LEN_W-1:0] ahead_res_list_len;
@@ -300,10 +294,9 @@ module nd_ptrwalk_pipe (
   wire back_w1 = phase_w1 && (ridx_w1[1:0] == 2'd0);
   wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1;
 
-  assign line_rd_en        = valid_w1 && (type_w1 != OP_LOAD) && (type_w1 != OP_AHEAD) &&
-      (type_w1 != OP_RETRY);
+  assign line_rd_en        = valid_w1 && (type_w1 != OP_LOAD) && (type_w1 != OP_AHEAD);
   assign line_rd_even_addr = {tag_w1, rslot_w1};
-  assign line_rd_odd_addr = {tag_w1, rslot_w1 ^ back_w1};
+  assign line_rd_odd_addr  = {tag_w1, rslot_w1 ^ back_w1};
 
   always @(posedge clk) begin
     type_w2  <= type_w1;
@@ -434,10 +427,9 @@ module nd_ptrwalk_pipe (
   wire [HALF_W-1:0] cand_fa_hi_w4 = cand_fa_carry_w4 ? cand_fa_hi_up_w4 :
       fa_line_w4[LINE_ADDR_W-1:HALF_W-LINE_SHIFT];
   wire want_w4 = st_w4[WS_WANT];
-  wire refill_w4 = valid_w4 && (st_w4[WS_FSTATE_LSB+:FST_W] == FST_ACTIVE) &&
+  wire fetch_w4 = valid_w4 && (st_w4[WS_FSTATE_LSB+:FST_W] == FST_ACTIVE) &&
       (fs_state_w4 == SLS_EMPTY) && !fs_busy_w4 && !abort_w4 &&
-      !st_w4[WS_FAIL] && (st_w4[WS_REM_LSB+:LEN_W] != {LEN_W{1'b0}}) && !want_w4;
-  wire fetch_w4 = refill_w4 && alloc_ready;
+      !st_w4[WS_FAIL] && (st_w4[WS_REM_LSB+:LEN_W] != {LEN_W{1'b0}}) && alloc_ready && !want_w4;
 
   // The first lines of a held load go to the first-line queue, which finds
   // them a read ID later, so they start whatever the IDs and the abort mark.
@@ -519,11 +511,6 @@ module nd_ptrwalk_pipe (
   assign first_push_line = fa_line_w4;
   assign first_report_valid = first_none_w4 || (valid_w4 && report_w4);
   assign first_report_tag = tag_w4;
-
-  // A refill that finds no free read ID is tried again later.
-  assign refill_miss_valid = refill_w4 && !alloc_ready;
-  assign refill_miss_tag = tag_w4;
-  assign retry_done = valid_w4 && (type_w4 == OP_RETRY);
 
   // busy bits
   always @(posedge clk or negedge rst_n) begin
