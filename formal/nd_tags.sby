@@ -18,7 +18,7 @@ mailbox_of_open_sqe: depth 17
 
 [engines]
 prove: abc pdr
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
 
 [script]
 read_slang -f ../../nd_tags.f --top nd_tags_fv
