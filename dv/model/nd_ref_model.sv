@@ -922,6 +922,7 @@ module nd_ref_model
     int carried;
     int thr;
     u64 first = '1;
+    u64 unanswered = '1;
     bit by_count;
     bit by_time;
     coal_messages++;
@@ -947,6 +948,13 @@ module nd_ref_model
     carried = coal_carry[vector].size();
     if (carried > 0) first = coal_carry[vector][0];
     if (prior > 0 && coal_open[vector][0] < first) first = coal_open[vector][0];
+
+    // A carried response backs an early message but does not start the timer
+    // bound. It had a message after it, and it may well have been the response
+    // that fired that message, so the bound counts from the first response
+    // that no message has followed.
+    if (prior > 0) unanswered = coal_open[vector][0];
+
     by_count = (prior + carried >= thr + 1);
     by_time  = (prior + carried > 0) && (start - first > coal_time_lo(vector));
     if (!by_count && !by_time) begin
@@ -969,13 +977,13 @@ module nd_ref_model
            start,
            coal_due[vector]
            ));
-    end else if (!by_count && first != '1 && start > first + coal_time_hi(vector)) begin
+    end else if (!by_count && unanswered != '1 && start > unanswered + coal_time_hi(vector)) begin
       coal_faults++;
       fail($sformatf(
            "model: coalesced vector %0d sent at %0d, timer message due by %0d",
            vector,
            start,
-           first + coal_time_hi(
+           unanswered + coal_time_hi(
                vector
            )
            ));
@@ -987,6 +995,7 @@ module nd_ref_model
                         ));
     end else if (by_time && !by_count) begin
       coal_timer_messages++;
+      if (unanswered != '1) first = unanswered;
       stat_coal_time.add(longint'(start) - longint'(first), $sformatf(
                          "vector %0d, first CQE B at %0d, AW at %0d", vector, first, start));
     end
