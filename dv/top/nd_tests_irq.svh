@@ -137,6 +137,7 @@ endtask
 // a large threshold, so the aggregation time sends the message
 task automatic test_coal_timer();
   u64 start;
+  int unsigned threshold_sent;
   max_cycles = 1_000_000;
   boot();
   create_io_queues(2, 32, 32);
@@ -162,6 +163,23 @@ task automatic test_coal_timer();
   wait_quiet(2 * COAL_TICK_CYCLES + 400);
   expect_true(model.coal_timer_messages == 3, $sformatf(
               "coal_timer: %0d timer messages after time 2", model.coal_timer_messages));
+
+  // A threshold message, then one CQE more than a period later. The CQE that
+  // fired the threshold message is within the model's carry window of it, and
+  // the timer message must be timed from the later CQE, not from that one.
+  coal_setup(2, 1, '{1});
+  threshold_sent = model.coal_threshold_messages;
+  for (int i = 0; i < 3; i++) read_and_wait(1, 64'h3_0300 + 8 * i);
+  wait_quiet(400);
+  expect_true(model.coal_threshold_messages == threshold_sent + 1, $sformatf(
+              "coal_timer: %0d threshold messages after three CQEs",
+              model.coal_threshold_messages - threshold_sent
+              ));
+  wait_quiet(COAL_TICK_CYCLES + 2000);
+  read_and_wait(1, 64'h3_0400);
+  wait_quiet(COAL_TICK_CYCLES + 400);
+  expect_true(model.coal_timer_messages == 4, $sformatf(
+              "coal_timer: %0d timer messages after the late CQE", model.coal_timer_messages));
   expect_true(model.coal_faults == 0, "coal_timer: coalescing faults");
   model.stat_coal_time.report();
   settle();
