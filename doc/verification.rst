@@ -179,6 +179,19 @@ through FW_COAL_CFG and FW_COAL_VEC. The model checks every MSI-X write of a
 coalescing vector against its count and timer, and the test fails when no
 message was coalesced.
 
+The coalescing check works from the CQE write responses of each vector. A
+message is backed when it follows as many responses as the threshold asks,
+or when its first response came more than the vector's time less one period
+earlier, because the prescaler may tick anywhere in the first period. A timer
+message is due within the vector's time of the first response that no
+message has followed, plus a cycle per vector for the sweep and 8 cycles for
+the message path (137 cycles at the default build). A response that arrives
+up to 48 cycles before a message may be counted by nd_irq for that message
+or for the next one, so it also backs the next message, but the timer bound
+never counts from it. For example, the response that fires a threshold
+message arrives about 4 cycles before it, and the next timer message is
+timed from the first response after that message.
+
 Held SGL Reads are checked at the ports. The testbench notes when each list
 line first returns on the host R channel, and every Read whose SGL1 is a
 Segment or Last Segment descriptor must reach the back end command port after
@@ -467,9 +480,13 @@ top-level runs in.
 
 Of the 74 top-level runs, 72 passed and two failed as known failures:
 ``tput_wr128k_sgl`` as in ``make test``, and seed 2 of ``random_coal``,
-which fails only in Verilator (``dv/known_issues.rst``). Every unit run
-passed. The report lists the 26 top-level registrations left out, 21 at
-other parameter sets and 5 that would repeat a run exactly.
+which failed only in Verilator. That failure was traced afterwards to the
+reference model, which timed a timer message from the response that had
+fired the vector's previous threshold message. With the model corrected the
+run passes in Verilator alone (``make build/cov/random_coal.s2.dat``), and
+its coverage data are not in the figures below. Every unit run passed. The
+report lists the 26 top-level registrations left out, 21 at other parameter
+sets and 5 that would repeat a run exactly.
 
 ========== ============ ======= ============ ========
 Unit       Lines        Lines % Branches     Branch %

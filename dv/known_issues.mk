@@ -7,7 +7,3 @@ KNOWN_FAIL += tput_rd128k_sgl
 
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst)
-
-# a coalesced MSI-X of vector 1 comes about 9,000 cycles after the model's
-# timer bound
-COV_KNOWN_FAIL += random_coal.s2
