@@ -164,6 +164,9 @@ endmodule
 
 // 1R1W RAM: enables stay known once known, addresses in range. The RAM has
 // no reset, so unknown enables before the first known cycle are let pass.
+// The first clock edge is not checked either, because a two-state start may
+// leave the reset synchronizer low with no falling edge, and the registers
+// that drive the RAM then hold their random start values up to that edge.
 module nd_ram_1r1w_chk #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64
@@ -175,21 +178,29 @@ module nd_ram_1r1w_chk #(
     input logic [(DEPTH > 1 ? $clog2(DEPTH) : 1)-1:0] rd_addr
 );
 
+  logic clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   enables_known :
   assert property (@(posedge clk) !$isunknown({wr_en, rd_en}) |=> !$isunknown({wr_en, rd_en}))
   else $error("%m: enable unknown");
 
   write_in_range :
-  assert property (@(posedge clk) wr_en === 1'b1 |-> !$isunknown(wr_addr) && wr_addr < DEPTH)
+  assert property (@(posedge clk) disable iff (!clocked) wr_en === 1'b1 |-> !$isunknown(
+      wr_addr
+  ) && wr_addr < DEPTH)
   else $error("%m: write address %0h out of range", wr_addr);
 
   read_in_range :
-  assert property (@(posedge clk) rd_en === 1'b1 |-> !$isunknown(rd_addr) && rd_addr < DEPTH)
+  assert property (@(posedge clk) disable iff (!clocked) rd_en === 1'b1 |-> !$isunknown(
+      rd_addr
+  ) && rd_addr < DEPTH)
   else $error("%m: read address %0h out of range", rd_addr);
 
 endmodule
 
-// single-port RAM: enable stays known once known, address in range
+// single-port RAM: enable stays known once known, address in range, from
+// the second clock edge as above
 module nd_ram_sp_chk #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64
@@ -210,8 +221,13 @@ module nd_ram_sp_chk #(
   )))
   else $error("%m: enable unknown");
 
+  logic clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   access_in_range :
-  assert property (@(posedge clk) en === 1'b1 |-> !$isunknown(addr) && addr < DEPTH)
+  assert property (@(posedge clk) disable iff (!clocked) en === 1'b1 |-> !$isunknown(
+      addr
+  ) && addr < DEPTH)
   else $error("%m: address %0h out of range", addr);
 
 endmodule
