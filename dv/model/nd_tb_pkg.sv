@@ -480,6 +480,7 @@ package nd_tb_pkg;
   u64 list_answer_cycles;
   u64 list_answer_max;
   int unsigned list_first_waits;  // requests that came before their first list line
+  nd_cmd list_first_cmd;  // first command loaded into the walker while watched
 
   // ---------------------------------------------------------------------
   // figures

@@ -58,6 +58,7 @@ module nd_list_wait_mon
     nd_cmd c = find_cmd(dptr);
     by_tag[tag] = c;
     if (c == null) return;
+    if (list_first_cmd == null) list_first_cmd = c;
     // list pages are reused once their command has completed
     foreach (c.list_pages[i]) line_seen.delete(c.list_pages[i]);
   endfunction

@@ -716,6 +716,7 @@ task automatic test_tput_list(bit [7:0] opcode, int shape);
   create_io_queues(16, 64, 64);
   traffic_stop = 0;
   queues_at_depth = 0;
+  list_first_cmd = null;
   list_watch = 1;
   fork
     begin
@@ -726,6 +727,15 @@ task automatic test_tput_list(bit [7:0] opcode, int shape);
       join_none
       wait (queues_at_depth == io_queues);
       repeat (2000) @(posedge clk);
+
+      // nd_rdma starts the first Write as soon as it is loaded, before any of
+      // its list can be read ahead, and a list of short segments then comes in
+      // at one segment per host read. The window opens once that Write is done.
+      if (opcode == 8'h01) begin
+        while (list_first_cmd == null || !list_first_cmd.cqe_seen) @(posedge clk);
+        $display("tput list: first Write SQ %0d CID %0d done at cycle %0d", list_first_cmd.sqid,
+                 list_first_cmd.cid, list_first_cmd.cqe_cycle);
+      end
       list_waits = 0;
       list_wait_cycles = 0;
       list_later_lines = 0;
