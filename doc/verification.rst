@@ -125,9 +125,11 @@ sgl_bucket
 tput_rd4k, tput_wr4k,    throughput targets with 1 µs host latency
 tput_rd512
 tput_rd128k_prp, ...     128 KiB commands through PRP lists and SGL
-                         segments, with the list-wait count; SGL Reads
-                         (seeds 1 to 3) must also reach 13.8 GB/s and
-                         send no segment request before their first
+                         segments, with the list-wait count. The window
+                         of the Writes opens once the first Write is
+                         done, whose list cannot be read ahead. SGL
+                         Reads (seeds 1 to 3) must also reach 13.8 GB/s
+                         and send no segment request before their first
                          list line
 sgl_read_fast            SGL Reads of every shape with the back end
                          sending D2H data at once: Segment chains, a
