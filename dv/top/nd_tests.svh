@@ -1037,6 +1037,96 @@ task automatic test_fw_abort();
   settle();
 endtask
 
+// A firmware abort of one Flush whose back end done is released at offsets
+// around the cycle in which the abort scan reads its tag, so that at one of
+// them the scan finds the Flush joined with its CQE not yet written. A done
+// that reaches the port after that read must give 07h.
+`ifdef ND_GATE_LEVEL
+task automatic test_abort_completing();
+  $fatal(1, "abort_completing: needs the units of nd_top, not available on a netlist");
+endtask
+`else
+task automatic test_abort_completing();
+  int completing = 0;
+  int aborted = 0;
+  int good = 0;
+  bit watching = 1;
+  int target = -1;
+  u64 read_cycle;
+  u64 done_cycle;
+  nd_cmd c;
+  bit [31:0] status;
+  boot();
+  host.create_pair(1, 32, 32);
+
+  // fresh tags count up from 0, so these put the target well past the offsets
+  for (int i = 0; i < 16; i++) io_wait(1, 8'h00, 0, 0, 0, c);
+
+  // scan read of the target, its done at the port, and marks that find it joined
+  fork
+    while (watching) begin
+      @(posedge clk);
+      #0.1;
+      if (target >= 0) begin
+        if (dut.u_tags.u_scan.tags_scan_read && dut.u_tags.u_scan.tags_scan_ptr_q == target)
+          read_cycle = cycle;
+        if (be_done_valid && be_done_ready && be_done_tag == target) done_cycle = cycle;
+        if (dut.u_tags.u_join.u_finish.mark_valid && dut.u_tags.u_join.u_finish.mark_tag == target &&
+            dut.u_tags.u_join.u_finish.tags_join_live_q[target] &&
+            !dut.u_tags.u_join.u_finish.tags_active[target])
+          completing++;
+      end
+    end
+  join_none
+
+  for (int offset = 4; offset >= -12; offset--) begin
+    backend.hold = 1;
+    c = host.new_cmd(1, 8'h00);
+    host.build_rw(c, 0, 0, 0);
+    c.abort_ok = 1;
+    host.submit(c);
+    while (backend.open_count() == 0) @(posedge clk);
+    foreach (backend.in_flight[tag]) target = tag;
+    read_cycle = 0;
+    done_cycle = 0;
+    repeat (100) @(posedge clk);
+
+    do firmware.read(FW_ABORT_STATUS, status); while (status[FW_ABORT_BUSY_BIT]);
+    firmware.write(FW_ABORT_CID, c.cid);
+    firmware.write(FW_ABORT_REQ, 1 | (1 << 16));
+    do begin
+      @(posedge clk);
+      #0.1;
+    end while (!(dut.u_tags.u_scan.tags_scan_busy_q &&
+                 int'(dut.u_tags.u_scan.tags_scan_ptr_q) >= target + offset));
+    backend.hold = 0;
+    host.wait_cmd(c);
+    while (dut.u_tags.u_scan.tags_scan_busy_q) @(posedge clk);
+
+    $display("abort_completing: offset %0d, tag %0d, scan read at %0d, done at %0d, status %h",
+             offset, target, read_cycle, done_cycle, c.got_status);
+    expect_true(read_cycle != 0 && done_cycle != 0, $sformatf(
+                "abort_completing: tag %0d not seen by the scan or at the done port", target));
+    if (done_cycle > read_cycle)
+      expect_true(c.got_status == 15'h0007, $sformatf(
+                  "abort_completing: done at %0d after the scan read at %0d, status %h",
+                  done_cycle,
+                  read_cycle,
+                  c.got_status
+                  ));
+    if (c.got_status == 15'h0007) aborted++;
+    else good++;
+  end
+  watching = 0;
+  target   = -1;
+
+  $display("abort_completing: %0d marks found the Flush joined, %0d aborted, %0d good", completing,
+           aborted, good);
+  expect_true(completing > 0, "abort_completing: no abort mark found a joined Flush");
+  settle();
+endtask
+`endif
+
 // completions of many vectors whose CQE responses return close together
 task automatic test_msix_burst();
   nd_cmd c;
@@ -1450,6 +1540,7 @@ task automatic run_test(string name);
     "flush_burst": test_flush_burst();
     "shn_open": test_shn_open();
     "fw_abort": test_fw_abort();
+    "abort_completing": test_abort_completing();
     "urgent_latency": test_urgent_latency();
     "sq_batches": test_sq_batches();
     "db_offsets": test_db_offsets();

@@ -83,6 +83,10 @@ msix_mask_SEEDS := 1
 TOP_TESTS += fw_abort
 fw_abort_SEEDS := 1
 
+# an abort scan that finds a Flush joined with its CQE still to be written
+TOP_TESTS += abort_completing
+abort_completing_SEEDS := 1
+
 TOP_TESTS += msix_burst
 msix_burst_SEEDS := 1
 
