@@ -117,6 +117,12 @@ msix_mask, msix_burst,   masks, pending bits and MSI-X bursts
 msix_mask_race
 fw_abort, abort_data     firmware aborts of a whole SQ and of single
                          commands with data moving
+abort_completing         a firmware abort of one Flush, with its back
+                         end done released 4 cycles after to 12 cycles
+                         before the abort scan reads its tag, so that
+                         the scan once finds it joined with its CQE not
+                         yet written, and a done after that read must
+                         give 07h
 flush_burst, flush_mix   Flushes on every NSID kind and at full rate
 sgl_shapes, sgl_errors,  SGL shapes, straddles, bit buckets and every
 sgl_straddle,            SGL status code
@@ -458,20 +464,24 @@ warnings that the log names, and ``make mutants`` killed 30 of 30 rows.
 Coverage
 ~~~~~~~~
 
-``make coverage JOBS=3`` ran on the design as it stands, on an 8-core machine
-that was shared with other work (load average 10 to 44). It took 2,778
-seconds of wall clock and 86 minutes of CPU time for 74 top-level and 145
-unit runs in 53 builds. The top-level build took 810 seconds of that, its
-Verilator step about 40 seconds, and the longest run (``tput_rd128k_prp``)
-305 seconds. On 8 free cores the same work comes to about 11 minutes plus
-the tail of the longest run. The CI entry point was not run again with the
-top-level runs in.
+``make coverage JOBS=2`` ran once on the design as it stands, before
+``abort_completing`` was added, on an 8-core machine shared with other work.
+It took 3,067 seconds for 87 top-level and 145 unit runs in 53 builds. The
+top-level testbench had been built just before and was up to date (5
+seconds). Built alone, it took 626 seconds with two compile jobs and 826 with
+one. Of the 87 top-level runs, 83 passed and four failed as known failures:
+the three seeds of ``tput_rd128k_sgl`` as in ``make test`` (4, 2 and 4 list
+waits in Verilator) and seed 2 of ``random_coal``, which fails only in
+Verilator (``dv/known_issues.rst``). Every unit run passed. The target failed
+on one cover point, ``c_tags_abort_completing``, which neither the top-level
+nor the unit runs hit.
 
-Of the 74 top-level runs, 72 passed and two failed as known failures:
-``tput_wr128k_sgl`` as in ``make test``, and seed 2 of ``random_coal``,
-which fails only in Verilator (``dv/known_issues.rst``). Every unit run
-passed. The report lists the 26 top-level registrations left out, 21 at
-other parameter sets and 5 that would repeat a run exactly.
+We then added ``abort_completing``, built the top-level testbench again, ran
+that test in Verilator (``make build/cov/abort_completing.s1.dat``) and made
+the report from its data and the data of the full run (``make
+coverage-report``), which passed with the figures below. The whole target
+was not run again. The report lists the 27 top-level registrations left out,
+22 at other parameter sets and 5 that would repeat a run exactly.
 
 ========== ============ ======= ============ ========
 Unit       Lines        Lines % Branches     Branch %
@@ -480,16 +490,16 @@ common     176 of 176   100.0   100 of 100   100.0
 nd_cq      305 of 305   100.0   138 of 138   100.0
 nd_ctl     91 of 91     100.0   30 of 30     100.0
 nd_irq     127 of 127   100.0   47 of 48     97.9
-nd_ptrwalk 734 of 746   98.4    289 of 294   98.3
+nd_ptrwalk 817 of 829   98.6    325 of 330   98.5
 nd_qctx    126 of 126   100.0   76 of 76     100.0
-nd_rdma    322 of 322   100.0   126 of 128   98.4
+nd_rdma    325 of 325   100.0   128 of 130   98.5
 nd_regs    490 of 490   100.0   142 of 142   100.0
-nd_sqarb   226 of 226   100.0   62 of 62     100.0
-nd_sqfetch 222 of 222   100.0   72 of 72     100.0
-nd_tags    397 of 399   99.5    94 of 94     100.0
+nd_sqarb   280 of 280   100.0   84 of 84     100.0
+nd_sqfetch 225 of 225   100.0   72 of 72     100.0
+nd_tags    496 of 498   99.6    120 of 120   100.0
 nd_top     no points            no points
 nd_wdma    198 of 198   100.0   110 of 112   98.2
-Total      3414 of 3428 99.6    1286 of 1296 99.2
+Total      3656 of 3670 99.6    1372 of 1382 99.3
 ========== ============ ======= ============ ========
 
 The top-level runs add three lines and one branch to what the unit runs
@@ -501,13 +511,14 @@ wrappers, which run only at elaboration, and the cover point
 ``c_tags_clear_in_use``, because nd_ctl raises ``ctl_clear`` only after every
 tag is free.
 
-Of the 39 cover points, 30 were hit in the top-level runs. Eight are hit only
+Of the 48 cover points, 40 were hit in the top-level runs. Seven are hit only
 in the unit runs and are counted from there through ``unit`` rules, each with
 its reason, and ``dv/known_issues.rst`` lists the stimulus that each would
 need at the top level. They are the pending-unmask point of nd_irq, the SLVERR
-points of nd_cq and nd_irq, the tag pool empty under weighted round robin, and
-four of the abort states of nd_tags. ``c_tags_abort_completing`` is hit once,
-by seed 7 of the nd_tags unit test at NUM_TAGS = 64, a thin hit by one seed.
+points of nd_cq and nd_irq, the tag pool empty under weighted round robin,
+two of the abort states of nd_tags and the report of a held Read in the cycle
+of parking. ``c_tags_abort_completing`` and ``c_tags_abort_backend_only`` are
+hit at the top level by ``abort_completing`` alone, the first once.
 
 Mutants
 ~~~~~~~
