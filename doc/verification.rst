@@ -153,6 +153,10 @@ sgl_read_cc_disable      CC.EN cleared while SGL Reads wait 6,000
 sgl_hold_full            12 more held Reads than hold entries, two of
                          them failing at load with 0Eh, at the default
                          build and NUM_TAGS = 64
+sgl_write_cold           one 128 KiB Write after idle on eleven
+                         Segments of three 4 KiB blocks, asking that no
+                         segment request waits on a list line (a known
+                         failure)
 coal_threshold,          coalescing by threshold and timer, on many
 coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset

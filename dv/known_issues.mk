@@ -5,5 +5,11 @@
 # list line when the back end sends packets of one Read close together
 KNOWN_FAIL += tput_rd128k_sgl
 
+# the first Write after idle on Segments of three 4 KiB blocks reads its list
+# at one Segment per host read, slower than nd_rdma takes data
+KNOWN_FAIL += sgl_write_cold
+
 # Runs of make coverage in Verilator that fail, by test or run name, where the
-# same runs pass in the simulator of make test (dv/known_issues.rst)
+# same runs pass in the simulator of make test (dv/known_issues.rst). There
+# are none at present.
+COV_KNOWN_FAIL :=

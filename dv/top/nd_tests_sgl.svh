@@ -493,3 +493,44 @@ task automatic test_sgl_hold_full();
   end while (csts[CSTS_RDY_BIT] && polls < 2000);
   expect_true(!csts[CSTS_RDY_BIT], "sgl_hold_full: CSTS.RDY still set, a tag was not freed");
 endtask
+
+// One 128 KiB Write after idle whose SGL is eleven Segments of three 4 KiB
+// blocks, each Segment at the start of its own page. nd_rdma starts it as
+// soon as its pointer is loaded, so nothing of its list is read ahead, and
+// the requirements still ask that its data never wait on a list fetch.
+task automatic test_sgl_write_cold();
+  nd_cmd c;
+  bit [127:0] descs[$];
+  max_cycles = 400_000;
+  host_mem.read_latency = 480;
+  host_mem.write_latency = 480;
+  backend.min_packet_beats = 128;
+  backend.max_packet_beats = 128;
+  boot();
+  host.create_pair(1, 16, 16);
+  list_waits = 0;
+  list_wait_cycles = 0;
+  list_later_lines = 0;
+  list_answers = 0;
+  list_answer_cycles = 0;
+  list_answer_max = 0;
+  list_first_waits = 0;
+  list_first_cmd = null;
+  list_watch = 1;
+
+  c = host.new_cmd(1, 8'h01);
+  sgl_start(c, random_lba(), 131072);
+  data_blocks(c, 131072, PAGE, 0, descs);
+  sgl_link(c, descs, 3, PLACE_PAGE);
+  host.submit(c);
+  settle(200_000);
+  list_watch = 0;
+
+  $display(
+      "FIGURE cold SGL Write: %0d segment requests waited %0d cycles on a list line, %0d answers",
+      list_waits, list_wait_cycles, list_answers);
+  if (list_answers == 0) fail("sgl_write_cold: no segment answer was seen");
+  if (!c.cqe_seen) fail("sgl_write_cold: the Write did not complete");
+  if (list_waits != 0)
+    fail($sformatf("sgl_write_cold: %0d segment requests waited on a list line", list_waits));
+endtask

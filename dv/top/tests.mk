@@ -181,6 +181,10 @@ tput_rd128k_sgl_SEEDS := 1 2 3
 TOP_TESTS += tput_wr128k_sgl
 tput_wr128k_sgl_SEEDS := 1
 
+# the first Write after idle on a list of short SGL segments
+TOP_TESTS += sgl_write_cold
+sgl_write_cold_SEEDS := 1
+
 # interrupt coalescing
 TOP_TESTS += coal_threshold
 coal_threshold_SEEDS := 1
