@@ -333,7 +333,7 @@ nd_buffer_FORMAL_LISTS := $(SIM_MODELS) rtl/ptrwalk/ptrwalk.f rtl/wdma/wdma.f
 formal_list = printf '%s\n' '--dir-prefix $(CURDIR)/' '-I $(CURDIR)/rtl/include' \
 	'-I $(CURDIR)/rtl/ptrwalk' \
 	$(foreach f,rtl/common/common.f $($(1)_FORMAL_LISTS),'-f $(CURDIR)/$(f)') \
-	'$(CURDIR)/formal/$(1)_fv.sv' > $(FORMAL)/$(1).f;
+	'$(CURDIR)/formal/nd_fv_queues.sv' '$(CURDIR)/formal/$(1)_fv.sv' > $(FORMAL)/$(1).f;
 
 formal:
 	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) is not on PATH" >&2; exit 1; }

@@ -202,6 +202,250 @@ module nd_wdma_fv (
     end
   end
 
+  // ---- RTL state: strengthening invariants for the unbounded proofs ----
+  // These name registers inside nd_wdma (the input slices, the packet being
+  // received, the packet queue, the segment request, the segment queue, the
+  // active segment and open burst of nd_wdma_pack, and the AW queue, tracker,
+  // B queue and write errors of nd_wdma_wr). They must follow any change to
+  // those units.
+  wire skid_main_valid = u_wdma.u_d2h_skid.main_valid_q;
+  wire skid_spare_valid = u_wdma.u_d2h_skid.spare_valid_q;
+  wire [266:0] skid_main = u_wdma.u_d2h_skid.main_data_q;
+  wire [266:0] skid_spare = u_wdma.u_d2h_skid.spare_data_q;
+  wire fws_idle = !u_wdma.u_fws_skid.main_valid_q && !u_wdma.u_fws_skid.spare_valid_q &&
+      !(u_wdma.in_busy_q && u_wdma.in_fw_q);
+  wire [7:0] in_beats = u_wdma.in_beats_q;
+  wire [TAG_W-1:0] in_tag = u_wdma.in_tag_q;
+  wire [2:0] pkt_count = u_wdma.u_pkt_fifo.count_q;
+  wire [1:0] pkt_rd_ptr = u_wdma.u_pkt_fifo.rd_ptr_q;
+  logic [3:0][11:0] pkt_mem;
+  for (genvar i = 0; i < 4; i++) begin : g_pkt_mem
+    assign pkt_mem[i] = u_wdma.u_pkt_fifo.mem[i];
+  end
+  wire [12:0] rq_resv = u_wdma.rq_resv_q;
+  wire rq_wait = u_wdma.rq_wait_q;
+  wire rq_end = u_wdma.rq_end_q;
+  wire req_valid = u_wdma.req_valid_q;
+  wire [TAG_W-1:0] req_tag = u_wdma.req_tag_q;
+  wire [12:0] req_max = u_wdma.req_max_q;
+  wire [2:0] seg_count = u_wdma.u_seg_fifo.count_q;
+  wire [1:0] seg_rd_ptr = u_wdma.u_seg_fifo.rd_ptr_q;
+  logic [3:0][92:0] seg_mem;
+  for (genvar i = 0; i < 4; i++) begin : g_seg_mem
+    assign seg_mem[i] = u_wdma.u_seg_fifo.mem[i];
+  end
+  wire sg_valid = u_wdma.u_pack.sg_valid_q;
+  wire [51:0] sg_page = u_wdma.u_pack.sg_page_q;
+  wire [12:0] sg_left = u_wdma.u_pack.sg_left_q;
+  wire sg_plain = !u_wdma.u_pack.sg_drop_q && !u_wdma.u_pack.sg_err_q && !u_wdma.u_pack.sg_stop_q;
+  wire sg_last = u_wdma.u_pack.sg_last_q;
+  wire [TAG_W-1:0] sg_tag = u_wdma.u_pack.sg_tag_q;
+  wire bo_open = u_wdma.u_pack.bo_q;
+  wire [63:0] bo_addr = u_wdma.u_pack.bo_addr_q;
+  wire [3:0] aq_count = u_wdma.u_wr.u_aw_queue.count_q;
+  wire [2:0] aq_rd_ptr = u_wdma.u_wr.u_aw_queue.rd_ptr_q;
+  logic [7:0][82:0] aq_mem;
+  for (genvar i = 0; i < 8; i++) begin : g_aq_mem
+    assign aq_mem[i] = u_wdma.u_wr.u_aw_queue.mem[i];
+  end
+  wire [6:0] trk_count = u_wdma.u_wr.u_tracker.count_q;
+  wire [5:0] trk_rd_ptr = u_wdma.u_wr.u_tracker.rd_ptr_q;
+  logic [63:0][14:0] trk_mem;
+  for (genvar i = 0; i < 64; i++) begin : g_trk_mem
+    assign trk_mem[i] = u_wdma.u_wr.u_tracker.mem[i];
+  end
+  wire bq_empty = u_wdma.u_wr.u_bresp_queue.count_q == '0;
+  wire wr_err_none = u_wdma.u_wr.wr_err_q == '0;
+  // ---- end of RTL state ----
+
+  // beats of the d2h slice
+  wire [TAG_W-1:0] main_tag = skid_main[257+:TAG_W];
+  wire main_last = skid_main[256];
+  wire [TAG_W-1:0] spare_tag = skid_spare[257+:TAG_W];
+  wire spare_last = skid_spare[256];
+  wire in_open = in_beats != 8'd0;
+
+  // Beats of the packet each tag is sending, from nd_wdma's input register
+  // back to the back end model. A tag has at most one such packet.
+  logic [NUM_TAGS-1:0][3:0] up_beats;
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      up_beats[t] = (in_open && in_tag == t ? in_beats[3:0] : 4'd0) +
+          (skid_main_valid && main_tag == t ? 4'd1 : 4'd0) +
+          (skid_spare_valid && spare_tag == t ? 4'd1 : 4'd0) +
+          (pkt_active && pkt_tag == t ? {2'd0, pkt_beats_left} + 4'd1 : 4'd0);
+    end
+  end
+
+  // packet queue, head first
+  logic [3:0] pkt_valid_at;
+  logic [3:0][TAG_W-1:0] pkt_tag_at;
+  logic [3:0][7:0] pkt_beats_at;
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      pkt_valid_at[i] = i < pkt_count;
+      pkt_tag_at[i]   = pkt_mem[2'(pkt_rd_ptr+i)][8+:TAG_W];
+      pkt_beats_at[i] = pkt_mem[2'(pkt_rd_ptr+i)][7:0];
+    end
+  end
+  wire rq_busy = req_valid || rq_wait;
+  wire [TAG_W-1:0] head_tag = pkt_tag_at[0];
+  wire [7:0] head_bytes = {pkt_beats_at[0][2:0], 5'd0};
+
+  // Entries from the tracker head to the newest segment, oldest first:
+  // tracker (0 to 7), AW queue (8 to 15), active segment (16), segment queue
+  // (17 to 20). The entry that carries the last flag of a tag is its marker.
+  localparam int SLOTS = 21;
+  logic [SLOTS-1:0] slot_valid;
+  logic [SLOTS-1:0][TAG_W-1:0] slot_tag;
+  logic [SLOTS-1:0] slot_marker;
+  logic [SLOTS-1:0] slot_shape_ok;
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      logic [14:0] trk;
+      logic [82:0] aw;
+      trk = trk_mem[6'(trk_rd_ptr+i)];
+      slot_valid[i] = i < trk_count;
+      slot_tag[i] = trk[11+:TAG_W];
+      slot_marker[i] = trk[9];
+      slot_shape_ok[i] = !trk[14] && !trk[8] && (i >= b_count || trk[11+:TAG_W] == b_fifo[i]);
+      aw = aq_mem[3'(aq_rd_ptr+i)];
+      slot_valid[8+i] = i < aq_count;
+      slot_tag[8+i] = aw[11+:TAG_W];
+      slot_marker[8+i] = aw[9];
+      slot_shape_ok[8+i] = !aw[82] && !aw[8] && aw[18+45+:TAG_W] == aw[11+:TAG_W];
+    end
+    slot_valid[16] = sg_valid;
+    slot_tag[16] = sg_tag;
+    slot_marker[16] = sg_last;
+    slot_shape_ok[16] = sg_plain && sg_left != '0 && sg_page[33+:TAG_W] == sg_tag &&
+        (!bo_open || bo_addr[45+:TAG_W] == sg_tag);
+    for (int i = 0; i < 4; i++) begin
+      logic [92:0] seg;
+      seg = seg_mem[2'(seg_rd_ptr+i)];
+      slot_valid[17+i] = i < seg_count;
+      slot_tag[17+i] = seg[88+:TAG_W];
+      slot_marker[17+i] = seg[77];
+      slot_shape_ok[17+i] = !seg[79] && !seg[78] && seg[76:64] != '0 &&
+          seg[45+:TAG_W] == seg[88+:TAG_W];
+    end
+  end
+
+  logic [NUM_TAGS-1:0] down_present;
+  logic [NUM_TAGS-1:0] pkt_queued;
+  logic [NUM_TAGS-1:0] pkt_waiting;
+  always_comb begin
+    down_present = '0;
+    pkt_queued   = '0;
+    pkt_waiting  = '0;
+    for (int i = 0; i < SLOTS; i++) if (slot_valid[i]) down_present[slot_tag[i]] = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      if (pkt_valid_at[i]) pkt_queued[pkt_tag_at[i]] = 1'b1;
+      if (pkt_valid_at[i] && i != 0) pkt_waiting[pkt_tag_at[i]] = 1'b1;
+    end
+  end
+
+  // host memory model
+  logic [NUM_TAGS-1:0][3:0] b_tag_count;
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      b_tag_count[t] = '0;
+      for (int i = 0; i < OUT_MAX; i++) begin
+        if (i < b_count && b_fifo[i] == t) b_tag_count[t] = b_tag_count[t] + 4'd1;
+      end
+    end
+  end
+  wire inv_host_ok = b_count <= 4'(OUT_MAX) && outstanding == b_tag_count;
+  inv_host :
+  assert property (@(posedge clk) !rst_n || inv_host_ok);
+
+  // the back end model's packet and the beats in the d2h slice
+  wire newest_valid = skid_main_valid;
+  wire [TAG_W-1:0] newest_tag = skid_spare_valid ? spare_tag : main_tag;
+  wire newest_last = skid_spare_valid ? spare_last : main_last;
+  logic sending_ok;
+  always_comb begin
+    sending_ok = 1'b1;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if ((state[t] == T_SENDING) != (pkt_active && pkt_tag == t)) sending_ok = 1'b0;
+    end
+  end
+  wire inv_input_ok = fws_idle && sending_ok && in_beats <= 8'd3 &&
+      (!in_open || !skid_main_valid || main_tag == in_tag) &&
+      (!skid_spare_valid || main_last || spare_tag == main_tag) &&
+      (!skid_spare_valid || !main_last || spare_tag != main_tag) &&
+      (!newest_valid || newest_last || (pkt_active && pkt_tag == newest_tag)) &&
+      (!(newest_valid && newest_last && pkt_active) || pkt_tag != newest_tag) &&
+      (!(skid_main_valid && main_last && pkt_active) || pkt_tag != main_tag) &&
+      (newest_valid || !in_open || (pkt_active && pkt_tag == in_tag));
+  inv_input :
+  assert property (@(posedge clk) !rst_n || inv_input_ok);
+
+  // a packet still coming in is the only trace of its tag
+  logic inv_upstream_ok;
+  always_comb begin
+    inv_upstream_ok = 1'b1;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (up_beats[t] != '0 && !(up_beats[t] <= 4'd4 && bytes_left[t] == {1'b0, up_beats[t][2:0],
+          5'd0} && (state[t] == T_SENDING || state[t] == T_SENT) && !pkt_queued[t] &&
+          !down_present[t] && !(rq_busy && req_tag == t)))
+        inv_upstream_ok = 1'b0;
+    end
+  end
+  inv_upstream :
+  assert property (@(posedge clk) !rst_n || inv_upstream_ok);
+
+  // Packets behind the head are untouched and distinct, and the head is the
+  // one the segment requests walk.
+  logic inv_packets_ok;
+  always_comb begin
+    inv_packets_ok = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      if (pkt_valid_at[i] && (pkt_beats_at[i] == '0 || pkt_beats_at[i] > 8'd4))
+        inv_packets_ok = 1'b0;
+      if (pkt_valid_at[i] && i != 0 && !(state[pkt_tag_at[i]] == T_SENT &&
+          bytes_left[pkt_tag_at[i]] == {pkt_beats_at[i][2:0], 5'd0} &&
+          !down_present[pkt_tag_at[i]] && pkt_tag_at[i] != head_tag))
+        inv_packets_ok = 1'b0;
+      for (int j = 1; j < i; j++) begin
+        if (pkt_valid_at[i] && pkt_tag_at[i] == pkt_tag_at[j]) inv_packets_ok = 1'b0;
+      end
+    end
+  end
+  inv_packets :
+  assert property (@(posedge clk) !rst_n || inv_packets_ok);
+
+  wire [7:0] head_left = bytes_left[head_tag];
+  wire inv_request_ok = !(req_valid && rq_wait) && (rsp_pend == rq_wait) &&
+      (!rsp_pend || (rsp_tag == req_tag && rsp_max == req_max)) &&
+      (pkt_count != '0 || (!rq_busy && !rq_end && rq_resv == '0)) &&
+      (!rq_end || (pkt_count != '0 && !rq_busy && state[head_tag] == T_ENDED)) &&
+      (pkt_count == '0 || rq_end || (state[head_tag] == T_SENT && head_left != '0 &&
+      (rq_busy ? (req_tag == head_tag && req_max == {5'd0, head_left} &&
+      rq_resv == {5'd0, head_bytes}) :
+      ({5'd0, head_left} + rq_resv == {5'd0, head_bytes}))));
+  inv_request :
+  assert property (@(posedge clk) !rst_n || inv_request_ok);
+
+  // Every entry has the shape the models allow, its tag is open, a marker's
+  // walk has ended, and no entry of a tag is newer than its marker.
+  logic inv_entries_ok;
+  always_comb begin
+    inv_entries_ok = wr_err_none && bq_empty && trk_count == {3'd0, b_count} &&
+        (!bo_open || sg_valid);
+    for (int i = 0; i < SLOTS; i++) begin
+      if (slot_valid[i] && !(slot_shape_ok[i] && (state[slot_tag[i]] == T_SENT ||
+          state[slot_tag[i]] == T_ENDED) && (!slot_marker[i] || state[slot_tag[i]] == T_ENDED)))
+        inv_entries_ok = 1'b0;
+      for (int j = i + 1; j < SLOTS; j++) begin
+        if (slot_valid[i] && slot_marker[i] && slot_valid[j] && slot_tag[j] == slot_tag[i])
+          inv_entries_ok = 1'b0;
+      end
+    end
+  end
+  inv_entries :
+  assert property (@(posedge clk) !rst_n || inv_entries_ok);
+
   // A finish comes after the walk of its tag has ended, and no earlier than
   // the B response of every write of that tag. nd_wdma retires the last
   // write and presents the finish in the cycle its B arrives, so that B may

@@ -119,11 +119,11 @@ FAULTS = [
     ("retire_without_b", WR,
      "wire trk_retire = trk_valid && (trk_dataless || bq_valid || wdma_bvalid);",
      "wire trk_retire = trk_valid;",
-     "nd_wdma", "finish_after_data", "finish_after_data"),
+     "nd_wdma", "finish_after_data", "finish_after_data", 16),
     ("finish_every_burst", WR,
      "assign wdma_fin_valid = trk_retire && trk_last;",
      "assign wdma_fin_valid = trk_retire;",
-     "nd_wdma", "write_of_open_command", "write_of_open_command"),
+     "nd_wdma", "write_of_open_command", "write_of_open_command", 16),
     ("prp_entry_next", PIPE,
      "wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1;",
      "wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1 + 1'b1;",
@@ -150,27 +150,57 @@ FAULTS = [
      "nd_buffer", "lists_in_buffer", "segment_in_buffer"),
 ]
 
-# The ring proof runs by induction, which gives no counterexample step, so its
-# property also runs alone as a BMC without the invariants.
-RING_BMC = """[options]
-vcd off
-mode bmc
-depth 18
+# An induction gives no counterexample step, so the property of an induction
+# task also runs alone, without the invariants, as a BMC of this depth unless
+# its row gives one.
+ALONE_DEPTH = 24
 
-[engines]
-smtbmc yices
 
-[script]
-read_slang -f ../../nd_cq.f --top nd_cq_fv
-prep -top nd_cq_fv
-delete nd_cq_fv/t:$check nd_cq_fv/{prop} %d
-"""
+def task_config(text, task):
+    """The sections of an .sby file as the named task sees them."""
+    sections = {}
+    name = None
+    for line in text.splitlines():
+        if line.startswith("[") and line.endswith("]"):
+            name = line[1:-1]
+            sections[name] = []
+        elif name is not None and line.strip() and not line.startswith("#"):
+            sections[name].append(line)
+    tags = {task}
+    for line in sections.get("tasks", []):
+        words = line.split()
+        if words and words[0] == task:
+            tags.update(words[1:])
+    chosen = {}
+    for name, lines in sections.items():
+        chosen[name] = []
+        for line in lines:
+            match = re.match(r"^(~?)([\w ]+):\s?(.*)$", line)
+            if match and name != "tasks":
+                wanted = set(match.group(2).split())
+                if bool(match.group(1)) == bool(wanted & tags):
+                    continue
+                line = match.group(3)
+            chosen[name].append(line)
+    return chosen
+
+
+def alone_config(text, task, prop, depth):
+    chosen = task_config(text, task)
+    script = []
+    for line in chosen["script"]:
+        if line.startswith("delete "):
+            top = line.split()[1].split("/")[0]
+            line = f"delete {top}/t:$check {top}/{prop} %d"
+        script.append(line)
+    return "\n".join(["[options]", "vcd off", "mode bmc", f"depth {depth}", "",
+                      "[engines]", "smtbmc yices", "", "[script]"] + script) + "\n"
 
 
 def file_list(copy, proof):
     lines = [f"--dir-prefix {copy}/", f"-I {copy}/rtl/include", f"-I {copy}/rtl/ptrwalk"]
     lines += [f"-f {copy}/{name}" for name in ["rtl/common/common.f"] + LISTS[proof]]
-    lines.append(f"{copy}/formal/{proof}_fv.sv")
+    lines += [f"{copy}/formal/nd_fv_queues.sv", f"{copy}/formal/{proof}_fv.sv"]
     (copy / f"{proof}.f").write_text("\n".join(lines) + "\n")
 
 
@@ -187,6 +217,8 @@ def run_sby(copy, sby, task, folder):
         status = status_file.read_text().split()[0]
     step = "-"
     for trace in sorted((copy / folder).glob("engine_*/trace*.yw")):
+        if "induct" in trace.name:
+            continue
         step = str(len(json.loads(trace.read_text())["steps"]) - 1)
         break
     seconds = re.findall(r"Elapsed clock time.*\((\d+)\)", log.read_text())
@@ -211,17 +243,18 @@ def run_fault(fault):
     # comes from the witness trace.
     sby = copy / "formal" / f"{proof}.sby"
     sby.write_text(sby.read_text().replace("[options]\n", "[options]\nvcd off\n", 1))
-    if depth:
+    induction = "mode prove" in "\n".join(task_config(sby.read_text(), task)["options"])
+    if depth and not induction:
         config = re.sub(rf"^({task}: )?depth \d+$", rf"\g<1>depth {depth}",
                         sby.read_text(), flags=re.M)
         sby.write_text(config)
 
     status, step, seconds = run_sby(copy, f"{proof}.sby", task, "task")
     result = f"{name:20} {proof} {task:24} depth {depth or '-':3} {status:8} step {step:3} ({seconds} s)"
-    if task == "ring_slots":
-        ring = RING_BMC.format(prop=prop).replace("depth 18", f"depth {depth or 18}")
-        (copy / "formal" / "ring_bmc.sby").write_text(ring)
-        status, step, seconds = run_sby(copy, "ring_bmc.sby", None, "bmc")
+    if induction:
+        alone = alone_config(sby.read_text(), task, prop, depth or ALONE_DEPTH)
+        (copy / "formal" / "alone.sby").write_text(alone)
+        status, step, seconds = run_sby(copy, "alone.sby", None, "alone")
         result += f", {prop} alone: {status} step {step} ({seconds} s)"
     return result
 
