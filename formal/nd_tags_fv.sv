@@ -46,19 +46,21 @@ module nd_tags_fv (
   logic [3:0] sqe_seq;
   logic [1:0] sqe_kind;
   wire [15:0] sqe_cid = {10'd0, sqe_seq, sqe_kind};
-  logic [511:0] sqe_data;
-  always_comb begin
-    sqe_data = '0;
-    case (sqe_kind)
-      K_READ:  sqe_data[7:0] = 8'h02;
-      K_WRITE: sqe_data[7:0] = 8'h01;
-      K_FLUSH: sqe_data[7:0] = 8'h00;
-      default: sqe_data[7:0] = 8'h05;
+  function automatic logic [511:0] sqe_image(input logic [3:0] seq, input logic [1:0] kind);
+    logic [15:0] cid;
+    cid = {10'd0, seq, kind};
+    sqe_image = '0;
+    case (kind)
+      K_READ:  sqe_image[7:0] = 8'h02;
+      K_WRITE: sqe_image[7:0] = 8'h01;
+      K_FLUSH: sqe_image[7:0] = 8'h00;
+      default: sqe_image[7:0] = 8'h05;
     endcase
-    sqe_data[31:16]   = sqe_cid;
-    sqe_data[63:32]   = 32'd1;
-    sqe_data[383:320] = {48'd0, sqe_cid};
-  end
+    sqe_image[31:16]   = cid;
+    sqe_image[63:32]   = 32'd1;
+    sqe_image[383:320] = {48'd0, cid};
+  endfunction
+  wire [511:0] sqe_data = sqe_image(sqe_seq, sqe_kind);
 
   logic sqfetch_sqe_ready;
   logic be_cmd_valid;
@@ -312,6 +314,241 @@ module nd_tags_fv (
         got_post[any_free_tag] <= 1'b0;
         recorded[any_free_tag] <= 1'b0;
       end
+    end
+  end
+
+  // ---- RTL state: strengthening invariants for the unbounded proofs ----
+  // These name registers inside nd_tags (the free-tag allocator and its FIFO,
+  // the two dispatch stages, and the per-tag vectors, event registers and
+  // record register of the join). They must follow any change to those units.
+  wire [3:0] alloc_fresh = u_tags.u_alloc.tags_alloc_fresh_q;
+  wire alloc_pop = u_tags.u_alloc.tags_alloc_pop_q;
+  wire alloc_quiet = u_tags.u_alloc.tags_alloc_drop_q == '0;
+  wire [1:0] free_stage_count = u_tags.u_alloc.u_free_fifo.stage_count_q;
+  wire [TAG_W-1:0] free_stage_head = u_tags.u_alloc.u_free_fifo.stage_head_q;
+  wire [TAG_W-1:0] free_stage_tail = u_tags.u_alloc.u_free_fifo.stage_tail_q;
+  wire free_read_pending = u_tags.u_alloc.u_free_fifo.read_pending_q;
+  wire [TAG_W-1:0] free_read_data = u_tags.u_alloc.u_free_fifo.u_ram.g_flops.rd_data_q;
+  wire [3:0] free_ram_count = u_tags.u_alloc.u_free_fifo.ram_count_q;
+  wire [TAG_W-1:0] free_ram_rd_ptr = u_tags.u_alloc.u_free_fifo.rd_ptr_q;
+  logic [NUM_TAGS-1:0][TAG_W-1:0] free_ram;
+  for (genvar i = 0; i < NUM_TAGS; i++) begin : g_free_ram
+    assign free_ram[i] = u_tags.u_alloc.u_free_fifo.u_ram.g_flops.mem[i];
+  end
+  wire s1_valid = u_tags.u_dispatch.tags_s1_valid_q;
+  wire s1_written = u_tags.u_dispatch.tags_s1_written_q;
+  wire [TAG_W-1:0] s1_tag = u_tags.u_dispatch.tags_s1_tag_q;
+  wire [1:0] s1_route = u_tags.u_dispatch.tags_s1_route_q;
+  wire s1_copies_ok = u_tags.u_dispatch.tags_s1_mb_q == (s1_route == 2'd0) &&
+      u_tags.u_dispatch.tags_s1_mover_q == (s1_route == 2'd1 || s1_route == 2'd2);
+  wire [3:0] s1_seq = u_tags.u_dispatch.tags_s1_sqe_q[21:18];
+  wire [511:0] s1_sqe = u_tags.u_dispatch.tags_s1_sqe_q;
+  wire s2_valid = u_tags.u_dispatch.tags_s2_valid_q;
+  wire [TAG_W-1:0] s2_tag = u_tags.u_dispatch.tags_s2_tag_q;
+  wire [1:0] s2_route = u_tags.u_dispatch.tags_s2_route_q;
+  wire [3:0] s2_seq = u_tags.u_dispatch.tags_s2_slba_q[5:2];
+  wire [NUM_TAGS-1:0] join_live = u_tags.u_join.tags_join_live_q;
+  wire [NUM_TAGS-1:0] join_wait_be = u_tags.u_join.tags_join_wait_be_q;
+  wire [NUM_TAGS-1:0] join_wait_post = u_tags.u_join.tags_join_wait_post_q;
+  wire [NUM_TAGS-1:0] join_waiting = u_tags.u_join.tags_join_wait_be_q |
+      u_tags.u_join.tags_join_wait_mover_q | u_tags.u_join.tags_join_wait_post_q |
+      u_tags.u_join.tags_join_xfer_h2d_q | u_tags.u_join.tags_join_xfer_d2h_q;
+  wire join_no_xfer = u_tags.u_join.tags_join_xfer_h2d_q == '0 &&
+      u_tags.u_join.tags_join_xfer_d2h_q == '0;
+  wire [NUM_TAGS-1:0] join_pend = u_tags.u_join.tags_join_pend_q;
+  wire ev_be_valid = u_tags.u_join.tags_ev_be_valid_q;
+  wire [TAG_W-1:0] ev_be_tag = u_tags.u_join.tags_ev_be_tag_q;
+  wire ev_post_valid = u_tags.u_join.tags_ev_post_valid_q;
+  wire [TAG_W-1:0] ev_post_tag = u_tags.u_join.tags_ev_post_tag_q;
+  wire ev_hot_ok = u_tags.u_join.tags_ev_be_hot_q == NUM_TAGS'(1) << ev_be_tag &&
+      u_tags.u_join.tags_ev_post_hot_q == NUM_TAGS'(1) << ev_post_tag &&
+      u_tags.u_join.tags_ev_rdma_hot_q == NUM_TAGS'(1) << u_tags.u_join.tags_ev_rdma_tag_q &&
+      u_tags.u_join.tags_ev_wdma_hot_q == NUM_TAGS'(1) << u_tags.u_join.tags_ev_wdma_tag_q &&
+      !u_tags.u_join.tags_ev_xfer_valid_q;
+  wire [NUM_TAGS-1:0] join_wait_mover = u_tags.u_join.tags_join_wait_mover_q;
+  wire [1:0] s1_kind = u_tags.u_dispatch.tags_s1_sqe_q[17:16];
+  wire [1:0] s2_kind = u_tags.u_dispatch.tags_s2_slba_q[1:0];
+  wire ev_rdma_valid = u_tags.u_join.tags_ev_rdma_valid_q && !u_tags.u_join.tags_ev_rdma_fw_q;
+  wire [TAG_W-1:0] ev_rdma_tag = u_tags.u_join.tags_ev_rdma_tag_q;
+  wire ev_wdma_valid = u_tags.u_join.tags_ev_wdma_valid_q && !u_tags.u_join.tags_ev_wdma_fw_q;
+  wire [TAG_W-1:0] ev_wdma_tag = u_tags.u_join.tags_ev_wdma_tag_q;
+  wire ev_fw_none = !u_tags.u_join.tags_ev_rdma_fw_q && !u_tags.u_join.tags_ev_wdma_fw_q &&
+      u_tags.u_join.tags_grant_q == !(u_tags.u_join.tags_ev_rdma_valid_q &&
+      u_tags.u_join.tags_ev_rdma_err_q);
+  wire rec_reg_valid = u_tags.u_join.tags_rec_valid_q;
+  wire rec_reg_replay = u_tags.u_join.tags_rec_replay_q;
+  wire [TAG_W-1:0] rec_reg_tag = u_tags.u_join.tags_rec_tag_q;
+  // ---- end of RTL state ----
+
+  // Free tags, oldest first: the stage of the free FIFO, a RAM read on its
+  // way to the stage, then the RAM. The head that the allocator has just
+  // handed out is still in the stage for one cycle, while it pops.
+  logic [NUM_TAGS+2:0] free_valid_at;
+  logic [NUM_TAGS+2:0][TAG_W-1:0] free_tag_at;
+  always_comb begin
+    free_valid_at = '0;
+    free_tag_at = '0;
+    free_valid_at[0] = free_stage_count != '0 && !alloc_pop;
+    free_tag_at[0] = free_stage_head;
+    free_valid_at[1] = free_stage_count == 2'd2;
+    free_tag_at[1] = free_stage_tail;
+    free_valid_at[2] = free_read_pending;
+    free_tag_at[2] = free_read_data;
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      free_valid_at[3+i] = i < free_ram_count;
+      free_tag_at[3+i]   = free_ram[TAG_W'(free_ram_rd_ptr+i)];
+    end
+  end
+
+  // Every tag is exactly one of: not yet counted out, in the free FIFO, or in
+  // use (taken into stage 1, or live in the join).
+  logic inv_alloc_ok;
+  always_comb begin
+    inv_alloc_ok = alloc_quiet && alloc_fresh <= 4'd8 &&
+        (!alloc_pop || (free_stage_count != '0 && s1_valid && s1_tag == free_stage_head));
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      logic fresh;
+      logic used;
+      logic [3:0] free_count;
+      fresh = t >= alloc_fresh;
+      used = join_live[t] || (s1_valid && s1_tag == t);
+      free_count = '0;
+      for (int i = 0; i < NUM_TAGS + 3; i++) begin
+        if (free_valid_at[i] && free_tag_at[i] == t) free_count = free_count + 4'd1;
+      end
+      if ({3'd0, fresh} + {3'd0, used} + free_count != 4'd1) inv_alloc_ok = 1'b0;
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      inv_alloc : assert (inv_alloc_ok);
+    end
+  end
+
+  // Dispatch: stage 1 holds a tag that has no table entry yet or has just
+  // been written, stage 2 a live tag, and neither has gone to the back end or
+  // the mailbox. Every command still in flight has an open SQE of its own.
+  logic inv_dispatch_ok;
+  always_comb begin
+    inv_dispatch_ok = (!s1_valid || s1_copies_ok) && !(sqe_valid && open[sqe_seq]) &&
+        (!s1_valid || s1_sqe == sqe_image(s1_seq, s1_kind)) &&
+        (!s1_valid || (!known[s1_tag] && open[s1_seq] && join_live[s1_tag] == s1_written &&
+                       !(s2_valid && (s2_tag == s1_tag || s2_seq == s1_seq)))) &&
+        (!s2_valid || (!known[s2_tag] && open[s2_seq] && join_live[s2_tag] && s2_route != 2'd0 &&
+                       join_wait_be[s2_tag]));
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (known[t] && !(join_live[t] && !(s1_valid && s1_tag == t) && !(s2_valid && s2_tag == t)))
+        inv_dispatch_ok = 1'b0;
+      if (known[t] && !recorded[t] && !(open[seq[t]] && !(s1_valid && s1_seq == seq[t]) &&
+          !(s2_valid && s2_seq == seq[t])))
+        inv_dispatch_ok = 1'b0;
+      for (int u = t + 1; u < NUM_TAGS; u++) begin
+        if (known[t] && !recorded[t] && known[u] && !recorded[u] && seq[t] == seq[u])
+          inv_dispatch_ok = 1'b0;
+      end
+      if ((be_sent[t] || mb_sent[t] || recorded[t]) && !known[t]) inv_dispatch_ok = 1'b0;
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      inv_dispatch : assert (inv_dispatch_ok);
+    end
+  end
+
+  // the nd_cq and firmware models only name recorded or posted tags
+  wire inv_model_ok = (!rpl_valid || recorded[rpl_tag]) && (!rpl_wait || recorded[rpl_wait_tag]) &&
+      !(rpl_valid && rpl_wait) && (!post_valid || (mb_sent[post_tag] && !got_post[post_tag])) &&
+      (!(rec_reg_valid && rec_reg_replay) || (rpl_wait && rpl_wait_tag == rec_reg_tag));
+  always_comb begin
+    if (rst_n) begin
+      inv_model : assert (inv_model_ok);
+    end
+  end
+
+  // the dispatch route of each command kind
+  function automatic logic [1:0] route_of(input logic [1:0] kind);
+    case (kind)
+      K_READ:  return 2'd1;
+      K_WRITE: return 2'd2;
+      K_FLUSH: return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  // Each live tag waits for exactly the events of its route that have not
+  // reached the join, counting one still in the event registers as not
+  // reached, and the models send each event only once.
+  logic inv_events_ok;
+  always_comb begin
+    inv_events_ok = ev_fw_none && (!s1_valid || s1_route == route_of(s1_kind)) &&
+        (!s2_valid || s2_route == route_of(s2_kind));
+    if (ev_be_valid && !(join_live[ev_be_tag] && got_be[ev_be_tag])) inv_events_ok = 1'b0;
+    if (ev_post_valid && !(join_live[ev_post_tag] && got_post[ev_post_tag])) inv_events_ok = 1'b0;
+    if (ev_rdma_valid && !(join_live[ev_rdma_tag] && rjob_sent[ev_rdma_tag] &&
+        got_mover[ev_rdma_tag]))
+      inv_events_ok = 1'b0;
+    if (ev_wdma_valid && !(join_live[ev_wdma_tag] && be_sent[ev_wdma_tag] &&
+        kind[ev_wdma_tag] == K_READ && got_mover[ev_wdma_tag]))
+      inv_events_ok = 1'b0;
+    if (ev_rdma_valid && ev_wdma_valid && ev_rdma_tag == ev_wdma_tag) inv_events_ok = 1'b0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      logic in_s1;
+      logic in_s2;
+      logic [1:0] route;
+      logic be_now;
+      logic post_now;
+      logic mover_now;
+      in_s1 = s1_valid && s1_tag == t;
+      in_s2 = s2_valid && s2_tag == t;
+      route = in_s1 ? s1_route : in_s2 ? s2_route : route_of(kind[t]);
+      be_now = ev_be_valid && ev_be_tag == t;
+      post_now = ev_post_valid && ev_post_tag == t;
+      mover_now = (ev_rdma_valid && ev_rdma_tag == t) || (ev_wdma_valid && ev_wdma_tag == t);
+      if (join_live[t]) begin
+        if (!(in_s1 || in_s2 || known[t])) inv_events_ok = 1'b0;
+        if (join_wait_be[t] != (route != 2'd0 && (!got_be[t] || be_now))) inv_events_ok = 1'b0;
+        if (join_wait_post[t] != (route == 2'd0 && (!got_post[t] || post_now)))
+          inv_events_ok = 1'b0;
+        if (join_wait_mover[t] != ((route == 2'd1 || route == 2'd2) && (!got_mover[t] || mover_now)))
+          inv_events_ok = 1'b0;
+        if (got_mover[t] && !(route == 2'd1 || route == 2'd2)) inv_events_ok = 1'b0;
+        if (rjob_sent[t] && !(route == 2'd2 && !in_s1)) inv_events_ok = 1'b0;
+        if (known[t] && (in_s1 || in_s2 || be_sent[t] == mb_sent[t] || mb_sent[t] != (route == 2'd0)))
+          inv_events_ok = 1'b0;
+      end else if (known[t] || be_sent[t] || rjob_sent[t] || mb_sent[t] || got_be[t] ||
+                   got_mover[t] || got_post[t]) begin
+        inv_events_ok = 1'b0;
+      end
+      if ((got_be[t] && !be_sent[t]) || (got_post[t] && !mb_sent[t])) inv_events_ok = 1'b0;
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      inv_events : assert (inv_events_ok);
+    end
+  end
+
+  // Join: a live tag that has not been dispatched still waits for its back
+  // end done or its mailbox post, a finished tag is pending, in the record
+  // register or recorded, once, and events name dispatched tags.
+  logic inv_join_ok;
+  always_comb begin
+    inv_join_ok = join_no_xfer && ev_hot_ok && (!ev_be_valid || be_sent[ev_be_tag]) &&
+        (!ev_post_valid || mb_sent[ev_post_tag]);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      logic fresh_reg;
+      fresh_reg = rec_reg_valid && !rec_reg_replay && rec_reg_tag == t;
+      if (join_live[t] && !known[t] && !join_wait_be[t] && !join_wait_post[t]) inv_join_ok = 1'b0;
+      if (!join_live[t] && (join_waiting[t] || join_pend[t] || fresh_reg || recorded[t]))
+        inv_join_ok = 1'b0;
+      if (join_waiting[t] && (join_pend[t] || fresh_reg || recorded[t])) inv_join_ok = 1'b0;
+      if ({1'b0, join_pend[t]} + {1'b0, fresh_reg} + {1'b0, recorded[t]} > 2'd1) inv_join_ok = 1'b0;
+      if (rec_reg_valid && rec_reg_replay && rec_reg_tag == t && !recorded[t]) inv_join_ok = 1'b0;
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      inv_join : assert (inv_join_ok);
     end
   end
 
