@@ -1,38 +1,37 @@
 [tasks]
-ring_slots prove_kind
-cqe_of_queued_record bmc
+ring_slots ring
+tag_ownership owned
 cqe_fields bmc
 cqe_in_arrival_order bmc
-free_after_response bmc
-replay_of_parked bmc
 posted_within_bound bmc fair
-posted_per_record bmc fair
 
 [options]
-prove_kind: mode prove
-prove_kind: depth 4
+ring: mode prove
+ring: depth 4
+owned: mode prove
+owned: depth 1
 bmc: mode bmc
-cqe_of_queued_record: depth 18
 cqe_fields: depth 18
-cqe_in_arrival_order: depth 18
-free_after_response: depth 18
-replay_of_parked: depth 18
-posted_within_bound: depth 33
-posted_per_record: depth 31
+cqe_in_arrival_order: depth 20
+posted_within_bound: depth 37
 
 [engines]
-prove_kind: smtbmc yices
+ring: smtbmc yices
+owned: smtbmc bitwuzla
 bmc: abc bmc3
 
 [script]
 ~fair: read_slang -f ../../nd_cq.f --top nd_cq_fv
-posted_within_bound: read_slang -f ../../nd_cq.f --top nd_cq_fv -G FAIR=1 -G BOUND=20
-posted_per_record: read_slang -f ../../nd_cq.f --top nd_cq_fv -G FAIR=1 -G BOUND=12 -G STEP=1
+fair: read_slang -f ../../nd_cq.f --top nd_cq_fv -G FAIR=1 -G BOUND=12 -G STEP=1
 prep -top nd_cq_fv
-ring_slots: delete nd_cq_fv/t:$check nd_cq_fv/cqe_in_ring nd_cq_fv/cqe_at_tail nd_cq_fv/cqe_not_over_unreleased nd_cq_fv/cqe_phase nd_cq_fv/*inv_* %u %u %u %u %d
-cqe_of_queued_record: delete nd_cq_fv/t:$check nd_cq_fv/cqe_of_queued_record %d
+ring: delete nd_cq_fv/t:$check nd_cq_fv/cqe_in_ring nd_cq_fv/cqe_at_tail nd_cq_fv/cqe_not_over_unreleased nd_cq_fv/cqe_phase nd_cq_fv/*inv_* %u %u %u %u %d
+owned: delete nd_cq_fv/t:$check nd_cq_fv/cqe_of_queued_record nd_cq_fv/free_after_response nd_cq_fv/replay_of_parked nd_cq_fv/own_* nd_cq_fv/inv_wq nd_cq_fv/inv_aw_count nd_cq_fv/*inv_fifo %u %u %u %u %u %u %d
+# The ownership rules hold whatever the ring decides, so the full flag of C2
+# and the host doorbells are left free there, which drops the ring state.
+owned: cutpoint nd_cq_fv/w:u_cq.cq_full_c2 nd_cq_fv/w:regs_db_cq_wr nd_cq_fv/w:regs_db_wr_qid nd_cq_fv/w:regs_db_wr_value
+owned: opt_clean
+owned: memory_map
+owned: opt -fast
 cqe_fields: delete nd_cq_fv/t:$check nd_cq_fv/cqe_fields %d
 cqe_in_arrival_order: delete nd_cq_fv/t:$check nd_cq_fv/cqe_in_arrival_order %d
-free_after_response: delete nd_cq_fv/t:$check nd_cq_fv/free_after_response %d
-replay_of_parked: delete nd_cq_fv/t:$check nd_cq_fv/replay_of_parked %d
 fair: delete nd_cq_fv/t:$check nd_cq_fv/*posted_within_bound %d

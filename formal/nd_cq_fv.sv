@@ -334,7 +334,9 @@ module nd_cq_fv #(
   wire aw_push = aw_fire && !(w_fire && !aw_pend);
   wire aw_pop = w_fire && aw_pend;
   wire [2:0] aw_push_at = aw_count - (aw_pop ? 3'd1 : 3'd0);
-  wire [127:0] cqe = w_slot[0] ? cq_wdata[255:128] : cq_wdata[127:0];
+  // The CQE is read from the half that the strobes write. The ring rules
+  // tie that half to the slot.
+  wire [127:0] cqe = cq_wstrb[16] ? cq_wdata[255:128] : cq_wdata[127:0];
   wire [TAG_W-1:0] w_tag = cqe[96+:TAG_W];
   wire w_known = cqe[111:96+TAG_W] == '0 && state[w_tag] == T_QUEUED;
   wire w_match = rec_cqid[w_tag] == w_q && cqe[87:80] == {7'd0, rec_sqid[w_tag]} &&
@@ -477,9 +479,10 @@ module nd_cq_fv #(
   wire inv_pages_ok = !running || page[0][0] == 1'b0 && page[1][0] == 1'b1;
   inv_pages :
   assert property (@(posedge clk) inv_pages_ok);
-  wire inv_aw_count_ok = !running || aw_count <= 3'd4;
-  inv_aw_count :
-  assert property (@(posedge clk) inv_aw_count_ok);
+  wire inv_aw_count_ok = !rst_n || aw_count <= 3'd4;
+  always_comb begin
+    inv_aw_count : assert (inv_aw_count_ok);
+  end
   generate
     for (genvar q = 0; q < 2; q++) begin : g_ref
       wire inv_ring_tail_ok = !running || tail[q] == written[q] + pend_count[q][1:0];
@@ -548,6 +551,54 @@ module nd_cq_fv #(
   wire c3_phase = u_cq.cq_cqe_c3[112];
   wire [51:0] adm_base = u_qctx.adm_cq_base_q;
   wire [15:0] adm_size = u_qctx.adm_cq_size_q;
+  // records by stage, from the skid buffer to C3
+  wire [113:0] skid_rec = u_cq.cq_skid_rec;
+  wire skid_replay = u_cq.cq_skid_replay;
+  wire [113:0] c0_rec = u_cq.cq_rec_c0;
+  wire c0_replay = u_cq.cq_replay_c0;
+  wire [113:0] c1_rec = u_cq.cq_rec_c1;
+  wire c1_replay = u_cq.cq_replay_c1;
+  wire [113:0] c2_rec = u_cq.cq_rec_c2;
+  wire c2_replay = u_cq.cq_replay_c2;
+  wire [19:0] c3_out = u_cq.cq_out_c3;
+  wire [127:0] c3_cqe = u_cq.cq_cqe_c3;
+  // CQE writes waiting for their B response
+  wire [6:0] out_count = u_cq.u_out.count_q;
+  wire [5:0] out_rd_ptr = u_cq.u_out.rd_ptr_q;
+  logic [63:0][19:0] out_mem;
+  for (genvar i = 0; i < 64; i++) begin : g_out_mem
+    assign out_mem[i] = u_cq.u_out.mem[i];
+  end
+  // holding lists and the drain registers of nd_cq_hold
+  wire [3:0] hold_cnt[2];
+  wire [TAG_W-1:0] hold_head[2];
+  wire [TAG_W-1:0] hold_tail[2];
+  assign hold_cnt[0]  = u_cq.u_hold.hold_cnt[0];
+  assign hold_cnt[1]  = u_cq.u_hold.hold_cnt[1];
+  assign hold_head[0] = u_cq.u_hold.hold_head[0];
+  assign hold_head[1] = u_cq.u_hold.hold_head[1];
+  assign hold_tail[0] = u_cq.u_hold.hold_tail[0];
+  assign hold_tail[1] = u_cq.u_hold.hold_tail[1];
+  wire [1:0] hold_nonempty = u_cq.u_hold.hold_nonempty;
+  wire [1:0] hold_rpl_busy = u_cq.u_hold.hold_rpl_busy;
+  wire hold_rq_valid = u_cq.u_hold.hold_rq_valid;
+  wire [TAG_W-1:0] hold_rq_tag = u_cq.u_hold.hold_rq_tag;
+  wire [1:0] hold_rq_excl = u_cq.u_hold.hold_rq_excl;
+  wire hold_pk_valid = u_cq.u_hold.hold_pk_valid;
+  wire [1:0] hold_pk_sel = u_cq.u_hold.hold_pk_sel;
+  wire hold_pop_pend = u_cq.u_hold.hold_pop_pend;
+  wire [1:0] hold_pop_sel = u_cq.u_hold.hold_pop_sel;
+  wire hold_quiet = !u_cq.u_hold.hold_discard_q && !u_cq.u_hold.hold_clear_q;
+  wire [TAG_W-1:0] link_rd_data = u_cq.u_hold.u_link.g_flops.rd_data_q;
+  wire park_valid = u_cq.u_hold.park_valid;
+  wire park_q = u_cq.u_hold.park_cqid;
+  wire [TAG_W-1:0] park_tag = u_cq.u_hold.park_tag;
+  wire park_replay = u_cq.u_hold.park_replay;
+  wire hold_pop = u_cq.u_hold.hold_pop;
+  logic [NUM_TAGS-1:0][TAG_W-1:0] link;
+  for (genvar i = 0; i < NUM_TAGS; i++) begin : g_link
+    assign link[i] = u_cq.u_hold.u_link.g_flops.mem[i];
+  end
   // ---- end of RTL state ----
 
   function automatic logic [16:0] ring_ptr(input logic ph, input logic [1:0] slot);
@@ -612,10 +663,11 @@ module nd_cq_fv #(
       tail[c3_q] + 2'd1 != head[c3_q]);
   inv_c3 :
   assert property (@(posedge clk) inv_c3_ok);
-  wire inv_wq_ok = !running || (wq_count == {5'd0, aw_count} &&
+  wire inv_wq_ok = !rst_n || (wq_count == {5'd0, aw_count} &&
       wq_wr_ptr == 3'(wq_rd_ptr + aw_count) && !wq_full && wq_empty == (aw_count == 3'd0));
-  inv_wq :
-  assert property (@(posedge clk) inv_wq_ok);
+  always_comb begin
+    inv_wq : assert (inv_wq_ok);
+  end
   generate
     for (genvar i = 0; i < 4; i++) begin : g_wq
       wire inv_wq_entry_ok = !(running && i < aw_count) ||
@@ -624,6 +676,208 @@ module nd_cq_fv #(
       assert property (@(posedge clk) inv_wq_entry_ok);
     end
   endgenerate
+
+  // ---- ownership of tags ----
+
+  // Each holding list, head first, kept beside the RTL from its park and pop
+  // events. The invariants below tie it to the head, tail and link flops, so
+  // no step has to follow a chain of links.
+  logic [1:0][7:0][TAG_W-1:0] list_at;
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < 2; q++) begin
+      logic [7:0][TAG_W-1:0] next;
+      next = list_at[q];
+      if (park_valid && park_q == q && park_replay) begin
+        next = {list_at[q][6:0], park_tag};
+      end else begin
+        if (hold_pop && hold_rq_excl[q]) next = {list_at[q][7], list_at[q][7:1]};
+        if (park_valid && park_q == q)
+          next[3'(hold_cnt[q]-((hold_pop&&hold_rq_excl[q])?4'd1 : 4'd0))] = park_tag;
+      end
+      list_at[q] <= next;
+    end
+  end
+
+  // record fields of a stage: CID and CQID as the nd_tags model gives them
+  function automatic logic rec_ok(input logic [113:0] rec);
+    return rec[34:19] == {13'd0, rec[TAG_W-1:0]} && rec[18:11] == {7'd0, rec_cqid[rec[TAG_W-1:0]]};
+  endfunction
+
+  wire [TAG_W-1:0] skid_tag = skid_rec[TAG_W-1:0];
+  wire [TAG_W-1:0] c0_tag = c0_rec[TAG_W-1:0];
+  wire [TAG_W-1:0] c1_tag = c1_rec[TAG_W-1:0];
+  wire [TAG_W-1:0] c2_tag = c2_rec[TAG_W-1:0];
+  wire [TAG_W-1:0] c3_tag = c3_out[TAG_W-1:0];
+  logic [3:0][TAG_W-1:0] wq_tag;
+  logic [11:0][TAG_W-1:0] out_tag;
+  always_comb begin
+    for (int i = 0; i < 4; i++) wq_tag[i] = wq_entry[i][96+:TAG_W];
+    for (int i = 0; i < 12; i++) out_tag[i] = out_mem[6'(out_rd_ptr+i)][TAG_W-1:0];
+  end
+
+  // Places that hold a queued record, one tag each: the record channel, the
+  // replay requests of the model, the skid buffer, C0 to C3, the W queue and
+  // the holding lists. A queued tag is in exactly one of them, a written one
+  // waits for its B response, and an acknowledged one is being freed.
+  localparam int PLACES = 1 + 2 + 5 + 4 + 16;
+  logic [PLACES-1:0] place_valid;
+  logic [PLACES-1:0][TAG_W-1:0] place_tag;
+  logic [PLACES-1:0] place_replay;
+  logic [PLACES-1:0] place_cq;
+  always_comb begin
+    place_valid = '0;
+    place_tag = '0;
+    place_replay = '0;
+    place_cq = '0;
+    place_valid[0] = rec_valid;
+    place_tag[0] = rec_tag;
+    place_replay[0] = rec_replay;
+    place_cq[0] = rec_cqid[rec_tag];
+    for (int i = 0; i < 2; i++) begin
+      place_valid[1+i] = i < rpl_count;
+      place_tag[1+i] = rpl_fifo[i];
+      place_replay[1+i] = 1'b1;
+      place_cq[1+i] = rec_cqid[rpl_fifo[i]];
+    end
+    place_valid[3] = skid_valid;
+    place_tag[3] = skid_tag;
+    place_replay[3] = skid_replay;
+    place_cq[3] = skid_cqid[0];
+    place_valid[4] = c0_valid;
+    place_tag[4] = c0_tag;
+    place_replay[4] = c0_replay;
+    place_cq[4] = c0_cqid[0];
+    place_valid[5] = c1_valid;
+    place_tag[5] = c1_tag;
+    place_replay[5] = c1_replay;
+    place_cq[5] = c1_cqid[0];
+    place_valid[6] = c2_valid;
+    place_tag[6] = c2_tag;
+    place_replay[6] = c2_replay;
+    place_cq[6] = c2_cqid[0];
+    place_valid[7] = c3_valid;
+    place_tag[7] = c3_tag;
+    for (int i = 0; i < 4; i++) begin
+      place_valid[8+i] = i < aw_count;
+      place_tag[8+i]   = wq_tag[i];
+    end
+    for (int q = 0; q < 2; q++) begin
+      for (int k = 0; k < 8; k++) begin
+        place_valid[12+8*q+k] = k < hold_cnt[q];
+        place_tag[12+8*q+k]   = list_at[q][k];
+      end
+    end
+  end
+
+  logic own_places_ok;
+  always_comb begin
+    own_places_ok = 1'b1;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      logic placed;
+      logic waiting;
+      placed  = 1'b0;
+      waiting = 1'b0;
+      for (int i = 0; i < PLACES; i++) placed |= place_valid[i] && place_tag[i] == t;
+      for (int i = 0; i < 8; i++) waiting |= i < b_count && b_fifo[i] == t;
+      if (placed != (state[t] == T_QUEUED) || waiting != (state[t] == T_WRITTEN) ||
+          (state[t] == T_ACKED) != (cq_free_valid && cq_free_tag == t))
+        own_places_ok = 1'b0;
+    end
+    for (int i = 0; i < PLACES; i++) begin
+      for (int j = i + 1; j < PLACES; j++) begin
+        if (place_valid[i] && place_valid[j] && place_tag[i] == place_tag[j]) own_places_ok = 1'b0;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      for (int j = i + 1; j < 8; j++) begin
+        if (j < b_count && b_fifo[i] == b_fifo[j]) own_places_ok = 1'b0;
+      end
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      own_places : assert (own_places_ok);
+    end
+  end
+
+  logic own_records_ok;
+  always_comb begin
+    own_records_ok = (!skid_valid || rec_ok(skid_rec)) && (!c0_valid || rec_ok(c0_rec)) &&
+        (!c1_valid || rec_ok(c1_rec)) && (!c2_valid || rec_ok(c2_rec)) &&
+        (!c3_valid || (c3_cqe[111:96] == {13'd0, c3_tag} && c3_cqid == {7'd0, rec_cqid[c3_tag]})) &&
+        out_count == {4'd0, aw_count} + {3'd0, b_count} && b_count <= 4'd8 && rpl_count != 2'd3;
+    for (int i = 0; i < 4; i++) begin
+      if (i < aw_count && (wq_entry[i][111:96+TAG_W] != '0 || out_tag[b_count+i] != wq_tag[i]))
+        own_records_ok = 1'b0;
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (i < b_count && out_tag[i] != b_fifo[i]) own_records_ok = 1'b0;
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      own_records : assert (own_records_ok);
+    end
+  end
+
+  // Lists hold the tags of their own CQ, the request register holds the
+  // head of a list, and each CQ has at most one replay in flight, exactly
+  // while its busy flag is set.
+  logic own_lists_ok;
+  always_comb begin
+    own_lists_ok = hold_quiet && !(hold_rq_valid && hold_pk_valid && hold_rq_excl == hold_pk_sel);
+    for (int q = 0; q < 2; q++) begin
+      logic replaying;
+      replaying = 1'b0;
+      for (int i = 0; i < 7; i++) begin
+        replaying |= place_valid[i] && place_replay[i] && place_cq[i] == q;
+        for (int j = i + 1; j < 7; j++) begin
+          if (place_valid[i] && place_replay[i] && place_cq[i] == q && place_valid[j] &&
+              place_replay[j] && place_cq[j] == q)
+            own_lists_ok = 1'b0;
+        end
+      end
+      if (hold_rpl_busy[q] != replaying) own_lists_ok = 1'b0;
+      if (hold_cnt[q] > 4'd8 || hold_nonempty[q] != (hold_cnt[q] != '0)) own_lists_ok = 1'b0;
+      if (hold_cnt[q] != '0 && (hold_tail[q] != list_at[q][3'(hold_cnt[q]-4'd1)] ||
+          (hold_pop_pend && hold_pop_sel[q] ? link_rd_data : hold_head[q]) != list_at[q][0]))
+        own_lists_ok = 1'b0;
+      for (int k = 0; k < 7; k++) begin
+        if (k + 1 < hold_cnt[q] && link[list_at[q][k]] != list_at[q][k+1]) own_lists_ok = 1'b0;
+      end
+      for (int k = 0; k < 8; k++) begin
+        if (k < hold_cnt[q] && rec_cqid[list_at[q][k]] != q) own_lists_ok = 1'b0;
+      end
+      if (hold_rq_valid && hold_rq_excl == 2'(1 << q) && !(hold_cnt[q] != '0 &&
+          !hold_rpl_busy[q] && hold_rq_tag == list_at[q][0]))
+        own_lists_ok = 1'b0;
+      if (hold_pk_valid && hold_pk_sel == 2'(1 << q) && !(hold_cnt[q] != '0 && !hold_rpl_busy[q]))
+        own_lists_ok = 1'b0;
+      if (hold_pop_pend && hold_pop_sel == 2'(1 << q) && !(hold_cnt[q] != '0 &&
+          rpl_count != '0 && rec_cqid[rpl_fifo[rpl_count-2'd1]] == q))
+        own_lists_ok = 1'b0;
+    end
+    if (hold_rq_valid && hold_rq_excl != 2'b01 && hold_rq_excl != 2'b10) own_lists_ok = 1'b0;
+    if (hold_pk_valid && hold_pk_sel != 2'b01 && hold_pk_sel != 2'b10) own_lists_ok = 1'b0;
+    if (hold_pop_pend && hold_pop_sel != 2'b01 && hold_pop_sel != 2'b10) own_lists_ok = 1'b0;
+  end
+  always_comb begin
+    if (rst_n) begin
+      own_lists : assert (own_lists_ok);
+    end
+  end
+
+  // Nothing moves while the queues are set up, which lets the induction of
+  // the ownership rules start there.
+  wire own_setup_ok = running || (!rec_valid && rpl_count == '0 && !skid_valid && !c0_valid &&
+      !c1_valid && !c2_valid && !c3_valid && aw_count == '0 && b_count == '0 &&
+      !cq_free_valid && state == '0 && hold_cnt[0] == '0 && hold_cnt[1] == '0 &&
+      hold_rpl_busy == '0 && !hold_rq_valid && !hold_pk_valid && !hold_pop_pend);
+  always_comb begin
+    if (rst_n) begin
+      own_setup : assert (own_setup_ok);
+    end
+  end
 
   // Slot ownership: a CQE goes to the ring's tail, and only while the ring
   // has a free slot by the host head (full is tail + 1 == head).
