@@ -347,7 +347,10 @@ module nd_cq_fv #(
   ) && cqe[127:113] == rec_status(
       w_tag
   );
-  wire w_in_order = order[w_tag] == posted[w_q];
+  // Arrival order is counted per CQ of the record, which cqe_fields ties to
+  // the ring that the CQE lands in.
+  wire w_cq = rec_cqid[w_tag];
+  wire w_in_order = order[w_tag] == posted[w_cq];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -429,7 +432,7 @@ module nd_cq_fv #(
       if (w_fire) begin
         state[w_tag] <= T_WRITTEN;
         written[w_q] <= written[w_q] + 2'd1;
-        posted[w_q] <= posted[w_q] + 4'd1;
+        posted[w_cq] <= posted[w_cq] + 4'd1;
         b_fifo[b_count-(cq_bvalid?4'd1 : 4'd0)] <= w_tag;
       end
       b_count <= b_count + (w_fire ? 4'd1 : 4'd0) - (cq_bvalid ? 4'd1 : 4'd0);
@@ -876,6 +879,53 @@ module nd_cq_fv #(
   always_comb begin
     if (rst_n) begin
       own_setup : assert (own_setup_ok);
+    end
+  end
+
+  // Arrival order. The queued records of a CQ that nd_cq has taken, in the
+  // order they will be written, are: its W queue entries, C3, its replay in
+  // flight, its holding list, then its fresh records from C2 back to the
+  // skid buffer. Their arrival numbers run on from the count of CQEs written.
+  logic order_kept_ok;
+  always_comb begin
+    order_kept_ok = 1'b1;
+    for (int q = 0; q < 2; q++) begin
+      logic [3:0] next;
+      next = posted[q];
+      for (int i = 0; i < 4; i++) begin
+        if (place_valid[8+i] && rec_cqid[place_tag[8+i]] == q) begin
+          if (order[place_tag[8+i]] != next) order_kept_ok = 1'b0;
+          next = next + 4'd1;
+        end
+      end
+      if (place_valid[7] && rec_cqid[place_tag[7]] == q) begin
+        if (order[place_tag[7]] != next) order_kept_ok = 1'b0;
+        next = next + 4'd1;
+      end
+      for (int i = 0; i < 7; i++) begin
+        if (place_valid[i] && place_replay[i] && place_cq[i] == q) begin
+          if (order[place_tag[i]] != next) order_kept_ok = 1'b0;
+          next = next + 4'd1;
+        end
+      end
+      for (int k = 0; k < 8; k++) begin
+        if (place_valid[12+8*q+k]) begin
+          if (order[place_tag[12+8*q+k]] != next) order_kept_ok = 1'b0;
+          next = next + 4'd1;
+        end
+      end
+      for (int i = 6; i >= 3; i--) begin
+        if (place_valid[i] && !place_replay[i] && place_cq[i] == q) begin
+          if (order[place_tag[i]] != next) order_kept_ok = 1'b0;
+          next = next + 4'd1;
+        end
+      end
+      if (next != arrived[q]) order_kept_ok = 1'b0;
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      arrival_order_kept : assert (order_kept_ok);
     end
   end
 

@@ -4,7 +4,7 @@ write_of_open_command
 
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
 smtbmc bitwuzla

@@ -356,8 +356,11 @@ module nd_wdma_fv (
     end
   end
   wire inv_host_ok = b_count <= 4'(OUT_MAX) && outstanding == b_tag_count;
-  inv_host :
-  assert property (@(posedge clk) !rst_n || inv_host_ok);
+  always_comb begin
+    if (rst_n) begin
+      inv_host : assert (inv_host_ok);
+    end
+  end
 
   // the back end model's packet and the beats in the d2h slice
   wire newest_valid = skid_main_valid;
@@ -378,8 +381,11 @@ module nd_wdma_fv (
       (!(newest_valid && newest_last && pkt_active) || pkt_tag != newest_tag) &&
       (!(skid_main_valid && main_last && pkt_active) || pkt_tag != main_tag) &&
       (newest_valid || !in_open || (pkt_active && pkt_tag == in_tag));
-  inv_input :
-  assert property (@(posedge clk) !rst_n || inv_input_ok);
+  always_comb begin
+    if (rst_n) begin
+      inv_input : assert (inv_input_ok);
+    end
+  end
 
   // a packet still coming in is the only trace of its tag
   logic inv_upstream_ok;
@@ -392,8 +398,11 @@ module nd_wdma_fv (
         inv_upstream_ok = 1'b0;
     end
   end
-  inv_upstream :
-  assert property (@(posedge clk) !rst_n || inv_upstream_ok);
+  always_comb begin
+    if (rst_n) begin
+      inv_upstream : assert (inv_upstream_ok);
+    end
+  end
 
   // Packets behind the head are untouched and distinct, and the head is the
   // one the segment requests walk.
@@ -412,8 +421,11 @@ module nd_wdma_fv (
       end
     end
   end
-  inv_packets :
-  assert property (@(posedge clk) !rst_n || inv_packets_ok);
+  always_comb begin
+    if (rst_n) begin
+      inv_packets : assert (inv_packets_ok);
+    end
+  end
 
   wire [7:0] head_left = bytes_left[head_tag];
   wire inv_request_ok = !(req_valid && rq_wait) && (rsp_pend == rq_wait) &&
@@ -424,8 +436,11 @@ module nd_wdma_fv (
       (rq_busy ? (req_tag == head_tag && req_max == {5'd0, head_left} &&
       rq_resv == {5'd0, head_bytes}) :
       ({5'd0, head_left} + rq_resv == {5'd0, head_bytes}))));
-  inv_request :
-  assert property (@(posedge clk) !rst_n || inv_request_ok);
+  always_comb begin
+    if (rst_n) begin
+      inv_request : assert (inv_request_ok);
+    end
+  end
 
   // Every entry has the shape the models allow, its tag is open, a marker's
   // walk has ended, and no entry of a tag is newer than its marker.
@@ -443,8 +458,11 @@ module nd_wdma_fv (
       end
     end
   end
-  inv_entries :
-  assert property (@(posedge clk) !rst_n || inv_entries_ok);
+  always_comb begin
+    if (rst_n) begin
+      inv_entries : assert (inv_entries_ok);
+    end
+  end
 
   // A finish comes after the walk of its tag has ended, and no earlier than
   // the B response of every write of that tag. nd_wdma retires the last

@@ -63,7 +63,7 @@ FAULTS = [
     ("fresh_overtakes", CQ,
      "(cq_full_c2 || (!cq_replay_c2 && cq_held_c2));",
      "cq_full_c2;",
-     "nd_cq", "cqe_in_arrival_order", "cqe_in_arrival_order"),
+     "nd_cq", "cqe_in_arrival_order", "cqe_in_arrival_order", 20),
     ("free_on_post", CQ,
      "cq_free_valid <= cq_bvalid || cq_drop_c2;",
      "cq_free_valid <= cq_bvalid || cq_drop_c2 || cq_post_c2;",
