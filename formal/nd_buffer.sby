@@ -6,7 +6,7 @@ write_in_buffer
 [options]
 mode bmc
 segment_in_buffer: depth 16
-lists_in_buffer: depth 26
+lists_in_buffer: depth 30
 write_in_buffer: depth 21
 
 [engines]

@@ -296,6 +296,7 @@ module nd_buffer_fv #(
   // A command is loaded again only once it has ended, which is its last
   // segment for the mover model and its finish for nd_wdma.
   logic [USERS-1:0] open_cmd;
+  logic [USERS-1:0][1:0] loads;
   logic [USERS-1:0] close_cmd;
   wire load_start = rst_n && !pwl_valid && load_go && !open_cmd[load_user];
 
@@ -303,11 +304,13 @@ module nd_buffer_fv #(
     if (!rst_n) begin
       pwl_valid <= 1'b0;
       open_cmd  <= '0;
+      loads     <= '0;
       ar_count  <= '0;
       r_second  <= 1'b0;
     end else begin
       open_cmd <= open_cmd & ~close_cmd;
       if (pwl_valid && pwl_ready) pwl_valid <= 1'b0;
+      if (load_start && loads[load_user] != 2'd3) loads[load_user] <= loads[load_user] + 2'd1;
       if (load_start) begin
         pwl_valid <= 1'b1;
         pwl_user <= load_user;
@@ -346,6 +349,11 @@ module nd_buffer_fv #(
       ar_count <= ar_count + (ar_fire ? 3'd1 : 3'd0) - (r_done ? 3'd1 : 3'd0);
     end
   end
+
+  // The first command loaded a third time, so its walker tag has served two
+  // whole walks, which sets the bounded depths.
+  two_reuses :
+  cover property (@(posedge clk) rst_n && loads[0] == 2'd3);
 
   // data descriptor d in use
   function automatic logic sgl_used(input logic user, input int d);

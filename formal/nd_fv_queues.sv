@@ -68,7 +68,8 @@ module nd_fv_fifo_ram_inv #(
     if (wr_expect >= (CNT_W + 1)'(DEPTH)) wr_expect = wr_expect - (CNT_W + 1)'(DEPTH);
   end
 
-  wire inv_fifo_ram_ok = ram_count_q <= CNT_W'(DEPTH) && {1'b0, rd_ptr_q} < (PTR_W + 1)'(DEPTH) &&
+  wire inv_fifo_ram_ok = count_q <= CNT_W'(DEPTH) && ram_count_q <= CNT_W'(DEPTH) &&
+      {1'b0, rd_ptr_q} < (PTR_W + 1)'(DEPTH) &&
       (CNT_W + 1)'(wr_ptr_q) == wr_expect && full_q == (count_q == CNT_W'(DEPTH)) &&
       count_q == ram_count_q + CNT_W'(stage_count_q) + CNT_W'(read_pending_q) &&
       {1'b0, stage_count_q} + {2'd0, read_pending_q} <= 3'd2;
