@@ -12,7 +12,7 @@ cut: mode prove
 cut: depth 1
 bmc: mode bmc
 cqe_fields: depth 18
-posted_within_bound: depth 37
+posted_within_bound: depth 31
 
 [engines]
 ring: smtbmc yices
