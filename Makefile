@@ -321,7 +321,8 @@ $(SYNTH_ONE): synth-%:
 SBY ?= sby
 FORMAL := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
-FORMAL_PROOFS := nd_cq nd_tags nd_ptrwalk nd_wdma nd_buffer
+# longest tasks first, so that they do not start last
+FORMAL_PROOFS := nd_buffer nd_cq nd_wdma nd_tags nd_ptrwalk
 nd_cq_FORMAL_LISTS := $(STUB_FILES) rtl/cq/cq.f rtl/qctx/qctx.f
 nd_tags_FORMAL_LISTS := $(STUB_FILES) rtl/tags/tags.f
 # the line store of nd_ptrwalk and the burst buffer of nd_wdma are built from

@@ -1,6 +1,6 @@
 [tasks]
-segment_in_buffer
 lists_in_buffer
+segment_in_buffer
 write_in_buffer
 
 [options]

@@ -1,9 +1,9 @@
 [tasks]
-ring_slots ring
 tag_ownership owned cut
-cqe_fields bmc
-cqe_in_arrival_order ordered cut
 posted_within_bound bmc fair
+ring_slots ring
+cqe_in_arrival_order ordered cut
+cqe_fields bmc
 
 [options]
 ring: mode prove
