@@ -157,24 +157,55 @@ so the pick is formed without them and they only decide whether the grant
 register, the candidates, the pointers and the credit counters take it. The burst granted is 2^AB SQEs (8 for AB = 3 or
 more), cut to the tags the class may take.
 
-The weighted round robin runs in rounds. At the start of a round each of the
-high, medium and low classes gets weight + 1 grants (the weights are 0's
-based), and every grant spends one of its class. The turn stays with the
-class of the last grant while it has a candidate and a grant left, and then
-passes in the order high, medium, low. A class whose SQs all have a fetch in
-flight has no candidate for a few cycles, but it keeps its grants, and the
-other classes go ahead on their own. A new round starts when no class that
-has work (masked SQs included) has a grant left. So with AB = 0, HPW = 7,
-MPW = 3 and LPW = 1 every round gives 8, 4 and 2 grants, and the shares are
-8/14, 4/14 and 2/14 however few SQs a class has. The price is that the arbiter
-waits at the end of a round while the one class with grants left has all its
-SQs in flight. With two SQs per class and one SQE per grant that leaves about
-one grant in two cycles (``make unit-sqarb``).
+The weighted round robin counts commands, as the Arbitration feature of the
+NVMe base specification does. Each of the high, medium and low classes has a
+credit counter of 11 bits (weights up to 255 give up to 512). A grant debits
+the burst granted in the cycle of the grant, and ``sqfetch_done`` returns the
+SQEs that the fetch did not read (``sqfetch_done_unused``), so in the end a
+class pays exactly the SQEs fetched for it. The burst of a weighted class is
+cut to its credit as well as to 2^AB and to the tag credit, so a credit never
+goes below zero, and a class may be granted while its credit is above zero.
+Refunds are always taken, also while a stop holds the grants back.
 
-The weights count grants, where the Arbitration feature counts commands. With
-AB = 0 the two are the same. With a larger AB a grant of a full SQ is 2^AB
-SQEs in every class, so the shares still hold, but an SQ that holds fewer
-entries than the burst takes fewer SQEs per grant (dv/known_issues.rst).
+The turn stays with the class of the last grant while that class has a
+candidate and credit, and otherwise passes to the next class in the order
+high, medium, low that has both. A class whose SQs all have a fetch in flight
+has no candidate, so the turn passes on at once and the arbiter never waits
+for it. A new round starts in a cycle in which some class has a candidate and
+no class with a candidate has credit. Each class then adds weight + 1 (the
+weights are 0's based) to its credit, and the grant of that same cycle is
+decided on the new credits, so a round start costs no cycle. Every update of a
+credit, round add and refund alike, is capped at 2 x (weight + 1), so a class
+that was in flight when a round ended keeps what it did not use for one more
+round at most. A class that has no work and no grant in flight is held at
+weight + 1, which is also its value after reset and after ``ctl_clear``, so an
+idle class never banks credit and the first grant after an idle period is
+never held back. A change of FW_ARB takes effect in the next cycle, and a
+credit above the new cap is cut at its next update.
+
+In the RTL weight + 1 of each class is registered beside its credit, and AB
+is registered as the burst limit. Every credit is written in every cycle, so
+a credit above a new cap is cut one cycle after the new weight is registered.
+Within a cycle the round add and the refund come first and the debit of a
+grant last, and the sum is capped. A done is registered before its refund is
+added, so the refund reaches the credit a cycle after ``sqfetch_done``, which
+is still ahead of the next candidate of that SQ. A class counts as idle when
+its work, taken from the work input and delayed to line up with the
+candidates, is clear and none of its SQs was masked in the cycle before. The
+credits choose the weighted class and cut its burst, but whether a weighted
+grant is made depends only on the candidates and on the tag and slot credits,
+because whenever a class has a candidate some class can be granted.
+
+As an example take AB = 0, HPW = 7, MPW = 3 and LPW = 1, with enough SQs in
+every class that each class has a candidate in every cycle. Each round then
+grants 8, 4 and 2 commands, and the shares are 8/14, 4/14 and 2/14. With AB = 3
+and weights of 0 every grant is one SQE, so a round is three grants. With a
+high SQ that the host rings one entry at a time, a grant reads one SQE and
+returns the rest, so the high class pays one command per grant and the low
+class takes every cycle that high cannot use. With a single SQ per class the
+shares follow how often each SQ can be granted again, because an SQ is masked
+from the grant for about eight cycles after each grant and the other classes
+go ahead meanwhile.
 
 A work-vector change reaches the grant register in 3 cycles: the work
 register, stage 1 and stage 2. The queue stays masked from the grant until
@@ -246,7 +277,7 @@ F2    count the SQEs into the queue's count in nd_tags, take the next slot
       of the 16-slot ring, pick the upper address by the carry, present AR
       (or queue it), refund unused credits
 F3    write the new fetch head to nd_qctx from a register
-F4    pulse ``sqfetch_done``
+F4    pulse ``sqfetch_done`` with the SQEs of the grant that were not read
 ===== =====================================================================
 
 The burst is the smallest of the granted burst, 8 - (head mod 8), the entries
@@ -307,22 +338,52 @@ and Flush on an I/O queue with an active NSID (Flush also FFFFFFFFh), a length
 within MDTS, PSDT 00b, 01b or 10b and FUSE 00b go to the back end. Everything
 else goes to the mailbox unchanged.
 
-The command table is three RAMs read together with one address. One holds
-SQID, CQID, CID and the error code of nd_rdma, one the back end or firmware
-status with DW0 and DW1, and one the error code of nd_wdma. A back end done
-writes DW0 and DW1 as zero beside its status, so the DW0 and DW1 of a record
-come straight from the table. Each RAM has a write bypass, so the join can
-read a tag in the cycle its last status lands. In the first it covers only
-the error code, because a new entry takes a tag that is not live and so is
-never read in the cycle of its write. The bypass compares the write
-address with every read candidate (the replay, the pending pick and the four
-event tags) before the read port chooses one, so the compare adds nothing to
-the finish path. Where two writers share a RAM port one waits a cycle. An
-nd_rdma error holds back a new entry, and a back end done holds back a
-firmware post, because ``be_done_ready`` is always high. The grant of a new
-entry and the route bits of the mailbox and pointer-load valids leave from
-flops of their own, apart from the copies that drive the join's 1,024-bit
-vectors, so the dispatch outputs do not wait for those nets.
+Held Reads
+~~~~~~~~~~
+
+A Read whose SGL1 is a Segment or Last Segment descriptor would reach the back
+end before the walker has any of its list, and the back end may send its D2H
+data at once. nd_wdma would then ask for a segment that cannot be answered for
+a host read's time, and because D2H is one stream every other Read would wait
+behind it. So such a Read is held until its first list line is on chip.
+
+The hold entries are HOLD_N = min(32, NUM_TAGS) registers of a back end
+command each. S1 takes a free entry for such a Read and writes its tag into it
+before the pointer load goes out with ``tags_pwl_hold`` set. When no entry is
+free the Read waits in S1, and dispatch waits behind it. S2 then parks the
+command in its entry instead of presenting it. The walker reads the first list
+line at once and reports the tag on ``ptrwalk_first`` when the line is on
+chip, when its read failed, or at once when the walk failed at load. Because
+the entry holds the tag before the load, a report can never come for a tag
+that has no entry. The report is matched against the tags of the entries (one
+flop compare each) and marks its entry ready, also when it lands in the cycle
+in which S2 parks the command.
+
+Ready entries go to the back end lowest entry first. When only S2 or only a
+ready entry waits for the port, it goes at once, so Flush, Writes, PRP Reads
+and Reads with a data block in SGL1 keep their dispatch latency. When both
+wait, they take turns, so a back end that takes fewer commands than arrive
+cannot hold ready entries back for longer than every second command.
+
+S2 is the register that drives the back end command, so the back end outputs
+leave from flops. A ready entry reaches the port by loading S2 in place of the
+next command of S1, and the turn is decided between those two loads. A Read
+that has left its entry for S2 no longer counts against HOLD_N, so one Read
+more than the entries can be loaded with ``tags_pwl_hold`` and not yet
+dispatched. The entries sit in flops (in nd_tags_hold). At 32 entries of 90
+bits the RAM wrapper would build flops as well, and flops let the chosen entry
+load S2 in the cycle it is picked. An entry keeps six bits of NSID and nine of
+NLB, because a command that reaches the back end has an active namespace and a
+length within MDTS.
+
+A held Read is always dispatched in the end, because every list read returns.
+An abort mark, an SQ deletion or a controller reset does not take it out of
+its entry, so it can reach the back end after CC.EN has been cleared or a
+deletion has started. The back end sends its data and returns done as for any
+Read, and the data is discarded. A Read whose first list read failed, or whose
+walk failed at load, is dispatched too. Its segments are then error segments
+and it completes with the walker's status. ``tags_idle`` and the queue counts
+stay busy while its entry is taken.
 
 Flop vectors hold what each tag still waits for: the back end done, the finish
 of its mover, the firmware post, and the finish of each firmware transfer that
@@ -336,36 +397,73 @@ J0    register every event from another unit (back end done, firmware post,
       transfer start, the finishes of nd_rdma and nd_wdma) with its tag,
       both as a number and decoded to one bit per tag
 J1    update the vectors and, for a tag whose last awaited event is in J0,
-      start the table read, whose output register is the completion record,
-      and register the tag's error and abort flags beside it
+      start the table read, whose output register is the completion record
 ===== ======================================================================
 
-A record therefore shows two cycles after the last event at the port of
-nd_tags. The decode in J0 keeps the 1,024-wide vectors and the finish logic
+The join is built from three modules under nd_tags_join. nd_tags_event holds
+J0. J1 is shared by nd_tags_finish, which keeps the vectors, looks up the
+flags and holds the pending pick, and nd_tags_record, which reads the table
+into the record register, fixes the status of records with an error or abort
+and raises the command error event.
+
+The decode in J0 keeps the 1,024-wide vectors and the finish logic
 behind flops. ``ctl_abort_all`` passes J0 too, so an abort still marks exactly
 the commands whose last event reaches the port after it. A tag freed by
 nd_cq in the J1 cycle of an event is compared by number, so the free mask
 stays off the finish path. Replay requests of nd_cq take the read port first.
-Tags that finish while the port is taken wait in a pending vector and leave in
-round-robin order, picked in groups of 32 because a flat find-first over 1,024
+Tags that finish while the port is taken, or with a transfer error in that
+cycle (see below), wait in a pending vector and leave in round-robin order, picked in groups of 32 because a flat find-first over 1,024
 bits would not fit one cycle. The group is chosen a cycle ahead and
 registered, from the pending vector together with the tags finishing in that
 cycle and without a group whose last pending tag is being taken. The lowest
-pending tag of the registered group is then taken. When the fast path takes
+pending tag of the registered group is then taken, cleared from the vector
+through the group and the one-hot bit of the search. When the fast path takes
 the only finishing tag of the chosen group, the next cycle gives no pick.
-The status of the record is a transfer error of the walker or a mover, else an
+
+Record path
+~~~~~~~~~~~
+
+The command table is three RAMs read together with one address. Table A holds
+SQID, CQID, CID and the error code of nd_rdma, table B the status with DW0
+and DW1, and table C the error code of nd_wdma. The status in table B is the
+final status of the record by the time the record is read, so the record
+ports are the RAM outputs with no bypass and no choice after them. Earlier the
+status was chosen behind the RAM from the three tables through a write
+bypass, and that path missed setup at the slow corner in layout
+(``make pnr-tags``).
+
+A back end done writes its status into table B with DW0 and DW1 as zero, and a
+firmware post writes its status, DW0 and DW1. Both write in the cycle in which
+they are taken at the port, a cycle before the join sees them, so a tag whose
+last event is a done or a post can be read in J1. The error codes of nd_rdma
+and nd_wdma are written in J1, for the first error of a tag only. No tag is
+read in the cycle in which it is written, which a bound check asserts, so a
+tag with a transfer error in J1 does not take the read at once and goes
+through the pending vector.
+
+The status of a record is a transfer error of the walker or a mover, else an
 abort (07h, or 08h for SQ deletion), else the back end or firmware status.
-The flags that choose it are looked up in J1 for each read candidate and
-registered with the record, so the record ports carry only the table outputs
-and a small mux. For a tag that finishes in J1 the lookup adds an error or
-abort mark that lands in the same cycle. A replayed or pending tag finished
-earlier, so its flags no longer change. The command error event of a fresh
-record is registered as well and leaves nd_tags one cycle after the record
-first shows. A path from the record register through a 1,024-way flag lookup
-to the ports did not fit the cycle in layout (``make pnr-tags``). For the
-same reason the idle outputs come from flops that reduce the next state of
-the live vectors, which gives the values of a reduction of the vectors
-themselves.
+The error and abort flags are looked up in J1 for each fresh read candidate.
+For a tag that finishes in J1 the lookup adds an error or abort mark that
+lands in the same cycle, and a pending tag finished earlier, so its flags no
+longer change. A fresh read of a tag with an error or abort flag is a fix
+pass and shows no record. In the next cycle the error codes of tables A and C
+are at the RAM outputs, and the status chosen from them and the flags is
+registered. It is written into table B in the first cycle in which no done or
+post uses that port, and the tag is then read again, after replays and ahead
+of the pending pick, as a final record. One fix runs at a time. A fresh read
+that needs a fix while one is under way shows no record either, and its tag
+goes back into the pending vector a cycle later. A replay shows the status
+that was fixed before the first showing.
+
+With nothing else in the way, a record without an error or abort shows at
+the port of nd_tags two cycles after its last event was at the port, and a
+record with one five cycles or more after it. The command error event of a
+fresh record is registered and leaves nd_tags one cycle after the record first
+shows. The idle outputs come from flops that reduce the next state of the
+live vectors, which gives the values of a reduction of the vectors
+themselves, because a path from the vectors to the ports did not fit the
+cycle in layout.
 
 A second copy of each tag's SQID, CID and credit class sits in a queue table.
 Its read port serves tag frees first, which return the credit class to
@@ -394,8 +492,10 @@ the walk has read from the next line), so a walk at full rate always has the
 next eight PRP entries or up to four SGL descriptors on chip, however many
 commands interleave.
 
-One five-stage pipeline serves data pointer loads, the segment requests of
-both movers, returning list lines and the looks of the list prefetch.
+One five-stage pipeline (``nd_ptrwalk_pipe``) serves data pointer loads, the
+segment requests of both movers, returning list lines and the looks of the
+list prefetch. Stage w2 sits in ``nd_ptrwalk_decide`` and stage w3 in
+``nd_ptrwalk_size``.
 
 ===== ======================================================================
 Stage Work
@@ -466,6 +566,52 @@ bad offset, a bad descriptor, a short SGL or an error on a list read) every
 later segment of the tag is an error segment with the code, and a tag with its
 abort mark set gets bucket segments, so a mover always reaches the last byte.
 
+First list line
+~~~~~~~~~~~~~~~
+
+A load with ``hold`` set (an SGL Read whose SGL1 is a Segment or Last
+Segment descriptor) starts the read of the lines that hold its first
+descriptor at load, into the tag's line slots, as the walk would on its first
+segment request. That is one line, or two when the segment starts in the last
+qword of a line (address bits 5:3 all ones), because the first descriptor
+then straddles two lines. The walker reports the tag once on
+``ptrwalk_first``: when the fills of those lines have been taken by the walk
+pipeline, when a read returned SLVERR or DECERR, or at once when the load
+itself failed the walk (a bad segment length or address). A load without
+``hold`` gets no report.
+
+The load never waits for a read ID. It records that its first lines are
+wanted, and the walker issues them as IDs become free. Refills of walks
+already under way take free IDs first, and first-line reads may hold at most
+16 of the 32 list read IDs, so a burst of new SGL Reads cannot starve the
+list reads of Reads that are already moving data. Sixteen first lines per
+host read is far more than the Reads need (about 0.1 per microsecond at
+128 KiB and 3.4 at 4 KiB). Since IDs are freed by fills alone, a report never
+depends on dispatch.
+
+The first lines are read whatever the tag's abort mark, so every hold load
+gets its report. An error on such a read follows the rule for lists read
+ahead: it counts only when the transfer reaches the line, and an aborted tag
+gets bucket segments and never does, so it completes with 07h or 08h. The
+walker may read the first line at load for other SGL loads too, where that
+costs nothing, but reports only those with ``hold``.
+
+In the walker the load sets a want bit in the walk state. When the load
+passes w4 the walk state is written as if the walk had fetched those lines
+itself (the slots pending and marked as first lines, the list position past
+them), and the lines go into a queue in ``nd_ptrwalk_first`` instead of taking
+an ID there and then. For the second line w3 sizes the line after the first
+one as well. The queue holds 32 entries, one per held load, which is the most
+nd_tags can hold (HOLD_N), and the fetch takes an entry only in a cycle in
+which no refill takes an ID. A fill of a first line reports the tag from w4
+once the other slot holds no first line still on the bus, or at once when its
+read failed, and the report leaves through a register. Other SGL loads start
+their first line at w4 as before, when an ID is free. Two cases keep the want
+bit set past the load. A slot may still wait for a line of the tag's previous
+walk, and then the first lines start when that fill passes w4. And a look of
+the list prefetch at such a walk answers as if the walk waited for a pointer,
+so a stream never starts at a line that the queue will read.
+
 List prefetch
 ~~~~~~~~~~~~~
 
@@ -509,6 +655,22 @@ only means that the walk reads its lines itself.
 With commands of 4 KiB blocks in segments of three, nd_rdma finds the list
 of each command from the second on already read
 (``tput_wr128k_sgl``, dv/known_issues.rst).
+
+The list of one command comes in at one segment per host read at best,
+because the address of each segment is in the one before, and that sets the
+limit for a Read whose packets the back end sends in a run. The lists of
+``tput_rd128k_sgl`` have segments of 3, 7 or 8 blocks of 4 KiB, which is
+12, 28 or 32 KiB per host read of 480 cycles, or 25.6, 59.7 and 68.3 bytes a
+cycle, against the 32 bytes a cycle of D2H. Only lists of three blocks can
+therefore be outrun, and only by a run of one Read's packets that lasts
+longer than the lines already read for it. A Read outside the four streams
+has its own two lines, which in that shape hold at least three blocks ahead
+of the walk, so four of its packets within one host read can make the fourth
+wait. A stream holds up to eight lines, four segments of three blocks, and
+once they are used a run that goes on waits as well, whatever the prefetch
+does. The back end of the test picks each packet at random among the Reads
+it holds, some 500, so a run of one Read cannot be foreseen from load or
+dispatch order, and four streams cover too few Reads to matter there.
 
 Host-to-device mover
 --------------------
@@ -557,6 +719,12 @@ A mark is thus seen one cycle after it rises, and a read decided in that cycle
 still goes out. In the same way read addresses leave through a two-entry
 register slice, so ``rdma_arready`` ends in the slice and not in the issue
 decision with the slot table writes behind it.
+
+The stages sit in modules of their own under ``nd_rdma``. ``nd_rdma_req``
+holds the job queue, the request stage and the segment FIFO,
+``nd_rdma_issue`` cuts the segments into reads and keeps the abort marks, the
+stop state and the AR slice, and ``nd_rdma_reorder`` holds the slot ring, the
+slot table, the reorder buffer and the drain into ``nd_rdma_pack``.
 
 Device-to-host mover
 --------------------
@@ -832,11 +1000,12 @@ status table            nd_tags    1024 x 79      status, DW0, DW1
 write error table       nd_tags    1024 x 8       nd_wdma error
 queue table             nd_tags    1024 x 26      SQID, CID, credit class
 free tags               nd_tags    1024 x 10      FIFO
-walk state              nd_ptrwalk 1024 x 267     walk position per tag
+walk state              nd_ptrwalk 1024 x 270     walk position per tag
 line store, even words  nd_ptrwalk 2048 x 256     two 64 B lines per tag
 line store, odd words   nd_ptrwalk 2048 x 256
 prefetch queue          nd_ptrwalk 1024 x 10      SGL loads, oldest first
 prefetch pool           nd_ptrwalk 64 x 256       32 lines of 64 B
+first-line queue        nd_ptrwalk 32 x 70        first lines of held Reads
 reorder buffer          nd_rdma    768 x 256      NUM_RD slots of 512 B
 beat queue              nd_wdma    64 x 257       D2H beats and TLAST
 burst buffer            nd_wdma    64 x 256       2 KiB
@@ -876,8 +1045,9 @@ address in w3 and picks the high half, incremented in w3, in w4.
 Timing of the front units
 -------------------------
 
-A unit synthesized alone sees its inputs arrive 40% into the cycle, so the
-front units keep deep logic off their input ports. nd_sqarb registers the
+A unit synthesized alone sees its inputs arrive as late as the budgets of
+pnr/README.rst allow, most of them 30% into the cycle, so the front units
+keep deep logic off their input ports. nd_sqarb registers the
 work vector, the group membership and CC.AMS, and forms its pick without the
 stops and the grant ready. nd_sqfetch registers the context answer before it
 sizes a burst. nd_qctx registers creation requests, and makes the doorbell
@@ -894,7 +1064,7 @@ them:
 Unit       Estimate   Netlist    Worst netlist path
 ========== ========== ========== ================================================
 nd_ctl     782.5 ps   787.2 ps
-nd_sqarb   3.0 ps     -17.4 ps   ``mask_q`` to ``cand_above_q``, the candidate
+nd_sqarb   4.5 ps     -17.8 ps   ``mask_q`` to ``cand_above_q``, the candidate
                                  search, about 30 gates ending in the choice
                                  between the two searches, a net of fanout 61
 nd_sqfetch 27.7 ps    161.0 ps
@@ -908,8 +1078,11 @@ nd_regs    61.7 ps    148.8 ps
 The candidate search of nd_sqarb stays in one cycle. Split over two, it would
 add a cycle to the idle doorbell latency, which is at its target of 10 cycles
 (``make top-latency``). With the two-level search the netlist misses by
-17.4 ps (``make synth-sqarb``), and most of that is in the final choice
-between the two searches, a net that is not yet buffered.
+17.8 ps (``make synth-sqarb``), and most of that is in the final choice
+between the two searches, a net that is not yet buffered. The weighted
+credits stay off this path. The pick of the weighted class reads registered
+flags of a nonzero credit, and the credit update starts from registered
+weights and AB.
 
 Unit interfaces
 ---------------
@@ -1031,6 +1204,10 @@ Arbitration and fetch
   The done always follows the count raise of its fetch (``sqfetch_cnt_inc``).
 * ``sqarb_sq_busy`` and ``sqarb_gnt_busy`` go to nd_ctl, as described in
   `Controller state and sequencing`_.
+* ``sqfetch_done_unused`` comes with ``sqfetch_done_valid`` and gives the
+  SQEs of the grant that the fetch did not read (burst granted minus SQEs
+  requested, all of them for a grant that was dropped). nd_sqarb returns them
+  to the weighted round robin credit of the SQ's class.
 * ``sqfetch_rfd`` returns tag credits a grant did not use (burst granted minus
   SQEs requested) and every credit of SQEs dropped after a failed read.
 * ``sqfetch_slot_free`` returns one fetch slot: after the slot's last SQE has
@@ -1048,7 +1225,12 @@ Dispatch, data pointers and movers
 * ``tags_pwl`` and ``regs_pwl`` (handshakes) load a tag's data pointer into
   nd_ptrwalk: the 128-bit DPTR of the SQE, ``sgl`` for PSDT 01b or 10b, and
   the transfer length in bytes. A load always precedes the first segment
-  request of its tag.
+  request of its tag. ``tags_pwl_hold`` asks for a report of the first list
+  line.
+* ``ptrwalk_first_valid`` pulses with ``ptrwalk_first_tag`` once per load
+  with ``hold``, when the lines of its first descriptor are on chip, a read
+  of them failed or the walk failed at load. It has no ready, and nd_tags
+  takes every report.
 * ``tags_rjob`` (handshake) queues a Write's H2D job; ``regs_rjob`` a firmware
   transfer into the firmware buffer at a 32-byte aligned offset. nd_rdma
   serves jobs in the order it accepts them.

@@ -17,7 +17,7 @@ record_of_open_sqe: depth 17
 [engines]
 induction: smtbmc bitwuzla
 pdr: abc pdr
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
 
 [script]
 read_slang -f ../../nd_tags.f --top nd_tags_fv

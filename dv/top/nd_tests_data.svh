@@ -6,11 +6,6 @@ localparam bit [14:0] ST_SGL_LENGTH = 15'h000F;
 localparam bit [14:0] ST_SGL_LAST = 15'h000D;
 localparam bit [14:0] ST_XFER = 15'h0004;
 
-localparam bit [3:0] SGL_DATA = 4'h0;
-localparam bit [3:0] SGL_BUCKET = 4'h1;
-localparam bit [3:0] SGL_SEGMENT = 4'h2;
-localparam bit [3:0] SGL_LAST = 4'h3;
-
 // segment placement
 localparam int PLACE_PAGE = 0;  // at the start of a page
 localparam int PLACE_LINE = 1;  // runs from the end of a 64-byte line into the next
@@ -765,6 +760,18 @@ task automatic test_tput_list(bit [7:0] opcode, int shape);
   if (list_waits != 0)
     fail($sformatf(
          "tput list: %0d segment requests waited on a list line in steady state", list_waits));
+
+  // A Read with a Segment SGL1 reaches the back end only once its first list
+  // line is on chip, so no segment request of it can come before that line.
+  if (opcode == 8'h02 && shape == SHAPE_SGL_4K) begin
+    $display("FIGURE 128 KiB SGL reads: %0.2f GB/s of host writes (target 13.8)", rate);
+    if (rate < 13.8) fail($sformatf("target missed: 128 KiB SGL reads at %0.2f GB/s", rate));
+    if (list_first_waits != 0)
+      fail($sformatf(
+           "tput list: %0d segment requests came before their command's first list line",
+           list_first_waits
+           ));
+  end
   if (list_later_lines == 0) fail("tput list: no answer came from a later list line");
 
   // the same shape end to end after the reset
