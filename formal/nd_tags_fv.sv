@@ -1,11 +1,14 @@
 // Completion join proof: nd_tags with eight tags between free models of
-// sqfetch, the back end, the movers, firmware and nd_cq
+// sqfetch, the walker, the back end, the movers, firmware and nd_cq
 
 module nd_tags_fv (
     input logic clk,
     input logic any_sqe,
     input logic [1:0] any_kind,
+    input logic [1:0] any_sgl,
     input logic any_pwl_ready,
+    input logic any_first,
+    input logic [2:0] any_first_tag,
     input logic any_rjob_ready,
     input logic any_be_ready,
     input logic any_mb_ready,
@@ -30,37 +33,81 @@ module nd_tags_fv (
   localparam int NUM_RD = 4;
   localparam int TAG_W = 3;
 
-  // command kinds, carried in the CID next to a sequence number
+  // command kinds
   localparam logic [1:0] K_READ = 2'd0;
   localparam logic [1:0] K_WRITE = 2'd1;
   localparam logic [1:0] K_FLUSH = 2'd2;
   localparam logic [1:0] K_FW = 2'd3;
 
+  // data pointers: PRP, or SGL1 as a data block, Segment or Last Segment
+  localparam logic [1:0] P_PRP = 2'd0;
+  localparam logic [1:0] P_BLOCK = 2'd1;
+  localparam logic [1:0] P_SEG = 2'd2;
+
+  // dispatch routes of nd_tags_dispatch
+  localparam logic [1:0] R_MB = 2'd0;
+  localparam logic [1:0] R_READ = 2'd1;
+  localparam logic [1:0] R_WRITE = 2'd2;
+  localparam logic [1:0] R_FLUSH = 2'd3;
+
   logic boot = 1'b0;
   always_ff @(posedge clk) boot <= 1'b1;
   wire rst_n = boot;
 
-  // SQE of the sqfetch model: I/O SQ 1, namespace 1, one block, PRP. The
-  // SLBA repeats the CID so that the back end command names its SQE.
-  logic sqe_valid;
-  logic [3:0] sqe_seq;
-  logic [1:0] sqe_kind;
-  wire [15:0] sqe_cid = {10'd0, sqe_seq, sqe_kind};
-  function automatic logic [511:0] sqe_image(input logic [3:0] seq, input logic [1:0] kind);
-    logic [15:0] cid;
-    cid = {10'd0, seq, kind};
-    sqe_image = '0;
+  // A command is named by one byte: pointer, sequence number and kind. The
+  // CID and the SLBA carry it, so the back end command and the mailbox entry
+  // name their SQE.
+  function automatic logic [3:0] seq_of(input logic [7:0] cmd);
+    return cmd[5:2];
+  endfunction
+
+  function automatic logic [1:0] kind_of(input logic [7:0] cmd);
+    return cmd[1:0];
+  endfunction
+
+  // an SGL Read whose SGL1 points to a list waits in a hold entry
+  function automatic logic held(input logic [7:0] cmd);
+    return cmd[1:0] == K_READ && cmd[7];
+  endfunction
+
+  function automatic logic [1:0] route_of(input logic [1:0] kind);
     case (kind)
+      K_READ:  return R_READ;
+      K_WRITE: return R_WRITE;
+      K_FLUSH: return R_FLUSH;
+      default: return R_MB;
+    endcase
+  endfunction
+
+  function automatic logic mover(input logic [1:0] route);
+    return route == R_READ || route == R_WRITE;
+  endfunction
+
+  // I/O SQ 1, namespace 1, one block
+  function automatic logic [511:0] sqe_image(input logic [7:0] cmd);
+    sqe_image = '0;
+    case (cmd[1:0])
       K_READ:  sqe_image[7:0] = 8'h02;
       K_WRITE: sqe_image[7:0] = 8'h01;
       K_FLUSH: sqe_image[7:0] = 8'h00;
       default: sqe_image[7:0] = 8'h05;
     endcase
-    sqe_image[31:16]   = cid;
+    if (cmd[7:6] != P_PRP) begin
+      sqe_image[15:14]   = 2'b01;
+      sqe_image[319:316] = cmd[7:6] == P_BLOCK ? 4'h0 : cmd[7:6] == P_SEG ? 4'h2 : 4'h3;
+    end
+    sqe_image[31:16]   = {8'd0, cmd};
     sqe_image[63:32]   = 32'd1;
-    sqe_image[383:320] = {48'd0, cid};
+    sqe_image[383:320] = {56'd0, cmd};
   endfunction
-  wire [511:0] sqe_data = sqe_image(sqe_seq, sqe_kind);
+
+  // sqfetch model, one SQE at a time
+  logic sqe_valid;
+  logic [3:0] sqe_seq;
+  logic [1:0] sqe_kind;
+  logic [1:0] sqe_sgl;
+  wire [7:0] sqe_cmd = {sqe_sgl, sqe_seq, sqe_kind};
+  wire [511:0] sqe_data = sqe_image(sqe_cmd);
 
   logic sqfetch_sqe_ready;
   logic be_cmd_valid;
@@ -71,6 +118,7 @@ module nd_tags_fv (
   logic [63:0] be_cmd_slba;
   logic be_done_ready;
   logic tags_pwl_valid;
+  logic [TAG_W-1:0] tags_pwl_tag;
   logic tags_rjob_valid;
   logic [TAG_W-1:0] tags_rjob_tag;
   logic tags_mb_valid;
@@ -93,18 +141,31 @@ module nd_tags_fv (
 
   // per-tag reference state
   logic [NUM_TAGS-1:0] known;
-  logic [NUM_TAGS-1:0][1:0] kind;
-  logic [NUM_TAGS-1:0][3:0] seq;
+  logic [NUM_TAGS-1:0][7:0] cmd;
   logic [NUM_TAGS-1:0] be_sent;
+  logic [NUM_TAGS-1:0] pwl_sent;
+  logic [NUM_TAGS-1:0] reported;
   logic [NUM_TAGS-1:0] rjob_sent;
   logic [NUM_TAGS-1:0] mb_sent;
   logic [NUM_TAGS-1:0] got_be;
   logic [NUM_TAGS-1:0] got_mover;
   logic [NUM_TAGS-1:0] got_post;
   logic [NUM_TAGS-1:0] recorded;
+  logic [NUM_TAGS-1:0] failed;
   logic [15:0] open;
+  logic [NUM_TAGS-1:0][1:0] kind;
+  logic [NUM_TAGS-1:0][3:0] seq;
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      kind[t] = kind_of(cmd[t]);
+      seq[t]  = seq_of(cmd[t]);
+    end
+  end
 
-  // events, each only where the contract of its source allows it
+  // Events, each only where the contract of its source allows it. The walker
+  // reports the first list line of a tag any number of times once its pointer
+  // load has been taken, so Reads that are never held get reports too.
+  wire first_valid = rst_n && any_first && pwl_sent[any_first_tag];
   wire be_done_valid = rst_n && any_be_done && be_sent[any_be_tag] && !got_be[any_be_tag];
   wire rdma_fin_valid = rst_n && any_rdma_fin && rjob_sent[any_rdma_tag] && !got_mover[any_rdma_tag];
   wire wdma_fin_valid = rst_n && any_wdma_fin && be_sent[any_wdma_tag] &&
@@ -117,6 +178,7 @@ module nd_tags_fv (
       !(free_valid && any_free_tag == any_rpl_tag);
 
   wire sqe_fire = sqe_valid && sqfetch_sqe_ready;
+  wire pwl_fire = tags_pwl_valid && any_pwl_ready;
   wire be_fire = be_cmd_valid && any_be_ready;
   wire rjob_fire = tags_rjob_valid && any_rjob_ready;
   wire mb_fire = tags_mb_valid && any_mb_ready;
@@ -124,10 +186,13 @@ module nd_tags_fv (
   wire rpl_fire = rpl_valid && cq_rpl_ready;
 
   wire [TAG_W-1:0] be_tag = be_cmd_tag[TAG_W-1:0];
-  wire [1:0] be_kind = be_cmd_slba[1:0];
-  wire [3:0] be_seq = be_cmd_slba[5:2];
-  wire [1:0] mb_kind = tags_mb_sqe[17:16];
-  wire [3:0] mb_seq = tags_mb_sqe[21:18];
+  wire [7:0] be_cmd = be_cmd_slba[7:0];
+  wire [1:0] be_kind = be_cmd[1:0];
+  wire [3:0] be_seq = be_cmd[5:2];
+  wire be_held = held(be_cmd);
+  wire [7:0] mb_cmd = tags_mb_sqe[23:16];
+  wire [1:0] mb_kind = mb_cmd[1:0];
+  wire [3:0] mb_seq = mb_cmd[5:2];
 
   nd_tags #(
       .NUM_IOQ (NUM_IOQ),
@@ -171,13 +236,13 @@ module nd_tags_fv (
       .be_done_status       (15'd0),
       .tags_pwl_valid       (tags_pwl_valid),
       .tags_pwl_ready       (any_pwl_ready),
-      .tags_pwl_tag         (),
+      .tags_pwl_tag         (tags_pwl_tag),
       .tags_pwl_dptr        (),
       .tags_pwl_sgl         (),
       .tags_pwl_len         (),
       .tags_pwl_hold        (),
-      .ptrwalk_first_valid  (1'b0),
-      .ptrwalk_first_tag    (3'd0),
+      .ptrwalk_first_valid  (first_valid),
+      .ptrwalk_first_tag    (any_first_tag),
       .tags_rjob_valid      (tags_rjob_valid),
       .tags_rjob_ready      (any_rjob_ready),
       .tags_rjob_tag        (tags_rjob_tag),
@@ -245,12 +310,15 @@ module nd_tags_fv (
       rpl_wait <= 1'b0;
       known <= '0;
       be_sent <= '0;
+      pwl_sent <= '0;
+      reported <= '0;
       rjob_sent <= '0;
       mb_sent <= '0;
       got_be <= '0;
       got_mover <= '0;
       got_post <= '0;
       recorded <= '0;
+      failed <= '0;
       open <= '0;
     end else begin
       // sqfetch: one SQE at a time, held until taken
@@ -262,20 +330,23 @@ module nd_tags_fv (
       if ((!sqe_valid || sqe_fire) && any_sqe && !open[sqe_seq+(sqe_fire?4'd1 : 4'd0)]) begin
         sqe_valid <= 1'b1;
         sqe_kind  <= any_kind;
+        sqe_sgl   <= any_sgl;
       end
+
+      // walker
+      if (pwl_fire) pwl_sent[tags_pwl_tag] <= 1'b1;
+      if (first_valid) reported[any_first_tag] <= 1'b1;
 
       // dispatch names the SQE of each tag
       if (be_fire) begin
         known[be_tag] <= 1'b1;
-        kind[be_tag] <= be_kind;
-        seq[be_tag] <= be_seq;
+        cmd[be_tag] <= be_cmd;
         be_sent[be_tag] <= 1'b1;
       end
       if (rjob_fire) rjob_sent[tags_rjob_tag] <= 1'b1;
       if (mb_fire) begin
         known[tags_mb_tag] <= 1'b1;
-        kind[tags_mb_tag] <= mb_kind;
-        seq[tags_mb_tag] <= mb_seq;
+        cmd[tags_mb_tag] <= mb_cmd;
         mb_sent[tags_mb_tag] <= 1'b1;
       end
 
@@ -283,6 +354,8 @@ module nd_tags_fv (
       if (be_done_valid) got_be[any_be_tag] <= 1'b1;
       if (rdma_fin_valid) got_mover[any_rdma_tag] <= 1'b1;
       if (wdma_fin_valid) got_mover[any_wdma_tag] <= 1'b1;
+      if (rdma_fin_valid && any_err) failed[any_rdma_tag] <= 1'b1;
+      if (wdma_fin_valid && any_err) failed[any_wdma_tag] <= 1'b1;
       if (post_start) begin
         post_valid <= 1'b1;
         post_tag   <= any_post_tag;
@@ -310,20 +383,24 @@ module nd_tags_fv (
       if (free_valid) begin
         known[any_free_tag] <= 1'b0;
         be_sent[any_free_tag] <= 1'b0;
+        pwl_sent[any_free_tag] <= 1'b0;
+        reported[any_free_tag] <= 1'b0;
         rjob_sent[any_free_tag] <= 1'b0;
         mb_sent[any_free_tag] <= 1'b0;
         got_be[any_free_tag] <= 1'b0;
         got_mover[any_free_tag] <= 1'b0;
         got_post[any_free_tag] <= 1'b0;
         recorded[any_free_tag] <= 1'b0;
+        failed[any_free_tag] <= 1'b0;
       end
     end
   end
 
   // ---- RTL state: strengthening invariants for the unbounded proofs ----
-  // These name registers inside nd_tags (the free-tag allocator and its FIFO,
-  // the two dispatch stages, and the per-tag vectors, event registers and
-  // record register of the join). They must follow any change to those units.
+  // These name registers inside nd_tags: the free-tag allocator and its FIFO,
+  // the dispatch stages and hold entries, the event registers, the join
+  // vectors, the record register, the fix pass and the record table. They
+  // must follow any change to those units.
   wire [3:0] alloc_fresh = u_tags.u_alloc.tags_alloc_fresh_q;
   wire alloc_pop = u_tags.u_alloc.tags_alloc_pop_q;
   wire alloc_quiet = u_tags.u_alloc.tags_alloc_drop_q == '0;
@@ -338,50 +415,82 @@ module nd_tags_fv (
   for (genvar i = 0; i < NUM_TAGS; i++) begin : g_free_ram
     assign free_ram[i] = u_tags.u_alloc.u_free_fifo.u_ram.g_flops.mem[i];
   end
+
   wire s1_valid = u_tags.u_dispatch.tags_s1_valid_q;
   wire s1_written = u_tags.u_dispatch.tags_s1_written_q;
+  wire s1_pwl_done = u_tags.u_dispatch.tags_s1_pwl_done_q;
+  wire s1_hold = u_tags.u_dispatch.tags_s1_hold_q;
+  wire s1_entry_done = u_tags.u_dispatch.tags_s1_entry_done_q;
+  wire [TAG_W-1:0] s1_entry = u_tags.u_dispatch.tags_s1_entry_q;
   wire [TAG_W-1:0] s1_tag = u_tags.u_dispatch.tags_s1_tag_q;
   wire [1:0] s1_route = u_tags.u_dispatch.tags_s1_route_q;
-  wire s1_copies_ok = u_tags.u_dispatch.tags_s1_mb_q == (s1_route == 2'd0) &&
-      u_tags.u_dispatch.tags_s1_mover_q == (s1_route == 2'd1 || s1_route == 2'd2);
-  wire [3:0] s1_seq = u_tags.u_dispatch.tags_s1_sqe_q[21:18];
+  wire s1_copies_ok = u_tags.u_dispatch.tags_s1_mb_q == (s1_route == R_MB) &&
+      u_tags.u_dispatch.tags_s1_mover_q == (s1_route == R_READ || s1_route == R_WRITE);
   wire [511:0] s1_sqe = u_tags.u_dispatch.tags_s1_sqe_q;
   wire s2_valid = u_tags.u_dispatch.tags_s2_valid_q;
+  wire s2_hold = u_tags.u_dispatch.tags_s2_hold_q;
+  wire [TAG_W-1:0] s2_entry = u_tags.u_dispatch.tags_s2_entry_q;
   wire [TAG_W-1:0] s2_tag = u_tags.u_dispatch.tags_s2_tag_q;
   wire [1:0] s2_route = u_tags.u_dispatch.tags_s2_route_q;
-  wire [3:0] s2_seq = u_tags.u_dispatch.tags_s2_slba_q[5:2];
-  wire [NUM_TAGS-1:0] join_live = u_tags.u_join.tags_join_live_q;
-  wire [NUM_TAGS-1:0] join_wait_be = u_tags.u_join.tags_join_wait_be_q;
-  wire [NUM_TAGS-1:0] join_wait_post = u_tags.u_join.tags_join_wait_post_q;
-  wire [NUM_TAGS-1:0] join_waiting = u_tags.u_join.tags_join_wait_be_q |
-      u_tags.u_join.tags_join_wait_mover_q | u_tags.u_join.tags_join_wait_post_q |
-      u_tags.u_join.tags_join_xfer_h2d_q | u_tags.u_join.tags_join_xfer_d2h_q;
-  wire join_no_xfer = u_tags.u_join.tags_join_xfer_h2d_q == '0 &&
-      u_tags.u_join.tags_join_xfer_d2h_q == '0;
-  wire [NUM_TAGS-1:0] join_pend = u_tags.u_join.tags_join_pend_q;
-  wire ev_be_valid = u_tags.u_join.tags_ev_be_valid_q;
-  wire [TAG_W-1:0] ev_be_tag = u_tags.u_join.tags_ev_be_tag_q;
-  wire ev_post_valid = u_tags.u_join.tags_ev_post_valid_q;
-  wire [TAG_W-1:0] ev_post_tag = u_tags.u_join.tags_ev_post_tag_q;
-  wire ev_hot_ok = u_tags.u_join.tags_ev_be_hot_q == NUM_TAGS'(1) << ev_be_tag &&
-      u_tags.u_join.tags_ev_post_hot_q == NUM_TAGS'(1) << ev_post_tag &&
-      u_tags.u_join.tags_ev_rdma_hot_q == NUM_TAGS'(1) << u_tags.u_join.tags_ev_rdma_tag_q &&
-      u_tags.u_join.tags_ev_wdma_hot_q == NUM_TAGS'(1) << u_tags.u_join.tags_ev_wdma_tag_q &&
-      !u_tags.u_join.tags_ev_xfer_valid_q;
-  wire [NUM_TAGS-1:0] join_wait_mover = u_tags.u_join.tags_join_wait_mover_q;
-  wire [1:0] s1_kind = u_tags.u_dispatch.tags_s1_sqe_q[17:16];
-  wire [1:0] s2_kind = u_tags.u_dispatch.tags_s2_slba_q[1:0];
-  wire ev_rdma_valid = u_tags.u_join.tags_ev_rdma_valid_q && !u_tags.u_join.tags_ev_rdma_fw_q;
-  wire [TAG_W-1:0] ev_rdma_tag = u_tags.u_join.tags_ev_rdma_tag_q;
-  wire ev_wdma_valid = u_tags.u_join.tags_ev_wdma_valid_q && !u_tags.u_join.tags_ev_wdma_fw_q;
-  wire [TAG_W-1:0] ev_wdma_tag = u_tags.u_join.tags_ev_wdma_tag_q;
-  wire ev_fw_none = !u_tags.u_join.tags_ev_rdma_fw_q && !u_tags.u_join.tags_ev_wdma_fw_q &&
-      u_tags.u_join.tags_grant_q == !(u_tags.u_join.tags_ev_rdma_valid_q &&
-      u_tags.u_join.tags_ev_rdma_err_q);
-  wire rec_reg_valid = u_tags.u_join.tags_rec_valid_q;
-  wire rec_reg_replay = u_tags.u_join.tags_rec_replay_q;
-  wire [TAG_W-1:0] rec_reg_tag = u_tags.u_join.tags_rec_tag_q;
+  wire [7:0] s2_cmd = u_tags.u_dispatch.tags_s2_slba_q[7:0];
+
+  wire [NUM_TAGS-1:0] hold_taken = u_tags.u_dispatch.u_hold.tags_hold_taken_q;
+  wire [NUM_TAGS-1:0] hold_parked = u_tags.u_dispatch.u_hold.tags_hold_parked_q;
+  wire [NUM_TAGS-1:0] hold_reported = u_tags.u_dispatch.u_hold.tags_hold_reported_q;
+  logic [NUM_TAGS-1:0][TAG_W-1:0] hold_tag;
+  logic [NUM_TAGS-1:0][7:0] hold_cmd;
+  for (genvar i = 0; i < NUM_TAGS; i++) begin : g_hold
+    assign hold_tag[i] = u_tags.u_dispatch.u_hold.tags_hold_tag_q[i];
+    assign hold_cmd[i] = u_tags.u_dispatch.u_hold.tags_hold_slba_q[i][7:0];
+  end
+
+  wire ev_be_valid = u_tags.u_join.u_event.tags_ev_be_valid_q;
+  wire [TAG_W-1:0] ev_be_tag = u_tags.u_join.u_event.tags_ev_be_tag_q;
+  wire ev_post_valid = u_tags.u_join.u_event.tags_ev_post_valid_q;
+  wire [TAG_W-1:0] ev_post_tag = u_tags.u_join.u_event.tags_ev_post_tag_q;
+  wire ev_rdma_valid = u_tags.u_join.u_event.tags_ev_rdma_valid_q;
+  wire [TAG_W-1:0] ev_rdma_tag = u_tags.u_join.u_event.tags_ev_rdma_tag_q;
+  wire ev_wdma_valid = u_tags.u_join.u_event.tags_ev_wdma_valid_q;
+  wire [TAG_W-1:0] ev_wdma_tag = u_tags.u_join.u_event.tags_ev_wdma_tag_q;
+  wire ev_hot_ok = u_tags.u_join.u_event.tags_ev_be_hot_q == NUM_TAGS'(1) << ev_be_tag &&
+      u_tags.u_join.u_event.tags_ev_post_hot_q == NUM_TAGS'(1) << ev_post_tag &&
+      u_tags.u_join.u_event.tags_ev_rdma_hot_q == NUM_TAGS'(1) << ev_rdma_tag &&
+      u_tags.u_join.u_event.tags_ev_wdma_hot_q == NUM_TAGS'(1) << ev_wdma_tag;
+  wire ev_quiet = !u_tags.u_join.u_event.tags_ev_xfer_valid_q &&
+      !u_tags.u_join.u_event.tags_ev_abort_all_q && !u_tags.u_join.u_event.tags_ev_rdma_fw_q &&
+      !u_tags.u_join.u_event.tags_ev_wdma_fw_q &&
+      u_tags.u_join.u_event.tags_grant_q == !(ev_rdma_valid && u_tags.u_join.u_event.tags_ev_rdma_err_q);
+
+  wire [NUM_TAGS-1:0] join_live = u_tags.u_join.u_finish.tags_join_live_q;
+  wire [NUM_TAGS-1:0] join_wait_be = u_tags.u_join.u_finish.tags_join_wait_be_q;
+  wire [NUM_TAGS-1:0] join_wait_mover = u_tags.u_join.u_finish.tags_join_wait_mover_q;
+  wire [NUM_TAGS-1:0] join_wait_post = u_tags.u_join.u_finish.tags_join_wait_post_q;
+  wire [NUM_TAGS-1:0] join_waiting = join_wait_be | join_wait_mover | join_wait_post;
+  wire join_no_xfer = u_tags.u_join.u_finish.tags_join_xfer_h2d_q == '0 &&
+      u_tags.u_join.u_finish.tags_join_xfer_d2h_q == '0;
+  wire [NUM_TAGS-1:0] join_pend = u_tags.u_join.u_finish.tags_join_pend_q;
+
+  wire rec_reg_valid = u_tags.u_join.u_record.tags_rec_valid_q;
+  wire rec_reg_replay = u_tags.u_join.u_record.tags_rec_replay_q;
+  wire [TAG_W-1:0] rec_reg_tag = u_tags.u_join.u_record.tags_rec_tag_q;
+  wire fix_busy = u_tags.u_join.u_record.tags_fix_state_q != 2'd0;
+  wire [TAG_W-1:0] fix_tag = u_tags.u_join.u_record.tags_fix_tag_q;
+  wire requeue_valid = u_tags.u_join.u_record.tags_requeue_valid_q;
+  wire [TAG_W-1:0] requeue_tag = u_tags.u_join.u_record.tags_requeue_tag_q;
+  wire [15:0] table_rd_cid = u_tags.u_join.u_record.u_table_a.u_ram.g_flops.rd_data_q[31:16];
+  logic [NUM_TAGS-1:0][15:0] table_cid;
+  for (genvar i = 0; i < NUM_TAGS; i++) begin : g_table
+    assign table_cid[i] = u_tags.u_join.u_record.u_table_a.u_ram.g_flops.mem[i][31:16];
+  end
   // ---- end of RTL state ----
+
+  wire [7:0] s1_cmd = s1_sqe[23:16];
+  wire s1_image_ok = s1_sqe == sqe_image(s1_cmd);
+  wire s1_held = held(s1_cmd);
+  wire s1_mover = mover(s1_route);
+  wire s2_held = held(s2_cmd);
+  wire s1_route_ok = s1_route == route_of(s1_cmd[1:0]);
+  wire s2_route_ok = s2_route == route_of(s2_cmd[1:0]);
 
   // Free tags, oldest first: the stage of the free FIFO, a RAM read on its
   // way to the stage, then the RAM. The head that the allocator has just
@@ -403,6 +512,34 @@ module nd_tags_fv (
     end
   end
 
+  // where each tag is ahead of the back end or the mailbox, and its command
+  logic [NUM_TAGS-1:0] in_s1;
+  logic [NUM_TAGS-1:0] in_s2;
+  logic [NUM_TAGS-1:0] in_park;
+  logic [NUM_TAGS-1:0][7:0] cmd_at;
+  logic [NUM_TAGS-1:0][3:0] seq_at;
+  logic [NUM_TAGS-1:0][1:0] route_at;
+  logic [NUM_TAGS-1:0] hold_held;
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      logic [7:0] parked_cmd;
+      in_s1[t]   = s1_valid && s1_tag == t;
+      in_s2[t]   = s2_valid && s2_tag == t;
+      in_park[t] = 1'b0;
+      parked_cmd = '0;
+      for (int e = 0; e < NUM_TAGS; e++) begin
+        if (hold_parked[e] && hold_tag[e] == t) begin
+          in_park[t] = 1'b1;
+          parked_cmd = parked_cmd | hold_cmd[e];
+        end
+      end
+      cmd_at[t] = in_s1[t] ? s1_cmd : in_s2[t] ? s2_cmd : in_park[t] ? parked_cmd : cmd[t];
+      seq_at[t] = seq_of(cmd_at[t]);
+      route_at[t] = in_s1[t] ? s1_route : in_s2[t] ? s2_route : route_of(kind_of(cmd_at[t]));
+      hold_held[t] = held(hold_cmd[t]);
+    end
+  end
+
   // Every tag is exactly one of: not yet counted out, in the free FIFO, or in
   // use (taken into stage 1, or live in the join).
   logic inv_alloc_ok;
@@ -414,7 +551,7 @@ module nd_tags_fv (
       logic used;
       logic [3:0] free_count;
       fresh = t >= alloc_fresh;
-      used = join_live[t] || (s1_valid && s1_tag == t);
+      used = join_live[t] || in_s1[t];
       free_count = '0;
       for (int i = 0; i < NUM_TAGS + 3; i++) begin
         if (free_valid_at[i] && free_tag_at[i] == t) free_count = free_count + 4'd1;
@@ -428,25 +565,27 @@ module nd_tags_fv (
     end
   end
 
-  // Dispatch: stage 1 holds a tag that has no table entry yet or has just
-  // been written, stage 2 a live tag, and neither has gone to the back end or
-  // the mailbox. Every command still in flight has an open SQE of its own.
+  // Dispatch: stage 1 holds the image of its SQE and a tag that has no table
+  // entry yet or has just been written, stage 2 and the parked entries live
+  // tags, and none of them has gone to the back end or the mailbox. Every
+  // command not yet recorded has an open SQE of its own.
   logic inv_dispatch_ok;
   always_comb begin
-    inv_dispatch_ok = (!s1_valid || s1_copies_ok) && !(sqe_valid && open[sqe_seq]) &&
-        (!s1_valid || s1_sqe == sqe_image(s1_seq, s1_kind)) &&
-        (!s1_valid || (!known[s1_tag] && open[s1_seq] && join_live[s1_tag] == s1_written &&
-                       !(s2_valid && (s2_tag == s1_tag || s2_seq == s1_seq)))) &&
-        (!s2_valid || (!known[s2_tag] && open[s2_seq] && join_live[s2_tag] && s2_route != 2'd0 &&
-                       join_wait_be[s2_tag]));
+    inv_dispatch_ok = !(sqe_valid && open[sqe_seq]);
+    if (s1_valid && !(s1_copies_ok && s1_image_ok && !known[s1_tag] &&
+        join_live[s1_tag] == s1_written && !in_s2[s1_tag]))
+      inv_dispatch_ok = 1'b0;
+    if (s2_valid && !(!known[s2_tag] && join_live[s2_tag] && s2_route != R_MB &&
+        join_wait_be[s2_tag]))
+      inv_dispatch_ok = 1'b0;
     for (int t = 0; t < NUM_TAGS; t++) begin
-      if (known[t] && !(join_live[t] && !(s1_valid && s1_tag == t) && !(s2_valid && s2_tag == t)))
+      logic busy_t;
+      busy_t = in_s1[t] || (join_live[t] && !recorded[t]);
+      if (known[t] && !(join_live[t] && !in_s1[t] && !in_s2[t] && !in_park[t]))
         inv_dispatch_ok = 1'b0;
-      if (known[t] && !recorded[t] && !(open[seq[t]] && !(s1_valid && s1_seq == seq[t]) &&
-          !(s2_valid && s2_seq == seq[t])))
-        inv_dispatch_ok = 1'b0;
+      if (busy_t && !open[seq_at[t]]) inv_dispatch_ok = 1'b0;
       for (int u = t + 1; u < NUM_TAGS; u++) begin
-        if (known[t] && !recorded[t] && known[u] && !recorded[u] && seq[t] == seq[u])
+        if (busy_t && (in_s1[u] || (join_live[u] && !recorded[u])) && seq_at[t] == seq_at[u])
           inv_dispatch_ok = 1'b0;
       end
       if ((be_sent[t] || mb_sent[t] || recorded[t]) && !known[t]) inv_dispatch_ok = 1'b0;
@@ -455,6 +594,46 @@ module nd_tags_fv (
   always_comb begin
     if (rst_n) begin
       inv_dispatch : assert (inv_dispatch_ok);
+    end
+  end
+
+  // Hold entries: an entry is taken by a held Read in stage 1 or stage 2,
+  // which names it, or parked with its command, and it is reported exactly
+  // when the walker has reported that tag. A held Read in stage 2 that holds
+  // no entry has come out of one and was reported.
+  logic inv_hold_ok;
+  always_comb begin
+    inv_hold_ok = 1'b1;
+    if (s1_valid && s1_hold != s1_held) inv_hold_ok = 1'b0;
+    if (s1_valid && s1_pwl_done && !(s1_written && s1_mover)) inv_hold_ok = 1'b0;
+    if (s1_valid && s1_hold && !s1_entry_done && (s1_written || s1_pwl_done)) inv_hold_ok = 1'b0;
+    if (s1_valid && s1_entry_done && !(s1_hold && hold_taken[s1_entry] &&
+        !hold_parked[s1_entry] && hold_tag[s1_entry] == s1_tag))
+      inv_hold_ok = 1'b0;
+    if (s2_valid && s2_hold && !(s2_held && hold_taken[s2_entry] && !hold_parked[s2_entry] &&
+        hold_tag[s2_entry] == s2_tag))
+      inv_hold_ok = 1'b0;
+    if (s2_valid && !s2_hold && s2_held && !reported[s2_tag]) inv_hold_ok = 1'b0;
+    for (int e = 0; e < NUM_TAGS; e++) begin
+      logic [TAG_W-1:0] t;
+      logic by_s1;
+      logic by_s2;
+      t = hold_tag[e];
+      by_s1 = s1_valid && s1_hold && s1_entry_done && s1_entry == e && s1_tag == t;
+      by_s2 = s2_valid && s2_hold && s2_entry == e && s2_tag == t;
+      if ((hold_parked[e] || hold_reported[e]) && !hold_taken[e]) inv_hold_ok = 1'b0;
+      if (hold_taken[e] && !hold_parked[e] && by_s1 == by_s2) inv_hold_ok = 1'b0;
+      if (hold_parked[e] && !(join_live[t] && !in_s1[t] && !in_s2[t] && hold_held[e]))
+        inv_hold_ok = 1'b0;
+      if (hold_taken[e] && hold_reported[e] != reported[t]) inv_hold_ok = 1'b0;
+      for (int f = e + 1; f < NUM_TAGS; f++) begin
+        if (hold_taken[e] && hold_taken[f] && hold_tag[f] == t) inv_hold_ok = 1'b0;
+      end
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      inv_hold : assert (inv_hold_ok);
     end
   end
 
@@ -468,23 +647,13 @@ module nd_tags_fv (
     end
   end
 
-  // the dispatch route of each command kind
-  function automatic logic [1:0] route_of(input logic [1:0] kind);
-    case (kind)
-      K_READ:  return 2'd1;
-      K_WRITE: return 2'd2;
-      K_FLUSH: return 2'd3;
-      default: return 2'd0;
-    endcase
-  endfunction
-
   // Each live tag waits for exactly the events of its route that have not
   // reached the join, counting one still in the event registers as not
-  // reached, and the models send each event only once.
+  // reached, and the models send each event only once. The pointer load
+  // goes out from stage 1, before a Read or Write leaves it.
   logic inv_events_ok;
   always_comb begin
-    inv_events_ok = ev_fw_none && (!s1_valid || s1_route == route_of(s1_kind)) &&
-        (!s2_valid || s2_route == route_of(s2_kind));
+    inv_events_ok = ev_quiet && (!s1_valid || s1_route_ok) && (!s2_valid || s2_route_ok);
     if (ev_be_valid && !(join_live[ev_be_tag] && got_be[ev_be_tag])) inv_events_ok = 1'b0;
     if (ev_post_valid && !(join_live[ev_post_tag] && got_post[ev_post_tag])) inv_events_ok = 1'b0;
     if (ev_rdma_valid && !(join_live[ev_rdma_tag] && rjob_sent[ev_rdma_tag] &&
@@ -495,34 +664,35 @@ module nd_tags_fv (
       inv_events_ok = 1'b0;
     if (ev_rdma_valid && ev_wdma_valid && ev_rdma_tag == ev_wdma_tag) inv_events_ok = 1'b0;
     for (int t = 0; t < NUM_TAGS; t++) begin
-      logic in_s1;
-      logic in_s2;
       logic [1:0] route;
       logic be_now;
       logic post_now;
       logic mover_now;
-      in_s1 = s1_valid && s1_tag == t;
-      in_s2 = s2_valid && s2_tag == t;
-      route = in_s1 ? s1_route : in_s2 ? s2_route : route_of(kind[t]);
+      route = route_at[t];
       be_now = ev_be_valid && ev_be_tag == t;
       post_now = ev_post_valid && ev_post_tag == t;
       mover_now = (ev_rdma_valid && ev_rdma_tag == t) || (ev_wdma_valid && ev_wdma_tag == t);
       if (join_live[t]) begin
-        if (!(in_s1 || in_s2 || known[t])) inv_events_ok = 1'b0;
-        if (join_wait_be[t] != (route != 2'd0 && (!got_be[t] || be_now))) inv_events_ok = 1'b0;
-        if (join_wait_post[t] != (route == 2'd0 && (!got_post[t] || post_now)))
+        if (!(in_s1[t] || in_s2[t] || in_park[t] || known[t])) inv_events_ok = 1'b0;
+        if (join_wait_be[t] != (route != R_MB && (!got_be[t] || be_now))) inv_events_ok = 1'b0;
+        if (join_wait_post[t] != (route == R_MB && (!got_post[t] || post_now)))
           inv_events_ok = 1'b0;
-        if (join_wait_mover[t] != ((route == 2'd1 || route == 2'd2) && (!got_mover[t] || mover_now)))
+        if (join_wait_mover[t] != (mover(route) && (!got_mover[t] || mover_now)))
           inv_events_ok = 1'b0;
-        if (got_mover[t] && !(route == 2'd1 || route == 2'd2)) inv_events_ok = 1'b0;
-        if (rjob_sent[t] && !(route == 2'd2 && !in_s1)) inv_events_ok = 1'b0;
-        if (known[t] && (in_s1 || in_s2 || be_sent[t] == mb_sent[t] || mb_sent[t] != (route == 2'd0)))
+        if (got_mover[t] && !(route == R_WRITE ? rjob_sent[t] : route == R_READ && be_sent[t]))
           inv_events_ok = 1'b0;
-      end else if (known[t] || be_sent[t] || rjob_sent[t] || mb_sent[t] || got_be[t] ||
-                   got_mover[t] || got_post[t]) begin
+        if (rjob_sent[t] && !(route == R_WRITE && !in_s1[t])) inv_events_ok = 1'b0;
+        if (pwl_sent[t] && !mover(route)) inv_events_ok = 1'b0;
+        if (!in_s1[t] && mover(route) && !pwl_sent[t]) inv_events_ok = 1'b0;
+        if (in_s1[t] && pwl_sent[t] != s1_pwl_done) inv_events_ok = 1'b0;
+        if (known[t] && (be_sent[t] == mb_sent[t] || mb_sent[t] != (route == R_MB)))
+          inv_events_ok = 1'b0;
+      end else if (known[t] || be_sent[t] || pwl_sent[t] || rjob_sent[t] || mb_sent[t] ||
+                   got_be[t] || got_mover[t] || got_post[t]) begin
         inv_events_ok = 1'b0;
       end
       if ((got_be[t] && !be_sent[t]) || (got_post[t] && !mb_sent[t])) inv_events_ok = 1'b0;
+      if (reported[t] && !pwl_sent[t]) inv_events_ok = 1'b0;
     end
   end
   always_comb begin
@@ -532,26 +702,43 @@ module nd_tags_fv (
   end
 
   // Join: a live tag that has not been dispatched still waits for its back
-  // end done or its mailbox post, a finished tag is pending, in the record
-  // register or recorded, once, and events name dispatched tags.
+  // end done or its mailbox post, and events name dispatched tags. A live tag
+  // that waits for nothing is in exactly one place on its way to nd_cq: the
+  // pending vector, the fix pass of its status, the requeue register, the
+  // record register, or recorded.
   logic inv_join_ok;
   always_comb begin
     inv_join_ok = join_no_xfer && ev_hot_ok && (!ev_be_valid || be_sent[ev_be_tag]) &&
         (!ev_post_valid || mb_sent[ev_post_tag]);
     for (int t = 0; t < NUM_TAGS; t++) begin
-      logic fresh_reg;
-      fresh_reg = rec_reg_valid && !rec_reg_replay && rec_reg_tag == t;
+      logic [2:0] places;
+      places = {2'd0, join_pend[t]} + {2'd0, fix_busy && fix_tag == t} +
+          {2'd0, requeue_valid && requeue_tag == t} +
+          {2'd0, rec_reg_valid && !rec_reg_replay && rec_reg_tag == t} + {2'd0, recorded[t]};
       if (join_live[t] && !known[t] && !join_wait_be[t] && !join_wait_post[t]) inv_join_ok = 1'b0;
-      if (!join_live[t] && (join_waiting[t] || join_pend[t] || fresh_reg || recorded[t]))
-        inv_join_ok = 1'b0;
-      if (join_waiting[t] && (join_pend[t] || fresh_reg || recorded[t])) inv_join_ok = 1'b0;
-      if ({1'b0, join_pend[t]} + {1'b0, fresh_reg} + {1'b0, recorded[t]} > 2'd1) inv_join_ok = 1'b0;
+      if (!join_live[t] && join_waiting[t]) inv_join_ok = 1'b0;
+      if (places != ((join_live[t] && !join_waiting[t]) ? 3'd1 : 3'd0)) inv_join_ok = 1'b0;
       if (rec_reg_valid && rec_reg_replay && rec_reg_tag == t && !recorded[t]) inv_join_ok = 1'b0;
     end
   end
   always_comb begin
     if (rst_n) begin
       inv_join : assert (inv_join_ok);
+    end
+  end
+
+  // The record table holds the CID of every live tag, and the record
+  // register shows the entry of its own tag.
+  logic inv_table_ok;
+  always_comb begin
+    inv_table_ok = !rec_reg_valid || table_rd_cid == {8'd0, cmd_at[rec_reg_tag]};
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (join_live[t] && table_cid[t] != {8'd0, cmd_at[t]}) inv_table_ok = 1'b0;
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      inv_table : assert (inv_table_ok);
     end
   end
 
@@ -569,7 +756,6 @@ module nd_tags_fv (
 
   wire fresh = tags_rec_valid && !tags_rec_replay;
   wire [3:0] rec_seq = seq[tags_rec_tag];
-  wire [15:0] rec_cid_exp = {10'd0, rec_seq, kind[tags_rec_tag]};
 
   // no completion ahead of its data or of any other awaited event
   record_after_events :
@@ -580,16 +766,19 @@ module nd_tags_fv (
   assert property (@(posedge clk) !(rst_n && fresh) || !recorded[tags_rec_tag]);
   record_of_open_sqe :
   assert property (@(posedge clk) !(rst_n && fresh && known[tags_rec_tag]) ||
-      (tags_rec_cid == rec_cid_exp && open[rec_seq]));
+      (tags_rec_cid == {8'd0, cmd[tags_rec_tag]} && open[rec_seq]));
 
   // a replay answers the request in flight
   replay_answers_request :
   assert property (@(posedge clk) !(rst_n && tags_rec_valid && tags_rec_replay) ||
       (rpl_wait && tags_rec_tag == rpl_wait_tag));
 
-  // each SQE dispatched once, on the route of its opcode
+  // each SQE dispatched once, on the route of its opcode, and a held Read
+  // only after its first list line was reported
   dispatch_of_open_sqe :
   assert property (@(posedge clk) !(rst_n && be_fire) || (open[be_seq] && !known[be_tag]));
+  dispatch_after_report :
+  assert property (@(posedge clk) !(rst_n && be_fire && be_held) || reported[be_tag]);
   dispatch_route :
   assert property (@(posedge clk) !(rst_n && be_fire) ||
       (be_cmd_read == (be_kind == K_READ) && be_cmd_write == (be_kind == K_WRITE) &&
@@ -597,5 +786,16 @@ module nd_tags_fv (
   mailbox_of_open_sqe :
   assert property (@(posedge clk) !(rst_n && mb_fire) ||
       (open[mb_seq] && !known[tags_mb_tag] && mb_kind == K_FW));
+
+
+  // reach of the harness, for a run in cover mode
+  cover_held_dispatch :
+  cover property (@(posedge clk) rst_n && be_fire && be_held);
+  cover_fixed_record :
+  cover property (@(posedge clk) rst_n && rec_fire && !tags_rec_replay && failed[tags_rec_tag]);
+  cover_requeue :
+  cover property (@(posedge clk) rst_n && requeue_valid);
+  cover_replay :
+  cover property (@(posedge clk) rst_n && rec_fire && tags_rec_replay);
 
 endmodule
