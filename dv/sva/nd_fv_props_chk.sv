@@ -342,6 +342,12 @@ module nd_fv_tags_chk #(
     input logic be_done_valid,
     input logic be_done_ready,
     input logic [9:0] be_done_tag,
+    input logic tags_pwl_valid,
+    input logic tags_pwl_ready,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_pwl_tag,
+    input logic tags_pwl_hold,
+    input logic ptrwalk_first_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] ptrwalk_first_tag,
     input logic tags_rjob_valid,
     input logic tags_rjob_ready,
     input logic [$clog2(NUM_TAGS)-1:0] tags_rjob_tag,
@@ -389,6 +395,9 @@ module nd_fv_tags_chk #(
   logic got_post[NUM_TAGS];
   int fw_xfer[NUM_TAGS];
   logic recorded[NUM_TAGS];
+  logic loaded[NUM_TAGS];
+  logic held[NUM_TAGS];
+  logic reported[NUM_TAGS];
   int open[logic [23:0]];
   logic [7:0] opcode[logic [23:0]];
   int taken;
@@ -397,6 +406,7 @@ module nd_fv_tags_chk #(
 
   wire sqe_fire = sqfetch_sqe_valid && sqfetch_sqe_ready;
   wire be_fire = be_cmd_valid && be_cmd_ready;
+  wire pwl_fire = tags_pwl_valid && tags_pwl_ready;
   wire mb_fire = tags_mb_valid && tags_mb_ready;
   wire post_fire = regs_post_valid && regs_post_ready;
   wire be_done_fire = be_done_valid && be_done_ready;
@@ -454,6 +464,9 @@ module nd_fv_tags_chk #(
         got_post[t] <= 1'b0;
         fw_xfer[t] <= 0;
         recorded[t] <= 1'b0;
+        loaded[t] <= 1'b0;
+        held[t] <= 1'b0;
+        reported[t] <= 1'b0;
       end
       open.delete();
       opcode.delete();
@@ -473,6 +486,13 @@ module nd_fv_tags_chk #(
         kind[be_cmd_tag] <= be_cmd_read ? K_READ : be_cmd_write ? K_WRITE : K_FLUSH;
       end
       if (mb_fire) kind[tags_mb_tag] <= K_FIRMWARE;
+
+      // pointer loads and the walker's first-line reports that follow them
+      if (pwl_fire) begin
+        loaded[tags_pwl_tag] <= 1'b1;
+        held[tags_pwl_tag]   <= tags_pwl_hold;
+      end
+      if (ptrwalk_first_valid && loaded[ptrwalk_first_tag]) reported[ptrwalk_first_tag] <= 1'b1;
       if (be_done_fire) got_be[be_done_tag] <= 1'b1;
       if (rdma_fin_valid && !rdma_fin_fw) got_rdma[rdma_fin_tag] <= 1'b1;
       if (wdma_fin_valid && !wdma_fin_fw) got_wdma[wdma_fin_tag] <= 1'b1;
@@ -505,6 +525,9 @@ module nd_fv_tags_chk #(
         got_post[cq_free_tag] <= 1'b0;
         fw_xfer[cq_free_tag] <= 0;
         recorded[cq_free_tag] <= 1'b0;
+        loaded[cq_free_tag] <= 1'b0;
+        held[cq_free_tag] <= 1'b0;
+        reported[cq_free_tag] <= 1'b0;
       end
     end
   end
@@ -532,6 +555,11 @@ module nd_fv_tags_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
       be_fire |-> kind[be_cmd_tag] == K_NONE && dispatched < taken)
   else $error("%m: back end command on tag %0d with no SQE left to dispatch", be_cmd_tag);
+
+  dispatch_after_report :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      be_fire && held[be_cmd_tag] |-> reported[be_cmd_tag])
+  else $error("%m: held Read on tag %0d reached the back end before its report", be_cmd_tag);
 
   dispatch_route :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) fresh |-> rec_route_ok)
