@@ -29,6 +29,7 @@ CQ = "rtl/cq/nd_cq.v"
 HOLD = "rtl/cq/nd_cq_hold.v"
 DISPATCH = "rtl/tags/nd_tags_dispatch.v"
 FINISH = "rtl/tags/nd_tags_finish.v"
+ENTRIES = "rtl/tags/nd_tags_hold.v"
 RECORD = "rtl/tags/nd_tags_record.v"
 PIPE = "rtl/ptrwalk/nd_ptrwalk_pipe.v"
 DECIDE = "rtl/ptrwalk/nd_ptrwalk_decide.v"
@@ -90,7 +91,7 @@ FAULTS = [
     ("record_cid", RECORD,
      "assign tags_rec_cid = tags_ra_rd_data[RA_CID_LSB+:SQE_CID_W];",
      "assign tags_rec_cid = tags_ra_rd_data[RA_CID_LSB+:SQE_CID_W] ^ 16'd4;",
-     "nd_tags", "record_of_open_sqe", "record_of_open_sqe"),
+     "nd_tags", "record_of_open_sqe", "record_of_open_sqe", 16),
     ("replay_read_tag", RECORD,
      "tags_rpl_take ? cq_rpl_tag :",
      "tags_rpl_take ? cq_rpl_tag + 1'b1 :",
@@ -102,11 +103,19 @@ FAULTS = [
     ("read_from_write", DISPATCH,
      "assign be_cmd_read = (tags_s2_route_q == ROUTE_READ);",
      "assign be_cmd_read = (tags_s2_route_q == ROUTE_WRITE);",
-     "nd_tags", "dispatch_route", "dispatch_route"),
+     "nd_tags", "dispatch_route", "dispatch_route", 16),
     ("flush_to_mailbox", DISPATCH,
      "wire tags_dec_flush_ok = tags_dec_common_ok && (tags_dec_ns_ok || tags_dec_nsid == NSID_ALL);",
      "wire tags_dec_flush_ok = 1'b0;",
      "nd_tags", "mailbox_of_open_sqe", "mailbox_of_open_sqe", 16),
+    ("held_twice", ENTRIES,
+     "wire [HOLD_N-1:0] tags_hold_release = out_take ? tags_hold_out_onehot : {HOLD_N{1'b0}};",
+     "wire [HOLD_N-1:0] tags_hold_release = {HOLD_N{1'b0}};",
+     "nd_tags", "dispatch_of_open_sqe", "dispatch_of_open_sqe", 16),
+    ("held_unreported", ENTRIES,
+     "wire [HOLD_N-1:0] tags_hold_ready = tags_hold_taken_q & tags_hold_parked_q & tags_hold_reported_q;",
+     "wire [HOLD_N-1:0] tags_hold_ready = tags_hold_taken_q & tags_hold_parked_q;",
+     "nd_tags", "dispatch_after_report", "dispatch_after_report", 16),
     ("no_req_max", DECIDE,
      "lim_w3        <= (max_w2 < rem_sat_w2) ? max_w2 : rem_sat_w2;",
      "lim_w3        <= rem_sat_w2;",
