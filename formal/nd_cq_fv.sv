@@ -5,8 +5,7 @@ module nd_cq_fv #(
     parameter int FAIR = 0,
     parameter int WAIT_MAX = 0,
     parameter int HOST_WAIT = 4,
-    parameter int BOUND = 20,
-    parameter int STEP = 0
+    parameter int BOUND = 12
 ) (
     input logic clk,
     input logic any_alloc,
@@ -29,7 +28,7 @@ module nd_cq_fv #(
   localparam int NUM_TAGS = 8;
   localparam int NUM_RD = 4;
   localparam int TAG_W = 3;
-  localparam int AGE_W = $clog2(BOUND + 1);
+  localparam int WAIT_W = $clog2(BOUND + 1);
 
   // tag states of the nd_tags model
   localparam logic [1:0] T_FREE = 2'd0;
@@ -237,7 +236,9 @@ module nd_cq_fv #(
   // reference state of tags, rings and the write port
   logic [NUM_TAGS-1:0][1:0] state;
   logic [3:0] order[NUM_TAGS];
-  logic [NUM_TAGS-1:0][AGE_W-1:0] age;
+  logic [NUM_TAGS-1:0] busy;
+  logic [1:0][3:0] pending;
+  logic [1:0][WAIT_W-1:0] waited;
   logic [3:0] arrived[2];
   logic [3:0] posted[2];
   logic [1:0] tail[2];
@@ -282,8 +283,7 @@ module nd_cq_fv #(
   wire rec_fire = tags_rec_valid && tags_rec_ready;
   wire rpl_go = any_rpl_go || (FAIR != 0 && wait_go >= WAIT_MAX);
   wire start_replay = running && !rec_valid && rpl_count != 2'd0 && rpl_go;
-  wire start_fresh = running && !rec_valid && !start_replay && any_alloc &&
-      state[any_tag] == T_FREE;
+  wire start_fresh = running && !rec_valid && !start_replay && any_alloc && !busy[any_tag];
   assign tags_rec_valid = rec_valid;
   assign tags_rec_replay = rec_replay;
   assign tags_rec_tag = rec_tag;
@@ -356,7 +356,7 @@ module nd_cq_fv #(
     if (!rst_n) begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         state[t] <= T_FREE;
-        age[t]   <= '0;
+        busy[t]  <= 1'b0;
       end
       for (int q = 0; q < 2; q++) begin
         arrived[q]   <= '0;
@@ -367,6 +367,8 @@ module nd_cq_fv #(
         head[q]      <= '0;
         wait_host[q] <= '0;
         wraps[q]     <= '0;
+        pending[q]   <= '0;
+        waited[q]    <= '0;
       end
       rec_valid <= 1'b0;
       rpl_count <= '0;
@@ -397,7 +399,7 @@ module nd_cq_fv #(
         rec_sqid[any_tag] <= any_sqid;
         rec_cqid[any_tag] <= any_cqid;
         state[any_tag] <= T_QUEUED;
-        age[any_tag] <= '0;
+        busy[any_tag] <= 1'b1;
       end
       if (rpl_fire) rpl_fifo[rpl_count-(start_replay?2'd1 : 2'd0)] <= cq_rpl_tag;
       rpl_count <= rpl_count + (rpl_fire ? 2'd1 : 2'd0) - (start_replay ? 2'd1 : 2'd0);
@@ -436,16 +438,19 @@ module nd_cq_fv #(
         b_fifo[b_count-(cq_bvalid?4'd1 : 4'd0)] <= w_tag;
       end
       b_count <= b_count + (w_fire ? 4'd1 : 4'd0) - (cq_bvalid ? 4'd1 : 4'd0);
-      if (cq_free_valid) state[cq_free_tag] <= T_FREE;
+      if (cq_free_valid) begin
+        state[cq_free_tag] <= T_FREE;
+        busy[cq_free_tag]  <= 1'b0;
+      end
 
-      // Cycles that a record has waited while its CQ had a free slot. A full
-      // CQ starts the count again, so the bound runs from the later of the
-      // offer and the host making room. With STEP set, a CQE address of its
-      // CQ also starts it again, which makes BOUND a limit per record ahead.
-      for (int t = 0; t < NUM_TAGS; t++) begin
-        if (!ring_room[rec_cqid[t]] || (STEP != 0 && aw_fire && aw_q == rec_cqid[t])) age[t] <= '0;
-        else if (state[t] == T_QUEUED && !(start_fresh && any_tag == t) && age[t] != BOUND)
-          age[t] <= age[t] + 1'b1;
+      // Records of each CQ offered and not yet given a CQE address, and the
+      // cycles that the CQ has held one with a free slot since its last CQE
+      // address. A full CQ starts the count again.
+      for (int q = 0; q < 2; q++) begin
+        pending[q] <= pending[q] + ((start_fresh && any_cqid == q) ? 4'd1 : 4'd0) -
+            ((aw_fire && aw_q == q) ? 4'd1 : 4'd0);
+        if (!ring_room[q] || (aw_fire && aw_q == q)) waited[q] <= '0;
+        else if (pending[q] != '0 && waited[q] != WAIT_W'(BOUND)) waited[q] <= waited[q] + 1'b1;
       end
 
       // completed wraps of each ring, for the depth cover
@@ -598,6 +603,7 @@ module nd_cq_fv #(
   wire [TAG_W-1:0] park_tag = u_cq.u_hold.park_tag;
   wire park_replay = u_cq.u_hold.park_replay;
   wire hold_pop = u_cq.u_hold.hold_pop;
+  wire [1:0] hold_mark = u_cq.u_hold.hold_mark;
   logic [NUM_TAGS-1:0][TAG_W-1:0] link;
   for (genvar i = 0; i < NUM_TAGS; i++) begin : g_link
     assign link[i] = u_cq.u_hold.u_link.g_flops.mem[i];
@@ -783,7 +789,8 @@ module nd_cq_fv #(
       for (int i = 0; i < PLACES; i++) placed |= place_valid[i] && place_tag[i] == t;
       for (int i = 0; i < 8; i++) waiting |= i < b_count && b_fifo[i] == t;
       if (placed != (state[t] == T_QUEUED) || waiting != (state[t] == T_WRITTEN) ||
-          (state[t] == T_ACKED) != (cq_free_valid && cq_free_tag == t))
+          (state[t] == T_ACKED) != (cq_free_valid && cq_free_tag == t) ||
+          busy[t] != (state[t] != T_FREE))
         own_places_ok = 1'b0;
     end
     for (int i = 0; i < PLACES; i++) begin
@@ -820,6 +827,45 @@ module nd_cq_fv #(
   always_comb begin
     if (rst_n) begin
       own_records : assert (own_records_ok);
+    end
+  end
+
+  // Every stage and every waiting W beat carries the fields that the nd_tags
+  // model gives its tag, and each waiting AW went to the ring of its record.
+  function automatic logic rec_fields_ok(input logic [113:0] rec);
+    logic [TAG_W-1:0] tag;
+    logic [31:0] dw0;
+    logic [14:0] status;
+    tag = rec[TAG_W-1:0];
+    dw0 = rec_dw0(tag);
+    status = rec_status(tag);
+    return rec[10:3] == {7'd0, rec_sqid[tag]} && rec[49:35] == status && rec[81:50] == dw0 &&
+        rec[113:82] == ~dw0;
+  endfunction
+  function automatic logic cqe_fields_ok(input logic [127:0] entry, input logic [TAG_W-1:0] tag);
+    logic [31:0] dw0;
+    logic [14:0] status;
+    dw0 = rec_dw0(tag);
+    status = rec_status(tag);
+    return entry[87:80] == {7'd0, rec_sqid[tag]} && entry[31:0] == dw0 && entry[63:32] == ~dw0 &&
+        entry[127:113] == status;
+  endfunction
+
+  logic fields_kept_ok;
+  always_comb begin
+    fields_kept_ok = (!skid_valid || rec_fields_ok(skid_rec)) &&
+        (!c0_valid || rec_fields_ok(c0_rec)) && (!c1_valid || rec_fields_ok(c1_rec)) &&
+        (!c2_valid || rec_fields_ok(c2_rec)) && (!c3_valid || cqe_fields_ok(c3_cqe, c3_tag));
+    for (int i = 0; i < 4; i++) begin
+      logic entry_ok;
+      entry_ok = cqe_fields_ok(wq_entry[i][127:0], wq_tag[i]) &&
+          aw_pend_q[i] == rec_cqid[wq_tag[i]];
+      if (i < aw_count && !entry_ok) fields_kept_ok = 1'b0;
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      fields_kept : assert (fields_kept_ok);
     end
   end
 
@@ -962,9 +1008,95 @@ module nd_cq_fv #(
   // progress once the host and the write port keep moving
   generate
     if (FAIR != 0) begin : g_progress
-      for (genvar t = 0; t < NUM_TAGS; t++) begin : g_tag
+      // The fair write port takes every AW and W at once and answers B a
+      // cycle later, so no stage stalls and the skid buffer stays empty. The
+      // request register of the drain names no CQ while it is empty.
+      wire fair_flow_ok = !running || (!skid_valid && aw_count <= 3'd1 && b_count <= 4'd1 &&
+          (hold_rq_valid || hold_rq_excl == '0));
+      always_comb begin
+        if (rst_n) begin
+          fair_flow : assert (fair_flow_ok);
+        end
+      end
+
+      // Most cycles from each place on the record side to the CQE address.
+      // A replay request waits for the record channel, and the second one
+      // also for the first.
+      logic [6:0][3:0] place_due;
+      always_comb begin
+        place_due[0] = 4'd4;
+        place_due[1] = rec_valid ? 4'd6 : 4'd5;
+        place_due[2] = rec_valid ? 4'd8 : 4'd7;
+        place_due[3] = 4'd4;
+        place_due[4] = 4'd3;
+        place_due[5] = 4'd2;
+        place_due[6] = 4'd1;
+      end
+
+      for (genvar q = 0; q < 2; q++) begin : g_cq
+        logic [3:0] placed;
+        logic [3:0] due;
+        always_comb begin
+          placed = hold_cnt[q];
+          for (int i = 0; i < 7; i++) begin
+            if (place_valid[i] && place_cq[i] == q) placed = placed + 4'd1;
+          end
+          if (c3_valid && c3_q == q) placed = placed + 4'd1;
+        end
+
+        // Most cycles until the next CQE address of the CQ, from the place
+        // of its oldest record: C3, then its replay, then its holding list,
+        // then its fresh records from C2 back to the record channel. A list
+        // head waits for the pick and request registers, which may first
+        // serve the other CQ. BOUND must exceed the largest value, 11.
+        always_comb begin
+          due = '0;
+          if (place_valid[0] && !place_replay[0] && place_cq[0] == q) due = place_due[0];
+          for (int i = 3; i < 7; i++) begin
+            if (place_valid[i] && !place_replay[i] && place_cq[i] == q) due = place_due[i];
+          end
+          if (hold_cnt[q] != '0) begin
+            if (hold_rq_valid && hold_rq_excl[q]) due = rpl_count != '0 && rec_valid ? 4'd8 : 4'd7;
+            else if (hold_pk_valid && hold_pk_sel[q]) due = hold_rq_valid ? 4'd9 : 4'd8;
+            else due = hold_pk_valid || hold_rq_valid ? 4'd10 : 4'd11;
+          end
+          for (int i = 0; i < 7; i++) begin
+            if (place_valid[i] && place_replay[i] && place_cq[i] == q) due = place_due[i];
+          end
+          if (c3_valid && c3_q == q) due = '0;
+        end
+
+        wire fair_pending_ok = !rst_n || (pending[q] == placed && (pending[q] != '0 || waited[q] == '0));
+        always_comb begin
+          if (rst_n) begin
+            fair_pending : assert (fair_pending_ok);
+          end
+        end
+
+        // A drain in progress keeps its mark. A CQ that holds records and
+        // has no mark is full, because only a doorbell frees a slot and a
+        // doorbell marks every CQ that holds records.
+        wire drain_q = hold_rpl_busy[q] || (hold_pk_valid && hold_pk_sel[q]) ||
+            (hold_rq_valid && hold_rq_excl[q]);
+        wire fair_mark_ok = !running || ((!drain_q || hold_mark[q]) &&
+            (!hold_nonempty[q] || hold_mark[q] || !ring_room[q]));
+        always_comb begin
+          if (rst_n) begin
+            fair_mark : assert (fair_mark_ok);
+          end
+        end
+
+        // The cycles counted so far and those still due stay below BOUND.
+        wire [4:0] due_left = ring_room[q] && pending[q] != '0 ? {1'b0, due} : 5'd0;
+        wire fair_due_ok = !running || {1'b0, waited[q]} + due_left < 5'(BOUND);
+        always_comb begin
+          if (rst_n) begin
+            fair_due : assert (fair_due_ok);
+          end
+        end
+
         posted_within_bound :
-        assert property (@(posedge clk) !running || age[t] != BOUND);
+        assert property (@(posedge clk) !running || waited[q] != WAIT_W'(BOUND));
       end
     end
   endgenerate
