@@ -928,6 +928,24 @@ module nd_cq_fv #(
     end
   end
 
+  // The ownership invariants are proved in two tasks. Each one takes those
+  // that the other proves as given in the cycle before, and proves its own in
+  // the next cycle, which together is the 1-induction of all of them. The
+  // copies are set at reset because the state before it is not constrained.
+  logic [3:0] own_before;
+  always_ff @(posedge clk) begin
+    own_before <= !rst_n ? 4'hf : {own_places_ok && own_setup_ok, own_records_ok, own_lists_ok,
+        inv_wq_ok && inv_aw_count_ok};
+  end
+  always_comb begin
+    if (rst_n) begin
+      before_places : assume (own_before[3]);
+      before_records : assume (own_before[2]);
+      before_lists : assume (own_before[1]);
+      before_wq : assume (own_before[0]);
+    end
+  end
+
   // Arrival order. The queued records of a CQ that nd_cq has taken, in the
   // order they will be written, are: its W queue entries, C3, its replay in
   // flight, its holding list, then its fresh records from C2 back to the
