@@ -58,11 +58,11 @@ FAULTS = [
     ("cqe_cid", CQ,
      "cq_cqe_c2[CQE_CID_LSB+:16] = cq_cid_c2;",
      "cq_cqe_c2[CQE_CID_LSB+:16] = cq_cid_c2 ^ 16'd1;",
-     "nd_cq", "tag_ownership", "cqe_of_queued_record", 16),
+     "nd_cq", "tag_lists", "cqe_of_queued_record", 16),
     ("cqe_dw1", CQ,
      "cq_cqe_c2[CQE_DW1_LSB+:32] = cq_dw1_c2;",
      "cq_cqe_c2[CQE_DW1_LSB+:32] = cq_dw0_c2;",
-     "nd_cq", "cqe_fields", "cqe_fields"),
+     "nd_cq", "cqe_fields", "cqe_fields", 16),
     ("fresh_overtakes", CQ,
      "(cq_full_c2 || (!cq_replay_c2 && cq_held_c2));",
      "cq_full_c2;",
@@ -78,7 +78,7 @@ FAULTS = [
     ("no_drain_mark", HOLD,
      "if ((hold_db_dec[q] && hold_busy[q]) ||",
      "if ((hold_db_dec[q] && hold_busy[q] && 1'b0) ||",
-     "nd_cq", "posted_within_bound", "posted_within_bound"),
+     "nd_cq", "posted_within_bound", "posted_within_bound", 32),
     ("read_skips_mover", DISPATCH,
      "assign new_mover = (tags_s1_route_q == ROUTE_READ) || (tags_s1_route_q == ROUTE_WRITE);",
      "assign new_mover = (tags_s1_route_q == ROUTE_WRITE);",
@@ -194,7 +194,7 @@ def alone_config(text, task, prop, depth):
     for line in chosen["script"]:
         if line.startswith("delete "):
             top = line.split()[1].split("/")[0]
-            line = f"delete {top}/t:$check {top}/{prop} %d"
+            line = f"delete {top}/t:$check {top}/{prop} {top}/*.{prop} %u %d"
         script.append(line)
     return "\n".join(["[options]", "vcd off", "mode bmc", f"depth {depth}", "",
                       "[engines]", "smtbmc yices", "", "[script]"] + script) + "\n"
