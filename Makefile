@@ -322,7 +322,8 @@ $(SYNTH_ONE): synth-%:
 SBY ?= sby
 FORMAL := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
-FORMAL_PROOFS := nd_cq nd_tags nd_ptrwalk nd_wdma nd_buffer
+# longest tasks first, so that they do not start last
+FORMAL_PROOFS := nd_buffer nd_cq nd_wdma nd_tags nd_ptrwalk
 nd_cq_FORMAL_LISTS := $(STUB_FILES) rtl/cq/cq.f rtl/qctx/qctx.f
 nd_tags_FORMAL_LISTS := $(STUB_FILES) rtl/tags/tags.f
 # the line store of nd_ptrwalk and the burst buffer of nd_wdma are built from
@@ -334,7 +335,7 @@ nd_buffer_FORMAL_LISTS := $(SIM_MODELS) rtl/ptrwalk/ptrwalk.f rtl/wdma/wdma.f
 formal_list = printf '%s\n' '--dir-prefix $(CURDIR)/' '-I $(CURDIR)/rtl/include' \
 	'-I $(CURDIR)/rtl/ptrwalk' \
 	$(foreach f,rtl/common/common.f $($(1)_FORMAL_LISTS),'-f $(CURDIR)/$(f)') \
-	'$(CURDIR)/formal/$(1)_fv.sv' > $(FORMAL)/$(1).f;
+	'$(CURDIR)/formal/nd_fv_queues.sv' '$(CURDIR)/formal/$(1)_fv.sv' > $(FORMAL)/$(1).f;
 
 formal:
 	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) is not on PATH" >&2; exit 1; }

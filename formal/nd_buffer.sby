@@ -1,12 +1,12 @@
 [tasks]
-segment_in_buffer
 lists_in_buffer
+segment_in_buffer
 write_in_buffer
 
 [options]
 mode bmc
 segment_in_buffer: depth 16
-lists_in_buffer: depth 26
+lists_in_buffer: depth 30
 write_in_buffer: depth 21
 
 [engines]

@@ -29,6 +29,7 @@ CQ = "rtl/cq/nd_cq.v"
 HOLD = "rtl/cq/nd_cq_hold.v"
 DISPATCH = "rtl/tags/nd_tags_dispatch.v"
 FINISH = "rtl/tags/nd_tags_finish.v"
+ENTRIES = "rtl/tags/nd_tags_hold.v"
 RECORD = "rtl/tags/nd_tags_record.v"
 PIPE = "rtl/ptrwalk/nd_ptrwalk_pipe.v"
 DECIDE = "rtl/ptrwalk/nd_ptrwalk_decide.v"
@@ -42,15 +43,15 @@ FAULTS = [
     ("ring_page", CQ,
      "{1'b0, cq_tail_c2[QPTR_W-1:SLOT_LO_W]};",
      "{1'b0, cq_tail_c2[QPTR_W-1:SLOT_LO_W]} + 1'b1;",
-     "nd_cq", "ring_slots", "cqe_in_ring"),
+     "nd_cq", "ring_slots", "cqe_in_ring", 18),
     ("ring_slot", CQ,
      "    cq_tail_c2[SLOT_LO_W-1:0],",
      "    cq_tail_next_c2[SLOT_LO_W-1:0],",
-     "nd_cq", "ring_slots", "cqe_at_tail"),
+     "nd_cq", "ring_slots", "cqe_at_tail", 18),
     ("ring_head", CQ,
      "wire cq_full_db_c2 = (cq_tail_next_c2 == regs_db_wr_value);",
      "wire cq_full_db_c2 = (cq_tail_next_c2 == regs_db_wr_value + 1'b1);",
-     "nd_cq", "ring_slots", "cqe_not_over_unreleased"),
+     "nd_cq", "ring_slots", "cqe_not_over_unreleased", 18),
     ("ring_phase", CQ,
      "(cq_phase_read_c1 ^ cq_wrap_read_c1);",
      "cq_phase_read_c1;",
@@ -58,43 +59,39 @@ FAULTS = [
     ("cqe_cid", CQ,
      "cq_cqe_c2[CQE_CID_LSB+:16] = cq_cid_c2;",
      "cq_cqe_c2[CQE_CID_LSB+:16] = cq_cid_c2 ^ 16'd1;",
-     "nd_cq", "cqe_of_queued_record", "cqe_of_queued_record"),
+     "nd_cq", "tag_lists", "cqe_of_queued_record", 16),
     ("cqe_dw1", CQ,
      "cq_cqe_c2[CQE_DW1_LSB+:32] = cq_dw1_c2;",
      "cq_cqe_c2[CQE_DW1_LSB+:32] = cq_dw0_c2;",
-     "nd_cq", "cqe_fields", "cqe_fields"),
+     "nd_cq", "cqe_fields", "cqe_fields", 16),
     ("fresh_overtakes", CQ,
      "(cq_full_c2 || (!cq_replay_c2 && cq_held_c2));",
      "cq_full_c2;",
-     "nd_cq", "cqe_in_arrival_order", "cqe_in_arrival_order", 22),
+     "nd_cq", "cqe_in_arrival_order", "cqe_in_arrival_order", 20),
     ("free_on_post", CQ,
      "cq_free_valid <= cq_bvalid || cq_drop_c2;",
      "cq_free_valid <= cq_bvalid || cq_drop_c2 || cq_post_c2;",
-     "nd_cq", "free_after_response", "free_after_response"),
+     "nd_cq", "tag_ownership", "free_after_response", 16),
     ("replay_tag", HOLD,
      "assign cq_rpl_tag = hold_rq_tag;",
      "assign cq_rpl_tag = hold_rq_tag + 1'b1;",
-     "nd_cq", "replay_of_parked", "replay_of_parked", 22),
+     "nd_cq", "tag_ownership", "replay_of_parked", 22),
     ("no_drain_mark", HOLD,
      "if ((hold_db_dec[q] && hold_busy[q]) ||",
      "if ((hold_db_dec[q] && hold_busy[q] && 1'b0) ||",
-     "nd_cq", "posted_within_bound", "posted_within_bound"),
-    ("no_drain_mark_step", HOLD,
-     "if ((hold_db_dec[q] && hold_busy[q]) ||",
-     "if ((hold_db_dec[q] && hold_busy[q] && 1'b0) ||",
-     "nd_cq", "posted_per_record", "posted_within_bound"),
+     "nd_cq", "posted_within_bound", "posted_within_bound", 32),
     ("read_skips_mover", DISPATCH,
      "assign new_mover = (tags_s1_route_q == ROUTE_READ) || (tags_s1_route_q == ROUTE_WRITE);",
      "assign new_mover = (tags_s1_route_q == ROUTE_WRITE);",
-     "nd_tags", "record_after_events", "record_after_events"),
+     "nd_tags", "record_after_events", "record_after_events", 16),
     ("pend_kept", FINISH,
      "(tags_join_pend_q | tags_finish) & ~tags_take_dec & tags_keep;",
      "(tags_join_pend_q | tags_finish) & tags_keep;",
-     "nd_tags", "record_once", "record_once"),
+     "nd_tags", "record_once", "record_once", 16),
     ("record_cid", RECORD,
      "assign tags_rec_cid = tags_ra_rd_data[RA_CID_LSB+:SQE_CID_W];",
      "assign tags_rec_cid = tags_ra_rd_data[RA_CID_LSB+:SQE_CID_W] ^ 16'd4;",
-     "nd_tags", "record_of_open_sqe", "record_of_open_sqe"),
+     "nd_tags", "record_of_open_sqe", "record_of_open_sqe", 16),
     ("replay_read_tag", RECORD,
      "tags_rpl_take ? cq_rpl_tag :",
      "tags_rpl_take ? cq_rpl_tag + 1'b1 :",
@@ -102,15 +99,23 @@ FAULTS = [
     ("stage2_stays", DISPATCH,
      "end else if (tags_be_fire) begin\n      tags_s2_valid_q <= 1'b0;",
      "end else if (tags_be_fire) begin\n      tags_s2_valid_q <= 1'b1;",
-     "nd_tags", "dispatch_of_open_sqe", "dispatch_of_open_sqe"),
+     "nd_tags", "dispatch_of_open_sqe", "dispatch_of_open_sqe", 16),
     ("read_from_write", DISPATCH,
      "assign be_cmd_read = (tags_s2_route_q == ROUTE_READ);",
      "assign be_cmd_read = (tags_s2_route_q == ROUTE_WRITE);",
-     "nd_tags", "dispatch_route", "dispatch_route"),
+     "nd_tags", "dispatch_route", "dispatch_route", 16),
     ("flush_to_mailbox", DISPATCH,
      "wire tags_dec_flush_ok = tags_dec_common_ok && (tags_dec_ns_ok || tags_dec_nsid == NSID_ALL);",
      "wire tags_dec_flush_ok = 1'b0;",
-     "nd_tags", "mailbox_of_open_sqe", "mailbox_of_open_sqe"),
+     "nd_tags", "mailbox_of_open_sqe", "mailbox_of_open_sqe", 16),
+    ("held_twice", ENTRIES,
+     "wire [HOLD_N-1:0] tags_hold_release = out_take ? tags_hold_out_onehot : {HOLD_N{1'b0}};",
+     "wire [HOLD_N-1:0] tags_hold_release = {HOLD_N{1'b0}};",
+     "nd_tags", "dispatch_of_open_sqe", "dispatch_of_open_sqe", 16),
+    ("held_unreported", ENTRIES,
+     "wire [HOLD_N-1:0] tags_hold_ready = tags_hold_taken_q & tags_hold_parked_q & tags_hold_reported_q;",
+     "wire [HOLD_N-1:0] tags_hold_ready = tags_hold_taken_q & tags_hold_parked_q;",
+     "nd_tags", "dispatch_after_report", "dispatch_after_report", 16),
     ("no_req_max", DECIDE,
      "lim_w3        <= (max_w2 < rem_sat_w2) ? max_w2 : rem_sat_w2;",
      "lim_w3        <= rem_sat_w2;",
@@ -119,14 +124,18 @@ FAULTS = [
      "wire [SEG_W-1:0] room_w3 = PAGE_BYTES - {1'b0, off_w3};",
      "wire [SEG_W-1:0] room_w3 = PAGE_BYTES;",
      "nd_ptrwalk", "segment_within_page", "segment_within_page"),
+    ("whole_page_buffer", PIPE,
+     "wire [SEG_W-1:0] room_w3 = PAGE_BYTES - {1'b0, off_w3};",
+     "wire [SEG_W-1:0] room_w3 = PAGE_BYTES;",
+     "nd_buffer", "segment_in_buffer", "segment_in_buffer"),
     ("retire_without_b", WR,
      "wire trk_retire = trk_valid && (trk_dataless || bq_valid || wdma_bvalid);",
      "wire trk_retire = trk_valid;",
-     "nd_wdma", "finish_after_data", "finish_after_data"),
+     "nd_wdma", "finish_after_data", "finish_after_data", 16),
     ("finish_every_burst", WR,
      "assign wdma_fin_valid = trk_retire && trk_last;",
      "assign wdma_fin_valid = trk_retire;",
-     "nd_wdma", "write_of_open_command", "write_of_open_command"),
+     "nd_wdma", "write_of_open_command", "write_of_open_command", 16),
     ("prp_entry_next", PIPE,
      "wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1;",
      "wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1 + 1'b1;",
@@ -153,27 +162,57 @@ FAULTS = [
      "nd_buffer", "lists_in_buffer", "segment_in_buffer"),
 ]
 
-# The ring proof runs by induction, which gives no counterexample step, so its
-# property also runs alone as a BMC without the invariants.
-RING_BMC = """[options]
-vcd off
-mode bmc
-depth 18
+# An induction gives no counterexample step, so the property of an induction
+# task also runs alone, without the invariants, as a BMC of this depth unless
+# its row gives one.
+ALONE_DEPTH = 24
 
-[engines]
-smtbmc yices
 
-[script]
-read_slang -f ../../nd_cq.f --top nd_cq_fv
-prep -top nd_cq_fv
-delete nd_cq_fv/t:$check nd_cq_fv/{prop} %d
-"""
+def task_config(text, task):
+    """The sections of an .sby file as the named task sees them."""
+    sections = {}
+    name = None
+    for line in text.splitlines():
+        if line.startswith("[") and line.endswith("]"):
+            name = line[1:-1]
+            sections[name] = []
+        elif name is not None and line.strip() and not line.startswith("#"):
+            sections[name].append(line)
+    tags = {task}
+    for line in sections.get("tasks", []):
+        words = line.split()
+        if words and words[0] == task:
+            tags.update(words[1:])
+    chosen = {}
+    for name, lines in sections.items():
+        chosen[name] = []
+        for line in lines:
+            match = re.match(r"^(~?)([\w ]+):\s?(.*)$", line)
+            if match and name != "tasks":
+                wanted = set(match.group(2).split())
+                if bool(match.group(1)) == bool(wanted & tags):
+                    continue
+                line = match.group(3)
+            chosen[name].append(line)
+    return chosen
+
+
+def alone_config(text, task, prop, depth):
+    chosen = task_config(text, task)
+    script = []
+    for line in chosen["script"]:
+        if line.startswith("delete "):
+            top = line.split()[1].split("/")[0]
+            line = f"delete {top}/t:$check {top}/{prop} {top}/*.{prop} %u %d"
+        script.append(line)
+    return "\n".join(["[options]", "vcd off", "mode bmc", f"depth {depth}", "",
+                      "[engines]", "smtbmc yices", "", "[script]"] + script) + "\n"
 
 
 def file_list(copy, proof):
     lines = [f"--dir-prefix {copy}/", f"-I {copy}/rtl/include", f"-I {copy}/rtl/ptrwalk"]
     lines += [f"-f {copy}/{name}" for name in ["rtl/common/common.f"] + LISTS[proof]]
-    lines.append(f"{copy}/formal/{proof}_fv.sv")
+    lines += [f"{copy}/formal/nd_fv_queues.sv", f"{copy}/formal/{proof}_fv.sv"]
     (copy / f"{proof}.f").write_text("\n".join(lines) + "\n")
 
 
@@ -190,6 +229,8 @@ def run_sby(copy, sby, task, folder):
         status = status_file.read_text().split()[0]
     step = "-"
     for trace in sorted((copy / folder).glob("engine_*/trace*.yw")):
+        if "induct" in trace.name:
+            continue
         step = str(len(json.loads(trace.read_text())["steps"]) - 1)
         break
     seconds = re.findall(r"Elapsed clock time.*\((\d+)\)", log.read_text())
@@ -214,17 +255,18 @@ def run_fault(fault):
     # comes from the witness trace.
     sby = copy / "formal" / f"{proof}.sby"
     sby.write_text(sby.read_text().replace("[options]\n", "[options]\nvcd off\n", 1))
-    if depth:
+    induction = "mode prove" in "\n".join(task_config(sby.read_text(), task)["options"])
+    if depth and not induction:
         config = re.sub(rf"^({task}: )?depth \d+$", rf"\g<1>depth {depth}",
                         sby.read_text(), flags=re.M)
         sby.write_text(config)
 
     status, step, seconds = run_sby(copy, f"{proof}.sby", task, "task")
     result = f"{name:20} {proof} {task:24} depth {depth or '-':3} {status:8} step {step:3} ({seconds} s)"
-    if task == "ring_slots":
-        ring = RING_BMC.format(prop=prop).replace("depth 18", f"depth {depth or 18}")
-        (copy / "formal" / "ring_bmc.sby").write_text(ring)
-        status, step, seconds = run_sby(copy, "ring_bmc.sby", None, "bmc")
+    if induction:
+        alone = alone_config(sby.read_text(), task, prop, depth or ALONE_DEPTH)
+        (copy / "formal" / "alone.sby").write_text(alone)
+        status, step, seconds = run_sby(copy, "alone.sby", None, "alone")
         result += f", {prop} alone: {status} step {step} ({seconds} s)"
     return result
 
