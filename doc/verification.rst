@@ -470,41 +470,32 @@ Test runs
 ~~~~~~~~~
 
 The CI entry point (``.ci/run``, the test command of the README) ran on a
-fresh clone of the design as it stands, with an empty HOME, in 25 minutes on
-an 8-core machine. It ended with ``266 passed, 0 failed``: the 244
-registered unit and top-level runs of ``make test`` and the 22 tasks of
-``make formal`` (334 seconds). The one known failure, ``tput_wr128k_sgl``,
-failed as listed in ``dv/known_issues.rst`` and is counted apart. ``make
-lint`` was clean on the four builds and ``make elab`` clean with the
-warnings that the log names, and ``make mutants`` killed 30 of 30 rows.
+fresh clone of the design as it stands, with an empty HOME, on an 8-core
+machine shared with other work, and passed in 51 minutes. It ended with
+``278 passed, 0 failed``: the 257 unit and top-level runs of ``make test``
+that passed and the 21 tasks of ``make formal`` (869 seconds). The four
+known failures of ``dv/known_issues.mk``, the three seeds of
+``tput_rd128k_sgl`` and ``sgl_write_cold``, failed as listed and are counted
+apart. ``make lint`` was clean on the four builds and ``make elab`` clean
+with the warnings that the log names, and ``make mutants`` killed 30 of 30
+rows.
 
 Coverage
 ~~~~~~~~
 
-``make coverage JOBS=2`` ran once on the design as it stands, before
-``abort_completing`` was added, on an 8-core machine shared with other work.
-It took 3,067 seconds for 87 top-level and 145 unit runs in 53 builds. The
-top-level testbench had been built just before and was up to date (5
-seconds). Built alone, it took 626 seconds with two compile jobs and 826 with
-one. Of the 87 top-level runs, 83 passed and four failed as known failures:
-the three seeds of ``tput_rd128k_sgl`` as in ``make test`` (4, 2 and 4 list
-waits in Verilator) and seed 2 of ``random_coal``, which fails only in
-Verilator (``dv/known_issues.rst``). Every unit run passed. The target failed
-on one cover point, ``c_tags_abort_completing``, which neither the top-level
-nor the unit runs hit.
+``make coverage`` ran in the same CI run, after the other targets. It took
+1,034 seconds for 89 top-level and 145 unit runs in 53 builds, of which the
+top-level build took 444 seconds. Of the 89 top-level runs, 85 passed and
+the four known failures of ``make test`` failed in Verilator too. Every unit
+run passed. The report lists the 27 top-level registrations left out, 22 at
+other parameter sets and 5 that would repeat a run exactly.
 
-We then added ``abort_completing``, built the top-level testbench again, ran
-that test in Verilator (``make build/cov/abort_completing.s1.dat``) and made
-the report from its data and the data of the full run (``make
-coverage-report``), which passed with the figures below. The whole target
-was not run again. The report lists the 27 top-level registrations left out,
-22 at other parameter sets and 5 that would repeat a run exactly.
-Seed 2 of ``random_coal``, a known failure in that run, was traced
-afterwards to the reference model, which timed a timer message from the
-response that had fired the vector's previous threshold message. With the
-model corrected the run passes in Verilator alone (``make
-build/cov/random_coal.s2.dat``), and its coverage data are not in the figures
-below.
+Two runs that had failed only in Verilator are explained. Seed 2 of
+``random_coal`` failed on a fault of the reference model, which timed a
+timer message from the response that had fired the vector's previous
+threshold message. Seed 1 of ``tput_wr128k_sgl`` counted the waits of the
+first Write after idle, whose list cannot be read ahead (``sgl_write_cold``
+now checks that Write alone). Both pass in the run above.
 
 ========== ============ ======= ============ ========
 Unit       Lines        Lines % Branches     Branch %
