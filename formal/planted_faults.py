@@ -115,10 +115,14 @@ FAULTS = [
      "wire [SEG_W-1:0] room_w3 = PAGE_BYTES - {1'b0, off_w3};",
      "wire [SEG_W-1:0] room_w3 = PAGE_BYTES;",
      "nd_ptrwalk", "segment_within_page", "segment_within_page"),
-    ("whole_page_buffer", PIPE,
+    ("whole_page_buffer", SIZE,
      "wire [SEG_W-1:0] room_w3 = PAGE_BYTES - {1'b0, off_w3};",
      "wire [SEG_W-1:0] room_w3 = PAGE_BYTES;",
      "nd_buffer", "segment_in_buffer", "segment_in_buffer"),
+    ("second_page_from_first", DECIDE,
+     "src_addr_w2 = st_w2[WS_FA_LSB+:ADDR_W];",
+     "src_addr_w2 = st_w2[WS_CUR_ADDR_LSB+:ADDR_W];",
+     "nd_buffer", "direct_in_buffer", "segment_in_buffer"),
     ("retire_without_b", WR,
      "wire trk_retire = trk_valid && (trk_dataless || bq_valid || wdma_bvalid);",
      "wire trk_retire = trk_valid;",
@@ -134,7 +138,11 @@ FAULTS = [
     ("chain_as_data", SIZE,
      "wire prp_page_end_w3 = (fa_w3[PAGE_SHIFT-1:LINE_SHIFT] == {(PAGE_SHIFT - LINE_SHIFT) {1'b1}});",
      "wire prp_page_end_w3 = 1'b0;",
-     "nd_buffer", "lists_in_buffer", "segment_in_buffer"),
+     "nd_buffer", "chain_in_buffer", "segment_in_buffer"),
+    ("chain_line_skipped", DECIDE,
+     "nst_w2[WS_FA_LSB+:ADDR_W] = prp_entry_w2;",
+     "nst_w2[WS_FA_LSB+:ADDR_W] = prp_entry_w2 | 64'h40;",
+     "nd_buffer", "chain_in_buffer", "segment_in_buffer"),
     ("bucket_as_data", DECIDE,
      "src_bucket_w2 = (desc_type_w2 == SGL_TYPE_BUCKET);",
      "src_bucket_w2 = 1'b0;",
@@ -194,7 +202,7 @@ def alone_config(text, task, prop, depth):
     for line in chosen["script"]:
         if line.startswith("delete "):
             top = line.split()[1].split("/")[0]
-            line = f"delete {top}/t:$check {top}/{prop} %d"
+            line = f"delete {top}/t:$check {top}/{prop} {top}/*.{prop} %u %d"
         script.append(line)
     return "\n".join(["[options]", "vcd off", "mode bmc", f"depth {depth}", "",
                       "[engines]", "smtbmc yices", "", "[script]"] + script) + "\n"
