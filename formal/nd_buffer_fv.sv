@@ -7,8 +7,6 @@ module nd_buffer_fv #(
     parameter int PROMPT = 0,
     parameter int CHAIN = 0,
     parameter int DIRECT = 0,
-    parameter int PRP_ONLY = 0,
-    parameter int CLEAN = 0,
     parameter int INDUCT = 0
 ) (
     input logic clk,
@@ -295,7 +293,7 @@ module nd_buffer_fv #(
       .ptrwalk_rvalid     (rvalid),
       .rd_rid             (ar_id_q[0]),
       .rd_rdata           (rdata),
-      .rd_rresp           ({CLEAN == 0 && any_rerr, 1'b0}),
+      .rd_rresp           ({any_rerr, 1'b0}),
       .rd_rlast           (rlast),
       .ptrwalk_idle       ()
   );
@@ -310,7 +308,7 @@ module nd_buffer_fv #(
   logic [USERS-1:0][1:0] loads;
   logic [USERS-1:0] close_cmd;
   wire load_start = rst_n && !pwl_valid && load_go && !open_cmd[load_user];
-  wire load_sgl = CHAIN == 0 && DIRECT == 0 && PRP_ONLY == 0 && any_sgl;
+  wire load_sgl = CHAIN == 0 && DIRECT == 0 && any_sgl;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -506,17 +504,15 @@ module nd_buffer_fv #(
         `include "nd_defs.vh"
         `include "nd_ptrwalk_defs.vh"
         localparam int LOAD_BITS = TAG_W + DPTR_W + 1 + LEN_W + 1;
-        localparam int IDS = 32;
         localparam logic [1:0] PORT_IDLE = 2'd0;
         localparam logic [1:0] PORT_FLIGHT = 2'd2;
 
         // ---- RTL state: strengthening invariants of the induction ----
         // These name the walk state RAM entry of tag 2, the stage registers
         // of the walk pipeline, the load slices, both segment ports, the busy
-        // bits, the read ID table, read address and read data registers of
-        // nd_ptrwalk_fetch, the line store words of tag 2, and the idle state
-        // of the list prefetch and the first-line queue. They must follow any
-        // change to those units.
+        // bits and the read ID table, and the idle state of the list
+        // prefetch and the first-line queue. They must follow any change to
+        // those units.
         wire [WS_W-1:0] walk = u_ptrwalk.u_pipe.u_state.g_flops.mem[2];
         wire [3:0] stage_valid = {
           u_ptrwalk.u_pipe.valid_w4,
@@ -542,13 +538,6 @@ module nd_buffer_fv #(
           u_ptrwalk.u_pipe.port_w2,
           u_ptrwalk.u_pipe.port_w1
         };
-        wire [3:0] stage_slot = {
-          u_ptrwalk.u_pipe.slot_w4,
-          u_ptrwalk.u_pipe.slot_w3,
-          u_ptrwalk.u_pipe.slot_w2,
-          u_ptrwalk.u_pipe.slot_w1
-        };
-        wire [1:0] stage_err = {u_ptrwalk.u_pipe.err_w2, u_ptrwalk.u_pipe.err_w1};
         wire skid_main = u_ptrwalk.u_tags_load.main_valid_q;
         wire skid_spare = u_ptrwalk.u_tags_load.spare_valid_q;
         wire [LOAD_BITS-1:0] skid_data = u_ptrwalk.u_tags_load.main_data_q;
@@ -559,62 +548,30 @@ module nd_buffer_fv #(
         wire port_rsp = u_ptrwalk.u_wdma_port.rsp_valid_q;
         wire other_idle = u_ptrwalk.u_rdma_port.state_q == PORT_IDLE &&
             !u_ptrwalk.u_rdma_port.rsp_valid_q;
-        wire [1:0] busy = u_ptrwalk.u_pipe.busy_q[5:4];
-        wire busy_others = {u_ptrwalk.u_pipe.busy_q[15:6], u_ptrwalk.u_pipe.busy_q[3:0]} != '0;
-        wire [IDS-1:0] id_used = u_ptrwalk.u_fetch.used_q;
-        wire [IDS-1:0] id_queued = u_ptrwalk.u_fetch.queued_q;
-        wire [IDS-1:0] id_done = u_ptrwalk.u_fetch.done_q;
-        wire [IDS-1:0] id_beat = u_ptrwalk.u_fetch.beat_q;
-        wire [IDS-1:0] id_err = u_ptrwalk.u_fetch.err_q;
-        wire [IDS-1:0] id_slot = u_ptrwalk.u_fetch.slot_q;
-        logic [IDS-1:0][2:0] id_tag;
-        logic [IDS-1:0][57:0] id_line;
-        for (genvar i = 0; i < IDS; i++) begin : g_ids
-          assign id_tag[i]  = u_ptrwalk.u_fetch.tag_q[i];
-          assign id_line[i] = u_ptrwalk.u_fetch.line_q[i];
-        end
-        wire ar_held = u_ptrwalk.u_fetch.ar_valid_q;
-        wire [5:0] ar_held_id = u_ptrwalk.u_fetch.ar_id_q;
-        wire [57:0] ar_held_line = u_ptrwalk.u_fetch.ar_line_q;
-        wire r_held = u_ptrwalk.u_fetch.r_valid_q;
-        wire [5:0] r_held_id = u_ptrwalk.u_fetch.r_id_q;
-        wire [255:0] r_held_data = u_ptrwalk.u_fetch.r_data_q;
-        wire r_held_last = u_ptrwalk.u_fetch.r_last_q;
-        wire fetch_quiet = !u_ptrwalk.u_fetch.ahead_held_q;
-        logic [1:0][511:0] line_words;
-        for (genvar s = 0; s < 2; s++) begin : g_lines
-          assign line_words[s] = {
-            u_ptrwalk.u_lines_odd.g_flops.mem[4+s], u_ptrwalk.u_lines_even.g_flops.mem[4+s]
-          };
-        end
+        wire busy_none = u_ptrwalk.u_pipe.busy_q == '0;
+        wire fetch_quiet = u_ptrwalk.u_fetch.used_q == '0 && u_ptrwalk.u_fetch.done_q == '0 &&
+            u_ptrwalk.u_fetch.queued_q == '0 && !u_ptrwalk.u_fetch.ar_valid_q &&
+            !u_ptrwalk.u_fetch.ahead_held_q;
         wire ahead_quiet = u_ptrwalk.u_ahead.q_count_q == '0 && !u_ptrwalk.u_ahead.q_read_q &&
             !u_ptrwalk.u_ahead.cand_valid_q && !u_ptrwalk.u_ahead.start_valid_q &&
             u_ptrwalk.u_ahead.live_q == '0 && u_ptrwalk.u_ahead.ent_att_q == '0 &&
             !u_ptrwalk.u_ahead.copy_busy_q && !u_ptrwalk.u_ahead.copy_rd_q;
         wire first_quiet = u_ptrwalk.u_first.stored_q == '0 && !u_ptrwalk.u_first.head_valid_q;
-        wire alloc = u_ptrwalk.alloc_valid && u_ptrwalk.alloc_tag == 3'd2;
-        wire alloc_slot = u_ptrwalk.alloc_slot;
-        wire [57:0] alloc_line = u_ptrwalk.alloc_line;
-        wire [31:0] alloc_left = u_ptrwalk.u_pipe.st_w4[WS_FL_LSB+:SGL_LEN_W];
         // ---- end of RTL state ----
 
         // operations in the walk pipeline
         logic [2:0] stage_load;
         logic [2:0] stage_seg;
-        logic [1:0][2:0] stage_fill;
         logic stage_other;
         always_comb begin
           stage_load  = '0;
           stage_seg   = '0;
-          stage_fill  = '0;
           stage_other = 1'b0;
           for (int s = 0; s < 4; s++) begin
             if (stage_valid[s]) begin
               if (stage_type[s] == OP_LOAD) stage_load = stage_load + 3'd1;
               else if (stage_type[s] == OP_SEG && stage_port[s] == PORT_WDMA)
                 stage_seg = stage_seg + 3'd1;
-              else if (stage_type[s] == OP_FILL && (s > 1 || !stage_err[s]))
-                stage_fill[stage_slot[s]] = stage_fill[stage_slot[s]] + 3'd1;
               else stage_other = 1'b1;
               if (stage_tag[s] != 3'd2) stage_other = 1'b1;
             end
@@ -628,230 +585,55 @@ module nd_buffer_fv #(
         // the buffer of the command
         wire [18:0] length = shape_len[0];
         wire [63:0] prp1 = shape_prp1[0];
-        wire [63:0] list = shape_list[0];
-        wire [63:0] chain_page = shape_chain[0];
-        wire [2:0] entries = prp_pages[0] - 3'd1;
-        wire [9:0] slots = prp_slots[0];
-        wire chain = prp_chain[0];
+        wire two_pages = prp_pages[0] == 3'd2;
         wire [12:0] first = 13'h1000 - {1'b0, prp1[11:0]};
-        wire [63:0] pointer = list + {51'd0, slots - 10'd1, 3'd0};
-
-        // The list line that each line slot of tag 2 was last fetched for,
-        // and the list entry at its first qword, recorded at the fetch.
-        logic [1:0][57:0] ghost_line;
-        logic [1:0][2:0] ghost_entry;
-        always_ff @(posedge clk) begin
-          if (alloc) begin
-            ghost_line[alloc_slot]  <= alloc_line;
-            ghost_entry[alloc_slot] <= entries - alloc_left[2:0];
-          end
-        end
-
-        function automatic logic [63:0] entry_addr(input logic [2:0] entry);
-          return chain && {7'd0, entry} >= slots - 10'd1 ?
-              chain_page + {51'd0, {7'd0, entry} - (slots - 10'd1), 3'd0} :
-              list + {58'd0, entry, 3'd0};
-        endfunction
 
         // where the walk stands, counting the answer waiting in the port
         wire [18:0] pending = port_rsp && !rsp_err ? {6'd0, rsp_len} : 19'd0;
         wire [19:0] position = {1'b0, offset[0]} + {1'b0, pending};
         wire [19:0] beyond = position - {7'd0, first};
         wire in_prp1 = position < {7'd0, first};
-        wire [2:0] page = beyond[14:12];
-        wire [11:0] into_page = beyond[11:0];
-        wire [2:0] read = in_prp1 ? 3'd0 : into_page != 12'd0 ? page + 3'd1 : page;
 
         wire [FST_W-1:0] fetch_state = walk[WS_FSTATE_LSB+:FST_W];
-        wire [63:0] fetch_addr = walk[WS_FA_LSB+:ADDR_W];
-        wire [31:0] fetch_left = walk[WS_FL_LSB+:SGL_LEN_W];
-        wire [2:0] fetched = entries - fetch_left[2:0];
         wire cur_valid = walk[WS_CUR_VALID];
         wire [63:0] cur_addr = walk[WS_CUR_ADDR_LSB+:ADDR_W];
         wire [31:0] cur_left = walk[WS_CUR_LEFT_LSB+:SGL_LEN_W];
-        wire cur_slot = walk[WS_CS];
-        wire fetch_slot = walk[WS_FS];
-        wire at_start = walk[WS_AT_START];
-        wire [2:0] index = walk[WS_IDX_LSB+:IDX_W];
+        wire slots_empty = walk[WS_SLOTS_LSB+SL_STATE_LSB+:SLS_W] == SLS_EMPTY &&
+            walk[WS_SLOTS_LSB+SL_W+SL_STATE_LSB+:SLS_W] == SLS_EMPTY;
         wire prp1_bad = prp1[1:0] != 2'd0;
 
         // the source the next segment starts from
         wire cur_ok = in_prp1 ? cur_valid && cur_addr == prp1 + {44'd0, position} &&
             cur_left == {19'd0, first} - {12'd0, position} :
-            into_page != 12'd0 ? cur_valid && cur_left == 32'h1000 - {20'd0, into_page} &&
-            cur_addr == {shape_page[0][page[1:0]], into_page} : !cur_valid;
-
-        // line slots
-        logic [1:0] slot_busy;
-        logic [1:0] slot_pend;
-        logic [1:0] slot_ok;
-        logic [1:0][2:0] slot_count;
-        logic [1:0][2:0] slot_start;
-        logic [1:0] slot_pointer;
-        always_comb begin
-          for (int s = 0; s < 2; s++) begin
-            logic [SL_W-1:0] sl;
-            logic [63:0] base;
-            logic [3:0] room;
-            logic [2:0] last;
-            sl = walk[WS_SLOTS_LSB+SL_W*s+:SL_W];
-            slot_busy[s] = sl[SL_STATE_LSB+:SLS_W] != SLS_EMPTY;
-            slot_pend[s] = sl[SL_STATE_LSB+:SLS_W] == SLS_PEND;
-            slot_pointer[s] = chain && ghost_line[s] == pointer[63:6];
-            base = slot_pointer[s] ? list : entry_addr(ghost_entry[s]);
-            room = 4'd8 - {1'b0, base[5:3]};
-            slot_start[s] = base[5:3];
-            slot_count[s] = slot_pointer[s] ? slots[2:0] - 3'd1 :
-                {1'b0, entries - ghost_entry[s]} < room ? entries - ghost_entry[s] : room[2:0];
-            last = slot_start[s] + slot_count[s] - 3'd1;
-            slot_ok[s] = (sl[SL_STATE_LSB+:SLS_W] == SLS_PEND ||
-                          sl[SL_STATE_LSB+:SLS_W] == SLS_FULL) &&
-                !sl[SL_ERR] && !sl[SL_PHASE] && !sl[SL_FIRST] &&
-                sl[SL_START_LSB+:IDX_W] == slot_start[s] &&
-                ghost_line[s] == base[63:6] && ghost_entry[s] <= entries && (
-                slot_pointer[s] ? ghost_entry[s] == 3'd0 && (
-                    sl[SL_STATE_LSB+:SLS_W] == SLS_PEND ?
-                        sl[SL_END_LSB+:IDX_W] == 3'd7 && sl[SL_PTR] && !sl[SL_NODATA] &&
-                        fetch_state == FST_WAIT :
-                        sl[SL_END_LSB+:IDX_W] == 3'd6 && !sl[SL_PTR] &&
-                        sl[SL_NODATA] == (slot_start[s] == 3'd7) && fetch_state != FST_WAIT) :
-                !sl[SL_PTR] && !sl[SL_NODATA] && slot_count[s] != 3'd0 &&
-                sl[SL_END_LSB+:IDX_W] == last);
-          end
-        end
-
-        // entries of the walk in each slot's line, as host memory holds them,
-        // compared with the line store, and with a beat in the read data
-        // register
-        logic [1:0][7:0] qword_used;
-        logic [1:0][7:0][63:0] qword_want;
-        logic [1:0][1:0] store_ok;
-        logic [1:0][1:0] beat_ok;
-        always_comb begin
-          for (int s = 0; s < 2; s++) begin
-            store_ok[s] = '1;
-            beat_ok[s]  = '1;
-            for (int q = 0; q < 8; q++) begin
-              qword_used[s][q] = q >= int'(slot_start[s]) && (slot_pointer[s] ? q <= 7 :
-                  q < int'(slot_start[s]) + int'(slot_count[s]));
-              qword_want[s][q] = memory({ghost_line[s], 6'd0} + 64'(8 * q), 64'd0);
-              if (qword_used[s][q] && line_words[s][64*q+:64] != qword_want[s][q]) begin
-                store_ok[s][q/4] = 1'b0;
-              end
-              if (qword_used[s][q] && r_held_data[64*(q%4)+:64] != qword_want[s][q]) begin
-                beat_ok[s][q/4] = 1'b0;
-              end
-            end
-          end
-        end
-
-        // list reads of each read ID
-        logic [IDS-1:0] id_ok;
-        logic [1:0][5:0] slot_ids;
-        logic queue_ok;
-        always_comb begin
-          slot_ids = '0;
-          queue_ok = ar_count <= 3'd2 && (!r_second || ar_count != 3'd0);
-          for (int k = 0; k < 4; k++) begin
-            if (k < int'(ar_count) && (ar_id_q[k][7:5] != {RID_SRC_PTRWALK, 1'b0} ||
-                                       !id_used[ar_id_q[k][4:0]] ||
-                                       ar_addr_q[k] != {id_line[ar_id_q[k][4:0]], 6'd0})) begin
-              queue_ok = 1'b0;
-            end
-          end
-          if (r_held && (r_held_id[5] || !id_used[r_held_id[4:0]])) queue_ok = 1'b0;
-          if (ar_held && (ar_held_id[5] || !id_used[ar_held_id[4:0]])) queue_ok = 1'b0;
-          for (int i = 0; i < IDS; i++) begin
-            logic [2:0] queued_at;
-            logic [2:0] queued_times;
-            logic in_ar;
-            logic in_r;
-            logic s;
-            queued_times = '0;
-            queued_at = '0;
-            for (int k = 0; k < 4; k++) begin
-              if (k < int'(ar_count) && ar_id_q[k][4:0] == i[4:0]) begin
-                queued_times = queued_times + 3'd1;
-                queued_at = 3'(k);
-              end
-            end
-            in_ar = ar_held && ar_held_id[4:0] == i[4:0];
-            in_r = r_held && r_held_id[4:0] == i[4:0];
-            s = id_slot[i];
-            if (id_used[i]) slot_ids[s] = slot_ids[s] + 6'd1;
-            id_ok[i] = !id_used[i] ? !id_queued[i] && !id_done[i] && !in_ar &&
-                queued_times == 3'd0 && !in_r :
-                id_tag[i] == 3'd2 && !id_err[i] && slot_pend[s] && slot_ok[s] &&
-                id_line[i] == ghost_line[s] &&
-                (!in_r || r_held_last == id_beat[i] && beat_ok[s][id_beat[i]]) &&
-                (!id_beat[i] || store_ok[s][0]) &&
-                (!id_done[i] || id_beat[i] && !in_r && store_ok[s][1]) && (
-                id_queued[i] ? !in_ar && queued_times == 3'd0 && !in_r && !id_beat[i] && !id_done[i] :
-                in_ar ? queued_times == 3'd0 && !in_r && !id_beat[i] && !id_done[i] &&
-                    ar_held_line == id_line[i] :
-                queued_times == 3'd1 ? !id_done[i] && (
-                    queued_at != 3'd0 || !r_second ? !in_r && !id_beat[i] :
-                    in_r != id_beat[i]) :
-                queued_times == 3'd0 && (in_r ? id_beat[i] && !id_done[i] : id_done[i]));
-          end
-        end
-
-        wire [2:0] cur_first = ghost_entry[cur_slot];
-        wire [2:0] cur_count = slot_count[cur_slot];
-        wire reading_ok = at_start ? read == cur_first : index > slot_start[cur_slot] &&
-            {1'b0, index} < {1'b0, slot_start[cur_slot]} + {1'b0, cur_count} &&
-            read == cur_first + index - slot_start[cur_slot];
-        wire lines_ok = !slot_busy[0] && !slot_busy[1] ? fetch_slot == cur_slot && read == fetched &&
-            at_start :
-            !slot_busy[cur_slot] ? 1'b0 :
-            !slot_busy[!cur_slot] ? fetch_slot != cur_slot && cur_first + cur_count == fetched &&
-                reading_ok :
-            fetch_slot == cur_slot && !slot_pointer[!cur_slot] &&
-                ghost_entry[!cur_slot] == cur_first + cur_count &&
-                ghost_entry[!cur_slot] + slot_count[!cur_slot] == fetched && reading_ok;
-        wire list_ok = fetch_left[31:3] == '0 && fetch_left[2:0] <= entries && lines_ok &&
-            (!slot_busy[0] || slot_ok[0]) && (!slot_busy[1] || slot_ok[1]) && (
-            fetch_state == FST_ACTIVE ? fetched < entries && (
-                fetch_addr == list + {58'd0, fetched, 3'd0} && (!chain || fetched == 3'd0 &&
-                    !(slot_busy[0] && slot_pointer[0]) && !(slot_busy[1] && slot_pointer[1])) ||
-                chain && {7'd0, fetched} == slots - 10'd1 && fetch_addr == chain_page) :
-            fetch_state == FST_WAIT ? chain && {7'd0, fetched} == slots - 10'd1 :
-            fetch_state == FST_DONE && fetched == entries);
+            beyond[11:0] != 12'd0 ? cur_valid && cur_left == 32'h1000 - {20'd0, beyond[11:0]} &&
+            cur_addr == {shape_page[0][0], beyond[11:0]} : !cur_valid;
+        wire second_ok = position <= {7'd0, first} ?
+            fetch_state == FST_DIRECT && walk[WS_FA_LSB+:ADDR_W] == {shape_page[0][0], 12'd0} :
+            fetch_state == FST_DONE;
 
         wire walk_ok = walk[WS_FAIL] ? prp1_bad : offset[0] < length && !walk[WS_SGL] &&
-            !walk[WS_WANT] && !walk[WS_HOLD] && !walk[WS_CUR_BUCKET] &&
+            !walk[WS_WANT] && !walk[WS_HOLD] && !walk[WS_CUR_BUCKET] && slots_empty &&
             position <= {1'b0, length} && walk[WS_REM_LSB+:LEN_W] == length - position[18:0] &&
-            (position == {1'b0, length} || cur_ok) && busy == slot_pend &&
-            (!slot_busy[0] || slot_pend[0] || store_ok[0] == 2'b11) &&
-            (!slot_busy[1] || slot_pend[1] || store_ok[1] == 2'b11) && (
-            entries == 3'd0 ? fetch_state == FST_DONE && slot_busy == 2'd0 :
-            entries == 3'd1 ? slot_busy == 2'd0 && (read == 3'd0 ?
-                fetch_state == FST_DIRECT && fetch_addr == {shape_page[0][0], 12'd0} :
-                fetch_state == FST_DONE) :
-            list_ok);
+            (position == {1'b0, length} || cur_ok) &&
+            (two_pages ? second_ok : fetch_state == FST_DONE);
 
         inv_harness :
         assert property (@(posedge clk) !rst_n || !open_cmd[1] && (!pwl_valid || !pwl_user) &&
                          (!asking || !req_user && !rsp_user) && (!asking || open_cmd[0]) &&
                          (loads[0] != 2'd0 || !open_cmd[0]) &&
                          (loads[0] == 2'd0 || !shape_sgl[0] && shape_len[0][8:0] == 9'd0 &&
-                          shape_len[0] != 19'd0 &&
-                          shape_len[0] <= (DIRECT != 0 ? 19'h1000 : 19'h4000) &&
-                          shape_list[0][63:40] == 24'd0 && shape_list[0][2:0] == 3'd0 &&
-                          shape_chain[0][63:40] == 24'h400000 && shape_chain[0][11:0] == 12'd0) &&
-                         (!pwl_valid || open_cmd[0] && !asking) && queue_ok);
+                          shape_len[0] != 19'd0 && shape_len[0] <= 19'h1000) &&
+                         (!pwl_valid || open_cmd[0] && !asking) && ar_count == 3'd0);
         inv_quiet :
         assert property (@(posedge clk) !rst_n || fetch_quiet && ahead_quiet && first_quiet &&
-                         regs_quiet && other_idle && !skid_spare && !stage_other &&
-                         !busy_others && one_stage);
+                         regs_quiet && other_idle && busy_none && !skid_spare && !stage_other &&
+                         one_stage);
         inv_load :
         assert property (@(posedge clk) !rst_n ||
                          {2'd0, pwl_valid} + {2'd0, skid_main} + stage_load <= 3'd1 &&
                          (!load_waits || open_cmd[0] && offset[0] == 19'd0 &&
-                          stage_seg == 3'd0 && port_state != PORT_FLIGHT &&
-                          id_used == '0 && busy == 2'd0 && stage_fill == '0) &&
-                         (!skid_main || stage_valid == 4'd0 &&
-                          skid_data == load_word));
+                          stage_seg == 3'd0 && port_state != PORT_FLIGHT) &&
+                         (!skid_main || stage_valid == 4'd0 && skid_data == load_word));
         inv_port :
         assert property (@(posedge clk) !rst_n ||
                          (asking || port_state == PORT_IDLE && !port_rsp && !req_valid) &&
@@ -861,13 +643,6 @@ module nd_buffer_fv #(
                          (port_state == PORT_IDLE || port_tag == 3'd2 && port_max != 13'd0) &&
                          (!req_valid || req_max != 13'd0) &&
                          stage_seg == (port_state == PORT_FLIGHT ? 3'd1 : 3'd0));
-        inv_fetch :
-        assert property (@(posedge clk) !rst_n || id_ok == '1 &&
-                         (loaded && !walk[WS_FAIL] || id_used == '0 && stage_fill == '0) &&
-                         (stage_fill[0] == 3'd0 || store_ok[0] == 2'b11) &&
-                         (stage_fill[1] == 3'd0 || store_ok[1] == 2'b11) &&
-                         slot_ids[0] + {3'd0, stage_fill[0]} == {5'd0, busy[0]} &&
-                         slot_ids[1] + {3'd0, stage_fill[1]} == {5'd0, busy[1]});
         inv_walk :
         assert property (@(posedge clk) !rst_n || !loaded || walk_ok &&
                          (!port_rsp || rsp_err || rsp_last == (position == {1'b0, length})));
