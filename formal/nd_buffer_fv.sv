@@ -74,7 +74,9 @@ module nd_buffer_fv #(
   // for a deeper run. CHAIN = 1 keeps to PRP transfers of 8.5 to 16 KiB
   // whose list pointer sits in the last qword of its page, so the first list
   // page holds only the chain pointer and every page after PRP1 comes from
-  // the second list page.
+  // the second list page. DIRECT = 1 keeps to PRP transfers of at most
+  // 4 KiB, which never read a list, and INDUCT = 1 adds the invariants that
+  // the induction on those needs.
   function automatic logic [TAG_W-1:0] walker_tag(input logic user);
     return user ? 3'd5 : 3'd2;
   endfunction
