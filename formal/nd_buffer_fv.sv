@@ -4,7 +4,10 @@
 module nd_buffer_fv #(
     parameter int PAIR = 0,
     parameter int COMMANDS = 2,
-    parameter int PROMPT = 0
+    parameter int PROMPT = 0,
+    parameter int CHAIN = 0,
+    parameter int DIRECT = 0,
+    parameter int INDUCT = 0
 ) (
     input logic clk,
     input logic any_load,
@@ -68,7 +71,12 @@ module nd_buffer_fv #(
   // Two commands are enough to interleave walks. They use walker tags 2 and
   // 5, so no tag bit is constant. COMMANDS = 1 keeps to the first, and
   // PROMPT = 1 makes every model answer at once, which shortens the search
-  // for a deeper run.
+  // for a deeper run. CHAIN = 1 keeps to PRP transfers of 8.5 to 16 KiB
+  // whose list pointer sits in the last qword of its page, so the first list
+  // page holds only the chain pointer and every page after PRP1 comes from
+  // the second list page. DIRECT = 1 keeps to PRP transfers of at most
+  // 4 KiB, which never read a list, and INDUCT = 1 adds the invariants that
+  // the induction on those needs.
   function automatic logic [TAG_W-1:0] walker_tag(input logic user);
     return user ? 3'd5 : 3'd2;
   endfunction
@@ -302,6 +310,7 @@ module nd_buffer_fv #(
   logic [USERS-1:0][1:0] loads;
   logic [USERS-1:0] close_cmd;
   wire load_start = rst_n && !pwl_valid && load_go && !open_cmd[load_user];
+  wire load_sgl = CHAIN == 0 && DIRECT == 0 && any_sgl;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -318,13 +327,16 @@ module nd_buffer_fv #(
         pwl_valid <= 1'b1;
         pwl_user <= load_user;
         open_cmd[load_user] <= 1'b1;
-        shape_sgl[load_user] <= any_sgl;
+        shape_sgl[load_user] <= load_sgl;
         shape_len[load_user] <= PAIR ? {12'd0, any_beats, 5'd0} + 19'd32 :
-            {any_blocks, 9'd0} + 19'd512;
+            CHAIN ? {6'd0, any_blocks[3:0], 9'd0} + 19'h2200 :
+            DIRECT ? {7'd0, any_blocks[2:0], 9'd0} + 19'd512 : {any_blocks, 9'd0} + 19'd512;
         shape_prp1[load_user] <= any_prp1;
         shape_page[load_user] <= any_page;
-        shape_list[load_user] <= list_base(load_user, 1'b0, {any_list[39:3], 3'd0});
-        shape_chain[load_user] <= any_sgl ? list_base(
+        shape_list[load_user] <= list_base(
+            load_user, 1'b0, {any_list[39:12], CHAIN ? 9'h1FF : any_list[11:3], 3'd0}
+        );
+        shape_chain[load_user] <= load_sgl ? list_base(
             load_user, 1'b1, {any_chain[39:3], 3'd0}
         ) : list_base(
             load_user, 1'b1, {any_chain[39:12], 12'd0}
@@ -490,8 +502,159 @@ module nd_buffer_fv #(
       segment_in_buffer :
       assert property (@(posedge clk) !(rst_n && rsp_valid && !rsp_err) || in_buffer);
 
+      if (INDUCT != 0) begin : g_induct
+        `include "nd_defs.vh"
+        `include "nd_ptrwalk_defs.vh"
+        localparam int LOAD_BITS = TAG_W + DPTR_W + 1 + LEN_W + 1;
+        localparam logic [1:0] PORT_IDLE = 2'd0;
+        localparam logic [1:0] PORT_FLIGHT = 2'd2;
+
+        // ---- RTL state: strengthening invariants of the induction ----
+        // These name the walk state RAM entry of tag 2, the stage registers
+        // of the walk pipeline, the load slices, both segment ports, the busy
+        // bits and the read ID table, and the idle state of the list
+        // prefetch and the first-line queue. They must follow any change to
+        // those units.
+        wire [WS_W-1:0] walk = u_ptrwalk.u_pipe.u_state.g_flops.mem[2];
+        wire [3:0] stage_valid = {
+          u_ptrwalk.u_pipe.valid_w4,
+          u_ptrwalk.u_pipe.valid_w3,
+          u_ptrwalk.u_pipe.valid_w2,
+          u_ptrwalk.u_pipe.valid_w1
+        };
+        wire [3:0][2:0] stage_tag = {
+          u_ptrwalk.u_pipe.tag_w4,
+          u_ptrwalk.u_pipe.tag_w3,
+          u_ptrwalk.u_pipe.tag_w2,
+          u_ptrwalk.u_pipe.tag_w1
+        };
+        wire [3:0][1:0] stage_type = {
+          u_ptrwalk.u_pipe.type_w4,
+          u_ptrwalk.u_pipe.type_w3,
+          u_ptrwalk.u_pipe.type_w2,
+          u_ptrwalk.u_pipe.type_w1
+        };
+        wire [3:0] stage_port = {
+          u_ptrwalk.u_pipe.port_w4,
+          u_ptrwalk.u_pipe.port_w3,
+          u_ptrwalk.u_pipe.port_w2,
+          u_ptrwalk.u_pipe.port_w1
+        };
+        wire skid_main = u_ptrwalk.u_tags_load.main_valid_q;
+        wire skid_spare = u_ptrwalk.u_tags_load.spare_valid_q;
+        wire [LOAD_BITS-1:0] skid_data = u_ptrwalk.u_tags_load.main_data_q;
+        wire regs_quiet = !u_ptrwalk.u_regs_load.main_valid_q && !u_ptrwalk.u_regs_load.spare_valid_q;
+        wire [1:0] port_state = u_ptrwalk.u_wdma_port.state_q;
+        wire [2:0] port_tag = u_ptrwalk.u_wdma_port.tag_q;
+        wire [12:0] port_max = u_ptrwalk.u_wdma_port.max_q;
+        wire port_rsp = u_ptrwalk.u_wdma_port.rsp_valid_q;
+        wire other_idle = u_ptrwalk.u_rdma_port.state_q == PORT_IDLE &&
+            !u_ptrwalk.u_rdma_port.rsp_valid_q;
+        wire busy_none = u_ptrwalk.u_pipe.busy_q == '0;
+        wire fetch_quiet = u_ptrwalk.u_fetch.used_q == '0 && u_ptrwalk.u_fetch.done_q == '0 &&
+            u_ptrwalk.u_fetch.queued_q == '0 && !u_ptrwalk.u_fetch.ar_valid_q &&
+            !u_ptrwalk.u_fetch.ahead_held_q;
+        wire ahead_quiet = u_ptrwalk.u_ahead.q_count_q == '0 && !u_ptrwalk.u_ahead.q_read_q &&
+            !u_ptrwalk.u_ahead.cand_valid_q && !u_ptrwalk.u_ahead.start_valid_q &&
+            u_ptrwalk.u_ahead.live_q == '0 && u_ptrwalk.u_ahead.ent_att_q == '0 &&
+            !u_ptrwalk.u_ahead.copy_busy_q && !u_ptrwalk.u_ahead.copy_rd_q;
+        wire first_quiet = u_ptrwalk.u_first.stored_q == '0 && !u_ptrwalk.u_first.head_valid_q;
+        // ---- end of RTL state ----
+
+        // operations in the walk pipeline
+        logic [2:0] stage_load;
+        logic [2:0] stage_seg;
+        logic stage_other;
+        always_comb begin
+          stage_load  = '0;
+          stage_seg   = '0;
+          stage_other = 1'b0;
+          for (int s = 0; s < 4; s++) begin
+            if (stage_valid[s]) begin
+              if (stage_type[s] == OP_LOAD) stage_load = stage_load + 3'd1;
+              else if (stage_type[s] == OP_SEG && stage_port[s] == PORT_WDMA)
+                stage_seg = stage_seg + 3'd1;
+              else stage_other = 1'b1;
+              if (stage_tag[s] != 3'd2) stage_other = 1'b1;
+            end
+          end
+        end
+        wire one_stage = $countones(stage_valid) <= 1;
+        wire [LOAD_BITS-1:0] load_word = {3'd2, prp_dptr(1'b0), 1'b0, shape_len[0], 1'b0};
+        wire load_waits = pwl_valid || skid_main || stage_load != 3'd0;
+        wire loaded = open_cmd[0] && !load_waits;
+
+        // the buffer of the command
+        wire [18:0] length = shape_len[0];
+        wire [63:0] prp1 = shape_prp1[0];
+        wire two_pages = prp_pages[0] == 3'd2;
+        wire [12:0] first = 13'h1000 - {1'b0, prp1[11:0]};
+
+        // where the walk stands, counting the answer waiting in the port
+        wire [18:0] pending = port_rsp && !rsp_err ? {6'd0, rsp_len} : 19'd0;
+        wire [19:0] position = {1'b0, offset[0]} + {1'b0, pending};
+        wire [19:0] beyond = position - {7'd0, first};
+        wire in_prp1 = position < {7'd0, first};
+
+        wire [FST_W-1:0] fetch_state = walk[WS_FSTATE_LSB+:FST_W];
+        wire cur_valid = walk[WS_CUR_VALID];
+        wire [63:0] cur_addr = walk[WS_CUR_ADDR_LSB+:ADDR_W];
+        wire [31:0] cur_left = walk[WS_CUR_LEFT_LSB+:SGL_LEN_W];
+        wire slots_empty = walk[WS_SLOTS_LSB+SL_STATE_LSB+:SLS_W] == SLS_EMPTY &&
+            walk[WS_SLOTS_LSB+SL_W+SL_STATE_LSB+:SLS_W] == SLS_EMPTY;
+        wire prp1_bad = prp1[1:0] != 2'd0;
+
+        // the source the next segment starts from
+        wire cur_ok = in_prp1 ? cur_valid && cur_addr == prp1 + {44'd0, position} &&
+            cur_left == {19'd0, first} - {12'd0, position} :
+            beyond[11:0] != 12'd0 ? cur_valid && cur_left == 32'h1000 - {20'd0, beyond[11:0]} &&
+            cur_addr == {shape_page[0][0], beyond[11:0]} : !cur_valid;
+        wire second_ok = position <= {7'd0, first} ?
+            fetch_state == FST_DIRECT && walk[WS_FA_LSB+:ADDR_W] == {shape_page[0][0], 12'd0} :
+            fetch_state == FST_DONE;
+
+        wire walk_ok = walk[WS_FAIL] ? prp1_bad : offset[0] < length && !walk[WS_SGL] &&
+            !walk[WS_WANT] && !walk[WS_HOLD] && !walk[WS_CUR_BUCKET] && slots_empty &&
+            position <= {1'b0, length} && walk[WS_REM_LSB+:LEN_W] == length - position[18:0] &&
+            (position == {1'b0, length} || cur_ok) &&
+            (two_pages ? second_ok : fetch_state == FST_DONE);
+
+        inv_harness :
+        assert property (@(posedge clk) !rst_n || !open_cmd[1] && (!pwl_valid || !pwl_user) &&
+                         (!asking || !req_user && !rsp_user) && (!asking || open_cmd[0]) &&
+                         (loads[0] != 2'd0 || !open_cmd[0]) &&
+                         (loads[0] == 2'd0 || !shape_sgl[0] && shape_len[0][8:0] == 9'd0 &&
+                          shape_len[0] != 19'd0 && shape_len[0] <= 19'h1000) &&
+                         (!pwl_valid || open_cmd[0] && !asking) && ar_count == 3'd0);
+        inv_quiet :
+        assert property (@(posedge clk) !rst_n || fetch_quiet && ahead_quiet && first_quiet &&
+                         regs_quiet && other_idle && busy_none && !skid_spare && !stage_other &&
+                         one_stage);
+        inv_load :
+        assert property (@(posedge clk) !rst_n ||
+                         {2'd0, pwl_valid} + {2'd0, skid_main} + stage_load <= 3'd1 &&
+                         (!load_waits || open_cmd[0] && offset[0] == 19'd0 &&
+                          stage_seg == 3'd0 && port_state != PORT_FLIGHT) &&
+                         (!skid_main || stage_valid == 4'd0 && skid_data == load_word));
+        inv_port :
+        assert property (@(posedge clk) !rst_n ||
+                         (asking || port_state == PORT_IDLE && !port_rsp && !req_valid) &&
+                         (!req_valid || port_state == PORT_IDLE && !port_rsp) &&
+                         (!asking || req_valid || port_state != PORT_IDLE || port_rsp) &&
+                         (!port_rsp || port_state == PORT_IDLE) &&
+                         (port_state == PORT_IDLE || port_tag == 3'd2 && port_max != 13'd0) &&
+                         (!req_valid || req_max != 13'd0) &&
+                         stage_seg == (port_state == PORT_FLIGHT ? 3'd1 : 3'd0));
+        inv_walk :
+        assert property (@(posedge clk) !rst_n || !loaded || walk_ok &&
+                         (!port_rsp || rsp_err || rsp_last == (position == {1'b0, length})));
+      end
+
       // shapes reached
       wire host_answer = rst_n && rsp_fire && !rsp_err && !rsp_bucket;
+      cover_prp_second :
+      cover property (@(posedge clk) host_answer && !shape_sgl[rsp_user] &&
+                      prp_pages[rsp_user] == 3'd2 && prp_index == 3'd1);
       cover_prp_list :
       cover property (@(posedge clk) host_answer && !shape_sgl[rsp_user] &&
                       !prp_chain[rsp_user] && prp_index != 3'd0 && prp_pages[rsp_user] > 3'd2);
