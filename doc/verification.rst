@@ -463,6 +463,40 @@ The SymbiYosys proofs, their harnesses, depths and planted faults are
 described in formal/README.rst. ``make formal`` runs every task and fails on
 any task that does not end in PASS.
 
+The proofs run at two queue pairs, CQs of four entries and eight tags. The
+table gives the kind of each invariant's tasks and their time in the last
+run of ``make formal JOBS=8`` (291 s for all 23 tasks on a quiet 8-core
+machine). Each task fails on its planted faults, which
+``formal/planted_faults.py`` applies to a copy of the RTL.
+
+=========================== ==================================== =============== ========
+Invariant                   Task                                 Kind            Time (s)
+=========================== ==================================== =============== ========
+no CQ slot overwritten      ``ring_slots`` (nd_cq)               4-induction     23
+before its release, phase
+equals wrap parity
+each fetched SQE yields     ``record_once``,                     1-induction     46, 56
+exactly one CQE             ``dispatch_of_open_sqe``
+                            (nd_tags)
+\                           ``tag_ownership``, ``tag_lists``     1-induction     142, 41
+                            (nd_cq: ``cqe_of_queued_record``,
+                            ``free_after_response``)
+no CQE precedes its data    ``finish_after_data``,               1-induction     78, 76
+                            ``write_of_open_command``
+                            (nd_wdma)
+\                           ``record_after_events`` (nd_tags)    1-induction     62
+no host write outside its   ``direct_in_buffer``, PRP up to      6-induction     81
+buffer                      4 KiB, one command
+\                           ``lists_in_buffer``                  BMC, depth 26   257
+\                           ``chain_in_buffer``                  BMC, depth 36   289
+\                           ``segment_in_buffer``, two           BMC, depth 16   64
+                            commands
+\                           ``write_in_buffer``                  BMC, depth 21   85
+completion within a bound   ``posted_within_bound`` (nd_cq),     1-induction     11
+once the host advances its  12 cycles with room per CQE
+head                        ahead, fair models
+=========================== ==================================== =============== ========
+
 Results
 -------
 
@@ -478,7 +512,8 @@ known failures of ``dv/known_issues.mk``, the three seeds of
 ``tput_rd128k_sgl`` and ``sgl_write_cold``, failed as listed and are counted
 apart. ``make lint`` was clean on the four builds and ``make elab`` clean
 with the warnings that the log names, and ``make mutants`` killed 30 of 30
-rows.
+rows. The buffer tasks of ``make formal`` changed after that run, and the
+target then passed 23 of 23 tasks in 291 s (``make formal JOBS=8``).
 
 Coverage
 ~~~~~~~~
