@@ -464,9 +464,9 @@ described in formal/README.rst. ``make formal`` runs every task and fails on
 any task that does not end in PASS.
 
 The proofs run at two queue pairs, CQs of four entries and eight tags. The
-table gives the kind of each invariant's tasks and their time in the last
-run of ``make formal JOBS=8`` (291 s for all 23 tasks on a quiet 8-core
-machine). Each task fails on its planted faults, which
+table gives the kind of each invariant's tasks and their time in a run of
+``make formal JOBS=8`` (291 s for all 23 tasks on a quiet 8-core machine).
+In the CI run below the target took 263 s. Each task fails on its planted faults, which
 ``formal/planted_faults.py`` applies to a copy of the RTL.
 
 =========================== ==================================== =============== ========
@@ -505,22 +505,20 @@ Test runs
 
 The CI entry point (``.ci/run``, the test command of the README) ran on a
 fresh clone of the design as it stands, with an empty HOME, on an 8-core
-machine shared with other work, and passed in 51 minutes. It ended with
-``278 passed, 0 failed``: the 257 unit and top-level runs of ``make test``
-that passed and the 21 tasks of ``make formal`` (869 seconds). The four
-known failures of ``dv/known_issues.mk``, the three seeds of
-``tput_rd128k_sgl`` and ``sgl_write_cold``, failed as listed and are counted
-apart. ``make lint`` was clean on the four builds and ``make elab`` clean
-with the warnings that the log names, and ``make mutants`` killed 30 of 30
-rows. The buffer tasks of ``make formal`` changed after that run, and the
-target then passed 23 of 23 tasks in 291 s (``make formal JOBS=8``).
+machine with no other work, and passed in 32 minutes. It ended with ``280
+passed, 0 failed``: the 257 unit and top-level runs of ``make test`` that
+passed and the 23 tasks of ``make formal`` (263 seconds). The four known
+failures of ``dv/known_issues.mk``, the three seeds of ``tput_rd128k_sgl``
+and ``sgl_write_cold``, failed as listed and are counted apart. ``make
+lint`` was clean on the four builds and ``make elab`` clean with the
+warnings that the log names, and ``make mutants`` killed 30 of 30 rows.
 
 Coverage
 ~~~~~~~~
 
 ``make coverage`` ran in the same CI run, after the other targets. It took
-1,034 seconds for 89 top-level and 145 unit runs in 53 builds, of which the
-top-level build took 444 seconds. Of the 89 top-level runs, 85 passed and
+778 seconds for 89 top-level and 145 unit runs in 53 builds, of which the
+top-level build took 307 seconds. Of the 89 top-level runs, 85 passed and
 the four known failures of ``make test`` failed in Verilator too. Every unit
 run passed. The report lists the 27 top-level registrations left out, 22 at
 other parameter sets and 5 that would repeat a run exactly.
