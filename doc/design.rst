@@ -512,7 +512,8 @@ w4    pick the high halves, start a list fetch, write the state back,
 ===== ======================================================================
 
 Fills go first at w0 because they free read IDs, then loads, then the nd_rdma
-and nd_wdma ports, and the prefetch's look last. A request never overtakes
+and nd_wdma ports, then the prefetch's look and a refill retry. A request
+never overtakes
 the load of its tag. Each port
 has one request in flight and answers about 6 cycles after the request. A
 request that meets a line still on the bus parks until a fill arrives and is
@@ -566,6 +567,35 @@ bad offset, a bad descriptor, a short SGL or an error on a list read) every
 later segment of the tag is an error segment with the code, and a tag with its
 abort mark set gets bucket segments, so a mover always reaches the last byte.
 
+Refused refills
+~~~~~~~~~~~~~~~
+
+A refill that finds every list read ID taken at w4 cannot start, and the walk
+would otherwise read that line only at its next operation. For a Read whose
+packets the back end spreads over hundreds of open Reads, that is the next
+packet of the same Read, often many microseconds later, and its segment
+request then waits a whole host read. So a refused refill is kept as one bit
+per tag in a pending vector of NUM_TAGS flops (``nd_ptrwalk_refill``).
+
+Every operation of a tag that passes w4 writes the tag's bit: set when its
+own refill is refused, clear otherwise. The bit therefore clears when the
+refill starts, when the walk no longer wants the line (the transfer is done,
+the walk has failed or the tag is aborted), and at the next load of the tag.
+The abort vector also clears the bits of marked tags directly, and
+``ctl_clear`` clears the whole vector, so no bit outlives its walk. Because
+the vector holds one bit per tag, a refusal can never meet a full queue.
+
+The vector is served round robin in groups of 32, as the pending records of
+nd_tags are. The group is chosen a cycle ahead and registered, and the lowest
+set bit of the registered group is taken. The pending tag goes down the walk
+pipeline as a retry operation, which clears the bit at w0, changes nothing in
+w2 and fetches at w4 like any other operation, or sets the bit again when
+another refill took the ID first. A retry uses the last place at w0, after
+the prefetch's look, and goes only while more read IDs are free than retries
+are in the pipeline. First-line reads of held loads take no ID while any bit
+is set or a retry is in the pipeline, so refills of walks under way keep
+going first.
+
 First list line
 ~~~~~~~~~~~~~~~
 
@@ -603,7 +633,7 @@ them), and the lines go into a queue in ``nd_ptrwalk_first`` instead of taking
 an ID there and then. For the second line w3 sizes the line after the first
 one as well. The queue holds 32 entries, one per held load, which is the most
 nd_tags can hold (HOLD_N), and the fetch takes an entry only in a cycle in
-which no refill takes an ID. A fill of a first line reports the tag from w4
+which no refill takes an ID and no refused refill waits (Refused refills). A fill of a first line reports the tag from w4
 once the other slot holds no first line still on the bus, or at once when its
 read failed, and the report leaves through a register. Other SGL loads start
 their first line at w4 as before, when an ID is free. Two cases keep the want
