@@ -1087,28 +1087,16 @@ events on arrival and acts on firmware writes from the head of its skids.
 
 Each of the five meets 480 MHz alone by the estimate of synthesis, measured by
 ``make synth-ctl``, ``synth-sqarb``, ``synth-sqfetch``, ``synth-qctx`` and
-``synth-regs``. Two netlists as written still miss before layout buffers
-them:
-
-========== ========== ========== ================================================
-Unit       Estimate   Netlist    Worst netlist path
-========== ========== ========== ================================================
-nd_ctl     782.5 ps   787.2 ps
-nd_sqarb   4.5 ps     -17.8 ps   ``mask_q`` to ``cand_above_q``, the candidate
-                                 search, about 30 gates ending in the choice
-                                 between the two searches, a net of fanout 61
-nd_sqfetch 27.7 ps    161.0 ps
-nd_qctx    22.6 ps    -76.4 ps   ``sqfetch_ctx_rd_qid`` to
-                                 ``u_sq_fhead.rd_data_q``, the read index from
-                                 the port decoded into 129 entries, on nets of
-                                 fanout 15 to 33
-nd_regs    61.7 ps    148.8 ps
-========== ========== ========== ================================================
+``synth-regs``, and their figures are in the synthesis notes (Results). Two
+netlists as written still miss before layout buffers them. In nd_sqarb it is
+the candidate search, from ``mask_q`` to ``cand_index_q`` and
+``cand_above_q``, and in nd_sqfetch the idle output behind nets of 146 and
+116 loads. Both layouts close.
 
 The candidate search of nd_sqarb stays in one cycle. Split over two, it would
 add a cycle to the idle doorbell latency, which is at its target of 10 cycles
 (``make top-latency``). With the two-level search the netlist misses by
-17.8 ps (``make synth-sqarb``), and most of that is in the final choice
+22.9 ps (``make synth-sqarb``), and most of that is in the final choice
 between the two searches, a net that is not yet buffered. The weighted
 credits stay off this path. The pick of the weighted class reads registered
 flags of a nonzero credit, and the credit update starts from registered
