@@ -167,7 +167,9 @@ wrr_shares_single        two SQs per class at one SQE per grant, where
                          SQE per fetch and no idle cycle of the
                          arbiter
 wrr_ab3_trickle          AB = 3 and weights 0, a high SQ rung one entry
-                         at a time against a full low SQ
+                         at a time against a full low SQ: each entry
+                         fetched within 2,000 cycles, the low SQ at
+                         least its share, no idle cycle
 wrr_ab0_weights,         weights 0, 1, 3 and 255 in five combinations
 wrr_ab7_weights          at AB = 0 and AB = 7, eight full SQs per class
 wrr_drain_midround       the medium class runs dry two commands into a
@@ -220,7 +222,8 @@ fetch read addresses. A measurement fills every SQ with its part of at least
 until the first SQ runs dry, which must cover at least 1,000 commands. Each
 share must be within 5% of the expected one, and no fetch of a class may read
 more than 2 x (weight + 1) SQEs or 2^AB (8 at most). The idle watch of
-``wrr_no_idle``, ``wrr_drain_midround`` and ``wrr_shares_single`` reads ``qctx_sq_work``,
+``wrr_no_idle``, ``wrr_drain_midround``, ``wrr_shares_single`` and
+``wrr_ab3_trickle`` reads ``qctx_sq_work``,
 ``qctx_sq_class``, the grant, done, slot and tag credit channels and the stops
 of ``nd_top``. An SQ is grantable once it has had work and no grant in flight
 for 3 cycles, or for 2 cycles after the cycle in which its fetch done lifts

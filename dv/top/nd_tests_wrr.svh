@@ -364,16 +364,23 @@ endtask
 // AB = 3 and every weight 0. The high SQ gets one entry per doorbell, each
 // rung once the one before has been fetched, against a low SQ that is full.
 // Every fetch of either class reads at most 2 SQEs, one round's command and
-// at most one carried from the round before.
+// at most one carried from the round before. The high SQ asks for less than
+// its share, so the low SQ must get at least its own share of the SQEs
+// fetched while the high SQ trickles, and the arbiter may not idle.
 task automatic test_wrr_ab3_trickle();
   int weights[3] = '{0, 0, 0};
+  bit busy[3] = '{1, 0, 1};
   int high = 0;
   int low = 0;
   int high_fetches = 0;
+  int stuck = 0;
+  real low_share;
+  real low_expected;
   nd_cmd c;
   max_cycles = 1_000_000;
   wrr_boot('{CLS_HIGH, CLS_LOW}, 1024);
   set_feature(FID_ARBITRATION, arb_value(3, 0, 0, 0));
+  idle_watch_start(1);
   fill_sq(2, 1023);
   clear_fetch_log();
   fetch_watch = 1;
@@ -394,9 +401,14 @@ task automatic test_wrr_ab3_trickle();
       @(posedge clk);
       waited++;
     end
+    if (waited >= 2000) stuck++;
   end
   wrr_wait_all();
   fetch_watch = 0;
+  idle_watch_stop("wrr_ab3_trickle");
+  expect_true(
+      stuck == 0, $sformatf(
+      "wrr_ab3_trickle: %0d high entries not fetched within 2000 cycles of their doorbell", stuck));
   foreach (fetch_order[i]) begin
     if (fetch_order[i] == 1) begin
       high += fetch_size[i];
@@ -408,6 +420,13 @@ task automatic test_wrr_ab3_trickle();
            high);
   model.stat_sqe_ar.report();
   expect_true(high == 200, $sformatf("wrr_ab3_trickle: %0d high SQEs fetched of 200", high));
+  low_share = (low + high == 0) ? 0.0 : real'(low) / (low + high);
+  low_expected = wrr_expected(weights, busy, CLS_LOW);
+  expect_true(low_share >= 0.95 * low_expected, $sformatf(
+              "wrr_ab3_trickle: low share %0.4f while the high SQ trickled, at least %0.4f expected",
+              low_share,
+              low_expected
+              ));
   wrr_check_bursts("wrr_ab3_trickle", 3, weights);
   settle();
 endtask
