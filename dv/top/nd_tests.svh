@@ -169,6 +169,14 @@ task automatic test_latency();
   settle();
   $display("idle figures:");
   model.report();
+
+  // every doorbell and MSI-X, and the CQE of each of the 12 Reads, measured
+  expect_true(model.stat_sqe_ar.count == 16, $sformatf(
+              "latency: %0d doorbells measured of 16", model.stat_sqe_ar.count));
+  expect_true(model.stat_cqe_aw.count == 12, $sformatf(
+              "latency: %0d CQE addresses measured of 12", model.stat_cqe_aw.count));
+  expect_true(model.stat_msix_aw.count == 16, $sformatf(
+              "latency: %0d MSI-X addresses measured of 16", model.stat_msix_aw.count));
   check_target(model.stat_sqe_ar);
   check_target(model.stat_cqe_aw);
   check_target(model.stat_msix_aw);
