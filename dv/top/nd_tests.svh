@@ -1588,6 +1588,7 @@ task automatic run_test(string name);
     "sgl_read_list_slverr": test_sgl_read_list_slverr();
     "sgl_read_cc_disable": test_sgl_read_cc_disable();
     "sgl_hold_full": test_sgl_hold_full();
+    "sgl_hold_dispatch": test_sgl_hold_dispatch();
     "sgl_write_cold": test_sgl_write_cold();
     "wrr_ab3_trickle": test_wrr_ab3_trickle();
     "wrr_ab0_weights": test_wrr_ab0_weights();

@@ -494,6 +494,133 @@ task automatic test_sgl_hold_full();
   expect_true(!csts[CSTS_RDY_BIT], "sgl_hold_full: CSTS.RDY still set, a tag was not freed");
 endtask
 
+// ---------------------------------------------------------------------
+// dispatch behind held Reads
+// ---------------------------------------------------------------------
+bit plain_watch;
+u64 plain_sent_at[$];  // back end command cycles of commands that are not held
+
+task automatic plain_watch_run();
+  while (plain_watch) begin
+    bit held;
+    @(posedge clk);
+    held = hold_by_lba.exists(be_cmd_slba) || hold_bad_lba.exists(be_cmd_slba);
+    if (be_cmd_valid && be_cmd_ready && !held) plain_sent_at.push_back(cycle);
+  end
+endtask
+
+function automatic int fetched_from(int sqid);
+  return fetch_sqes.exists(sqid) ? fetch_sqes[sqid] : 0;
+endfunction
+
+// A Flush, a Write and a PRP Read on SQ 2 with one doorbell, and the cycles
+// from that doorbell to each of them at the back end
+task automatic plain_dispatch(ref u64 lba, output u64 took[3]);
+  bit [7:0] ops[3] = '{8'h00, 8'h01, 8'h02};
+  nd_cmd plain[$];
+  u64 rung;
+  int waited = 0;
+  plain_sent_at.delete();
+  foreach (ops[k]) begin
+    nd_cmd c = host.new_cmd(2, ops[k]);
+    host.build_rw(c, (ops[k] == 8'h00) ? 0 : lba, (ops[k] == 8'h00) ? 0 : 4096, 0);
+    host.submit(c, 0);
+    plain.push_back(c);
+    lba += 256;
+  end
+  rung = cycle;
+  host.ring_sq(2);
+  while (plain_sent_at.size() < 3 && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  foreach (took[k]) took[k] = (k < plain_sent_at.size()) ? plain_sent_at[k] - rung : '1;
+  foreach (plain[k]) host.wait_cmd(plain[k], 100000);
+endtask
+
+// SGL Reads on SQ 1 fill every hold entry while their list reads take 3,000
+// cycles, and then a Flush, a Write and a PRP Read are rung on SQ 2. They are
+// never held, so none of them may wait for a list read: each must reach the
+// back end before any held Read has its first lines. Their times on an idle
+// controller are printed beside them. The second round has one held Read
+// more than the entries.
+task automatic test_sgl_hold_dispatch();
+  int entries = (NUM_TAGS < 32) ? NUM_TAGS : 32;
+  int extra[2] = '{0, 1};
+  int shapes[4] = '{RD_SEG_PAGE, RD_SEG_LINE, RD_SEG_QWORD7, RD_LAST_ONLY};
+  string names[3] = '{"Flush", "Write", "PRP Read"};
+  u64 idle_took[3];
+  u64 lba = 64'hF0_0000;
+  max_cycles = 1_000_000;
+  backend.min_latency = 0;
+  backend.max_latency = 0;
+  backend.d2h_window = NUM_TAGS;
+  host_mem.read_latency = 40;
+  host_mem.write_latency = 40;
+  host_mem.list_read_latency = 3000;
+  boot();
+  create_io_queues(2, 128, 128);
+  hold_watch_clear();
+  hold_watch  = 1;
+  plain_watch = 1;
+  fork
+    plain_watch_run();
+  join_none
+
+  // the same three commands on an idle controller
+  plain_dispatch(lba, idle_took);
+  settle();
+
+  foreach (extra[e]) begin
+    nd_cmd held[$];
+    u64 took[3];
+    u64 first_back = '1;
+    int count = entries + extra[e];
+    int waited = 0;
+    for (int i = 0; i < count; i++) begin
+      nd_cmd c = sgl_read(1, lba, 512 * $urandom_range(32, 1), shapes[i%4]);
+      submit_held(c, 0);
+      held.push_back(c);
+      lba += 256;
+    end
+    clear_fetch_log();
+    fetch_watch = 1;
+    host.ring_sq(1);
+    while (fetched_from(
+        1
+    ) < count && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    fetch_watch = 0;
+    expect_true(waited < 2000, $sformatf("sgl_hold_dispatch: %0d held Reads not fetched", count));
+    repeat (200) @(posedge clk);
+
+    plain_dispatch(lba, took);
+    foreach (held[i]) begin
+      u64 back = first_lines_back(held[i]);
+      if (back < first_back) first_back = back;
+    end
+    foreach (took[k]) begin
+      $display(
+          "FIGURE sgl_hold_dispatch: %s with %0d held Reads for %0d entries at the back end %0d cycles after its doorbell, %0d on an idle controller",
+          names[k], count, entries, took[k], idle_took[k]);
+      expect_true(k < plain_sent_at.size() && plain_sent_at[k] < first_back, $sformatf(
+                  "sgl_hold_dispatch: %s behind %0d held Reads at the back end %0d cycles after its doorbell, after a first list line came back at %0d",
+                  names[k],
+                  count,
+                  took[k],
+                  first_back
+                  ));
+    end
+    foreach (held[i]) host.wait_cmd(held[i], 100000);
+    settle();
+  end
+  plain_watch = 0;
+  hold_watch  = 0;
+  hold_watch_check("sgl_hold_dispatch");
+endtask
+
 // One 128 KiB Write after idle whose SGL is eleven Segments of three 4 KiB
 // blocks, each Segment at the start of its own page. nd_rdma starts it as
 // soon as its pointer is loaded, so nothing of its list is read ahead, and

@@ -255,6 +255,10 @@ TOP_TESTS += sgl_hold_full
 sgl_hold_full_SEEDS := 1
 sgl_hold_full_PARAMS := - NUM_TAGS=64
 
+# Flush, Write and PRP Read behind full hold entries
+TOP_TESTS += sgl_hold_dispatch
+sgl_hold_dispatch_SEEDS := 1
+
 # weighted round robin counted in commands
 TOP_TESTS += wrr_ab3_trickle
 wrr_ab3_trickle_SEEDS := 1
