@@ -361,9 +361,13 @@ in which S2 parks the command.
 
 Ready entries go to the back end lowest entry first. When only S2 or only a
 ready entry waits for the port, it goes at once, so Flush, Writes, PRP Reads
-and Reads with a data block in SGL1 keep their dispatch latency. When both
-wait, they take turns, so a back end that takes fewer commands than arrive
-cannot hold ready entries back for longer than every second command.
+and Reads with a data block in SGL1 keep their dispatch latency while an
+entry is free. When both wait, they take turns, so a back end that takes
+fewer commands than arrive cannot hold ready entries back for longer than
+every second command. Behind a Read that waits in S1 for an entry, every
+command fetched later, on any SQ, waits until a held Read has its lines and
+leaves its entry, which can take a whole list read (``make
+top-sgl_hold_dispatch``, dv/known_issues.rst).
 
 S2 is the register that drives the back end command, so the back end outputs
 leave from flops. A ready entry reaches the port by loading S2 in place of the

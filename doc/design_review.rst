@@ -20,7 +20,8 @@ and count registers of the join, the look-ahead group pick, the delayed pop of
 recycled tags), nd_ptrwalk, nd_rdma and the finish of nd_wdma was reviewed
 the same way and gave no row. Holding SGL Reads until their first list line
 and counting the weighted round robin in commands were reviewed the same way
-before their RTL was written, which gave R24 to R31. Each row gives the failing case, its
+before their RTL was written, which gave R24 to R31, and R32 came from a
+top-level test after the hold had landed. Each row gives the failing case, its
 severity, the fix now in the design (or why there is none) and the test or
 run that covers it.
 
@@ -314,3 +315,15 @@ run that covers it.
      - When S2 and a ready entry both wait, they take turns.
      - ``dv/unit/tags`` (slow back end with held Reads); top-level
        ``sgl_read_fast``
+   * - R32
+     - 33 SGL Reads with a Segment SGL1 are fetched from SQ 1 while their
+       list reads take 3,000 cycles, and a Flush, a Write and a PRP Read
+       are then rung on SQ 2. The 32 hold entries are taken, the 33rd Read
+       waits for an entry in S1, and the three commands behind it reach
+       the back end about 2,860 cycles after their doorbell instead of
+       about 65, so commands that are never held wait for a list read.
+     - medium
+     - None in the design yet. S1 would have to pass such a Read on
+       without an entry and let it wait apart from the dispatch path. It
+       is listed in the known issues.
+     - top-level ``sgl_hold_dispatch`` (a known failure)

@@ -153,6 +153,11 @@ sgl_read_cc_disable      CC.EN cleared while SGL Reads wait 6,000
 sgl_hold_full            12 more held Reads than hold entries, two of
                          them failing at load with 0Eh, at the default
                          build and NUM_TAGS = 64
+sgl_hold_dispatch        a Flush, a Write and a PRP Read on a second SQ
+                         behind every hold entry taken, and behind one
+                         held Read more, each asked to reach the back
+                         end before any held Read has its lines (a
+                         known failure in the second round)
 sgl_write_cold           one 128 KiB Write after idle on eleven
                          Segments of three 4 KiB blocks, asking that no
                          segment request waits on a list line (a known
