@@ -953,6 +953,7 @@ task automatic test_urgent_latency();
   host_mem.read_latency = 480;
   model.watch_sq = 1;
   model.stat_sqe_ar.clear();
+  model.stat_sqe_ar.target = 24;
   for (int round = 0; round < 4; round++) begin
     for (int q = 2; q <= NUM_IOQ; q++)
     for (int i = 0; i < 2; i++) begin
