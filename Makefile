@@ -64,7 +64,8 @@ LINT_TARGETS := $(addprefix lint-build-,$(BUILDS))
 
 # the common library alone, with sizes that reach every macro path
 COMMON_LINT := nd_rst_sync nd_skid nd_fifo nd_fifo_ram nd_find_first nd_ffs nd_rr_arb \
-	nd_rr_pick nd_ram_1r1w nd_ram_sp nd_axi_rd_mux nd_axi_wr_mux \
+	nd_rr_pick nd_group_pick nd_group_pick:NUM_TAGS=64 nd_ram_1r1w nd_ram_sp \
+	nd_axi_rd_mux nd_axi_wr_mux \
 	nd_ram_1r1w:WIDTH=110,DEPTH=1024 nd_ram_1r1w:WIDTH=256,DEPTH=96 \
 	nd_ram_1r1w:WIDTH=200,DEPTH=32 nd_ram_sp:WIDTH=256,DEPTH=128 \
 	nd_ram_sp:WIDTH=39,DEPTH=2048 nd_ram_sp:WIDTH=512,DEPTH=32 \

@@ -13,3 +13,4 @@ rtl/common/nd_axi_rd_mux.v
 rtl/common/nd_axi_wr_mux.v
 rtl/common/nd_ffs.v
 rtl/common/nd_rr_pick.v
+rtl/common/nd_group_pick.v

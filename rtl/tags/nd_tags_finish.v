@@ -76,7 +76,7 @@ module nd_tags_finish (
 
   localparam [NUM_TAGS-1:0] TAG_NONE = {NUM_TAGS{1'b0}};
 
-  // groups of the pending pick, as in nd_tags_pick
+  // groups of the pending pick, as in nd_group_pick
   localparam PICK_GROUP = (NUM_TAGS > 32) ? 32 : NUM_TAGS;
   localparam PICK_BIT_W = $clog2(PICK_GROUP);
 
@@ -153,7 +153,7 @@ module nd_tags_finish (
     end
   endfunction
 
-  // The group part of the tag is a flop in nd_tags_pick and the bit comes
+  // The group part of the tag is a flop in nd_group_pick and the bit comes
   // late from its search, so the group is selected first and the bit as a
   // one-hot.
   function pick_bit;
@@ -375,7 +375,7 @@ module nd_tags_finish (
   wire [TAG_W-1:0] tags_pick_tag;
   wire [PICK_GROUP-1:0] tags_pick_onehot;
 
-  nd_tags_pick #(
+  nd_group_pick #(
       .NUM_TAGS(NUM_TAGS)
   ) u_pick (
       .clk    (clk),

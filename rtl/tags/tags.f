@@ -1,5 +1,4 @@
 rtl/tags/nd_tags_table.v
-rtl/tags/nd_tags_pick.v
 rtl/tags/nd_tags_alloc.v
 rtl/tags/nd_tags_hold.v
 rtl/tags/nd_tags_dispatch.v
