@@ -185,6 +185,16 @@ module nd_ptrwalk (
   wire fetch_idle;
   wire alloc_hit;
   wire [$clog2(NUM_IDS)-1:0] alloc_id;
+  wire [$clog2(NUM_IDS+1)-1:0] free_count;
+
+  // refused refills
+  wire refill_note;
+  wire refill_refused;
+  wire retry_done;
+  wire retry_valid;
+  wire retry_take;
+  wire [TAG_W-1:0] retry_tag;
+  wire refill_wait;
 
   // first lines of held loads
   wire first_push_valid;
@@ -369,9 +379,13 @@ module nd_ptrwalk (
   wire ahead_ok_w0 = open_w0 && ahead_req_valid && !load_hold && !tag_in_pipe(
       ahead_req_tag, busy_valid, busy_tags
   );
+  wire retry_ok_w0 = open_w0 && retry_valid && !load_hold && !tag_in_pipe(
+      retry_tag, busy_valid, busy_tags
+  );
 
   // Fills go first because they free read IDs, then loads, which dispatch
-  // sends at most every other cycle, then the two ports.
+  // sends at most every other cycle, then the two ports, the prefetch's look
+  // and a refill retry.
   wire load_w0 = tags_ok_w0 || regs_ok_w0;
 
   assign fill_take = fill_ok_w0;
@@ -380,14 +394,16 @@ module nd_ptrwalk (
   assign rdma_send_take = rdma_ok_w0 && !fill_ok_w0 && !load_w0;
   assign wdma_send_take = wdma_ok_w0 && !fill_ok_w0 && !load_w0 && !rdma_ok_w0;
   assign ahead_req_take = ahead_ok_w0 && !fill_ok_w0 && !load_w0 && !rdma_ok_w0 && !wdma_ok_w0;
+  assign retry_take = retry_ok_w0 && !fill_ok_w0 && !load_w0 && !rdma_ok_w0 && !wdma_ok_w0 &&
+      !ahead_ok_w0;
 
   wire seg_w0 = rdma_ok_w0 || wdma_ok_w0;
-  wire op_valid_w0 = fill_ok_w0 || load_w0 || seg_w0 || ahead_ok_w0;
+  wire op_valid_w0 = fill_ok_w0 || load_w0 || seg_w0 || ahead_ok_w0 || retry_ok_w0;
   wire [OP_W-1:0] op_type_w0 = fill_ok_w0 ? OP_FILL : load_w0 ? OP_LOAD : seg_w0 ? OP_SEG :
-      OP_AHEAD;
+      ahead_ok_w0 ? OP_AHEAD : OP_RETRY;
   wire [TAG_W-1:0] op_tag_w0 = fill_ok_w0 ? fill_tag : tags_ok_w0 ? tags_load_tag :
       regs_ok_w0 ? regs_load_tag : rdma_ok_w0 ? rdma_send_tag : wdma_ok_w0 ? wdma_send_tag :
-      ahead_req_tag;
+      ahead_ok_w0 ? ahead_req_tag : retry_tag;
   wire op_port_w0 = rdma_ok_w0 ? PORT_RDMA : PORT_WDMA;
   wire [SEG_W-1:0] op_max_w0 = rdma_ok_w0 ? rdma_send_max : wdma_send_max;
   wire [DPTR_W-1:0] op_dptr_w0 = tags_ok_w0 ? tags_load_dptr : regs_load_dptr;
@@ -441,6 +457,9 @@ module nd_ptrwalk (
       .first_push_line      (first_push_line),
       .first_report_valid   (first_report_valid),
       .first_report_tag     (first_report_tag),
+      .refill_note          (refill_note),
+      .refill_refused       (refill_refused),
+      .retry_done           (retry_done),
       .ahead_res_valid      (ahead_res_valid),
       .ahead_res_list_addr  (ahead_res_list_addr),
       .ahead_res_list_len   (ahead_res_list_len),
@@ -505,6 +524,8 @@ module nd_ptrwalk (
       .first_tag      (first_issue_tag),
       .first_slot     (first_issue_slot),
       .first_line     (first_issue_line),
+      .first_hold     (refill_wait),
+      .free_count     (free_count),
       .ahead_ar_valid (ahead_ar_valid),
       .ahead_ar_take  (ahead_ar_take),
       .ahead_ar_index (ahead_ar_index),
@@ -617,6 +638,25 @@ module nd_ptrwalk (
       .first_idle         (first_idle)
   );
 
-  assign ptrwalk_idle = fetch_idle && ahead_idle && first_idle;
+  nd_ptrwalk_refill #(
+      .NUM_TAGS(NUM_TAGS),
+      .COUNT_W ($clog2(NUM_IDS + 1))
+  ) u_refill (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (ctl_clear),
+      .abort_vec   (tags_abort_vec),
+      .note_valid  (refill_note),
+      .note_tag    (alloc_tag),
+      .note_refused(refill_refused),
+      .note_retry  (retry_done),
+      .free_count  (free_count),
+      .retry_valid (retry_valid),
+      .retry_take  (retry_take),
+      .retry_tag   (retry_tag),
+      .refill_wait (refill_wait)
+  );
+
+  assign ptrwalk_idle = fetch_idle && ahead_idle && first_idle && !refill_wait;
 
 endmodule

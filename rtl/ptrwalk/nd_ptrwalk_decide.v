@@ -270,8 +270,8 @@ module nd_ptrwalk_decide (
         end
       end
 
-      // the prefetch only reads the state
-      OP_AHEAD: begin
+      // the prefetch only reads the state, a retry only fetches in w4
+      OP_AHEAD, OP_RETRY: begin
         kind_w2 = KIND_NONE;
       end
 

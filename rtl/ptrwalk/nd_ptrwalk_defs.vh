@@ -1,11 +1,12 @@
 // Pointer walker encodings and walk-state layout
 
 // operations in the walk pipeline
-localparam OP_W = 2;
-localparam [OP_W-1:0] OP_SEG = 2'd0;
-localparam [OP_W-1:0] OP_FILL = 2'd1;
-localparam [OP_W-1:0] OP_LOAD = 2'd2;
-localparam [OP_W-1:0] OP_AHEAD = 2'd3;
+localparam OP_W = 3;
+localparam [OP_W-1:0] OP_SEG = 3'd0;
+localparam [OP_W-1:0] OP_FILL = 3'd1;
+localparam [OP_W-1:0] OP_LOAD = 3'd2;
+localparam [OP_W-1:0] OP_AHEAD = 3'd3;
+localparam [OP_W-1:0] OP_RETRY = 3'd4;
 
 // requesting port
 localparam PORT_RDMA = 1'b0;

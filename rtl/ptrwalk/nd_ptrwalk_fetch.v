@@ -6,7 +6,7 @@
 // copied from its pool instead of being read, and the prefetch's own reads
 // share the read address register, behind the walk's, under IDs 32 and up.
 // First lines of held loads come from a queue of their own and take an ID
-// only in a cycle that no refill takes one.
+// only in a cycle that no refill takes one and no refused refill waits.
 
 module nd_ptrwalk_fetch (
     clk,
@@ -24,6 +24,8 @@ module nd_ptrwalk_fetch (
     first_tag,
     first_slot,
     first_line,
+    first_hold,
+    free_count,
     ahead_ar_valid,
     ahead_ar_take,
     ahead_ar_index,
@@ -75,6 +77,8 @@ module nd_ptrwalk_fetch (
   localparam [AXI_LEN_W-1:0] LINE_BEATS_M1 = 8'd1;
   localparam FIRST_W = $clog2(FIRST_IDS + 1);
   localparam [FIRST_W-1:0] FIRST_MAX = FIRST_IDS[FIRST_W-1:0];
+  localparam FREE_W = $clog2(NUM_IDS + 1);
+  localparam [FREE_W-1:0] FREE_ALL = NUM_IDS[FREE_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -91,6 +95,8 @@ module nd_ptrwalk_fetch (
   input wire [TAG_W-1:0] first_tag;
   input wire first_slot;
   input wire [LINE_ADDR_W-1:0] first_line;
+  input wire first_hold;
+  output wire [FREE_W-1:0] free_count;
   input wire ahead_ar_valid;
   output wire ahead_ar_take;
   input wire [AHEAD_W-1:0] ahead_ar_index;
@@ -136,6 +142,7 @@ module nd_ptrwalk_fetch (
   reg [NUM_IDS-1:0] slot_q;
   reg [NUM_IDS-1:0] first_q;
   reg [FIRST_W-1:0] first_count_q;
+  reg [FREE_W-1:0] free_count_q;
   reg [TAG_W-1:0] tag_q[0:NUM_IDS-1];
   reg [LINE_ADDR_W-1:0] line_q[0:NUM_IDS-1];
 
@@ -184,10 +191,13 @@ module nd_ptrwalk_fetch (
 
   assign alloc_ready = free_found;
   assign alloc_id = free_id;
+  assign free_count = free_count_q;
 
   // A first line takes a free ID only in a cycle that the walk's own
-  // refill leaves it, and never more than FIRST_IDS of them.
-  assign first_take = first_valid && !alloc_valid && free_found && (first_count_q != FIRST_MAX);
+  // refill leaves it, never while a refused refill waits, and never more
+  // than FIRST_IDS of them.
+  assign first_take = first_valid && !first_hold && !alloc_valid && free_found &&
+      (first_count_q != FIRST_MAX);
 
   wire new_valid = alloc_valid || first_take;
   wire [TAG_W-1:0] new_tag = alloc_valid ? alloc_tag : first_tag;
@@ -238,12 +248,14 @@ module nd_ptrwalk_fetch (
       done_q        <= {NUM_IDS{1'b0}};
       first_q       <= {NUM_IDS{1'b0}};
       first_count_q <= {FIRST_W{1'b0}};
+      free_count_q  <= FREE_ALL;
     end else if (clear) begin
       used_q        <= {NUM_IDS{1'b0}};
       queued_q      <= {NUM_IDS{1'b0}};
       done_q        <= {NUM_IDS{1'b0}};
       first_q       <= {NUM_IDS{1'b0}};
       first_count_q <= {FIRST_W{1'b0}};
+      free_count_q  <= FREE_ALL;
     end else begin
       if (new_valid) begin
         used_q[free_id]   <= 1'b1;
@@ -252,6 +264,8 @@ module nd_ptrwalk_fetch (
       end
       first_count_q <= first_count_q + {{(FIRST_W - 1) {1'b0}}, first_take} -
           {{(FIRST_W - 1) {1'b0}}, first_free};
+      free_count_q <= free_count_q + {{(FREE_W - 1) {1'b0}}, fill_take} -
+          {{(FREE_W - 1) {1'b0}}, new_valid};
       if (ar_load) begin
         queued_q[pick_id] <= 1'b0;
       end

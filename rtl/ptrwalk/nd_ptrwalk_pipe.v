@@ -1,7 +1,7 @@
 // Walk pipeline of the pointer walker. Every operation (a load, a segment
-// request of one mover, a list line that has arrived, or a look by the list
-// prefetch at where the walk stands) reads its tag's walk
-// state in w0, reads one line-store word in w1, decides in w2, sizes the
+// request of one mover, a list line that has arrived, a look by the list
+// prefetch at where the walk stands, or a retry of a refused refill) reads its
+// tag's walk state in w0, reads one line-store word in w1, decides in w2, sizes the
 // segment in w3 and writes the state back in w4, where it may also start the
 // next list fetch. Operations of one tag never overlap, the caller holds a new
 // one back while its tag is anywhere in w1 to w4. Stages w2 and w3 sit in
@@ -51,6 +51,9 @@ module nd_ptrwalk_pipe (
     first_push_line,
     first_report_valid,
     first_report_tag,
+    refill_note,
+    refill_refused,
+    retry_done,
     ahead_res_valid,
     ahead_res_list_addr,
     ahead_res_list_len,
@@ -115,6 +118,9 @@ module nd_ptrwalk_pipe (
   output wire [LINE_ADDR_W-1:0] first_push_line;
   output wire first_report_valid;
   output wire [TAG_W-1:0] first_report_tag;
+  output wire refill_note;
+  output wire refill_refused;
+  output wire retry_done;
   output wire ahead_res_valid;
   output wire [ADDR_W-1:0] ahead_res_list_addr;
   output wire [SGL_LEN_W-1:0] ahead_res_list_len;
@@ -294,9 +300,10 @@ module nd_ptrwalk_pipe (
   wire back_w1 = phase_w1 && (ridx_w1[1:0] == 2'd0);
   wire [2:0] qsel_w1 = walk_sgl_w1 ? {ridx_w1[1:0], 1'b0} - {2'd0, phase_w1} : ridx_w1;
 
-  assign line_rd_en        = valid_w1 && (type_w1 != OP_LOAD) && (type_w1 != OP_AHEAD);
+  assign line_rd_en = valid_w1 && (type_w1 != OP_LOAD) && (type_w1 != OP_AHEAD) &&
+      (type_w1 != OP_RETRY);
   assign line_rd_even_addr = {tag_w1, rslot_w1};
-  assign line_rd_odd_addr  = {tag_w1, rslot_w1 ^ back_w1};
+  assign line_rd_odd_addr = {tag_w1, rslot_w1 ^ back_w1};
 
   always @(posedge clk) begin
     type_w2  <= type_w1;
@@ -427,9 +434,12 @@ module nd_ptrwalk_pipe (
   wire [HALF_W-1:0] cand_fa_hi_w4 = cand_fa_carry_w4 ? cand_fa_hi_up_w4 :
       fa_line_w4[LINE_ADDR_W-1:HALF_W-LINE_SHIFT];
   wire want_w4 = st_w4[WS_WANT];
-  wire fetch_w4 = valid_w4 && (st_w4[WS_FSTATE_LSB+:FST_W] == FST_ACTIVE) &&
+  // The state here already counts this operation's segment, so a walk that
+  // it finished, failed or found aborted wants no refill.
+  wire refill_w4 = valid_w4 && (st_w4[WS_FSTATE_LSB+:FST_W] == FST_ACTIVE) &&
       (fs_state_w4 == SLS_EMPTY) && !fs_busy_w4 && !abort_w4 &&
-      !st_w4[WS_FAIL] && (st_w4[WS_REM_LSB+:LEN_W] != {LEN_W{1'b0}}) && alloc_ready && !want_w4;
+      !st_w4[WS_FAIL] && (st_w4[WS_REM_LSB+:LEN_W] != {LEN_W{1'b0}}) && !want_w4;
+  wire fetch_w4 = refill_w4 && alloc_ready;
 
   // The first lines of a held load go to the first-line queue, which finds
   // them a read ID later, so they start whatever the IDs and the abort mark.
@@ -511,6 +521,10 @@ module nd_ptrwalk_pipe (
   assign first_push_line = fa_line_w4;
   assign first_report_valid = first_none_w4 || (valid_w4 && report_w4);
   assign first_report_tag = tag_w4;
+
+  assign refill_note = valid_w4;
+  assign refill_refused = refill_w4 && !alloc_ready;
+  assign retry_done = valid_w4 && (type_w4 == OP_RETRY);
 
   // busy bits
   always @(posedge clk or negedge rst_n) begin

@@ -1,0 +1,142 @@
+// Refills of the walker that found no free read ID. Each tag has a pending
+// bit, written by every operation of the tag that passes w4: set when its own
+// refill was refused, clear otherwise. Pending tags are picked round robin in
+// groups of 32 into a retry register, which offers the tag to w0 as a retry
+// operation while more IDs are free than retries are in the pipeline.
+
+module nd_ptrwalk_refill (
+    clk,
+    rst_n,
+    clear,
+    abort_vec,
+    note_valid,
+    note_tag,
+    note_refused,
+    note_retry,
+    free_count,
+    retry_valid,
+    retry_take,
+    retry_tag,
+    refill_wait
+);
+
+  parameter NUM_TAGS = 1024;
+  parameter COUNT_W = 6;
+
+  localparam TAG_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
+  localparam GROUP = (NUM_TAGS > 32) ? 32 : NUM_TAGS;
+  localparam BIT_W = $clog2(GROUP);
+  localparam FLIGHT_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire [NUM_TAGS-1:0] abort_vec;
+  input wire note_valid;
+  input wire [TAG_W-1:0] note_tag;
+  input wire note_refused;
+  input wire note_retry;
+  input wire [COUNT_W-1:0] free_count;
+  output wire retry_valid;
+  input wire retry_take;
+  output wire [TAG_W-1:0] retry_tag;
+  output wire refill_wait;
+
+  reg [NUM_TAGS-1:0] pending_q;
+  reg any_q;
+  reg refused_q;
+  reg cand_valid_q;
+  reg [TAG_W-1:0] cand_tag_q;
+  reg [FLIGHT_W-1:0] flight_q;
+
+  wire pick_found;
+  wire [TAG_W-1:0] pick_index;
+  wire [GROUP-1:0] pick_onehot;
+
+  // write ports, one-hot each
+  reg [NUM_TAGS-1:0] note_hot;
+  reg [NUM_TAGS-1:0] pick_hot;
+  wire pick_take = !cand_valid_q && pick_found;
+  wire [31:0] pick_wide = {{(32 - TAG_W) {1'b0}}, pick_index};
+  integer note_bit;
+  integer pick_bit;
+
+  always @(*) begin
+    for (note_bit = 0; note_bit < NUM_TAGS; note_bit = note_bit + 1) begin
+      note_hot[note_bit] = note_valid && (note_tag == note_bit[TAG_W-1:0]);
+    end
+  end
+
+  always @(*) begin
+    for (pick_bit = 0; pick_bit < NUM_TAGS; pick_bit = pick_bit + 1) begin
+      pick_hot[pick_bit] = pick_take &&
+          ((pick_wide >> BIT_W) == (pick_bit[31:0] >> BIT_W)) &&
+          pick_onehot[pick_bit%GROUP];
+    end
+  end
+
+  // The tag at w4 is left out of this cycle's pick, because its own write
+  // lands now and decides the bit.
+  nd_group_pick #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clr    (clear),
+      .req    (pending_q & ~note_hot),
+      .req_new(note_refused ? note_hot : {NUM_TAGS{1'b0}}),
+      .take   (pick_take),
+      .found  (pick_found),
+      .index  (pick_index),
+      .onehot (pick_onehot)
+  );
+
+  // pending bits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= {NUM_TAGS{1'b0}};
+      any_q     <= 1'b0;
+      refused_q <= 1'b0;
+    end else if (clear) begin
+      pending_q <= {NUM_TAGS{1'b0}};
+      any_q     <= 1'b0;
+      refused_q <= 1'b0;
+    end else begin
+      pending_q <= ((pending_q & ~note_hot & ~pick_hot) |
+                    (note_refused ? note_hot : {NUM_TAGS{1'b0}})) & ~abort_vec;
+      any_q <= |pending_q;
+      refused_q <= note_valid && note_refused;
+    end
+  end
+
+  // A retry register whose tag reaches w4 by another operation is dropped,
+  // because that operation writes the bit afresh.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+      flight_q     <= {FLIGHT_W{1'b0}};
+    end else if (clear) begin
+      cand_valid_q <= 1'b0;
+      flight_q     <= {FLIGHT_W{1'b0}};
+    end else begin
+      if (pick_take) begin
+        cand_valid_q <= 1'b1;
+      end else if (retry_take || (note_valid && note_tag == cand_tag_q)) begin
+        cand_valid_q <= 1'b0;
+      end
+      flight_q <= flight_q + {{(FLIGHT_W - 1) {1'b0}}, retry_take} -
+          {{(FLIGHT_W - 1) {1'b0}}, note_valid && note_retry};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_take) begin
+      cand_tag_q <= pick_index;
+    end
+  end
+
+  assign retry_valid = cand_valid_q && ({{(COUNT_W - FLIGHT_W) {1'b0}}, flight_q} < free_count);
+  assign retry_tag   = cand_tag_q;
+  assign refill_wait = any_q || refused_q || cand_valid_q || (flight_q != {FLIGHT_W{1'b0}});
+
+endmodule
