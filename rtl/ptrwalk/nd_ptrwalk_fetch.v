@@ -205,6 +205,12 @@ module nd_ptrwalk_fetch (
   wire [LINE_ADDR_W-1:0] new_line = alloc_valid ? alloc_line : first_line;
   wire first_free = fill_take && first_q[done_id];
 
+  // The fill take at w0 comes late, so the counts are formed ahead.
+  wire [FIRST_W-1:0] first_more = first_count_q + {{(FIRST_W - 1) {1'b0}}, first_take};
+  wire [FIRST_W-1:0] first_less = first_take ? first_count_q : first_count_q - 1'b1;
+  wire [FREE_W-1:0] free_none = free_count_q - {{(FREE_W - 1) {1'b0}}, new_valid};
+  wire [FREE_W-1:0] free_fill = new_valid ? free_count_q : free_count_q + 1'b1;
+
   // The walk's reads go first, and the prefetch's read waits in a holding
   // register of its own until the walk has none queued. The register keeps
   // the prefetch off ARREADY, which arrives late in the cycle.
@@ -262,10 +268,8 @@ module nd_ptrwalk_fetch (
         queued_q[free_id] <= !alloc_valid || !alloc_hit;
         first_q[free_id]  <= !alloc_valid;
       end
-      first_count_q <= first_count_q + {{(FIRST_W - 1) {1'b0}}, first_take} -
-          {{(FIRST_W - 1) {1'b0}}, first_free};
-      free_count_q <= free_count_q + {{(FREE_W - 1) {1'b0}}, fill_take} -
-          {{(FREE_W - 1) {1'b0}}, new_valid};
+      first_count_q <= first_free ? first_less : first_more;
+      free_count_q  <= fill_take ? free_fill : free_none;
       if (ar_load) begin
         queued_q[pick_id] <= 1'b0;
       end

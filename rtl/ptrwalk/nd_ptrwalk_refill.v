@@ -1,8 +1,9 @@
 // Refills of the walker that found no free read ID. Each tag has a pending
 // bit, written by every operation of the tag that passes w4: set when its own
-// refill was refused, clear otherwise. Pending tags are picked round robin in
-// groups of 32 into a retry register, which offers the tag to w0 as a retry
-// operation while more IDs are free than retries are in the pipeline.
+// refill was refused, clear otherwise. The write is registered once after w4.
+// Pending tags are picked round robin in groups of 32 into a retry register,
+// which offers the tag to w0 as a retry operation while more IDs are free than
+// retries are in the pipeline.
 
 module nd_ptrwalk_refill (
     clk,
@@ -44,7 +45,9 @@ module nd_ptrwalk_refill (
 
   reg [NUM_TAGS-1:0] pending_q;
   reg any_q;
-  reg refused_q;
+  reg write_valid_q;
+  reg [TAG_W-1:0] write_tag_q;
+  reg write_set_q;
   reg cand_valid_q;
   reg [TAG_W-1:0] cand_tag_q;
   reg [FLIGHT_W-1:0] flight_q;
@@ -55,15 +58,23 @@ module nd_ptrwalk_refill (
 
   // write ports, one-hot each
   reg [NUM_TAGS-1:0] note_hot;
+  reg [NUM_TAGS-1:0] write_hot;
   reg [NUM_TAGS-1:0] pick_hot;
   wire pick_take = !cand_valid_q && pick_found;
   wire [31:0] pick_wide = {{(32 - TAG_W) {1'b0}}, pick_index};
   integer note_bit;
+  integer write_bit;
   integer pick_bit;
 
   always @(*) begin
     for (note_bit = 0; note_bit < NUM_TAGS; note_bit = note_bit + 1) begin
       note_hot[note_bit] = note_valid && (note_tag == note_bit[TAG_W-1:0]);
+    end
+  end
+
+  always @(*) begin
+    for (write_bit = 0; write_bit < NUM_TAGS; write_bit = write_bit + 1) begin
+      write_hot[write_bit] = write_valid_q && (write_tag_q == write_bit[TAG_W-1:0]);
     end
   end
 
@@ -75,16 +86,18 @@ module nd_ptrwalk_refill (
     end
   end
 
-  // The tag at w4 is left out of this cycle's pick, because its own write
-  // lands now and decides the bit.
+  // Tags at w4 and in the write register are left out of the pick, because
+  // their own write is under way and decides the bit.
+  wire [NUM_TAGS-1:0] write_set = write_set_q ? write_hot : {NUM_TAGS{1'b0}};
+
   nd_group_pick #(
       .NUM_TAGS(NUM_TAGS)
   ) u_pick (
       .clk    (clk),
       .rst_n  (rst_n),
       .clr    (clear),
-      .req    (pending_q & ~note_hot),
-      .req_new(note_refused ? note_hot : {NUM_TAGS{1'b0}}),
+      .req    (pending_q & ~note_hot & ~write_hot),
+      .req_new(write_set),
       .take   (pick_take),
       .found  (pick_found),
       .index  (pick_index),
@@ -94,20 +107,31 @@ module nd_ptrwalk_refill (
   // pending bits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= {NUM_TAGS{1'b0}};
-      any_q     <= 1'b0;
-      refused_q <= 1'b0;
+      pending_q     <= {NUM_TAGS{1'b0}};
+      any_q         <= 1'b0;
+      write_valid_q <= 1'b0;
+      write_set_q   <= 1'b0;
     end else if (clear) begin
-      pending_q <= {NUM_TAGS{1'b0}};
-      any_q     <= 1'b0;
-      refused_q <= 1'b0;
+      pending_q     <= {NUM_TAGS{1'b0}};
+      any_q         <= 1'b0;
+      write_valid_q <= 1'b0;
+      write_set_q   <= 1'b0;
     end else begin
-      pending_q <= ((pending_q & ~note_hot & ~pick_hot) |
-                    (note_refused ? note_hot : {NUM_TAGS{1'b0}})) & ~abort_vec;
-      any_q <= |pending_q;
-      refused_q <= note_valid && note_refused;
+      pending_q     <= ((pending_q & ~write_hot & ~pick_hot) | write_set) & ~abort_vec;
+      any_q         <= (|pending_q) || write_set_q;
+      write_valid_q <= note_valid;
+      write_set_q   <= note_valid && note_refused;
     end
   end
+
+  always @(posedge clk) begin
+    write_tag_q <= note_tag;
+  end
+
+  // Both counts are formed ahead, so the late take at w0 only selects.
+  wire retry_leaves = note_valid && note_retry;
+  wire [FLIGHT_W-1:0] flight_less = flight_q - {{(FLIGHT_W - 1) {1'b0}}, retry_leaves};
+  wire [FLIGHT_W-1:0] flight_kept = retry_leaves ? flight_q : flight_q + 1'b1;
 
   // A retry register whose tag reaches w4 by another operation is dropped,
   // because that operation writes the bit afresh.
@@ -124,8 +148,7 @@ module nd_ptrwalk_refill (
       end else if (retry_take || (note_valid && note_tag == cand_tag_q)) begin
         cand_valid_q <= 1'b0;
       end
-      flight_q <= flight_q + {{(FLIGHT_W - 1) {1'b0}}, retry_take} -
-          {{(FLIGHT_W - 1) {1'b0}}, note_valid && note_retry};
+      flight_q <= retry_take ? flight_kept : flight_less;
     end
   end
 
@@ -137,6 +160,6 @@ module nd_ptrwalk_refill (
 
   assign retry_valid = cand_valid_q && ({{(COUNT_W - FLIGHT_W) {1'b0}}, flight_q} < free_count);
   assign retry_tag   = cand_tag_q;
-  assign refill_wait = any_q || refused_q || cand_valid_q || (flight_q != {FLIGHT_W{1'b0}});
+  assign refill_wait = any_q || write_set_q || cand_valid_q || (flight_q != {FLIGHT_W{1'b0}});
 
 endmodule
