@@ -440,6 +440,34 @@ bind nd_ptrwalk nd_ptrwalk_list_cover u_nd_ptrwalk_list_cover (
     .rresp (rd_rresp)
 );
 
+// refused refills tried again
+module nd_ptrwalk_refill_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic retry_w4,
+    input logic fetch_w4,
+    input logic refused_w4,
+    input logic abort_clear
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_walk_refill_retry_fetch :
+  cover property (retry_w4 && fetch_w4);
+  c_walk_refill_retry_refused :
+  cover property (retry_w4 && refused_w4);
+  c_walk_refill_abort_clear :
+  cover property (abort_clear);
+endmodule
+
+bind nd_ptrwalk nd_ptrwalk_refill_cover u_nd_ptrwalk_refill_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .retry_w4   (retry_done),
+    .fetch_w4   (u_pipe.fetch_w4),
+    .refused_w4 (refill_refused),
+    .abort_clear(|(u_refill.pending_q & tags_abort_vec))
+);
+
 // CQE write responses
 module nd_cq_resp_cover (
     input logic clk,

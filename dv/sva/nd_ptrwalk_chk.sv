@@ -445,3 +445,170 @@ bind nd_ptrwalk nd_ptrwalk_chk #(
     .fill_take          (fill_take),
     .fill_tag           (fill_tag)
 );
+
+// Refused refills: pending bits, the retry register and retries in the walk
+// pipeline
+module nd_ptrwalk_refill_chk #(
+    parameter int NUM_TAGS = 1024,
+    parameter int WS_BITS = 270,
+    localparam int TAG_W = $clog2(NUM_TAGS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_clear,
+    input logic [NUM_TAGS-1:0] abort_vec,
+    input logic op_valid_w0,
+    input logic [2:0] op_type_w0,
+    input logic [TAG_W-1:0] op_tag_w0,
+    input logic [3:0] busy_valid,
+    input logic [4*TAG_W-1:0] busy_tags,
+    input logic [4*3-1:0] busy_types,
+    input logic [NUM_TAGS-1:0] pending,
+    input logic write_valid,
+    input logic [TAG_W-1:0] write_tag,
+    input logic cand_valid,
+    input logic [TAG_W-1:0] cand_tag,
+    input logic note_valid,
+    input logic note_refused,
+    input logic [TAG_W-1:0] note_tag,
+    input logic [2:0] note_type,
+    input logic id_free,
+    input logic [WS_BITS-1:0] state_read_w1,
+    input logic [WS_BITS-1:0] state_w4,
+    input logic [WS_BITS-1:0] state_write_w4,
+    input logic fetch_w4,
+    input logic first_push,
+    input logic first_report
+);
+
+  `include "nd_defs.vh"
+  `include "nd_ptrwalk_defs.vh"
+
+  if (WS_BITS != WS_W) begin : g_width
+    $error("%m: walk state is %0d bits, the checker expects %0d", WS_W, WS_BITS);
+  end
+
+  // The watched refill must start, or be dropped, within this many cycles
+  // in which a read ID is free. The microarchitecture document derives it
+  // (Pointer walker, Refused refills).
+  localparam int REFILL_BOUND = 8 * NUM_TAGS + 2;
+
+  // Nothing of an earlier walk is left at a load. A bit that the write
+  // register rewrites in this cycle no longer counts.
+  logic retry_in_pipe;
+  wire  stale_bit = pending[op_tag_w0] && !(write_valid && write_tag == op_tag_w0);
+
+  always_comb begin
+    retry_in_pipe = 1'b0;
+    for (int stage = 0; stage < 4; stage++) begin
+      if (busy_valid[stage] && busy_types[stage*3+:3] == OP_RETRY &&
+          busy_tags[stage*TAG_W+:TAG_W] == op_tag_w0) begin
+        retry_in_pipe = 1'b1;
+      end
+    end
+  end
+
+  refill_none_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_valid_w0 && op_type_w0 == OP_LOAD |->
+      !stale_bit && !(cand_valid && cand_tag == op_tag_w0) && !retry_in_pipe)
+  else $error("%m: load of tag %0d while a refill of its last walk is pending", op_tag_w0);
+
+  // one refused refill watched until it starts or is dropped
+  logic watch_on;
+  logic [TAG_W-1:0] watch_tag;
+  int watch_free;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_on   <= 1'b0;
+      watch_free <= 0;
+    end else if (ctl_clear) begin
+      watch_on   <= 1'b0;
+      watch_free <= 0;
+    end else if (!watch_on) begin
+      if (note_valid && note_refused) begin
+        watch_on   <= 1'b1;
+        watch_tag  <= note_tag;
+        watch_free <= 0;
+      end
+    end else if ((note_valid && note_tag == watch_tag && !note_refused) || abort_vec[watch_tag]) begin
+      watch_on <= 1'b0;
+    end else if (id_free) begin
+      watch_free <= watch_free + 1;
+    end
+  end
+
+  refill_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_free <= REFILL_BOUND)
+  else
+    $error(
+        "%m: refused refill of tag %0d waits past %0d cycles with a free ID",
+        watch_tag,
+        REFILL_BOUND
+    );
+
+  // retry state changes
+  logic [WS_W-1:0] state_w2;
+  logic [WS_W-1:0] state_w3;
+  logic [WS_W-1:0] state_at_w4;
+  logic [WS_W-1:0] fetch_mask;
+
+  always @(posedge clk) begin
+    state_w2 <= state_read_w1;
+    state_w3 <= state_w2;
+    state_at_w4 <= state_w3;
+  end
+
+  always_comb begin
+    fetch_mask = '0;
+    fetch_mask[WS_FS] = 1'b1;
+    fetch_mask[WS_SLOTS_LSB+SL_W*state_w4[WS_FS]+:SL_W] = '1;
+    fetch_mask[WS_FL_LSB+:SGL_LEN_W] = '1;
+    fetch_mask[WS_FSTATE_LSB+:FST_W] = '1;
+    fetch_mask[WS_FA_LSB+:ADDR_W] = '1;
+  end
+
+  wire retry_w4 = note_valid && note_type == OP_RETRY;
+
+  refill_retry_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_w4 |-> ((state_write_w4 ^ state_at_w4) & ~(fetch_w4 ? fetch_mask : '0)) == '0)
+  else $error("%m: retry of tag %0d changed the walk state beyond its fetch", note_tag);
+
+  refill_retry_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_w4 |-> !first_push && !first_report)
+  else $error("%m: retry of tag %0d started or reported first lines", note_tag);
+
+endmodule
+
+bind nd_ptrwalk nd_ptrwalk_refill_chk #(
+    .NUM_TAGS(NUM_TAGS)
+) u_ptrwalk_refill_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctl_clear     (ctl_clear),
+    .abort_vec     (tags_abort_vec),
+    .op_valid_w0   (op_valid_w0),
+    .op_type_w0    (op_type_w0),
+    .op_tag_w0     (op_tag_w0),
+    .busy_valid    (busy_valid),
+    .busy_tags     (busy_tags),
+    .busy_types    ({u_pipe.type_w4, u_pipe.type_w3, u_pipe.type_w2, u_pipe.type_w1}),
+    .pending       (u_refill.pending_q),
+    .write_valid   (u_refill.write_valid_q),
+    .write_tag     (u_refill.write_tag_q),
+    .cand_valid    (u_refill.cand_valid_q),
+    .cand_tag      (u_refill.cand_tag_q),
+    .note_valid    (refill_note),
+    .note_refused  (refill_refused),
+    .note_tag      (alloc_tag),
+    .note_type     (u_pipe.type_w4),
+    .id_free       (alloc_ready),
+    .state_read_w1 (u_pipe.st_rd_data),
+    .state_w4      (u_pipe.st_w4),
+    .state_write_w4(u_pipe.st_wr_data),
+    .fetch_w4      (u_pipe.fetch_w4),
+    .first_push    (first_push_valid),
+    .first_report  (first_report_valid)
+);
