@@ -493,8 +493,8 @@ next eight PRP entries or up to four SGL descriptors on chip, however many
 commands interleave.
 
 One five-stage pipeline (``nd_ptrwalk_pipe``) serves data pointer loads, the
-segment requests of both movers, returning list lines and the looks of the
-list prefetch. Stage w2 sits in ``nd_ptrwalk_decide`` and stage w3 in
+segment requests of both movers, returning list lines, the looks of the
+list prefetch and the retries of refused refills. Stage w2 sits in ``nd_ptrwalk_decide`` and stage w3 in
 ``nd_ptrwalk_size``.
 
 ===== ======================================================================
@@ -512,13 +512,12 @@ w4    pick the high halves, start a list fetch, write the state back,
 ===== ======================================================================
 
 Fills go first at w0 because they free read IDs, then loads, then the nd_rdma
-and nd_wdma ports, then the prefetch's look and a refill retry. A request
-never overtakes
-the load of its tag. Each port
-has one request in flight and answers about 6 cycles after the request. A
-request that meets a line still on the bus parks until a fill arrives and is
-then sent again, and one that meets a descriptor to skip is sent again at
-once.
+and nd_wdma ports, then the prefetch's look and last a refill retry
+(Refused refills). A request, a look or a retry never overtakes the load of
+its tag. Each port has one request in flight and answers about 6 cycles
+after the request. A request that meets a line still on the bus parks until
+a fill arrives and is then sent again, and one that meets a descriptor to
+skip is sent again at once.
 
 A segment ends at the request's maximum, the end of the transfer, the end of
 the current descriptor or, for data, the end of a 4 KiB page. The first two
@@ -578,23 +577,61 @@ request then waits a whole host read. So a refused refill is kept as one bit
 per tag in a pending vector of NUM_TAGS flops (``nd_ptrwalk_refill``).
 
 Every operation of a tag that passes w4 writes the tag's bit: set when its
-own refill is refused, clear otherwise. The bit therefore clears when the
-refill starts, when the walk no longer wants the line (the transfer is done,
-the walk has failed or the tag is aborted), and at the next load of the tag.
-The abort vector also clears the bits of marked tags directly, and
-``ctl_clear`` clears the whole vector, so no bit outlives its walk. Because
-the vector holds one bit per tag, a refusal can never meet a full queue.
+own refill is refused, clear otherwise. A refill is wanted when the walk's
+list fetch is active, the next slot is empty and has no read on the bus, and
+the walk, with this operation's own segment already counted, still has bytes
+left, has not failed, has no abort mark and waits for no first lines. So the
+bit clears when the refill starts, when the walk no longer wants the line
+(the segment ended the transfer, the walk failed or the tag is aborted), and
+at the next load of the tag. The abort vector also clears the bits of marked
+tags directly, and ``ctl_clear`` clears the whole vector, so no bit outlives
+its walk. Because the vector holds one bit per tag, a refusal can never meet
+a full queue.
 
-The vector is served round robin in groups of 32, as the pending records of
-nd_tags are. The group is chosen a cycle ahead and registered, and the lowest
-set bit of the registered group is taken. The pending tag goes down the walk
-pipeline as a retry operation, which clears the bit at w0, changes nothing in
-w2 and fetches at w4 like any other operation, or sets the bit again when
-another refill took the ID first. A retry uses the last place at w0, after
-the prefetch's look, and goes only while more read IDs are free than retries
-are in the pipeline. First-line reads of held loads take no ID while any bit
-is set or a retry is in the pipeline, so refills of walks under way keep
-going first.
+The write is registered once after w4, so that the ID search of w4 does not
+reach the vector and its group pick in the same cycle. A later operation of
+the tag reaches w4 four cycles after that write at the earliest, so the
+writes of one tag keep their order.
+
+The vector is served round robin in groups of 32 by ``nd_group_pick``, the
+pick that also serves the pending records of nd_tags. The group is chosen a
+cycle ahead and registered, and the lowest set bit of the registered group
+is taken. The tags at w4 and in the write register are left out of the pick,
+because their own write decides the bit. A taken tag moves into a retry
+register, which clears its bit, and the pick takes the next tag only once
+the register is empty again. The register offers its tag at w0 as a retry
+operation in the last place, after the prefetch's look, under the same rules
+as the other operations (the tag is not in w1 to w4, and no load waits in a
+full slice). A retry changes nothing in w2, reads no line in w1, and at w4
+fetches like any other operation, or sets the bit again when another refill
+took the ID first. When another operation of the tag reaches w4 while the tag
+waits in the register, the register is emptied, because that operation
+writes the bit afresh.
+
+A retry goes only while more read IDs are free than retries are in w1 to w4.
+The fetch keeps a registered count of free IDs, and the refill unit counts
+the retries in the pipeline (at most four). First-line reads of held loads
+take no ID while any bit is set, a write that sets one is registered, the
+retry register is full or a retry is in the pipeline, so refills of walks
+under way keep going first. The walker reports idle only when none of these
+holds either.
+
+The time from a refusal to the start of its refill, or to the operation that
+drops it, is bounded in cycles in which a read ID is free, because only
+those cycles let a retry go. The round robin visits the groups that hold a
+bit in turn and takes one bit per visit, so between two takes from the group
+of tag T there are at most 31 takes from other groups (at 1,024 tags), and
+at most 31 bits lie below T in its group. T is therefore taken within
+NUM_TAGS takes, provided no bit below it is set again in that time. We allow
+eight cycles with a free ID per take: one to load the retry register, one at
+w0, four while the retry is in w1 to w4 and holds the only free ID, and two
+for operations that go ahead of it at w0. With two cycles for the write
+register, the bound is 8 x NUM_TAGS + 2 cycles with a free ID, which is
+8,194 at 1,024 tags and 514 at 64. It is not a proof, because both
+allowances depend on the traffic, and a retry of T that is refused again
+counts against the same bound. The bound checker watches one refused refill
+at a time and asserts the bound in every simulation run. The longest wait in
+``make unit-ptrwalk`` was 930 such cycles at 1,024 tags and 131 at 64.
 
 First list line
 ~~~~~~~~~~~~~~~
@@ -612,7 +649,8 @@ itself failed the walk (a bad segment length or address). A load without
 
 The load never waits for a read ID. It records that its first lines are
 wanted, and the walker issues them as IDs become free. Refills of walks
-already under way take free IDs first, and first-line reads may hold at most
+already under way take free IDs first, also those refused earlier that wait
+for a retry, and first-line reads may hold at most
 16 of the 32 list read IDs, so a burst of new SGL Reads cannot starve the
 list reads of Reads that are already moving data. Sixteen first lines per
 host read is far more than the Reads need (about 0.1 per microsecond at
@@ -633,9 +671,10 @@ them), and the lines go into a queue in ``nd_ptrwalk_first`` instead of taking
 an ID there and then. For the second line w3 sizes the line after the first
 one as well. The queue holds 32 entries, one per held load, which is the most
 nd_tags can hold (HOLD_N), and the fetch takes an entry only in a cycle in
-which no refill takes an ID and no refused refill waits (Refused refills). A fill of a first line reports the tag from w4
-once the other slot holds no first line still on the bus, or at once when its
-read failed, and the report leaves through a register. Other SGL loads start
+which no refill takes an ID and no refused refill waits (Refused refills). A
+fill of a first line reports the tag from w4 once the other slot holds no
+first line still on the bus, or at once when its read failed, and the report
+leaves through a register. Other SGL loads start
 their first line at w4 as before, when an ID is free. Two cases keep the want
 bit set past the load. A slot may still wait for a line of the tag's previous
 walk, and then the first lines start when that fill passes w4. And a look of
@@ -1344,6 +1383,11 @@ an index width written ``IW`` below is ``max(1, $clog2(N))``.
   output as well.
 * ``nd_rr_pick #(WIDTH)``: ``req[WIDTH-1:0]``, ``ptr[IW-1:0]``, ``found``,
   ``index[IW-1:0]``, the first set bit at or above ``ptr``, wrapping.
+* ``nd_group_pick #(NUM_TAGS)``: ``clk``, ``rst_n``, ``clr``, ``req``,
+  ``req_new`` (requests set in this cycle), ``take``, ``found``,
+  ``index[IW-1:0]`` and ``onehot`` (the bit within its group of 32), a round
+  robin over groups of 32 with the group registered a cycle ahead. The caller
+  clears the taken request in the cycle of ``take``.
 * ``nd_rr_arb #(WIDTH)``: ``clk``, ``rst_n``, ``req``, ``advance``,
   ``gnt_valid``, ``gnt_onehot``, ``gnt_index``. The grant is combinational
   from ``req``, and the arbiter keeps its own pointer and moves it past the

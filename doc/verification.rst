@@ -352,6 +352,11 @@ first list line of a held Read ``c_walk_first_on_error`` (reported on a failed
                                read), ``c_walk_first_qword7`` (held load at
                                qword 7), ``c_walk_first_ids_cap`` (first-line
                                reads at their cap of 16 IDs)
+refused list refill tried      ``c_walk_refill_retry_fetch`` (a retry starts
+again                          its fetch), ``c_walk_refill_retry_refused`` (a
+                               retry finds no free ID again),
+                               ``c_walk_refill_abort_clear`` (an abort mark
+                               clears a pending bit)
 held SGL Reads                 ``c_tags_hold_all_taken`` (every hold entry
                                taken), ``c_tags_hold_report_at_park`` (report
                                in the cycle of parking), ``c_tags_hold_turn``
