@@ -528,7 +528,7 @@ module nd_buffer_fv #(
           u_ptrwalk.u_pipe.tag_w2,
           u_ptrwalk.u_pipe.tag_w1
         };
-        wire [3:0][1:0] stage_type = {
+        wire [3:0][OP_W-1:0] stage_type = {
           u_ptrwalk.u_pipe.type_w4,
           u_ptrwalk.u_pipe.type_w3,
           u_ptrwalk.u_pipe.type_w2,
@@ -559,6 +559,9 @@ module nd_buffer_fv #(
             u_ptrwalk.u_ahead.live_q == '0 && u_ptrwalk.u_ahead.ent_att_q == '0 &&
             !u_ptrwalk.u_ahead.copy_busy_q && !u_ptrwalk.u_ahead.copy_rd_q;
         wire first_quiet = u_ptrwalk.u_first.stored_q == '0 && !u_ptrwalk.u_first.head_valid_q;
+        wire refill_quiet = u_ptrwalk.u_refill.pending_q == '0 && !u_ptrwalk.u_refill.any_q &&
+            !u_ptrwalk.u_refill.write_set_q && !u_ptrwalk.u_refill.cand_valid_q &&
+            u_ptrwalk.u_refill.flight_q == '0;
         // ---- end of RTL state ----
 
         // operations in the walk pipeline
@@ -628,7 +631,7 @@ module nd_buffer_fv #(
                          (!pwl_valid || open_cmd[0] && !asking) && ar_count == 3'd0);
         inv_quiet :
         assert property (@(posedge clk) !rst_n || fetch_quiet && ahead_quiet && first_quiet &&
-                         regs_quiet && other_idle && busy_none && !skid_spare && !stage_other &&
+                         refill_quiet && regs_quiet && other_idle && busy_none && !skid_spare && !stage_other &&
                          one_stage);
         inv_load :
         assert property (@(posedge clk) !rst_n ||
