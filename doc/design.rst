@@ -633,6 +633,18 @@ counts against the same bound. The bound checker watches one refused refill
 at a time and asserts the bound in every simulation run. The longest wait in
 ``make unit-ptrwalk`` was 930 such cycles at 1,024 tags and 131 at 64.
 
+Retries also read the lines of walks that their mover has not reached yet.
+A Write queued behind others has its walk loaded at dispatch, and its refill
+is refused at load or at its first fill while the IDs serve walks under way.
+Before retries, such a line was read only when nd_rdma reached the Write. Now
+it is read as soon as an ID is free, so the list reads of a deep queue of
+Writes come early. Every line is still read once, but a measurement that
+starts with hundreds of Writes loaded sees those reads. In
+``make top-tput_wr128k_prp`` the 60,000-cycle window moves 14.99 GB/s, where
+the walker without retries moved 15.32 GB/s (14.89 and 15.26 GB/s in
+``tput_wr128k_sgl``), because the list beats of the queued Writes take turns
+on the read data channel.
+
 First list line
 ~~~~~~~~~~~~~~~
 
