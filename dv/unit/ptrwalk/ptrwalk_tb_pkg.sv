@@ -299,6 +299,26 @@ package ptrwalk_tb_pkg;
     u64 first_done[$];
     bit first_err[$];
 
+    // list lines in walk order, and the line of each PRP entry or SGL
+    // descriptor (the line it ends in)
+    u64 list_lines[$];
+    int item_line[$];
+    int item_seg0;
+
+    // the driver requests no segment at or past stop_at
+    int stop_at = -1;
+    bit stopped;
+    bit whole_pages;
+    bit finished;
+    u64 ended_at;
+    u64 want_line;
+
+    function void add_list_qword(u64 at, bit item);
+      u64 line = at & ~64'd63;
+      if (list_lines.size() == 0 || list_lines[$] != line) list_lines.push_back(line);
+      if (item) item_line.push_back(list_lines.size() - 1);
+    endfunction
+
     function void add_region(u64 lo, u64 len);
       region_lo.push_back(lo);
       region_len.push_back(len);
@@ -380,6 +400,7 @@ package ptrwalk_tb_pkg;
     u64 page;
     c.sgl = 0;
     c.len = len;
+    c.item_seg0 = 1;
     c.add_region(prp1, (len < first) ? len : first);
     left = (len > first) ? len - first : 0;
     if (pages == 1) begin
@@ -397,6 +418,7 @@ package ptrwalk_tb_pkg;
       fault_at = $urandom_range(0, pages - 1);
       for (int k = 0; k < pages; k++) begin
         if (list_ptr[11:0] == 12'hFF8 && pages - k > 1) begin
+          c.add_list_qword(list_ptr, 0);
           page = alloc_list_page();
           if (fault == PF_CHAIN_OFFSET && chains == 0) wr64(list_ptr, page + 256);
           else wr64(list_ptr, page);
@@ -409,6 +431,7 @@ package ptrwalk_tb_pkg;
         if (fault == PF_ENTRY_OFFSET && k == fault_at) wr64(list_ptr, page + 512);
         else wr64(list_ptr, page);
         if (fault == PF_LIST_SLVERR && k == fault_at) poison[list_ptr>>6] = 1;
+        c.add_list_qword(list_ptr, 1);
         list_ptr += 8;
       end
     end

@@ -141,8 +141,12 @@ module tb;
     int beat;
     int first_tag;
     int first_idx;
+    bit stall;
   } read_t;
   read_t reads[$];
+
+  // walk reads taken while this is set get no R data until released
+  bit stall_reads;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -160,18 +164,20 @@ module tb;
         if (araddr[5:0] != 0) fail($sformatf("list read at %h is not line aligned", araddr));
         if (arid[7:6] != 2'd1) fail($sformatf("list read ID %h has the wrong source", arid));
         foreach (reads[i]) if (reads[i].id == arid) fail($sformatf("read ID %h reused", arid));
-        r.id   = arid;
+        r.id = arid;
         r.addr = araddr;
-        r.due  = cycle + $urandom_range(lat_min, lat_max);
+        r.due = cycle + $urandom_range(lat_min, lat_max);
         r.beat = 0;
+        r.stall = stall_reads && !arid[5];
         note_first_ar(r);
+        note_refill_ar(r);
         reads.push_back(r);
         reads_seen++;
         if (arid[5]) ahead_reads++;
       end
       rvalid <= 0;
       ready_idx.delete();
-      foreach (reads[i]) if (reads[i].due <= cycle) ready_idx.push_back(i);
+      foreach (reads[i]) if (reads[i].due <= cycle && !reads[i].stall) ready_idx.push_back(i);
       if (ready_idx.size() != 0 && $urandom_range(0, 99) >= r_gap_pct) begin
         int pick;
         u64 at;
@@ -205,6 +211,7 @@ module tb;
   int reuse_pct = 0;
 
   `include "ptrwalk_held.svh"
+  `include "ptrwalk_refill.svh"
 
   // Each side takes commands off its queue and loads them with a free tag.
   // Valid stays high from one load to the next, because one step that both
@@ -260,7 +267,7 @@ module tb;
 
   function automatic int unsigned pick_max(cmd_t c);
     int r = $urandom_range(0, 99);
-    if (c.measure || r < max_pct_4k) return 4096;
+    if (c.measure || c.whole_pages || r < max_pct_4k) return 4096;
     if (r < max_pct_4k + 15) return 512;
     if (r < max_pct_4k + 20) return $urandom_range(1, 64);
     return $urandom_range(1, 4096);
@@ -279,6 +286,10 @@ module tb;
       bit last;
       while (active[p].size() == 0) @(posedge clk);
       c = active[p].pop_front();
+      if (c.stop_at >= 0 && c.segs >= c.stop_at) begin
+        c.stopped = 1;
+        continue;
+      end
       if (c.pace != 0) while (cycle < c.last_req + c.pace) @(posedge clk);
       if (c.abort_at == c.segs) tags_abort_vec[c.tag] = 1;
       max  = pick_max(c);
@@ -376,7 +387,9 @@ module tb;
              c.expect_sc
              ));
     end
-    tags_abort_vec[c.tag] = 0;
+    if (!keep_marks) tags_abort_vec[c.tag] = 0;
+    c.finished = 1;
+    if (c.ended_at == 0) c.ended_at = cycle;
     if ($urandom_range(0, 99) < reuse_pct) free_tags.push_front(c.tag);
     else free_tags.push_back(c.tag);
     cmds_done++;

@@ -1,0 +1,379 @@
+// Refused refills of the pointer walker test, included in tb
+
+localparam int NUM_IDS = 32;
+localparam int GROUP = 10;
+
+// A refused line must go out within this many cycles in which the host
+// memory holds fewer than NUM_IDS walk reads. Generous until the walker's
+// own bound is written down.
+localparam int REFILL_BOUND = 4 * NUM_TAGS + 64;
+
+// An ID taken just before a walk ends may still put its AR out a few
+// cycles later.
+localparam int END_GRACE = 16;
+
+// list lines of the walks built here, and the refills refused for them
+cmd_t line_owner[u64];
+int line_reads[u64];
+cmd_t refused_by[u64];
+int unsigned refused_wait[u64];
+bit refused_late[u64];
+bit may_refill[u64];
+int loose_retried;
+bit keep_marks;
+int refills_refused;
+int refills_retried;
+int refills_late;
+int refused_max_wait;
+int unsigned refused_last_wait;
+
+function automatic int reads_of(u64 line);
+  return line_reads.exists(line) ? line_reads[line] : 0;
+endfunction
+
+function automatic void own_lines(cmd_t c);
+  foreach (c.list_lines[i]) line_owner[c.list_lines[i]] = c;
+endfunction
+
+function automatic void note_refill_ar(read_t r);
+  cmd_t c;
+  if (r.id[5]) return;
+  if (r.first_tag >= 0 && refused_by.size() != 0) begin
+    fail($sformatf(
+         "first line %h of held tag %0d read while %0d refused refills wait",
+         r.addr,
+         r.first_tag,
+         refused_by.size()
+         ));
+  end
+  if (!line_owner.exists(r.addr)) return;
+  c = line_owner[r.addr];
+  line_reads[r.addr] = reads_of(r.addr) + 1;
+  if (line_reads[r.addr] > 1)
+    fail($sformatf(
+         "%s tag %0d: list line %h read %0d times", c.name, c.tag, r.addr, line_reads[r.addr]));
+  if (c.ended_at != 0 && cycle > c.ended_at + END_GRACE)
+    fail($sformatf(
+         "%s tag %0d: list line %h read %0d cycles after its walk ended",
+         c.name,
+         c.tag,
+         r.addr,
+         cycle - c.ended_at
+         ));
+  if (may_refill.exists(r.addr)) begin
+    loose_retried++;
+    may_refill.delete(r.addr);
+  end
+  if (refused_by.exists(r.addr)) begin
+    refills_retried++;
+    refused_last_wait = refused_wait[r.addr];
+    if (refused_wait[r.addr] > refused_max_wait) refused_max_wait = refused_wait[r.addr];
+    refused_by.delete(r.addr);
+    refused_wait.delete(r.addr);
+    refused_late.delete(r.addr);
+  end
+endfunction
+
+// waits count only while the host memory holds a walk read ID free
+always @(posedge clk) begin
+  if (rst_n && walk_reads_out < NUM_IDS) begin
+    foreach (refused_by[line]) begin
+      refused_wait[line]++;
+      if (refused_wait[line] > REFILL_BOUND && !refused_late[line]) begin
+        refused_late[line] = 1;
+        refills_late++;
+        fail($sformatf(
+             "%s tag %0d: refused refill of line %h not read within %0d cycles with an ID free",
+             refused_by[line].name,
+             refused_by[line].tag,
+             line,
+             REFILL_BOUND
+             ));
+      end
+    end
+  end
+end
+
+// ---------------------------------------------------------------------
+// walks and their stops
+
+// Phase a leaves a walk two items before list line k with line k on chip,
+// and phase b takes it into line k, so that it wants line k + 1. Either
+// stop may be off by one item from where the walker decides, so lines
+// k - 1 and k need three items each.
+function automatic int seg_of_line(cmd_t c, int k);
+  foreach (c.item_line[i]) if (c.item_line[i] == k) return c.item_seg0 + i;
+  return -1;
+endfunction
+
+function automatic int items_in_line(cmd_t c, int k);
+  int n = 0;
+  foreach (c.item_line[i]) if (c.item_line[i] == k) n++;
+  return n;
+endfunction
+
+function automatic int refill_line(cmd_t c);
+  for (int k = 2; k + 1 < c.list_lines.size(); k++) begin
+    if (items_in_line(c, k - 1) >= 3 && items_in_line(c, k) >= 3) return k;
+  end
+  return -1;
+endfunction
+
+function automatic cmd_t make_list_walk(string name, bit h2d);
+  cmd_t c = make_prp(131072, 0, $urandom_range(0, 500), PF_NONE);
+  c.whole_pages = 1;
+  c.use_regs = 0;
+  c.name = name;
+  c.h2d = h2d;
+  if (refill_line(c) < 0) fail("test bug: a list walk without a line to refill");
+  own_lines(c);
+  return c;
+endfunction
+
+// One Last Segment of page-sized blocks at an odd qword, which the list
+// prefetch leaves to the walk, longer than the transfer. The transfer ends
+// extra items after the first item of line k, the one that wants line k + 1.
+function automatic cmd_t make_short_walk(string name, int extra);
+  cmd_t c = new();
+  u64   seg;
+  u64   a;
+  int   k;
+  int   count = 20;
+  fresh_lines = 1;
+  fresh_qword = 2 * $urandom_range(0, 3) + 1;
+  seg = alloc_seg(16 * count);
+  fresh_lines = 0;
+  fresh_qword = -1;
+  for (int i = 0; i < count; i++) begin
+    a = alloc_page();
+    wr_desc(seg + 16 * i, desc(T_DATA, 0, PAGE, a));
+    c.add_region(a, PAGE);
+    c.add_list_qword(seg + 16 * i, 0);
+    c.add_list_qword(seg + 16 * i + 8, 1);
+  end
+  k = refill_line(c);
+  c.sgl = 1;
+  c.item_seg0 = 0;
+  c.len = PAGE * (seg_of_line(c, k) + extra + 1);
+  c.dptr = desc(T_LAST, 0, 16 * count, seg);
+  c.expect_sc = SC_OK;
+  c.check_sc = 1;
+  c.whole_pages = 1;
+  c.use_regs = 0;
+  c.name = name;
+  c.h2d = 0;
+  own_lines(c);
+  return c;
+endfunction
+
+task automatic resume(cmd_t c, int stop);
+  c.stop_at = stop;
+  if (c.stopped) begin
+    c.stopped = 0;
+    active[c.h2d?0 : 1].push_back(c);
+  end
+endtask
+
+task automatic wait_stopped(cmd_t c);
+  while (!c.stopped && !c.finished) @(posedge clk);
+endtask
+
+// Load the walks a group at a time and take each to its first stop, with
+// few enough list reads out that none is refused, then let every read in.
+task automatic prepare(cmd_t walks[$]);
+  int k;
+  for (int i = 0; i < walks.size(); i += GROUP) begin
+    for (int w = i; w < i + GROUP && w < walks.size(); w++) begin
+      walks[w].stop_at = seg_of_line(walks[w], refill_line(walks[w])) - 2;
+      walks[w].id = cmds_open;
+      pending[0].push_back(walks[w]);
+      cmds_open++;
+    end
+    for (int w = i; w < i + GROUP && w < walks.size(); w++) wait_stopped(walks[w]);
+  end
+  while (walk_reads_out != 0) @(posedge clk);
+  repeat (40) @(posedge clk);
+  foreach (walks[w]) begin
+    k = refill_line(walks[w]);
+    walks[w].want_line = walks[w].list_lines[k+1];
+    for (int n = 0; n <= k; n++)
+    if (reads_of(walks[w].list_lines[n]) != 1)
+      fail($sformatf(
+           "%s tag %0d: list line %0d read %0d times before its stop",
+           walks[w].name,
+           walks[w].tag,
+           n,
+           reads_of(
+               walks[w].list_lines[n]
+           )
+           ));
+    if (reads_of(walks[w].want_line) != 0)
+      fail($sformatf(
+           "%s tag %0d: line %h read before the walk left the line ahead of it",
+           walks[w].name,
+           walks[w].tag,
+           walks[w].want_line
+           ));
+  end
+endtask
+
+// Take each walk into its next line. While every ID is held, each such
+// refill is refused.
+task automatic enter_next_line(cmd_t walks[$]);
+  foreach (walks[w]) resume(walks[w], seg_of_line(walks[w], refill_line(walks[w])) + 1);
+  foreach (walks[w]) wait_stopped(walks[w]);
+  repeat (20) @(posedge clk);
+endtask
+
+// Holders take every walk read ID with refills that the host memory keeps.
+task automatic hold_every_id(cmd_t holders[$]);
+  stall_reads = 1;
+  enter_next_line(holders);
+  foreach (holders[w]) begin
+    if (reads_of(holders[w].want_line) != 1)
+      fail($sformatf(
+           "%s tag %0d: refill of line %h not read on entering the line before it",
+           holders[w].name,
+           holders[w].tag,
+           holders[w].want_line
+           ));
+  end
+  if (walk_reads_out != NUM_IDS)
+    fail($sformatf("%0d of %0d walk read IDs held", walk_reads_out, NUM_IDS));
+endtask
+
+task automatic refuse(cmd_t walks[$]);
+  enter_next_line(walks);
+  foreach (walks[w]) begin
+    if (walks[w].finished) continue;
+    if (reads_of(walks[w].want_line) != 0) begin
+      fail($sformatf(
+           "%s tag %0d: refill of line %h read with every ID held",
+           walks[w].name,
+           walks[w].tag,
+           walks[w].want_line
+           ));
+    end else begin
+      refused_by[walks[w].want_line]   = walks[w];
+      refused_wait[walks[w].want_line] = 0;
+      refused_late[walks[w].want_line] = 0;
+      refills_refused++;
+    end
+  end
+endtask
+
+// A held load takes the slots of its first lines as if the walk had read
+// them, so with one first line its other slot may want the next line of the
+// segment at load, and then it is refused like any refill. The walker may
+// also leave that line until the first one is in, so such a line may take a
+// freed ID but is not owed one.
+function automatic void allow_next_line(cmd_t c);
+  u64 seg_end = c.dptr[63:0] + c.dptr[95:64] - 1;
+  if (c.first_line.size() != 1 || seg_end < c.first_line[0] + 64) return;
+  c.want_line = c.first_line[0] + 64;
+  line_owner[c.want_line] = c;
+  may_refill[c.want_line] = 1;
+endfunction
+
+// the oldest reads that the host memory holds get their data
+function automatic int release_reads(int count);
+  int freed = 0;
+  foreach (reads[i]) begin
+    if (reads[i].stall && freed < count) begin
+      reads[i].stall = 0;
+      reads[i].due   = cycle + 4;
+      freed++;
+    end
+  end
+  return freed;
+endfunction
+
+// Free some IDs and wait for as many refused lines, for one of them to pass
+// the bound, or for every ID to be taken again by other reads.
+task automatic free_ids(int count);
+  int retried = refills_retried + loose_retried;
+  int want = (count < refused_by.size()) ? count : refused_by.size();
+  int full = 0;
+  int free = 0;
+  void'(release_reads(count));
+  repeat (8) @(posedge clk);
+  while (refills_retried + loose_retried < retried + want && free <= REFILL_BOUND && full < 100) begin
+    if (walk_reads_out == NUM_IDS) full++;
+    else begin
+      full = 0;
+      free++;
+    end
+    @(posedge clk);
+  end
+  repeat (20) @(posedge clk);
+  if (refills_retried + loose_retried - retried != want)
+    fail($sformatf(
+         "%0d refused refills read on %0d freed IDs, %0d expected",
+         refills_retried + loose_retried - retried,
+         count,
+         want
+         ));
+endtask
+
+task automatic release_all();
+  int free = 0;
+  stall_reads = 0;
+  void'(release_reads(NUM_IDS));
+  while (refused_by.size() != 0 && free <= REFILL_BOUND) begin
+    if (walk_reads_out < NUM_IDS) free++;
+    @(posedge clk);
+  end
+  while (walk_reads_out != 0) @(posedge clk);
+  repeat (20) @(posedge clk);
+endtask
+
+// every walk to its last segment, and the refused lines accounted for
+task automatic finish_walks(cmd_t walks[$], string what);
+  foreach (walks[w]) resume(walks[w], -1);
+  drain(what);
+  may_refill.delete();
+  if (refused_by.size() != 0) begin
+    fail($sformatf("%0d refused refills never read", refused_by.size()));
+    refused_by.delete();
+    refused_wait.delete();
+    refused_late.delete();
+  end
+endtask
+
+function automatic void mark(cmd_t c);
+  tags_abort_vec[c.tag] = 1;
+  c.abort_at = c.segs;
+  c.ended_at = cycle;
+  if (refused_by.exists(c.want_line)) begin
+    refused_by.delete(c.want_line);
+    refused_wait.delete(c.want_line);
+    refused_late.delete(c.want_line);
+  end
+endfunction
+
+// the tags of the given walks go first to the next loads
+function automatic void reuse_tags(cmd_t walks[$]);
+  foreach (walks[w]) begin
+    foreach (free_tags[i]) begin
+      if (free_tags[i] == walks[w].tag) begin
+        free_tags.delete(i);
+        break;
+      end
+    end
+    free_tags.push_front(walks[w].tag);
+  end
+endfunction
+
+function automatic void check_reuse(cmd_t old[$], cmd_t fresh[$]);
+  foreach (old[w]) begin
+    bit found = 0;
+    foreach (fresh[i]) if (fresh[i].tag == old[w].tag) found = 1;
+    if (!found)
+      fail($sformatf("test bug: tag %0d of %s not loaded again", old[w].tag, old[w].name));
+  end
+endfunction
+
+function automatic void make_holders(ref cmd_t holders[$]);
+  holders.delete();
+  for (int i = 0; i < NUM_IDS; i++) holders.push_back(make_list_walk("holder", i % 2));
+endfunction
