@@ -377,3 +377,175 @@ function automatic void make_holders(ref cmd_t holders[$]);
   holders.delete();
   for (int i = 0; i < NUM_IDS; i++) holders.push_back(make_list_walk("holder", i % 2));
 endfunction
+
+// ---------------------------------------------------------------------
+// scenarios
+
+// One write is refused while holders keep every ID, and its line must go out
+// once one holder's read returns, with no request of its own. Two reads end
+// their transfers in the line that the refused refill would fill, so nothing
+// may be read for them.
+task automatic refill_one_tag();
+  cmd_t holders[$];
+  cmd_t walks[$];
+  cmd_t ends[$];
+  cmd_t one[$];
+  cmd_t w = make_list_walk("write refused a refill", 1);
+  make_holders(holders);
+  ends.push_back(make_short_walk("read ending in its refill line", 0));
+  ends.push_back(make_short_walk("read ending after its refill line", 2));
+  walks = holders;
+  walks.push_back(w);
+  walks = {walks, ends};
+  prepare(walks);
+  hold_every_id(holders);
+  one.push_back(w);
+  refuse(one);
+
+  // transfers that end where a refill would be refused
+  foreach (ends[i]) resume(ends[i], -1);
+  foreach (ends[i]) while (!ends[i].finished) @(posedge clk);
+
+  free_ids(1);
+  $display("refused refill of one tag read %0d cycles after an ID was free", refused_last_wait);
+  free_ids(4);
+  repeat (REFILL_BOUND) @(posedge clk);
+  release_all();
+  finish_walks(walks, "refill of one tag");
+endtask
+
+// Many walks are refused together and held loads come in behind them.
+// Freed IDs go to the refused refills, first one at a time, then in a burst,
+// then all at once, and only then to the first lines of the held loads.
+task automatic refill_many_tags();
+  cmd_t holders[$];
+  cmd_t walks[$];
+  cmd_t refused[$];
+  cmd_t loads[$];
+  int count = (NUM_TAGS < 128) ? 16 : 96;
+  int count_held = (NUM_TAGS < 128) ? 8 : 24;
+  make_holders(holders);
+  for (int i = 0; i < count; i++) refused.push_back(make_list_walk("walk refused a refill", i % 2));
+  walks = {holders, refused};
+  prepare(walks);
+  hold_every_id(holders);
+  refuse(refused);
+
+  for (int i = 0; i < count_held; i++) begin
+    cmd_t c = make_held(8192, 0, 1024, -1, SF_NONE);
+    c.stop_at = 0;
+    loads.push_back(c);
+    submit(c, "held read behind refused refills", 0);
+  end
+  foreach (loads[i]) while (loads[i].load_at == 0) @(posedge clk);
+  repeat (100) @(posedge clk);
+  foreach (loads[i]) allow_next_line(loads[i]);
+
+  for (int i = 0; i < 6; i++) free_ids(1);
+  free_ids(8);
+  release_all();
+  while (held.size() != 0) @(posedge clk);
+  walks = {walks, loads};
+  finish_walks(walks, "refills of many tags");
+endtask
+
+// Refused walks end by their own abort mark, by the marks of a queue
+// deletion in one cycle, while two others stay refused. The mover gets
+// bucket segments to the end, and the freed tags come back at once with new
+// commands, two needing no list and two with lists, while every ID is
+// still held.
+task automatic refill_ended_walks();
+  cmd_t holders[$];
+  cmd_t walks  [$];
+  cmd_t refused[$];
+  cmd_t ended  [$];
+  cmd_t fresh  [$];
+  cmd_t c;
+  make_holders(holders);
+  for (int i = 0; i < 6; i++) refused.push_back(make_list_walk("walk ended while refused", i % 2));
+  walks = {holders, refused};
+  prepare(walks);
+  hold_every_id(holders);
+  refuse(refused);
+
+  // one abort mark, then the marks of a deletion together
+  mark(refused[0]);
+  ended.push_back(refused[0]);
+  repeat (30) @(posedge clk);
+  for (int i = 1; i < 4; i++) begin
+    mark(refused[i]);
+    ended.push_back(refused[i]);
+  end
+  foreach (ended[i]) resume(ended[i], -1);
+  foreach (ended[i]) while (!ended[i].finished) @(posedge clk);
+
+  // the same tags again, while the IDs are still held
+  reuse_tags(ended);
+  for (int i = 0; i < 4; i++) begin
+    if (i < 2) begin
+      c = make_prp(4096 + 4 * $urandom_range(1, 1024), 0, 0, PF_NONE);
+      c.whole_pages = 1;
+    end else begin
+      c = make_list_walk("list walk on a reused tag", i % 2);
+      c.stop_at = 1;
+    end
+    fresh.push_back(c);
+    c.use_regs = 0;
+    c.id = cmds_open;
+    c.name = (i < 2) ? "command on a reused tag" : c.name;
+    c.h2d = i % 2;
+    pending[0].push_back(c);
+    cmds_open++;
+  end
+  foreach (fresh[i]) while (!fresh[i].finished && !fresh[i].stopped) @(posedge clk);
+  check_reuse(ended, fresh);
+
+  // The reused list walks may be refused too, so the freed IDs are not
+  // counted here.
+  release_all();
+  walks = {walks, fresh};
+  finish_walks(walks, "walks ended while refused");
+endtask
+
+// A controller reset marks every tag, the walks take their bucket segments,
+// the reads drain and ctl_clear comes, and the tags are loaded again.
+task automatic refill_after_clear();
+  cmd_t holders[$];
+  cmd_t walks  [$];
+  cmd_t refused[$];
+  cmd_t fresh  [$];
+  make_holders(holders);
+  for (int i = 0; i < 4; i++) refused.push_back(make_list_walk("walk refused at reset", i % 2));
+  walks = {holders, refused};
+  prepare(walks);
+  hold_every_id(holders);
+  refuse(refused);
+
+  keep_marks = 1;
+  foreach (walks[w]) mark(walks[w]);
+  finish_walks(walks, "walks marked by a controller reset");
+  release_all();
+  wait_idle();
+  @(posedge clk);
+  ctl_clear <= 1;
+  @(posedge clk);
+  ctl_clear <= 0;
+  tags_abort_vec = '0;
+  keep_marks = 0;
+
+  reuse_tags(refused);
+  for (int i = 0; i < 8; i++) begin
+    cmd_t c = make_list_walk("list walk after a reset", i % 2);
+    c.id = cmds_open;
+    fresh.push_back(c);
+    pending[0].push_back(c);
+    cmds_open++;
+  end
+  drain("list walks after a reset");
+  check_reuse(refused, fresh);
+endtask
+
+function automatic void refill_summary();
+  $display("%0d refills refused, %0d of them read, longest wait %0d cycles, %0d late",
+           refills_refused, refills_retried, refused_max_wait, refills_late);
+endfunction

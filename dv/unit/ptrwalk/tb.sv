@@ -740,6 +740,11 @@ module tb;
     held_on_full_ids();
     held_against_refill();
 
+    refill_one_tag();
+    refill_many_tags();
+    refill_ended_walks();
+    refill_after_clear();
+
     interleaved_lists((NUM_TAGS < 40) ? NUM_TAGS : 40, 131072);
     paced_stream();
     prefetched_lists(30);
@@ -778,6 +783,7 @@ module tb;
 
     $display("%0d list reads, %0d segments waited over 40 cycles", reads_seen, waits_seen);
     held_summary();
+    refill_summary();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
