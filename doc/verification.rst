@@ -249,6 +249,70 @@ Error                                           on the first SGL list
 tail doorbell written past the queue size       ``db_past_size``
 =============================================== =========================
 
+Walker unit test
+~~~~~~~~~~~~~~~~
+
+The testbench of nd_ptrwalk in ``dv/unit/ptrwalk`` checks every segment
+against a reference walker written from the PRP and SGL rules, and every
+segment address against the buffer its command was built with. Its host
+memory answers list reads out of order with random latency, and it can hold
+the R data of walk reads (IDs 0 to 31) until the test releases them, which is
+how a test takes every list read ID. The test knows the list lines of the
+walks it builds, so it knows which line a walk wants next. It stops a walk
+two entries before a line boundary with every list read back, takes all IDs
+with the refills of 32 other walks, and then lets the walk cross the
+boundary, so that its refill is refused.
+
+A refused line must be read within 4 x NUM_TAGS + 64 cycles in which the
+host memory holds fewer than 32 walk reads (``REFILL_BOUND``), with no
+further request of its tag. Every list line of these walks may be read only
+once, and none later than 16 cycles after its walk has ended by its last
+segment or an abort mark.
+
+======================== ======================================================
+Scenario                 Stimulus and what it checks
+======================== ======================================================
+``directed_prp``,        every PRP and SGL shape and fault, with its status
+``directed_sgl``
+``stale_lines``          a tag freed with its second line still on the bus and
+                         loaded again with a list walk at once
+``held_directed``,       held SGL Reads, each reported once after its first
+``held_on_full_ids``,    lines, with failed lines and loads, at most 16
+``held_against_refill``  first-line reads out, and a paced Write whose segments
+                         never wait on its list behind bursts of held loads
+``refill_one_tag``       one Write refused while every ID is held, whose line
+                         is read once a single ID frees, and two Reads whose
+                         transfers end in the line whose refill was refused,
+                         for which nothing is read afterwards
+``refill_many_tags``     16 refused walks (96 at NUM_TAGS = 1024) and 8 held
+                         loads (24) behind them, IDs freed one at a time, then
+                         eight at once, then all, every refused line read once
+                         within the bound and no first line read while a
+                         refused line waits
+``refill_ended_walks``   refused walks ended by one abort mark and by the marks
+                         of a queue deletion in one cycle, bucket segments to
+                         their end, their tags loaded again at once (two
+                         without a list, two with one) while every ID is
+                         still held, and two refused walks left to be read
+``refill_after_clear``   every walk marked as in a controller reset, reads
+                         drained, ``ctl_clear``, and the tags loaded again
+                         with list walks
+``interleaved_lists``,   large transfers taking a page each in turn, and one
+``paced_stream``         Read at the full data rate, with no segment waiting
+                         more than 40 cycles on its list
+``prefetched_lists``     short SGL segments behind 400-cycle reads, read ahead
+                         by the list prefetch
+``small_commands``       512-byte commands at one per 48 cycles
+``random_mix``           random commands, faults and aborts, with back
+                         pressure and tags reused at once
+``reset_under_traffic``  reset in mid-traffic, and a load and request in the
+                         first cycle after it
+======================== ======================================================
+
+A held load whose first segment goes on past its single first line may read
+that next line as a refill of its walk before its first line, so the test
+lets such a line take a freed ID but does not wait for it.
+
 Coverage
 --------
 
