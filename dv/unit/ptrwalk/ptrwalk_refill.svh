@@ -4,9 +4,11 @@ localparam int NUM_IDS = 32;
 localparam int GROUP = 10;
 
 // A refused line must go out within this many cycles in which the host
-// memory holds fewer than NUM_IDS walk reads. Generous until the walker's
-// own bound is written down.
-localparam int REFILL_BOUND = 4 * NUM_TAGS + 64;
+// memory holds fewer than NUM_IDS walk reads. The host memory frees an ID at
+// the last beat and takes it at the AR handshake, a few cycles earlier and
+// later than the walker does, so this count runs a little ahead of the
+// walker's own.
+localparam int REFILL_BOUND = 8 * NUM_TAGS + 2;
 
 // An ID taken just before a walk ends may still put its AR out a few
 // cycles later.
@@ -18,8 +20,6 @@ int line_reads[u64];
 cmd_t refused_by[u64];
 int unsigned refused_wait[u64];
 bit refused_late[u64];
-bit may_refill[u64];
-int loose_retried;
 bit keep_marks;
 int refills_refused;
 int refills_retried;
@@ -60,9 +60,21 @@ function automatic void note_refill_ar(read_t r);
          r.addr,
          cycle - c.ended_at
          ));
-  if (may_refill.exists(r.addr)) begin
-    loose_retried++;
-    may_refill.delete(r.addr);
+  if (c.hold && r.addr == c.want_line) begin
+    foreach (c.first_done[i]) begin
+      if (c.first_done[i] == 0) begin
+        fail($sformatf(
+             "%s tag %0d, segment %h of %0d bytes: line %h read before its first line %h is in",
+             c.name,
+             c.tag,
+             c.dptr[63:0],
+             c.dptr[95:64],
+             r.addr,
+             c.first_line[i]
+             ));
+        break;
+      end
+    end
   end
   if (refused_by.exists(r.addr)) begin
     refills_retried++;
@@ -262,17 +274,14 @@ task automatic refuse(cmd_t walks[$]);
   end
 endtask
 
-// A held load takes the slots of its first lines as if the walk had read
-// them, so with one first line its other slot may want the next line of the
-// segment at load, and then it is refused like any refill. The walker may
-// also leave that line until the first one is in, so such a line may take a
-// freed ID but is not owed one.
-function automatic void allow_next_line(cmd_t c);
+// A walk that waits for its first lines wants no refill, so a held load
+// with one first line reads the next line of its segment only once the
+// first is in.
+function automatic void own_next_line(cmd_t c);
   u64 seg_end = c.dptr[63:0] + c.dptr[95:64] - 1;
   if (c.first_line.size() != 1 || seg_end < c.first_line[0] + 64) return;
   c.want_line = c.first_line[0] + 64;
   line_owner[c.want_line] = c;
-  may_refill[c.want_line] = 1;
 endfunction
 
 // the oldest reads that the host memory holds get their data
@@ -291,13 +300,13 @@ endfunction
 // Free some IDs and wait for as many refused lines, for one of them to pass
 // the bound, or for every ID to be taken again by other reads.
 task automatic free_ids(int count);
-  int retried = refills_retried + loose_retried;
+  int retried = refills_retried;
   int want = (count < refused_by.size()) ? count : refused_by.size();
   int full = 0;
   int free = 0;
   void'(release_reads(count));
   repeat (8) @(posedge clk);
-  while (refills_retried + loose_retried < retried + want && free <= REFILL_BOUND && full < 100) begin
+  while (refills_retried < retried + want && free <= REFILL_BOUND && full < 100) begin
     if (walk_reads_out == NUM_IDS) full++;
     else begin
       full = 0;
@@ -306,10 +315,10 @@ task automatic free_ids(int count);
     @(posedge clk);
   end
   repeat (20) @(posedge clk);
-  if (refills_retried + loose_retried - retried != want)
+  if (refills_retried - retried != want)
     fail($sformatf(
          "%0d refused refills read on %0d freed IDs, %0d expected",
-         refills_retried + loose_retried - retried,
+         refills_retried - retried,
          count,
          want
          ));
@@ -331,7 +340,6 @@ endtask
 task automatic finish_walks(cmd_t walks[$], string what);
   foreach (walks[w]) resume(walks[w], -1);
   drain(what);
-  may_refill.delete();
   if (refused_by.size() != 0) begin
     fail($sformatf("%0d refused refills never read", refused_by.size()));
     refused_by.delete();
@@ -431,15 +439,20 @@ task automatic refill_many_tags();
   hold_every_id(holders);
   refuse(refused);
 
+  // every other segment at an odd qword and longer than its first line
   for (int i = 0; i < count_held; i++) begin
-    cmd_t c = make_held(8192, 0, 1024, -1, SF_NONE);
+    cmd_t c = (i % 2) ? make_held_last(
+        2 * $urandom_range(0, 2) + 1, $urandom_range(4, 6)
+    ) : make_held(
+        8192, 0, 1024, -1, SF_NONE
+    );
     c.stop_at = 0;
     loads.push_back(c);
     submit(c, "held read behind refused refills", 0);
   end
   foreach (loads[i]) while (loads[i].load_at == 0) @(posedge clk);
   repeat (100) @(posedge clk);
-  foreach (loads[i]) allow_next_line(loads[i]);
+  foreach (loads[i]) own_next_line(loads[i]);
 
   for (int i = 0; i < 6; i++) free_ids(1);
   free_ids(8);

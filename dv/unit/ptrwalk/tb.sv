@@ -4,6 +4,8 @@ module tb;
   import ptrwalk_tb_pkg::*;
 
   parameter int NUM_TAGS = 1024;
+  // 1 runs the refused refill scenarios alone
+  parameter bit REFILL = 0;
   localparam int TAG_W = $clog2(NUM_TAGS);
   localparam int WATCHDOG = 4_000_000;
 
@@ -731,59 +733,62 @@ module tb;
     repeat (2) @(posedge clk);
     start_drivers();
 
-    directed_prp();
-    directed_sgl();
-    wait_idle();
-    stale_lines(24);
+    if (REFILL) begin
+      refill_one_tag();
+      refill_many_tags();
+      refill_ended_walks();
+      refill_after_clear();
+      wait_idle();
+    end else begin
+      directed_prp();
+      directed_sgl();
+      wait_idle();
+      stale_lines(24);
 
-    held_directed();
-    held_on_full_ids();
-    held_against_refill();
+      held_directed();
+      held_on_full_ids();
+      held_against_refill();
 
-    refill_one_tag();
-    refill_many_tags();
-    refill_ended_walks();
-    refill_after_clear();
+      interleaved_lists((NUM_TAGS < 40) ? NUM_TAGS : 40, 131072);
+      paced_stream();
+      prefetched_lists(30);
+      $display("list waits checked on %0d segments, %0d too long", measured, long_waits);
+      if (measured == 0) fail("no list wait measured");
 
-    interleaved_lists((NUM_TAGS < 40) ? NUM_TAGS : 40, 131072);
-    paced_stream();
-    prefetched_lists(30);
-    $display("list waits checked on %0d segments, %0d too long", measured, long_waits);
-    if (measured == 0) fail("no list wait measured");
+      // clear when idle, then carry on from reset state
+      wait_idle();
+      @(posedge clk);
+      ctl_clear <= 1;
+      @(posedge clk);
+      ctl_clear <= 0;
 
-    // clear when idle, then carry on from reset state
-    wait_idle();
-    @(posedge clk);
-    ctl_clear <= 1;
-    @(posedge clk);
-    ctl_clear <= 0;
+      small_commands(400);
+      max_pct_4k = 30;
+      random_mix(600);
 
-    small_commands(400);
-    max_pct_4k = 30;
-    random_mix(600);
-
-    // freed tags come straight back while their list reads are still out
-    reuse_pct = 90;
-    lat_min   = 150;
-    lat_max   = 400;
-    random_mix(300);
-    reuse_pct = 0;
-    lat_min = 20;
-    lat_max = 60;
-    ar_ready_pct = 40;
-    r_gap_pct = 50;
-    random_mix(200);
-    ar_ready_pct = 90;
-    r_gap_pct = 10;
-    hold_pct = 40;
-    random_mix(300);
-    hold_pct = 0;
-    reset_under_traffic(1500 + $urandom_range(0, 1000));
-    wait_idle();
+      // freed tags come straight back while their list reads are still out
+      reuse_pct = 90;
+      lat_min   = 150;
+      lat_max   = 400;
+      random_mix(300);
+      reuse_pct = 0;
+      lat_min = 20;
+      lat_max = 60;
+      ar_ready_pct = 40;
+      r_gap_pct = 50;
+      random_mix(200);
+      ar_ready_pct = 90;
+      r_gap_pct = 10;
+      hold_pct = 40;
+      random_mix(300);
+      hold_pct = 0;
+      reset_under_traffic(1500 + $urandom_range(0, 1000));
+      wait_idle();
+    end
 
     $display("%0d list reads, %0d segments waited over 40 cycles", reads_seen, waits_seen);
-    held_summary();
-    refill_summary();
+    if (REFILL) refill_summary();
+    else held_summary();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
