@@ -1,4 +1,4 @@
-# Top-level tests that fail on the design as it stands, one KNOWN_FAIL line
+# Tests that fail on the design as it stands, one KNOWN_FAIL line
 # each with its reason (see dv/known_issues.rst).
 
 # a few segment requests of 128 KiB SGL Reads wait a host read for a later
@@ -8,6 +8,10 @@ KNOWN_FAIL += tput_rd128k_sgl
 # the first Write after idle on Segments of three 4 KiB blocks reads its list
 # at one Segment per host read, slower than nd_rdma takes data
 KNOWN_FAIL += sgl_write_cold
+
+# some held Reads whose segment starts at an odd qword read their second list
+# line while the first still waits, ahead of refused refills
+KNOWN_FAIL += ptrwalk_refill
 
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst). There
