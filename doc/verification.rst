@@ -263,11 +263,20 @@ two entries before a line boundary with every list read back, takes all IDs
 with the refills of 32 other walks, and then lets the walk cross the
 boundary, so that its refill is refused.
 
-A refused line must be read within 4 x NUM_TAGS + 64 cycles in which the
-host memory holds fewer than 32 walk reads (``REFILL_BOUND``), with no
-further request of its tag. Every list line of these walks may be read only
-once, and none later than 16 cycles after its walk has ended by its last
-segment or an abort mark.
+A refused line must be read with no further request of its tag, within the
+bound of the design description (Pointer walker, Refused refills), 8 x
+NUM_TAGS + 2 cycles with a free read ID (``REFILL_BOUND``). The test counts
+the cycles in which its host memory holds fewer than 32 walk reads. It frees
+an ID at the last beat and takes it at the AR handshake, so its count runs a
+few cycles per refill ahead of the walker's. Every list line of these walks
+may be read only once, and none later than 16 cycles after its walk has
+ended by its last segment or an abort mark. A held load whose first segment
+goes on past its single first line may read the next line only once the
+first is in.
+
+The refused refill scenarios run alone, as the registration
+``ptrwalk_refill`` (testbench parameter ``REFILL`` = 1), and ``ptrwalk`` runs
+all the others.
 
 ======================== ======================================================
 Scenario                 Stimulus and what it checks
@@ -285,10 +294,11 @@ Scenario                 Stimulus and what it checks
                          transfers end in the line whose refill was refused,
                          for which nothing is read afterwards
 ``refill_many_tags``     16 refused walks (96 at NUM_TAGS = 1024) and 8 held
-                         loads (24) behind them, IDs freed one at a time, then
-                         eight at once, then all, every refused line read once
-                         within the bound and no first line read while a
-                         refused line waits
+                         loads (24) behind them, every other one at an odd
+                         qword, IDs freed one at a time, then eight at once,
+                         then all, every refused line read once within the
+                         bound and no first line read while a refused line
+                         waits
 ``refill_ended_walks``   refused walks ended by one abort mark and by the marks
                          of a queue deletion in one cycle, bucket segments to
                          their end, their tags loaded again at once (two
@@ -308,10 +318,6 @@ Scenario                 Stimulus and what it checks
 ``reset_under_traffic``  reset in mid-traffic, and a load and request in the
                          first cycle after it
 ======================== ======================================================
-
-A held load whose first segment goes on past its single first line may read
-that next line as a refill of its walk before its first line, so the test
-lets such a line take a freed ID but does not wait for it.
 
 Coverage
 --------
