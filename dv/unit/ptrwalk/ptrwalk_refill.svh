@@ -348,8 +348,10 @@ task automatic finish_walks(cmd_t walks[$], string what);
   end
 endtask
 
-function automatic void mark(cmd_t c);
-  tags_abort_vec[c.tag] = 1;
+// The mark goes in with the clock edge, as from the flops of nd_tags, so
+// that a pending bit and its mark are both seen for one cycle.
+task automatic mark(cmd_t c);
+  tags_abort_vec[c.tag] <= 1;
   c.abort_at = c.segs;
   c.ended_at = cycle;
   if (refused_by.exists(c.want_line)) begin
@@ -357,7 +359,7 @@ function automatic void mark(cmd_t c);
     refused_wait.delete(c.want_line);
     refused_late.delete(c.want_line);
   end
-endfunction
+endtask
 
 // the tags of the given walks go first to the next loads
 function automatic void reuse_tags(cmd_t walks[$]);
