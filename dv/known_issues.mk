@@ -1,4 +1,4 @@
-# Top-level tests that fail on the design as it stands, one KNOWN_FAIL line
+# Tests that fail on the design as it stands, one KNOWN_FAIL line
 # each with its reason (see dv/known_issues.rst).
 
 # a few segment requests of 128 KiB SGL Reads wait a host read for a later
@@ -12,6 +12,10 @@ KNOWN_FAIL += sgl_write_cold
 # a held Read that finds every hold entry taken waits in dispatch, and the
 # Flushes, Writes and PRP Reads fetched after it wait for a list read
 KNOWN_FAIL += sgl_hold_dispatch
+
+# some held Reads whose segment starts at an odd qword read their second list
+# line while the first still waits, ahead of refused refills
+KNOWN_FAIL += ptrwalk_refill
 
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst). There

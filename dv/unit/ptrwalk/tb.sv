@@ -4,6 +4,8 @@ module tb;
   import ptrwalk_tb_pkg::*;
 
   parameter int NUM_TAGS = 1024;
+  // 1 runs the refused refill scenarios alone
+  parameter bit REFILL = 0;
   localparam int TAG_W = $clog2(NUM_TAGS);
   localparam int WATCHDOG = 4_000_000;
 
@@ -141,8 +143,12 @@ module tb;
     int beat;
     int first_tag;
     int first_idx;
+    bit stall;
   } read_t;
   read_t reads[$];
+
+  // walk reads taken while this is set get no R data until released
+  bit stall_reads;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -160,18 +166,20 @@ module tb;
         if (araddr[5:0] != 0) fail($sformatf("list read at %h is not line aligned", araddr));
         if (arid[7:6] != 2'd1) fail($sformatf("list read ID %h has the wrong source", arid));
         foreach (reads[i]) if (reads[i].id == arid) fail($sformatf("read ID %h reused", arid));
-        r.id   = arid;
+        r.id = arid;
         r.addr = araddr;
-        r.due  = cycle + $urandom_range(lat_min, lat_max);
+        r.due = cycle + $urandom_range(lat_min, lat_max);
         r.beat = 0;
+        r.stall = stall_reads && !arid[5];
         note_first_ar(r);
+        note_refill_ar(r);
         reads.push_back(r);
         reads_seen++;
         if (arid[5]) ahead_reads++;
       end
       rvalid <= 0;
       ready_idx.delete();
-      foreach (reads[i]) if (reads[i].due <= cycle) ready_idx.push_back(i);
+      foreach (reads[i]) if (reads[i].due <= cycle && !reads[i].stall) ready_idx.push_back(i);
       if (ready_idx.size() != 0 && $urandom_range(0, 99) >= r_gap_pct) begin
         int pick;
         u64 at;
@@ -205,6 +213,7 @@ module tb;
   int reuse_pct = 0;
 
   `include "ptrwalk_held.svh"
+  `include "ptrwalk_refill.svh"
 
   // Each side takes commands off its queue and loads them with a free tag.
   // Valid stays high from one load to the next, because one step that both
@@ -260,7 +269,7 @@ module tb;
 
   function automatic int unsigned pick_max(cmd_t c);
     int r = $urandom_range(0, 99);
-    if (c.measure || r < max_pct_4k) return 4096;
+    if (c.measure || c.whole_pages || r < max_pct_4k) return 4096;
     if (r < max_pct_4k + 15) return 512;
     if (r < max_pct_4k + 20) return $urandom_range(1, 64);
     return $urandom_range(1, 4096);
@@ -279,6 +288,10 @@ module tb;
       bit last;
       while (active[p].size() == 0) @(posedge clk);
       c = active[p].pop_front();
+      if (c.stop_at >= 0 && c.segs >= c.stop_at) begin
+        c.stopped = 1;
+        continue;
+      end
       if (c.pace != 0) while (cycle < c.last_req + c.pace) @(posedge clk);
       if (c.abort_at == c.segs) tags_abort_vec[c.tag] = 1;
       max  = pick_max(c);
@@ -376,7 +389,9 @@ module tb;
              c.expect_sc
              ));
     end
-    tags_abort_vec[c.tag] = 0;
+    if (!keep_marks) tags_abort_vec[c.tag] = 0;
+    c.finished = 1;
+    if (c.ended_at == 0) c.ended_at = cycle;
     if ($urandom_range(0, 99) < reuse_pct) free_tags.push_front(c.tag);
     else free_tags.push_back(c.tag);
     cmds_done++;
@@ -718,53 +733,62 @@ module tb;
     repeat (2) @(posedge clk);
     start_drivers();
 
-    directed_prp();
-    directed_sgl();
-    wait_idle();
-    stale_lines(24);
+    if (REFILL) begin
+      refill_one_tag();
+      refill_many_tags();
+      refill_ended_walks();
+      refill_after_clear();
+      wait_idle();
+    end else begin
+      directed_prp();
+      directed_sgl();
+      wait_idle();
+      stale_lines(24);
 
-    held_directed();
-    held_on_full_ids();
-    held_against_refill();
+      held_directed();
+      held_on_full_ids();
+      held_against_refill();
 
-    interleaved_lists((NUM_TAGS < 40) ? NUM_TAGS : 40, 131072);
-    paced_stream();
-    prefetched_lists(30);
-    $display("list waits checked on %0d segments, %0d too long", measured, long_waits);
-    if (measured == 0) fail("no list wait measured");
+      interleaved_lists((NUM_TAGS < 40) ? NUM_TAGS : 40, 131072);
+      paced_stream();
+      prefetched_lists(30);
+      $display("list waits checked on %0d segments, %0d too long", measured, long_waits);
+      if (measured == 0) fail("no list wait measured");
 
-    // clear when idle, then carry on from reset state
-    wait_idle();
-    @(posedge clk);
-    ctl_clear <= 1;
-    @(posedge clk);
-    ctl_clear <= 0;
+      // clear when idle, then carry on from reset state
+      wait_idle();
+      @(posedge clk);
+      ctl_clear <= 1;
+      @(posedge clk);
+      ctl_clear <= 0;
 
-    small_commands(400);
-    max_pct_4k = 30;
-    random_mix(600);
+      small_commands(400);
+      max_pct_4k = 30;
+      random_mix(600);
 
-    // freed tags come straight back while their list reads are still out
-    reuse_pct = 90;
-    lat_min   = 150;
-    lat_max   = 400;
-    random_mix(300);
-    reuse_pct = 0;
-    lat_min = 20;
-    lat_max = 60;
-    ar_ready_pct = 40;
-    r_gap_pct = 50;
-    random_mix(200);
-    ar_ready_pct = 90;
-    r_gap_pct = 10;
-    hold_pct = 40;
-    random_mix(300);
-    hold_pct = 0;
-    reset_under_traffic(1500 + $urandom_range(0, 1000));
-    wait_idle();
+      // freed tags come straight back while their list reads are still out
+      reuse_pct = 90;
+      lat_min   = 150;
+      lat_max   = 400;
+      random_mix(300);
+      reuse_pct = 0;
+      lat_min = 20;
+      lat_max = 60;
+      ar_ready_pct = 40;
+      r_gap_pct = 50;
+      random_mix(200);
+      ar_ready_pct = 90;
+      r_gap_pct = 10;
+      hold_pct = 40;
+      random_mix(300);
+      hold_pct = 0;
+      reset_under_traffic(1500 + $urandom_range(0, 1000));
+      wait_idle();
+    end
 
     $display("%0d list reads, %0d segments waited over 40 cycles", reads_seen, waits_seen);
-    held_summary();
+    if (REFILL) refill_summary();
+    else held_summary();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
