@@ -151,6 +151,10 @@ package nd_tb_pkg;
     data_kind_e kind;
     nd_seg segs[$];
     u64 list_pages[$];  // 64-byte lines of lists read by the walk
+    // list line that holds the pointer to a list line's page or segment, and
+    // the line of its last byte, all ones where the pointer is in the SQE
+    u64 list_from[u64];
+    u64 list_from_end[u64];
     u64 alloc[$];  // pages to return on completion
     bit [7:0] walk_sc;
     bit [14:0] exp_status;
@@ -471,9 +475,118 @@ package nd_tb_pkg;
     return total;
   endfunction
 
+  // Pointer of every list line, found from the list in host memory. The
+  // address of a PRP list page is in PRP2 or in the last entry of the page
+  // before, and that of an SGL segment in SGL1 or in the Segment or Last
+  // Segment descriptor that ends the segment before.
+  function automatic void note_list_from(nd_cmd c, u64 addr, u64 from, u64 from_end);
+    u64 line = addr & ~u64'(63);
+    if (c.list_from.exists(line)) return;
+    c.list_from[line] = from;
+    c.list_from_end[line] = from_end;
+  endfunction
+
+  function automatic void map_prp_from(nd_cmd c);
+    u64 remaining = c.bytes;
+    u64 first_len = PAGE - (c.prp1 % PAGE);
+    u64 list = c.prp2;
+    u64 from = '1;
+    if (first_len >= remaining || remaining - first_len <= PAGE) return;
+    remaining -= first_len;
+    for (int n = 0; n < 65536 && remaining > 0; n++) begin
+      note_list_from(c, list, from, from);
+      if ((list % PAGE) == PAGE - 8 && remaining > PAGE) begin
+        from = list & ~u64'(63);
+        list = mem_rd64(list);
+        continue;
+      end
+      remaining -= (remaining < PAGE) ? remaining : PAGE;
+      list += 8;
+    end
+  endfunction
+
+  function automatic void map_sgl_from(nd_cmd c);
+    u64 remaining = c.bytes;
+    bit [127:0] desc = {c.prp2, c.prp1};
+    u64 desc_at = '1;
+    u64 from = '1;
+    u64 from_end = '1;
+    u64 seg_addr = 0;
+    int unsigned seg_count = 0;
+    for (int n = 0; n < 65536; n++) begin
+      bit [3:0] dtype = desc[127:124];
+      int unsigned len = desc[95:64];
+      if (dtype == 4'h2 || dtype == 4'h3) begin
+        if (len < 16) return;
+        seg_addr = desc[63:0];
+        seg_count = len / 16;
+        from = (desc_at == '1) ? '1 : desc_at & ~u64'(63);
+        from_end = (desc_at == '1) ? '1 : (desc_at + 15) & ~u64'(63);
+      end else if (dtype == 4'h0 || (dtype == 4'h1 && c.kind != DATA_WRITE)) begin
+        remaining -= (len < remaining) ? len : remaining;
+        if (remaining == 0) return;
+      end
+      if (seg_count == 0) return;
+      note_list_from(c, seg_addr, from, from_end);
+      note_list_from(c, seg_addr + 15, from, from_end);
+      desc = {mem_rd64(seg_addr + 8), mem_rd64(seg_addr)};
+      desc_at = seg_addr;
+      seg_addr += 16;
+      seg_count--;
+    end
+  endfunction
+
+  function automatic void map_list_from(nd_cmd c);
+    c.list_from.delete();
+    c.list_from_end.delete();
+    if (c.kind == DATA_NONE || c.bytes == 0) return;
+    if (c.psdt == 2'b00) map_prp_from(c);
+    else map_sgl_from(c);
+  endfunction
+
+  // A wait on a list line is chain-limited when the line that points to it
+  // arrived less than one host read before the request began to wait, so no
+  // walker could have had the line in time. The margin covers the two beats
+  // of a line, the registered AR and R handshakes and the walk stages between
+  // a fill and the fetch it starts.
+  localparam int LIST_CHAIN_MARGIN = 16;
+  int unsigned list_read_cycles = 20;  // list read latency of the host model
+
+  function automatic bit chain_limited(u64 pointer_at, u64 wait_start, u64 latency);
+    return wait_start < pointer_at + latency + LIST_CHAIN_MARGIN;
+  endfunction
+
+  class nd_list_wait;
+    string mover;
+    int sqid;
+    int cid;
+    u64 start;
+    u64 line;
+    u64 ready;
+    u64 asked;  // read address of the line
+    u64 from;  // all ones for the SQE
+    u64 from_at;  // arrival of the pointer, or the load for the SQE
+    bit known;  // the pointer line is known and has arrived
+    bit chained;
+  endclass
+
+  function automatic string list_wait_text(nd_list_wait w);
+    string kind = w.chained ? "chain-limited" : "outside the limit";
+    if (!w.known) return $sformatf("%s, read at %0d, pointer line not seen", kind, w.asked);
+    if (w.from == '1)
+      return $sformatf(
+          "%s, read at %0d, pointer in the SQE, loaded at %0d", kind, w.asked, w.from_at
+      );
+    return $sformatf(
+        "%s, read at %0d, pointer line 0x%0h at %0d", kind, w.asked, w.from, w.from_at
+    );
+  endfunction
+
   // segment requests that waited on a list line (dv/top/nd_list_wait_mon.sv)
   bit list_watch;
   int unsigned list_waits;
+  int unsigned list_chain_waits;
+  nd_list_wait list_wait_log[$];
   u64 list_wait_cycles;
   int unsigned list_later_lines;
   int unsigned list_answers;

@@ -248,6 +248,59 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------
+  // pointers of list lines and the chain limit of a list wait
+  // ---------------------------------------------------------------------
+  task automatic chain_cases();
+    nd_cmd c;
+    u64 first;
+    u64 second;
+    u64 last;
+    u64 lines[$];
+    u64 froms[$];
+    c = new();
+    c.opcode = 8'h02;
+    c.kind = DATA_READ;
+    c.bytes = 12288;
+    c.psdt = 2'b01;
+    first = host.alloc_page();
+    second = host.alloc_page() + 48;
+    last = host.alloc_page();
+
+    // one data block in each of three segments, the second across two lines
+    mem_wr64(first, host.alloc_page());
+    mem_wr64(first + 8, {4'h0, 28'h0, 32'd4096});
+    mem_wr64(first + 16, second);
+    mem_wr64(first + 24, {4'h2, 28'h0, 32'd32});
+    mem_wr64(second, host.alloc_page());
+    mem_wr64(second + 8, {4'h0, 28'h0, 32'd4096});
+    mem_wr64(second + 16, last);
+    mem_wr64(second + 24, {4'h3, 28'h0, 32'd16});
+    mem_wr64(last, host.alloc_page());
+    mem_wr64(last + 8, {4'h0, 28'h0, 32'd4096});
+    c.prp1 = first;
+    c.prp2 = {4'h2, 28'h0, 32'd32};
+    prepare(c);
+    if (c.exp_status != 0) fail($sformatf("chain: status %h", c.exp_status));
+    map_list_from(c);
+    lines = '{first, second - 48, second + 16, last};
+    froms = '{'1, first, first, second + 16};
+    if (c.list_from.size() != lines.size())
+      fail($sformatf("chain: %0d lines mapped, expected %0d", c.list_from.size(), lines.size()));
+    foreach (lines[i]) begin
+      bit found = c.list_from.exists(lines[i]);
+      if (!found || c.list_from[lines[i]] != froms[i] || c.list_from_end[lines[i]] != froms[i])
+        fail($sformatf("chain: line 0x%0h not mapped to its pointer 0x%0h", lines[i], froms[i]));
+    end
+
+    // a wait that begins a host read and the margin after the pointer is outside
+    if (!chain_limited(1000, 1000 + 480 + LIST_CHAIN_MARGIN - 1, 480))
+      fail("chain: a wait inside the limit was classified outside it");
+    if (chain_limited(1000, 1000 + 480 + LIST_CHAIN_MARGIN, 480))
+      fail("chain: a wait outside the limit was classified chain-limited");
+    if (chain_limited(1000, 5000, 480)) fail("chain: a late wait was classified chain-limited");
+  endtask
+
+  // ---------------------------------------------------------------------
   // host memory cases
   // ---------------------------------------------------------------------
   task automatic memory_cases();
@@ -313,6 +366,7 @@ module tb;
     mem.write_latency = 10;
     repeat (4) @(posedge clk);
     walker_cases();
+    chain_cases();
     memory_cases();
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", errors);
