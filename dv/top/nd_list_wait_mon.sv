@@ -38,6 +38,9 @@ module nd_list_wait_mon
   nd_cmd by_tag[int];
   u64 line_of_id[int];
   u64 line_seen[u64];  // cycle in which a list line last arrived
+  u64 line_first[u64];  // and first arrived since its command's load
+  u64 line_asked[u64];  // cycle of the last read address of a list line
+  u64 load_cycle[int];
   u64 rdma_start[$];
   int rdma_tags[$];
   u64 wdma_start[$];
@@ -57,10 +60,43 @@ module nd_list_wait_mon
   function automatic void load(int tag, bit [127:0] dptr);
     nd_cmd c = find_cmd(dptr);
     by_tag[tag] = c;
+    load_cycle[tag] = cycle;
     if (c == null) return;
     if (list_first_cmd == null) list_first_cmd = c;
+    map_list_from(c);
     // list pages are reused once their command has completed
-    foreach (c.list_pages[i]) line_seen.delete(c.list_pages[i]);
+    foreach (c.list_pages[i]) begin
+      line_seen.delete(c.list_pages[i]);
+      line_first.delete(c.list_pages[i]);
+    end
+  endfunction
+
+  function automatic nd_list_wait classify(int tag, nd_cmd c, u64 start, u64 line, u64 ready,
+                                           string mover);
+    nd_list_wait w = new();
+    w.mover = mover;
+    w.sqid = c.sqid;
+    w.cid = c.cid;
+    w.start = start;
+    w.line = line;
+    w.ready = ready;
+    w.asked = line_asked.exists(line) ? line_asked[line] : 0;
+    w.from = c.list_from.exists(line) ? c.list_from[line] : 0;
+    w.known = c.list_from.exists(line);
+    w.from_at = 0;
+    if (w.known && w.from == '1) begin
+      w.from_at = load_cycle[tag];
+    end else if (w.known) begin
+      u64 from_end = c.list_from_end[line];
+      w.known = line_first.exists(w.from) && line_first.exists(from_end);
+      if (w.known)
+        w.from_at = (line_first[from_end] > line_first[w.from]) ? line_first[from_end] :
+            line_first[w.from];
+    end
+
+    // a wait whose pointer is unknown counts as outside the limit
+    w.chained = w.known && chain_limited(w.from_at, start, list_read_cycles);
+    return w;
   endfunction
 
   // The answer came from the entry in list line seg.line. The request waited on
@@ -91,17 +127,22 @@ module nd_list_wait_mon
     if (hit.line != first) list_later_lines++;
     ready = line_seen.exists(hit.line) ? line_seen[hit.line] : cycle;
     if (ready > start) begin
+      nd_list_wait w = classify(tag, c, start, hit.line, ready, mover);
+      string note = list_wait_text(w);
       list_waits++;
       list_wait_cycles += ready - start;
+      if (w.chained) list_chain_waits++;
+      list_wait_log.push_back(w);
       $display(
-          "list wait %0d: %s request of SQ %0d CID %0d at %0d, list line 0x%0h at %0d, %0d cycles",
-          list_waits, mover, c.sqid, c.cid, start, hit.line, ready, ready - start);
+          "list wait %0d: %s request of SQ %0d CID %0d at %0d, list line 0x%0h at %0d, %0d cycles, %s",
+          list_waits, mover, c.sqid, c.cid, start, hit.line, ready, ready - start, note);
     end
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       by_tag.delete();
+      load_cycle.delete();
       line_of_id.delete();
       rdma_start.delete();
       rdma_tags.delete();
@@ -111,9 +152,14 @@ module nd_list_wait_mon
       wdma_asking = 0;
     end else begin
       if (tags_pwl_valid && tags_pwl_ready && list_watch) load(tags_pwl_tag, tags_pwl_dptr);
-      if (ptrwalk_arvalid && ptrwalk_arready) line_of_id[ptrwalk_arid] = ptrwalk_araddr;
-      if (ptrwalk_rvalid && rd_rlast && line_of_id.exists(rd_rid))
+      if (ptrwalk_arvalid && ptrwalk_arready) begin
+        line_of_id[ptrwalk_arid]   = ptrwalk_araddr;
+        line_asked[ptrwalk_araddr] = cycle;
+      end
+      if (ptrwalk_rvalid && rd_rlast && line_of_id.exists(rd_rid)) begin
         line_seen[line_of_id[rd_rid]] = cycle;
+        if (!line_first.exists(line_of_id[rd_rid])) line_first[line_of_id[rd_rid]] = cycle;
+      end
 
       if (rdma_seg_rsp_valid && rdma_seg_rsp_ready && rdma_start.size() > 0)
         answer(rdma_tags.pop_front(), rdma_start.pop_front(), rdma_seg_rsp_addr,

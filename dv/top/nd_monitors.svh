@@ -55,6 +55,10 @@ function automatic void check_late(string what, u64 addr, int beats);
 endfunction
 
 always @(posedge clk) begin
+  // an always block of its own would move the seeds of the processes after it
+  list_read_cycles = (host_mem.list_read_latency >= 0) ? host_mem.list_read_latency :
+      host_mem.read_latency;
+
   if (!rst_n) begin
     mon_be_open = 0;
     mon_be_tags.delete();

@@ -737,6 +737,8 @@ task automatic test_tput_list(bit [7:0] opcode, int shape);
                  list_first_cmd.cid, list_first_cmd.cqe_cycle);
       end
       list_waits = 0;
+      list_chain_waits = 0;
+      list_wait_log.delete();
       list_wait_cycles = 0;
       list_later_lines = 0;
       list_answers = 0;
@@ -764,17 +766,37 @@ task automatic test_tput_list(bit [7:0] opcode, int shape);
       "FIGURE list waits: %0d segment requests waited %0d cycles on a list line; %0d answers came from a later line",
       list_waits, list_wait_cycles, list_later_lines);
   $display(
+      "FIGURE list waits by chain limit: %0d outside the limit, %0d chain-limited (pointer line less than %0d + %0d cycles before the wait)",
+      list_waits - list_chain_waits, list_chain_waits, list_read_cycles, LIST_CHAIN_MARGIN);
+  foreach (list_wait_log[i]) begin
+    nd_list_wait w = list_wait_log[i];
+    $display(
+        "FIGURE list wait %0d: %s request of SQ %0d CID %0d at %0d, list line 0x%0h at %0d, %0d cycles, %s",
+        i + 1, w.mover, w.sqid, w.cid, w.start, w.line, w.ready, w.ready - w.start, list_wait_text(
+        w));
+  end
+  $display(
       "FIGURE segment answers: %0d, %0.1f cycles from request on average, at most %0d; %0d requests came before their command's first list line",
       list_answers, (list_answers == 0) ? 0.0 : real'(list_answer_cycles) / list_answers,
       list_answer_max, list_first_waits);
-  if (list_waits != 0)
+  // A run of one SGL Read's packets can outrun its chain of segments, which
+  // comes in at one segment per host read, so those waits are only reported.
+  if (opcode == 8'h02 && shape == SHAPE_SGL_4K) begin
+    if (list_waits != list_chain_waits)
+      fail($sformatf(
+           "tput list: %0d segment requests waited on a list line outside the chain limit",
+           list_waits - list_chain_waits
+           ));
+  end else if (list_waits != 0) begin
     fail($sformatf(
          "tput list: %0d segment requests waited on a list line in steady state", list_waits));
+  end
 
   // A Read with a Segment SGL1 reaches the back end only once its first list
   // line is on chip, so no segment request of it can come before that line.
   if (opcode == 8'h02 && shape == SHAPE_SGL_4K) begin
     $display("FIGURE 128 KiB SGL reads: %0.2f GB/s of host writes (target 13.8)", rate);
+    $display("FIGURE 128 KiB SGL reads: %0d chain-limited list waits", list_chain_waits);
     if (rate < 13.8) fail($sformatf("target missed: 128 KiB SGL reads at %0.2f GB/s", rate));
     if (list_first_waits != 0)
       fail($sformatf(

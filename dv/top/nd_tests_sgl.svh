@@ -509,6 +509,8 @@ task automatic test_sgl_write_cold();
   boot();
   host.create_pair(1, 16, 16);
   list_waits = 0;
+  list_chain_waits = 0;
+  list_wait_log.delete();
   list_wait_cycles = 0;
   list_later_lines = 0;
   list_answers = 0;
@@ -527,8 +529,8 @@ task automatic test_sgl_write_cold();
   list_watch = 0;
 
   $display(
-      "FIGURE cold SGL Write: %0d segment requests waited %0d cycles on a list line, %0d answers",
-      list_waits, list_wait_cycles, list_answers);
+      "FIGURE cold SGL Write: %0d segment requests waited %0d cycles on a list line (%0d chain-limited), %0d answers",
+      list_waits, list_wait_cycles, list_chain_waits, list_answers);
   if (list_answers == 0) fail("sgl_write_cold: no segment answer was seen");
   if (!c.cqe_seen) fail("sgl_write_cold: the Write did not complete");
   if (list_waits != 0)
