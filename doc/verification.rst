@@ -131,12 +131,13 @@ sgl_bucket
 tput_rd4k, tput_wr4k,    throughput targets with 1 µs host latency
 tput_rd512
 tput_rd128k_prp, ...     128 KiB commands through PRP lists and SGL
-                         segments, with the list-wait count. The window
-                         of the Writes opens once the first Write is
-                         done, whose list cannot be read ahead. SGL
-                         Reads (seeds 1 to 3) must also reach 13.8 GB/s
-                         and send no segment request before their first
-                         list line
+                         segments, with the list-wait count (below).
+                         The window of the Writes opens once the first
+                         Write is done, whose list cannot be read
+                         ahead. SGL Reads (seeds 1 to 3) must also
+                         reach 13.8 GB/s and send no segment request
+                         before their first list line, and only their
+                         chain-limited waits are allowed
 sgl_read_fast            SGL Reads of every shape with the back end
                          sending D2H data at once: Segment chains, a
                          first segment in the last qword of a line,
@@ -212,6 +213,38 @@ of a line). Once such a Read has had its lines for 32 cycles, the back end may
 take at most two other commands before it, one that was ahead of it in
 dispatch and one for the turn. Lists can be given a read latency of their own
 in the host memory model, so that Reads wait on their first lines.
+
+List waits are counted by ``nd_list_wait_mon`` at the ports of nd_ptrwalk. A
+segment request waits when the list line that holds the entry or descriptor
+of its answer returns its last beat after the request was first presented. A
+request of a held Read that comes before its command's first line is counted
+apart, and the throughput tests count only the waits of their window.
+
+Each wait is then sorted by the chain of its list, which the testbench finds
+again in host memory when the command is loaded, without looking at the
+walker. The pointer of a list line is the line that holds the PRP chain entry
+or the Segment or Last Segment descriptor giving the address of the line's
+list page or segment. For the first page or segment the pointer is in the
+SQE, and it counts as arrived when the command is loaded into the walker. A
+wait is chain-limited when its pointer line first arrived less than one host
+read latency plus 16 cycles before the request began to wait. No walker could
+have had the line by then, because the address of each segment is in the one
+before it. The 16 cycles cover the two beats of a line, the registered AR and
+R handshakes and the walk stages between a fill and the fetch that it starts.
+The latency is the list read latency that the host model is configured with
+(480 cycles in the throughput tests). A descriptor that straddles two lines
+counts from the later one, and a wait whose pointer line never arrived counts
+as outside the limit. For example, at 480 cycles a request that begins to
+wait 400 cycles after its Segment descriptor arrived is chain-limited, and one
+that begins 600 cycles after it is outside the limit.
+
+The tests print every wait with its SQ, CID, request cycle, line address,
+arrival and class. ``tput_rd128k_sgl`` fails on any wait outside the limit
+and reports the count of chain-limited waits, which a run of one Read's
+packets can cause when it outruns the list of short segments. Every other
+test that counts list waits fails on any wait. The testbench self-test
+(``top_selftest``) checks the pointers found for a list of three segments and
+both sides of the limit.
 
 The weighted round robin tests take the expected share of each class as its
 weight + 1 over the sum for the classes that have work, and count SQEs at the
