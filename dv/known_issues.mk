@@ -1,10 +1,6 @@
 # Top-level tests that fail on the design as it stands, one KNOWN_FAIL line
 # each with its reason (see dv/known_issues.rst).
 
-# a few segment requests of 128 KiB SGL Reads wait a host read for a later
-# list line when the back end sends packets of one Read close together
-KNOWN_FAIL += tput_rd128k_sgl
-
 # the first Write after idle on Segments of three 4 KiB blocks reads its list
 # at one Segment per host read, slower than nd_rdma takes data
 KNOWN_FAIL += sgl_write_cold
