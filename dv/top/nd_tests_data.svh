@@ -770,10 +770,10 @@ task automatic test_tput_list(bit [7:0] opcode, int shape);
       list_waits - list_chain_waits, list_chain_waits, list_read_cycles, LIST_CHAIN_MARGIN);
   foreach (list_wait_log[i]) begin
     nd_list_wait w = list_wait_log[i];
+    string note = list_wait_text(w);
     $display(
         "FIGURE list wait %0d: %s request of SQ %0d CID %0d at %0d, list line 0x%0h at %0d, %0d cycles, %s",
-        i + 1, w.mover, w.sqid, w.cid, w.start, w.line, w.ready, w.ready - w.start, list_wait_text(
-        w));
+        i + 1, w.mover, w.sqid, w.cid, w.start, w.line, w.ready, w.ready - w.start, note);
   end
   $display(
       "FIGURE segment answers: %0d, %0.1f cycles from request on average, at most %0d; %0d requests came before their command's first list line",
