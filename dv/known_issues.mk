@@ -9,10 +9,6 @@ KNOWN_FAIL += sgl_write_cold
 # Flushes, Writes and PRP Reads fetched after it wait for a list read
 KNOWN_FAIL += sgl_hold_dispatch
 
-# some held Reads whose segment starts at an odd qword read their second list
-# line while the first still waits, ahead of refused refills
-KNOWN_FAIL += ptrwalk_refill
-
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst). There
 # are none at present.

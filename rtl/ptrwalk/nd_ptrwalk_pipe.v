@@ -435,10 +435,14 @@ module nd_ptrwalk_pipe (
       fa_line_w4[LINE_ADDR_W-1:HALF_W-LINE_SHIFT];
   wire want_w4 = st_w4[WS_WANT];
   // The state here already counts this operation's segment, so a walk that
-  // it finished, failed or found aborted wants no refill.
+  // it finished, failed or found aborted wants no refill. Nor does a walk
+  // whose first lines are still queued or on the bus, because its next line
+  // must not take an ID ahead of them.
+  wire first_wait_w4 = st_w4[WS_SLOTS_LSB+SL_FIRST] || st_w4[WS_SLOTS_LSB+SL_W+SL_FIRST];
   wire refill_w4 = valid_w4 && (st_w4[WS_FSTATE_LSB+:FST_W] == FST_ACTIVE) &&
       (fs_state_w4 == SLS_EMPTY) && !fs_busy_w4 && !abort_w4 &&
-      !st_w4[WS_FAIL] && (st_w4[WS_REM_LSB+:LEN_W] != {LEN_W{1'b0}}) && !want_w4;
+      !st_w4[WS_FAIL] && (st_w4[WS_REM_LSB+:LEN_W] != {LEN_W{1'b0}}) && !want_w4 &&
+      !first_wait_w4;
   wire fetch_w4 = refill_w4 && alloc_ready;
 
   // The first lines of a held load go to the first-line queue, which finds
