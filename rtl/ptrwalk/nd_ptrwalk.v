@@ -195,6 +195,7 @@ module nd_ptrwalk (
   wire retry_take;
   wire [TAG_W-1:0] retry_tag;
   wire refill_wait;
+  wire first_ahead;
 
   // first lines of held loads
   wire first_push_valid;
@@ -525,6 +526,7 @@ module nd_ptrwalk (
       .first_slot     (first_issue_slot),
       .first_line     (first_issue_line),
       .first_hold     (refill_wait),
+      .first_ahead    (first_ahead),
       .free_count     (free_count),
       .ahead_ar_valid (ahead_ar_valid),
       .ahead_ar_take  (ahead_ar_take),
@@ -651,6 +653,7 @@ module nd_ptrwalk (
       .note_refused(refill_refused),
       .note_retry  (retry_done),
       .free_count  (free_count),
+      .first_ahead (first_ahead),
       .retry_valid (retry_valid),
       .retry_take  (retry_take),
       .retry_tag   (retry_tag),

@@ -5,8 +5,8 @@
 // pipeline has taken the fill. A line that the prefetch already holds is
 // copied from its pool instead of being read, and the prefetch's own reads
 // share the read address register, behind the walk's, under IDs 32 and up.
-// First lines of held loads come from a queue of their own and take an ID
-// only in a cycle that no refill takes one and no refused refill waits.
+// First lines of held loads come from a queue of their own. They take an ID
+// that no refill takes, and while refills also wait they take turns with them.
 
 module nd_ptrwalk_fetch (
     clk,
@@ -25,6 +25,7 @@ module nd_ptrwalk_fetch (
     first_slot,
     first_line,
     first_hold,
+    first_ahead,
     free_count,
     ahead_ar_valid,
     ahead_ar_take,
@@ -96,6 +97,7 @@ module nd_ptrwalk_fetch (
   input wire first_slot;
   input wire [LINE_ADDR_W-1:0] first_line;
   input wire first_hold;
+  output wire first_ahead;
   output wire [FREE_W-1:0] free_count;
   input wire ahead_ar_valid;
   output wire ahead_ar_take;
@@ -143,6 +145,7 @@ module nd_ptrwalk_fetch (
   reg [NUM_IDS-1:0] first_q;
   reg [FIRST_W-1:0] first_count_q;
   reg [FREE_W-1:0] free_count_q;
+  reg first_turn_q;
   reg [TAG_W-1:0] tag_q[0:NUM_IDS-1];
   reg [LINE_ADDR_W-1:0] line_q[0:NUM_IDS-1];
 
@@ -189,15 +192,18 @@ module nd_ptrwalk_fetch (
       .index (done_id)
   );
 
-  assign alloc_ready = free_found;
+  // A first line takes a free ID that no refill takes, and never more than
+  // FIRST_IDS of them. While a refused refill waits it takes only its own
+  // turn, which comes after every refill start. On its turn it goes ahead
+  // of the refill at w4, which is then refused and retried later.
+  wire first_room = (first_count_q != FIRST_MAX);
+
+  assign first_ahead = first_valid && first_turn_q && first_room;
+  assign alloc_ready = free_found && !first_ahead;
   assign alloc_id = free_id;
   assign free_count = free_count_q;
-
-  // A first line takes a free ID only in a cycle that the walk's own
-  // refill leaves it, never while a refused refill waits, and never more
-  // than FIRST_IDS of them.
-  assign first_take = first_valid && !first_hold && !alloc_valid && free_found &&
-      (first_count_q != FIRST_MAX);
+  assign first_take = first_valid && first_room && free_found &&
+      (first_ahead || (!first_hold && !alloc_valid));
 
   wire new_valid = alloc_valid || first_take;
   wire [TAG_W-1:0] new_tag = alloc_valid ? alloc_tag : first_tag;
@@ -210,6 +216,18 @@ module nd_ptrwalk_fetch (
   wire [FIRST_W-1:0] first_less = first_take ? first_count_q : first_count_q - 1'b1;
   wire [FREE_W-1:0] free_none = free_count_q - {{(FREE_W - 1) {1'b0}}, new_valid};
   wire [FREE_W-1:0] free_fill = new_valid ? free_count_q : free_count_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_turn_q <= 1'b0;
+    end else if (clear) begin
+      first_turn_q <= 1'b0;
+    end else if (first_take) begin
+      first_turn_q <= 1'b0;
+    end else if (alloc_valid && first_valid) begin
+      first_turn_q <= 1'b1;
+    end
+  end
 
   // The walk's reads go first, and the prefetch's read waits in a holding
   // register of its own until the walk has none queued. The register keeps

@@ -3,7 +3,7 @@
 // refill was refused, clear otherwise. The write is registered once after w4.
 // Pending tags are picked round robin in groups of 32 into a retry register,
 // which offers the tag to w0 as a retry operation while more IDs are free than
-// retries are in the pipeline.
+// retries are in the pipeline, one more when the next ID is a first line's.
 
 module nd_ptrwalk_refill (
     clk,
@@ -15,6 +15,7 @@ module nd_ptrwalk_refill (
     note_refused,
     note_retry,
     free_count,
+    first_ahead,
     retry_valid,
     retry_take,
     retry_tag,
@@ -38,6 +39,7 @@ module nd_ptrwalk_refill (
   input wire note_refused;
   input wire note_retry;
   input wire [COUNT_W-1:0] free_count;
+  input wire first_ahead;
   output wire retry_valid;
   input wire retry_take;
   output wire [TAG_W-1:0] retry_tag;
@@ -158,7 +160,10 @@ module nd_ptrwalk_refill (
     end
   end
 
-  assign retry_valid = cand_valid_q && ({{(COUNT_W - FLIGHT_W) {1'b0}}, flight_q} < free_count);
+  wire [COUNT_W-1:0] claim_count = {{(COUNT_W - FLIGHT_W) {1'b0}}, flight_q} +
+      {{(COUNT_W - 1) {1'b0}}, first_ahead};
+
+  assign retry_valid = cand_valid_q && (claim_count < free_count);
   assign retry_tag   = cand_tag_q;
   assign refill_wait = any_q || write_set_q || cand_valid_q || (flight_q != {FLIGHT_W{1'b0}});
 
