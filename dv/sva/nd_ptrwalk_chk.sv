@@ -612,3 +612,93 @@ bind nd_ptrwalk nd_ptrwalk_refill_chk #(
     .first_push    (first_push_valid),
     .first_report  (first_report_valid)
 );
+
+// First lines of held loads: wait for a read ID while refills also wait
+module nd_ptrwalk_first_wait_chk #(
+    parameter int NUM_TAGS = 1024,
+    localparam int TAG_W = $clog2(NUM_TAGS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_clear,
+    input logic push_valid,
+    input logic push_two,
+    input logic [TAG_W-1:0] push_tag,
+    input logic take,
+    input logic [TAG_W-1:0] take_tag,
+    input logic id_free,
+    input logic first_room
+);
+
+  // Each line waits at most this many counted cycles once it heads the
+  // queue, and the queue takes two cycles to present a line pushed into it
+  // empty. The microarchitecture document derives both (Pointer walker,
+  // Refused refills).
+  localparam int LINE_WAIT = 12;
+  localparam int QUEUE_DELAY = 2;
+
+  // lines pushed and not yet given an ID
+  int lines_queued;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lines_queued <= 0;
+    end else if (ctl_clear) begin
+      lines_queued <= 0;
+    end else begin
+      lines_queued <= lines_queued + (push_valid ? (push_two ? 2 : 1) : 0) - (take ? 1 : 0);
+    end
+  end
+
+  // one held load watched from its push until its first line has an ID
+  logic watch_on;
+  logic [TAG_W-1:0] watch_tag;
+  int watch_count;
+  int watch_limit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_on    <= 1'b0;
+      watch_count <= 0;
+      watch_limit <= 0;
+    end else if (ctl_clear) begin
+      watch_on <= 1'b0;
+    end else if (!watch_on) begin
+      if (push_valid) begin
+        watch_on    <= 1'b1;
+        watch_tag   <= push_tag;
+        watch_count <= 0;
+        watch_limit <= (lines_queued - (take ? 1 : 0) + 1) * LINE_WAIT + QUEUE_DELAY;
+      end
+    end else if (take && take_tag == watch_tag) begin
+      watch_on <= 1'b0;
+    end else if (id_free && first_room) begin
+      watch_count <= watch_count + 1;
+    end
+  end
+
+  first_line_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !watch_on || watch_count <= watch_limit)
+  else
+    $error(
+        "%m: first line of held tag %0d waits past %0d cycles with a free ID",
+        watch_tag,
+        watch_limit
+    );
+
+endmodule
+
+bind nd_ptrwalk nd_ptrwalk_first_wait_chk #(
+    .NUM_TAGS(NUM_TAGS)
+) u_ptrwalk_first_wait_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .push_valid(first_push_valid),
+    .push_two  (first_push_two),
+    .push_tag  (first_push_tag),
+    .take      (first_issue_take),
+    .take_tag  (first_issue_tag),
+    .id_free   (u_fetch.free_found),
+    .first_room(u_fetch.first_room)
+);
