@@ -27,6 +27,11 @@ int refills_late;
 int refused_max_wait;
 int unsigned refused_last_wait;
 
+// first lines of held loads against refused refills
+cmd_t first_waiting[$];
+bit first_turn;
+int firsts_read;
+
 function automatic int reads_of(u64 line);
   return line_reads.exists(line) ? line_reads[line] : 0;
 endfunction
@@ -38,14 +43,7 @@ endfunction
 function automatic void note_refill_ar(read_t r);
   cmd_t c;
   if (r.id[5]) return;
-  if (r.first_tag >= 0 && refused_by.size() != 0) begin
-    fail($sformatf(
-         "first line %h of held tag %0d read while %0d refused refills wait",
-         r.addr,
-         r.first_tag,
-         refused_by.size()
-         ));
-  end
+  if (r.first_tag >= 0) firsts_read++;
   if (!line_owner.exists(r.addr)) return;
   c = line_owner[r.addr];
   line_reads[r.addr] = reads_of(r.addr) + 1;
@@ -297,16 +295,58 @@ function automatic int release_reads(int count);
   return freed;
 endfunction
 
-// Free some IDs and wait for as many refused lines, for one of them to pass
-// the bound, or for every ID to be taken again by other reads.
+function automatic int first_lines_unread();
+  int n = 0;
+  foreach (first_waiting[w])
+  foreach (first_waiting[w].first_ar[i]) if (first_waiting[w].first_ar[i] == 0) n++;
+  return n;
+endfunction
+
+// Freed IDs as the design description gives them out. Refused refills take
+// them while no first line waits, first lines while no refused refill waits,
+// and the two take turns while both wait. A queue of first lines that was
+// empty starts with the refills' turn.
+function automatic void split_ids(int count, output int to_refills, output int to_firsts);
+  int refused = refused_by.size();
+  int firsts = first_lines_unread();
+  to_refills = 0;
+  to_firsts  = 0;
+  repeat (count) begin
+    if (refused != 0 && firsts != 0) begin
+      if (first_turn) begin
+        to_firsts++;
+        firsts--;
+      end else begin
+        to_refills++;
+        refused--;
+      end
+      first_turn = !first_turn;
+    end else if (refused != 0) begin
+      to_refills++;
+      refused--;
+    end else if (firsts != 0) begin
+      to_firsts++;
+      firsts--;
+      first_turn = 0;
+    end
+  end
+endfunction
+
+// Free some IDs and wait for the refused lines and first lines that the model
+// gives them to, for one refused line to pass the bound, or for every ID to
+// be taken again by other reads.
 task automatic free_ids(int count);
   int retried = refills_retried;
-  int want = (count < refused_by.size()) ? count : refused_by.size();
+  int firsts = firsts_read;
+  int want;
+  int want_firsts;
   int full = 0;
   int free = 0;
+  split_ids(count, want, want_firsts);
   void'(release_reads(count));
   repeat (8) @(posedge clk);
-  while (refills_retried < retried + want && free <= REFILL_BOUND && full < 100) begin
+  while ((refills_retried < retried + want || firsts_read < firsts + want_firsts) &&
+         free <= REFILL_BOUND && full < 100) begin
     if (walk_reads_out == NUM_IDS) full++;
     else begin
       full = 0;
@@ -315,12 +355,14 @@ task automatic free_ids(int count);
     @(posedge clk);
   end
   repeat (20) @(posedge clk);
-  if (refills_retried - retried != want)
+  if (refills_retried - retried != want || firsts_read - firsts != want_firsts)
     fail($sformatf(
-         "%0d refused refills read on %0d freed IDs, %0d expected",
+         "%0d refused refills and %0d first lines read on %0d freed IDs, %0d and %0d expected",
          refills_retried - retried,
+         firsts_read - firsts,
          count,
-         want
+         want,
+         want_firsts
          ));
 endtask
 
@@ -424,9 +466,10 @@ task automatic refill_one_tag();
   finish_walks(walks, "refill of one tag");
 endtask
 
-// Many walks are refused together and held loads come in behind them.
-// Freed IDs go to the refused refills, first one at a time, then in a burst,
-// then all at once, and only then to the first lines of the held loads.
+// Many walks are refused together and held loads come in behind them. IDs
+// are freed one at a time, then in a burst, then all at once, and the first
+// lines of the held loads take turns with the refused refills, which keep
+// waiting throughout.
 task automatic refill_many_tags();
   cmd_t holders[$];
   cmd_t walks[$];
@@ -456,8 +499,12 @@ task automatic refill_many_tags();
   repeat (100) @(posedge clk);
   foreach (loads[i]) own_next_line(loads[i]);
 
+  first_waiting = loads;
+  first_turn = 0;
   for (int i = 0; i < 6; i++) free_ids(1);
   free_ids(8);
+  if (refused_by.size() == 0) fail("test bug: no refused refill left to compete with first lines");
+  first_waiting.delete();
   release_all();
   while (held.size() != 0) @(posedge clk);
   walks = {walks, loads};
