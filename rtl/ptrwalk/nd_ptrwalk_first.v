@@ -1,9 +1,10 @@
 // First list lines of held loads. The walk pipeline starts them in the tag's
 // line slots and queues them here, one entry per load with a second line
-// when the first descriptor straddles two lines. The fetch issues them as read
-// IDs free up, behind the walk's own refills. Once the lines are in, the walk
-// pipeline names the tag, and the report goes out registered. nd_tags holds
-// at most DEPTH Reads that wait for their report, so the queue never fills.
+// when the first descriptor straddles two lines. The fetch issues them as
+// read IDs free up, in turns with the walk's own refills. Once the lines are
+// in, the walk pipeline names the tag, and the report goes out registered.
+// nd_tags holds at most DEPTH Reads that wait for their report, so the
+// queue never fills.
 
 module nd_ptrwalk_first (
     clk,
