@@ -580,62 +580,131 @@ packet of the same Read, often many microseconds later, and its segment
 request then waits a whole host read. So a refused refill is kept as one bit
 per tag in a pending vector of NUM_TAGS flops (``nd_ptrwalk_refill``).
 
-Every operation of a tag that passes w4 writes the tag's bit: set when its
-own refill is refused, clear otherwise. A refill is wanted when the walk's
-list fetch is active, the next slot is empty and has no read on the bus, and
-the walk, with this operation's own segment already counted, still has bytes
-left, has not failed, has no abort mark and waits for no first lines. So the
-bit clears when the refill starts, when the walk no longer wants the line
-(the segment ended the transfer, the walk failed or the tag is aborted), and
-at the next load of the tag. The abort vector also clears the bits of marked
-tags directly, and ``ctl_clear`` clears the whole vector, so no bit outlives
-its walk. Because the vector holds one bit per tag, a refusal can never meet
-a full queue.
+Every operation that passes w4 makes the refill decision for its tag and
+writes the tag's bit, whatever its type: a segment request (also one sent
+again after parking), a fill, a load, a look of the list prefetch and a
+retry. The bit is set when the refill is wanted and refused, and cleared
+otherwise. A refill is wanted when the walk's list fetch is active, the next
+slot is empty and has no read on the bus, and the walk, with this operation's
+own segment already counted, still has bytes left, has not failed, has no
+abort mark and waits for no first lines. A walk waits for first lines while
+its want bit is set or while either slot holds a first line that is still
+queued or on the bus (First list line). A load is no exception, so a PRP list
+load or an SGL load without ``hold`` whose first fetch is refused sets the bit
+too. A refused refill changes nothing else. The slot stays empty and the list
+position (address, length and fetch state) is not advanced, so a retry finds
+the same line to fetch.
 
-The write is registered once after w4, so that the ID search of w4 does not
-reach the vector and its group pick in the same cycle. A later operation of
-the tag reaches w4 four cycles after that write at the earliest, so the
-writes of one tag keep their order.
+So the bit clears when the refill starts, when the walk no longer wants the
+line (the segment ended the transfer, the walk failed or the tag is aborted),
+and at the next load of the tag. Because the vector holds one bit per tag, a
+refusal can never meet a full queue. A walk whose two slots are both empty
+wants one line per operation. A retry that finds an ID fetches the first of
+them and writes the bit clear, and the second line is decided by the next
+operation of the tag, at the latest the fill of the first line.
 
-The vector is served round robin in groups of 32 by ``nd_group_pick``, the
-pick that also serves the pending records of nd_tags. The group is chosen a
-cycle ahead and registered, and the lowest set bit of the registered group
-is taken. The tags at w4 and in the write register are left out of the pick,
-because their own write decides the bit. A taken tag moves into a retry
-register, which clears its bit, and the pick takes the next tag only once
-the register is empty again. The register offers its tag at w0 as a retry
-operation in the last place, after the prefetch's look, under the same rules
-as the other operations (the tag is not in w1 to w4, and no load waits in a
-full slice). A retry changes nothing in w2, reads no line in w1, and at w4
-fetches like any other operation, or sets the bit again when another refill
-took the ID first. When another operation of the tag reaches w4 while the tag
-waits in the register, the register is emptied, because that operation
-writes the bit afresh.
+The write is registered once after w4 (call it w5), so that the ID search of
+w4 does not reach the vector and its group pick in the same cycle. A later
+operation of the tag reaches w4 four cycles after that write at the earliest,
+so the writes of one tag keep their order. The abort vector clears the bits
+of marked tags as a level, in every cycle, and ``ctl_clear`` clears the whole
+vector, so no bit outlives its walk. The mask also applies to the write at
+w5, so a bit whose mark is up when its write lands is never stored, even
+though w4 saw the mark as it stood at w1. A mark that rises while a bit is
+set clears it at the next edge. In the cycle in between the pick may still
+take the tag, and that retry then finds the mark at w4 and fetches nothing.
 
-A retry goes only while more read IDs are free than retries are in w1 to w4.
-The fetch keeps a registered count of free IDs, and the refill unit counts
-the retries in the pipeline (at most four). First-line reads of held loads
-take no ID while any bit is set, a write that sets one is registered, the
-retry register is full or a retry is in the pipeline, so refills of walks
-under way keep going first. The walker reports idle only when none of these
-holds either.
+The vector is served round robin in groups by ``nd_group_pick``, the pick
+that also serves the pending records of nd_tags. A group holds min(32,
+NUM_TAGS) tags, so the default build has 32 groups, the 64-tag build two and
+the 8-tag formal build one group of eight. The group is chosen a cycle ahead
+and registered, and the lowest set bit of the registered group is taken. The
+tags at w4 and at w5 are left out of the pick, because their own write
+decides the bit. A taken tag moves into a retry register, which clears its
+bit, and the pick takes the next tag only once the register is empty again.
+The register offers its tag at w0 as a retry operation in the last place,
+after the prefetch's look, under the same rules as the other operations. It
+waits while its tag is anywhere in w1 to w4 and while a load waits in a full
+slice. A retry changes nothing in w2, reads no line in w1, and at w4 fetches
+like any other operation, or sets the bit again when the ID went elsewhere.
+When another operation of the tag reaches w4 while the tag waits in the
+register, the register is emptied, because that operation writes the bit
+afresh.
+
+A retry goes only while more read IDs are free than retries are in w1 to w4,
+plus one when the next free ID belongs to a first line (below). The fetch
+keeps a registered count of free IDs, and the refill unit counts the retries
+in the pipeline (at most four). An ID freed by a fill that w0 takes in some
+cycle counts as free from the next cycle, for this gate as for every other
+taker. The walker reports idle only when no bit is set, no write at w5 sets
+one, the retry register is empty and no retry is in the pipeline.
+
+Refills and first lines share the IDs as follows:
+
+* A refill at w4 takes the free ID of its cycle, except on a first line's
+  turn.
+* A first line at the head of the first-line queue takes a free ID that no
+  refill takes in that cycle while no refused refill waits (a bit set, a
+  write at w5 that sets one, a full retry register or a retry in w1 to w4).
+* While a refused refill waits, a first line takes an ID only on its turn.
+  Every refill start while a first line waits gives the turn to the queue,
+  and a first line that takes an ID gives it back. On its turn the head goes
+  ahead of the refill at w4, which is refused and sets its bit, and the
+  retry gate keeps that ID back.
+* First-line reads never hold more than 16 of the 32 IDs.
+
+So with both waiting they take freed IDs in turn, and with only one waiting
+it takes every ID. A queue that was empty starts with the refills' turn,
+because the last first line to leave it took an ID. The turn is one flop in
+``nd_ptrwalk_fetch``, and the head's claim only gates ``alloc_ready``, so it
+adds one gate to the refill path of w4.
 
 The time from a refusal to the start of its refill, or to the operation that
-drops it, is bounded in cycles in which a read ID is free, because only
-those cycles let a retry go. The round robin visits the groups that hold a
-bit in turn and takes one bit per visit, so between two takes from the group
-of tag T there are at most 31 takes from other groups (at 1,024 tags), and
-at most 31 bits lie below T in its group. T is therefore taken within
-NUM_TAGS takes, provided no bit below it is set again in that time. We allow
-eight cycles with a free ID per take: one to load the retry register, one at
-w0, four while the retry is in w1 to w4 and holds the only free ID, and two
-for operations that go ahead of it at w0. With two cycles for the write
-register, the bound is 8 x NUM_TAGS + 2 cycles with a free ID, which is
-8,194 at 1,024 tags and 514 at 64. It is not a proof, because both
+drops it, is bounded in cycles in which a read ID is free for refills,
+because only those cycles let a retry go. The round robin visits the groups
+that hold a bit in turn and takes one bit per visit, so between two takes
+from the group of tag T there is at most one take from each other group, and
+at most min(32, NUM_TAGS) - 1 bits lie below T in its group. T is therefore
+taken within NUM_TAGS takes, provided no bit below it is set again in that
+time. We allow eight cycles with a free ID per take: one to load the retry
+register, one at w0, four while the retry is in w1 to w4 and holds the only
+free ID, and two for operations that go ahead of it at w0. With two cycles
+for the write register, the bound is 8 x NUM_TAGS + 2 cycles with a free ID,
+which is 8,194 at 1,024 tags and 514 at 64. A first line's turn does not
+count, since ``alloc_ready`` is low in it. It is not a proof, because both
 allowances depend on the traffic, and a retry of T that is refused again
 counts against the same bound. The bound checker watches one refused refill
 at a time and asserts the bound in every simulation run. The longest wait in
-``make unit-ptrwalk`` was 930 such cycles at 1,024 tags and 131 at 64.
+``make unit-ptrwalk`` was 1,247 such cycles at 1,024 tags and 158 at 64.
+
+A first line's wait for its ID is bounded in cycles in which a read ID is
+free and first-line reads hold fewer than 16 IDs. Cycles at the cap are left
+out, because only first-line fills end them. At the head of the queue, a
+line takes an ID in the first such cycle of its turn. Off its turn it takes
+one at once unless a refill takes the ID or a refused refill waits. A refill
+that takes the ID gives it the turn. A refused refill that waits while an ID
+stays free cannot be refused again, so the bits only drain, and some refill
+starts within the allowances above: two cycles for the write register, one
+to load the retry register, one at w0, two for operations ahead of it and
+four in w1 to w4, ten in all. With one cycle for the turn and one to move
+the next entry into the head register, a line waits at most 12 counted
+cycles at the head. The queue presents a line pushed into it while empty two
+cycles later. A held load whose push finds L lines queued ahead of it
+therefore gets its first-line ID within 12 x (L + 1) + 2 counted cycles. The
+queue holds at most 32 entries of one or two lines, so L is at most 62 and
+the bound at most 758 cycles. It is not a proof either, because the ten
+cycles depend on the traffic. The bound checker watches one push at a time
+and asserts it in every simulation run. The longest wait in ``make
+unit-ptrwalk`` was 21 counted cycles, and 5 in ``make unit-ptrwalk_refill``.
+
+In the case that made us add the turns, the host latency is 2 µs and the back
+end interleaves 512-byte packets of 40 Reads of 256 KiB whose segments hold
+64-byte data blocks. Each packet uses two lines, so the walks want about 40
+refills per host read against 32 IDs, and the pending vector never empties.
+Without the turns, a new held Read's first line would wait until those Reads
+end, about 2.5 ms, and 32 such Reads would fill the hold entries of nd_tags
+and stop dispatch for every queue. With the turns the head of the queue
+takes one of the next two IDs that free up.
 
 Retries also read the lines of walks that their mover has not reached yet.
 A Write queued behind others has its walk loaded at dispatch, and its refill
@@ -664,11 +733,11 @@ itself failed the walk (a bad segment length or address). A load without
 ``hold`` gets no report.
 
 The load never waits for a read ID. It records that its first lines are
-wanted, and the walker issues them as IDs become free. Refills of walks
-already under way take free IDs first, also those refused earlier that wait
-for a retry, and first-line reads may hold at most
-16 of the 32 list read IDs, so a burst of new SGL Reads cannot starve the
-list reads of Reads that are already moving data. Sixteen first lines per
+wanted, and the walker issues them as IDs become free, under the rules of
+Refused refills: behind the refills of walks already under way, in turns
+with refused refills, and on at most 16 of the 32 list read IDs. So a burst
+of new SGL Reads cannot starve the list reads of Reads that are already
+moving data, and those Reads cannot starve a new one. Sixteen first lines per
 host read is far more than the Reads need (about 0.1 per microsecond at
 128 KiB and 3.4 at 4 KiB). Since IDs are freed by fills alone, a report never
 depends on dispatch.
@@ -686,16 +755,22 @@ itself (the slots pending and marked as first lines, the list position past
 them), and the lines go into a queue in ``nd_ptrwalk_first`` instead of taking
 an ID there and then. For the second line w3 sizes the line after the first
 one as well. The queue holds 32 entries, one per held load, which is the most
-nd_tags can hold (HOLD_N), and the fetch takes an entry only in a cycle in
-which no refill takes an ID and no refused refill waits (Refused refills). A
-fill of a first line reports the tag from w4 once the other slot holds no
-first line still on the bus, or at once when its read failed, and the report
-leaves through a register. Other SGL loads start
-their first line at w4 as before, when an ID is free. Two cases keep the want
-bit set past the load. A slot may still wait for a line of the tag's previous
-walk, and then the first lines start when that fill passes w4. And a look of
-the list prefetch at such a walk answers as if the walk waited for a pointer,
-so a stream never starts at a line that the queue will read.
+nd_tags can hold (HOLD_N), and the fetch takes its entries in order. A fill
+of a first line clears the slot's first-line mark and reports the tag from
+w4 once the other slot holds no first line still on the bus, or at once when
+its read failed, and the report leaves through a register. Other SGL loads
+start their first line at w4 as before, when an ID is free. Two cases keep
+the want bit set past the load. A slot may still wait for a line of the
+tag's previous walk, and then the first lines start when that fill passes
+w4. And a look of the list prefetch at such a walk answers as if the walk
+waited for a pointer, so a stream never starts at a line that the queue will
+read.
+
+A segment at qword 1, 3 or 5 whose first descriptors run on into the next
+line has one first line, and the other slot is empty once the load has
+passed w4. The first-line mark keeps any later operation of the tag (a look
+or a retry) from refilling that slot, so the next line is read only after
+the first line is in, by the refill of its fill at w4.
 
 List prefetch
 ~~~~~~~~~~~~~

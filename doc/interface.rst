@@ -181,10 +181,16 @@ only after its data pointer has been taken by the walker, so the back end may
 start moving data at once. A Read whose SGL1 is a Segment or Last Segment
 descriptor is dispatched only once the 64-byte lines that hold its first
 descriptor have been read from host memory, or a read of them failed, or its
-SGL1 was found invalid. That adds one host read to its latency. Such Reads can
-therefore reach the back end after commands that were fetched later, and
-after CC.EN has been cleared or the deletion of their SQ has started, in which
-case their data is discarded. At most min(32, NUM_TAGS) Reads are held at
+SGL1 was found invalid. That adds one host read to its latency while list
+read IDs are free. While the list reads of walks under way hold them, the
+Read first waits for an ID, which first-line reads and those walks take in
+turns. It gets one within 12 x (L + 1) + 2 cycles in which an ID is free and
+first-line reads hold fewer than 16 IDs, where L is the number of first lines
+queued ahead of its own (at most 62). :doc:`design` derives this bound
+(section Pointer walker, Refused refills). Such Reads can therefore reach the
+back end after commands that were fetched later, and after CC.EN has been
+cleared or the deletion of their SQ has started, in which case their data is
+discarded. At most min(32, NUM_TAGS) Reads are held at
 once. Every other command reaches the back end in the order of the SQEs it
 was fetched from, within one SQ.
 

@@ -315,6 +315,11 @@ ended by its last segment or an abort mark. A held load whose first segment
 goes on past its single first line may read the next line only once the
 first is in.
 
+The bound checker of the walker also asserts the bound of the design
+description on a held load's wait for its first-line read ID (Pointer
+walker, Refused refills). It watches one push into the first-line queue at a
+time, in every unit and top-level run.
+
 The refused refill scenarios run alone, as the registration
 ``ptrwalk_refill`` (testbench parameter ``REFILL`` = 1), and ``ptrwalk`` runs
 all the others.
@@ -338,8 +343,9 @@ Scenario                 Stimulus and what it checks
                          loads (24) behind them, every other one at an odd
                          qword, IDs freed one at a time, then eight at once,
                          then all, every refused line read once within the
-                         bound and no first line read while a refused line
-                         waits
+                         bound, and the freed IDs split between refused lines
+                         and first lines in turns as a model of the turns
+                         predicts, while refused lines keep waiting
 ``refill_ended_walks``   refused walks ended by one abort mark and by the marks
                          of a queue deletion in one cycle, bucket segments to
                          their end, their tags loaded again at once (two
