@@ -1464,9 +1464,9 @@ an index width written ``IW`` below is ``max(1, $clog2(N))``.
   ``index[IW-1:0]``, the first set bit at or above ``ptr``, wrapping.
 * ``nd_group_pick #(NUM_TAGS)``: ``clk``, ``rst_n``, ``clr``, ``req``,
   ``req_new`` (requests set in this cycle), ``take``, ``found``,
-  ``index[IW-1:0]`` and ``onehot`` (the bit within its group of 32), a round
-  robin over groups of 32 with the group registered a cycle ahead. The caller
-  clears the taken request in the cycle of ``take``.
+  ``index[IW-1:0]`` and ``onehot`` (the bit within its group), a round
+  robin over groups of min(32, NUM_TAGS) with the group registered a cycle
+  ahead. The caller clears the taken request in the cycle of ``take``.
 * ``nd_rr_arb #(WIDTH)``: ``clk``, ``rst_n``, ``req``, ``advance``,
   ``gnt_valid``, ``gnt_onehot``, ``gnt_index``. The grant is combinational
   from ``req``, and the arbiter keeps its own pointer and moves it past the
