@@ -321,7 +321,7 @@ $(SYNTH_ONE): synth-%:
 # failed, undecided or timed-out proof fails the target.
 
 SBY ?= sby
-FORMAL := $(BUILD)/formal
+FORMAL := $(abspath $(BUILD))/formal
 FORMAL_TIMEOUT ?= 900
 # longest tasks first, so that they do not start last
 FORMAL_PROOFS := nd_buffer nd_cq nd_wdma nd_tags nd_ptrwalk
@@ -349,8 +349,8 @@ formal:
 	  for task in $$tasks; do echo "$$proof $$task"; done; \
 	done > $(FORMAL)/tasks.txt || { echo "formal: cannot list the tasks"; exit 1; }; \
 	xargs -P $(JOBS) -L 1 sh -c 'cd formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f \
-	  -d ../$(FORMAL)/$$0_$$1 $$0.sby $$1 > ../$(FORMAL)/$$0_$$1.log 2>&1; \
-	  echo $$? > ../$(FORMAL)/$$0_$$1.rc' < $(FORMAL)/tasks.txt; \
+	  -d $(FORMAL)/$$0_$$1 $$0.sby $$1 > $(FORMAL)/$$0_$$1.log 2>&1; \
+	  echo $$? > $(FORMAL)/$$0_$$1.rc' < $(FORMAL)/tasks.txt; \
 	passed=0; failed=0; \
 	while read -r proof task; do \
 	  status=$$(cut -d' ' -f1 $(FORMAL)/$${proof}_$$task/status 2>/dev/null); \
