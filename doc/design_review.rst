@@ -21,7 +21,9 @@ recycled tags), nd_ptrwalk, nd_rdma and the finish of nd_wdma was reviewed
 the same way and gave no row. Holding SGL Reads until their first list line
 and counting the weighted round robin in commands were reviewed the same way
 before their RTL was written, which gave R24 to R31, and R32 came from a
-top-level test after the hold had landed. Each row gives the failing case, its
+top-level test after the hold had landed. Keeping refused list refills as one
+pending bit per tag was reviewed the same way before its RTL was written,
+which gave R33 to R37. Each row gives the failing case, its
 severity, the fix now in the design (or why there is none) and the test or
 run that covers it.
 
@@ -327,3 +329,67 @@ run that covers it.
        without an entry and let it wait apart from the dispatch path. It
        is listed in the known issues.
      - top-level ``sgl_hold_dispatch`` (a known failure)
+   * - R33
+     - Every list read ID is taken. A segment request of tag 200 leaves a
+       line slot at w4 and its refill is refused, so the tag's bit is set.
+       A cycle later the prefetch looks at tag 200. The text had the look
+       change nothing, yet every operation at w4 writes the bit, so the
+       look would clear it with no fetch. The walk then reads the line only
+       at its next request, which waits a host read.
+     - high
+     - Every operation type at w4 (segment requests, parked requests, fills,
+       loads, looks and retries) makes the same refill decision from the
+       walk state and writes the bit from it. A look that finds the refill
+       wanted and no ID free sets the bit again.
+     - ``dv/unit/ptrwalk_refill``; ``refill_progress`` of the walker's bound
+       checker in every run; top-level ``tput_rd128k_sgl`` (no list wait)
+   * - R34
+     - Host latency 2 us, the back end interleaves 512-byte packets of 40
+       SGL Reads whose segments hold 64-byte blocks, so about 40 refills a
+       host read meet 32 IDs and the pending vector never empties. First
+       lines of held Reads took no ID while a bit was set, so a new held
+       Read waits until those Reads end, about 2.5 ms. Thirty-two such Reads
+       fill the hold entries and dispatch stops for every queue.
+     - high
+     - When first lines and refused refills both wait they take turns on
+       free IDs, through one turn flop in the fetch. A first line waits for
+       its ID at most 12 x (L + 1) + 2 cycles with a free ID, L being the
+       lines queued ahead of it, and the interface gives the added latency
+       of a held Read with that bound.
+     - ``dv/unit/ptrwalk_refill`` (freed IDs split between refills and
+       first lines by a model of the turns); ``first_line_wait`` of the
+       walker's bound checker
+   * - R35
+     - Tag 7 has a prefetch stream whose next two lines are in the pool, and
+       other walks took all 32 IDs within the last 100 cycles. Tag 7 leaves
+       a line, and its refill matches the stream but still needs a read ID,
+       so it is refused. A run of tag 7's packets uses up the other line
+       and parks for about 380 cycles although the line is on chip.
+     - medium
+     - None in the design. A copy from the pool keeps a read ID, which
+       tracks the copy and its fill. The refused refill is retried as soon
+       as an ID frees. It is listed as a weakness in the known issues.
+     - none (listed in ``dv/known_issues.rst``)
+   * - R36
+     - One ID is free and the only pending bit was taken for a retry. The
+       First list line text let a first-line read take the ID, because no
+       refill took one and no refused refill waited, while Refused refills
+       forbade it because a retry was in the pipeline.
+     - low
+     - The rule for first-line IDs is stated once, in Refused refills, and
+       First list line points to it.
+     - ``dv/unit/ptrwalk_refill``
+   * - R37
+     - The text gave no bound from a refusal to its refill, none from a
+       first-line entry to its ID, and did not say what a refusal leaves in
+       the walk state, whether a non-held load sets the bit, the group size
+       at small builds, the abort timing or whether the walker's idle
+       output covers pending refills.
+     - low
+     - Refused refills gives each of them. A refusal leaves the slot empty
+       and the list position where it was, the abort clear is a level
+       applied every cycle, and the idle output waits for every bit and
+       retry. The bounds are 8 x NUM_TAGS + 2 and 12 x (L + 1) + 2 cycles
+       with a free ID.
+     - ``refill_progress``, ``refill_none_at_load`` and ``first_line_wait``
+       of the walker's bound checker
