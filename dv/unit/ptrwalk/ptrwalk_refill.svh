@@ -14,6 +14,10 @@ localparam int REFILL_BOUND = 8 * NUM_TAGS + 2;
 // cycles later.
 localparam int END_GRACE = 16;
 
+// streams of the list prefetch, and how long one waits for a match
+localparam int STREAMS = 4;
+localparam int STREAM_DROP = 32_768;
+
 // list lines of the walks built here, and the refills refused for them
 cmd_t line_owner[u64];
 int line_reads[u64];
@@ -26,6 +30,10 @@ int refills_retried;
 int refills_late;
 int refused_max_wait;
 int unsigned refused_last_wait;
+int looks_at_refused;
+
+// first read of each list line by the list prefetch
+u64 ahead_at[u64];
 
 // first lines of held loads against refused refills
 cmd_t first_waiting[$];
@@ -42,7 +50,10 @@ endfunction
 
 function automatic void note_refill_ar(read_t r);
   cmd_t c;
-  if (r.id[5]) return;
+  if (r.id[5]) begin
+    if (!ahead_at.exists(r.addr)) ahead_at[r.addr] = cycle;
+    return;
+  end
   if (r.first_tag >= 0) firsts_read++;
   if (!line_owner.exists(r.addr)) return;
   c = line_owner[r.addr];
@@ -175,6 +186,70 @@ function automatic cmd_t make_short_walk(string name, int extra);
   own_lines(c);
   return c;
 endfunction
+
+// Segments of seven page-sized blocks and a pointer, each on two lines of
+// its own at qword 0, so the list prefetch can follow the whole chain.
+function automatic cmd_t make_chain_walk(string name, int count);
+  cmd_t c = new();
+  u64 seg[$];
+  u64 a;
+  bit last;
+  fresh_lines = 1;
+  for (int s = 0; s < count; s++) begin
+    fresh_qword = 0;
+    seg.push_back(alloc_seg(128));
+  end
+  fresh_lines = 0;
+  fresh_qword = -1;
+  for (int s = 0; s < count; s++) begin
+    for (int i = 0; i < 7; i++) begin
+      a = alloc_page();
+      wr_desc(seg[s] + 16 * i, desc(T_DATA, 0, PAGE, a));
+      c.add_region(a, PAGE);
+      c.add_list_qword(seg[s] + 16 * i, 0);
+      c.add_list_qword(seg[s] + 16 * i + 8, 1);
+    end
+    if (s + 1 < count) begin
+      last = (s + 2 == count);
+      wr_desc(seg[s] + 112, desc(last ? T_LAST : T_SEG, 0, last ? 112 : 128, seg[s+1]));
+      c.add_list_qword(seg[s] + 112, 0);
+      c.add_list_qword(seg[s] + 120, 0);
+    end
+  end
+  c.sgl = 1;
+  c.item_seg0 = 0;
+  c.len = PAGE * 7 * count;
+  c.dptr = desc((count == 1) ? T_LAST : T_SEG, 0, (count == 1) ? 112 : 128, seg[0]);
+  c.expect_sc = SC_OK;
+  c.check_sc = 1;
+  c.whole_pages = 1;
+  c.use_regs = 0;
+  c.name = name;
+  c.h2d = 0;
+  if (refill_line(c) < 0) fail("test bug: a chain walk without a line to refill");
+  own_lines(c);
+  return c;
+endfunction
+
+// the line of a walk that the list prefetch read first, or 0
+function automatic u64 first_ahead(cmd_t c);
+  u64 line = 0;
+  u64 at = 0;
+  foreach (c.list_lines[i]) begin
+    if (ahead_at.exists(c.list_lines[i]) && (line == 0 || ahead_at[c.list_lines[i]] < at)) begin
+      line = c.list_lines[i];
+      at   = ahead_at[line];
+    end
+  end
+  return line;
+endfunction
+
+task automatic wait_ahead(cmd_t c);
+  for (int waited = 0; waited < 2000; waited++) begin
+    if (first_ahead(c) != 0) break;
+    @(posedge clk);
+  end
+endtask
 
 task automatic resume(cmd_t c, int stop);
   c.stop_at = stop;
@@ -607,7 +682,75 @@ task automatic refill_after_clear();
   check_reuse(refused, fresh);
 endtask
 
+// A look of the list prefetch at a walk whose refill was just refused must
+// leave the refill pending. Four walks loaded first take every stream, so
+// the refused walk is looked at only once the abort mark of one of them
+// frees its stream. We then wait until the stream of the refused walk is
+// dropped for lack of a match, so that the line can only come from a read
+// of the walk, and free one ID.
+task automatic refill_looked_at();
+  cmd_t holders[$];
+  cmd_t streams[$];
+  cmd_t walks[$];
+  cmd_t one[$];
+  cmd_t w;
+  u64 line;
+  make_holders(holders);
+
+  // every stream taken
+  for (int i = 0; i < STREAMS; i++) begin
+    cmd_t c = make_chain_walk("walk holding a stream", 8);
+    c.stop_at = 0;
+    c.id = cmds_open;
+    streams.push_back(c);
+    pending[0].push_back(c);
+    cmds_open++;
+  end
+  foreach (streams[i]) wait_stopped(streams[i]);
+  foreach (streams[i]) begin
+    wait_ahead(streams[i]);
+    if (first_ahead(streams[i]) == 0)
+      fail($sformatf("%s tag %0d: no list line read ahead", streams[i].name, streams[i].tag));
+  end
+
+  w = make_chain_walk("walk looked at while refused", 8);
+  walks = holders;
+  walks.push_back(w);
+  prepare(walks);
+  hold_every_id(holders);
+  one.push_back(w);
+  refuse(one);
+  if (first_ahead(w) != 0)
+    fail($sformatf("test bug: tag %0d looked at before its refill was refused", w.tag));
+
+  // a stream freed, and the look at the refused walk
+  mark(streams[0]);
+  wait_ahead(w);
+  line = first_ahead(w);
+  if (line == 0) begin
+    fail($sformatf("%s tag %0d: never looked at by the list prefetch", w.name, w.tag));
+  end else if (line != w.want_line) begin
+    fail($sformatf(
+         "%s tag %0d: stream started at line %h, the refused line is %h",
+         w.name,
+         w.tag,
+         line,
+         w.want_line
+         ));
+  end else begin
+    looks_at_refused++;
+  end
+
+  repeat (STREAM_DROP + 1000) @(posedge clk);
+  free_ids(1);
+  $display("refused refill after a look read %0d cycles after an ID was free", refused_last_wait);
+  release_all();
+  walks = {walks, streams};
+  finish_walks(walks, "refill looked at by the list prefetch");
+endtask
+
 function automatic void refill_summary();
   $display("%0d refills refused, %0d of them read, longest wait %0d cycles, %0d late",
            refills_refused, refills_retried, refused_max_wait, refills_late);
+  if (looks_at_refused == 0) fail("the list prefetch never looked at a refused walk");
 endfunction

@@ -738,6 +738,7 @@ module tb;
       refill_many_tags();
       refill_ended_walks();
       refill_after_clear();
+      refill_looked_at();
       wait_idle();
     end else begin
       directed_prp();
