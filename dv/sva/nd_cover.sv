@@ -441,14 +441,36 @@ bind nd_ptrwalk nd_ptrwalk_list_cover u_nd_ptrwalk_list_cover (
 );
 
 // refused refills tried again
-module nd_ptrwalk_refill_cover (
+module nd_ptrwalk_refill_cover #(
+    parameter int NUM_TAGS = 1024
+) (
     input logic clk,
     input logic rst_n,
     input logic retry_w4,
     input logic fetch_w4,
     input logic refused_w4,
-    input logic abort_clear
+    input logic abort_clear,
+    input logic [NUM_TAGS-1:0] pending,
+    input logic write_valid,
+    input logic write_set,
+    input logic retry_full,
+    input logic [3:0] busy_valid,
+    input logic [4*3-1:0] busy_types,
+    input logic first_take
 );
+  `include "nd_defs.vh"
+  `include "nd_ptrwalk_defs.vh"
+
+  // a bit set, a write that sets one, the retry register or a retry in w1 to w4
+  logic refused_waiting;
+
+  always_comb begin
+    refused_waiting = |pending || (write_valid && write_set) || retry_full;
+    for (int stage = 0; stage < 4; stage++) begin
+      if (busy_valid[stage] && busy_types[stage*3+:3] == OP_RETRY) refused_waiting = 1'b1;
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n); c_walk_refill_retry_fetch :
@@ -457,15 +479,26 @@ module nd_ptrwalk_refill_cover (
   cover property (retry_w4 && refused_w4);
   c_walk_refill_abort_clear :
   cover property (abort_clear);
+  c_walk_refill_first_turn :
+  cover property (first_take && refused_waiting);
 endmodule
 
-bind nd_ptrwalk nd_ptrwalk_refill_cover u_nd_ptrwalk_refill_cover (
+bind nd_ptrwalk nd_ptrwalk_refill_cover #(
+    .NUM_TAGS(NUM_TAGS)
+) u_nd_ptrwalk_refill_cover (
     .clk        (clk),
     .rst_n      (rst_n),
     .retry_w4   (retry_done),
     .fetch_w4   (u_pipe.fetch_w4),
     .refused_w4 (refill_refused),
-    .abort_clear(|(u_refill.pending_q & tags_abort_vec))
+    .abort_clear(|(u_refill.pending_q & tags_abort_vec)),
+    .pending    (u_refill.pending_q),
+    .write_valid(u_refill.write_valid_q),
+    .write_set  (u_refill.write_set_q),
+    .retry_full (u_refill.cand_valid_q),
+    .busy_valid (busy_valid),
+    .busy_types ({u_pipe.type_w4, u_pipe.type_w3, u_pipe.type_w2, u_pipe.type_w1}),
+    .first_take (first_issue_take)
 );
 
 // CQE write responses
