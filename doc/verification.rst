@@ -315,6 +315,19 @@ ended by its last segment or an abort mark. A held load whose first segment
 goes on past its single first line may read the next line only once the
 first is in.
 
+A look of the list prefetch writes the pending bit of its tag like any other
+operation, and it must leave a refused refill pending. To steer a look onto a
+refused walk from the ports, the test first loads four chained SGL walks that
+take the four streams and then get no requests. It refuses the refill of a
+fifth SGL walk, loaded after them, and frees a stream with the abort mark of
+one of the four. The host memory notes the first line that the prefetch reads
+for each walk. The fifth walk's stream must start at the refused line,
+because a refusal does not advance the list position. While the stream holds
+that line it would serve the walk's fetch without a host read, and the test
+therefore waits 32,768 cycles with every ID still held, until the stream is
+dropped for lack of a match. One freed ID must then read the refused line
+within the bound, with no request of the walk in between.
+
 The bound checker of the walker also asserts the bound of the design
 description on a held load's wait for its first-line read ID (Pointer
 walker, Refused refills). It watches one push into the first-line queue at a
@@ -354,6 +367,10 @@ Scenario                 Stimulus and what it checks
 ``refill_after_clear``   every walk marked as in a controller reset, reads
                          drained, ``ctl_clear``, and the tags loaded again
                          with list walks
+``refill_looked_at``     a refused SGL walk looked at by the list prefetch
+                         once an abort mark frees a stream, its stream
+                         started at the refused line and dropped, and the line
+                         read on the next freed ID
 ``interleaved_lists``,   large transfers taking a page each in turn, and one
 ``paced_stream``         Read at the full data rate, with no segment waiting
                          more than 40 cycles on its list
@@ -473,7 +490,10 @@ refused list refill tried      ``c_walk_refill_retry_fetch`` (a retry starts
 again                          its fetch), ``c_walk_refill_retry_refused`` (a
                                retry finds no free ID again),
                                ``c_walk_refill_abort_clear`` (an abort mark
-                               clears a pending bit)
+                               clears a pending bit),
+                               ``c_walk_refill_first_turn`` (a first line
+                               takes an ID on its turn while refused refills
+                               wait)
 held SGL Reads                 ``c_tags_hold_all_taken`` (every hold entry
                                taken), ``c_tags_hold_report_at_park`` (report
                                in the cycle of parking), ``c_tags_hold_turn``
@@ -688,6 +708,12 @@ points of nd_cq and nd_irq, the tag pool empty under weighted round robin,
 two of the abort states of nd_tags and the report of a held Read in the cycle
 of parking. ``c_tags_abort_completing`` and ``c_tags_abort_backend_only`` are
 hit at the top level by ``abort_completing`` alone, the first once.
+
+``c_walk_refill_first_turn`` came after this run and is not in the counts
+above. Seed 1 of ``tput_rd128k_sgl``, run alone in Verilator, hits it 480
+times, because most first lines of that test take their ID while refused
+refills wait. It therefore has no ``unit`` rule. The unit runs of
+``ptrwalk_refill`` hit it 24 to 26 times at 1,024 tags and 8 times at 64.
 
 Mutants
 ~~~~~~~
