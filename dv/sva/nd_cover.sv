@@ -454,22 +454,11 @@ module nd_ptrwalk_refill_cover #(
     input logic write_valid,
     input logic write_set,
     input logic retry_full,
-    input logic [3:0] busy_valid,
-    input logic [4*3-1:0] busy_types,
+    input logic retry_busy,
     input logic first_take
 );
-  `include "nd_defs.vh"
-  `include "nd_ptrwalk_defs.vh"
-
   // a bit set, a write that sets one, the retry register or a retry in w1 to w4
-  logic refused_waiting;
-
-  always_comb begin
-    refused_waiting = |pending || (write_valid && write_set) || retry_full;
-    for (int stage = 0; stage < 4; stage++) begin
-      if (busy_valid[stage] && busy_types[stage*3+:3] == OP_RETRY) refused_waiting = 1'b1;
-    end
-  end
+  wire refused_waiting = |pending || (write_valid && write_set) || retry_full || retry_busy;
 
   default clocking @(posedge clk);
   endclocking
@@ -496,8 +485,8 @@ bind nd_ptrwalk nd_ptrwalk_refill_cover #(
     .write_valid(u_refill.write_valid_q),
     .write_set  (u_refill.write_set_q),
     .retry_full (u_refill.cand_valid_q),
-    .busy_valid (busy_valid),
-    .busy_types ({u_pipe.type_w4, u_pipe.type_w3, u_pipe.type_w2, u_pipe.type_w1}),
+    .retry_busy (|(busy_valid & {u_pipe.type_w4 == OP_RETRY, u_pipe.type_w3 == OP_RETRY,
+        u_pipe.type_w2 == OP_RETRY, u_pipe.type_w1 == OP_RETRY})),
     .first_take (first_issue_take)
 );
 
