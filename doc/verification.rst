@@ -647,52 +647,54 @@ Test runs
 
 The CI entry point (``.ci/run``, the test command of the README) ran on a
 fresh clone of the design as it stands, with an empty HOME, on an 8-core
-machine with no other work, and passed in 32 minutes. It ended with ``280
-passed, 0 failed``: the 257 unit and top-level runs of ``make test`` that
-passed and the 23 tasks of ``make formal`` (263 seconds). The four known
-failures of ``dv/known_issues.mk``, the three seeds of ``tput_rd128k_sgl``
-and ``sgl_write_cold``, failed as listed and are counted apart. ``make
-lint`` was clean on the four builds and ``make elab`` clean with the
-warnings that the log names, and ``make mutants`` killed 30 of 30 rows.
+machine. ``make test`` passed 266 unit and top-level runs, and the two known
+failures of ``dv/known_issues.mk`` (``sgl_write_cold`` and
+``sgl_hold_dispatch``) failed as listed and are counted apart. ``make
+formal`` passed its 23 tasks in 245 seconds, ``make lint`` was clean on the
+four builds, ``make elab`` clean with the warnings that the log names, and
+``make mutants`` killed 30 of 30 rows. Its coverage step failed, because the
+cover point of the first-line turn included a walker header that the unit
+builds of the other units do not find. The fix compares the retry stages in
+the bind instead, and touches only ``dv/sva/nd_cover.sv``. An earlier run of
+the whole entry point on the tree before that cover point passed with ``289
+passed, 0 failed``.
 
 Coverage
 ~~~~~~~~
 
-``make coverage`` ran in the same CI run, after the other targets. It took
-778 seconds for 89 top-level and 145 unit runs in 53 builds, of which the
-top-level build took 307 seconds. Of the 89 top-level runs, 85 passed and
-the four known failures of ``make test`` failed in Verilator too. Every unit
-run passed. The report lists the 27 top-level registrations left out, 22 at
-other parameter sets and 5 that would repeat a run exactly.
+``make coverage`` ran alone after that fix. It took 637 seconds for 90
+top-level and 151 unit runs in 55 builds, of which the top-level build took
+305 seconds. Of the 90 top-level runs, 88 passed and the two known failures
+of ``make test`` failed in Verilator too. Every unit run passed. The report
+lists the top-level registrations left out, those at other parameter sets
+and those that would repeat a run exactly.
 
-Two runs that had failed only in Verilator are explained. Seed 2 of
-``random_coal`` failed on a fault of the reference model, which timed a
-timer message from the response that had fired the vector's previous
-threshold message. Seed 1 of ``tput_wr128k_sgl`` counted the waits of the
-first Write after idle, whose list cannot be read ahead (``sgl_write_cold``
-now checks that Write alone). Both pass in the run above.
+A run that had failed only in Verilator with the walker's earlier refill
+retry queue, seed 1 of ``tput_wr128k_sgl`` with three list waits in its
+window, passes with the pending refills, with no list wait
+(``dv/known_issues.rst``, The refill retry queue that was taken out).
 
 ========== ============ ======= ============ ========
 Unit       Lines        Lines % Branches     Branch %
 ========== ============ ======= ============ ========
-common     176 of 176   100.0   100 of 100   100.0
+common     206 of 206   100.0   106 of 106   100.0
 nd_cq      305 of 305   100.0   138 of 138   100.0
 nd_ctl     91 of 91     100.0   30 of 30     100.0
 nd_irq     127 of 127   100.0   47 of 48     97.9
-nd_ptrwalk 817 of 829   98.6    325 of 330   98.5
+nd_ptrwalk 876 of 888   98.6    349 of 354   98.6
 nd_qctx    126 of 126   100.0   76 of 76     100.0
 nd_rdma    325 of 325   100.0   128 of 130   98.5
 nd_regs    490 of 490   100.0   142 of 142   100.0
 nd_sqarb   280 of 280   100.0   84 of 84     100.0
 nd_sqfetch 225 of 225   100.0   72 of 72     100.0
-nd_tags    496 of 498   99.6    120 of 120   100.0
+nd_tags    466 of 468   99.6    114 of 114   100.0
 nd_top     no points            no points
 nd_wdma    198 of 198   100.0   110 of 112   98.2
-Total      3656 of 3670 99.6    1372 of 1382 99.3
+Total      3715 of 3729 99.6    1396 of 1406 99.3
 ========== ============ ======= ============ ========
 
-The top-level runs add three lines and one branch to what the unit runs
-reach, all in nd_ptrwalk and nd_wdma. Verilator counts lines only in
+The table merges the unit and the top-level runs. How much the top-level
+runs add to the unit runs was not counted for this run. Verilator counts lines only in
 procedural blocks, so continuous assignments appear only through the
 branches of their conditional operators, and nd_top itself (instances and
 wiring) has no points. The exclusions are the constant functions of the RAM
@@ -700,20 +702,17 @@ wrappers, which run only at elaboration, and the cover point
 ``c_tags_clear_in_use``, because nd_ctl raises ``ctl_clear`` only after every
 tag is free.
 
-Of the 48 cover points, 40 were hit in the top-level runs. Seven are hit only
-in the unit runs and are counted from there through ``unit`` rules, each with
-its reason, and ``dv/known_issues.rst`` lists the stimulus that each would
-need at the top level. They are the pending-unmask point of nd_irq, the SLVERR
-points of nd_cq and nd_irq, the tag pool empty under weighted round robin,
-two of the abort states of nd_tags and the report of a held Read in the cycle
-of parking. ``c_tags_abort_completing`` and ``c_tags_abort_backend_only`` are
-hit at the top level by ``abort_completing`` alone, the first once.
-
-``c_walk_refill_first_turn`` came after this run and is not in the counts
-above. Seed 1 of ``tput_rd128k_sgl``, run alone in Verilator, hits it 480
-times, because most first lines of that test take their ID while refused
-refills wait. It therefore has no ``unit`` rule. The unit runs of
-``ptrwalk_refill`` hit it 24 to 26 times at 1,024 tags and 8 times at 64.
+Of the 52 cover points, 43 were hit in the top-level runs. Eight are hit
+only in the unit runs and are counted from there through ``unit`` rules, each
+with its reason, and ``dv/known_issues.rst`` lists the stimulus that each
+would need at the top level. They are the pending-unmask point of nd_irq, the
+SLVERR points of nd_cq and nd_irq, the tag pool empty under weighted round
+robin, two of the abort states of nd_tags, the report of a held Read in the
+cycle of parking and the abort mark that clears a pending refill. The four
+points of the pending refills are hit in the top-level runs 2,329 times (a
+retry that starts its fetch), 1,791 (a retry refused again) and 1,417 (a
+first line on its turn while refills wait), the abort clear only in the unit
+runs of ``ptrwalk_refill`` (17 times).
 
 Mutants
 ~~~~~~~
