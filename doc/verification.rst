@@ -647,24 +647,24 @@ Test runs
 
 The CI entry point (``.ci/run``, the test command of the README) ran on a
 fresh clone of the design as it stands, with an empty HOME, on an 8-core
-machine. ``make test`` passed 266 unit and top-level runs, and the two known
-failures of ``dv/known_issues.mk`` (``sgl_write_cold`` and
-``sgl_hold_dispatch``) failed as listed and are counted apart. ``make
-formal`` passed its 23 tasks in 245 seconds, ``make lint`` was clean on the
-four builds, ``make elab`` clean with the warnings that the log names, and
-``make mutants`` killed 30 of 30 rows. Its coverage step failed, because the
-cover point of the first-line turn included a walker header that the unit
-builds of the other units do not find. The fix compares the retry stages in
-the bind instead, and touches only ``dv/sva/nd_cover.sv``. An earlier run of
-the whole entry point on the tree before that cover point passed with ``289
-passed, 0 failed``.
+machine with no other work, and passed in 28 minutes. It ended with ``289
+passed, 0 failed``: the 266 unit and top-level runs of ``make test`` that
+passed and the 23 tasks of ``make formal`` (307 seconds). The two known
+failures of ``dv/known_issues.mk``, ``sgl_write_cold`` and
+``sgl_hold_dispatch``, failed as listed and are counted apart. ``make lint``
+was clean on the four builds and ``make elab`` clean with the warnings that
+the log names, and ``make mutants`` killed 30 of 30 rows. A run of the entry
+point just before had failed at its coverage step, because the cover point of
+the first-line turn included a walker header that the unit builds of the
+other units do not find. The fix compares the retry stages in the bind and
+touches only ``dv/sva/nd_cover.sv``.
 
 Coverage
 ~~~~~~~~
 
-``make coverage`` ran alone after that fix. It took 637 seconds for 90
-top-level and 151 unit runs in 55 builds, of which the top-level build took
-305 seconds. Of the 90 top-level runs, 88 passed and the two known failures
+``make coverage`` ran in the same CI run, after the other targets. It took
+587 seconds for 90 top-level and 151 unit runs in 55 builds, of which the
+top-level build took 261 seconds. Of the 90 top-level runs, 88 passed and the two known failures
 of ``make test`` failed in Verilator too. Every unit run passed. The report
 lists the top-level registrations left out, those at other parameter sets
 and those that would repeat a run exactly.
