@@ -53,6 +53,9 @@
 #define ND_CAP_MPSMAX_SHIFT 52
 #define ND_CAP_MPSMAX_MASK (0xFull << ND_CAP_MPSMAX_SHIFT)
 
+/* CAP of a VF: no weighted round robin */
+#define ND_CAP_VF_VALUE 0x000000201401FFFFull
+
 /* VS */
 #define ND_VS_VALUE 0x00010400u
 
@@ -102,6 +105,8 @@
 #define ND_FW_IRQ_QDEL (1u << 3)
 #define ND_FW_IRQ_SHN (1u << 4)
 #define ND_FW_IRQ_RST (1u << 5)
+#define ND_FW_IRQ_FUNC (1u << 6)
+#define ND_FW_IRQ_BARRIER (1u << 7)
 #define ND_FW_CTL_RDY (1u << 0)
 #define ND_FW_CTL_CFS (1u << 1)
 #define ND_FW_CTL_SHST_SHIFT 2
@@ -119,6 +124,8 @@
 #define ND_FW_MB_COUNT(s) ((s) & 0x3Fu)
 #define ND_FW_MB_TAG(e) ((e) & 0x3FFu)
 #define ND_FW_MB_SQID(e) (((e) >> 16) & 0xFFu)
+#define ND_FW_MB_FUNC(e) (((e) >> 10) & 0x3Fu)
+#define ND_FW_MB_LOCAL_SQID(e) (((e) >> 24) & 0xFFu)
 
 /* completion post */
 #define ND_FW_POST_TAG 0x0200u
@@ -163,6 +170,7 @@
 #define ND_EV_CMD_ERR 0x04u
 #define ND_EV_CQE_WR_ERR 0x05u
 #define ND_EV_MSIX_WR_ERR 0x06u
+#define ND_EV_FUNC(lo) (((lo) >> 10) & 0x3Fu)
 
 /* queue create */
 #define ND_FW_QC_QID 0x0500u
@@ -176,6 +184,9 @@
   (((uint32_t)(cqid) & 0xFFu) | (((uint32_t)(qprio) & 0x3u) << 16))
 #define ND_FW_QC_CQ_ATTR_VAL(vec, ien) \
   (((uint32_t)(vec) & 0xFFu) | ((ien) ? (1u << 16) : 0u))
+#define ND_FW_QC_OWNER 0x051Cu
+#define ND_FW_QC_OWNER_VAL(func, local_qid) \
+  (((uint32_t)(func) & 0x3Fu) | (((uint32_t)(local_qid) & 0xFFu) << 8))
 #define ND_FW_QC_CREATE_SQ 0u
 #define ND_FW_QC_CREATE_CQ 1u
 
@@ -209,6 +220,29 @@
   (((uint32_t)(thr) & 0xFFu) | (((uint32_t)(time) & 0xFFu) << 8))
 #define ND_FW_COAL_VEC_VAL(vec, cd) \
   (((uint32_t)(vec) & 0xFFu) | ((cd) ? (1u << 16) : 0u))
+
+/* function table */
+#define ND_NUM_VF_MAX 63u
+#define ND_FUNC_PF 0u
+#define ND_FW_FUNC_SEL 0x0800u
+#define ND_FW_FUNC_QUEUES 0x0804u
+#define ND_FW_FUNC_VECTORS 0x0808u
+#define ND_FW_FUNC_TAG_QUOTA 0x080Cu
+#define ND_FW_FUNC_NS_ATTACH 0x0810u
+#define ND_FW_FUNC_ONLINE 0x0814u
+#define ND_FW_FUNC_CTL_STATUS 0x0818u
+#define ND_FW_FUNC_REJECT 0x081Cu
+#define ND_FW_FUNC_BARRIER_LO 0x0820u
+#define ND_FW_FUNC_BARRIER_HI 0x0824u
+#define ND_FW_FUNC_RANGE_VAL(base, count) \
+  (((uint32_t)(base) & 0xFFu) | (((uint32_t)(count) & 0xFFu) << 8))
+#define ND_FW_FUNC_BASE(r) ((r) & 0xFFu)
+#define ND_FW_FUNC_COUNT(r) (((r) >> 8) & 0xFFu)
+#define ND_FW_FUNC_TAG_QUOTA_MASK 0x7FFu
+#define ND_FW_FUNC_ONLINE_BIT (1u << 0)
+#define ND_FW_FUNC_REJ (1u << 0)
+#define ND_FW_FUNC_REJ_FUNC(r) (((r) >> 8) & 0x3Fu)
+#define ND_FW_FUNC_REJ_REG(r) (((r) >> 16) & 0xFFu)
 
 /* data buffer */
 #define ND_FW_BUF_BASE 0x8000u

@@ -151,3 +151,13 @@ localparam EV_SQ_FETCH_ERR = 8'h03;
 localparam EV_CMD_ERR = 8'h04;
 localparam EV_CQE_WR_ERR = 8'h05;
 localparam EV_MSIX_WR_ERR = 8'h06;
+
+// functions: PF 0, VF n is n
+localparam FUNC_W = 6;
+localparam NUM_VF_MAX = 63;
+localparam FUNC_PF = 6'd0;
+localparam TAG_QUOTA_W = 11;
+localparam NS_ATTACH_W = 32;
+
+// function of every event, event word [15:10]
+localparam EV_FUNC_LSB = 10;

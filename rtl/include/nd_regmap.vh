@@ -64,6 +64,10 @@ localparam CAP_TO_VAL = 8'd20;
 localparam CAP_CSS_VAL = 8'h01;
 localparam CAP_VALUE = 64'h0000_0020_1403_FFFF;
 
+// CAP of a VF: round robin only
+localparam CAP_AMS_VF_VAL = 2'b00;
+localparam CAP_VF_VALUE = 64'h0000_0020_1401_FFFF;
+
 // VS, NVMe 1.4
 localparam VS_VALUE = 32'h0001_0400;
 
@@ -119,6 +123,8 @@ localparam FW_IRQ_QDEL_BIT = 3;
 localparam FW_IRQ_SHN_BIT = 4;
 localparam FW_IRQ_RST_BIT = 5;
 localparam FW_IRQ_W = 6;
+localparam FW_IRQ_FUNC_BIT = 6;
+localparam FW_IRQ_BARRIER_BIT = 7;
 
 // FW_CTL_STATUS fields
 localparam FW_CTL_RDY_BIT = 0;
@@ -136,7 +142,9 @@ localparam FW_MB_DEPTH = 32;
 localparam FW_MB_COUNT_LSB = 0;
 localparam FW_MB_COUNT_W = 6;
 localparam FW_MB_TAG_LSB = 0;
+localparam FW_MB_FUNC_LSB = 10;
 localparam FW_MB_SQID_LSB = 16;
+localparam FW_MB_LOCAL_SQID_LSB = 24;
 
 // completion post
 localparam FW_POST_TAG = 16'h0200;
@@ -193,6 +201,9 @@ localparam FW_QC_QPRIO_LSB = 16;
 localparam FW_QC_VEC_LSB = 0;
 localparam FW_QC_IEN_BIT = 16;
 localparam FW_QC_CQ_BIT = 0;
+localparam FW_QC_OWNER = 16'h051C;
+localparam FW_QC_OWNER_FUNC_LSB = 0;
+localparam FW_QC_OWNER_LOCAL_LSB = 8;
 
 // queue delete
 localparam FW_QDEL_REQ = 16'h0580;
@@ -226,6 +237,27 @@ localparam FW_COAL_THR_LSB = 0;
 localparam FW_COAL_TIME_LSB = 8;
 localparam FW_COAL_VEC_LSB = 0;
 localparam FW_COAL_CD_BIT = 16;
+
+// function table, one entry seen through FW_FUNC_SEL
+localparam FW_FUNC_SEL = 16'h0800;
+localparam FW_FUNC_QUEUES = 16'h0804;
+localparam FW_FUNC_VECTORS = 16'h0808;
+localparam FW_FUNC_TAG_QUOTA = 16'h080C;
+localparam FW_FUNC_NS_ATTACH = 16'h0810;
+localparam FW_FUNC_ONLINE = 16'h0814;
+localparam FW_FUNC_CTL_STATUS = 16'h0818;
+localparam FW_FUNC_REJECT = 16'h081C;
+localparam FW_FUNC_BARRIER_LO = 16'h0820;
+localparam FW_FUNC_BARRIER_HI = 16'h0824;
+localparam FW_FUNC_SEL_LSB = 0;
+localparam FW_FUNC_BASE_LSB = 0;
+localparam FW_FUNC_COUNT_LSB = 8;
+localparam FW_FUNC_RANGE_W = 8;
+localparam FW_FUNC_ONLINE_BIT = 0;
+localparam FW_FUNC_REJ_BIT = 0;
+localparam FW_FUNC_REJ_FUNC_LSB = 8;
+localparam FW_FUNC_REJ_REG_LSB = 16;
+localparam FW_FUNC_REJ_REG_W = 8;
 
 // data buffer window, 4 KiB
 localparam FW_BUF_BASE = 16'h8000;
