@@ -24,12 +24,16 @@ Parameter   Range       Default Meaning
 NUM_IOQ     1 to 128    128     I/O queue pairs, so NUM_IOQ + 1 MSI-X vectors
 NUM_TAGS    8 to 1024   1024    commands in flight, a power of two
 NUM_RD      4 to 48     48      outstanding 512-byte host reads of data
+NUM_VF      0 to 63     32      SR-IOV virtual functions, so NUM_VF + 1
+                                functions (NUM_FUNC)
 =========== =========== ======= ============================================
 
-The shipped build is the default. CI also builds NUM_IOQ = 1, NUM_TAGS = 64
-and NUM_RD = 4, and the formal proofs use NUM_TAGS = 8. Fixed values are a
-4 KiB memory page (CAP.MPSMIN = CAP.MPSMAX = 0), an MDTS of 256 KiB, 64-byte
-SQEs, 16-byte CQEs, queues of up to 65,536 entries and 32 namespaces.
+The shipped build is the default. CI also builds NUM_IOQ = 1 (with
+NUM_VF = 1), NUM_TAGS = 64 and NUM_RD = 4, and a build with NUM_VF = 0 runs
+lint, elab and a top-level smoke test. The formal proofs use NUM_TAGS = 8.
+Fixed values are a 4 KiB memory page (CAP.MPSMIN = CAP.MPSMAX = 0), an MDTS
+of 256 KiB, 64-byte SQEs, 16-byte CQEs, queues of up to 65,536 entries and
+32 namespaces.
 
 Clock and reset
 ---------------
@@ -73,6 +77,7 @@ Signal          Dir Width Meaning
 bar_awvalid     in  1     write address valid
 bar_awready     out 1
 bar_awaddr      in  14    byte address in BAR0
+bar_awuser      in  6     function that the write targets
 bar_wvalid      in  1
 bar_wready      out 1
 bar_wdata       in  32
@@ -83,6 +88,7 @@ bar_bresp       out 2     always OKAY
 bar_arvalid     in  1
 bar_arready     out 1
 bar_araddr      in  14
+bar_aruser      in  6     function that the read targets
 bar_rvalid      out 1
 bar_rready      in  1
 bar_rdata       out 32
@@ -90,7 +96,9 @@ bar_rresp       out 2     always OKAY
 =============== === ===== ==============================================
 
 Accesses are 32 bits wide; a 64-bit register is written as two dwords, low
-first. The map is given in :doc:`regmap`. Writes take effect in the order of
+first. Every function has the BAR0 map of its own, selected by
+``bar_awuser`` or ``bar_aruser``, which hold with the address. The map is
+given in :doc:`regmap`. Writes take effect in the order of
 their write responses, and a read issued after a write response has been
 received returns the written value.
 
@@ -103,6 +111,8 @@ Signal          Dir Width Meaning
 host_aw*        out       ``awid`` 8, ``awaddr`` 64, ``awlen`` 8,
                           ``awsize`` 3 (always 5, 32 bytes),
                           ``awburst`` 2 (always INCR)
+host_awuser     out 6     function that owns the write
+host_aruser     out 6     function that owns the read
 host_w*         out       ``wdata`` 256, ``wstrb`` 32, ``wlast``
 host_b*         in        ``bid`` 8, ``bresp`` 2
 host_ar*        out       ``arid`` 8, ``araddr`` 64, ``arlen`` 8,
@@ -149,13 +159,28 @@ PCIe sideband
 =================== === ===== ==============================================
 Signal              Dir Width Meaning
 =================== === ===== ==============================================
-pcie_msix_enable    in  1     MSI-X Enable from the MSI-X capability
-pcie_msix_func_mask in  1     Function Mask from the MSI-X capability
+pcie_msix_enable    in  F     MSI-X Enable of each function's MSI-X
+                              capability, function f in bit f
+pcie_msix_func_mask in  F     Function Mask of each function's MSI-X
+                              capability
+pcie_vf_flr_req     in  V     FLR request of VF n in bit n - 1
+pcie_vf_flr_done    out V     FLR done of VF n in bit n - 1
 =================== === ===== ==============================================
 
-Both are levels synchronous to ``clk``. While MSI-X is disabled or the
-function is masked, every message that would be sent sets its pending bit
-instead.
+F is NUM_FUNC and V is NUM_VF. With NUM_VF = 0 the two FLR ports are one bit
+wide and unused. All are levels synchronous to ``clk``. While MSI-X of a
+function is disabled or the function is masked, every message of a vector
+that the function owns sets its pending bit instead. A change of either bit
+acts from the second cycle after it is seen at the port.
+
+The FLR ports form a four-phase handshake per VF. The PCIe controller raises
+the request for an FLR of the VF, and for every VF when VF Enable is cleared,
+and holds it until done rises. The block raises done when the function reset
+has finished and holds it until the request falls, then lowers it. The
+request may rise again only after done has fallen. A PF FLR and a
+conventional reset reach the block as ``rst_n``. The function reset behind
+the handshake is not yet built (see `Functions`_), and until it is, done
+stays low.
 
 Back end command
 ~~~~~~~~~~~~~~~~
@@ -166,6 +191,7 @@ Signal          Dir Width Meaning
 be_cmd_valid    out 1
 be_cmd_ready    in  1
 be_cmd_tag      out 10    tag, below NUM_TAGS
+be_cmd_func     out 6     function that issued the command
 be_cmd_read     out 1     one-hot opcode
 be_cmd_write    out 1
 be_cmd_flush    out 1
@@ -249,11 +275,186 @@ The firmware port has the same signals as BAR0 with the prefix ``fw_`` and a
 16-bit address. ``fw_irq`` is a level, high while any enabled bit of the
 firmware interrupt status is set. The map is in :doc:`regmap`.
 
+Functions
+---------
+
+The block presents one physical function (PF, function 0) and NUM_VF
+virtual functions (VF n is function n), as the virtualization enhancements
+of the NVMe base specification describe them: the PF is the primary
+controller and every VF a secondary controller. Each function has the BAR0
+registers, doorbells, admin pair and MSI-X table of an NVMe controller of
+its own. The functions share the queue pairs, vectors, tags and data paths
+of the block. A build with NUM_VF = 0, and a block whose firmware never
+brings a VF online, behave as a block without functions, with three
+differences: the new fields read 0, the mailbox entry repeats the SQID as
+the local SQID, and BAR0 reads of the MSI-X table and PBA take one cycle
+more (:doc:`regmap`, section Bus behaviour).
+
+Queue pairs and vectors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The NUM_IOQ + 1 queue pairs and the NUM_IOQ + 1 vectors of the block are
+global resources. Firmware gives each function a range of each in the
+function table (:doc:`regmap`, section Functions). Local QID y of function f
+is global pair QBASE + y for y < QCOUNT, and local QID 0 is the function's
+admin pair. MSI-X table entry i of f is global vector VBASE + i for
+i < VCOUNT. The PF has QBASE = 0, so its local and global QIDs are the same.
+After ``rst_n`` the PF owns every pair and every vector, and every VF owns
+nothing.
+
+The ranges are firmware's bookkeeping, and isolation does not rest on them.
+Every pair records its owner function and its local QID when it is created:
+the admin pair of a VF when the VF is enabled, an I/O pair when firmware
+creates it (FW_QC_OWNER). Every vector records its owner when a VBASE or
+VCOUNT write places it in the range of a VF. A vector that leaves every VF's
+range returns to the PF. The PF's ranges may overlap those of the VFs (at
+reset they cover everything), and the owner decides. A doorbell, an MSI-X
+table access or a PBA bit of function f reaches a pair or vector only when
+f owns it.
+
+What each host transaction carries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every host transaction carries the function that owns what it serves, on
+``host_aruser`` or ``host_awuser``, from which the PCIe controller forms the
+Requester ID.
+
+=============================== ============================================
+Transaction                     Function
+=============================== ============================================
+SQE fetch                       owner of the SQ
+PRP or SGL list fetch           function of the command's tag
+data read or data write         function of the command's tag, also for a
+                                firmware transfer
+CQE write                       owner of the CQ
+MSI-X message                   owner of the vector
+=============================== ============================================
+
+The function of a tag is the owner of the SQ its command was fetched from.
+``be_cmd_func`` gives it to the back end with every command, and the
+mailbox entry gives it to firmware.
+
+Doorbells
+~~~~~~~~~
+
+A doorbell write of function f for local QID y (SQ y tail at
+0x1000 + 8y, CQ y head at 0x1004 + 8y, as in :doc:`regmap`) is committed to
+global pair QBASE + y only when every condition below holds, and otherwise
+it is dropped with an event that names f and y. The checks run in this
+order.
+
+================================================ ===================
+Condition that drops the write                   Event
+================================================ ===================
+f is above NUM_VF                                none (see below)
+CSTS.RDY of f is 0                               EV_DB_REG
+y > NUM_IOQ, y >= QCOUNT of f, or QBASE + y >    EV_DB_REG
+NUM_IOQ
+the pair is not created, is being deleted, or    EV_DB_REG
+its owner is not f
+the value fails the checks of the release        EV_DB_VALUE
+(tail or head above the size, head outside the
+posted range)
+================================================ ===================
+
+A write to a function above NUM_VF decodes nothing and posts no event. The
+event payload holds the local QID y, not the global one. A doorbell of any
+function takes the three cycles of the release, and two doorbells to one
+pair in consecutive cycles see each other, whichever functions wrote them.
+
+Arbitration between functions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+SQs are fetched in this order:
+
+#. the admin SQs of every function, in turns;
+#. the urgent class of the PF (only the PF has weighted round robin);
+#. the I/O SQs, one grant per function in turn. In the PF's turn its own
+   mechanism picks (round robin, or weighted round robin over high, medium
+   and low as CC.AMS and FW_ARB select), and in a VF's turn its I/O SQs
+   take turns.
+
+The admin SQs never take two grants in a row while an urgent SQ of the PF
+waits, so an urgent SQ waits behind one admin grant at most. A function
+that holds its whole TAG_QUOTA is not granted. A VF's CAP.AMS offers round
+robin only, and the QPRIO of a VF's I/O SQ is ignored. Every VF SQ takes
+the VF's turn in the same way.
+
+While 8 functions each have full SQs, the grants over 1,000 commands are
+shared equally between them to within 5% (with AB = 0, so one command per
+grant, each function gets 119 to 131 commands). With larger bursts the
+shares stay within two bursts per function of equal. The arbiter misses no
+cycle while a function that is not at its quota has an SQ that can be
+fetched.
+
+Tags and namespaces per function
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Function f never holds more than its TAG_QUOTA tags, whatever holds them
+(the fetch buffer, the movers, the back end, firmware or the holding queue).
+An SQE counts from its fetch to the free of its tag. The I/O SQs of f leave
+max(1, NUM_TAGS / 128) of its quota for its admin SQ. The global rules of
+the release (shared pool, admin and urgent reserves) apply as well. A
+function whose host withholds its CQ head doorbells parks at most its quota,
+so the back end and every other function keep running.
+
+A Read, Write or Flush of f goes to the back end only if its NSID is active
+and attached to f (FW_FUNC_NS_ATTACH). A Flush with NSID FFFFFFFFh goes to
+the back end only from the PF, and goes to firmware from a VF. Everything
+else goes to the mailbox, as in the release.
+
+Firmware can write TAG_QUOTA and NS_ATTACH of any function at any time. A
+new TAG_QUOTA acts on the fetches sized after the write, and a new NS_ATTACH
+on the SQEs decoded after it. Each write clears the
+function's barrier bit (FW_FUNC_BARRIER), which sets again once every SQE
+and tag that the function held at the write has been freed. Firmware
+completes a Namespace Attachment that detaches a namespace from an enabled
+function only after the barrier has set, so no command to the detached
+namespace is then still in the back end.
+
+Enable of a VF
+~~~~~~~~~~~~~~
+
+A VF's CC.EN from 0 to 1 runs the checks of the release, and also requires
+CC.AMS = 0, ONLINE = 1, QCOUNT >= 1 and VCOUNT >= 1. If they hold, the VF's
+admin pair is loaded into global pair QBASE from the VF's AQA, ASQ and ACQ,
+with admin class, the admin CQ bound to vector VBASE, interrupts enabled,
+owner f and local QID 0, and CSTS.RDY of the VF is set. If any fails, CFS of
+the VF is set and RDY stays 0. A VF's CFS is cleared only by ``rst_n``.
+
+What is not yet built
+~~~~~~~~~~~~~~~~~~~~~
+
+The reset, shutdown and queue deletion of one function are not yet built,
+and their behaviour for a VF is not yet specified. The block does the
+following meanwhile, so that nothing is lost or corrupted.
+
+* A VF's CC.EN written from 1 to 0 is stored in CC and does nothing else.
+  CSTS.RDY of the VF stays 1 and its commands keep running.
+* A VF's CC.SHN is stored in CC and does nothing else. SHST of the VF stays
+  00b.
+* ``pcie_vf_flr_req`` is ignored and ``pcie_vf_flr_done`` stays low.
+* The PF's controller reset is the sequence of the release and acts on the
+  whole block: every command of every function is aborted, every pair and
+  the holding lists are cleared, and at its end CSTS.RDY of every VF is
+  cleared too. A VF whose CC.EN is 1 at that point also gets CFS.
+* The PF's shutdown is the one of the release: it stops the I/O grants of
+  every function, keeps every admin SQ served, and waits until every tag of
+  every function is held by firmware.
+* Queue deletion is the single deletion of the release (FW_QDEL_REQ with a
+  global QID), for a pair of any function. Firmware must not delete a VF's
+  admin pair.
+* ``rst_n`` resets every function.
+
+The function table of a VF can therefore be rewritten only after ``rst_n``
+or after a controller reset of the PF.
+
 Commands
 --------
 
 The block decodes only the fields it acts on and passes every SQE it does not
-execute to the firmware mailbox unchanged, together with its tag and SQID.
+execute to the firmware mailbox unchanged, together with its tag, function,
+global SQID and local SQID.
 
 ======================================================= =====================
 SQE                                                     Goes to
@@ -282,10 +483,11 @@ cannot be fetched at the moment never holds up the others, and the first
 fetch after an idle period is never held back by the weights.
 
 Each CQE carries DW0 and DW1 (0 for commands the hardware executes, as posted
-by firmware otherwise), the SQ head pointer, the SQID, the CID, the phase tag
-and the status field. The SQ head pointer is the consumed head of the SQ:
-the index after the last SQE the block has read from host memory and taken
-into a tag. The host may reuse every slot before that index.
+by firmware otherwise), the SQ head pointer, the SQID (the local QID of the
+SQ in its function), the CID, the phase tag and the status field. The SQ
+head pointer is the consumed head of the SQ: the index after the last SQE
+the block has read from host memory and taken into a tag. The host may
+reuse every slot before that index.
 
 The status of a command is chosen in this order:
 
@@ -362,9 +564,9 @@ interrupts enabled counts on its vector. With coalescing off (vector 0
 always, other vectors by their configuration) every such CQE sends one
 message. With coalescing on, a vector fires when its count passes the
 threshold or its timer, started by the first uncounted CQE, expires. A vector
-that is masked (its vector control mask bit, the function mask, or MSI-X
-disabled) sets its pending bit instead, and clearing the mask sends the
-message and clears the bit.
+that is masked (its vector control mask bit, or the function mask or MSI-X
+disabled for the function that owns the vector) sets its pending bit
+instead, and clearing the mask sends the message and clears the bit.
 
 A message tells the host to look at its CQs, so what counts is that a
 message of the vector is written after the CQE. Events of one vector that
@@ -470,4 +672,53 @@ a transfer into the firmware buffer and a   the transfer's write goes first;
 firmware access to the same word            the data the firmware reads is
                                             defined only after the transfer
                                             has reported done
+doorbells of two functions that map to one  each is checked against the
+global pair in consecutive cycles           owner, so only the owner's can
+                                            commit; the other is dropped
+                                            with EV_DB_REG
+a doorbell of f in flight while QBASE,      cannot meet: these entries are
+QCOUNT or ONLINE of f is written            taken only while f is disabled,
+                                            and a doorbell of a disabled f
+                                            is dropped; a write while f is
+                                            enabled is dropped and flagged
+                                            in FW_FUNC_REJECT
+a doorbell of f and a write of f's          the order is free, neither
+TAG_QUOTA or NS_ATTACH                      changes the other's outcome
+NS_ATTACH of f written while an SQE of f    the SQE is decoded with the old
+is in decode                                value if its decode is in the
+                                            cycle of the write or before,
+                                            with the new one after; either
+                                            way the barrier waits for its
+                                            tag
+a second NS_ATTACH or TAG_QUOTA write of f  the barrier bit stays clear and
+while its barrier bit is clear              sets once every SQE and tag held
+                                            at the second write is freed
+TAG_QUOTA of f reached while fetches of f   the fetches in flight were
+are in flight                               counted when they were sized and
+                                            complete; f gets no further
+                                            fetch until tags free
+TAG_QUOTA of f written below the tags f     nothing is aborted; f gets no
+holds                                       grant until it holds fewer than
+                                            the new quota
+a VBASE or VCOUNT write that moves a        the vector is masked, its pending
+vector while its message is pending         bit cleared and its coalescing
+                                            and timer turned off in the
+                                            cycle after the write; the
+                                            pending message is never sent
+a VBASE or VCOUNT write that moves a        a message already taken by the
+vector while its message is in the host     write path leaves with the old
+write path                                  owner; VBASE and VCOUNT are
+                                            taken only while the function is
+                                            disabled, so this needs a CQE of
+                                            a disabled function, which the
+                                            drain of the release rules out
+an MSI-X table or PBA access of f to a      reads return 0 and writes are
+vector that f does not own                  dropped
+``pcie_msix_func_mask`` or                  as for a vector mask, acting
+``pcie_msix_enable`` of f and a message of  from the second cycle after the
+a vector that f owns                        change at the port
+the admin pair load of a VF enable and a    the load goes first; the creation
+firmware queue creation in one cycle        waits a cycle
+a BAR0 access to a function above NUM_VF    reads return 0, writes are
+                                            dropped, no event
 =========================================== =================================
