@@ -4,7 +4,8 @@ Register map
 Nanded-NVMe has two register ports. The host sees BAR0, a 32-bit AXI4-Lite
 slave with a 14-bit address that follows the NVMe base specification
 (revision 1.4) for the controller registers and doorbells, and the PCI
-Express MSI-X layout for the interrupt table. The firmware CPU sees its own
+Express MSI-X layout for the interrupt table. Each function (the PF and
+every VF) has a BAR0 map of its own. The firmware CPU sees its own
 32-bit AXI4-Lite slave with a 16-bit address, which carries the mailbox,
 completion posting, transfers, events, queue management and configuration,
 and a 4 KiB data buffer. Both ports are served by nd_regs. The controller
@@ -39,9 +40,12 @@ for as long as the master takes B responses, and they are ready in the first
 cycle after reset. While ``rst_n`` is asserted no ready output of nd_regs is
 high (the mailbox input from nd_tags included), so no transfer is accepted in
 reset. The read side takes one read at a time. A register read returns R
-two cycles after its AR handshake, and a read of the MSI-X table or the data
-buffer three cycles after it, or later while the RAM's read port is taken by
-nd_irq or by a device-to-host transfer.
+two cycles after its AR handshake, a read of the data buffer three cycles
+after it, and a read of the MSI-X table or the PBA four cycles after it,
+because the entry is first mapped to its global vector and checked against
+its owner. A read of the MSI-X table or the data buffer can take longer
+while the RAM's read port is taken by nd_irq or by a device-to-host
+transfer.
 
 An address that no register or window decodes is reserved. A read of a
 reserved offset returns 0 and a write to one is dropped with an OKAY
@@ -163,6 +167,28 @@ shutdown, because the acknowledge covers it. SHST keeps 10b until the next
 controller reset. A write of SHN while RDY is 0 is stored in CC and does
 nothing else.
 
+Functions on BAR0
+~~~~~~~~~~~~~~~~~
+
+Every access carries its function on ``bar_awuser`` or ``bar_aruser`` (PF 0,
+VF n is n), and every function sees the whole map below. CC, CSTS, AQA, ASQ
+and ACQ are kept per function, and so are the doorbells, the MSI-X table and
+the PBA, through the function's ranges of pairs and vectors. CAP and VS read
+the same for every function, except that a VF's CAP has AMS = 00b (round
+robin only), so its value is 0x00000020_1401FFFF. A VF's INTMS and INTMC read
+0 and ignore writes. A function number above NUM_VF decodes nothing: reads
+return 0 and writes are dropped, with an OKAY response and no event.
+
+The enable checks above hold for every function. A VF also needs CC.AMS = 0
+and, in its firmware table entry, ONLINE = 1, QCOUNT of at least 1 and
+VCOUNT of at least 1. If these hold, the VF's admin pair is loaded into
+global pair QBASE, with the admin CQ on vector VBASE. An enable that fails
+them sets the VF's CFS, which only ``rst_n`` clears. A VF's CC.EN written
+from 1 to 0 and a VF's CC.SHN are stored in CC and not yet acted on, and a
+controller reset of the PF clears CSTS.RDY of every VF at its end (and sets
+CFS of each VF whose CC.EN is then 1), as :doc:`interface` describes in
+section Functions.
+
 Doorbells
 ~~~~~~~~~
 
@@ -172,16 +198,20 @@ admin queues and 1 to NUM_IOQ for the I/O queues. The new value is taken
 from bits 15:0 of the write data whatever the byte strobes are. A read of
 any doorbell offset returns 0.
 
-A doorbell write is checked against the queue context and either committed
-or dropped. A dropped write changes nothing and posts one event to the
-firmware event queue. The checks run in this order:
+For function f, y is the local QID and the doorbell goes to global pair
+QBASE + y of f's table entry. A doorbell write is checked against the
+function and the queue context and either committed or dropped. A dropped
+write changes nothing and posts one event to the firmware event queue. The
+checks run in this order:
 
 ================================================ ===================
 Condition                                        Event
 ================================================ ===================
-CSTS.RDY is 0                                    EV_DB_REG
-y > NUM_IOQ                                      EV_DB_REG
-the queue is not created, or is being deleted    EV_DB_REG
+CSTS.RDY of f is 0                               EV_DB_REG
+y > NUM_IOQ, y >= QCOUNT of f, or                EV_DB_REG
+QBASE + y > NUM_IOQ
+the queue is not created, is being deleted, or   EV_DB_REG
+is owned by another function
 SQ tail > queue size (0's based)                 EV_DB_VALUE
 CQ head > queue size                             EV_DB_VALUE
 CQ head outside the posted range (below)         EV_DB_VALUE
@@ -193,9 +223,9 @@ reached from the current head without passing the tail. For example, with 8
 entries, head 6 and tail 2, the accepted values are 6, 7, 0, 1 and 2. A
 head equal to the current head is accepted and changes nothing.
 
-The event payload holds the QID in bits 7:0 (y modulo 256 for y > 255), bit
-8 set for a CQ head doorbell, and for EV_DB_VALUE the written value in bits
-31:16.
+The event payload holds the local QID in bits 7:0 (y modulo 256 for
+y > 255), bit 8 set for a CQ head doorbell, the function in bits 15:10, and
+for EV_DB_VALUE the written value in bits 31:16.
 
 A doorbell is handled in three cycles: the AXI handshake, the context
 lookup, and the check with the commit. Doorbells to one queue in
@@ -205,8 +235,11 @@ the lookup cycle of the next doorbell and the context port includes it.
 MSI-X table and PBA
 ~~~~~~~~~~~~~~~~~~~
 
-The MSI-X table at 0x2000 holds NUM_IOQ + 1 entries of 16 bytes, vector v at
-0x2000 + 16v. Offsets past the last entry up to 0x2FFF are reserved.
+The MSI-X table of function f at 0x2000 holds VCOUNT entries of 16 bytes,
+entry i at 0x2000 + 16i, which is global vector VBASE + i. An entry that f
+does not own, and every offset past entry VCOUNT - 1 up to 0x2FFF, is
+reserved. For the PF after reset, entry i is vector i, as in a block
+without functions.
 
 ====== ================= ====== ========= ===================================
 Offset Name              Access Reset     Content
@@ -225,9 +258,10 @@ message read requested in the cycle of a table write handshake sees the old
 entry, and from the next cycle on it sees the new one. The same holds for
 the mask bits.
 
-The PBA at 0x3000 holds one pending bit per vector, vector v in bit v mod 32
-of the dword at 0x3000 + 4 (v / 32). It is read only and shows the pending
-bits of nd_irq. Bits for vectors past the last read 0.
+The PBA of function f at 0x3000 holds one pending bit per table entry, entry
+i in bit i mod 32 of the dword at 0x3000 + 4 (i / 32). It is read only and
+shows the pending bit of global vector VBASE + i. Bits of entries that f
+does not own, and of entries past VCOUNT - 1, read 0.
 
 The table and the PBA keep their contents across a controller reset.
 
@@ -279,16 +313,21 @@ Bit  Name  Access Set when
                   FW_SHN_ACK once it has finished its own shutdown work
 5    RST   W1C    the host has cleared CC.EN and firmware must post every
                   command it holds (those completions are discarded)
+6    FUNC  W1C    a function table write was rejected (the same flop as
+                  FW_FUNC_REJECT.REJ)
+7    BAR   W1C    a barrier bit of FW_FUNC_BARRIER has set
 ==== ===== ====== ==============================================================
 
 FW_CTL_STATUS holds RDY in bit 0, CFS in bit 1, SHST in bits 3:2, CC.EN in
-bit 8 and CC.SHN in bits 10:9.
+bit 8 and CC.SHN in bits 10:9, all of the PF. RST and SHN are raised by the
+PF. The same fields of any function are in FW_FUNC_CTL_STATUS.
 
 Mailbox
 ~~~~~~~
 
-The mailbox holds up to 32 commands in arrival order, each with its tag, SQ
-ID and the whole 64-byte SQE as fetched. When it is full, nd_tags waits to
+The mailbox holds up to 32 commands in arrival order, each with its tag, its
+function, the global and the local ID of its SQ, and the whole 64-byte SQE as
+fetched. When it is full, nd_tags waits to
 dispatch more firmware commands, so firmware must drain it without waiting
 for any command to finish.
 
@@ -296,8 +335,9 @@ for any command to finish.
 Offset         Name            Access Reset Content
 ============== =============== ====== ===== =========================================
 0x0100         FW_MB_STATUS    RC     0     bits 5:0 number of entries (0 to 32)
-0x0104         FW_MB_ENTRY     RC     0     head entry, tag in bits 9:0, SQID in
-                                            bits 23:16
+0x0104         FW_MB_ENTRY     RC     0     head entry, tag in bits 9:0, function
+                                            in bits 15:10, global SQID in bits
+                                            23:16, local SQID in bits 31:24
 0x0108         FW_MB_POP       WO     --    any write removes the head entry
 0x0140-0x017C  FW_MB_SQE       RC     0     dword n of the head SQE at 0x0140 + 4n
 ============== =============== ====== ===== =========================================
@@ -367,8 +407,10 @@ above 4,096 are not supported.
 Event queue
 ~~~~~~~~~~~
 
-Events are 64-bit words with the code in bits 63:56 (codes and payloads in
-the design document, section Unit interfaces). The queue holds 32 events.
+Events are 64-bit words with the code in bits 63:56 and the function in bits
+15:10 (codes and payloads in the design document, section Unit interfaces).
+Queue IDs in events are global, except in the two doorbell events, which
+carry the local QID that the host wrote. The queue holds 32 events.
 Up to five events can arrive in one cycle (from nd_regs, nd_sqfetch,
 nd_tags, nd_cq and nd_irq), and as many as there is room for are stored, in
 that order. An event that finds the queue full is dropped and sets the
@@ -398,6 +440,8 @@ Offset         Name             Access Reset Content
 0x0510         FW_QC_SQ_ATTR    RW     0     bits 7:0 CQID, bits 17:16 QPRIO
 0x0514         FW_QC_CQ_ATTR    RW     0     bits 7:0 interrupt vector, bit 16 IEN
 0x0518         FW_QC_CREATE     WO     --    bit 0 = 0 creates the SQ, 1 the CQ
+0x051C         FW_QC_OWNER      RW     0     bits 5:0 owner function, bits 15:8
+                                             local QID
 0x0580         FW_QDEL_REQ      WO     --    bits 7:0 QID, bit 16 set for a CQ; starts
                                              the deletion
 0x0584         FW_QDEL_STATUS   mixed  0     bit 0 DONE (W1C), bit 1 BUSY (RO), bits 15:8
@@ -406,6 +450,10 @@ Offset         Name             Access Reset Content
 
 A create writes the queue context in the cycle after the write and resets the
 queue's pointers. Firmware checks the fields of the host's command first.
+FW_QC_QID, the CQID and the vector are global. The queue takes its owner and
+local QID from FW_QC_OWNER. For an owner of 0 (the PF) the local QID is the
+global QID, whatever bits 15:8 hold, so PF firmware need not write the
+register. The CQ and the vector of a VF's SQ must be the VF's own.
 
 A deletion runs in nd_ctl. For an SQ it stops the SQ's fetches, aborts its
 commands with status 08h and waits until none is left. For a CQ it waits
@@ -459,6 +507,62 @@ Offset         Name             Access Reset       Content
 Commands for an inactive NSID go to the mailbox. The reset burst of 8
 commands (AB = 3) keeps the arbiter usable before firmware sets it. These
 registers keep their values across a controller reset.
+
+Functions
+~~~~~~~~~
+
+The function table holds one entry per function. FW_FUNC_SEL selects the
+entry that the registers from 0x0804 to 0x0818 show. FW_FUNC_REJECT and the
+barrier bits cover every function at once.
+
+================ ================== ====== =========== ==========================================
+Offset           Name               Access Reset       Content
+================ ================== ====== =========== ==========================================
+0x0800           FW_FUNC_SEL        RW     0           bits 5:0 function of the entry shown
+0x0804           FW_FUNC_QUEUES     RW     see below   bits 7:0 QBASE, bits 15:8 QCOUNT
+0x0808           FW_FUNC_VECTORS    RW     see below   bits 7:0 VBASE, bits 15:8 VCOUNT
+0x080C           FW_FUNC_TAG_QUOTA  RW     see below   bits 10:0 TAG_QUOTA
+0x0810           FW_FUNC_NS_ATTACH  RW     see below   bit n set when NSID n + 1 is attached
+0x0814           FW_FUNC_ONLINE     RW     see below   bit 0 ONLINE
+0x0818           FW_FUNC_CTL_STATUS RO     0           CSTS and CC of the function, in the
+                                                       layout of FW_CTL_STATUS
+0x081C           FW_FUNC_REJECT     mixed  0           bit 0 REJ (W1C), bits 13:8 function and
+                                                       bits 23:16 offset bits 7:0 of the last
+                                                       rejected write (RO)
+0x0820           FW_FUNC_BARRIER_LO RO     see below      bit f is the barrier bit of function f
+0x0824           FW_FUNC_BARRIER_HI RO     see below      bit f - 32 for functions 32 to 63
+================ ================== ====== =========== ==========================================
+
+After ``rst_n`` the PF's entry holds QBASE = 0, QCOUNT = NUM_IOQ + 1,
+VBASE = 0, VCOUNT = NUM_IOQ + 1, TAG_QUOTA = NUM_TAGS, NS_ATTACH all ones and
+ONLINE = 1. Every VF's entry is 0. The barrier bits of functions up to
+NUM_VF are 1. Barrier bits of functions above NUM_VF read 0, and so does the whole entry of such a function, whose writes are
+rejected. The PF's QBASE and ONLINE read as above and ignore writes. The
+table keeps its contents across a controller reset.
+
+QBASE, QCOUNT, VBASE, VCOUNT and ONLINE are taken only while the function is
+disabled, that is while its CSTS.RDY and CC.EN are 0 and no controller reset
+is running. Any other write to them changes nothing, sets REJ (and
+FW_IRQ_STATUS.FUNC, the same flop) and records the function and offset. So
+does a write to an entry of a function above NUM_VF. Firmware must keep
+QBASE + QCOUNT and VBASE + VCOUNT at most NUM_IOQ + 1, must keep the ranges
+of different VFs apart, and must not give a VF a pair or vector that a
+queue of another function uses.
+
+TAG_QUOTA and NS_ATTACH are taken at any time. Each write of either clears
+the function's barrier bit, which sets again once every SQE and tag that the
+function held at the write has been freed, and then also sets
+FW_IRQ_STATUS.BARRIER. A new NS_ATTACH acts on the SQEs decoded after the
+write, and a new TAG_QUOTA on the fetches sized after it. A VF should get a
+TAG_QUOTA above max(1, NUM_TAGS / 128) before it is brought online, because
+its I/O SQs are fetched only while the quota has room beyond that reserve.
+
+A VBASE or VCOUNT write assigns every vector in the new range to the
+function, and returns every vector that leaves it to the PF. Every vector
+whose owner changes is masked (its Vector Control mask set), its pending bit
+is cleared and its coalescing and timer are turned off, in the cycle after
+the write. Its message address and data are kept, so the new owner's
+software must write the entry before it unmasks it.
 
 Data buffer
 ~~~~~~~~~~~
