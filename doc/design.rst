@@ -43,6 +43,57 @@ value, except AQA, ASQ, ACQ, the MSI-X table and the firmware configuration.
 Wherever two requests can meet on one resource the RTL fixes the winner, and
 :doc:`interface` lists the outcomes seen at the ports.
 
+Functions
+---------
+
+With SR-IOV the block is one physical function (PF, function 0) and NUM_VF
+virtual functions, each an NVMe controller with the registers, doorbells,
+admin pair and MSI-X table of its own (:doc:`interface`, section
+Functions). The units stay shared. We give every queue pair, vector and tag
+an owner function, carry it with every job, and put it on ``host_aruser``
+or ``host_awuser`` of every host transaction. Function numbers are
+``FUNC_W`` = 6 bits wide everywhere. A VF's admin pair is an ordinary global
+I/O pair with the admin class, so the queue tables keep their size.
+
+Firmware assigns the pairs and vectors through the function table in
+nd_regs. The table is bookkeeping only. A doorbell commits only to a pair
+whose recorded owner is the writing function, and the MSI-X table and PBA of
+a function show only vectors it owns, so a wrong range can misroute no host
+access between functions.
+
+The state added for functions is listed below with its size at the default
+build (NUM_IOQ = 128, NUM_TAGS = 1,024, NUM_VF = 32).
+
+=========================== =========== ===================================
+State                       Unit        Held in, default size
+=========================== =========== ===================================
+CC, CSTS of every function  nd_regs     flops, 33 x 25
+AQA, ASQ, ACQ of every VF   nd_regs     RAM, 32 x 152 (the PF's stay in
+                                        flops)
+function table              nd_regs     flops, 33 x 76
+vector owner                nd_regs     flops, 129 x 6
+owner, local QID of a pair  nd_qctx     RAMs: +12 bits in the doorbell
+                                        check RAM, +14 in the SQ static
+                                        RAM, +6 in the CQ static RAM
+owner, admin class of SQs   nd_qctx     flops, 129 x 7, read by nd_sqarb
+served and debt bits        nd_sqarb    flops, 129 x 2
+tag counts per function     nd_tags     flops, 33 x 24 (count, count of
+                                        the old epoch, epoch, rearm)
+function, epoch of a tag    nd_tags     +7 bits in the queue table
+function, local SQID        nd_tags     +14 bits in the record table
+function of a walk          nd_ptrwalk  +6 bits in the walk state RAM
+=========================== =========== ===================================
+
+NUM_FUNC = NUM_VF + 1 will be derived in ``nd_params.vh`` once every module
+takes the NUM_VF parameter. Until then the fixed widths (``FUNC_W``,
+``TAG_QUOTA_W``, ``EV_FUNC_LSB``) are in ``nd_defs.vh`` and the new offsets
+in ``nd_regmap.vh``.
+
+The reset, shutdown and queue deletion of a single function are not built
+yet. The PF keeps the controller reset, shutdown and deletion of the
+release, which act on the whole block, and the VF cases are handled as
+:doc:`interface` lists (section Functions, What is not yet built).
+
 Registers and doorbells
 -----------------------
 
@@ -102,6 +153,47 @@ them, and firmware dword accesses take the cycles left over. The firmware
 slave sits in ``nd_regs_fw`` and its control, status and configuration
 registers with their read-back in ``nd_regs_fw_file``.
 
+Every BAR0 access carries its function in the AW or AR holding register.
+CC and CSTS of every function sit in flops, because nd_ctl and the doorbell
+check watch EN, SHN and RDY of all of them at once. AQA, ASQ and ACQ of the
+PF stay in flops for ``ctl_load_admin``, and those of the VFs sit in a small
+RAM that BAR0 reads and the VF enable of nd_ctl share. A VF's CAP differs
+from the PF's only in AMS. The function table (QBASE, QCOUNT, VBASE, VCOUNT,
+TAG_QUOTA, NS_ATTACH, ONLINE) is in flops in ``nd_regs_fw_file``, because
+the doorbell path, nd_tags and nd_sqfetch select from it by function in one
+cycle. A write of QBASE, QCOUNT, VBASE, VCOUNT or ONLINE is taken only while
+CC.EN and CSTS.RDY of the function are 0 and no controller reset is running,
+and otherwise sets the reject flag. NS_ATTACH and TAG_QUOTA writes are
+always taken and pulse ``regs_func_barrier`` with the function to nd_tags.
+
+The doorbell keeps its three cycles. In the handshake cycle nd_regs selects
+the writing function's QBASE, QCOUNT and RDY from the table by the
+registered function and registers them with the doorbell. In L it forms the
+global QID as QBASE + y, an 8-bit add ahead of the lookup address, and
+checks y against QCOUNT and the global QID against NUM_IOQ. In C nd_qctx
+answers ``qctx_db_exists`` only if the pair's owner, read with its size,
+equals the function, a 6-bit compare made on its registered answer beside
+the value compares. So the path from the answer to the commit stays one gate
+deep. A dropped doorbell's event carries the function in bits 15:10 and the
+local QID y in bits 7:0.
+
+An MSI-X table or PBA access of function f adds VBASE to the entry number
+and checks the owner of the global vector in a cycle of its own before the
+RAM or PBA read, so these reads return four cycles after AR. The PBA read
+selects 32 pending bits from VBASE + 32k and clears those f does not own.
+The owner of every vector is kept in flops. A VBASE or VCOUNT write is
+registered, and in the next cycle every vector compares itself with the old
+and new range of the function. Each vector whose owner changes gets the new
+owner, its mask flop set, and a clear pulse to nd_irq (``regs_vec_clear``),
+held two cycles, that clears its pending bit, count and timer and turns its
+coalescing off. Per vector nd_regs also registers the function term of the
+mask, ``!pcie_msix_enable[owner] || pcie_msix_func_mask[owner]``, from
+registered port bits, and ORs it with the vector control mask, which keeps
+its release timing.
+
+The mailbox entry gains the function and local SQID (14 bits), and every
+event source adds its function into bits 15:10.
+
 Queue context
 -------------
 
@@ -138,6 +230,21 @@ reports the creation to the host only after that. The SQ work vector is register
 next-state tail and fetch head of every valid SQ. A creation wins over a
 same-cycle pointer write or disable of the same queue, and ``ctl_clear`` wins
 over everything.
+
+Each pair also records its owner function and local QID. The admin pair 0
+is the PF's, with local QID 0, as constants. For the I/O pairs the owner of
+the SQ and of the CQ is added to the doorbell check RAM, the owner and local
+QID to the SQ static RAM that nd_sqfetch reads, and the owner to the CQ
+static RAM that nd_cq reads. The owner and an admin-class bit of every SQ
+are also kept in flops beside the class, for nd_sqarb. A firmware creation
+takes them from FW_QC_OWNER, and for the PF the local QID is the global one.
+
+A VF's admin pair is loaded by nd_ctl through the creation port, as an SQ
+and a CQ at global pair QBASE with the admin-class bit set, owner f and
+local QID 0, its CQ bound to the CQ of the same pair and to vector VBASE
+with IEN set. The two writes take consecutive cycles and win over a
+firmware creation, which waits. The pair exists one cycle after the second
+write, as for any creation.
 
 Arbitration and credits
 -----------------------
@@ -261,6 +368,55 @@ admin                 12 - 8 = 4       burst of up to 4
 normal, round robin   12 - 5 = 7       burst of up to 7
 ===================== ================ =========================
 
+With functions the groups of stage 1 become the admin group (pair 0 and
+every SQ with the admin-class bit), the PF's groups (plain round robin, or
+urgent, high, medium and low, restricted to SQs owned by the PF) and one VF
+group holding every other SQ owned by a VF. Membership comes from the owner
+and admin flops of nd_qctx and is registered as today. Stage 2 takes, in
+order: the admin candidate, unless the admin group was granted in the cycle
+before and the PF's urgent group has a candidate; the PF's urgent candidate;
+and then the I/O turn of a function.
+
+The turn between functions is kept as a served mask. ``pf_served_q`` is one
+flop, and every SQ has a served bit and a debt bit. The VF group's hold and
+next searches run on its eligible SQs with the served bits removed, and a
+third search, the fallback, runs without them and is registered as a
+candidate of its own. Stage 2 gives the I/O turn to the PF's mechanism if
+``pf_served_q`` is clear and the PF has a candidate, otherwise to the VF
+candidate. When neither exists, a round ends: stage 2 grants the PF if it
+has a candidate and the fallback otherwise, and the served bits are loaded
+from the debt bits, with the granted function's set. Each VF grant sets the
+served bit of every SQ whose owner equals the granted SQ's owner. The owner
+is read from the registered candidate by an AND-OR over its one-hot and
+compared with the 129 owners beside the grant decision, off the path to the
+grant register.
+
+The served bits reach the search one cycle after the grant, so the
+candidate registered in the grant cycle may be of the same function. Stage
+2 takes it, so no cycle is lost, and because its served bit is already set
+the grant sets the function's debt bits instead. A function with debt sits
+out the next round, so each function gets one grant per round on average.
+With 8 functions holding full SQs and AB = 0, a function leads or trails the
+others by at most two grants, which over 1,000 commands keeps each share
+within 5% of 125.
+
+A function at its TAG_QUOTA is kept off the search in the work register.
+nd_tags sends two registered flags per function, I/O room (the count is
+below the quota minus max(1, NUM_TAGS / 128)) and admin room (the count is
+below the quota), and the work register ANDs every SQ's work bit with the
+flag of its owner and class, a multiplexer of NUM_FUNC inputs per SQ from
+registered inputs. The flags follow a grant by six cycles (four to F2, one
+for the flag and one for the work register), so a grant can still be made
+for a function that has just filled its quota. nd_sqfetch then cuts the
+burst to the function's exact room, down to zero SQEs, and a zero burst is
+returned whole, as unused SQEs are today. The tag and slot credits of the
+release are unchanged and apply to every function.
+
+A work change still reaches the grant register in three cycles. The served
+bits add one AND term to the request of each search, as the in-flight mask
+does, and the fallback search sits in parallel. The weighted credits, CC.AMS
+and FW_ARB are the PF's, and a VF's QPRIO is ignored.
+
 SQE fetch
 ---------
 
@@ -313,6 +469,16 @@ credits come back, CSTS.CFS is set and EV_SQ_FETCH_ERR is posted. Credit
 returns wait in per-class counters, because a refund, a dropped read and a
 retiring slot can fall in one cycle.
 
+With functions F0 also reads the SQ's owner and local QID, which go with the
+AR as ``host_aruser`` and into the fetch slot for nd_tags. In F1 nd_sqfetch
+registers the owner's tag count, including the rise of a fetch in F2 in
+that cycle, and its TAG_QUOTA (a multiplexer by owner from nd_tags and
+nd_regs). FS cuts the burst to the room they leave, less max(1, NUM_TAGS /
+128) for an I/O SQ and less the burst of a fetch of the same function that
+is in F2 in the FS cycle. F2 adds the burst to the function's count
+together with the queue count and tags it with the function's current
+epoch, which the slot keeps.
+
 Command table
 -------------
 
@@ -337,6 +503,37 @@ H2D job of a Write is queued before the back end sees the command. Read, Write
 and Flush on an I/O queue with an active NSID (Flush also FFFFFFFFh), a length
 within MDTS, PSDT 00b, 01b or 10b and FUSE 00b go to the back end. Everything
 else goes to the mailbox unchanged.
+
+With functions each tag records its function and the epoch its SQE was
+counted in (queue table, 7 bits) and its local SQID (record table, with the
+function). The slot of nd_sqfetch brings all three. ``be_cmd_func``, the
+pointer load of nd_ptrwalk, the H2D job of nd_rdma, the mailbox entry and
+the completion record all carry the function. A firmware transfer gets the
+function of its tag from a read of the queue table, which nd_regs asks for
+before it loads the walker.
+
+Decode checks the namespace against the function. Retire hands over an SQE
+in two cycles and the function is known in the first, so nd_tags registers
+the NS_ATTACH of that function then, and reloads the register in the cycle
+of an NS_ATTACH write. A Read, Write or Flush goes to the back end only with
+an active and attached NSID, and a VF's Flush of FFFFFFFFh goes to the
+mailbox.
+
+Every function has a tag count, which rises at F2 by the burst and falls at
+every tag free and every dropped SQE, each fall carrying the function and
+epoch recorded at F2. So the count covers SQEs in the fetch buffer, as the
+queue counts do. A rise and two falls can meet in one cycle. The room flags
+for nd_sqarb are registered from the counts and quotas.
+
+The barrier of a TAG_QUOTA or NS_ATTACH write needs no scan of the table.
+Every function has an epoch bit and a count of the old epoch. At the write
+the epoch flips and the old count is loaded with the whole count, and every
+fall whose epoch differs from the current one decrements it. The barrier bit
+is set when the old count is 0. A write that comes while the old count is
+not 0 sets a rearm bit, and the flip is repeated when the count reaches 0,
+so one epoch bit per tag is enough. For example, with 40 tags of VF 3 held
+at a detach, the barrier bit sets when the last of those 40 is freed,
+whatever VF 3 fetched after the write.
 
 Held Reads
 ~~~~~~~~~~
@@ -914,6 +1111,12 @@ the responses ahead of it have returned. B responses that arrive while such an
 entry is at the head wait in a queue. The in-order responses give each
 command's finish and error, and a command with no write at all still finishes.
 
+The walk state of every tag holds its function, so every list fetch carries
+it on ``host_aruser`` and every segment hands it to nd_rdma and nd_wdma.
+nd_rdma puts the function of its job on every data read, and nd_wdma puts
+the function of a burst's segment on its AW, so a burst never mixes
+functions because it never mixes tags.
+
 Completion engine
 -----------------
 
@@ -1006,6 +1209,11 @@ cycle late. The request costs one cycle more than a search straight into the
 request register, and with nd_tags ready every cycle the drain issues two
 requests in three cycles.
 
+With functions C1 also reads the CQ's owner with the CQ context, and C3 puts
+it on ``host_awuser``. The record carries the local SQID of its command,
+which goes into the CQE's SQID field, while the global SQID still addresses
+the SQ head read in C1. No stage is added.
+
 Interrupts
 ----------
 
@@ -1055,6 +1263,17 @@ bits of masked vectors. A 64-entry tracker keeps the vector of every message
 until its B response. The vector enters the tracker a cycle after the address
 handshake, which the response cannot overtake, and an error response sets
 CSTS.CFS and posts EV_MSIX_WR_ERR.
+
+With functions nd_irq takes the mask of every vector from nd_regs with the
+function term already ORed in, so its one AND-OR check as a message leaves
+is unchanged. The per-function MSI-X enable and function mask act from the
+second cycle after they change at the port, which is far inside any
+configuration write. The table answer brings the vector's owner from the
+owner flops, the message carries it, and it leaves as ``host_awuser``.
+``regs_vec_clear`` clears the pending bit, count and timer of a vector that
+changes owner and turns its coalescing off. It is held two cycles, so a
+queued message of that vector that meets the new mask is dropped rather
+than marked pending.
 
 Control
 -------
@@ -1114,6 +1333,18 @@ and shutdown when no I/O grant is in flight, every hardware tag is free and
 the movers are idle. A stop blocks the grant in the cycle it is raised, so
 nothing enters the arbiter's grant register after the drain begins.
 
+With functions nd_ctl also enables the VFs. A VF's CC.EN rising is kept as
+a pending bit, and the pending VFs are served one at a time in round robin.
+For each, nd_ctl reads the VF's AQA, ASQ and ACQ from the RAM of nd_regs,
+makes the checks of the release and also CC.AMS = 0, ONLINE, QCOUNT >= 1 and
+VCOUNT >= 1, and then either loads the admin pair through nd_qctx and sets
+the VF's RDY a cycle after the pair exists, or sets the VF's CFS. An enable
+takes about six cycles, and enables are not on a throughput path. A VF's
+CC.EN falling and its CC.SHN are not acted on yet, and the FLR request is
+ignored, as :doc:`interface` states. The controller reset of the PF drains
+the whole block as before, and when it ends it also clears RDY of every VF
+and sets CFS of those whose CC.EN is 1.
+
 Host bus
 --------
 
@@ -1128,6 +1359,10 @@ source may have a share of bursts whose AW has gone ahead of their last W beat
 single beat in a W queue apart from the address, so their next AW never waits
 for data bursts that the W channel still owes. B is steered by BID, and each
 source has one write ID, so its responses return in issue order.
+
+Both multiplexers pass ``aruser`` or ``awuser`` with the address through
+the same register slice, so the function of each transaction is chosen by
+its source and never by the multiplexer.
 
 Four rules keep the block free of deadlock.
 
@@ -1151,16 +1386,22 @@ flops, larger ones are tiled from the ASAP7 register-file macros.
 RAM                     Unit       Words x bits   Content
 ======================= ========== ============== ===========================
 fetch buffer            nd_sqfetch 256 x 256      16 slots of 512 B
-static SQ context       nd_qctx    128 x 76       base, size, CQID
-static CQ context       nd_qctx    128 x 77       base, size, vector, IEN
-queue sizes             nd_qctx    128 x 32       for the doorbell check
-record table            nd_tags    1024 x 40      SQID, CQID, CID, nd_rdma
-                                                  error
+static SQ context       nd_qctx    128 x 90       base, size, CQID, owner,
+                                                  local QID
+static CQ context       nd_qctx    128 x 83       base, size, vector, IEN,
+                                                  owner
+queue sizes             nd_qctx    128 x 44       sizes and owners for the
+                                                  doorbell check
+record table            nd_tags    1024 x 54      SQID, CQID, CID, nd_rdma
+                                                  error, function, local
+                                                  SQID
 status table            nd_tags    1024 x 79      status, DW0, DW1
 write error table       nd_tags    1024 x 8       nd_wdma error
-queue table             nd_tags    1024 x 26      SQID, CID, credit class
+queue table             nd_tags    1024 x 33      SQID, CID, credit class,
+                                                  function, epoch
 free tags               nd_tags    1024 x 10      FIFO
-walk state              nd_ptrwalk 1024 x 270     walk position per tag
+walk state              nd_ptrwalk 1024 x 276     walk position and
+                                                  function per tag
 line store, even words  nd_ptrwalk 2048 x 256     two 64 B lines per tag
 line store, odd words   nd_ptrwalk 2048 x 256
 prefetch queue          nd_ptrwalk 1024 x 10      SGL loads, oldest first
@@ -1171,7 +1412,9 @@ beat queue              nd_wdma    64 x 257       D2H beats and TLAST
 burst buffer            nd_wdma    64 x 256       2 KiB
 holding links           nd_cq      1024 x 10      next tag of each list
 MSI-X table             nd_regs    129 x 96       address, data
-mailbox                 nd_regs    32 x 530       SQE, tag, SQID
+mailbox                 nd_regs    32 x 544       SQE, tag, SQID, function,
+                                                  local SQID
+VF admin registers      nd_regs    32 x 152       AQA, ASQ, ACQ of each VF
 data buffer             nd_regs    128 x 256      4 KiB
 ======================= ========== ============== ===========================
 
@@ -1196,6 +1439,19 @@ CQE B to MSI-X AW        the vector register of nd_cq, the event register
                          of nd_irq, the table answer (the message queue is
                          passed by when empty), the write multiplexer slice
 ======================== ==================================================
+
+Functions add no register to these paths. On the doorbell path the
+function's QBASE, QCOUNT and RDY are selected in the handshake cycle from
+registered inputs, L gains an 8-bit add ahead of the lookup address, and C
+gains a 6-bit owner compare beside the value compares in nd_qctx, so the
+count stays at ten for a doorbell of every function. On the CQE path the
+owner is read in C1 with the CQ context, so the count stays at eight. On
+the MSI-X path the owner comes with the table answer and the function term
+of the mask is registered ahead, so the idle count stays at four. The
+urgent SQ of the PF waits behind at most one admin grant, as with one admin
+SQ, so its bound of 24 cycles holds with every queue of every function
+ringing. These counts are by design and are still to be measured by ``make
+top-latency`` on a VF queue once the RTL exists.
 
 Timing at the slow corner allows about one 32-bit add per stage. SQE and CQE
 addresses add at most 20 bits into bit 12 and up, data read addresses in
@@ -1268,6 +1524,10 @@ Conventions
   EV_CQE_WR_ERR   ``[7:0]`` CQID, ``[25:16]`` tag
   EV_MSIX_WR_ERR  ``[7:0]`` vector
   =============== ========================================================
+
+  Every event also carries its function in ``[15:10]``, the function that
+  owns the queue, tag or vector. Queue IDs are global, except the QID of
+  the two doorbell events, which is the local QID that the host wrote.
 
 Controller state and sequencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
