@@ -23,9 +23,10 @@ and counting the weighted round robin in commands were reviewed the same way
 before their RTL was written, which gave R24 to R31, and R32 came from a
 top-level test after the hold had landed. Keeping refused list refills as one
 pending bit per tag was reviewed the same way before its RTL was written,
-which gave R33 to R37. Each row gives the failing case, its
-severity, the fix now in the design (or why there is none) and the test or
-run that covers it.
+which gave R33 to R37. The plan for SR-IOV virtual functions was reviewed
+the same way before its specification was written, which gave S1 to S5.
+Each row gives the failing case, its severity, the fix now in the design (or
+why there is none) and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -393,3 +394,80 @@ run that covers it.
        with a free ID.
      - ``refill_progress``, ``refill_none_at_load`` and ``first_line_wait``
        of the walker's bound checker
+   * - S1
+     - CC.SHN of a function ran the function's reset drain. A VF with Writes
+       in the back end's cache and no command held reached SHST 10b at
+       once, without a firmware request or acknowledge, so the cache was
+       never flushed. With commands in flight the drain aborted them,
+       cleared the queues and stopped the admin SQ, where a shutdown must
+       let them complete.
+     - high
+     - Shutdown of a function is not a drain. It stops the function's I/O
+       grants only, keeps its admin SQ served, lets its commands complete
+       and post, asks firmware, and sets SHST to 10b once firmware has
+       acknowledged and every tag of the function is held by firmware. RDY
+       stays 1. Until the function reset is built, the PF keeps the
+       shutdown of the release and a VF's CC.SHN is stored only
+       (:doc:`interface`, section Functions).
+     - top-level ``sriov_shutdown_vf`` (a VF and the PF shut down in
+       mid-traffic, every command completes with its status, the
+       acknowledge gates SHST, the other functions keep running), which
+       comes with the function reset work; the NUM_VF = 0 build runs the
+       release's shutdown tests unchanged
+   * - S2
+     - Drains ran one function at a time. Clearing VF Enable with 32 loaded
+       VFs raises 32 FLRs, VFs 2 to 32 keep fetching and writing under
+       Requester IDs that no longer exist, and the last FLR ends after 32
+       drains back to back, past the FLR time of PCIe.
+     - high
+     - The stop, abort and discard of every function are set in the cycle
+       its reset arrives, and the wait for its transactions is watched for
+       every draining function at once. Only the short clear steps take one
+       function at a time. The FLR ports and their handshake are specified
+       now, and ``pcie_vf_flr_done`` stays low until the function reset is
+       built.
+     - top-level ``sriov_flr_all`` (every VF reset at once under load, no
+       host transaction of any of them after its request, every FLR done
+       within the slowest single drain plus the clear steps), which comes
+       with the function reset work
+   * - S3
+     - NS_ATTACH could be written only while the function was disabled, so
+       a namespace detached from an enabled VF, which NVMe allows, stayed
+       usable, and its Reads and Writes reached the back end after the
+       namespace had been attached to another VF.
+     - high
+     - NS_ATTACH and TAG_QUOTA can be written at any time and act on the
+       SQEs decoded (or fetches sized) after the write. A barrier bit per
+       function sets once every SQE and tag held at the write has been
+       freed, counted by an epoch per function in nd_tags, and firmware
+       completes the detach only then.
+     - top-level ``sriov_ns_detach`` (an NSID detached from a VF in
+       mid-traffic, every later command of that VF to it goes to firmware,
+       the barrier sets only after the older tags are freed)
+   * - S4
+     - One queue-deletion machine served every function. A VF deleting an
+       SQ whose completions were parked on its own full CQ, with the host
+       withholding the head, kept BUSY set, so no other function could
+       delete a queue.
+     - medium
+     - A deleting bit per SQ and CQ, finished on the conditions of that
+       queue, abort scans queued behind each other, done reported per queue
+       and cleared by the function's drain. Until the function reset work
+       lands the single deletion of the release stays, so the case remains
+       open.
+     - top-level ``sriov_qdel_held`` (a VF deletion held by a withheld CQ
+       head while the PF and another VF delete and create queues), which
+       comes with the function reset work
+   * - S5
+     - Vector state outlived its owner. A pending, unmasked vector moved to
+       another VF sent the old owner's message address and data under the
+       new VF's Requester ID.
+     - medium
+     - A vector whose owner changes through a VBASE or VCOUNT write is
+       masked, its pending bit cleared and its coalescing and timer turned
+       off in the cycle after the write. The function reset will clear the
+       vector state in the same way.
+     - top-level ``sriov_vector_move`` (a vector pending when it is moved
+       to another VF, no message until the new owner writes and unmasks the
+       entry); the case of a vector pending at a function reset comes with
+       the function reset work
