@@ -155,6 +155,8 @@ localparam EV_MSIX_WR_ERR = 8'h06;
 // functions: PF 0, VF n is n
 localparam FUNC_W = 6;
 localparam NUM_VF_MAX = 63;
+localparam NUM_FUNC_MAX = NUM_VF_MAX + 1;
+localparam AXI_USER_W = FUNC_W;
 localparam FUNC_PF = 6'd0;
 localparam TAG_QUOTA_W = 11;
 localparam NS_ATTACH_W = 32;
