@@ -39,7 +39,8 @@ nd_ctl      CSTS, enable, drain, shutdown,        two state machines
 
 Control state is reset and RAM contents are not. At the end of a controller
 reset ``ctl_clear`` puts the control state of every unit back to its reset
-value, except AQA, ASQ, ACQ, the MSI-X table and the firmware configuration.
+value, except AQA, ASQ, ACQ, the MSI-X table, the vector owners and the
+firmware configuration.
 Wherever two requests can meet on one resource the RTL fixes the winner, and
 :doc:`interface` lists the outcomes seen at the ports.
 
@@ -76,18 +77,19 @@ owner, local QID of a pair  nd_qctx     RAMs: +12 bits in the doorbell
                                         check RAM, +14 in the SQ static
                                         RAM, +6 in the CQ static RAM
 owner, admin class of SQs   nd_qctx     flops, 129 x 7, read by nd_sqarb
+bound bit of a vector       nd_qctx     flops, 129 x 1, read by nd_regs
 served and debt bits        nd_sqarb    flops, 129 x 2
-tag counts per function     nd_tags     flops, 33 x 24 (count, count of
-                                        the old epoch, epoch, rearm)
+tag counts per function     nd_tags     flops, 33 x 35 (count, count held
+                                        by firmware, count of the old
+                                        epoch, epoch, rearm)
 function, epoch of a tag    nd_tags     +7 bits in the queue table
 function, local SQID        nd_tags     +14 bits in the record table
 function of a walk          nd_ptrwalk  +6 bits in the walk state RAM
 =========================== =========== ===================================
 
-NUM_FUNC = NUM_VF + 1 will be derived in ``nd_params.vh`` once every module
-takes the NUM_VF parameter. Until then the fixed widths (``FUNC_W``,
-``TAG_QUOTA_W``, ``EV_FUNC_LSB``) are in ``nd_defs.vh`` and the new offsets
-in ``nd_regmap.vh``.
+The parameters and widths are given in `Parameters`_ under Unit
+interfaces, and the signals added between the units in `Function signals`_ there.
+The new register offsets are in ``nd_regmap.vh``.
 
 The reset, shutdown and queue deletion of a single function are not built
 yet. The PF keeps the controller reset, shutdown and deletion of the
@@ -163,8 +165,10 @@ TAG_QUOTA, NS_ATTACH, ONLINE) is in flops in ``nd_regs_fw_file``, because
 the doorbell path, nd_tags and nd_sqfetch select from it by function in one
 cycle. A write of QBASE, QCOUNT, VBASE, VCOUNT or ONLINE is taken only while
 CC.EN and CSTS.RDY of the function are 0 and no controller reset is running,
-and otherwise sets the reject flag. NS_ATTACH and TAG_QUOTA writes are
-always taken and pulse ``regs_func_barrier`` with the function to nd_tags.
+and otherwise sets the reject flag. For a VF, QBASE = 0 and VBASE = 0 are
+rejected too, so no VF can reach the PF's admin pair or vector 0. NS_ATTACH
+and TAG_QUOTA writes are always taken and pulse ``regs_func_barrier_valid``
+with the function to nd_tags.
 
 The doorbell keeps its three cycles. In the handshake cycle nd_regs selects
 the writing function's QBASE, QCOUNT and RDY from the table by the
@@ -183,7 +187,10 @@ RAM or PBA read, so these reads return four cycles after AR. The PBA read
 selects 32 pending bits from VBASE + 32k and clears those f does not own.
 The owner of every vector is kept in flops. A VBASE or VCOUNT write is
 registered, and in the next cycle every vector compares itself with the old
-and new range of the function. Each vector whose owner changes gets the new
+and new range of the function. If any vector whose owner would change has
+its bound bit set (``qctx_vec_bound``, a CQ is created on it), the write is
+rejected in that cycle and nothing changes. Otherwise each vector whose
+owner changes gets the new
 owner, its mask flop set, and a clear pulse to nd_irq (``regs_vec_clear``),
 held two cycles, that clears its pending bit, count and timer and turns its
 coalescing off. Per vector nd_regs also registers the function term of the
@@ -239,12 +246,22 @@ static RAM that nd_cq reads. The owner and an admin-class bit of every SQ
 are also kept in flops beside the class, for nd_sqarb. A firmware creation
 takes them from FW_QC_OWNER, and for the PF the local QID is the global one.
 
-A VF's admin pair is loaded by nd_ctl through the creation port, as an SQ
-and a CQ at global pair QBASE with the admin-class bit set, owner f and
-local QID 0, its CQ bound to the CQ of the same pair and to vector VBASE
-with IEN set. The two writes take consecutive cycles and win over a
-firmware creation, which waits. The pair exists one cycle after the second
-write, as for any creation.
+Every vector has a bound bit in flops. A CQ creation sets the bit of its
+vector, a CQ deletion clears it and ``ctl_clear`` clears them all. nd_regs
+uses the bits to refuse a range write that would move a vector from under a
+live CQ. NVMe lets two CQs share a vector, and then the first deletion
+clears the bit although the other CQ still uses the vector. We accept that,
+because the bits only back up firmware's own range rule.
+
+A VF's admin pair is loaded by nd_ctl with one pulse,
+``ctl_vf_load_valid``, carrying the function, QBASE, VBASE, AQA, ASQ and
+ACQ. nd_qctx registers it and writes the SQ in the next cycle and the CQ in
+the cycle after, at global pair QBASE with the admin-class bit set, owner f
+and local QID 0, the SQ bound to the CQ of the same pair and the CQ to
+vector VBASE with IEN set. The two writes win over a firmware creation,
+which nd_qctx holds in a register of its own until they are done. The SQ
+exists from the cycle after its write and the CQ likewise, so the pair
+exists three cycles after the pulse.
 
 Arbitration and credits
 -----------------------
@@ -401,21 +418,47 @@ others by at most two grants, which over 1,000 commands keeps each share
 within 5% of 125.
 
 A function at its TAG_QUOTA is kept off the search in the work register.
-nd_tags sends two registered flags per function, I/O room (the count is
-below the quota minus max(1, NUM_TAGS / 128)) and admin room (the count is
-below the quota), and the work register ANDs every SQ's work bit with the
-flag of its owner and class, a multiplexer of NUM_FUNC inputs per SQ from
-registered inputs. The flags follow a grant by six cycles (four to F2, one
+With R = max(1, NUM_TAGS / 128) nd_tags sends registered room flags:
+
+========================== ======== ==============================
+Flag                       Width    Set while the count is below
+========================== ======== ==============================
+``tags_func_room_admin``   NUM_FUNC TAG_QUOTA
+``tags_func_room_io``      NUM_FUNC TAG_QUOTA - 2R for the PF,
+                                    TAG_QUOTA - R for a VF
+``tags_pf_room_urgent``    1        TAG_QUOTA - R of the PF
+========================== ======== ==============================
+
+Every compare is made as count + reserve < quota with one more bit, so a
+quota written below the count, or below the reserve, shows no room instead
+of wrapping. The work register ANDs every SQ's work bit with the flag of
+its owner and class (admin flag for an SQ with the admin bit, the urgent
+flag for a PF SQ of the urgent class while CC.AMS = 1, the I/O flag
+otherwise), a multiplexer of NUM_FUNC inputs per SQ from registered inputs.
+The separate urgent flag keeps the PF's urgent SQ fetchable while its normal
+SQs fill the quota. The PF's normal limit stays at quota - 2R in round-robin
+mode too, so R of the PF's quota is left unused there. The flags follow a grant by six cycles (four to F2, one
 for the flag and one for the work register), so a grant can still be made
 for a function that has just filled its quota. nd_sqfetch then cuts the
 burst to the function's exact room, down to zero SQEs, and a zero burst is
 returned whole, as unused SQEs are today. The tag and slot credits of the
 release are unchanged and apply to every function.
 
+A round can also end while every function that has work is in debt. Then
+loading the debt bits as served bits would leave only the functions without
+debt, which are the ones without work, and in a cycle model the PF got 175
+grants against 118 for a VF. So in that case no served bit is loaded, the
+fallback candidate is granted, and ``pf_served_q`` stays clear, which gives
+the PF the first turn of the new round. The debt bits are cleared in the
+same cycle.
+
 A work change still reaches the grant register in three cycles. The served
 bits add one AND term to the request of each search, as the in-flight mask
 does, and the fallback search sits in parallel. The weighted credits, CC.AMS
-and FW_ARB are the PF's, and a VF's QPRIO is ignored.
+and FW_ARB are the PF's, a VF's QPRIO is ignored, and the burst of every VF
+grant is 2^AB of the PF's FW_ARB like any other. Every SQ with the
+admin bit is granted with class ``CRD_ADMIN``, which nd_tags uses to decode
+its SQEs as admin commands.
 
 SQE fetch
 ---------
@@ -473,11 +516,13 @@ With functions F0 also reads the SQ's owner and local QID, which go with the
 AR as ``host_aruser`` and into the fetch slot for nd_tags. In F1 nd_sqfetch
 registers the owner's tag count, including the rise of a fetch in F2 in
 that cycle, and its TAG_QUOTA (a multiplexer by owner from nd_tags and
-nd_regs). FS cuts the burst to the room they leave, less max(1, NUM_TAGS /
-128) for an I/O SQ and less the burst of a fetch of the same function that
-is in F2 in the FS cycle. F2 adds the burst to the function's count
-together with the queue count and tags it with the function's current
-epoch, which the slot keeps.
+nd_regs). FS cuts the burst to the room they leave, less the burst of a
+fetch of the same function that is in F2 in the FS cycle and less the
+reserve of the grant's class: 0 for ``CRD_ADMIN``, R for a PF urgent grant
+and for every VF I/O grant, 2R for a PF normal grant. The room saturates at
+0, and a zero burst is returned whole. F2 adds the burst to the function's
+count together with the queue count and tags it with ``tags_func_epoch`` of
+the function, which the slot keeps.
 
 Command table
 -------------
@@ -512,6 +557,10 @@ the completion record all carry the function. A firmware transfer gets the
 function of its tag from a read of the queue table, which nd_regs asks for
 before it loads the walker.
 
+Decode tells an admin SQE by the class of its fetch slot (``CRD_ADMIN``)
+and never by the global QID, because a VF's admin SQ is an I/O pair of the
+global table. Opcodes 00h to 02h on any admin SQ go to the mailbox.
+
 Decode checks the namespace against the function. Retire hands over an SQE
 in two cycles and the function is known in the first, so nd_tags registers
 the NS_ATTACH of that function then, and reloads the register in the cycle
@@ -526,14 +575,29 @@ queue counts do. A rise and two falls can meet in one cycle. The room flags
 for nd_sqarb are registered from the counts and quotas.
 
 The barrier of a TAG_QUOTA or NS_ATTACH write needs no scan of the table.
-Every function has an epoch bit and a count of the old epoch. At the write
-the epoch flips and the old count is loaded with the whole count, and every
-fall whose epoch differs from the current one decrements it. The barrier bit
-is set when the old count is 0. A write that comes while the old count is
-not 0 sets a rearm bit, and the flip is repeated when the count reaches 0,
-so one epoch bit per tag is enough. For example, with 40 tags of VF 3 held
-at a detach, the barrier bit sets when the last of those 40 is freed,
-whatever VF 3 fetched after the write.
+Every function has an epoch bit, a count of the old epoch and a count of
+the tags it holds in firmware, which rises when decode sends a tag to the
+mailbox and falls when such a tag is freed. At the write the epoch flips
+and the old count is loaded with the count less the firmware count. An
+old-epoch tag decrements the old count when decode sends it to the mailbox
+and when it is freed while not held by firmware, so each tag leaves the old
+count once. The barrier bit is set when the old count is 0. A write that
+comes while the old count is not 0 sets a rearm bit, and the flip is
+repeated when the count reaches 0, so one epoch bit per tag is enough. For
+example, with 40 tags of VF 3 held at a detach, one of them an Asynchronous
+Event Request in firmware, the barrier bit sets when the last of the other
+39 is freed or reaches the mailbox, whatever VF 3 fetched after the write.
+The AER never holds the barrier.
+
+nd_tags registers ``regs_func_barrier_valid`` and flips in the next cycle,
+the flip cycle. In that cycle the old count loads the next-state count
+less the next-state firmware count, that is with the cycle's falls and
+mailbox dispatches applied, but without the cycle's rise, and ``tags_func_epoch`` already shows
+the new epoch, so the fetch counted in that cycle carries the new epoch and
+stays out of the old count. A repeated flip of the rearm bit follows the same
+rule. The bound checker asserts that the old count always equals the number
+of tags of the function that carry the old epoch and are not held by
+firmware.
 
 Held Reads
 ~~~~~~~~~~
@@ -1210,7 +1274,9 @@ request register, and with nd_tags ready every cycle the drain issues two
 requests in three cycles.
 
 With functions C1 also reads the CQ's owner with the CQ context, and C3 puts
-it on ``host_awuser``. The record carries the local SQID of its command,
+it on ``host_awuser``. The outstanding FIFO keeps the owner beside the tag,
+so an error response sets CFS of the CQ's owner (``cq_cfs_func``) and its
+event carries that function. The record carries the local SQID of its command,
 which goes into the CQE's SQID field, while the global SQID still addresses
 the SQ head read in C1. No stage is added.
 
@@ -1269,7 +1335,11 @@ function term already ORed in, so its one AND-OR check as a message leaves
 is unchanged. The per-function MSI-X enable and function mask act from the
 second cycle after they change at the port, which is far inside any
 configuration write. The table answer brings the vector's owner from the
-owner flops, the message carries it, and it leaves as ``host_awuser``.
+owner flops, the message carries it, and it leaves as ``host_awuser``. The
+tracker keeps it with the vector, so an error response sets CFS of the
+function the message was sent for (``irq_cfs_func``), even if the vector
+has moved since. nd_sqfetch likewise sets CFS of the SQ's owner on a failed
+SQE read.
 ``regs_vec_clear`` clears the pending bit, count and timer of a vector that
 changes owner and turns its coalescing off. It is held two cycles, so a
 queued message of that vector that meets the new mask is dropped rather
@@ -1333,12 +1403,19 @@ and shutdown when no I/O grant is in flight, every hardware tag is free and
 the movers are idle. A stop blocks the grant in the cycle it is raised, so
 nothing enters the arbiter's grant register after the drain begins.
 
-With functions nd_ctl also enables the VFs. A VF's CC.EN rising is kept as
-a pending bit, and the pending VFs are served one at a time in round robin.
-For each, nd_ctl reads the VF's AQA, ASQ and ACQ from the RAM of nd_regs,
-makes the checks of the release and also CC.AMS = 0, ONLINE, QCOUNT >= 1 and
-VCOUNT >= 1, and then either loads the admin pair through nd_qctx and sets
-the VF's RDY a cycle after the pair exists, or sets the VF's CFS. An enable
+With functions nd_ctl also enables the VFs. nd_ctl registers the CC.EN bit
+of every function, and a VF's CC.EN rising while its RDY is 0 is kept as a
+pending bit. A rise while RDY is 1 is ignored, because the VF's reset is not
+built yet and a second load would overwrite a live admin pair. The pending
+VFs are served one at a time in round robin, and none is served while the
+PF's controller reset drain runs, so an enable that rises then waits for
+the drain to end. For each, nd_ctl reads the VF's CC, AQA, ASQ and ACQ from
+nd_regs, makes the checks of the release and also CC.AMS = 0, ONLINE,
+QCOUNT >= 1, VCOUNT >= 1, TAG_QUOTA > R and that global pair QBASE exists
+neither as an SQ nor as a CQ (``qctx_pair_valid``), and then either loads the
+admin pair through nd_qctx and raises the VF's RDY in the cycle the pair
+exists, three cycles after the load pulse, or sets the VF's CFS. CFS of a VF clears in any cycle in which its
+CC.EN and RDY are both 0. An enable
 takes about six cycles, and enables are not on a throughput path. A VF's
 CC.EN falling and its CC.SHN are not acted on yet, and the FLR request is
 ignored, as :doc:`interface` states. The controller reset of the PF drains
@@ -1497,6 +1574,32 @@ starts it, and its ready signal carries the same prefix even though the
 receiving unit drives it (``tags_rjob_ready`` is driven by nd_rdma). The
 wiring is in ``rtl/top/nd_top.v``. Widths come from ``rtl/include/nd_defs.vh``
 and ``rtl/include/nd_params.vh``.
+
+Parameters
+~~~~~~~~~~
+
+``nd_top`` and the top module of every unit take the build parameters of
+:doc:`interface` (section Build parameters), and pass them down by name.
+
+========== ======= =========================================================
+Parameter  Default Taken by
+========== ======= =========================================================
+NUM_IOQ    128     ``nd_top`` and every unit
+NUM_TAGS   1024    ``nd_top`` and every unit
+NUM_RD     48      ``nd_top`` and every unit
+NUM_VF     32      ``nd_top`` and every unit, once its function ports land
+========== ======= =========================================================
+
+Once every unit module takes NUM_VF, ``nd_params.vh`` derives
+NUM_FUNC = NUM_VF + 1 beside NUM_Q. Until then NUM_FUNC is written out in
+the text below, and the fixed widths (``FUNC_W``, ``TAG_QUOTA_W``,
+``NS_ATTACH_W``, ``AXI_USER_W``) come from ``nd_defs.vh``. A port whose
+width is NUM_VF is max(1, NUM_VF) bits wide, so the NUM_VF = 0 build keeps
+one unused bit there.
+
+The builds are the default (NUM_VF = 32), NUM_VF = 0 for lint, elab and the
+top-level smoke test, and the NUM_IOQ = 1 build with NUM_VF = 1. The
+NUM_TAGS = 64 and NUM_RD = 4 builds keep the default NUM_VF.
 
 Conventions
 ~~~~~~~~~~~
@@ -1685,6 +1788,384 @@ Completion
 * ``regs_coal_wr`` sets one vector's aggregation threshold (0's based), time
   (100 µs units) and coalescing disable.
 
+Function signals
+~~~~~~~~~~~~~~~~
+
+The signals below are added for functions. Every existing name keeps its
+meaning, except that ``regs_db_lk_qid`` and ``regs_db_wr_qid`` carry the
+global QID (QBASE + y). A per-function bus holds function f in bits
+``[W*f +: W]`` and a per-queue or per-vector bus holds entry q in
+``[W*q +: W]``. NUM_Q = NUM_IOQ + 1 counts the pairs and also the vectors,
+and R = max(1, NUM_TAGS / 128) is ``TAG_RESERVE``. "Registered" means the
+signal leaves a flop of the driving unit. A payload named "with" a channel
+is valid exactly when that channel's valid is high, and holds with its
+payload.
+
+Function table and control, from nd_regs and nd_ctl:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 20 10 14 29
+
+   * - Signal
+     - Width
+     - From
+     - To
+     - Kind and timing
+   * - ``regs_func_qbase``
+     - NUM_FUNC x QID_W
+     - nd_regs
+     - nd_ctl
+     - level, registered (table flops)
+   * - ``regs_func_qcount``
+     - NUM_FUNC x QID_W
+     - nd_regs
+     - nd_ctl
+     - level, registered
+   * - ``regs_func_vbase``
+     - NUM_FUNC x VEC_W
+     - nd_regs
+     - nd_ctl
+     - level, registered
+   * - ``regs_func_vcount``
+     - NUM_FUNC x VEC_W
+     - nd_regs
+     - nd_ctl
+     - level, registered
+   * - ``regs_func_tag_quota``
+     - NUM_FUNC x TAG_QUOTA_W
+     - nd_regs
+     - nd_tags, nd_sqfetch, nd_ctl
+     - level, registered, new value from the cycle after the write fires
+   * - ``regs_func_ns_attach``
+     - NUM_FUNC x NS_ATTACH_W
+     - nd_regs
+     - nd_tags
+     - level, registered, as TAG_QUOTA
+   * - ``regs_func_online``
+     - NUM_FUNC
+     - nd_regs
+     - nd_ctl
+     - level, registered (bit 0 is 1)
+   * - ``regs_func_barrier_valid``, ``regs_func_barrier_func``
+     - 1, FUNC_W
+     - nd_regs
+     - nd_tags
+     - pulse with payload, registered, in the first cycle the new TAG_QUOTA
+       or NS_ATTACH shows; nd_tags flips in the cycle after
+   * - ``tags_func_barrier``
+     - NUM_FUNC
+     - nd_tags
+     - nd_regs
+     - level, registered, reflects a write from three cycles after it
+       fires; nd_regs masks bit f for those three cycles and sets
+       FW_IRQ_STATUS.BARRIER on a rise of the masked bit
+   * - ``regs_func_cc_en``
+     - NUM_FUNC
+     - nd_regs
+     - nd_ctl
+     - level, registered CC.EN of every function (bit 0 equals
+       ``regs_cc[0]``)
+   * - ``ctl_vf_cfg_rd_valid``, ``ctl_vf_cfg_rd_func``
+     - 1, FUNC_W
+     - nd_ctl
+     - nd_regs
+     - pulse with payload, never stalls; nd_ctl wins the RAM port over
+       BAR0
+   * - ``regs_vf_cfg_cc``, ``regs_vf_cfg_aqa``, ``regs_vf_cfg_asq``,
+       ``regs_vf_cfg_acq``
+     - REG_DATA_W, REG_DATA_W, ADDR_W, ADDR_W
+     - nd_regs
+     - nd_ctl
+     - answer in the cycle after the read (RAM output register, CC from
+       its flop registered beside it)
+   * - ``ctl_func_rdy``, ``ctl_func_cfs``
+     - NUM_FUNC each
+     - nd_ctl
+     - nd_regs
+     - level, registered; bit 0 equals ``ctl_csts_rdy`` and
+       ``ctl_csts_cfs``
+   * - ``ctl_func_shst``
+     - NUM_FUNC x 2
+     - nd_ctl
+     - nd_regs
+     - level, registered; VF fields stay 00b until the function reset
+       lands
+   * - ``ctl_drain_busy``
+     - 1
+     - nd_ctl
+     - nd_regs
+     - level, registered, from the PF's CC.EN clear to ``ctl_clear``;
+       table writes of QBASE to ONLINE are rejected while it is high
+   * - ``ctl_vf_load_valid``, ``ctl_vf_load_func``,
+       ``ctl_vf_load_qid``, ``ctl_vf_load_vec``, ``ctl_vf_load_aqa``,
+       ``ctl_vf_load_asq``, ``ctl_vf_load_acq``
+     - 1, FUNC_W, QID_W, VEC_W, REG_DATA_W, ADDR_W, ADDR_W
+     - nd_ctl
+     - nd_qctx
+     - pulse with payload, registered; SQ written at t + 1, CQ at t + 2,
+       pair seen by every read port from t + 3; nd_ctl raises RDY of the
+       VF at t + 3
+   * - ``sqfetch_cfs_func``, ``cq_cfs_func``, ``irq_cfs_func``
+     - FUNC_W each
+     - nd_sqfetch, nd_cq, nd_irq
+     - nd_ctl
+     - payload with the existing ``*_cfs_set`` pulse
+
+Queue context:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 20 10 14 29
+
+   * - Signal
+     - Width
+     - From
+     - To
+     - Kind and timing
+   * - ``regs_db_lk_func``
+     - FUNC_W
+     - nd_regs
+     - nd_qctx
+     - payload with ``regs_db_lk_valid``; ``qctx_db_exists`` in the next
+       cycle is 0 unless the pair's owner equals it
+   * - ``regs_qc_owner``, ``regs_qc_local_qid``
+     - FUNC_W, QID_W
+     - nd_regs
+     - nd_qctx
+     - payload with ``regs_qc_valid``, from FW_QC_OWNER
+   * - ``qctx_sq_owner``
+     - NUM_Q x FUNC_W
+     - nd_qctx
+     - nd_sqarb
+     - level, registered (flops beside the class), changes with the valid
+       bit one cycle after a creation is applied
+   * - ``qctx_sq_admin``
+     - NUM_Q
+     - nd_qctx
+     - nd_sqarb
+     - level, registered as ``qctx_sq_owner``; bit 0 is 1
+   * - ``qctx_sf_owner``, ``qctx_sf_local_qid``
+     - FUNC_W, QID_W
+     - nd_qctx
+     - nd_sqfetch
+     - with the answer to ``sqfetch_ctx_rd`` (F1)
+   * - ``qctx_cq_owner``
+     - FUNC_W
+     - nd_qctx
+     - nd_cq
+     - with the answer to ``cq_ctx_rd`` (C1)
+   * - ``qctx_vec_bound``
+     - NUM_Q
+     - nd_qctx
+     - nd_regs
+     - level, registered, set a cycle after a CQ creation on the vector,
+       cleared a cycle after a CQ deletion on it and by ``ctl_clear``
+   * - ``qctx_pair_valid``
+     - NUM_Q
+     - nd_qctx
+     - nd_ctl
+     - level, registered, SQ valid OR CQ valid of each pair
+
+Arbitration, fetch and tags:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 20 10 14 29
+
+   * - Signal
+     - Width
+     - From
+     - To
+     - Kind and timing
+   * - ``tags_func_room_io``
+     - NUM_FUNC
+     - nd_tags
+     - nd_sqarb
+     - level, registered; count + 2R < quota for the PF, count + R <
+       quota for a VF
+   * - ``tags_func_room_admin``
+     - NUM_FUNC
+     - nd_tags
+     - nd_sqarb
+     - level, registered; count < quota
+   * - ``tags_pf_room_urgent``
+     - 1
+     - nd_tags
+     - nd_sqarb
+     - level, registered; count + R < quota of the PF
+   * - ``tags_func_count``
+     - NUM_FUNC x TAGCNT_W
+     - nd_tags
+     - nd_sqfetch
+     - level, registered count flops; nd_sqfetch adds its own F2 burst
+   * - ``tags_func_epoch``
+     - NUM_FUNC
+     - nd_tags
+     - nd_sqfetch
+     - level, not registered: the epoch flop XOR the flip of this cycle,
+       both flops of nd_tags; nd_sqfetch selects it by owner in F2
+   * - ``sqfetch_cnt_inc_func``
+     - FUNC_W
+     - nd_sqfetch
+     - nd_tags
+     - payload with ``sqfetch_cnt_inc_valid`` (F2); the rise takes the
+       epoch shown on ``tags_func_epoch`` in that cycle
+   * - ``sqfetch_cnt_dec_func``, ``sqfetch_cnt_dec_epoch``
+     - FUNC_W, 1
+     - nd_sqfetch
+     - nd_tags
+     - payload with ``sqfetch_cnt_dec_valid``, epoch kept in the slot
+   * - ``sqfetch_sqe_func``, ``sqfetch_sqe_local_qid``,
+       ``sqfetch_sqe_epoch``
+     - FUNC_W, QID_W, 1
+     - nd_sqfetch
+     - nd_tags
+     - payload of the ``sqfetch_sqe`` handshake, from the fetch slot
+       (the slot's function, local SQID and epoch)
+
+Dispatch, movers and firmware:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 20 10 14 29
+
+   * - Signal
+     - Width
+     - From
+     - To
+     - Kind and timing
+   * - ``tags_pwl_func``
+     - FUNC_W
+     - nd_tags
+     - nd_ptrwalk
+     - payload of the ``tags_pwl`` handshake; kept in the walk state
+   * - ``regs_pwl_func``
+     - FUNC_W
+     - nd_regs
+     - nd_ptrwalk
+     - payload of the ``regs_pwl`` handshake
+   * - ``wdma_seg_rsp_func``
+     - FUNC_W
+     - nd_ptrwalk
+     - nd_wdma
+     - payload of the ``wdma_seg_rsp`` handshake, the walk's function
+   * - ``tags_rjob_func``
+     - FUNC_W
+     - nd_tags
+     - nd_rdma
+     - payload of the ``tags_rjob`` handshake; nd_rdma puts it on the
+       job's reads
+   * - ``regs_rjob_func``
+     - FUNC_W
+     - nd_regs
+     - nd_rdma
+     - payload of the ``regs_rjob`` handshake
+   * - ``regs_xfer_func_rd_valid``, ``regs_xfer_func_rd_ready``,
+       ``regs_xfer_func_rd_tag``
+     - 1, 1, TAG_W
+     - nd_regs
+     - nd_tags
+     - handshake; nd_regs asks before it loads the walker for a firmware
+       transfer
+   * - ``tags_xfer_func_valid``, ``tags_xfer_func``
+     - 1, FUNC_W
+     - nd_tags
+     - nd_regs
+     - pulse with payload, one per request, from the queue table read
+   * - ``tags_mb_func``, ``tags_mb_local_sqid``
+     - FUNC_W, QID_W
+     - nd_tags
+     - nd_regs
+     - payload of the ``tags_mb`` handshake, into the mailbox entry
+   * - ``tags_rec_local_sqid``
+     - QID_W
+     - nd_tags
+     - nd_cq
+     - payload of the ``tags_rec`` handshake, written to the CQE
+   * - ``be_cmd_func``
+     - FUNC_W
+     - nd_tags
+     - back end port
+     - payload of ``be_cmd``
+   * - ``*_ev_data[15:10]``
+     - FUNC_W
+     - every event source
+     - nd_regs
+     - in the existing event word: the function of the queue, tag or
+       message (the writing function for doorbell events)
+
+Host bus and interrupts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 20 10 14 29
+
+   * - Signal
+     - Width
+     - From
+     - To
+     - Kind and timing
+   * - ``sqfetch_aruser``, ``ptrwalk_aruser``, ``rdma_aruser``
+     - AXI_USER_W each
+     - nd_sqfetch, nd_ptrwalk, nd_rdma
+     - read mux ``s0``, ``s1``, ``s2_aruser``
+     - payload of each AR; the SQ's owner, the walk's function, the job's
+       function
+   * - ``host_aruser``
+     - AXI_USER_W
+     - read mux ``m_aruser``
+     - ``nd_top`` port
+     - through the AR register slice with the address
+   * - ``irq_awuser``, ``cq_awuser``, ``wdma_awuser``
+     - AXI_USER_W each
+     - nd_irq, nd_cq, nd_wdma
+     - write mux ``s0``, ``s1``, ``s2_awuser``
+     - payload of each AW; the message's function, the CQ's owner, the
+       segment's function
+   * - ``host_awuser``
+     - AXI_USER_W
+     - write mux ``m_awuser``
+     - ``nd_top`` port
+     - through the AW register slice with the address
+   * - ``bar_awuser``, ``bar_aruser``
+     - AXI_USER_W each
+     - ``nd_top`` port
+     - nd_regs
+     - payload of BAR0 AW and AR, registered with the address
+   * - ``pcie_msix_enable``, ``pcie_msix_func_mask``
+     - NUM_FUNC each
+     - ``nd_top`` port
+     - nd_regs
+     - level, registered in nd_regs before use
+   * - ``pcie_vf_flr_req``, ``pcie_vf_flr_done``
+     - max(1, NUM_VF) each
+     - ``nd_top`` port
+     - ``nd_top``
+     - request not used and done tied low until the function reset lands
+   * - ``regs_msix_mask``
+     - NUM_Q
+     - nd_regs
+     - nd_irq
+     - existing level, now the vector control mask OR the registered
+       function term of the vector's owner
+   * - ``regs_tbl_rd_func``
+     - FUNC_W
+     - nd_regs
+     - nd_irq
+     - with ``regs_tbl_rd_addr`` and ``regs_tbl_rd_data``, the cycle
+       after ``irq_tbl_rd``, from the owner flops
+   * - ``regs_vec_clear``
+     - NUM_Q
+     - nd_regs
+     - nd_irq
+     - registered, held two cycles, starting the cycle after the range
+       compare of an accepted VBASE or VCOUNT write
+
+No other signal between units changes in this half. The record to nd_cq
+does not carry the function, because nd_cq takes the CQ's owner from C1,
+and the function reset adds what its per-function discard needs.
+
 Common library
 ~~~~~~~~~~~~~~
 
@@ -1735,7 +2216,9 @@ an index width written ``IW`` below is ``max(1, $clog2(N))``.
   ports used in ``nd_top``. RREADY and BREADY are high outside reset, so a
   read master must have room for every beat it asks for and a write master
   takes every B response. R beats are routed by RID[7:6] and B responses by
-  BID. The write mux grants AW in fixed priority (irq, cq, wdma), and W
+  BID. Each AR and AW source also has an ``aruser`` or ``awuser`` of
+  ``AXI_USER_W`` bits that leaves on ``m_aruser`` or ``m_awuser`` with its
+  address. The write mux grants AW in fixed priority (irq, cq, wdma), and W
   follows AW order one whole burst at a time. Each source may have up to
   ``S0_AHEAD``, ``S1_AHEAD`` or ``S2_AHEAD`` bursts (16, 8, 4) whose AW has
   gone ahead of their last W beat. A master presents AW only with its whole

@@ -24,7 +24,8 @@ before their RTL was written, which gave R24 to R31, and R32 came from a
 top-level test after the hold had landed. Keeping refused list refills as one
 pending bit per tag was reviewed the same way before its RTL was written,
 which gave R33 to R37. The plan for SR-IOV virtual functions was reviewed
-the same way before its specification was written, which gave S1 to S5.
+the same way before its specification was written, which gave S1 to S5,
+and a review of the SR-IOV specification before its RTL gave S6 to S18.
 Each row gives the failing case, its severity, the fix now in the design (or
 why there is none) and the test or run that covers it.
 
@@ -471,3 +472,140 @@ why there is none) and the test or run that covers it.
        to another VF, no message until the new owner writes and unmasks the
        entry); the case of a vector pending at a function reset comes with
        the function reset work
+   * - S6
+     - A VF's ranges were not checked against what is in use. A VF given
+       QBASE = 0 had its admin pair loaded over the PF's admin pair, one
+       given VBASE = 0 shared vector 0 with the PF, a VF enabled on a pair
+       that an I/O queue of another function already uses overwrote that
+       queue, and a VBASE or VCOUNT write could take a vector away from a
+       CQ that still signals on it.
+     - high
+     - A write of QBASE = 0 or VBASE = 0 for a VF is rejected. A VF enable
+       whose pair QBASE already exists (SQ or CQ) fails with CFS. A VBASE
+       or VCOUNT write that would change the owner of a vector whose bound
+       bit is set is rejected. nd_qctx sets the bound bit of a vector when
+       a CQ is created on it and clears it when a CQ on it is deleted and
+       at ``ctl_clear``. With two CQs on one vector the first deletion
+       clears the bit, and firmware's range rule then covers the other.
+     - top-level ``sriov_range_guard``
+   * - S7
+     - A VF's CC.EN written 1, 0 and 1 again while its RDY stayed 1 (the
+       clear is not acted on yet) raised a second enable, which loaded the
+       admin pair again over a live pair with commands in flight.
+     - high
+     - A rise of a VF's CC.EN while its RDY is 1 is stored in CC and does
+       nothing else. The reset of a VF comes with the function reset work.
+     - top-level ``sriov_vf_reload``
+   * - S8
+     - Decode recognised the admin SQ by global QID 0 only, so a VF's
+       Create I/O SQ, Delete I/O SQ or Get Log Page (opcodes 00h to 02h)
+       on its admin SQ was decoded as a Flush, Write or Read and sent to
+       the back end.
+     - high
+     - Decode takes the admin class of the SQE from its fetch slot
+       (``CRD_ADMIN``), which nd_sqarb gives every SQ with the admin bit,
+       and never looks at the global QID.
+     - top-level ``sriov_vf_admin`` (opcodes 00h, 01h and 02h on a VF's
+       admin SQ all reach the mailbox)
+   * - S9
+     - The barrier after a detach waited on every tag held at the write,
+       including the Asynchronous Event Requests that firmware holds until
+       an event occurs, so it could stay clear indefinitely and the
+       Namespace Attachment command never completed.
+     - high
+     - A tag leaves the count of the old epoch when decode sends it to the
+       mailbox as well as when it is freed, and a tag held by firmware at
+       the write never enters it. The barrier then shows that no command
+       of the function from before the write is left in the back end.
+     - top-level ``sriov_ns_detach`` with an AER held by firmware across
+       the detach
+   * - S10
+     - The plan did not say what happens when a barrier write meets a tag
+       free or a fetch of the same function in one cycle, so a count off by
+       one either set the barrier early or never.
+     - medium
+     - The old count loads the function's next-state count less the rise
+       of that cycle, and the fetches counted in that cycle get the new
+       epoch.
+     - ``dv/unit/tags`` case with a free, a mailbox dispatch and a fetch in
+       the cycle of the write; bound checker assertion that the old count
+       equals the tags of the function held with the old epoch outside
+       firmware
+   * - S11
+     - The PF's urgent SQ used the same quota room as its normal SQs, so
+       a PF at its quota with normal traffic held its urgent SQ off for as
+       long as the normal commands took to finish, far past the 24 cycles.
+     - medium
+     - The PF gets three room flags (normal below quota - 2R, urgent below
+       quota - R, admin below quota, with R = max(1, NUM_TAGS / 128)), a
+       VF two (I/O below quota - R, admin below quota), and the burst cut
+       of nd_sqfetch uses the same limits.
+     - top-level ``sriov_urgent_quota``
+   * - S12
+     - In a cycle model of the served-mask arbiter with 8 functions the
+       shares were PF 175 against 118 for a VF, and VF 8 got 220 with
+       interleaved SQs. A round that ended while every function with work
+       was in debt loaded the debt bits as served bits and left the PF, and
+       whichever VF the fallback favoured, ahead every round.
+     - medium
+     - When a round ends while every function with work is in debt, no
+       served bit is loaded, the fallback candidate is granted, and the PF
+       takes the first turn of the new round.
+     - top-level ``sriov_shares`` (8 functions, contiguous and interleaved
+       SQs, each within 5% over 1,000 commands); ``dv/unit/sqarb`` case
+       against a cycle model
+   * - S13
+     - With TAG_QUOTA of the online functions summing past NUM_TAGS, a VF
+       that parks its whole quota behind a withheld CQ head can take every
+       shared tag, and the other functions stop.
+     - medium
+     - A firmware rule: for isolation the quotas of the online functions
+       must sum to at most NUM_TAGS less the admin and urgent reserves.
+       The hardware does not check it, because a quota is allowed to
+       change at any time.
+     - top-level ``sriov_cq_withheld`` (a VF parked at its quota while the
+       PF runs 4 KiB reads)
+   * - S14
+     - The plan did not say whose CFS a host error response sets once
+       every function has its own CSTS.
+     - medium
+     - The owner's: the SQ's owner for an SQE fetch, the CQ's owner for a
+       CQE write, the message's function for an MSI-X write. The event
+       carries that function and no other function is touched.
+     - top-level ``sriov_host_err``
+   * - S15
+     - A VF that floods its SQs with commands to an unattached namespace
+       sends them all to the mailbox, which fills and holds up the
+       firmware commands of every function.
+     - medium
+     - None in the design. Such commands must reach firmware, so the
+       mailbox cannot refuse them. Firmware must drain the mailbox without
+       waiting, as in the release, and the case is kept as a weakness.
+     - none
+   * - S16
+     - A VF enable that arrived during the PF's controller reset drain was
+       served against pairs that the drain was about to clear, and a VF's
+       CFS, once set, could be cleared only by ``rst_n``.
+     - low
+     - VF enables that rise during the drain are held until it ends. A
+       VF's CFS clears when it writes CC.EN = 0 while its RDY is 0.
+     - ``dv/unit/ctl`` case
+   * - S17
+     - A TAG_QUOTA written below the function's count made quota - count
+       wrap, which showed room, and a VF with a quota of R or less was
+       enabled with I/O SQs that could never be fetched.
+     - low
+     - Every room compare saturates, so a quota below the count shows no
+       room. A VF enable requires TAG_QUOTA > R and otherwise sets CFS.
+     - ``dv/unit/tags`` and ``dv/unit/ctl`` cases
+   * - S18
+     - The vector owner flops were missing from the list of what a
+       controller reset keeps, the burst of a VF's SQ was unstated, and the
+       reason given for a vector moved with a message in the host write
+       path was wrong (a moved vector need not belong to a disabled
+       function).
+     - low
+     - The owner flops are listed with what survives a controller reset, a
+       VF's SQ bursts use the PF's Arbitration Burst, and the outcome in
+       Requests that meet gives the right reason.
+     - none, the change is to the text only

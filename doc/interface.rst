@@ -385,7 +385,12 @@ shared equally between them to within 5% (with AB = 0, so one command per
 grant, each function gets 119 to 131 commands). With larger bursts the
 shares stay within two bursts per function of equal. The arbiter misses no
 cycle while a function that is not at its quota has an SQ that can be
-fetched.
+fetched. A VF's SQ bursts use the PF's Arbitration Burst (FW_ARB.AB).
+
+A function that gets an extra grant in one round sits out its turn in the
+next. When every function with work owes a turn, the round starts afresh
+with the PF's turn, so no function keeps a lead from round to round,
+whether its SQs lie together or between those of other functions.
 
 Tags and namespaces per function
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -393,10 +398,33 @@ Tags and namespaces per function
 Function f never holds more than its TAG_QUOTA tags, whatever holds them
 (the fetch buffer, the movers, the back end, firmware or the holding queue).
 An SQE counts from its fetch to the free of its tag. The I/O SQs of f leave
-max(1, NUM_TAGS / 128) of its quota for its admin SQ. The global rules of
+part of its quota for its admin SQ, as the table below gives. The global rules of
 the release (shared pool, admin and urgent reserves) apply as well. A
 function whose host withholds its CQ head doorbells parks at most its quota,
 so the back end and every other function keep running.
+
+With R = max(1, NUM_TAGS / 128), the room each class needs in the
+function's quota is:
+
+================================ ===================================
+SQs                              Fetched while the function holds
+================================ ===================================
+admin SQ of any function         fewer than TAG_QUOTA
+urgent SQs of the PF             fewer than TAG_QUOTA - R
+other I/O SQs of the PF          fewer than TAG_QUOTA - 2R
+I/O SQs of a VF                  fewer than TAG_QUOTA - R
+================================ ===================================
+
+A fetch reads no more SQEs than leave the count within that limit. A limit
+at or below 0 means no room, and a quota written below the count never
+wraps round to room. These limits keep an urgent SQ of the PF fetchable
+while the PF's normal SQs fill its quota.
+
+Isolation between functions needs one rule of firmware: the TAG_QUOTA of
+the online functions must sum to at most NUM_TAGS less the admin and urgent
+reserves (2R). The block does not check the sum. If it is exceeded, a
+function that parks its whole quota can take tags that another function
+needs.
 
 A Read, Write or Flush of f goes to the back end only if its NSID is active
 and attached to f (FW_FUNC_NS_ATTACH). A Flush with NSID FFFFFFFFh goes to
@@ -410,17 +438,53 @@ function's barrier bit (FW_FUNC_BARRIER), which sets again once every SQE
 and tag that the function held at the write has been freed. Firmware
 completes a Namespace Attachment that detaches a namespace from an enabled
 function only after the barrier has set, so no command to the detached
-namespace is then still in the back end.
+namespace is then still in the back end. Tags that the function holds in
+firmware do not hold the barrier. A tag leaves the barrier's count when it
+goes to the mailbox, and a tag held by firmware at the write never enters
+it, so an Asynchronous Event Request kept by firmware does not delay the
+detach.
+
+A VF that keeps sending commands to an unattached namespace fills the
+mailbox, which all functions share. Firmware must take mailbox entries
+without waiting on any other event, as in the release, or the firmware
+commands of every function are held up.
+
+Host errors
+~~~~~~~~~~~
+
+A host error response (SLVERR or DECERR) sets CSTS.CFS of exactly one
+function and posts its event with that function in bits 15:10:
+
+=============================== ============================================
+Failed transaction              CFS set for
+=============================== ============================================
+SQE fetch                       owner of the SQ
+CQE write                       owner of the CQ
+MSI-X message                   function the message was sent for (the
+                                vector's owner when it left)
+=============================== ============================================
+
+The other functions keep running. A list fetch or data error ends its
+command with 04h as in the release and sets no CFS.
 
 Enable of a VF
 ~~~~~~~~~~~~~~
 
-A VF's CC.EN from 0 to 1 runs the checks of the release, and also requires
-CC.AMS = 0, ONLINE = 1, QCOUNT >= 1 and VCOUNT >= 1. If they hold, the VF's
-admin pair is loaded into global pair QBASE from the VF's AQA, ASQ and ACQ,
-with admin class, the admin CQ bound to vector VBASE, interrupts enabled,
-owner f and local QID 0, and CSTS.RDY of the VF is set. If any fails, CFS of
-the VF is set and RDY stays 0. A VF's CFS is cleared only by ``rst_n``.
+A VF's CC.EN from 0 to 1 while its CSTS.RDY is 0 runs the checks of the
+release, and also requires CC.AMS = 0, ONLINE = 1, QCOUNT >= 1,
+VCOUNT >= 1, TAG_QUOTA > max(1, NUM_TAGS / 128), and that neither the SQ
+nor the CQ of global pair QBASE exists. If they hold, the VF's admin pair is
+loaded into global pair QBASE from the VF's AQA, ASQ and ACQ, with admin
+class, the admin CQ bound to vector VBASE, interrupts enabled, owner f and
+local QID 0, and CSTS.RDY of the VF is set. If any fails, CFS of the VF is
+set and RDY stays 0. A VF's CFS clears when the VF writes CC.EN = 0 while
+its RDY is 0.
+
+A rise of a VF's CC.EN while its RDY is 1 is stored in CC and does nothing
+else, so an admin pair in use is never loaded again. A rise during the
+PF's controller reset drain is held and served when the drain has ended.
+An admin SQ of a VF is an admin queue in every respect: its opcodes 00h to
+02h go to firmware as admin commands, never to the back end.
 
 What is not yet built
 ~~~~~~~~~~~~~~~~~~~~~
@@ -621,8 +685,8 @@ Delete I/O CQ           the block waits for no parked tag and no CQE write
                         on the CQ, clears it and reports done to firmware
 ======================= ======================================================
 
-AQA, ASQ, ACQ, the MSI-X table and the firmware configuration survive the
-controller reset. A pending Asynchronous Event Request held by firmware does
+AQA, ASQ, ACQ, the MSI-X table, the owner of every vector and the firmware
+configuration (the function table included) survive the controller reset. A pending Asynchronous Event Request held by firmware does
 not hold up shutdown; firmware releases it at the controller reset. A
 deletion done is reported in a sticky status register that firmware clears,
 never only as an event, because events may be dropped when the event queue
@@ -707,11 +771,25 @@ vector while its message is pending         bit cleared and its coalescing
                                             pending message is never sent
 a VBASE or VCOUNT write that moves a        a message already taken by the
 vector while its message is in the host     write path leaves with the old
-write path                                  owner; VBASE and VCOUNT are
-                                            taken only while the function is
-                                            disabled, so this needs a CQE of
-                                            a disabled function, which the
-                                            drain of the release rules out
+write path                                  owner's function, address and
+                                            data; the message answers a CQE
+                                            or timer of the old owner, so
+                                            that is the right Requester ID.
+                                            A vector bound to an existing
+                                            CQ cannot move, so such a
+                                            message can come only from a CQ
+                                            deleted just before or from the
+                                            vector's timer
+a VBASE or VCOUNT write that would move a   the write is rejected and
+vector bound to an existing CQ              flagged in FW_FUNC_REJECT
+a NS_ATTACH or TAG_QUOTA write of f and a   the fetch gets the new epoch
+fetch of f in one cycle                     and does not hold the barrier;
+                                            a tag freed or sent to the
+                                            mailbox in that cycle leaves the
+                                            old count
+a VF's CC.EN rising during the PF's         the enable is held and served
+controller reset drain                      after the drain has ended
+a VF's CC.EN rising while its RDY is 1      stored only; nothing is loaded
 an MSI-X table or PBA access of f to a      reads return 0 and writes are
 vector that f does not own                  dropped
 ``pcie_msix_func_mask`` or                  as for a vector mask, acting

@@ -180,11 +180,14 @@ robin only), so its value is 0x00000020_1401FFFF. A VF's INTMS and INTMC read
 return 0 and writes are dropped, with an OKAY response and no event.
 
 The enable checks above hold for every function. A VF also needs CC.AMS = 0
-and, in its firmware table entry, ONLINE = 1, QCOUNT of at least 1 and
-VCOUNT of at least 1. If these hold, the VF's admin pair is loaded into
-global pair QBASE, with the admin CQ on vector VBASE. An enable that fails
-them sets the VF's CFS, which only ``rst_n`` clears. A VF's CC.EN written
-from 1 to 0 and a VF's CC.SHN are stored in CC and not yet acted on, and a
+and, in its firmware table entry, ONLINE = 1, QCOUNT of at least 1,
+VCOUNT of at least 1 and TAG_QUOTA above max(1, NUM_TAGS / 128), and
+global pair QBASE must not exist yet. If these hold, the VF's admin pair is
+loaded into global pair QBASE, with the admin CQ on vector VBASE. An enable
+that fails them sets the VF's CFS, which clears when the VF writes
+CC.EN = 0 while its RDY is 0. A VF's CC.EN written from 0 to 1 while its
+RDY is still 1, a VF's CC.EN written from 1 to 0 and a VF's CC.SHN are
+stored in CC and not yet acted on, and a
 controller reset of the PF clears CSTS.RDY of every VF at its end (and sets
 CFS of each VF whose CC.EN is then 1), as :doc:`interface` describes in
 section Functions.
@@ -544,18 +547,25 @@ QBASE, QCOUNT, VBASE, VCOUNT and ONLINE are taken only while the function is
 disabled, that is while its CSTS.RDY and CC.EN are 0 and no controller reset
 is running. Any other write to them changes nothing, sets REJ (and
 FW_IRQ_STATUS.FUNC, the same flop) and records the function and offset. So
-does a write to an entry of a function above NUM_VF. Firmware must keep
+does a write to an entry of a function above NUM_VF, a write of a VF's
+FW_FUNC_QUEUES with QBASE = 0 or of its FW_FUNC_VECTORS with VBASE = 0
+(firmware empties a range by writing a count of 0 with a base of 1), and a
+FW_FUNC_VECTORS write that would move a vector on which a created CQ
+signals. Firmware must keep
 QBASE + QCOUNT and VBASE + VCOUNT at most NUM_IOQ + 1, must keep the ranges
 of different VFs apart, and must not give a VF a pair or vector that a
 queue of another function uses.
 
 TAG_QUOTA and NS_ATTACH are taken at any time. Each write of either clears
 the function's barrier bit, which sets again once every SQE and tag that the
-function held at the write has been freed, and then also sets
-FW_IRQ_STATUS.BARRIER. A new NS_ATTACH acts on the SQEs decoded after the
+function held at the write has been freed or handed to firmware, and then
+also sets FW_IRQ_STATUS.BARRIER. A new NS_ATTACH acts on the SQEs decoded after the
 write, and a new TAG_QUOTA on the fetches sized after it. A VF should get a
 TAG_QUOTA above max(1, NUM_TAGS / 128) before it is brought online, because
-its I/O SQs are fetched only while the quota has room beyond that reserve.
+its I/O SQs are fetched only while the quota has room beyond that reserve,
+and an enable with a smaller quota fails. For isolation between functions
+the TAG_QUOTA of the online functions must sum to at most NUM_TAGS - 2 x
+max(1, NUM_TAGS / 128). The block does not check the sum.
 
 A VBASE or VCOUNT write assigns every vector in the new range to the
 function, and returns every vector that leaves it to the PF. Every vector
