@@ -122,7 +122,7 @@ localparam FW_IRQ_XFER_BIT = 2;
 localparam FW_IRQ_QDEL_BIT = 3;
 localparam FW_IRQ_SHN_BIT = 4;
 localparam FW_IRQ_RST_BIT = 5;
-localparam FW_IRQ_W = 6;
+localparam FW_IRQ_W = 8;
 localparam FW_IRQ_FUNC_BIT = 6;
 localparam FW_IRQ_BARRIER_BIT = 7;
 

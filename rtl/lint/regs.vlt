@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/nd_regs_xfer.v" -match "*xfer_out_i
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/nd_regs_msix.v" -match "*irq_tbl_rd_vec*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/nd_regs_msix.v" -match "*bar_msix_wr_vec*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/nd_regs_msix.v" -match "*bar_msix_rd_vec*"
+
+// VF n sits at entry n - 1, and the entry index is wider than the VF RAM needs
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/nd_regs_vfcfg.v" -match "*vf_*_index*"

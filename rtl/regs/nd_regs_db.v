@@ -1,18 +1,24 @@
-// Doorbell check. A decoded doorbell is registered and looked up in nd_qctx
-// with its value (L), and in the next cycle the answer, with the value
-// checks made in nd_qctx, commits the write or drops it with an event (C). The commit of one doorbell falls in the
-// lookup cycle of the next, which nd_qctx includes in its answer, so
-// doorbells to one queue in consecutive cycles see each other.
+// Doorbell check. A decoded doorbell is registered with the QBASE, QCOUNT and
+// RDY of its function and looked up in nd_qctx at global pair QBASE + y (L),
+// and in the next cycle the answer, with the value and owner checks made in
+// nd_qctx, commits the write or drops it with an event (C). The commit of one
+// doorbell falls in the lookup cycle of the next, which nd_qctx includes in
+// its answer, so doorbells to one queue in consecutive cycles see each other.
 
 module nd_regs_db (
     clk,
     rst_n,
     bar_db_valid,
+    bar_db_func,
     bar_db_cq,
     bar_db_qid,
     bar_db_value,
     ctl_csts_rdy,
+    func_rdy,
+    regs_func_qbase,
+    regs_func_qcount,
     regs_db_lk_valid,
+    regs_db_lk_func,
     regs_db_lk_cq,
     regs_db_lk_qid,
     regs_db_lk_value,
@@ -29,6 +35,7 @@ module nd_regs_db (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -40,11 +47,16 @@ module nd_regs_db (
   input wire clk;
   input wire rst_n;
   input wire bar_db_valid;
+  input wire [FUNC_W-1:0] bar_db_func;
   input wire bar_db_cq;
   input wire [BAR_DB_QID_W-1:0] bar_db_qid;
   input wire [QPTR_W-1:0] bar_db_value;
   input wire ctl_csts_rdy;
+  input wire [NUM_FUNC-1:0] func_rdy;
+  input wire [NUM_FUNC*QID_W-1:0] regs_func_qbase;
+  input wire [NUM_FUNC*QID_W-1:0] regs_func_qcount;
   output wire regs_db_lk_valid;
+  output wire [FUNC_W-1:0] regs_db_lk_func;
   output wire regs_db_lk_cq;
   output wire [QID_W-1:0] regs_db_lk_qid;
   output wire [QPTR_W-1:0] regs_db_lk_value;
@@ -57,9 +69,31 @@ module nd_regs_db (
   output wire db_ev_valid;
   output wire [EV_W-1:0] db_ev_data;
 
+  // range of the writing function
+  integer f;
+  reg [QID_W-1:0] db_qbase_sel;
+  reg [QID_W-1:0] db_qcount_sel;
+  reg db_rdy_sel;
+  always @(*) begin
+    db_qbase_sel  = {QID_W{1'b0}};
+    db_qcount_sel = {QID_W{1'b0}};
+    db_rdy_sel    = 1'b0;
+    for (f = 0; f < NUM_FUNC; f = f + 1) begin
+      if (bar_db_func == f[FUNC_W-1:0]) begin
+        db_qbase_sel  = regs_func_qbase[QID_W*f+:QID_W];
+        db_qcount_sel = regs_func_qcount[QID_W*f+:QID_W];
+        db_rdy_sel    = func_rdy[f];
+      end
+    end
+  end
+
   // lookup stage
   reg db_valid_l;
   reg db_cq_l;
+  reg [FUNC_W-1:0] db_func_l;
+  reg [QID_W-1:0] db_qbase_l;
+  reg [QID_W-1:0] db_qcount_l;
+  reg db_rdy_l;
   reg [BAR_DB_QID_W-1:0] db_qid_l;
   reg [QPTR_W-1:0] db_value_l;
 
@@ -67,6 +101,10 @@ module nd_regs_db (
   reg db_valid_c;
   reg db_cq_c;
   reg db_in_range_c;
+  reg db_rdy_c;
+  reg db_pf_c;
+  reg [FUNC_W-1:0] db_func_c;
+  reg [QID_W-1:0] db_local_c;
   reg [QID_W-1:0] db_qid_c;
   reg [QPTR_W-1:0] db_value_c;
 
@@ -74,7 +112,11 @@ module nd_regs_db (
   reg db_ev_valid_q;
   reg [EV_W-1:0] db_ev_data_q;
 
-  wire db_in_range_l = db_qid_l <= NUM_IOQ[BAR_DB_QID_W-1:0];
+  wire [BAR_DB_QID_W:0] db_gqid_l = {{(BAR_DB_QID_W + 1 - QID_W) {1'b0}}, db_qbase_l} +
+      {1'b0, db_qid_l};
+  wire db_in_range_l = (db_qid_l <= NUM_IOQ[BAR_DB_QID_W-1:0]) &&
+      (db_qid_l < {{(BAR_DB_QID_W - QID_W) {1'b0}}, db_qcount_l}) &&
+      (db_gqid_l <= NUM_IOQ[BAR_DB_QID_W:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,13 +131,21 @@ module nd_regs_db (
   always @(posedge clk) begin
     if (bar_db_valid) begin
       db_cq_l <= bar_db_cq;
+      db_func_l <= bar_db_func;
+      db_qbase_l <= db_qbase_sel;
+      db_qcount_l <= db_qcount_sel;
+      db_rdy_l <= db_rdy_sel;
       db_qid_l <= bar_db_qid;
       db_value_l <= bar_db_value;
     end
     if (db_valid_l) begin
       db_cq_c <= db_cq_l;
       db_in_range_c <= db_in_range_l;
-      db_qid_c <= db_qid_l[QID_W-1:0];
+      db_rdy_c <= db_rdy_l;
+      db_pf_c <= db_func_l == FUNC_PF;
+      db_func_c <= db_func_l;
+      db_local_c <= db_qid_l[QID_W-1:0];
+      db_qid_c <= db_gqid_l[QID_W-1:0];
       db_value_c <= db_value_l;
     end
   end
@@ -103,12 +153,15 @@ module nd_regs_db (
   // Queues past NUM_IOQ are not looked up, nd_qctx has no entry for them.
   assign regs_db_lk_valid = db_valid_l && db_in_range_l;
   assign regs_db_lk_cq = db_cq_l;
-  assign regs_db_lk_qid = db_qid_l[QID_W-1:0];
+  assign regs_db_lk_func = db_func_l;
+  assign regs_db_lk_qid = db_gqid_l[QID_W-1:0];
   assign regs_db_lk_value = db_value_l;
 
-  // check, with the value against the queue's size and posted range
-  // decided in nd_qctx
-  wire db_bad_reg = !ctl_csts_rdy || !db_in_range_c || !qctx_db_exists;
+  // Check, with the value against the queue's size and posted range and the
+  // owner decided in nd_qctx. RDY of a VF is taken at the handshake, while
+  // the PF keeps the live CSTS.RDY of the release.
+  wire db_rdy_now = db_pf_c ? ctl_csts_rdy : db_rdy_c;
+  wire db_bad_reg = !db_rdy_now || !db_in_range_c || !qctx_db_exists;
   wire db_bad_value = !qctx_db_value_ok;
   wire db_commit = db_valid_c && !db_bad_reg && !db_bad_value;
   wire db_drop = db_valid_c && !db_commit;
@@ -124,9 +177,10 @@ module nd_regs_db (
   assign db_ev_word[EV_CODE_LSB+:EV_CODE_W] = db_ev_code;
   assign db_ev_word[EV_CODE_LSB-1:EV_VALUE_LSB+QPTR_W] = {(EV_CODE_LSB - EV_VALUE_LSB - QPTR_W) {1'b0}};
   assign db_ev_word[EV_VALUE_LSB+:QPTR_W] = db_bad_reg ? {QPTR_W{1'b0}} : db_value_c;
-  assign db_ev_word[EV_VALUE_LSB-1:EV_CQ_BIT+1] = {(EV_VALUE_LSB - EV_CQ_BIT - 1) {1'b0}};
+  assign db_ev_word[EV_VALUE_LSB-1:EV_FUNC_LSB] = db_func_c;
+  assign db_ev_word[EV_FUNC_LSB-1:EV_CQ_BIT+1] = {(EV_FUNC_LSB - EV_CQ_BIT - 1) {1'b0}};
   assign db_ev_word[EV_CQ_BIT] = db_cq_c;
-  assign db_ev_word[QID_W-1:0] = db_qid_c;
+  assign db_ev_word[QID_W-1:0] = db_local_c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

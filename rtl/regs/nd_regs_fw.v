@@ -25,6 +25,13 @@ module nd_regs_fw (
     fw_rdata,
     fw_rresp,
     fw_irq,
+    fw_func_wr_valid,
+    fw_func_wr_reg,
+    fw_func_wr_data,
+    fw_func_rd_reg,
+    fw_func_rdata,
+    func_rej,
+    func_bar_irq,
     regs_cc,
     regs_shn_ack,
     ctl_csts_rdy,
@@ -68,6 +75,8 @@ module nd_regs_fw (
     tags_mb_tag,
     tags_mb_sqid,
     tags_mb_sqe,
+    tags_mb_func,
+    tags_mb_local_sqid,
     regs_post_valid,
     regs_post_ready,
     regs_post_tag,
@@ -77,17 +86,24 @@ module nd_regs_fw (
     regs_xfer_start_valid,
     regs_xfer_start_tag,
     regs_xfer_start_d2h,
+    regs_xfer_func_rd_valid,
+    regs_xfer_func_rd_ready,
+    regs_xfer_func_rd_tag,
+    tags_xfer_func_valid,
+    tags_xfer_func,
     regs_pwl_valid,
     regs_pwl_ready,
     regs_pwl_tag,
     regs_pwl_dptr,
     regs_pwl_sgl,
     regs_pwl_len,
+    regs_pwl_func,
     regs_rjob_valid,
     regs_rjob_ready,
     regs_rjob_tag,
     regs_rjob_len,
     regs_rjob_off,
+    regs_rjob_func,
     regs_fws_tvalid,
     regs_fws_tready,
     regs_fws_tdata,
@@ -122,12 +138,13 @@ module nd_regs_fw (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
   `include "nd_regmap.vh"
 
-  localparam MB_W = QID_W + TAG_W + SQE_W;
+  localparam MB_W = 2 * QID_W + FUNC_W + TAG_W + SQE_W;
   localparam MB_CNT_W = $clog2(FW_MB_DEPTH + 1);
   localparam EV_CNT_W = $clog2(FW_EV_DEPTH + 1);
   localparam EV_SRC = 5;
@@ -153,6 +170,13 @@ module nd_regs_fw (
   output wire [REG_DATA_W-1:0] fw_rdata;
   output wire [1:0] fw_rresp;
   output wire fw_irq;
+  output wire fw_func_wr_valid;
+  output wire [FW_ADDR_W-1:0] fw_func_wr_reg;
+  output wire [REG_DATA_W-1:0] fw_func_wr_data;
+  output wire [FW_ADDR_W-1:0] fw_func_rd_reg;
+  input wire [REG_DATA_W-1:0] fw_func_rdata;
+  input wire func_rej;
+  input wire func_bar_irq;
   input wire [31:0] regs_cc;
   output wire regs_shn_ack;
   input wire ctl_csts_rdy;
@@ -196,6 +220,8 @@ module nd_regs_fw (
   input wire [TAG_W-1:0] tags_mb_tag;
   input wire [QID_W-1:0] tags_mb_sqid;
   input wire [SQE_W-1:0] tags_mb_sqe;
+  input wire [FUNC_W-1:0] tags_mb_func;
+  input wire [QID_W-1:0] tags_mb_local_sqid;
   output wire regs_post_valid;
   input wire regs_post_ready;
   output wire [TAG_W-1:0] regs_post_tag;
@@ -205,17 +231,24 @@ module nd_regs_fw (
   output wire regs_xfer_start_valid;
   output wire [TAG_W-1:0] regs_xfer_start_tag;
   output wire regs_xfer_start_d2h;
+  output wire regs_xfer_func_rd_valid;
+  input wire regs_xfer_func_rd_ready;
+  output wire [TAG_W-1:0] regs_xfer_func_rd_tag;
+  input wire tags_xfer_func_valid;
+  input wire [FUNC_W-1:0] tags_xfer_func;
   output wire regs_pwl_valid;
   input wire regs_pwl_ready;
   output wire [TAG_W-1:0] regs_pwl_tag;
   output wire [DPTR_W-1:0] regs_pwl_dptr;
   output wire regs_pwl_sgl;
   output wire [LEN_W-1:0] regs_pwl_len;
+  output wire [FUNC_W-1:0] regs_pwl_func;
   output wire regs_rjob_valid;
   input wire regs_rjob_ready;
   output wire [TAG_W-1:0] regs_rjob_tag;
   output wire [LEN_W-1:0] regs_rjob_len;
   output wire [FWB_OFF_W-1:0] regs_rjob_off;
+  output wire [FUNC_W-1:0] regs_rjob_func;
   output wire regs_fws_tvalid;
   input wire regs_fws_tready;
   output wire [DATA_W-1:0] regs_fws_tdata;
@@ -374,7 +407,8 @@ module nd_regs_fw (
   nd_regs_fw_file #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_file (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -447,6 +481,8 @@ module nd_regs_fw (
       .wdma_fin_sc        (wdma_fin_sc),
       .fw_mb_valid        (fw_mb_valid),
       .fw_mb_data         (fw_mb_data),
+      .func_rej           (func_rej),
+      .func_bar_irq       (func_bar_irq),
       .fw_mb_count        (fw_mb_count),
       .fw_ev_count        (fw_ev_count),
       .fw_ev_head         (fw_ev_head),
@@ -462,7 +498,7 @@ module nd_regs_fw (
       .rst_n    (rst_n),
       .in_valid (tags_mb_valid),
       .in_ready (fw_mb_in_ready),
-      .in_data  ({tags_mb_sqid, tags_mb_tag, tags_mb_sqe}),
+      .in_data  ({tags_mb_local_sqid, tags_mb_func, tags_mb_sqid, tags_mb_tag, tags_mb_sqe}),
       .out_valid(fw_mb_valid),
       .out_ready(fw_mb_pop),
       .out_data (fw_mb_data),
@@ -493,51 +529,59 @@ module nd_regs_fw (
   nd_regs_xfer #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_xfer (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .xfer_start           (fw_xfer_start),
-      .xfer_tag             (fw_xfer_tag),
-      .xfer_d2h             (fw_xfer_d2h),
-      .xfer_sgl             (fw_xfer_sgl),
-      .xfer_len             (fw_xfer_len),
-      .xfer_word            (fw_xfer_word),
-      .xfer_dptr            (fw_xfer_dptr),
-      .xfer_busy            (fw_xfer_busy),
-      .regs_xfer_start_valid(regs_xfer_start_valid),
-      .regs_xfer_start_tag  (regs_xfer_start_tag),
-      .regs_xfer_start_d2h  (regs_xfer_start_d2h),
-      .regs_pwl_valid       (regs_pwl_valid),
-      .regs_pwl_ready       (regs_pwl_ready),
-      .regs_pwl_tag         (regs_pwl_tag),
-      .regs_pwl_dptr        (regs_pwl_dptr),
-      .regs_pwl_sgl         (regs_pwl_sgl),
-      .regs_pwl_len         (regs_pwl_len),
-      .regs_rjob_valid      (regs_rjob_valid),
-      .regs_rjob_ready      (regs_rjob_ready),
-      .regs_rjob_tag        (regs_rjob_tag),
-      .regs_rjob_len        (regs_rjob_len),
-      .regs_rjob_off        (regs_rjob_off),
-      .regs_fws_tvalid      (regs_fws_tvalid),
-      .regs_fws_tready      (regs_fws_tready),
-      .regs_fws_tdata       (regs_fws_tdata),
-      .regs_fws_tlast       (regs_fws_tlast),
-      .regs_fws_tid         (regs_fws_tid),
-      .rdma_fwb_wr_valid    (rdma_fwb_wr_valid),
-      .rdma_fwb_wr_addr     (rdma_fwb_wr_addr),
-      .rdma_fwb_wr_data     (rdma_fwb_wr_data),
-      .rdma_fwb_wr_strb     (rdma_fwb_wr_strb),
-      .fwb_wr_valid         (fw_wr_buf_fire),
-      .fwb_wr_ready         (fw_fwb_wr_ready),
-      .fwb_wr_word          (fw_wr_addr[FWB_OFF_W-1:FWB_OFF_W-FWB_ADDR_W]),
-      .fwb_wr_dw            (fw_wr_addr[2+:DW_SEL_W]),
-      .fwb_wr_data          (fw_wr_data),
-      .fwb_wr_strb          (fw_wr_strb),
-      .fwb_rd_valid         (fw_fwb_rd_valid),
-      .fwb_rd_ready         (fw_fwb_rd_ready),
-      .fwb_rd_word          (fw_ar_addr_q[FWB_OFF_W-1:FWB_OFF_W-FWB_ADDR_W]),
-      .fwb_rd_data          (fw_fwb_rd_data)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .xfer_start             (fw_xfer_start),
+      .xfer_tag               (fw_xfer_tag),
+      .xfer_d2h               (fw_xfer_d2h),
+      .xfer_sgl               (fw_xfer_sgl),
+      .xfer_len               (fw_xfer_len),
+      .xfer_word              (fw_xfer_word),
+      .xfer_dptr              (fw_xfer_dptr),
+      .xfer_busy              (fw_xfer_busy),
+      .regs_xfer_start_valid  (regs_xfer_start_valid),
+      .regs_xfer_start_tag    (regs_xfer_start_tag),
+      .regs_xfer_start_d2h    (regs_xfer_start_d2h),
+      .regs_xfer_func_rd_valid(regs_xfer_func_rd_valid),
+      .regs_xfer_func_rd_ready(regs_xfer_func_rd_ready),
+      .regs_xfer_func_rd_tag  (regs_xfer_func_rd_tag),
+      .tags_xfer_func_valid   (tags_xfer_func_valid),
+      .tags_xfer_func         (tags_xfer_func),
+      .regs_pwl_valid         (regs_pwl_valid),
+      .regs_pwl_ready         (regs_pwl_ready),
+      .regs_pwl_tag           (regs_pwl_tag),
+      .regs_pwl_dptr          (regs_pwl_dptr),
+      .regs_pwl_sgl           (regs_pwl_sgl),
+      .regs_pwl_len           (regs_pwl_len),
+      .regs_pwl_func          (regs_pwl_func),
+      .regs_rjob_valid        (regs_rjob_valid),
+      .regs_rjob_ready        (regs_rjob_ready),
+      .regs_rjob_tag          (regs_rjob_tag),
+      .regs_rjob_len          (regs_rjob_len),
+      .regs_rjob_off          (regs_rjob_off),
+      .regs_rjob_func         (regs_rjob_func),
+      .regs_fws_tvalid        (regs_fws_tvalid),
+      .regs_fws_tready        (regs_fws_tready),
+      .regs_fws_tdata         (regs_fws_tdata),
+      .regs_fws_tlast         (regs_fws_tlast),
+      .regs_fws_tid           (regs_fws_tid),
+      .rdma_fwb_wr_valid      (rdma_fwb_wr_valid),
+      .rdma_fwb_wr_addr       (rdma_fwb_wr_addr),
+      .rdma_fwb_wr_data       (rdma_fwb_wr_data),
+      .rdma_fwb_wr_strb       (rdma_fwb_wr_strb),
+      .fwb_wr_valid           (fw_wr_buf_fire),
+      .fwb_wr_ready           (fw_fwb_wr_ready),
+      .fwb_wr_word            (fw_wr_addr[FWB_OFF_W-1:FWB_OFF_W-FWB_ADDR_W]),
+      .fwb_wr_dw              (fw_wr_addr[2+:DW_SEL_W]),
+      .fwb_wr_data            (fw_wr_data),
+      .fwb_wr_strb            (fw_wr_strb),
+      .fwb_rd_valid           (fw_fwb_rd_valid),
+      .fwb_rd_ready           (fw_fwb_rd_ready),
+      .fwb_rd_word            (fw_ar_addr_q[FWB_OFF_W-1:FWB_OFF_W-FWB_ADDR_W]),
+      .fwb_rd_data            (fw_fwb_rd_data)
   );
 
   // read sequence
@@ -571,7 +615,7 @@ module nd_regs_fw (
     if (fw_ram_wait_q) begin
       fw_rdata_q <= fw_fwb_rd_data[fw_rd_dw_q*REG_DATA_W+:REG_DATA_W];
     end else if (fw_ar_held_q && !fw_rd_buf) begin
-      fw_rdata_q <= fw_reg_rdata;
+      fw_rdata_q <= fw_reg_rdata | fw_func_rdata;
     end
   end
 
@@ -581,5 +625,9 @@ module nd_regs_fw (
   assign fw_rdata = fw_rdata_q;
   assign fw_rresp = AXI_RESP_OKAY;
   assign tags_mb_ready = rst_n && fw_mb_in_ready;
+  assign fw_func_wr_valid = fw_wr_w1;
+  assign fw_func_wr_reg = fw_wr_reg;
+  assign fw_func_wr_data = fw_wr_data;
+  assign fw_func_rd_reg = fw_rd_reg;
 
 endmodule

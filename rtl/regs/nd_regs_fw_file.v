@@ -75,6 +75,8 @@ module nd_regs_fw_file (
     wdma_fin_sc,
     fw_mb_valid,
     fw_mb_data,
+    func_rej,
+    func_bar_irq,
     fw_mb_count,
     fw_ev_count,
     fw_ev_head,
@@ -84,12 +86,13 @@ module nd_regs_fw_file (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
   `include "nd_regmap.vh"
 
-  localparam MB_W = QID_W + TAG_W + SQE_W;
+  localparam MB_W = 2 * QID_W + FUNC_W + TAG_W + SQE_W;
   localparam MB_CNT_W = $clog2(FW_MB_DEPTH + 1);
   localparam EV_CNT_W = $clog2(FW_EV_DEPTH + 1);
   localparam SQE_DW_W = 4;
@@ -168,6 +171,8 @@ module nd_regs_fw_file (
   input wire [SC_W-1:0] wdma_fin_sc;
   input wire fw_mb_valid;
   input wire [MB_W-1:0] fw_mb_data;
+  input wire func_rej;
+  input wire func_bar_irq;
   input wire [MB_CNT_W-1:0] fw_mb_count;
   input wire [EV_CNT_W-1:0] fw_ev_count;
   input wire [EV_W-1:0] fw_ev_head;
@@ -252,6 +257,18 @@ module nd_regs_fw_file (
   wire fw_abort_req = fw_wr_w1 && (fw_wr_reg == FW_ABORT_REQ) && !fw_abort_valid_q;
 
   // register writes and sticky status
+  // interrupt status
+  wire [FW_IRQ_W-1:0] fw_irq_status = {
+    func_bar_irq,
+    func_rej,
+    fw_rst_req_q,
+    fw_shn_req_q,
+    fw_qdel_done_q,
+    fw_xfer_done_q,
+    fw_ev_count != {EV_CNT_W{1'b0}},
+    fw_mb_valid
+  };
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fw_irq_en_q <= {FW_IRQ_W{1'b0}};
@@ -387,8 +404,7 @@ module nd_regs_fw_file (
         fw_abort_valid_q <= 1'b0;
       end
 
-      fw_irq_q <= |({fw_rst_req_q, fw_shn_req_q, fw_qdel_done_q, fw_xfer_done_q,
-                     fw_ev_count != {EV_CNT_W{1'b0}}, fw_mb_valid} & fw_irq_en_q);
+      fw_irq_q <= |(fw_irq_status & fw_irq_en_q);
 
       // plain registers, written as whole dwords
       if (fw_wr_w1) begin
@@ -447,14 +463,10 @@ module nd_regs_fw_file (
   wire [SQE_W-1:0] fw_mb_sqe = fw_mb_valid ? fw_mb_data[SQE_W-1:0] : {SQE_W{1'b0}};
   wire [TAG_W-1:0] fw_mb_tag = fw_mb_valid ? fw_mb_data[SQE_W+:TAG_W] : {TAG_W{1'b0}};
   wire [QID_W-1:0] fw_mb_sqid = fw_mb_valid ? fw_mb_data[SQE_W+TAG_W+:QID_W] : {QID_W{1'b0}};
-  wire [FW_IRQ_W-1:0] fw_irq_status = {
-    fw_rst_req_q,
-    fw_shn_req_q,
-    fw_qdel_done_q,
-    fw_xfer_done_q,
-    fw_ev_count != {EV_CNT_W{1'b0}},
-    fw_mb_valid
-  };
+  wire [FUNC_W-1:0] fw_mb_func = fw_mb_valid ? fw_mb_data[SQE_W+TAG_W+QID_W+:FUNC_W] :
+      {FUNC_W{1'b0}};
+  wire [QID_W-1:0] fw_mb_local = fw_mb_valid ? fw_mb_data[SQE_W+TAG_W+QID_W+FUNC_W+:QID_W] :
+      {QID_W{1'b0}};
 
   always @(*) begin
     fw_reg_rdata = {REG_DATA_W{1'b0}};
@@ -473,8 +485,10 @@ module nd_regs_fw_file (
         end
         FW_MB_STATUS: fw_reg_rdata[FW_MB_COUNT_LSB+:MB_CNT_W] = fw_mb_count;
         FW_MB_ENTRY: begin
-          fw_reg_rdata[FW_MB_TAG_LSB+:TAG_W]  = fw_mb_tag;
+          fw_reg_rdata[FW_MB_TAG_LSB+:TAG_W] = fw_mb_tag;
           fw_reg_rdata[FW_MB_SQID_LSB+:QID_W] = fw_mb_sqid;
+          fw_reg_rdata[FW_MB_FUNC_LSB+:FUNC_W] = fw_mb_func;
+          fw_reg_rdata[FW_MB_LOCAL_SQID_LSB+:QID_W] = fw_mb_local;
         end
         FW_POST_TAG: fw_reg_rdata[TAG_W-1:0] = fw_post_tag_q;
         FW_POST_DW0: fw_reg_rdata = fw_post_dw0_q;

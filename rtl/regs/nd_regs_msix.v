@@ -1,6 +1,7 @@
 // MSI-X table: address and data of every vector in one RAM, the mask bits in
 // flops. nd_irq owns the read port whenever it asks, and BAR0 reads take the
-// cycles it leaves free.
+// cycles it leaves free. The mask seen by nd_irq also holds the function
+// term of the vector's owner, from registered copies of the port bits.
 
 module nd_regs_msix (
     clk,
@@ -20,12 +21,18 @@ module nd_regs_msix (
     irq_tbl_rd_vec,
     regs_tbl_rd_addr,
     regs_tbl_rd_data,
-    regs_msix_mask
+    regs_tbl_rd_func,
+    regs_msix_mask,
+    func_vec_owner,
+    func_vec_move,
+    pcie_msix_enable,
+    pcie_msix_func_mask
 );
 
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -52,7 +59,12 @@ module nd_regs_msix (
   input wire [VEC_W-1:0] irq_tbl_rd_vec;
   output wire [ADDR_W-1:0] regs_tbl_rd_addr;
   output wire [31:0] regs_tbl_rd_data;
+  output wire [FUNC_W-1:0] regs_tbl_rd_func;
   output wire [NUM_Q-1:0] regs_msix_mask;
+  input wire [NUM_Q*FUNC_W-1:0] func_vec_owner;
+  input wire [NUM_Q-1:0] func_vec_move;
+  input wire [NUM_FUNC-1:0] pcie_msix_enable;
+  input wire [NUM_FUNC-1:0] pcie_msix_func_mask;
 
   reg [NUM_Q-1:0] msix_mask_q;
   reg [1:0] msix_rd_dw_q;
@@ -96,17 +108,60 @@ module nd_regs_msix (
       .rd_data(msix_rd_entry)
   );
 
-  // mask flops, every vector masked after reset
+  // Mask flops, every vector masked after reset. A vector that changes
+  // owner is masked in the same cycle as its clear pulse, over any write.
   integer vec;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msix_mask_q <= {NUM_Q{1'b1}};
-    end else if (msix_wr_ctrl && bar_msix_wr_strb[0]) begin
+    end else begin
       for (vec = 0; vec < NUM_Q; vec = vec + 1) begin
-        if (bar_msix_wr_vec == vec[MSIX_VEC_W-1:0]) begin
+        if (func_vec_move[vec]) begin
+          msix_mask_q[vec] <= 1'b1;
+        end else if (msix_wr_ctrl && bar_msix_wr_strb[0] &&
+                     (bar_msix_wr_vec == vec[MSIX_VEC_W-1:0])) begin
           msix_mask_q[vec] <= bar_msix_wr_data[MSIX_CTRL_MASK_BIT];
         end
       end
+    end
+  end
+
+  // function term of every vector
+  reg [NUM_FUNC-1:0] msix_func_off_q;
+  reg [NUM_Q-1:0] msix_vec_off_q;
+  reg [FUNC_W-1:0] msix_tbl_func_q;
+  integer f;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msix_func_off_q <= {NUM_FUNC{1'b0}};
+      msix_vec_off_q  <= {NUM_Q{1'b0}};
+    end else begin
+      msix_func_off_q <= ~pcie_msix_enable | pcie_msix_func_mask;
+      for (vec = 0; vec < NUM_Q; vec = vec + 1) begin
+        msix_vec_off_q[vec] <= 1'b0;
+        for (f = 0; f < NUM_FUNC; f = f + 1) begin
+          if (func_vec_owner[FUNC_W*vec+:FUNC_W] == f[FUNC_W-1:0]) begin
+            msix_vec_off_q[vec] <= msix_func_off_q[f];
+          end
+        end
+      end
+    end
+  end
+
+  // owner of the vector nd_irq reads, beside the RAM answer
+  reg [FUNC_W-1:0] msix_irq_owner;
+  always @(*) begin
+    msix_irq_owner = FUNC_PF;
+    for (vec = 0; vec < NUM_Q; vec = vec + 1) begin
+      if (irq_tbl_rd_vec == vec[VEC_W-1:0]) begin
+        msix_irq_owner = func_vec_owner[FUNC_W*vec+:FUNC_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (irq_tbl_rd_valid) begin
+      msix_tbl_func_q <= msix_irq_owner;
     end
   end
 
@@ -132,6 +187,7 @@ module nd_regs_msix (
       msix_rd_entry[2*REG_DATA_W+:REG_DATA_W];
   assign regs_tbl_rd_addr = msix_rd_entry[0+:ADDR_W];
   assign regs_tbl_rd_data = msix_rd_entry[ADDR_W+:REG_DATA_W];
-  assign regs_msix_mask = msix_mask_q;
+  assign regs_tbl_rd_func = msix_tbl_func_q;
+  assign regs_msix_mask = msix_mask_q | msix_vec_off_q;
 
 endmodule

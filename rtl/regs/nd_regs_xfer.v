@@ -1,5 +1,5 @@
 // Firmware transfers and the 4 KiB data buffer. A started transfer tells
-// nd_tags, loads the walker and then either queues an H2D job for nd_rdma or
+// nd_tags, asks it for the function of the tag, loads the walker and then either queues an H2D job for nd_rdma or
 // streams the buffer out to nd_wdma. nd_rdma owns the buffer write port
 // whenever it writes and the stream owns the read port, so firmware dword
 // accesses take the cycles left over.
@@ -18,17 +18,24 @@ module nd_regs_xfer (
     regs_xfer_start_valid,
     regs_xfer_start_tag,
     regs_xfer_start_d2h,
+    regs_xfer_func_rd_valid,
+    regs_xfer_func_rd_ready,
+    regs_xfer_func_rd_tag,
+    tags_xfer_func_valid,
+    tags_xfer_func,
     regs_pwl_valid,
     regs_pwl_ready,
     regs_pwl_tag,
     regs_pwl_dptr,
     regs_pwl_sgl,
     regs_pwl_len,
+    regs_pwl_func,
     regs_rjob_valid,
     regs_rjob_ready,
     regs_rjob_tag,
     regs_rjob_len,
     regs_rjob_off,
+    regs_rjob_func,
     regs_fws_tvalid,
     regs_fws_tready,
     regs_fws_tdata,
@@ -53,6 +60,7 @@ module nd_regs_xfer (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -65,10 +73,12 @@ module nd_regs_xfer (
   localparam OUT_DEPTH = 4;
   localparam OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
-  localparam [1:0] XS_IDLE = 2'd0;
-  localparam [1:0] XS_PWL = 2'd1;
-  localparam [1:0] XS_RJOB = 2'd2;
-  localparam [1:0] XS_STREAM = 2'd3;
+  localparam [2:0] XS_IDLE = 3'd0;
+  localparam [2:0] XS_PWL = 3'd1;
+  localparam [2:0] XS_RJOB = 3'd2;
+  localparam [2:0] XS_STREAM = 3'd3;
+  localparam [2:0] XS_FUNC = 3'd4;
+  localparam [2:0] XS_FUNC_WAIT = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -83,17 +93,24 @@ module nd_regs_xfer (
   output wire regs_xfer_start_valid;
   output wire [TAG_W-1:0] regs_xfer_start_tag;
   output wire regs_xfer_start_d2h;
+  output wire regs_xfer_func_rd_valid;
+  input wire regs_xfer_func_rd_ready;
+  output wire [TAG_W-1:0] regs_xfer_func_rd_tag;
+  input wire tags_xfer_func_valid;
+  input wire [FUNC_W-1:0] tags_xfer_func;
   output wire regs_pwl_valid;
   input wire regs_pwl_ready;
   output wire [TAG_W-1:0] regs_pwl_tag;
   output wire [DPTR_W-1:0] regs_pwl_dptr;
   output wire regs_pwl_sgl;
   output wire [LEN_W-1:0] regs_pwl_len;
+  output wire [FUNC_W-1:0] regs_pwl_func;
   output wire regs_rjob_valid;
   input wire regs_rjob_ready;
   output wire [TAG_W-1:0] regs_rjob_tag;
   output wire [LEN_W-1:0] regs_rjob_len;
   output wire [FWB_OFF_W-1:0] regs_rjob_off;
+  output wire [FUNC_W-1:0] regs_rjob_func;
   output wire regs_fws_tvalid;
   input wire regs_fws_tready;
   output wire [DATA_W-1:0] regs_fws_tdata;
@@ -114,7 +131,8 @@ module nd_regs_xfer (
   input wire [FWB_ADDR_W-1:0] fwb_rd_word;
   output wire [DATA_W-1:0] fwb_rd_data;
 
-  reg [1:0] xfer_state_q;
+  reg [2:0] xfer_state_q;
+  reg [FUNC_W-1:0] xfer_func_q;
   reg xfer_start_pulse_q;
   reg [TAG_W-1:0] xfer_tag_q;
   reg xfer_d2h_q;
@@ -157,8 +175,18 @@ module nd_regs_xfer (
       case (xfer_state_q)
         XS_IDLE: begin
           if (xfer_go) begin
-            xfer_state_q <= XS_PWL;
+            xfer_state_q <= XS_FUNC;
             xfer_beats_left_q <= xfer_beats;
+          end
+        end
+        XS_FUNC: begin
+          if (regs_xfer_func_rd_ready) begin
+            xfer_state_q <= tags_xfer_func_valid ? XS_PWL : XS_FUNC_WAIT;
+          end
+        end
+        XS_FUNC_WAIT: begin
+          if (tags_xfer_func_valid) begin
+            xfer_state_q <= XS_PWL;
           end
         end
         XS_PWL: begin
@@ -195,6 +223,9 @@ module nd_regs_xfer (
     end else if (xfer_rd_issue) begin
       xfer_rd_word_q <= xfer_rd_word_q + 1'b1;
     end
+    if (tags_xfer_func_valid && ((xfer_state_q == XS_FUNC) || (xfer_state_q == XS_FUNC_WAIT))) begin
+      xfer_func_q <= tags_xfer_func;
+    end
     if (xfer_rd_issue) begin
       xfer_rd_last_q <= xfer_beats_left_q == {{(BEAT_W - 1) {1'b0}}, 1'b1};
     end
@@ -204,7 +235,11 @@ module nd_regs_xfer (
   assign regs_xfer_start_valid = xfer_start_pulse_q;
   assign regs_xfer_start_tag = xfer_tag_q;
   assign regs_xfer_start_d2h = xfer_d2h_q;
+  assign regs_xfer_func_rd_valid = xfer_state_q == XS_FUNC;
+  assign regs_xfer_func_rd_tag = xfer_tag_q;
   assign regs_pwl_valid = xfer_state_q == XS_PWL;
+  assign regs_pwl_func = xfer_func_q;
+  assign regs_rjob_func = xfer_func_q;
   assign regs_pwl_tag = xfer_tag_q;
   assign regs_pwl_dptr = xfer_dptr_q;
   assign regs_pwl_sgl = xfer_sgl_q;

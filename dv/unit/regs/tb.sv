@@ -7,6 +7,7 @@ module tb;
   parameter int NUM_IOQ = 128;
   parameter int NUM_TAGS = 1024;
   parameter int NUM_RD = 48;
+  parameter int NUM_VF = 32;
   parameter int DB_BATCHES = 60;
 
   `include "nd_defs.vh"
@@ -125,6 +126,41 @@ module tb;
   logic wdma_fin_fw = 1'b0;
   logic wdma_fin_err = 1'b0;
   logic [SC_W-1:0] wdma_fin_sc = '0;
+  // function ports
+  logic [AXI_USER_W-1:0] bar_awuser = '0;
+  logic [AXI_USER_W-1:0] bar_aruser = '0;
+  logic [NUM_FUNC-1:0] ctl_func_rdy = '0;
+  logic [NUM_FUNC-1:0] ctl_func_cfs = '0;
+  logic [NUM_FUNC*2-1:0] ctl_func_shst = '0;
+  logic ctl_drain_busy = 1'b0;
+  logic ctl_vf_cfg_rd_valid = 1'b0;
+  logic [FUNC_W-1:0] ctl_vf_cfg_rd_func = '0;
+  logic [31:0] regs_vf_cfg_cc, regs_vf_cfg_aqa;
+  logic [ADDR_W-1:0] regs_vf_cfg_asq, regs_vf_cfg_acq;
+  logic [NUM_FUNC*QID_W-1:0] regs_func_qbase, regs_func_qcount;
+  logic [NUM_FUNC*VEC_W-1:0] regs_func_vbase, regs_func_vcount;
+  logic [NUM_FUNC*TAG_QUOTA_W-1:0] regs_func_tag_quota;
+  logic [NUM_FUNC*NS_ATTACH_W-1:0] regs_func_ns_attach;
+  logic [NUM_FUNC-1:0] regs_func_online, regs_func_cc_en;
+  logic regs_func_barrier_valid;
+  logic [FUNC_W-1:0] regs_func_barrier_func;
+  logic [NUM_FUNC-1:0] tags_func_barrier = '1;
+  logic [FUNC_W-1:0] regs_db_lk_func;
+  logic [FUNC_W-1:0] regs_qc_owner;
+  logic [QID_W-1:0] regs_qc_local_qid;
+  logic [NUM_Q-1:0] qctx_vec_bound = '0;
+  logic [FUNC_W-1:0] tags_mb_func = '0;
+  logic [QID_W-1:0] tags_mb_local_sqid = '0;
+  logic regs_xfer_func_rd_valid;
+  logic regs_xfer_func_rd_ready = 1'b1;
+  logic [TAG_W-1:0] regs_xfer_func_rd_tag;
+  logic tags_xfer_func_valid = 1'b0;
+  logic [FUNC_W-1:0] tags_xfer_func = '0;
+  logic [FUNC_W-1:0] regs_pwl_func, regs_rjob_func;
+  logic [FUNC_W-1:0] regs_tbl_rd_func;
+  logic [NUM_Q-1:0] regs_vec_clear;
+  logic [NUM_FUNC-1:0] pcie_msix_enable = '1;
+  logic [NUM_FUNC-1:0] pcie_msix_func_mask = '0;
   logic irq_tbl_rd_valid = 1'b0;
   logic [VEC_W-1:0] irq_tbl_rd_vec = '0;
   logic [ADDR_W-1:0] regs_tbl_rd_addr;
@@ -143,7 +179,8 @@ module tb;
   nd_regs #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) dut (
       .*
   );
@@ -222,6 +259,7 @@ module tb;
   logic [15:0] ctx_sq_tail[NUM_Q];
   logic [15:0] ctx_cq_head[NUM_Q];
   logic [15:0] cq_tail[NUM_Q];
+  int pair_owner[NUM_Q];
 
   typedef struct {
     bit cq;
@@ -244,7 +282,8 @@ module tb;
     end
     if (regs_db_lk_valid) begin
       check(regs_db_lk_qid <= NUM_IOQ, "lookup of a queue past NUM_IOQ");
-      qctx_db_exists   <= regs_db_lk_cq ? cq_exists[regs_db_lk_qid] : sq_exists[regs_db_lk_qid];
+      qctx_db_exists   <= (regs_db_lk_cq ? cq_exists[regs_db_lk_qid] : sq_exists[regs_db_lk_qid]) &&
+          (pair_owner[regs_db_lk_qid] == int'(regs_db_lk_func));
       qctx_db_value_ok <= db_value_ok(regs_db_lk_cq, regs_db_lk_qid, regs_db_lk_value);
     end else begin
       // noise outside the answer cycle
@@ -262,6 +301,19 @@ module tb;
     if (!cq) return 1;
     return ((value - head + entries) % entries) <= ((cq_tail[qid] - head + entries) % entries);
   endfunction
+
+  // nd_tags answers a function request in the next cycle from its queue table
+  int tag_func[int];
+  int func_requests = 0;
+  always @(posedge clk) begin
+    tags_xfer_func_valid <= regs_xfer_func_rd_valid && regs_xfer_func_rd_ready;
+    if (regs_xfer_func_rd_valid && regs_xfer_func_rd_ready) begin
+      tags_xfer_func <= FUNC_W'(tag_func.exists(
+          regs_xfer_func_rd_tag
+      ) ? tag_func[regs_xfer_func_rd_tag] : 0);
+      func_requests++;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // doorbell reference: outcome of each write from the rules of the map
@@ -857,10 +909,12 @@ module tb;
         FW_NS_ACTIVE,
         FW_ARB,
         FW_COAL_CFG,
-        FW_COAL_VEC
+        FW_COAL_VEC,
+        FW_QC_OWNER,
+        FW_FUNC_SEL
     };
     mask = '{
-        32'h3F,
+        32'hFF,
         tag_mask,
         32'hFFFF_FFFF,
         32'hFFFF_FFFF,
@@ -882,7 +936,9 @@ module tb;
         32'hFFFF_FFFF,
         32'hFFFF_FFFF,
         32'hFFFF,
-        32'h1_00FF
+        32'h1_00FF,
+        32'hFF3F,
+        32'h3F
     };
     for (int round = 0; round < 2; round++) begin
       value.delete();
