@@ -1,10 +1,12 @@
 // Bound checks of nd_regs: register port handshakes and reset, the doorbell
-// lookup and commit order, and every valid/ready channel to the units
+// lookup and commit order, the function table rules, and every valid/ready
+// channel to the units
 
 module nd_regs_chk #(
     parameter int NUM_IOQ  = 128,
     parameter int NUM_TAGS = 1024,
-    parameter int NUM_RD   = 48
+    parameter int NUM_RD   = 48,
+    parameter int NUM_VF   = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +31,19 @@ module nd_regs_chk #(
     input logic fw_irq,
     input logic tags_mb_ready,
     input logic ctl_csts_rdy,
+    input logic [NUM_VF:0] ctl_func_rdy,
+    input logic ctl_drain_busy,
+    input logic [5:0] regs_db_lk_func,
+    input logic [(NUM_VF+1)*8-1:0] regs_func_qbase,
+    input logic [(NUM_VF+1)*8-1:0] regs_func_qcount,
+    input logic [(NUM_VF+1)*8-1:0] regs_func_vbase,
+    input logic [(NUM_VF+1)*8-1:0] regs_func_vcount,
+    input logic [NUM_VF:0] regs_func_online,
+    input logic [NUM_VF:0] regs_func_cc_en,
+    input logic regs_func_barrier_valid,
+    input logic [5:0] regs_func_barrier_func,
+    input logic [NUM_IOQ:0] regs_vec_clear,
+    input logic [NUM_IOQ:0] regs_msix_mask,
     input logic regs_db_lk_valid,
     input logic regs_db_lk_cq,
     input logic [7:0] regs_db_lk_qid,
@@ -93,10 +108,75 @@ module nd_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(regs_db_sq_wr && regs_db_cq_wr))
   else $error("%m: SQ and CQ commit in one cycle");
 
+  // RDY of a VF is taken at the handshake, two cycles before the commit
+  logic [NUM_VF:0] func_rdy;
+  logic [NUM_VF:0] func_rdy_q1;
+  logic [NUM_VF:0] func_rdy_q2;
+  always_comb begin
+    func_rdy = ctl_func_rdy;
+    func_rdy[0] = ctl_csts_rdy;
+  end
+  always_ff @(posedge clk) begin
+    func_rdy_q1 <= func_rdy;
+    func_rdy_q2 <= func_rdy_q1;
+  end
+
   db_commit_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_db_sq_wr || regs_db_cq_wr |->
-      ctl_csts_rdy)
-  else $error("%m: doorbell committed while not ready");
+  assert property (@(posedge clk) disable iff (!rst_n) regs_db_sq_wr || regs_db_cq_wr |-> (($past(
+      regs_db_lk_func
+  ) == 0) ? ctl_csts_rdy : func_rdy_q2[$past(
+      regs_db_lk_func
+  )]))
+  else $error("%m: doorbell committed while its function is not ready");
+
+  db_lookup_function :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_db_lk_valid |->
+      regs_db_lk_func <= NUM_VF &&
+      regs_db_lk_qid >= regs_func_qbase[8*regs_db_lk_func+:8] &&
+      regs_db_lk_qid - regs_func_qbase[8*regs_db_lk_func+:8] < regs_func_qcount[8*regs_db_lk_func+:8])
+  else $error("%m: lookup outside the pair range of its function");
+
+  // function table
+  pf_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_func_online[0] && regs_func_qbase[7:0] == 0)
+  else $error("%m: PF offline or its QBASE moved");
+
+  barrier_function :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_func_barrier_valid |->
+      regs_func_barrier_func <= NUM_VF)
+  else $error("%m: barrier pulse of a function past NUM_VF");
+
+  for (genvar f = 1; f <= NUM_VF; f++) begin : g_func
+    range_disabled :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        {regs_func_qbase[8*f+:8], regs_func_qcount[8*f+:8], regs_func_online[f]}
+    ) |-> $past(
+        !regs_func_cc_en[f] && !func_rdy[f] && !ctl_drain_busy
+    ) && ($stable(
+        regs_func_qbase[8*f+:8]
+    ) || regs_func_qbase[8*f+:8] != 0))
+    else $error("%m: pair range or ONLINE of function %0d changed while enabled", f);
+
+    vectors_disabled :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        {regs_func_vbase[8*f+:8], regs_func_vcount[8*f+:8]}
+    ) |-> $past(
+        !regs_func_cc_en[f] && !func_rdy[f] && !ctl_drain_busy, 2
+    ) && ($stable(
+        regs_func_vbase[8*f+:8]
+    ) || regs_func_vbase[8*f+:8] != 0))
+    else $error("%m: vector range of function %0d changed while enabled", f);
+  end
+
+  // a moved vector is masked from the first cycle of its clear, held two
+  for (genvar v = 0; v <= NUM_IOQ; v++) begin : g_vec
+    clear_masked :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        regs_vec_clear[v]
+    ) |-> regs_msix_mask[v] ##1 regs_vec_clear[v])
+    else $error("%m: vector %0d cleared unmasked or for one cycle", v);
+  end
 
   db_lookup_range :
   assert property (@(posedge clk) disable iff (!rst_n) regs_db_lk_valid |->
@@ -202,5 +282,6 @@ endmodule
 bind nd_regs nd_regs_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
-    .NUM_RD  (NUM_RD)
+    .NUM_RD  (NUM_RD),
+    .NUM_VF  (NUM_VF)
 ) u_regs_chk (.*);

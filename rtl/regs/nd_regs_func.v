@@ -409,7 +409,7 @@ module nd_regs_func (
   assign regs_qc_local_qid = (func_qc_owner_q == FUNC_PF) ? regs_qc_qid : func_qc_local_q;
   assign func_rej = func_rej_q;
   assign func_bar_irq = func_bar_irq_q;
-  assign func_vec_move = func_move_q1;
+  assign func_vec_move = func_vw_take ? func_change : {NUM_Q{1'b0}};
   assign regs_vec_clear = func_move_q1 | func_move_q2;
 
 endmodule

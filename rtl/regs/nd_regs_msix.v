@@ -109,7 +109,7 @@ module nd_regs_msix (
   );
 
   // Mask flops, every vector masked after reset. A vector that changes
-  // owner is masked in the same cycle as its clear pulse, over any write.
+  // owner is masked at the edge that starts its clear pulse, over any write.
   integer vec;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

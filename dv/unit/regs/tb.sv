@@ -623,6 +623,7 @@ module tb;
   // ---------------------------------------------------------------------
   // MSI-X table, masks, nd_irq read port and PBA
   logic [95:0] table_model[NUM_Q];
+  int m_owner[NUM_Q];
   bit irq_reads_on = 0;
   int irq_reads = 0;
   logic irq_rd_pending = 0;
@@ -639,6 +640,10 @@ module tb;
             },
             table_model[irq_rd_vec_q]
             ));
+    end
+    if (irq_rd_pending) begin
+      check(regs_tbl_rd_func == FUNC_W'(m_owner[irq_rd_vec_q]), $sformatf(
+            "owner of vector %0d read as %0d", irq_rd_vec_q, regs_tbl_rd_func));
     end
     irq_rd_pending = irq_tbl_rd_valid;
     irq_rd_vec_q   = irq_tbl_rd_vec;
@@ -1386,6 +1391,603 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------
+  // functions: a model of the function table written from the register map
+  localparam int LAST_SEL = (NUM_VF < NUM_VF_MAX) ? NUM_VF + 1 : NUM_VF;
+  int m_qbase[NUM_FUNC_MAX];
+  int m_qcount[NUM_FUNC_MAX];
+  int m_vbase[NUM_FUNC_MAX];
+  int m_vcount[NUM_FUNC_MAX];
+  int m_quota[NUM_FUNC_MAX];
+  logic [31:0] m_ns[NUM_FUNC_MAX];
+  bit m_online[NUM_FUNC_MAX];
+  logic [31:0] m_cc[NUM_FUNC_MAX];
+  bit m_rej = 0;
+  int m_rej_func = 0;
+  int m_rej_reg = 0;
+  int bar_wr_func[int];
+  int clear_cycles[NUM_Q];
+  int barrier_pulses[$];
+
+  // the master drives AW at the falling edge, and the function goes with it
+  always @(negedge clk) begin
+    bar_awuser <= AXI_USER_W'(bar_wr_func.exists(bar.aw_count) ? bar_wr_func[bar.aw_count] : 0);
+  end
+
+  always @(posedge clk) begin
+    for (int v = 0; v < NUM_Q; v++) if (regs_vec_clear[v]) clear_cycles[v]++;
+    if (regs_func_barrier_valid) barrier_pulses.push_back(int'(regs_func_barrier_func));
+  end
+
+  task automatic model_reset();
+    for (int f = 0; f < NUM_FUNC_MAX; f++) begin
+      m_qbase[f] = 0;
+      m_qcount[f] = (f == 0) ? NUM_Q : 0;
+      m_vbase[f] = 0;
+      m_vcount[f] = (f == 0) ? NUM_Q : 0;
+      m_quota[f] = (f == 0) ? NUM_TAGS : 0;
+      m_ns[f] = (f == 0) ? '1 : '0;
+      m_online[f] = (f == 0);
+      m_cc[f] = 0;
+    end
+    for (int v = 0; v < NUM_Q; v++) m_owner[v] = 0;
+  endtask
+
+  task automatic bar_write_f(input int f, input logic [REG_ADDR_W-1:0] addr,
+                             input logic [31:0] data, input logic [3:0] strb = 4'hF);
+    bar_wr_func[bar.wr_list.size()] = f;
+    bar.write(addr, data, strb);
+  endtask
+
+  task automatic bar_read_f(input int f, input logic [REG_ADDR_W-1:0] addr,
+                            output logic [31:0] data);
+    bar_aruser = AXI_USER_W'(f);
+    bar.read(addr, data);
+    bar_aruser = '0;
+  endtask
+
+  task automatic bar_expect_f(input int f, input logic [REG_ADDR_W-1:0] addr,
+                              input logic [31:0] value);
+    logic [31:0] data;
+    bar_read_f(f, addr, data);
+    check(data == value, $sformatf(
+          "function %0d BAR0 0x%04h read 0x%08h, expected 0x%08h", f, addr, data, value));
+  endtask
+
+  function automatic bit func_rdy(input int f);
+    return (f == 0) ? ctl_csts_rdy : ctl_func_rdy[f];
+  endfunction
+
+  // one table write with the outcome the register map gives
+  task automatic func_write(input int f, input logic [FW_ADDR_W-1:0] offset,
+                            input logic [31:0] data);
+    bit range = offset inside {FW_FUNC_QUEUES, FW_FUNC_VECTORS, FW_FUNC_ONLINE};
+    bit bad = f > NUM_VF;
+    int base = data[7:0];
+    int count = data[15:8];
+    int moved = 0;
+    int expect_clear[NUM_Q];
+    if (range && !bad) begin
+      bad = m_cc[f][0] || func_rdy(f) || ctl_drain_busy;
+      if (f != 0 && offset != FW_FUNC_ONLINE && base == 0) bad = 1;
+    end
+    foreach (expect_clear[v]) expect_clear[v] = 0;
+    if (!bad && offset == FW_FUNC_VECTORS) begin
+      int new_owner [NUM_Q];
+      bit bound = 0;
+      for (int v = 0; v < NUM_Q; v++) begin
+        new_owner[v] = (v >= base && v < base + count) ? f : (m_owner[v] == f) ? 0 : m_owner[v];
+        if (new_owner[v] != m_owner[v] && qctx_vec_bound[v]) bound = 1;
+      end
+      if (bound) begin
+        bad = 1;
+      end else begin
+        for (int v = 0; v < NUM_Q; v++) begin
+          if (new_owner[v] != m_owner[v]) begin
+            expect_clear[v] = 2;
+            moved++;
+          end
+          m_owner[v] = new_owner[v];
+        end
+        m_vbase[f]  = base;
+        m_vcount[f] = count;
+      end
+    end
+    if (bad) begin
+      m_rej = 1;
+      m_rej_func = f;
+      m_rej_reg = offset[7:0];
+    end else begin
+      case (offset)
+        FW_FUNC_QUEUES: begin
+          if (f != 0) m_qbase[f] = base;
+          m_qcount[f] = count;
+        end
+        FW_FUNC_ONLINE: if (f != 0) m_online[f] = data[0];
+        FW_FUNC_TAG_QUOTA: m_quota[f] = data[TAG_QUOTA_W-1:0];
+        FW_FUNC_NS_ATTACH: m_ns[f] = data;
+        default: ;
+      endcase
+    end
+    for (int v = 0; v < NUM_Q; v++) clear_cycles[v] = 0;
+    barrier_pulses.delete();
+    fw.write(FW_FUNC_SEL, f);
+    fw.write_wait(offset, data);
+    wait_cycles(5);
+    for (int v = 0; v < NUM_Q; v++) begin
+      check(clear_cycles[v] == expect_clear[v], $sformatf(
+            "vector %0d clear held %0d cycles, expected %0d", v, clear_cycles[v], expect_clear[v]));
+    end
+    if (!bad && offset inside {FW_FUNC_TAG_QUOTA, FW_FUNC_NS_ATTACH}) begin
+      check(barrier_pulses.size() == 1 && barrier_pulses[0] == f, $sformatf(
+            "barrier pulse after a write of function %0d: %p", f, barrier_pulses));
+    end else begin
+      check(barrier_pulses.size() == 0, "barrier pulse without an accepted write");
+    end
+  endtask
+
+  task automatic check_func_table(input string what);
+    logic [31:0] data;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      check(
+          regs_func_qbase[QID_W*f+:QID_W] == QID_W'(m_qbase[f]) &&
+              regs_func_qcount[QID_W*f+:QID_W] == QID_W'(m_qcount[f]) &&
+              regs_func_vbase[VEC_W*f+:VEC_W] == VEC_W'(m_vbase[f]) &&
+              regs_func_vcount[VEC_W*f+:VEC_W] == VEC_W'(m_vcount[f]) &&
+              regs_func_tag_quota[TAG_QUOTA_W*f+:TAG_QUOTA_W] == TAG_QUOTA_W'(m_quota[f]) &&
+              regs_func_ns_attach[NS_ATTACH_W*f+:NS_ATTACH_W] == m_ns[f] &&
+              regs_func_online[f] == m_online[f],
+          $sformatf("%s: table outputs of function %0d", what, f));
+    end
+    for (int n = 0; n < 4; n++) begin
+      int f = (n == 3) ? LAST_SEL : $urandom_range(NUM_VF);
+      bit live = f <= NUM_VF;
+      fw.write_wait(FW_FUNC_SEL, f);
+      fw_expect(FW_FUNC_QUEUES, live ? {16'd0, 8'(m_qcount[f]), 8'(m_qbase[f])} : 0);
+      fw_expect(FW_FUNC_VECTORS, live ? {16'd0, 8'(m_vcount[f]), 8'(m_vbase[f])} : 0);
+      fw_expect(FW_FUNC_TAG_QUOTA, live ? 32'(m_quota[f]) : 0);
+      fw_expect(FW_FUNC_NS_ATTACH, live ? m_ns[f] : 0);
+      fw_expect(FW_FUNC_ONLINE, live ? 32'(m_online[f]) : 0);
+    end
+    fw_expect(FW_FUNC_REJECT, {8'd0, 8'(m_rej_reg), 2'd0, 6'(m_rej_func), 7'd0, m_rej});
+    fw.read(FW_IRQ_STATUS, data);
+    check(data[FW_IRQ_FUNC_BIT] == m_rej, $sformatf("%s: FW_IRQ_STATUS.FUNC", what));
+    for (int v = 0; v < NUM_Q; v++) begin
+      if (clear_cycles[v] != 0)
+        check(regs_msix_mask[v], $sformatf("moved vector %0d not masked", v));
+    end
+  endtask
+
+  // random table writes against the model, with every write rule
+  task automatic test_func_table();
+    logic [FW_ADDR_W-1:0] offsets[] = '{
+        FW_FUNC_QUEUES,
+        FW_FUNC_VECTORS,
+        FW_FUNC_ONLINE,
+        FW_FUNC_TAG_QUOTA,
+        FW_FUNC_NS_ATTACH
+    };
+    check_func_table("after reset");
+    for (int i = 0; i < 120; i++) begin
+      int f = ($urandom_range(9) == 0) ? LAST_SEL : $urandom_range(NUM_VF);
+      int base = ($urandom_range(7) == 0) ? 0 : $urandom_range(NUM_IOQ);
+      int count = $urandom_range(NUM_Q - base);
+      logic [FW_ADDR_W-1:0] offset = offsets[$urandom_range(offsets.size()-1)];
+      if (f == 0 && offset == FW_FUNC_VECTORS && $urandom_range(1)) begin
+        base  = 0;
+        count = NUM_Q;
+      end
+      // enable state of the function and the bound vectors
+      if (f <= NUM_VF) begin
+        m_cc[f][0] = $urandom_range(3) == 0;
+        bar_write_f(f, BAR_CC, m_cc[f]);
+        bar.flush();
+        if (f == 0) ctl_csts_rdy = $urandom_range(4) == 0;
+        else ctl_func_rdy[f] = $urandom_range(4) == 0;
+      end
+      ctl_drain_busy = $urandom_range(9) == 0;
+      for (int v = 0; v < NUM_Q; v++) qctx_vec_bound[v] = $urandom_range(15) == 0;
+      func_write(f, offset, {$urandom_range(65535), 8'(count), 8'(base)});
+      if (i % 10 == 9) begin
+        check_func_table($sformatf("after write %0d", i));
+        if (m_rej && $urandom_range(1)) begin
+          fw.write_wait($urandom_range(1) ? FW_FUNC_REJECT : FW_IRQ_STATUS, 32'h41);
+          m_rej = 0;
+        end
+      end
+    end
+    ctl_drain_busy = 0;
+    qctx_vec_bound = '0;
+    ctl_csts_rdy   = 0;
+    ctl_func_rdy   = '0;
+    for (int f = 0; f <= NUM_VF; f++) begin
+      m_cc[f] = 0;
+      bar_write_f(f, BAR_CC, 0);
+    end
+    bar.flush();
+    check_func_table("end of table test");
+  endtask
+
+  // barrier bits: held low for three cycles after the write, then nd_tags
+  int tags_low_left[NUM_FUNC];
+  int tags_low_cycles = 20;
+  int tags_delay[$];
+  always @(posedge clk) begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (tags_low_left[f] > 0) tags_low_left[f]--;
+    end
+  end
+  always @(negedge clk) begin
+    for (int f = 0; f < NUM_FUNC; f++) tags_func_barrier[f] = tags_low_left[f] == 0;
+  end
+  // nd_tags flips two cycles after the pulse, that is three after the write
+  always @(posedge clk) begin
+    if (regs_func_barrier_valid) begin
+      fork
+        begin
+          automatic int f = regs_func_barrier_func;
+          automatic int low = tags_low_cycles;
+          @(posedge clk);
+          tags_low_left[f] = low;
+        end
+      join_none
+    end
+  end
+
+  task automatic test_barrier();
+    logic [31:0] data;
+    int f = NUM_VF > 0 ? $urandom_range(1, NUM_VF) : 0;
+    fw.write_wait(FW_IRQ_STATUS, 32'h80);
+    fw_expect(FW_FUNC_BARRIER_LO, 32'((64'd1 << NUM_FUNC) - 1));
+    // a write with tags of the function still held
+    tags_low_cycles = 40;
+    fw.write(FW_FUNC_SEL, f);
+    fw.write(FW_FUNC_NS_ATTACH, 32'h5);
+    m_ns[f] = 32'h5;
+    fw.read(f < 32 ? FW_FUNC_BARRIER_LO : FW_FUNC_BARRIER_HI, data);
+    check(!data[f%32], "barrier bit set while nd_tags holds old tags");
+    fw.read(FW_IRQ_STATUS, data);
+    check(!data[FW_IRQ_BARRIER_BIT], "BARRIER interrupt before the barrier");
+    wait_cycles(50);
+    fw.read(f < 32 ? FW_FUNC_BARRIER_LO : FW_FUNC_BARRIER_HI, data);
+    check(data[f%32], "barrier bit clear after nd_tags set it");
+    fw.read(FW_IRQ_STATUS, data);
+    check(data[FW_IRQ_BARRIER_BIT], "no BARRIER interrupt after the barrier set");
+    fw.write_wait(FW_IRQ_STATUS, 32'h80);
+    fw.read(FW_IRQ_STATUS, data);
+    check(!data[FW_IRQ_BARRIER_BIT], "BARRIER interrupt not cleared");
+    // The old set bit of nd_tags lasts for the masked cycles only, so a
+    // write with nothing held raises the interrupt again.
+    tags_low_cycles = 0;
+    fw.write_wait(FW_FUNC_TAG_QUOTA, 32'd77);
+    m_quota[f] = 77;
+    wait_cycles(6);
+    fw.read(FW_IRQ_STATUS, data);
+    check(data[FW_IRQ_BARRIER_BIT], "no BARRIER interrupt after a write with nothing held");
+    fw.write_wait(FW_IRQ_STATUS, 32'h80);
+    tags_low_cycles = 20;
+  endtask
+
+  // BAR0 registers of every function
+  logic [31:0] m_vf_aqa[NUM_FUNC_MAX];
+  logic [63:0] m_vf_asq[NUM_FUNC_MAX];
+  logic [63:0] m_vf_acq[NUM_FUNC_MAX];
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    for (int b = 0; b < 4; b++) if (strb[b]) old[8*b+:8] = data[8*b+:8];
+    return old;
+  endfunction
+
+  task automatic test_func_bar();
+    logic [31:0] data;
+    int f;
+    int cfg_func, cfg_delay;
+    for (int g = 0; g < NUM_FUNC_MAX; g++) begin
+      m_vf_aqa[g] = 0;
+      m_vf_asq[g] = 0;
+      m_vf_acq[g] = 0;
+    end
+    // CAP, CC and CSTS of each function
+    for (int n = 0; n < 6; n++) begin
+      f = (n == 5) ? LAST_SEL : $urandom_range(NUM_VF);
+      bar_expect_f(f, BAR_CAP_LO, f > NUM_VF ? 0 : f == 0 ? 32'h1403_FFFF : 32'h1401_FFFF);
+      bar_expect_f(f, BAR_CAP_HI, f > NUM_VF ? 0 : 32'h0000_0020);
+      bar_expect_f(f, BAR_VS, f > NUM_VF ? 0 : 32'h0001_0400);
+      data = $urandom & 32'h00FF_FFF0;
+      bar_write_f(f, BAR_CC, data);
+      bar.flush();
+      if (f <= NUM_VF) m_cc[f] = data;
+      for (int g = 0; g <= NUM_VF; g++) begin
+        check(regs_func_cc_en[g] == m_cc[g][0], $sformatf("regs_func_cc_en of function %0d", g));
+      end
+      check(regs_cc == m_cc[0], "regs_cc after CC writes of other functions");
+      bar_expect_f(f, BAR_CC, f > NUM_VF ? 0 : m_cc[f]);
+      if (f != 0 && f <= NUM_VF) begin
+        ctl_func_rdy[f] = 1;
+        ctl_func_shst[2*f+:2] = 2'b01;
+        bar_expect_f(f, BAR_CSTS, 32'h5);
+        bar_expect_f(0, BAR_CSTS, {28'd0, ctl_csts_shst, ctl_csts_cfs, ctl_csts_rdy});
+        ctl_func_rdy[f] = 0;
+        ctl_func_cfs[f] = 1;
+        ctl_func_shst[2*f+:2] = 2'b00;
+        bar_expect_f(f, BAR_CSTS, 32'h2);
+        ctl_func_cfs[f] = 0;
+        // a VF has no INTMS or INTMC
+        bar_write_f(f, BAR_INTMS, 32'hFFFF_FFFF);
+        bar.flush();
+        bar_expect_f(f, BAR_INTMS, 0);
+      end
+    end
+    bar_expect_f(LAST_SEL, BAR_CSTS,
+                 NUM_VF < NUM_VF_MAX ? 0 : {28'd0, ctl_func_shst[2*LAST_SEL+:2],
+                                                              ctl_func_cfs[LAST_SEL], ctl_func_rdy[LAST_SEL]});
+
+    // AQA, ASQ and ACQ of the VFs, nd_ctl reading beside BAR0
+    for (int n = 0; n < 60; n++) begin
+      logic [REG_ADDR_W-1:0] regs[] = '{BAR_AQA, BAR_ASQ_LO, BAR_ASQ_HI, BAR_ACQ_LO, BAR_ACQ_HI};
+      logic [REG_ADDR_W-1:0] r = regs[$urandom_range(4)];
+      logic [3:0] strb = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
+      f = ($urandom_range(7) == 0) ? 0 : $urandom_range(NUM_VF);
+      data = $urandom;
+      bar_write_f(f, r, data, strb);
+      bar.flush();
+      if (f != 0) begin
+        case (r)
+          BAR_AQA: m_vf_aqa[f] = merge(m_vf_aqa[f], data, strb) & AQA_WR_MASK;
+          BAR_ASQ_LO: m_vf_asq[f][31:0] = merge(m_vf_asq[f][31:0], data, strb);
+          BAR_ASQ_HI: m_vf_asq[f][63:32] = merge(m_vf_asq[f][63:32], data, strb);
+          BAR_ACQ_LO: m_vf_acq[f][31:0] = merge(m_vf_acq[f][31:0], data, strb);
+          default: m_vf_acq[f][63:32] = merge(m_vf_acq[f][63:32], data, strb);
+        endcase
+      end
+      f = $urandom_range(NUM_VF);
+      if (f == 0) continue;
+      cfg_func  = $urandom_range(1, NUM_VF);
+      cfg_delay = $urandom_range(3);
+      fork
+        bar_expect_f(f, r,
+                     r == BAR_AQA ? m_vf_aqa[f] : r == BAR_ASQ_LO ? m_vf_asq[f][31:0] :
+                     r == BAR_ASQ_HI ? m_vf_asq[f][63:32] : r == BAR_ACQ_LO ? m_vf_acq[f][31:0] :
+                     m_vf_acq[f][63:32]);
+        begin
+          int g = cfg_func;
+          repeat (cfg_delay + 1) @(negedge clk);
+          ctl_vf_cfg_rd_valid = 1;
+          ctl_vf_cfg_rd_func  = FUNC_W'(g);
+          @(negedge clk);
+          ctl_vf_cfg_rd_valid = 0;
+          ctl_vf_cfg_rd_func  = '0;
+          check(
+              regs_vf_cfg_aqa == m_vf_aqa[g] && regs_vf_cfg_asq == m_vf_asq[g] &&
+                  regs_vf_cfg_acq == m_vf_acq[g] && regs_vf_cfg_cc == m_cc[g],
+              $sformatf(
+              "nd_ctl read of VF %0d: %h %h %h %h, expected %h %h %h %h",
+              g,
+              regs_vf_cfg_aqa,
+              regs_vf_cfg_asq,
+              regs_vf_cfg_acq,
+              regs_vf_cfg_cc,
+              m_vf_aqa[g],
+              m_vf_asq[g],
+              m_vf_acq[g],
+              m_cc[g]
+              ));
+        end
+      join
+    end
+    // the PF's stay in flops, untouched by the VFs
+    bar_expect_f(0, BAR_AQA, regs_aqa);
+    bar_expect_f(0, BAR_ASQ_LO, regs_asq[31:0]);
+  endtask
+
+  // doorbells of every function through its pair range
+  task automatic ring_f(input int f, input int y, input bit cq, input int value);
+    int g = m_qbase[f] + y;
+    bit ok = 1;
+    logic [63:0] ev;
+    bit live = f <= NUM_VF;
+    if (!func_rdy(f) || y > NUM_IOQ || y >= m_qcount[f] || g > NUM_IOQ) begin
+      ok = 0;
+      ev = db_event(EV_DB_REG, y, cq, value);
+    end else if (!(cq ? cq_exists[g] : sq_exists[g]) || pair_owner[g] != f) begin
+      ok = 0;
+      ev = db_event(EV_DB_REG, y, cq, value);
+    end else if (value > (cq ? cq_size[g] : sq_size[g]) || (cq && !cq_posted(
+            ref_cq_head[g], cq_tail[g], value
+        ))) begin
+      ok = 0;
+      ev = db_event(EV_DB_VALUE, y, cq, value);
+    end
+    ev[15:10] = 6'(f);
+    if (!live) begin
+      // nothing at all for a function past NUM_VF
+    end else if (ok) begin
+      exp_commits.push_back('{cq, g, value});
+      if (cq) ref_cq_head[g] = 16'(value);
+    end else begin
+      exp_events.push_back(ev);
+    end
+    bar_write_f(f, 14'(BAR_DB_BASE + 8 * y + (cq ? 4 : 0)),
+                32'(value) | ($urandom & 32'hFFFF_0000));
+  endtask
+
+  // give every VF a pair range through the table, then ring from all of them
+  task automatic setup_func_ranges();
+    int next = 1;
+    ctl_csts_rdy = 0;
+    ctl_func_rdy = '0;
+    for (int f = 1; f <= NUM_VF; f++) begin
+      int count = (next <= NUM_IOQ) ? $urandom_range(1, 4) : 0;
+      if (next + count > NUM_Q) count = NUM_Q - next;
+      func_write(f, FW_FUNC_QUEUES, {16'd0, 8'(count), 8'(next <= NUM_IOQ ? next : 1)});
+      func_write(f, FW_FUNC_VECTORS, {16'd0, 8'(count), 8'(next <= NUM_IOQ ? next : 1)});
+      next += count;
+    end
+    func_write(0, FW_FUNC_QUEUES, {16'd0, 8'(NUM_Q), 8'd0});
+    for (int q = 0; q < NUM_Q; q++) begin
+      pair_owner[q] = 0;
+      for (int f = 1; f <= NUM_VF; f++) begin
+        if (q >= m_qbase[f] && q < m_qbase[f] + m_qcount[f]) pair_owner[q] = f;
+      end
+      // one pair in ten belongs to nobody the doorbell names
+      if ($urandom_range(9) == 0) pair_owner[q] = NUM_VF_MAX;
+    end
+  endtask
+
+  task automatic test_func_doorbells();
+    bar.gap_pct = 10;
+    setup_func_ranges();
+    for (int q = 0; q < NUM_Q; q++) begin
+      sq_exists[q] = $urandom_range(5) != 0;
+      cq_exists[q] = $urandom_range(5) != 0;
+      sq_size[q] = 16'($urandom_range(1, 63));
+      cq_size[q] = 16'($urandom_range(1, 63));
+      ref_cq_head[q] = ctx_cq_head[q];
+      cq_tail[q] = 16'($urandom_range(cq_size[q]));
+      ref_cq_head[q] = (ref_cq_head[q] > cq_size[q]) ? 0 : ref_cq_head[q];
+      ctx_cq_head[q] = ref_cq_head[q];
+    end
+    for (int batch = 0; batch < 20; batch++) begin
+      ctl_csts_rdy = $urandom_range(9) != 0;
+      for (int f = 1; f <= NUM_VF; f++) ctl_func_rdy[f] = $urandom_range(9) != 0;
+      wait_cycles(2);
+      for (int i = 0; i < 24; i++) begin
+        int f = ($urandom_range(19) == 0) ? LAST_SEL : $urandom_range(NUM_VF);
+        int y = ($urandom_range(
+            9
+        ) == 0) ? $urandom_range(
+            NUM_IOQ + 2
+        ) : $urandom_range(
+            m_qcount[f] + 1
+        );
+        ring_f(f, y, $urandom_range(1), $urandom_range(70));
+      end
+      bar.flush();
+      wait_cycles(4);
+      drain_events($sformatf("function doorbells %0d", batch));
+      check_commits($sformatf("function doorbells %0d", batch));
+    end
+    ctl_csts_rdy = 0;
+    ctl_func_rdy = '0;
+    bar.gap_pct  = 0;
+  endtask
+
+  // table dword d of entry i of function f, 0 for an entry it does not own
+  function automatic logic [31:0] entry_model(input int f, input int i, input int d);
+    int g = m_vbase[f] + i;
+    if (i >= m_vcount[f] || g >= NUM_Q || m_owner[g] != f) return 0;
+    return table_model[g][32*d+:32];
+  endfunction
+
+  // MSI-X table and PBA of a VF through its vector range
+  task automatic test_func_msix();
+    logic [31:0] data;
+    int f = NUM_VF > 0 ? $urandom_range(1, NUM_VF) : 0;
+    int base, count;
+    logic [NUM_Q-1:0] mask_before;
+    if (NUM_VF == 0) begin
+      // function 1 decodes nothing
+      mask_before = regs_msix_mask;
+      bar_write_f(1, BAR_MSIX_BASE + 12, {31'd0, !mask_before[0]});
+      bar.flush();
+      wait_cycles(2);
+      bar_expect_f(1, BAR_MSIX_BASE + 12, 0);
+      bar_expect_f(1, BAR_PBA_BASE, 0);
+      check(regs_msix_mask == mask_before, "function 1 changed a vector mask");
+      return;
+    end
+    // a range of its own, moved from whoever held it
+    base  = $urandom_range(1, NUM_IOQ);
+    count = $urandom_range(1, NUM_Q - base);
+    func_write(f, FW_FUNC_VECTORS, {16'd0, 8'(count), 8'(base)});
+    check_func_table("VF vector range");
+    for (int i = 0; i < count; i++) begin
+      check(regs_msix_mask[base+i], $sformatf("vector %0d unmasked after its move", base + i));
+    end
+
+    // entries written by the VF land in its global vectors
+    for (int i = 0; i < count + 2; i++) begin
+      logic [95:0] entry = {$urandom, $urandom, $urandom};
+      for (int d = 0; d < 3; d++)
+      bar_write_f(f, 14'(BAR_MSIX_BASE + 16 * i + 4 * d), entry[32*d+:32]);
+      if (i < count) table_model[base+i] = entry;
+    end
+    bar.flush();
+    irq_reads_on = 1;
+    for (int i = 0; i < count + 2; i++) begin
+      for (int d = 0; d < 3; d++) begin
+        bar_expect_f(f, 14'(BAR_MSIX_BASE + 16 * i + 4 * d),
+                     i < count ? table_model[base+i][32*d+:32] : 0);
+      end
+    end
+    irq_reads_on = 0;
+    // the PF no longer sees them
+    bar_expect_f(0, 14'(BAR_MSIX_BASE + 16 * (base - m_vbase[0])), entry_model(
+                 0, base - m_vbase[0], 0));
+
+    // vector control of the VF, and the function term of the mask
+    mask_before = regs_msix_mask;
+    bar_write_f(f, 14'(BAR_MSIX_BASE + 16 * 0 + 12), 32'h0);
+    bar_write_f(f, 14'(BAR_MSIX_BASE + 16 * count + 12), 32'h0);
+    bar.flush();
+    wait_cycles(2);
+    check(!regs_msix_mask[base], "VF unmask of its entry 0");
+    if (base + count < NUM_Q) begin
+      check(regs_msix_mask[base+count] == mask_before[base+count],
+            "VF unmasked a vector past VCOUNT");
+    end
+    bar_expect_f(f, BAR_MSIX_BASE + 12, 0);
+    bar_expect_f(f, 14'(BAR_MSIX_BASE + 16 * count + 12), 0);
+    pcie_msix_func_mask[f] = 1;
+    wait_cycles(3);
+    check(regs_msix_mask[base], "function mask of the VF not seen by nd_irq");
+    pcie_msix_func_mask[f] = 0;
+    pcie_msix_enable[f] = 0;
+    wait_cycles(3);
+    check(regs_msix_mask[base], "MSI-X enable of the VF not seen by nd_irq");
+    pcie_msix_enable[f] = 1;
+    wait_cycles(3);
+    check(!regs_msix_mask[base], "VF vector still masked after its function term cleared");
+    bar_expect_f(f, BAR_MSIX_BASE + 12, 0);
+
+    // the owner goes with each nd_irq read, checked by the read monitor
+    irq_reads = 0;
+    irq_reads_on = 1;
+    wait_cycles(4 * NUM_Q);
+    irq_reads_on = 0;
+    wait_cycles(2);
+
+    // PBA of the VF from its own entry 0
+    for (int n = 0; n < 4; n++) begin
+      for (int b = 0; b < NUM_Q; b++) irq_pba[b] = $urandom_range(1);
+      for (int dw = 0; dw * 32 < count + 32; dw++) begin
+        logic [31:0] expected = 0;
+        for (int b = 0; b < 32; b++) begin
+          if (dw * 32 + b < count) expected[b] = irq_pba[base+dw*32+b];
+        end
+        bar_expect_f(f, 14'(BAR_PBA_BASE + 4 * dw), expected);
+      end
+    end
+
+    // A pending vector moved back to the PF is masked and cleared, and a
+    // move from under a bound CQ is refused.
+    irq_pba = '0;
+    irq_pba[base] = 1'b1;
+    qctx_vec_bound[base] = 1'b1;
+    func_write(f, FW_FUNC_VECTORS, {16'd0, 8'd0, 8'(base)});
+    check_func_table("move refused by a bound vector");
+    check(!regs_msix_mask[base], "refused move masked the vector");
+    qctx_vec_bound[base] = 1'b0;
+    func_write(f, FW_FUNC_VECTORS, {16'd0, 8'd0, 8'(base)});
+    check_func_table("vectors returned to the PF");
+    check(regs_msix_mask[base], "vector returned to the PF left unmasked");
+    bar_expect_f(0, 14'(BAR_MSIX_BASE + 16 * (base - m_vbase[0]) + 8), entry_model(
+                 0, base - m_vbase[0], 2));
+    fw.write_wait(FW_FUNC_REJECT, 32'h1);
+    m_rej = 0;
+  endtask
+
+  // ---------------------------------------------------------------------
   initial begin
     for (int b = 0; b < FW_BUF_BYTES; b++) buf_model[b] = 8'h00;
     wait_cycles(3);
@@ -1408,6 +2010,14 @@ module tb;
     test_qdel_stale();
     test_mailbox();
     test_transfers();
+    // functions
+    fw.gap_pct = 0;
+    model_reset();
+    test_func_table();
+    test_barrier();
+    test_func_bar();
+    test_func_doorbells();
+    test_func_msix();
     wait_cycles(10);
     errors += bar.errors + fw.errors;
     if (errors == 0) $display("TEST PASSED");
