@@ -1925,6 +1925,15 @@ module tb;
     bar_expect_f(0, 14'(BAR_MSIX_BASE + 16 * (base - m_vbase[0])), entry_model(
                  0, base - m_vbase[0], 0));
 
+    // and their writes to it are dropped
+    if (base >= m_vbase[0]) begin
+      bar_write_f(0, 14'(BAR_MSIX_BASE + 16 * (base - m_vbase[0]) + 8), ~table_model[base][95:64]);
+      bar_write_f(0, 14'(BAR_MSIX_BASE + 16 * (base - m_vbase[0]) + 12), 32'h0);
+      bar.flush();
+      bar_expect_f(f, BAR_MSIX_BASE + 8, table_model[base][95:64]);
+      bar_expect_f(f, BAR_MSIX_BASE + 12, 32'h1);
+    end
+
     // vector control of the VF, and the function term of the mask
     mask_before = regs_msix_mask;
     bar_write_f(f, 14'(BAR_MSIX_BASE + 16 * 0 + 12), 32'h0);
