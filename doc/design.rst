@@ -201,6 +201,26 @@ its release timing.
 The mailbox entry gains the function and local SQID (14 bits), and every
 event source adds its function into bits 15:10.
 
+A few timing details of nd_regs follow from where the state sits. A PF
+doorbell still checks the live CSTS.RDY in C, as before, and only a VF's RDY
+is the copy taken at the handshake, so the PF drops and commits exactly as a
+block without functions. A BAR0 read of a VF's AQA, ASQ or ACQ goes through
+the RAM and returns three cycles after AR, later while nd_ctl reads the RAM.
+A dword of that RAM that was never written reads 0, because a flop per dword
+and VF records the first write, which then also clears the bytes its strobes
+skip. An MSI-X table write takes one cycle for the owner check before it
+reaches the RAM or the mask flop, and every read in the MSI-X and PBA
+windows, vector control included, returns four cycles after AR. The mask
+flop of a moved vector is set at the same edge as its new owner, so it is
+set in both cycles of the clear pulse. A firmware transfer asks nd_tags for
+the function of its tag in state FUNC and takes ``tags_xfer_func_valid`` in
+the cycle of the handshake or any later one. A TAG_QUOTA or NS_ATTACH write
+holds the function's barrier bit low in the cycle the write fires and the
+two after it, and FW_IRQ_STATUS and FW_IRQ_ENABLE are 8 bits wide.
+
+The function table and the vector owners sit in ``nd_regs_func`` and the VF
+admin registers in ``nd_regs_vfcfg``.
+
 Queue context
 -------------
 
