@@ -315,6 +315,18 @@ module tb;
     end
   end
 
+  // a firmware transfer carries the function of its tag
+  always @(posedge clk) begin
+    if (rst_n && regs_pwl_valid && regs_pwl_ready) begin
+      check(int'(regs_pwl_func) == (tag_func.exists(regs_pwl_tag) ? tag_func[regs_pwl_tag] : 0),
+            $sformatf("walker load of tag %0d with function %0d", regs_pwl_tag, regs_pwl_func));
+    end
+    if (rst_n && regs_rjob_valid && regs_rjob_ready) begin
+      check(int'(regs_rjob_func) == (tag_func.exists(regs_rjob_tag) ? tag_func[regs_rjob_tag] : 0),
+            $sformatf("H2D job of tag %0d with function %0d", regs_rjob_tag, regs_rjob_func));
+    end
+  end
+
   // ---------------------------------------------------------------------
   // doorbell reference: outcome of each write from the rules of the map
   logic [15:0] ref_cq_head[NUM_Q];
@@ -1077,9 +1089,11 @@ module tb;
   // ---------------------------------------------------------------------
   // mailbox: fill it, see ready drop, read and pop in order
   typedef struct {
-    logic [TAG_W-1:0] tag;
-    logic [QID_W-1:0] sqid;
-    logic [SQE_W-1:0] sqe;
+    logic [TAG_W-1:0]  tag;
+    logic [QID_W-1:0]  sqid;
+    logic [SQE_W-1:0]  sqe;
+    logic [FUNC_W-1:0] func;
+    logic [QID_W-1:0]  local_sqid;
   } mb_entry_t;
   mb_entry_t mb_sent[$];
 
@@ -1090,8 +1104,12 @@ module tb;
       tags_mb_tag   = TAG_W'($urandom);
       tags_mb_sqid  = QID_W'($urandom_range(NUM_IOQ));
       for (int d = 0; d < 16; d++) tags_mb_sqe[32*d+:32] = $urandom;
+      // nd_tags repeats the SQID as the local SQID of a PF queue
+      tags_mb_func = FUNC_W'($urandom_range(NUM_VF));
+      tags_mb_local_sqid = (tags_mb_func == 0) ? tags_mb_sqid : QID_W'($urandom_range(7));
       do @(posedge clk); while (!tags_mb_ready);
-      mb_sent.push_back('{tags_mb_tag, tags_mb_sqid, tags_mb_sqe});
+      mb_sent.push_back('{tags_mb_tag, tags_mb_sqid, tags_mb_sqe, tags_mb_func, tags_mb_local_sqid
+                        });
     end
     @(negedge clk);
     tags_mb_valid = 1'b0;
@@ -1102,7 +1120,7 @@ module tb;
     mb_entry_t e;
     for (int i = 0; i < n; i++) begin
       e = mb_sent.pop_front();
-      fw_expect(FW_MB_ENTRY, {8'd0, 8'(e.sqid), 6'd0, 10'(e.tag)});
+      fw_expect(FW_MB_ENTRY, {8'(e.local_sqid), 8'(e.sqid), 6'(e.func), 10'(e.tag)});
       for (int d = 0; d < 16; d += 1 + (i % 4)) fw_expect(16'(FW_MB_SQE + 4 * d), e.sqe[32*d+:32]);
       fw.write_wait(FW_MB_POP, 32'd0);
     end
@@ -1259,7 +1277,8 @@ module tb;
     for (int w = 0; w < FW_BUF_BYTES / STRB_W; w++) rdma_write(w, '1);
 
     // host to device: walker load, job, buffer written by nd_rdma
-    xfer_starts = 0;
+    xfer_starts   = 0;
+    func_requests = 0;
     fw.write(FW_XFER_TAG, 32'd33);
     fw.write(FW_XFER_CTRL, 32'h10);
     fw.write(FW_XFER_LEN, 32'd100);
@@ -1388,6 +1407,8 @@ module tb;
     fw_expect(FW_XFER_STATUS, 32'h0113_0004);
     fw_expect(FW_XFER_LAST, 32'h0001_002E);
     fw_expect(FW_IRQ_STATUS, 32'h04);
+    check(func_requests == xfer_starts, $sformatf(
+          "%0d function requests for %0d transfers", func_requests, xfer_starts));
   endtask
 
   // ---------------------------------------------------------------------
@@ -1999,6 +2020,7 @@ module tb;
   // ---------------------------------------------------------------------
   initial begin
     for (int b = 0; b < FW_BUF_BYTES; b++) buf_model[b] = 8'h00;
+    for (int t = 0; t < NUM_TAGS; t++) tag_func[t] = $urandom_range(NUM_VF);
     wait_cycles(3);
     rst_n <= 1'b1;
     wait_cycles(2);
