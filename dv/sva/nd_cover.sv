@@ -585,4 +585,36 @@ bind nd_ctl nd_ctl_cover u_nd_ctl_cover (
     .tags_hw_idle(tags_hw_idle)
 );
 
+// functions in nd_regs
+module nd_regs_func_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic move,
+    input logic refused,
+    input logic barrier_rise,
+    input logic vf_commit
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  c_regs_vector_move :
+  cover property (move);
+  c_regs_move_refused_bound :
+  cover property (refused);
+  c_regs_barrier_rise :
+  cover property (barrier_rise);
+  c_regs_vf_doorbell_commit :
+  cover property (vf_commit);
+endmodule
+
+bind nd_regs nd_regs_func_cover u_nd_regs_func_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .move        (|u_func.func_vec_move),
+    .refused     (u_func.func_vw_valid_q && u_func.func_vw_bound),
+    .barrier_rise(u_func.func_bar_rise),
+    .vf_commit   ((regs_db_sq_wr || regs_db_cq_wr) && u_db.db_func_c != 0)
+);
+
 `default_nettype wire
