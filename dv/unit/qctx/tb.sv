@@ -5,6 +5,7 @@ module tb;
   parameter int NUM_IOQ = 128;
   parameter int NUM_TAGS = 1024;
   parameter int NUM_RD = 48;
+  parameter int NUM_VF = 32;
   parameter int CYCLES = 40000;
 
   `include "nd_defs.vh"
@@ -38,6 +39,16 @@ module tb;
   logic [CLS_W-1:0] regs_qc_class;
   logic [VEC_W-1:0] regs_qc_vec;
   logic regs_qc_ien;
+  logic [FUNC_W-1:0] regs_qc_owner;
+  logic [QID_W-1:0] regs_qc_local_qid;
+  logic ctl_vf_load_valid;
+  logic [FUNC_W-1:0] ctl_vf_load_func;
+  logic [QID_W-1:0] ctl_vf_load_qid;
+  logic [VEC_W-1:0] ctl_vf_load_vec;
+  logic [REG_DATA_W-1:0] ctl_vf_load_aqa;
+  logic [ADDR_W-1:0] ctl_vf_load_asq;
+  logic [ADDR_W-1:0] ctl_vf_load_acq;
+  logic [FUNC_W-1:0] regs_db_lk_func;
   logic regs_db_lk_valid;
   logic regs_db_lk_cq;
   logic [QID_W-1:0] regs_db_lk_qid;
@@ -71,6 +82,13 @@ module tb;
   wire [QPTR_W-1:0] qctx_sf_fhead;
   wire [QID_W-1:0] qctx_sf_cqid;
   wire qctx_sf_valid;
+  wire [FUNC_W-1:0] qctx_sf_owner;
+  wire [QID_W-1:0] qctx_sf_local_qid;
+  wire [FUNC_W-1:0] qctx_cq_owner;
+  wire [FUNC_W*NUM_Q-1:0] qctx_sq_owner;
+  wire [NUM_Q-1:0] qctx_sq_admin;
+  wire [NUM_Q-1:0] qctx_vec_bound;
+  wire [NUM_Q-1:0] qctx_pair_valid;
   wire [ADDR_W-1:0] qctx_cq_base;
   wire [QPTR_W-1:0] qctx_cq_size;
   wire [QPTR_W-1:0] qctx_cq_head;
@@ -85,7 +103,8 @@ module tb;
   nd_qctx #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -106,6 +125,16 @@ module tb;
       .regs_qc_class         (regs_qc_class),
       .regs_qc_vec           (regs_qc_vec),
       .regs_qc_ien           (regs_qc_ien),
+      .regs_qc_owner         (regs_qc_owner),
+      .regs_qc_local_qid     (regs_qc_local_qid),
+      .ctl_vf_load_valid     (ctl_vf_load_valid),
+      .ctl_vf_load_func      (ctl_vf_load_func),
+      .ctl_vf_load_qid       (ctl_vf_load_qid),
+      .ctl_vf_load_vec       (ctl_vf_load_vec),
+      .ctl_vf_load_aqa       (ctl_vf_load_aqa),
+      .ctl_vf_load_asq       (ctl_vf_load_asq),
+      .ctl_vf_load_acq       (ctl_vf_load_acq),
+      .regs_db_lk_func       (regs_db_lk_func),
       .regs_db_lk_valid      (regs_db_lk_valid),
       .regs_db_lk_cq         (regs_db_lk_cq),
       .regs_db_lk_qid        (regs_db_lk_qid),
@@ -124,6 +153,8 @@ module tb;
       .qctx_sf_fhead         (qctx_sf_fhead),
       .qctx_sf_cqid          (qctx_sf_cqid),
       .qctx_sf_valid         (qctx_sf_valid),
+      .qctx_sf_owner         (qctx_sf_owner),
+      .qctx_sf_local_qid     (qctx_sf_local_qid),
       .sqfetch_fhead_wr_valid(sqfetch_fhead_wr_valid),
       .sqfetch_fhead_wr_qid  (sqfetch_fhead_wr_qid),
       .sqfetch_fhead_wr_value(sqfetch_fhead_wr_value),
@@ -141,12 +172,17 @@ module tb;
       .qctx_cq_vec           (qctx_cq_vec),
       .qctx_cq_ien           (qctx_cq_ien),
       .qctx_cq_sq_chead      (qctx_cq_sq_chead),
+      .qctx_cq_owner         (qctx_cq_owner),
       .cq_tail_wr_valid      (cq_tail_wr_valid),
       .cq_tail_wr_cqid       (cq_tail_wr_cqid),
       .cq_tail_wr_tail       (cq_tail_wr_tail),
       .cq_tail_wr_phase      (cq_tail_wr_phase),
       .qctx_sq_work          (qctx_sq_work),
-      .qctx_sq_class         (qctx_sq_class)
+      .qctx_sq_class         (qctx_sq_class),
+      .qctx_sq_owner         (qctx_sq_owner),
+      .qctx_sq_admin         (qctx_sq_admin),
+      .qctx_vec_bound        (qctx_vec_bound),
+      .qctx_pair_valid       (qctx_pair_valid)
   );
 
   // context model
@@ -160,6 +196,9 @@ module tb;
     logic [QPTR_W-1:0] tail;
     logic [QPTR_W-1:0] fhead;
     logic [QPTR_W-1:0] chead;
+    logic [FUNC_W-1:0] owner;
+    logic [QID_W-1:0] local_qid;
+    bit admin;
   } sq_t;
 
   typedef struct {
@@ -172,7 +211,23 @@ module tb;
     logic [QPTR_W-1:0] head;
     logic [QPTR_W-1:0] tail;
     bit phase;
+    logic [FUNC_W-1:0] owner;
   } cq_t;
+
+  // one creation write: a firmware request or half of a VF admin pair load
+  typedef struct {
+    bit cq;
+    logic [QID_W-1:0] qid;
+    logic [ADDR_W-1:0] base;
+    logic [QPTR_W-1:0] size;
+    logic [QID_W-1:0] cqid;
+    logic [CLS_W-1:0] cls;
+    logic [VEC_W-1:0] vec;
+    bit ien;
+    logic [FUNC_W-1:0] owner;
+    logic [QID_W-1:0] local_qid;
+    bit admin;
+  } create_t;
 
   sq_t sq[NUM_Q];
   cq_t cq[NUM_Q];
@@ -196,6 +251,11 @@ module tb;
   logic [NUM_Q-1:0] exp_work;
   logic [CLS_W*NUM_Q-1:0] exp_class;
   logic [NUM_Q-1:0] exp_class_known;
+  logic [FUNC_W*NUM_Q-1:0] exp_owner;
+  logic [NUM_Q-1:0] exp_admin;
+  logic [NUM_Q-1:0] exp_bound;
+  logic [NUM_Q-1:0] exp_pair;
+  int owner_drops = 0;
 
   // the lookup type is needed to decide which answers are meaningful
   logic regs_db_lk_cq_q;
@@ -210,22 +270,64 @@ module tb;
     return qid < NUM_Q;
   endfunction
 
+  logic [REG_DATA_W-1:0] vf_aqa_q;
+  logic [ADDR_W-1:0] ctl_vf_load_acq_q;
+
   // Writes of one cycle in the order the specification implies: engine and
   // doorbell writes, then creation and admin load (which reset pointers),
   // then disable, with creation winning over a disable of the same queue, and
-  // clear last.
-  // creation request of the last cycle
-  logic qcd_valid = 1'b0;
-  logic qcd_cq;
-  logic [QID_W-1:0] qcd_qid;
-  logic [ADDR_W-1:0] qcd_base;
-  logic [QPTR_W-1:0] qcd_size;
-  logic [QID_W-1:0] qcd_cqid;
-  logic [CLS_W-1:0] qcd_class;
-  logic [VEC_W-1:0] qcd_vec;
-  logic qcd_ien;
+  // clear last. A firmware creation is written a cycle after its request, the
+  // SQ of a VF admin pair load a cycle after the load and its CQ a cycle
+  // later, and the load writes go first while firmware creations wait in
+  // order.
+  create_t fw_wait[$];
+  bit vf_sq_due = 0;
+  bit vf_cq_due = 0;
+  create_t vf_sq_req;
+  create_t vf_cq_req;
+  logic [NUM_Q-1:0] bound = '0;
+  int vf_meets = 0;
+  int fw_waits = 0;
+
+  function automatic logic [FUNC_W-1:0] owner_of(bit is_cq, logic [QID_W-1:0] qid);
+    if (qid == 0) return FUNC_PF;
+    return is_cq ? cq[qid].owner : sq[qid].owner;
+  endfunction
+
+  task automatic apply_create(create_t c);
+    if (c.qid == 0 || !in_range(c.qid)) return;
+    if (c.cq) begin
+      cq[c.qid].valid = 1;
+      cq[c.qid].known = 1;
+      cq[c.qid].base  = {c.base[ADDR_W-1:12], 12'h000};
+      cq[c.qid].size  = c.size;
+      cq[c.qid].vec   = c.vec;
+      cq[c.qid].ien   = c.ien;
+      cq[c.qid].head  = 0;
+      cq[c.qid].tail  = 0;
+      cq[c.qid].phase = 1;
+      cq[c.qid].owner = c.owner;
+      if (c.vec < NUM_Q) bound[c.vec] = 1;
+    end else begin
+      sq[c.qid].valid = 1;
+      sq[c.qid].known = 1;
+      sq[c.qid].base = {c.base[ADDR_W-1:12], 12'h000};
+      sq[c.qid].size = c.size;
+      sq[c.qid].cqid = c.cqid;
+      sq[c.qid].cls = c.cls;
+      sq[c.qid].tail = 0;
+      sq[c.qid].fhead = 0;
+      sq[c.qid].chead = 0;
+      sq[c.qid].owner = c.owner;
+      sq[c.qid].local_qid = c.local_qid;
+      sq[c.qid].admin = c.admin;
+    end
+  endtask
 
   task automatic model_commit();
+    create_t now;
+    bit have_create = 0;
+    create_t req;
     if (regs_db_sq_wr && in_range(regs_db_wr_qid)) sq[regs_db_wr_qid].tail = regs_db_wr_value;
     if (regs_db_cq_wr && in_range(regs_db_wr_qid)) cq[regs_db_wr_qid].head = regs_db_wr_value;
     if (sqfetch_fhead_wr_valid && in_range(sqfetch_fhead_wr_qid)) begin
@@ -239,69 +341,100 @@ module tb;
       cq[cq_tail_wr_cqid].phase = cq_tail_wr_phase;
     end
     if (ctl_qdis_valid && in_range(ctl_qdis_qid)) begin
-      if (ctl_qdis_cq) cq[ctl_qdis_qid].valid = 0;
-      else sq[ctl_qdis_qid].valid = 0;
+      if (ctl_qdis_cq) begin
+        // the vector of a deleted CQ is no longer bound
+        if (ctl_qdis_qid != 0 && cq[ctl_qdis_qid].valid && cq[ctl_qdis_qid].vec < NUM_Q) begin
+          bound[cq[ctl_qdis_qid].vec] = 0;
+        end
+        cq[ctl_qdis_qid].valid = 0;
+      end else sq[ctl_qdis_qid].valid = 0;
     end
-    if (qcd_valid && qcd_qid != 0 && in_range(qcd_qid)) begin
-      if (qcd_cq) begin
-        cq[qcd_qid].valid = 1;
-        cq[qcd_qid].known = 1;
-        cq[qcd_qid].base  = {qcd_base[ADDR_W-1:12], 12'h000};
-        cq[qcd_qid].size  = qcd_size;
-        cq[qcd_qid].vec   = qcd_vec;
-        cq[qcd_qid].ien   = qcd_ien;
-        cq[qcd_qid].head  = 0;
-        cq[qcd_qid].tail  = 0;
-        cq[qcd_qid].phase = 1;
-      end else begin
-        sq[qcd_qid].valid = 1;
-        sq[qcd_qid].known = 1;
-        sq[qcd_qid].base  = {qcd_base[ADDR_W-1:12], 12'h000};
-        sq[qcd_qid].size  = qcd_size;
-        sq[qcd_qid].cqid  = qcd_cqid;
-        sq[qcd_qid].cls   = qcd_class;
-        sq[qcd_qid].tail  = 0;
-        sq[qcd_qid].fhead = 0;
-        sq[qcd_qid].chead = 0;
-      end
+
+    // the creation write of this cycle
+    if (vf_sq_due) begin
+      now = vf_sq_req;
+      have_create = 1;
+    end else if (vf_cq_due) begin
+      now = vf_cq_req;
+      have_create = 1;
+    end else if (fw_wait.size() > 0) begin
+      now = fw_wait.pop_front();
+      have_create = 1;
     end
+    if ((vf_sq_due || vf_cq_due) && fw_wait.size() > 0) fw_waits++;
+    if (have_create) apply_create(now);
+
     if (ctl_load_admin) begin
       sq[0].valid = 1;
       sq[0].known = 1;
-      sq[0].base  = {regs_asq[ADDR_W-1:12], 12'h000};
-      sq[0].size  = {4'h0, regs_aqa[11:0]};
-      sq[0].cqid  = 0;
-      sq[0].tail  = 0;
+      sq[0].base = {regs_asq[ADDR_W-1:12], 12'h000};
+      sq[0].size = {4'h0, regs_aqa[11:0]};
+      sq[0].cqid = 0;
+      sq[0].tail = 0;
       sq[0].fhead = 0;
       sq[0].chead = 0;
+      sq[0].owner = FUNC_PF;
+      sq[0].local_qid = 0;
+      sq[0].admin = 1;
+      cq[0].owner = FUNC_PF;
       cq[0].valid = 1;
       cq[0].known = 1;
-      cq[0].base  = {regs_acq[ADDR_W-1:12], 12'h000};
-      cq[0].size  = {4'h0, regs_aqa[27:16]};
-      cq[0].vec   = 0;
-      cq[0].ien   = 1;
-      cq[0].head  = 0;
-      cq[0].tail  = 0;
+      cq[0].base = {regs_acq[ADDR_W-1:12], 12'h000};
+      cq[0].size = {4'h0, regs_aqa[27:16]};
+      cq[0].vec = 0;
+      cq[0].ien = 1;
+      cq[0].head = 0;
+      cq[0].tail = 0;
       cq[0].phase = 1;
+      bound[0] = 1;
     end
     if (ctl_clear) begin
       for (int q = 0; q < NUM_Q; q++) begin
         sq[q].valid = 0;
         cq[q].valid = 0;
       end
+      bound = '0;
     end
 
-    // creation requests take effect a cycle after they are made
-    qcd_valid = regs_qc_valid;
-    qcd_cq = regs_qc_cq;
-    qcd_qid = regs_qc_qid;
-    qcd_base = regs_qc_base;
-    qcd_size = regs_qc_size;
-    qcd_cqid = regs_qc_cqid;
-    qcd_class = regs_qc_class;
-    qcd_vec = regs_qc_vec;
-    qcd_ien = regs_qc_ien;
-
+    // requests of this cycle, written from the next cycle on
+    if (regs_qc_valid) begin
+      req.cq = regs_qc_cq;
+      req.qid = regs_qc_qid;
+      req.base = regs_qc_base;
+      req.size = regs_qc_size;
+      req.cqid = regs_qc_cqid;
+      req.cls = regs_qc_class;
+      req.vec = regs_qc_vec;
+      req.ien = regs_qc_ien;
+      req.owner = regs_qc_owner;
+      req.local_qid = (regs_qc_owner == FUNC_PF) ? regs_qc_qid : regs_qc_local_qid;
+      req.admin = 0;
+      fw_wait.push_back(req);
+    end
+    vf_cq_due = vf_sq_due;
+    if (vf_sq_due) begin
+      vf_cq_req = vf_sq_req;
+      vf_cq_req.cq = 1;
+      vf_cq_req.base = ctl_vf_load_acq_q;
+      vf_cq_req.size = {4'h0, vf_aqa_q[27:16]};
+    end
+    vf_sq_due = ctl_vf_load_valid;
+    if (ctl_vf_load_valid) begin
+      if (regs_qc_valid || fw_wait.size() > 1) vf_meets++;
+      vf_aqa_q = ctl_vf_load_aqa;
+      ctl_vf_load_acq_q = ctl_vf_load_acq;
+      vf_sq_req.cq = 0;
+      vf_sq_req.qid = ctl_vf_load_qid;
+      vf_sq_req.base = ctl_vf_load_asq;
+      vf_sq_req.size = {4'h0, ctl_vf_load_aqa[11:0]};
+      vf_sq_req.cqid = ctl_vf_load_qid;
+      vf_sq_req.cls = QPRIO_URGENT;
+      vf_sq_req.vec = ctl_vf_load_vec;
+      vf_sq_req.ien = 1;
+      vf_sq_req.owner = ctl_vf_load_func;
+      vf_sq_req.local_qid = 0;
+      vf_sq_req.admin = 1;
+    end
   endtask
 
   task automatic model_answers();
@@ -311,6 +444,11 @@ module tb;
           (regs_db_lk_cq ? cq[regs_db_lk_qid].known : sq[regs_db_lk_qid].known);
       exp_db_exists = in_range(regs_db_lk_qid) &&
           (regs_db_lk_cq ? cq[regs_db_lk_qid].valid : sq[regs_db_lk_qid].valid);
+      // only the owner's doorbell finds the queue
+      if (exp_db_exists && owner_of(regs_db_lk_cq, regs_db_lk_qid) != regs_db_lk_func) begin
+        exp_db_exists = 0;
+        owner_drops++;
+      end
       if (in_range(regs_db_lk_qid)) begin
         exp_db_size = regs_db_lk_cq ? cq[regs_db_lk_qid].size : sq[regs_db_lk_qid].size;
         exp_db_cq_head = cq[regs_db_lk_qid].head;
@@ -330,10 +468,14 @@ module tb;
       exp_cq_sq_known = in_range(cq_ctx_rd_sqid) && sq[cq_ctx_rd_sqid].known;
       if (exp_cq_sq_known) exp_cq_chead = sq[cq_ctx_rd_sqid].chead;
     end
+    exp_bound = bound;
     for (int q = 0; q < NUM_Q; q++) begin
       exp_work[q] = sq[q].valid && (sq[q].tail != sq[q].fhead);
       exp_class_known[q] = (q == 0) || sq[q].known;
       exp_class[q*CLS_W+:CLS_W] = (q == 0) ? QPRIO_URGENT : sq[q].cls;
+      exp_owner[q*FUNC_W+:FUNC_W] = owner_of(0, QID_W'(q));
+      exp_admin[q] = (q == 0) || sq[q].admin;
+      exp_pair[q] = sq[q].valid || cq[q].valid;
     end
   endtask
 
@@ -377,6 +519,10 @@ module tb;
           if (qctx_sf_tail !== exp_sf_sq.tail) mismatch("sf tail", qctx_sf_tail, exp_sf_sq.tail);
           if (qctx_sf_fhead !== exp_sf_sq.fhead)
             mismatch("sf fhead", qctx_sf_fhead, exp_sf_sq.fhead);
+          if (qctx_sf_owner !== exp_sf_sq.owner)
+            mismatch("sf owner", qctx_sf_owner, exp_sf_sq.owner);
+          if (qctx_sf_local_qid !== exp_sf_sq.local_qid)
+            mismatch("sf local QID", qctx_sf_local_qid, exp_sf_sq.local_qid);
         end
       end
     end
@@ -390,6 +536,7 @@ module tb;
         if (qctx_cq_head !== exp_cq_cq.head) mismatch("cq head", qctx_cq_head, exp_cq_cq.head);
         if (qctx_cq_tail !== exp_cq_cq.tail) mismatch("cq tail", qctx_cq_tail, exp_cq_cq.tail);
         if (qctx_cq_phase !== exp_cq_cq.phase) mismatch("cq phase", qctx_cq_phase, exp_cq_cq.phase);
+        if (qctx_cq_owner !== exp_cq_cq.owner) mismatch("cq owner", qctx_cq_owner, exp_cq_cq.owner);
       end
       if (exp_cq_sq_known && qctx_cq_sq_chead !== exp_cq_chead) begin
         mismatch("cq sq chead", qctx_cq_sq_chead, exp_cq_chead);
@@ -404,7 +551,17 @@ module tb;
         mismatch($sformatf("class of SQ %0d", q), qctx_sq_class[q*CLS_W+:CLS_W],
                  exp_class[q*CLS_W+:CLS_W]);
       end
+      if (exp_class_known[q] && qctx_sq_owner[q*FUNC_W+:FUNC_W] !== exp_owner[q*FUNC_W+:FUNC_W])
+      begin
+        mismatch($sformatf("owner of SQ %0d", q), qctx_sq_owner[q*FUNC_W+:FUNC_W],
+                 exp_owner[q*FUNC_W+:FUNC_W]);
+      end
+      if (exp_class_known[q] && qctx_sq_admin[q] !== exp_admin[q]) begin
+        mismatch($sformatf("admin bit of SQ %0d", q), qctx_sq_admin[q], exp_admin[q]);
+      end
     end
+    if (qctx_vec_bound !== exp_bound) mismatch("vector bound bits", qctx_vec_bound, exp_bound);
+    if (qctx_pair_valid !== exp_pair) mismatch("pair valid bits", qctx_pair_valid, exp_pair);
   endtask
 
   // queue picks: mostly a hot set, so that clients collide, sometimes any
@@ -422,11 +579,33 @@ module tb;
     return QID_W'($urandom_range(NUM_IOQ, 1));
   endfunction
 
+  // a function, from 0 to one above the last VF
+  function automatic logic [FUNC_W-1:0] pick_func();
+    if ($urandom_range(1)) return FUNC_PF;
+    return FUNC_W'($urandom_range(NUM_VF + 1));
+  endfunction
+
+  // Loads come from nd_ctl at most one per enable, several cycles apart.
+  int last_load = -100;
+  int now_cycle = 0;
+
+  task automatic drive_vf_load(logic [QID_W-1:0] qid);
+    ctl_vf_load_valid = 1;
+    ctl_vf_load_func = FUNC_W'($urandom_range(NUM_VF > 0 ? NUM_VF : 1, 1));
+    ctl_vf_load_qid = qid;
+    ctl_vf_load_vec = VEC_W'($urandom_range(NUM_Q - 1, 1));
+    ctl_vf_load_aqa = $urandom();
+    ctl_vf_load_asq = {$urandom(), $urandom()};
+    ctl_vf_load_acq = {$urandom(), $urandom()};
+    last_load = now_cycle;
+  endtask
+
   task automatic drive_idle();
     ctl_clear = 0;
     ctl_load_admin = 0;
     ctl_qdis_valid = 0;
     regs_qc_valid = 0;
+    ctl_vf_load_valid = 0;
     regs_db_lk_valid = 0;
     regs_db_sq_wr = 0;
     regs_db_cq_wr = 0;
@@ -483,6 +662,8 @@ module tb;
     regs_db_lk_cq = 1'($urandom());
     regs_db_lk_qid = pick_qid();
     regs_db_lk_value = lookup_value(regs_db_lk_cq, regs_db_lk_qid);
+    regs_db_lk_func = (in_range(regs_db_lk_qid) && $urandom_range(99) < 80) ?
+        owner_of(regs_db_lk_cq, regs_db_lk_qid) : pick_func();
     sqfetch_ctx_rd_valid = $urandom_range(99) < 60;
     sqfetch_ctx_rd_qid = pick_qid();
     cq_ctx_rd_valid = $urandom_range(99) < 60;
@@ -499,6 +680,11 @@ module tb;
     regs_qc_class = CLS_W'($urandom());
     regs_qc_vec = VEC_W'($urandom_range(NUM_Q - 1));
     regs_qc_ien = 1'($urandom());
+    regs_qc_owner = pick_func();
+    regs_qc_local_qid = QID_W'($urandom());
+    if (NUM_VF > 0 && now_cycle - last_load > 4 && $urandom_range(999) < 10 * create_pct) begin
+      drive_vf_load(pick_ioq());
+    end
     ctl_qdis_valid = $urandom_range(99) < 3;
     ctl_qdis_cq = 1'($urandom());
     ctl_qdis_qid = $urandom_range(99) < 50 ? regs_qc_qid : pick_qid();
@@ -517,6 +703,7 @@ module tb;
   // one cycle: check the answers to the last cycle, drive, run the model
   task automatic step(int create_pct, int clear_permille);
     @(negedge clk);
+    now_cycle++;
     check_answers();
     drive_random(create_pct, clear_permille);
     model_commit();
@@ -524,7 +711,10 @@ module tb;
   endtask
 
   task automatic reset_model();
-    qcd_valid = 1'b0;
+    fw_wait.delete();
+    vf_sq_due = 0;
+    vf_cq_due = 0;
+    bound = '0;
     for (int q = 0; q < NUM_Q; q++) begin
       sq[q] = '{
           valid: 0,
@@ -535,7 +725,10 @@ module tb;
           cls: 0,
           tail: 0,
           fhead: 0,
-          chead: 0
+          chead: 0,
+          owner: 0,
+          local_qid: 'x,
+          admin: 0
       };
       cq[q] = '{
           valid: 0,
@@ -546,7 +739,8 @@ module tb;
           ien: 0,
           head: 0,
           tail: 0,
-          phase: 1
+          phase: 1,
+          owner: 0
       };
     end
     exp_db = 0;
@@ -555,6 +749,52 @@ module tb;
     exp_work = '0;
     exp_class = '0;
     exp_class_known = '0;
+    exp_owner = '0;
+    exp_admin = 1;
+    exp_bound = '0;
+    exp_pair = '0;
+  endtask
+
+  // A VF admin pair load meets firmware creations in the cycle of the load
+  // and the two after it, some to the same pair, while the owner and other
+  // functions ring the pair and the engines read it.
+  task automatic directed_vf_meet(int rounds);
+    logic [QID_W-1:0] pair;
+    for (int r = 0; r < rounds; r++) begin
+      pair = QID_W'($urandom_range(NUM_IOQ, 1));
+      for (int c = 0; c < 8; c++) begin
+        @(negedge clk);
+        now_cycle++;
+        check_answers();
+        drive_idle();
+        if (c == 0) drive_vf_load(pair);
+        if (c <= 2 && (c != 1 || r % 2 == 0)) begin
+          regs_qc_valid = 1;
+          regs_qc_cq = 1'($urandom());
+          regs_qc_qid = (r % 3 == 0) ? pair : pick_ioq();
+          regs_qc_base = {$urandom(), $urandom()};
+          regs_qc_size = QPTR_W'($urandom());
+          regs_qc_cqid = QID_W'($urandom_range(NUM_Q - 1));
+          regs_qc_class = CLS_W'($urandom());
+          regs_qc_vec = VEC_W'($urandom_range(NUM_Q - 1));
+          regs_qc_ien = 1'($urandom());
+          regs_qc_owner = pick_func();
+          regs_qc_local_qid = QID_W'($urandom());
+        end
+        regs_db_lk_valid = 1;
+        regs_db_lk_cq = 1'($urandom());
+        regs_db_lk_qid = pair;
+        regs_db_lk_value = lookup_value(regs_db_lk_cq, pair);
+        regs_db_lk_func = $urandom_range(1) ? ctl_vf_load_func : pick_func();
+        sqfetch_ctx_rd_valid = 1;
+        sqfetch_ctx_rd_qid = pair;
+        cq_ctx_rd_valid = 1;
+        cq_ctx_rd_cqid = pair;
+        cq_ctx_rd_sqid = pair;
+        model_commit();
+        model_answers();
+      end
+    end
   endtask
 
   // rst_n in mid-traffic, and traffic again in the first cycle after it
@@ -593,6 +833,8 @@ module tb;
         regs_qc_class = CLS_W'($urandom());
         regs_qc_vec = VEC_W'($urandom());
         regs_qc_ien = 1'($urandom());
+        regs_qc_owner = pick_func();
+        regs_qc_local_qid = QID_W'($urandom());
         model_commit();
         model_answers();
       end
@@ -607,6 +849,7 @@ module tb;
     model_commit();
     model_answers();
 
+    if (NUM_VF > 0) directed_vf_meet(12);
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       if (cycle == CYCLES / 2) reset_in_traffic();
       else step(cycle < CYCLES / 2 ? 2 : 10, cycle < CYCLES / 2 ? 0 : 2);
@@ -616,8 +859,15 @@ module tb;
     drive_idle();
 
     $display("qctx: %0d answers checked, %0d doorbell collisions", checks, collisions);
+    $display("qctx: %0d doorbells of another function, %0d loads meeting a creation, %0d waits",
+             owner_drops, vf_meets, fw_waits);
     if (checks < CYCLES || collisions < CYCLES / 50) begin
       $error("too little traffic: %0d checks, %0d collisions", checks, collisions);
+      errors++;
+    end
+    if (owner_drops < CYCLES / 100 || (NUM_VF > 0 && (vf_meets < 4 || fw_waits < 4))) begin
+      $error("too few function cases: %0d owner drops, %0d meets, %0d waits", owner_drops,
+             vf_meets, fw_waits);
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");
