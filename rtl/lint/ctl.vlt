@@ -4,3 +4,5 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ctl/nd_ctl.v" -match "*regs_aqa*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ctl/nd_ctl.v" -match "*regs_asq*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ctl/nd_ctl.v" -match "*regs_acq*"
+// a build without VFs has nothing for the round-robin pointer of the VF enables to pick
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ctl/nd_ctl.v" -match "*vs_ptr_q*"
