@@ -1,10 +1,12 @@
-// Bound checks of nd_ctl: the order of enable, drain and shutdown steps, and
-// the conditions each deletion must have seen before it reports done
+// Bound checks of nd_ctl: the order of enable, drain and shutdown steps, the
+// conditions each deletion must have seen before it reports done, and the
+// VF enables with their RDY and CFS rules
 
 module nd_ctl_chk #(
     parameter int NUM_IOQ  = 128,
     parameter int NUM_TAGS = 1024,
-    parameter int NUM_RD   = 48
+    parameter int NUM_RD   = 48,
+    parameter int NUM_VF   = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +41,16 @@ module nd_ctl_chk #(
     input logic ctl_sq_abort_clear,
     input logic ctl_qdel_done_valid,
     input logic ctl_qdel_done_cq,
-    input logic [7:0] ctl_qdel_done_qid
+    input logic [7:0] ctl_qdel_done_qid,
+    input logic [NUM_VF:0] regs_func_cc_en,
+    input logic [NUM_VF:0] ctl_func_rdy,
+    input logic [NUM_VF:0] ctl_func_cfs,
+    input logic [2*NUM_VF+1:0] ctl_func_shst,
+    input logic ctl_drain_busy,
+    input logic ctl_vf_cfg_rd_valid,
+    input logic [5:0] ctl_vf_cfg_rd_func,
+    input logic ctl_vf_load_valid,
+    input logic [5:0] ctl_vf_load_func
 );
 
   // state of the queue named by the done pulse
@@ -146,6 +157,70 @@ module nd_ctl_chk #(
       !ctl_sq_abort_clear until ctl_qdel_done_valid)
   else $error("%m: abort mark cleared before the deletion ended");
 
+  // function outputs: bit 0 is the PF's CSTS
+  pf_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_func_rdy[0] == ctl_csts_rdy &&
+      ctl_func_cfs[0] == ctl_csts_cfs && ctl_func_shst[1:0] == ctl_csts_shst)
+  else $error("%m: PF bits of the function outputs differ from CSTS");
+
+  vf_shst_normal :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctl_func_shst >> 2) == '0)
+  else $error("%m: SHST of a VF set");
+
+  drain_busy_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_abort_all || ctl_clear |-> ctl_drain_busy)
+  else $error("%m: drain running without the busy level");
+
+  vf_read_outside_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_vf_cfg_rd_valid |-> !ctl_drain_busy)
+  else $error("%m: VF registers read during the PF drain");
+
+  vf_read_of_vf :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_vf_cfg_rd_valid |->
+      ctl_vf_cfg_rd_func != 0 && ctl_vf_cfg_rd_func <= NUM_VF)
+  else $error("%m: register read of a function that is no VF");
+
+  // a load follows a read of the same VF by two cycles, and the next load
+  // waits until RDY of this one has risen
+  vf_load_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_vf_load_valid |-> $past(
+      ctl_vf_cfg_rd_valid, 2
+  ) && $past(
+      ctl_vf_cfg_rd_func, 2
+  ) == ctl_vf_load_func)
+  else $error("%m: VF admin pair load without a read of its registers");
+
+  vf_loads_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_vf_load_valid |=> !ctl_vf_load_valid [*3])
+  else $error("%m: two VF admin pair loads within four cycles");
+
+  genvar f;
+  generate
+    for (f = 1; f <= NUM_VF; f++) begin : g_vf
+      vf_rdy_after_load :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          ctl_func_rdy[f]
+      ) |-> $past(
+          ctl_vf_load_valid && ctl_vf_load_func == f, 3
+      ))
+      else $error("%m: RDY of VF %0d set without its load three cycles before", f);
+
+      vf_no_load_when_ready :
+      assert property (@(posedge clk) disable iff (!rst_n) ctl_vf_load_valid &&
+          ctl_vf_load_func == f |-> !ctl_func_rdy[f])
+      else $error("%m: VF %0d loaded again while ready", f);
+
+      vf_rdy_falls_at_clear :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(ctl_func_rdy[f]) |-> ctl_clear)
+      else $error("%m: RDY of VF %0d cleared outside the end of the PF drain", f);
+
+      vf_cfs_clears :
+      assert property (@(posedge clk) disable iff (!rst_n) !regs_func_cc_en[f] && !ctl_func_rdy[f]
+          |=> !ctl_func_cfs[f])
+      else $error("%m: CFS of VF %0d kept with CC.EN and RDY 0", f);
+    end
+  endgenerate
+
   nd_hs_chk #(
       .WIDTH(1)
   ) u_qdel (
@@ -161,5 +236,6 @@ endmodule
 bind nd_ctl nd_ctl_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
-    .NUM_RD  (NUM_RD)
+    .NUM_RD  (NUM_RD),
+    .NUM_VF  (NUM_VF)
 ) u_ctl_chk (.*);

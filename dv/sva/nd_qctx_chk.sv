@@ -3,7 +3,8 @@
 module nd_qctx_chk #(
     parameter int NUM_IOQ  = 128,
     parameter int NUM_TAGS = 1024,
-    parameter int NUM_RD   = 48
+    parameter int NUM_RD   = 48,
+    parameter int NUM_VF   = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +21,14 @@ module nd_qctx_chk #(
     input logic regs_db_cq_wr,
     input logic sqfetch_fhead_wr_valid,
     input logic sqfetch_chead_wr_valid,
-    input logic cq_tail_wr_valid
+    input logic cq_tail_wr_valid,
+    input logic ctl_vf_load_valid,
+    input logic [7:0] ctl_vf_load_qid,
+    input logic ctl_qdis_valid,
+    input logic [NUM_IOQ:0] qctx_sq_admin,
+    input logic [6*NUM_IOQ+5:0] qctx_sq_owner,
+    input logic [NUM_IOQ:0] qctx_vec_bound,
+    input logic [NUM_IOQ:0] qctx_pair_valid
 );
 
   work_known :
@@ -57,6 +65,30 @@ module nd_qctx_chk #(
   ))
   else $error("%m: write strobe unknown");
 
+  admin_pair_of_pf :
+  assert property (@(posedge clk) disable iff (!rst_n) qctx_sq_admin[0] && qctx_sq_owner[5:0] == 0)
+  else $error("%m: admin pair 0 not the PF's");
+
+  bound_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |=> qctx_vec_bound == '0)
+  else $error("%m: vector bound bits left after clear");
+
+  // nd_ctl loads one VF at a time, well apart
+  vf_loads_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_vf_load_valid |=> !ctl_vf_load_valid [*2])
+  else $error("%m: VF admin pair load during the writes of the last one");
+
+  // the pair of a load exists three cycles after it
+  vf_pair_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_vf_load_valid && ctl_vf_load_qid != 0 &&
+      ctl_vf_load_qid <= NUM_IOQ ##1 (!ctl_clear && !ctl_qdis_valid) [*2] |=>
+      qctx_pair_valid[$past(
+      ctl_vf_load_qid, 3
+  )] && qctx_sq_admin[$past(
+      ctl_vf_load_qid, 3
+  )])
+  else $error("%m: pair of a VF admin pair load missing three cycles after it");
+
   work_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |=> qctx_sq_work == '0)
   else $error("%m: work left after clear");
@@ -66,5 +98,29 @@ endmodule
 bind nd_qctx nd_qctx_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
-    .NUM_RD  (NUM_RD)
+    .NUM_RD  (NUM_RD),
+    .NUM_VF  (NUM_VF)
 ) u_qctx_chk (.*);
+
+// The hold of waiting firmware creations never overflows. Two entries cover
+// creations in every cycle around one load.
+module nd_qctx_create_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic stage_valid_q,
+    input logic fw_go,
+    input logic [1:0] hold_valid_q
+);
+
+  hold_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid_q[1] |-> hold_valid_q[0])
+  else $error("%m: second hold entry without the first");
+
+  hold_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid_q && !fw_go |->
+      hold_valid_q != 2'b11)
+  else $error("%m: firmware creation lost, the hold is full");
+
+endmodule
+
+bind nd_qctx_create nd_qctx_create_chk u_qctx_create_chk (.*);

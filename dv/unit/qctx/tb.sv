@@ -560,8 +560,14 @@ module tb;
         mismatch($sformatf("admin bit of SQ %0d", q), qctx_sq_admin[q], exp_admin[q]);
       end
     end
-    if (qctx_vec_bound !== exp_bound) mismatch("vector bound bits", qctx_vec_bound, exp_bound);
-    if (qctx_pair_valid !== exp_pair) mismatch("pair valid bits", qctx_pair_valid, exp_pair);
+    if (qctx_vec_bound !== exp_bound) begin
+      $error("cycle %0t: bound bits %h, expected %h", $time, qctx_vec_bound, exp_bound);
+      errors++;
+    end
+    if (qctx_pair_valid !== exp_pair) begin
+      $error("cycle %0t: pair valid bits %h, expected %h", $time, qctx_pair_valid, exp_pair);
+      errors++;
+    end
   endtask
 
   // queue picks: mostly a hot set, so that clients collide, sometimes any
