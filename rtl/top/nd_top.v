@@ -735,10 +735,29 @@ module nd_top (
       .irq_ev_data          (irq_ev_data)
   );
 
+  // Function ports of nd_ctl and nd_qctx, tied to the PF alone until the
+  // function ports of every unit are wired
+  wire ctl_vf_load_valid;
+  wire [FUNC_W-1:0] ctl_vf_load_func;
+  wire [QID_W-1:0] ctl_vf_load_qid;
+  wire [VEC_W-1:0] ctl_vf_load_vec;
+  wire [REG_DATA_W-1:0] ctl_vf_load_aqa;
+  wire [ADDR_W-1:0] ctl_vf_load_asq;
+  wire [ADDR_W-1:0] ctl_vf_load_acq;
+  wire [NUM_Q-1:0] qctx_pair_valid;
+  wire [QID_W-1:0] pf_qcount = NUM_Q[QID_W-1:0];
+  wire [VEC_W-1:0] pf_vcount = NUM_Q[VEC_W-1:0];
+  wire [TAG_QUOTA_W-1:0] pf_tag_quota = NUM_TAGS[TAG_QUOTA_W-1:0];
+  wire pf_cc_en = regs_cc[0];
+  // end of the function tie-off
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // the function outputs have no reader until the other units take functions
   nd_ctl #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (0)
   ) u_ctl (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -746,6 +765,34 @@ module nd_top (
       .regs_aqa           (regs_aqa),
       .regs_asq           (regs_asq),
       .regs_acq           (regs_acq),
+      .regs_func_qbase    ({QID_W{1'b0}}),
+      .regs_func_qcount   (pf_qcount),
+      .regs_func_vbase    ({VEC_W{1'b0}}),
+      .regs_func_vcount   (pf_vcount),
+      .regs_func_tag_quota(pf_tag_quota),
+      .regs_func_online   (1'b1),
+      .regs_func_cc_en    (pf_cc_en),
+      .ctl_vf_cfg_rd_valid(),
+      .ctl_vf_cfg_rd_func (),
+      .regs_vf_cfg_cc     ({REG_DATA_W{1'b0}}),
+      .regs_vf_cfg_aqa    ({REG_DATA_W{1'b0}}),
+      .regs_vf_cfg_asq    ({ADDR_W{1'b0}}),
+      .regs_vf_cfg_acq    ({ADDR_W{1'b0}}),
+      .qctx_pair_valid    (qctx_pair_valid),
+      .sqfetch_cfs_func   (FUNC_PF),
+      .cq_cfs_func        (FUNC_PF),
+      .irq_cfs_func       (FUNC_PF),
+      .ctl_func_rdy       (),
+      .ctl_func_cfs       (),
+      .ctl_func_shst      (),
+      .ctl_drain_busy     (),
+      .ctl_vf_load_valid  (ctl_vf_load_valid),
+      .ctl_vf_load_func   (ctl_vf_load_func),
+      .ctl_vf_load_qid    (ctl_vf_load_qid),
+      .ctl_vf_load_vec    (ctl_vf_load_vec),
+      .ctl_vf_load_aqa    (ctl_vf_load_aqa),
+      .ctl_vf_load_asq    (ctl_vf_load_asq),
+      .ctl_vf_load_acq    (ctl_vf_load_acq),
       .regs_shn_ack       (regs_shn_ack),
       .regs_qdel_valid    (regs_qdel_valid),
       .regs_qdel_ready    (regs_qdel_ready),
@@ -792,7 +839,8 @@ module nd_top (
   nd_qctx #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (0)
   ) u_qctx (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -813,6 +861,16 @@ module nd_top (
       .regs_qc_class         (regs_qc_class),
       .regs_qc_vec           (regs_qc_vec),
       .regs_qc_ien           (regs_qc_ien),
+      .regs_qc_owner         (FUNC_PF),
+      .regs_qc_local_qid     (regs_qc_qid),
+      .ctl_vf_load_valid     (ctl_vf_load_valid),
+      .ctl_vf_load_func      (ctl_vf_load_func),
+      .ctl_vf_load_qid       (ctl_vf_load_qid),
+      .ctl_vf_load_vec       (ctl_vf_load_vec),
+      .ctl_vf_load_aqa       (ctl_vf_load_aqa),
+      .ctl_vf_load_asq       (ctl_vf_load_asq),
+      .ctl_vf_load_acq       (ctl_vf_load_acq),
+      .regs_db_lk_func       (FUNC_PF),
       .regs_db_lk_valid      (regs_db_lk_valid),
       .regs_db_lk_cq         (regs_db_lk_cq),
       .regs_db_lk_qid        (regs_db_lk_qid),
@@ -831,6 +889,8 @@ module nd_top (
       .qctx_sf_fhead         (qctx_sf_fhead),
       .qctx_sf_cqid          (qctx_sf_cqid),
       .qctx_sf_valid         (qctx_sf_valid),
+      .qctx_sf_owner         (),
+      .qctx_sf_local_qid     (),
       .sqfetch_fhead_wr_valid(sqfetch_fhead_wr_valid),
       .sqfetch_fhead_wr_qid  (sqfetch_fhead_wr_qid),
       .sqfetch_fhead_wr_value(sqfetch_fhead_wr_value),
@@ -848,13 +908,19 @@ module nd_top (
       .qctx_cq_vec           (qctx_cq_vec),
       .qctx_cq_ien           (qctx_cq_ien),
       .qctx_cq_sq_chead      (qctx_cq_sq_chead),
+      .qctx_cq_owner         (),
       .cq_tail_wr_valid      (cq_tail_wr_valid),
       .cq_tail_wr_cqid       (cq_tail_wr_cqid),
       .cq_tail_wr_tail       (cq_tail_wr_tail),
       .cq_tail_wr_phase      (cq_tail_wr_phase),
       .qctx_sq_work          (qctx_sq_work),
-      .qctx_sq_class         (qctx_sq_class)
+      .qctx_sq_class         (qctx_sq_class),
+      .qctx_sq_owner         (),
+      .qctx_sq_admin         (),
+      .qctx_vec_bound        (),
+      .qctx_pair_valid       (qctx_pair_valid)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   nd_sqarb #(
       .NUM_IOQ (NUM_IOQ),
