@@ -585,4 +585,67 @@ bind nd_ctl nd_ctl_cover u_nd_ctl_cover (
     .tags_hw_idle(tags_hw_idle)
 );
 
+
+// VF enables
+module nd_ctl_vf_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic load,
+    input logic fail,
+    input logic abort,
+    input logic rise_ready,
+    input logic drain_end,
+    input logic pending
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_ctl_vf_load :
+  cover property (load);
+  c_ctl_vf_fail :
+  cover property (fail);
+  c_ctl_vf_rise_while_ready :
+  cover property (rise_ready);
+  c_ctl_vf_pending_at_drain_end :
+  cover property (drain_end && pending);
+  c_ctl_vf_check_in_drain :
+  cover property (abort);
+endmodule
+
+bind nd_ctl nd_ctl_vf_cover u_nd_ctl_vf_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .load      (vs_load),
+    .fail      (vs_fail),
+    .abort     (vs_abort),
+    .rise_ready(|(vf_rise & vf_rdy_q)),
+    .drain_end (ctl_drain_end),
+    .pending   (|vf_pend_q)
+);
+
+// queue owners and the VF admin pair load
+module nd_qctx_owner_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic lookup_other,
+    input logic load_meets_create,
+    input logic hold_full
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_qctx_doorbell_other_owner :
+  cover property (lookup_other);
+  c_qctx_vf_load_meets_create :
+  cover property (load_meets_create);
+  c_qctx_create_hold_two :
+  cover property (hold_full);
+endmodule
+
+bind nd_qctx nd_qctx_owner_cover u_nd_qctx_owner_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .lookup_other     (db_exists_q && db_owner != db_func_q),
+    .load_meets_create(u_create.vf_busy && u_create.stage_valid_q),
+    .hold_full        (u_create.hold_valid_q == 2'b11)
+);
+
 `default_nettype wire
