@@ -244,10 +244,14 @@ the SQ and of the CQ is added to the doorbell check RAM, the owner and local
 QID to the SQ static RAM that nd_sqfetch reads, and the owner to the CQ
 static RAM that nd_cq reads. The owner and an admin-class bit of every SQ
 are also kept in flops beside the class, for nd_sqarb. A firmware creation
-takes them from FW_QC_OWNER, and for the PF the local QID is the global one.
+takes them from FW_QC_OWNER, and for the PF the local QID is the global one,
+whatever FW_QC_OWNER holds, which nd_qctx applies itself.
 
 Every vector has a bound bit in flops. A CQ creation sets the bit of its
-vector, a CQ deletion clears it and ``ctl_clear`` clears them all. nd_regs
+vector, and the deletion of a CQ that exists clears the bit of the vector
+recorded at its creation, which nd_qctx keeps per CQ in flops (128 x 8).
+``ctl_clear`` clears them all, and the PF's admin load sets the bit of
+vector 0. nd_regs
 uses the bits to refuse a range write that would move a vector from under a
 live CQ. NVMe lets two CQs share a vector, and then the first deletion
 clears the bit although the other CQ still uses the vector. We accept that,
@@ -258,10 +262,14 @@ A VF's admin pair is loaded by nd_ctl with one pulse,
 ACQ. nd_qctx registers it and writes the SQ in the next cycle and the CQ in
 the cycle after, at global pair QBASE with the admin-class bit set, owner f
 and local QID 0, the SQ bound to the CQ of the same pair and the CQ to
-vector VBASE with IEN set. The two writes win over a firmware creation,
-which nd_qctx holds in a register of its own until they are done. The SQ
-exists from the cycle after its write and the CQ likewise, so the pair
-exists three cycles after the pulse.
+vector VBASE with IEN set. The SQ takes QPRIO urgent beside its admin bit,
+as the PF's admin SQ does. The two writes win over firmware creations,
+which wait oldest first in a hold of two entries in ``nd_qctx_create``. Two
+entries cover a creation in every cycle around one load, and the hold drains
+in any cycle without a load write, because nd_ctl loads the next VF at the
+earliest four cycles later. A bound checker assertion watches for an
+overflow. The SQ exists from the cycle after its write and the CQ likewise,
+so the pair exists three cycles after the pulse.
 
 Arbitration and credits
 -----------------------
@@ -1414,9 +1422,33 @@ nd_regs, makes the checks of the release and also CC.AMS = 0, ONLINE,
 QCOUNT >= 1, VCOUNT >= 1, TAG_QUOTA > R and that global pair QBASE exists
 neither as an SQ nor as a CQ (``qctx_pair_valid``), and then either loads the
 admin pair through nd_qctx and raises the VF's RDY in the cycle the pair
-exists, three cycles after the load pulse, or sets the VF's CFS. CFS of a VF clears in any cycle in which its
-CC.EN and RDY are both 0. An enable
-takes about six cycles, and enables are not on a throughput path. A VF's
+exists, three cycles after the load pulse, or sets the VF's CFS. The checks
+also require 1 <= QBASE <= NUM_IOQ and VBASE <= NUM_IOQ, because nd_qctx
+ignores a load outside the I/O pairs and RDY would then rise on no pair. A
+served VF whose CC.EN has fallen again by the time of the register read is
+dropped. CFS of a VF clears in any cycle in which its CC.EN and RDY are both
+0, and that clear wins over an error pulse of the same cycle.
+
+The enable runs as follows, one register stage each, with c0 the cycle in
+which the pending VF is picked:
+
+===== ==============================================================
+Cycle Work
+===== ==============================================================
+c0    round-robin pick of a pending VF, its pending bit cleared
+c1    ``ctl_vf_cfg_rd_valid``, the VF's table entry registered
+c2    the register answer checked with the entry and
+      ``qctx_pair_valid``
+c3    ``ctl_vf_load_valid``, or CFS of the VF set a cycle earlier
+c6    RDY of the VF
+===== ==============================================================
+
+A check that meets the start of the PF's drain loads nothing and sets the
+pending bit again, so the enable is served after the drain. When the drain
+ends, CFS is set for every VF whose CC.EN is 1 and whose enable is not
+pending. A load in flight at that point cannot outlive the drain, because
+the drain takes at least two cycles after its start and ``ctl_clear`` wins
+over the load's writes in nd_qctx. Enables are not on a throughput path. A VF's
 CC.EN falling and its CC.SHN are not acted on yet, and the FLR request is
 ignored, as :doc:`interface` states. The controller reset of the PF drains
 the whole block as before, and when it ends it also clears RDY of every VF

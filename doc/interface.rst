@@ -472,13 +472,15 @@ Enable of a VF
 
 A VF's CC.EN from 0 to 1 while its CSTS.RDY is 0 runs the checks of the
 release, and also requires CC.AMS = 0, ONLINE = 1, QCOUNT >= 1,
-VCOUNT >= 1, TAG_QUOTA > max(1, NUM_TAGS / 128), and that neither the SQ
-nor the CQ of global pair QBASE exists. If they hold, the VF's admin pair is
+VCOUNT >= 1, TAG_QUOTA > max(1, NUM_TAGS / 128), 1 <= QBASE <= NUM_IOQ,
+VBASE <= NUM_IOQ, and that neither the SQ nor the CQ of global pair QBASE
+exists. If they hold, the VF's admin pair is
 loaded into global pair QBASE from the VF's AQA, ASQ and ACQ, with admin
 class, the admin CQ bound to vector VBASE, interrupts enabled, owner f and
 local QID 0, and CSTS.RDY of the VF is set. If any fails, CFS of the VF is
 set and RDY stays 0. A VF's CFS clears when the VF writes CC.EN = 0 while
-its RDY is 0.
+its RDY is 0. An enable whose CC.EN has fallen again by the time the block
+reads the VF's registers is dropped without a load or CFS.
 
 A rise of a VF's CC.EN while its RDY is 1 is stored in CC and does nothing
 else, so an admin pair in use is never loaded again. A rise during the
@@ -501,7 +503,8 @@ following meanwhile, so that nothing is lost or corrupted.
 * The PF's controller reset is the sequence of the release and acts on the
   whole block: every command of every function is aborted, every pair and
   the holding lists are cleared, and at its end CSTS.RDY of every VF is
-  cleared too. A VF whose CC.EN is 1 at that point also gets CFS.
+  cleared too. A VF whose CC.EN is 1 at that point also gets CFS, unless
+  its enable rose during the drain and is still to be served.
 * The PF's shutdown is the one of the release: it stops the I/O grants of
   every function, keeps every admin SQ served, and waits until every tag of
   every function is held by firmware.
@@ -795,8 +798,10 @@ vector that f does not own                  dropped
 ``pcie_msix_func_mask`` or                  as for a vector mask, acting
 ``pcie_msix_enable`` of f and a message of  from the second cycle after the
 a vector that f owns                        change at the port
-the admin pair load of a VF enable and a    the load goes first; the creation
-firmware queue creation in one cycle        waits a cycle
+the admin pair load of a VF enable and a    the two writes of the load go
+firmware queue creation in one cycle        first; the creation waits until
+                                            they are done, two cycles at
+                                            most
 a BAR0 access to a function above NUM_VF    reads return 0, writes are
                                             dropped, no event
 =========================================== =================================

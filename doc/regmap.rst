@@ -181,15 +181,18 @@ return 0 and writes are dropped, with an OKAY response and no event.
 
 The enable checks above hold for every function. A VF also needs CC.AMS = 0
 and, in its firmware table entry, ONLINE = 1, QCOUNT of at least 1,
-VCOUNT of at least 1 and TAG_QUOTA above max(1, NUM_TAGS / 128), and
-global pair QBASE must not exist yet. If these hold, the VF's admin pair is
-loaded into global pair QBASE, with the admin CQ on vector VBASE. An enable
-that fails them sets the VF's CFS, which clears when the VF writes
-CC.EN = 0 while its RDY is 0. A VF's CC.EN written from 0 to 1 while its
+VCOUNT of at least 1, TAG_QUOTA above max(1, NUM_TAGS / 128), QBASE from 1
+to NUM_IOQ and VBASE at most NUM_IOQ, and global pair QBASE must not exist
+yet. If these hold, the VF's admin pair is loaded into global pair QBASE,
+with the admin CQ on vector VBASE. An enable that fails them sets the VF's
+CFS, which clears when the VF writes CC.EN = 0 while its RDY is 0. An
+enable whose CC.EN is already 0 again when nd_ctl reads the VF's registers
+does nothing. A VF's CC.EN written from 0 to 1 while its
 RDY is still 1, a VF's CC.EN written from 1 to 0 and a VF's CC.SHN are
 stored in CC and not yet acted on, and a
 controller reset of the PF clears CSTS.RDY of every VF at its end (and sets
-CFS of each VF whose CC.EN is then 1), as :doc:`interface` describes in
+CFS of each VF whose CC.EN is then 1, except a VF whose enable rose during
+the drain and waits to be served), as :doc:`interface` describes in
 section Functions.
 
 Doorbells
