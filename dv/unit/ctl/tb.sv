@@ -903,8 +903,41 @@ module tb;
     wait_cycles(2);
   endtask
 
+  // A VF enable whose steps meet the start of a short PF drain, at every
+  // offset. The VF ends either served after the drain or failed by it,
+  // never ready on a pair that the drain cleared.
+  task automatic test_vf_drain_race();
+    int clear_at;
+    for (int offset = 0; offset < 10; offset++) begin
+      do_reset();
+      good_settings();
+      enable_ok();
+      vf_setup(1);
+      @(negedge clk);
+      vf_cc[1][CC_EN_BIT] = 1'b1;
+      wait_cycles(offset);
+      regs_cc[CC_EN_BIT] = 1'b0;
+      clear_at = -1;
+      for (int i = 0; i < 8 * REACT; i++) begin
+        @(negedge clk);
+        if (n_clear > 0 && clear_at < 0) clear_at = vf_cycle;
+      end
+      check(n_clear == 1, $sformatf("offset %0d: PF drain did not end", offset));
+      if (ctl_func_rdy[1]) begin
+        check(!ctl_func_cfs[1] && vf_load_at[1] >= clear_at, $sformatf(
+              "offset %0d: VF ready on a load from before the drain end", offset));
+      end else begin
+        check(ctl_func_cfs[1] && vf_loads[1] == 1, $sformatf(
+              "offset %0d: VF neither served after the drain nor failed", offset));
+      end
+    end
+  endtask
+
   task automatic test_vf_drain_all();
-    if (VF_PAIRS > 0) test_vf_drain();
+    if (VF_PAIRS > 0) begin
+      test_vf_drain();
+      test_vf_drain_race();
+    end
   endtask
 
   task automatic test_vf_cfs();
