@@ -508,6 +508,13 @@ start while a class has a
 grant in flight
 refund of unused SQEs in the   ``c_sqarb_refund_at_grant``
 cycle of a grant to its class
+VF enable passed, failed, a    ``c_ctl_vf_load``, ``c_ctl_vf_fail``,
+rise while ready, and the PF   ``c_ctl_vf_rise_while_ready``,
+drain meeting an enable        ``c_ctl_vf_pending_at_drain_end``,
+                               ``c_ctl_vf_check_in_drain``
+doorbell of another function,  ``c_qctx_doorbell_other_owner``,
+VF admin pair load meeting     ``c_qctx_vf_load_meets_create``,
+firmware creations             ``c_qctx_create_hold_two``
 ============================== ================================================
 
 The target fails when a build or a run fails, when lines or branches are
