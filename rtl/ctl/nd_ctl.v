@@ -457,10 +457,15 @@ module nd_ctl (
   wire vs_fail = vs_check && !vs_hold && vf_still_en && !(vf_regs_ok && vf_table_ok);
   wire vs_ready = (vs_state_q == VS_WAIT) && (vs_wait_q == 2'd0) && !ctl_drain_end;
 
-  // pending bits, an aborted check waits for the drain to end
-  wire [NUM_FUNC-1:0] vf_pend_d = (vf_pend_q | (vf_rise & ~vf_rdy_q) |
-      (vs_func_dec & {NUM_FUNC{vs_abort}})) & ~vs_start_dec & regs_func_cc_en & ~vf_rdy_q &
-      VF_MASK;
+  // Pending bits. A rise of the VF being served up to its register read is
+  // taken by that service, and a rise after a load belongs to a live pair,
+  // or the VF would be served twice and fail on its own pair. A rise after a
+  // read that found CC.EN at 0 stays pending. An aborted check waits for the
+  // drain to end.
+  wire vs_busy = (vs_state_q == VS_READ) || (vs_state_q == VS_WAIT) || vs_load;
+  wire [NUM_FUNC-1:0] vf_pend_d = (((vf_pend_q | (vf_rise & ~vf_rdy_q)) &
+      ~(vs_func_dec & {NUM_FUNC{vs_busy}})) | (vs_func_dec & {NUM_FUNC{vs_abort}})) &
+      ~vs_start_dec & regs_func_cc_en & ~vf_rdy_q & VF_MASK;
   // A VF's CFS clears while its CC.EN and RDY are both 0. The end of the
   // PF's drain clears every VF's RDY and fails those still enabled and not
   // waiting to be served.

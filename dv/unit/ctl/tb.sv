@@ -821,6 +821,27 @@ module tb;
             "VF bad setting %0d: no enable after the fix", bad));
     end
 
+    // EN cleared and raised again while the enable is served, at every
+    // step: the VF is loaded once and ends ready without CFS
+    for (int offset = 1; offset < 9; offset++) begin
+      do_reset();
+      vf_setup(1);
+      @(negedge clk);
+      vf_cc[1][CC_EN_BIT] = 1'b1;
+      wait_cycles(offset);
+      vf_cc[1][CC_EN_BIT] = 1'b0;
+      @(negedge clk);
+      vf_cc[1][CC_EN_BIT] = 1'b1;
+      wait_cycles(6 * REACT);
+      check(vf_loads[1] == 1 && ctl_func_rdy[1] && !ctl_func_cfs[1], $sformatf(
+            "EN cleared and set %0d cycles into the enable: %0d loads, RDY %0b, CFS %0b",
+            offset,
+            vf_loads[1],
+            ctl_func_rdy[1],
+            ctl_func_cfs[1]
+            ));
+    end
+
     // EN raised and cleared again before the VF is served loads nothing
     do_reset();
     vf_setup(1);
