@@ -1426,7 +1426,10 @@ exists, three cycles after the load pulse, or sets the VF's CFS. The checks
 also require 1 <= QBASE <= NUM_IOQ and VBASE <= NUM_IOQ, because nd_qctx
 ignores a load outside the I/O pairs and RDY would then rise on no pair. A
 served VF whose CC.EN has fallen again by the time of the register read is
-dropped. CFS of a VF clears in any cycle in which its CC.EN and RDY are both
+dropped, and a rise after that read is kept pending. A rise of the VF in
+service up to its register read is taken by that service, and a rise after
+its load is stored only, as a rise while RDY is 1 is, so a live pair is
+never checked or loaded again. CFS of a VF clears in any cycle in which its CC.EN and RDY are both
 0, and that clear wins over an error pulse of the same cycle.
 
 The enable runs as follows, one register stage each, with c0 the cycle in
