@@ -7,3 +7,4 @@ localparam RD_W = $clog2(NUM_RD);
 localparam TAG_RESERVE = (NUM_TAGS / 128 > 1) ? NUM_TAGS / 128 : 1;
 localparam HOLD_N = (NUM_TAGS < 32) ? NUM_TAGS : 32;
 localparam HOLD_W = $clog2(HOLD_N);
+localparam NUM_FUNC = NUM_VF + 1;

@@ -1,8 +1,10 @@
-// SQ fetch arbiter. Stage 1 registers one candidate per group (admin,
-// urgent, high, medium, low, or all I/O queues in plain round robin) from the
-// registered work vector, and stage 2 picks a group, checks the tag and slot
-// credits of its class and registers the grant. Stage 1 also finds the
-// candidate that follows the one being granted, so a group can win every cycle.
+// SQ fetch arbiter. Stage 1 registers one candidate per group (the admin
+// SQs of every function, the PF's urgent, high, medium and low classes or all
+// its I/O SQs in plain round robin, the VF SQs whose function has not been
+// served in this round, and a fallback over every VF SQ) from the registered
+// work vector, and stage 2 picks a group, checks the tag and slot credits of
+// its class and registers the grant. Stage 1 also finds the candidate that
+// follows the one being granted, so a group can win every cycle.
 
 module nd_sqarb (
     clk,
@@ -17,6 +19,11 @@ module nd_sqarb (
     regs_arb_lpw,
     qctx_sq_work,
     qctx_sq_class,
+    qctx_sq_owner,
+    qctx_sq_admin,
+    tags_func_room_io,
+    tags_func_room_admin,
+    tags_pf_room_urgent,
     sqarb_gnt_valid,
     sqarb_gnt_ready,
     sqarb_gnt_qid,
@@ -39,6 +46,7 @@ module nd_sqarb (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -46,6 +54,15 @@ module nd_sqarb (
 
   localparam PICK_W = (NUM_Q > 1) ? $clog2(NUM_Q) : 1;
   localparam IO_GROUPS = 4;
+  localparam [2:0] URGENT_GROUP = 3'd0;
+  localparam [2:0] HIGH_GROUP = 3'd1;
+  localparam [2:0] MEDIUM_GROUP = 3'd2;
+  localparam [2:0] LOW_GROUP = 3'd3;
+  localparam [2:0] ADMIN_GROUP = 3'd4;
+  localparam [2:0] VF_GROUP = 3'd5;
+  localparam [2:0] FALLBACK_GROUP = 3'd6;
+  localparam NUM_GROUPS = 7;
+  localparam ROOM_W = 1 << FUNC_W;
   localparam NUM_CLS = 3;
   localparam WEIGHT_W = 8;
   localparam WRR_W = 2;
@@ -64,7 +81,7 @@ module nd_sqarb (
   localparam [CREDIT_W-1:0] CREDIT_CUT = SQ_BURST_MAX;
   localparam [WEIGHT_W:0] FULL_RESET = 1;
   localparam [CREDIT_W-1:0] CREDIT_RESET = 1;
-  localparam [CLS_W-1:0] RR_GROUP = QPRIO_HIGH;
+  localparam [2:0] RR_GROUP = HIGH_GROUP;
 
   input wire clk;
   input wire rst_n;
@@ -78,6 +95,11 @@ module nd_sqarb (
   input wire [WEIGHT_W-1:0] regs_arb_lpw;
   input wire [NUM_Q-1:0] qctx_sq_work;
   input wire [CLS_W*NUM_Q-1:0] qctx_sq_class;
+  input wire [FUNC_W*NUM_Q-1:0] qctx_sq_owner;
+  input wire [NUM_Q-1:0] qctx_sq_admin;
+  input wire [NUM_FUNC-1:0] tags_func_room_io;
+  input wire [NUM_FUNC-1:0] tags_func_room_admin;
+  input wire tags_pf_room_urgent;
   output reg sqarb_gnt_valid;
   input wire sqarb_gnt_ready;
   output reg [QID_W-1:0] sqarb_gnt_qid;
@@ -99,23 +121,60 @@ module nd_sqarb (
   integer k;
   genvar g;
 
-  // Mode and classes change only while the controller is disabled or the
-  // queue is empty, so they are registered here, as the group membership of
-  // every queue, to take them off the candidate search.
+  // Mode, classes, owners and the admin bit change only while the
+  // controller is disabled or the queue is empty, so they are registered
+  // here, as the group membership of every queue, to take them off the
+  // candidate search.
   wire wrr_mode_d = regs_cc[CC_AMS_LSB+:CC_AMS_W] == CC_AMS_WRR;
   reg wrr_mode;
-  reg [NUM_Q-1:0] member_d[0:IO_GROUPS-1];
-  reg [NUM_Q-1:0] member[0:IO_GROUPS-1];
+  reg [NUM_Q-1:0] member_d[0:NUM_GROUPS-1];
+  reg [NUM_Q-1:0] member[0:NUM_GROUPS-1];
+  reg [FUNC_W-1:0] owner_q[0:NUM_Q-1];
+  reg [NUM_Q-1:0] pf_owned_d;
 
   always @(*) begin
-    for (k = 0; k < IO_GROUPS; k = k + 1) begin
+    for (k = 0; k < NUM_GROUPS; k = k + 1) begin
       member_d[k] = {NUM_Q{1'b0}};
     end
+    member_d[ADMIN_GROUP][0] = 1'b1;
     for (k = 1; k < NUM_Q; k = k + 1) begin
-      if (wrr_mode_d) begin
-        member_d[qctx_sq_class[k*CLS_W+:CLS_W]][k] = 1'b1;
+      pf_owned_d[k] = qctx_sq_owner[k*FUNC_W+:FUNC_W] == FUNC_PF;
+      if (qctx_sq_admin[k]) begin
+        member_d[ADMIN_GROUP][k] = 1'b1;
+      end else if (!pf_owned_d[k]) begin
+        member_d[VF_GROUP][k] = 1'b1;
+        member_d[FALLBACK_GROUP][k] = 1'b1;
+      end else if (wrr_mode_d) begin
+        member_d[{1'b0, qctx_sq_class[k*CLS_W+:CLS_W]}][k] = 1'b1;
       end else begin
         member_d[RR_GROUP][k] = 1'b1;
+      end
+    end
+    pf_owned_d[0] = 1'b1;
+  end
+
+  // Quota room of every SQ, by its owner and class: the admin flag for the
+  // admin group, the urgent flag of the PF for its urgent class, the I/O
+  // flag of the owner otherwise. The flags and the owners are flops, so this
+  // is a multiplexer in front of the work register only.
+  reg [ROOM_W-1:0] room_io_all;
+  reg [ROOM_W-1:0] room_admin_all;
+  reg [NUM_Q-1:0] room;
+
+  always @(*) begin
+    room_io_all = {ROOM_W{1'b0}};
+    room_admin_all = {ROOM_W{1'b0}};
+    for (k = 0; k < NUM_FUNC; k = k + 1) begin
+      room_io_all[k] = tags_func_room_io[k];
+      room_admin_all[k] = tags_func_room_admin[k];
+    end
+    for (k = 0; k < NUM_Q; k = k + 1) begin
+      if (member[ADMIN_GROUP][k]) begin
+        room[k] = room_admin_all[owner_q[k]];
+      end else if (member[URGENT_GROUP][k]) begin
+        room[k] = tags_pf_room_urgent;
+      end else begin
+        room[k] = room_io_all[owner_q[k]];
       end
     end
   end
@@ -129,14 +188,20 @@ module nd_sqarb (
     if (!rst_n) begin
       wrr_mode <= 1'b0;
       work_q   <= {NUM_Q{1'b0}};
-      for (k = 0; k < IO_GROUPS; k = k + 1) begin
+      for (k = 0; k < NUM_GROUPS; k = k + 1) begin
         member[k] <= {NUM_Q{1'b0}};
+      end
+      for (k = 0; k < NUM_Q; k = k + 1) begin
+        owner_q[k] <= FUNC_PF;
       end
     end else begin
       wrr_mode <= wrr_mode_d;
-      work_q   <= qctx_sq_work;
-      for (k = 0; k < IO_GROUPS; k = k + 1) begin
+      work_q   <= qctx_sq_work & room;
+      for (k = 0; k < NUM_GROUPS; k = k + 1) begin
         member[k] <= member_d[k];
+      end
+      for (k = 0; k < NUM_Q; k = k + 1) begin
+        owner_q[k] <= qctx_sq_owner[k*FUNC_W+:FUNC_W];
       end
     end
   end
@@ -149,7 +214,8 @@ module nd_sqarb (
   wire take;
   wire grant;
   wire grant_admin;
-  wire [IO_GROUPS-1:0] grant_group;
+  wire [NUM_GROUPS-1:0] grant_group;
+  wire round_end;
   wire [PICK_W-1:0] grant_index;
 
   // per-queue mask from grant to done
@@ -182,28 +248,49 @@ module nd_sqarb (
   // Each group keeps its candidate as an index and as the mask of the
   // queues above it, and its pointer as the mask of the queues at or above
   // it. The candidate's one-hot is the edge of its mask.
-  reg adm_cand_q;
-  reg [IO_GROUPS-1:0] cand_valid_q;
-  reg [PICK_W-1:0] cand_index_q[0:IO_GROUPS-1];
-  reg [NUM_Q-1:0] cand_above_q[0:IO_GROUPS-1];
-  reg [NUM_Q-1:0] cand_onehot[0:IO_GROUPS-1];
-  reg [NUM_Q-1:0] rr_start_q[0:IO_GROUPS-1];
-  wire [IO_GROUPS-1:0] hold_found;
-  wire [IO_GROUPS-1:0] next_found;
-  wire [PICK_W-1:0] hold_index[0:IO_GROUPS-1];
-  wire [PICK_W-1:0] next_index[0:IO_GROUPS-1];
-  wire [NUM_Q-1:0] hold_above[0:IO_GROUPS-1];
-  wire [NUM_Q-1:0] next_above[0:IO_GROUPS-1];
+  reg [NUM_GROUPS-1:0] cand_valid_q;
+  reg [PICK_W-1:0] cand_index_q[0:NUM_GROUPS-1];
+  reg [NUM_Q-1:0] cand_above_q[0:NUM_GROUPS-1];
+  reg [NUM_Q-1:0] cand_onehot[0:NUM_GROUPS-1];
+  reg [NUM_Q-1:0] rr_start_q[0:NUM_GROUPS-1];
+  wire [NUM_GROUPS-1:0] hold_found;
+  wire [NUM_GROUPS-1:0] next_found;
+  wire [PICK_W-1:0] hold_index[0:NUM_GROUPS-1];
+  wire [PICK_W-1:0] next_index[0:NUM_GROUPS-1];
+  wire [NUM_Q-1:0] hold_above[0:NUM_GROUPS-1];
+  wire [NUM_Q-1:0] next_above[0:NUM_GROUPS-1];
+  wire [NUM_Q-1:0] hold_req[0:NUM_GROUPS-1];
+  wire [NUM_Q-1:0] next_req[0:NUM_GROUPS-1];
+
+  // Turns between functions. A VF grant marks every SQ of its function as
+  // served, or in debt if it was served already, and the PF's turn is one
+  // flop. The marks reach the search a cycle after the grant.
+  reg pf_served_q;
+  reg [NUM_Q-1:0] served_q;
+  reg [NUM_Q-1:0] debt_q;
+  reg all_debt_q;
+  wire fresh_round;
+  wire [NUM_Q-1:0] vf_eligible = eligible & member[VF_GROUP];
 
   generate
-    for (g = 0; g < IO_GROUPS; g = g + 1) begin : g_group
-      wire [NUM_Q-1:0] group_eligible = eligible & member[g];
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin : g_group
+      if (g == VF_GROUP) begin : g_req_vf
+        assign hold_req[g] = vf_eligible & ~served_q;
+        assign next_req[g] = vf_eligible & ~served_q & ~cand_onehot[g];
+      end else if (g == FALLBACK_GROUP) begin : g_req_fallback
+        // The fallback skips the VF candidate, which may be granted now.
+        assign hold_req[g] = vf_eligible & ~cand_onehot[VF_GROUP];
+        assign next_req[g] = vf_eligible & ~cand_onehot[g];
+      end else begin : g_req
+        assign hold_req[g] = eligible & member[g];
+        assign next_req[g] = eligible & member[g] & ~cand_onehot[g];
+      end
 
       // candidate if this group is not granted now
       nd_sqarb_pick #(
           .WIDTH(NUM_Q)
       ) u_hold (
-          .req  (group_eligible),
+          .req  (hold_req[g]),
           .upper(rr_start_q[g]),
           .found(hold_found[g]),
           .index(hold_index[g]),
@@ -214,7 +301,7 @@ module nd_sqarb (
       nd_sqarb_pick #(
           .WIDTH(NUM_Q)
       ) u_next (
-          .req  (group_eligible & ~cand_onehot[g]),
+          .req  (next_req[g]),
           .upper(cand_above_q[g]),
           .found(next_found[g]),
           .index(next_index[g]),
@@ -223,29 +310,50 @@ module nd_sqarb (
     end
   endgenerate
 
+  // VF candidate of a new round. Its served marks are loaded from the debt
+  // marks at a round end, so the search runs on those beside the others.
+  // A fallback granted now is left out, because it shows in no mark yet.
+  wire renew_found;
+  wire [PICK_W-1:0] renew_index;
+  wire [NUM_Q-1:0] renew_above;
+  wire pf_cand;
+  wire [NUM_Q-1:0] renew_req = vf_eligible & ~(debt_q & {NUM_Q{!fresh_round}}) &
+      ~(cand_onehot[FALLBACK_GROUP] & {NUM_Q{!pf_cand}});
+
+  nd_sqarb_pick #(
+      .WIDTH(NUM_Q)
+  ) u_renew (
+      .req  (renew_req),
+      .upper(rr_start_q[VF_GROUP]),
+      .found(renew_found),
+      .index(renew_index),
+      .above(renew_above)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adm_cand_q   <= 1'b0;
-      cand_valid_q <= {IO_GROUPS{1'b0}};
-      for (k = 0; k < IO_GROUPS; k = k + 1) begin
+      cand_valid_q <= {NUM_GROUPS{1'b0}};
+      for (k = 0; k < NUM_GROUPS; k = k + 1) begin
         cand_index_q[k] <= {PICK_W{1'b0}};
         cand_above_q[k] <= {NUM_Q{1'b0}};
         rr_start_q[k]   <= {NUM_Q{1'b1}};
       end
     end else if (ctl_clear) begin
-      adm_cand_q   <= 1'b0;
-      cand_valid_q <= {IO_GROUPS{1'b0}};
-      for (k = 0; k < IO_GROUPS; k = k + 1) begin
+      cand_valid_q <= {NUM_GROUPS{1'b0}};
+      for (k = 0; k < NUM_GROUPS; k = k + 1) begin
         rr_start_q[k] <= {NUM_Q{1'b1}};
       end
     end else begin
-      adm_cand_q <= eligible[0] && !(take && grant_admin);
-      for (k = 0; k < IO_GROUPS; k = k + 1) begin
+      for (k = 0; k < NUM_GROUPS; k = k + 1) begin
         if (take && grant_group[k]) begin
           cand_valid_q[k] <= next_found[k];
           cand_index_q[k] <= next_index[k];
           cand_above_q[k] <= next_above[k];
           rr_start_q[k]   <= cand_above_q[k];
+        end else if (k == {29'd0, VF_GROUP} && take && round_end) begin
+          cand_valid_q[k] <= renew_found;
+          cand_index_q[k] <= renew_index;
+          cand_above_q[k] <= renew_above;
         end else begin
           cand_valid_q[k] <= hold_found[k];
           cand_index_q[k] <= hold_index[k];
@@ -258,8 +366,8 @@ module nd_sqarb (
   // queues that may still be granted or have a grant in flight
   reg [NUM_Q-1:0] cand_any;
   always @(*) begin
-    cand_any = {{(NUM_Q - 1) {1'b0}}, adm_cand_q};
-    for (k = 0; k < IO_GROUPS; k = k + 1) begin
+    cand_any = {NUM_Q{1'b0}};
+    for (k = 0; k < NUM_GROUPS; k = k + 1) begin
       cand_onehot[k] = ~cand_above_q[k] & {1'b1, cand_above_q[k][NUM_Q-1:1]} &
           {NUM_Q{cand_valid_q[k]}};
       cand_any = cand_any | cand_onehot[k];
@@ -267,7 +375,7 @@ module nd_sqarb (
   end
 
   assign sqarb_sq_busy  = work_q | cand_any | mask_q;
-  assign sqarb_gnt_busy = {|mask_q[NUM_Q-1:1], mask_q[0]};
+  assign sqarb_gnt_busy = {|(mask_q & ~member[ADMIN_GROUP]), |(mask_q & member[ADMIN_GROUP])};
 
   // credits in use, per class and in total
   reg [TAGCNT_W-1:0] tag_used_q[0:NUM_CLS-1];
@@ -308,10 +416,25 @@ module nd_sqarb (
   wire credit_io = !tag_avail_io[TAG_SUM_W-1] && (tag_avail_io != 0) &&
       !slot_avail_io[SLOT_SUM_W-1] && (slot_avail_io != 0);
 
-  // stage 2: group pick
-  wire ok_admin = adm_cand_q && credit_adm;
-  wire ok_rr = !wrr_mode && cand_valid_q[RR_GROUP] && credit_io;
-  wire ok_urgent = wrr_mode && cand_valid_q[QPRIO_URGENT] && credit_urg;
+  // stage 2: group pick. The admin SQs go first, but never twice in a row
+  // while an urgent SQ of the PF can be granted, so urgent waits behind one
+  // admin grant at most.
+  reg admin_last_q;
+  wire ok_urgent = wrr_mode && cand_valid_q[URGENT_GROUP] && credit_urg;
+  wire ok_admin = cand_valid_q[ADMIN_GROUP] && credit_adm && !(admin_last_q && ok_urgent);
+
+  // I/O turn of a function. The PF takes it while it has not been served in
+  // this round, a VF SQ whose function has not been served otherwise. With
+  // neither the round ends, and the PF, or else the fallback, is granted.
+  assign pf_cand = wrr_mode ? (|{cand_valid_q[LOW_GROUP], cand_valid_q[MEDIUM_GROUP],
+      cand_valid_q[HIGH_GROUP]}) : cand_valid_q[RR_GROUP];
+  wire pf_turn = !pf_served_q && pf_cand;
+  wire vf_turn = !pf_turn && cand_valid_q[VF_GROUP];
+  wire io_front = !ok_admin && !ok_urgent && credit_io;
+  assign round_end = io_front && !pf_turn && !cand_valid_q[VF_GROUP] &&
+      (pf_cand || cand_valid_q[FALLBACK_GROUP]);
+  wire grant_pf = io_front && pf_cand && (pf_turn || round_end);
+  wire ok_rr = !wrr_mode && grant_pf;
 
   // Weighted round robin over high, medium and low, counted in commands.
   // Entry k of the arrays below is class QPRIO_HIGH + k. A grant debits the
@@ -328,7 +451,7 @@ module nd_sqarb (
   reg [NUM_CLS-1:0] wrr_has_credit_q;
   reg [WRR_W-1:0] wrr_pick;
   wire [NUM_CLS-1:0] wrr_cand = {
-    cand_valid_q[QPRIO_LOW], cand_valid_q[QPRIO_MEDIUM], cand_valid_q[QPRIO_HIGH]
+    cand_valid_q[LOW_GROUP], cand_valid_q[MEDIUM_GROUP], cand_valid_q[HIGH_GROUP]
   };
   wire [WRR_W-1:0] wrr_after1 = (wrr_cur_q == 2'd2) ? 2'd0 : wrr_cur_q + 1'b1;
   wire [WRR_W-1:0] wrr_after2 = (wrr_after1 == 2'd2) ? 2'd0 : wrr_after1 + 1'b1;
@@ -356,14 +479,17 @@ module nd_sqarb (
 
   // Some class is always ok when one has a candidate, so the grant leaves
   // the credits out and only the pick depends on them.
-  wire wrr_grant = !ok_admin && !ok_urgent && wrr_mode && (|wrr_cand) && credit_io;
+  wire wrr_grant = wrr_mode && grant_pf;
 
   assign grant_admin = ok_admin;
-  assign grant_group[QPRIO_URGENT] = !ok_admin && ok_urgent;
-  assign grant_group[QPRIO_HIGH] = !ok_admin && (ok_rr || (wrr_grant && (wrr_pick == 2'd0)));
-  assign grant_group[QPRIO_MEDIUM] = wrr_grant && (wrr_pick == 2'd1);
-  assign grant_group[QPRIO_LOW] = wrr_grant && (wrr_pick == 2'd2);
-  assign grant = grant_admin || (|grant_group);
+  assign grant_group[URGENT_GROUP] = !ok_admin && ok_urgent;
+  assign grant_group[HIGH_GROUP] = ok_rr || (wrr_grant && (wrr_pick == 2'd0));
+  assign grant_group[MEDIUM_GROUP] = wrr_grant && (wrr_pick == 2'd1);
+  assign grant_group[LOW_GROUP] = wrr_grant && (wrr_pick == 2'd2);
+  assign grant_group[ADMIN_GROUP] = ok_admin;
+  assign grant_group[VF_GROUP] = io_front && vf_turn;
+  assign grant_group[FALLBACK_GROUP] = round_end && !pf_cand;
+  assign grant = |grant_group;
 
   // Admin may still be fetched while I/O is stopped for shutdown, and it
   // wins the pick whenever it has a candidate and credit.
@@ -373,13 +499,78 @@ module nd_sqarb (
   reg [PICK_W-1:0] group_index;
   always @(*) begin
     group_index = {PICK_W{1'b0}};
-    for (k = 0; k < IO_GROUPS; k = k + 1) begin
+    for (k = 0; k < NUM_GROUPS; k = k + 1) begin
       if (grant_group[k]) begin
         group_index = cand_index_q[k];
       end
     end
   end
-  assign grant_index = grant_admin ? {PICK_W{1'b0}} : group_index;
+  assign grant_index = group_index;
+
+  // Owner of the VF and fallback candidates, and the SQs that share it.
+  // This is off the path to the grant register, it only feeds the marks.
+  reg [FUNC_W-1:0] vf_owner;
+  reg [FUNC_W-1:0] fallback_owner;
+  reg [NUM_Q-1:0] vf_same;
+  reg [NUM_Q-1:0] fallback_same;
+
+  always @(*) begin
+    vf_owner = FUNC_PF;
+    fallback_owner = FUNC_PF;
+    for (k = 0; k < NUM_Q; k = k + 1) begin
+      vf_owner = vf_owner | (owner_q[k] & {FUNC_W{cand_onehot[VF_GROUP][k]}});
+      fallback_owner = fallback_owner | (owner_q[k] & {FUNC_W{cand_onehot[FALLBACK_GROUP][k]}});
+    end
+    for (k = 0; k < NUM_Q; k = k + 1) begin
+      vf_same[k] = member[VF_GROUP][k] && (owner_q[k] == vf_owner);
+      fallback_same[k] = member[VF_GROUP][k] && (owner_q[k] == fallback_owner);
+    end
+  end
+
+  // A VF granted again within the round goes into debt and sits out the
+  // next round. When a round ends while every function with work is in
+  // debt, loading the debt as served marks would leave out exactly the
+  // functions with work, so the marks start afresh with the PF first.
+  wire vf_served = |(cand_onehot[VF_GROUP] & served_q);
+  wire vf_debt_take = take && grant_group[VF_GROUP] && vf_served;
+  assign fresh_round = all_debt_q && !pf_cand;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admin_last_q <= 1'b0;
+      pf_served_q <= 1'b0;
+      served_q <= {NUM_Q{1'b0}};
+      debt_q <= {NUM_Q{1'b0}};
+      all_debt_q <= 1'b0;
+    end else if (ctl_clear) begin
+      admin_last_q <= 1'b0;
+      pf_served_q <= 1'b0;
+      served_q <= {NUM_Q{1'b0}};
+      debt_q <= {NUM_Q{1'b0}};
+      all_debt_q <= 1'b0;
+    end else begin
+      admin_last_q <= take && grant_admin;
+      if (take && round_end) begin
+        pf_served_q <= grant_pf;
+        served_q <= (fresh_round ? {NUM_Q{1'b0}} : debt_q) |
+            (grant_group[FALLBACK_GROUP] ? fallback_same : {NUM_Q{1'b0}});
+        debt_q <= {NUM_Q{1'b0}};
+      end else begin
+        if (take && grant_pf) begin
+          pf_served_q <= 1'b1;
+        end
+        if (take && grant_group[VF_GROUP]) begin
+          if (vf_served) begin
+            debt_q <= debt_q | vf_same;
+          end else begin
+            served_q <= served_q | vf_same;
+          end
+        end
+      end
+      all_debt_q <= !(take && round_end) &&
+          !(|(vf_eligible & ~debt_q & ~(vf_same & {NUM_Q{vf_debt_take}})));
+    end
+  end
 
   // The work of each class ignores the grant mask and lines up with the
   // candidates. It is taken from the work input a cycle early and delayed,
@@ -390,9 +581,9 @@ module nd_sqarb (
       wrr_work_q    <= {NUM_CLS{1'b0}};
     end else begin
       wrr_work_in_q <= {
-        |(qctx_sq_work & member_d[QPRIO_LOW]),
-        |(qctx_sq_work & member_d[QPRIO_MEDIUM]),
-        |(qctx_sq_work & member_d[QPRIO_HIGH])
+        |(qctx_sq_work & member_d[LOW_GROUP]),
+        |(qctx_sq_work & member_d[MEDIUM_GROUP]),
+        |(qctx_sq_work & member_d[HIGH_GROUP])
       };
       wrr_work_q <= wrr_work_in_q;
     end
@@ -400,7 +591,7 @@ module nd_sqarb (
 
   // burst and class of the grant
   wire [CREDIT_CLS_W-1:0] grant_cls = grant_admin ? CRD_ADMIN :
-                                      grant_group[QPRIO_URGENT] ? CRD_URGENT : CRD_NORMAL;
+                                      grant_group[URGENT_GROUP] ? CRD_URGENT : CRD_NORMAL;
 
   // AB is registered like the weights, which keeps the input off the credit
   // update
@@ -451,9 +642,10 @@ module nd_sqarb (
     endcase
   end
 
-  wire [BURST_W-1:0] burst_nrm = wrr_mode ? burst_wrr_pick : burst_io;
+  // VF SQs take the plain burst of the PF's Arbitration Burst
+  wire [BURST_W-1:0] burst_nrm = wrr_grant ? burst_wrr_pick : burst_io;
   wire [BURST_W-1:0] grant_burst = grant_admin ? burst_adm :
-                                   grant_group[QPRIO_URGENT] ? burst_urg : burst_nrm;
+                                   grant_group[URGENT_GROUP] ? burst_urg : burst_nrm;
 
   // Credit update. The round add and the refund come first and the debit
   // of a grant last, and the result is capped at 2 x (weight + 1), so a
@@ -518,14 +710,14 @@ module nd_sqarb (
         // A done is registered before its refund is added, which is still
         // ahead of the next candidate of its SQ.
         wrr_busy_q <= {
-          |(mask_q & member[QPRIO_LOW]),
-          |(mask_q & member[QPRIO_MEDIUM]),
-          |(mask_q & member[QPRIO_HIGH])
+          |(mask_q & member[LOW_GROUP]),
+          |(mask_q & member[MEDIUM_GROUP]),
+          |(mask_q & member[HIGH_GROUP])
         };
         wrr_refund_q <= {
-          |(done_dec & member[QPRIO_LOW]),
-          |(done_dec & member[QPRIO_MEDIUM]),
-          |(done_dec & member[QPRIO_HIGH])
+          |(done_dec & member[LOW_GROUP]),
+          |(done_dec & member[MEDIUM_GROUP]),
+          |(done_dec & member[HIGH_GROUP])
         };
         wrr_refund_cnt_q <= sqfetch_done_unused;
 

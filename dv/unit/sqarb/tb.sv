@@ -5,6 +5,7 @@ module tb;
   parameter int NUM_IOQ = 128;
   parameter int NUM_TAGS = 1024;
   parameter int NUM_RD = 48;
+  parameter int NUM_VF = 32;
   parameter int CYCLES = 30000;
 
   `include "nd_defs.vh"
@@ -29,6 +30,11 @@ module tb;
   logic [7:0] regs_arb_lpw;
   logic [NUM_Q-1:0] qctx_sq_work;
   logic [CLS_W*NUM_Q-1:0] qctx_sq_class;
+  logic [FUNC_W*NUM_Q-1:0] qctx_sq_owner;
+  logic [NUM_Q-1:0] qctx_sq_admin;
+  logic [NUM_FUNC-1:0] tags_func_room_io;
+  logic [NUM_FUNC-1:0] tags_func_room_admin;
+  logic tags_pf_room_urgent;
   wire sqarb_gnt_valid;
   logic sqarb_gnt_ready;
   wire [QID_W-1:0] sqarb_gnt_qid;
@@ -50,7 +56,8 @@ module tb;
   nd_sqarb #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -64,6 +71,11 @@ module tb;
       .regs_arb_lpw           (regs_arb_lpw),
       .qctx_sq_work           (qctx_sq_work),
       .qctx_sq_class          (qctx_sq_class),
+      .qctx_sq_owner          (qctx_sq_owner),
+      .qctx_sq_admin          (qctx_sq_admin),
+      .tags_func_room_io      (tags_func_room_io),
+      .tags_func_room_admin   (tags_func_room_admin),
+      .tags_pf_room_urgent    (tags_pf_room_urgent),
       .sqarb_gnt_valid        (sqarb_gnt_valid),
       .sqarb_gnt_ready        (sqarb_gnt_ready),
       .sqarb_gnt_qid          (sqarb_gnt_qid),
@@ -1041,6 +1053,11 @@ module tb;
     regs_arb_lpw = 0;
     qctx_sq_work = '0;
     qctx_sq_class = '0;
+    qctx_sq_owner = '0;
+    qctx_sq_admin = 1;
+    tags_func_room_io = '1;
+    tags_func_room_admin = '1;
+    tags_pf_room_urgent = 1;
     sqarb_gnt_ready = 0;
     sqfetch_done_valid = 0;
     sqfetch_rfd_valid = 0;
