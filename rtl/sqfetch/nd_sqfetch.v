@@ -30,6 +30,11 @@ module nd_sqfetch (
     qctx_sf_fhead,
     qctx_sf_cqid,
     qctx_sf_valid,
+    qctx_sf_owner,
+    qctx_sf_local_qid,
+    tags_func_count,
+    tags_func_epoch,
+    regs_func_tag_quota,
     sqfetch_fhead_wr_valid,
     sqfetch_fhead_wr_qid,
     sqfetch_fhead_wr_value,
@@ -41,6 +46,7 @@ module nd_sqfetch (
     sqfetch_arid,
     sqfetch_araddr,
     sqfetch_arlen,
+    sqfetch_aruser,
     sqfetch_rvalid,
     rd_rid,
     rd_rdata,
@@ -51,14 +57,21 @@ module nd_sqfetch (
     sqfetch_sqe_qid,
     sqfetch_sqe_cqid,
     sqfetch_sqe_cls,
+    sqfetch_sqe_func,
+    sqfetch_sqe_local_qid,
+    sqfetch_sqe_epoch,
     sqfetch_sqe_data,
     sqfetch_cnt_inc_valid,
     sqfetch_cnt_inc_qid,
     sqfetch_cnt_inc_cnt,
+    sqfetch_cnt_inc_func,
     sqfetch_cnt_dec_valid,
     sqfetch_cnt_dec_qid,
     sqfetch_cnt_dec_cnt,
+    sqfetch_cnt_dec_func,
+    sqfetch_cnt_dec_epoch,
     sqfetch_cfs_set,
+    sqfetch_cfs_func,
     sqfetch_ev_valid,
     sqfetch_ev_data,
     sqfetch_idle
@@ -67,6 +80,7 @@ module nd_sqfetch (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -80,7 +94,7 @@ module nd_sqfetch (
   localparam PAGE_BASE_W = ADDR_W - PAGE_SHIFT;
   localparam SQ_OFS_W = PAGE_SHIFT - SQE_SHIFT;
   localparam PAGE_OFS_W = QPTR_W - SQ_OFS_W;
-  localparam AR_W = AXI_ID_W + ADDR_W + AXI_LEN_W;
+  localparam AR_W = AXI_USER_W + AXI_ID_W + ADDR_W + AXI_LEN_W;
   localparam AR_DEPTH = 4;
   localparam AR_CNT_W = $clog2(AR_DEPTH + 1);
   localparam NUM_CLS = 3;
@@ -90,6 +104,10 @@ module nd_sqfetch (
   localparam [CNT17_W-1:0] BURST_CAP_WIDE = SQ_BURST_MAX;
   localparam [BURST_W-1:0] RFD_MAX = {BURST_W{1'b1}};
   localparam [AR_CNT_W-1:0] AR_LIMIT = AR_DEPTH;
+  localparam FUNC_SEL_W = 1 << FUNC_W;
+  localparam ROOM_W = ((TAG_QUOTA_W > TAGCNT_W) ? TAG_QUOTA_W : TAGCNT_W) + 2;
+  localparam [ROOM_W-1:0] ROOM_RSV = TAG_RESERVE;
+  localparam [ROOM_W-1:0] ROOM_BURST_CAP = SQ_BURST_MAX;
 
   input wire clk;
   input wire rst_n;
@@ -115,6 +133,11 @@ module nd_sqfetch (
   input wire [QPTR_W-1:0] qctx_sf_fhead;
   input wire [QID_W-1:0] qctx_sf_cqid;
   input wire qctx_sf_valid;
+  input wire [FUNC_W-1:0] qctx_sf_owner;
+  input wire [QID_W-1:0] qctx_sf_local_qid;
+  input wire [NUM_FUNC*TAGCNT_W-1:0] tags_func_count;
+  input wire [NUM_FUNC-1:0] tags_func_epoch;
+  input wire [NUM_FUNC*TAG_QUOTA_W-1:0] regs_func_tag_quota;
   output wire sqfetch_fhead_wr_valid;
   output wire [QID_W-1:0] sqfetch_fhead_wr_qid;
   output wire [QPTR_W-1:0] sqfetch_fhead_wr_value;
@@ -126,6 +149,7 @@ module nd_sqfetch (
   output wire [AXI_ID_W-1:0] sqfetch_arid;
   output wire [ADDR_W-1:0] sqfetch_araddr;
   output wire [AXI_LEN_W-1:0] sqfetch_arlen;
+  output wire [AXI_USER_W-1:0] sqfetch_aruser;
   input wire sqfetch_rvalid;
   input wire [AXI_ID_W-1:0] rd_rid;
   input wire [DATA_W-1:0] rd_rdata;
@@ -136,14 +160,21 @@ module nd_sqfetch (
   output reg [QID_W-1:0] sqfetch_sqe_qid;
   output reg [QID_W-1:0] sqfetch_sqe_cqid;
   output reg [CREDIT_CLS_W-1:0] sqfetch_sqe_cls;
+  output reg [FUNC_W-1:0] sqfetch_sqe_func;
+  output reg [QID_W-1:0] sqfetch_sqe_local_qid;
+  output reg sqfetch_sqe_epoch;
   output wire [SQE_W-1:0] sqfetch_sqe_data;
   output wire sqfetch_cnt_inc_valid;
   output wire [QID_W-1:0] sqfetch_cnt_inc_qid;
   output wire [BURST_W-1:0] sqfetch_cnt_inc_cnt;
+  output wire [FUNC_W-1:0] sqfetch_cnt_inc_func;
   output reg sqfetch_cnt_dec_valid;
   output reg [QID_W-1:0] sqfetch_cnt_dec_qid;
   output reg [BURST_W-1:0] sqfetch_cnt_dec_cnt;
+  output reg [FUNC_W-1:0] sqfetch_cnt_dec_func;
+  output reg sqfetch_cnt_dec_epoch;
   output reg sqfetch_cfs_set;
+  output reg [FUNC_W-1:0] sqfetch_cfs_func;
   output reg sqfetch_ev_valid;
   output reg [EV_W-1:0] sqfetch_ev_data;
   output wire sqfetch_idle;
@@ -199,6 +230,42 @@ module nd_sqfetch (
   reg [QPTR_W-1:0] sz_fhead_q;
   reg [QID_W-1:0] sz_cqid_q;
   reg sz_ctx_valid_q;
+  reg [FUNC_W-1:0] sz_func_q;
+  reg [QID_W-1:0] sz_local_qid_q;
+  reg [ROOM_W-1:0] sz_limit_q;
+  reg [ROOM_W-1:0] sz_count_q;
+
+  // Quota room of the owner. The count of nd_tags does not hold the burst
+  // in F2 yet, so it is added here, and the one in F2 during FS is taken
+  // off there. The reserve left for the other classes is taken off the
+  // quota here, where the class and the owner are known.
+  wire [FUNC_W-1:0] f2_func;
+  wire [BURST_W-1:0] f2_fetch;
+  wire f2_fetching;
+  reg [TAGCNT_W*FUNC_SEL_W-1:0] count_all;
+  reg [TAG_QUOTA_W*FUNC_SEL_W-1:0] quota_all;
+  reg [FUNC_SEL_W-1:0] epoch_all;
+
+  always @(*) begin
+    count_all = {(TAGCNT_W * FUNC_SEL_W) {1'b0}};
+    quota_all = {(TAG_QUOTA_W * FUNC_SEL_W) {1'b0}};
+    epoch_all = {FUNC_SEL_W{1'b0}};
+    for (k = 0; k < NUM_FUNC; k = k + 1) begin
+      count_all[k*TAGCNT_W+:TAGCNT_W] = tags_func_count[k*TAGCNT_W+:TAGCNT_W];
+      quota_all[k*TAG_QUOTA_W+:TAG_QUOTA_W] = regs_func_tag_quota[k*TAG_QUOTA_W+:TAG_QUOTA_W];
+      epoch_all[k] = tags_func_epoch[k];
+    end
+  end
+
+  wire [TAGCNT_W-1:0] f1_count = count_all[qctx_sf_owner*TAGCNT_W+:TAGCNT_W];
+  wire [TAG_QUOTA_W-1:0] f1_quota = quota_all[qctx_sf_owner*TAG_QUOTA_W+:TAG_QUOTA_W];
+  wire f1_f2_same = f2_fetching && (f2_func == qctx_sf_owner);
+  wire [ROOM_W-1:0] f1_count_sum = {{(ROOM_W - TAGCNT_W) {1'b0}}, f1_count} +
+      (f1_f2_same ? {{(ROOM_W - BURST_W) {1'b0}}, f2_fetch} : {ROOM_W{1'b0}});
+  wire [ROOM_W-1:0] f1_reserve = (f1_cls_q == CRD_ADMIN) ? {ROOM_W{1'b0}} :
+      (f1_cls_q == CRD_NORMAL && qctx_sf_owner == FUNC_PF) ? {ROOM_RSV[ROOM_W-2:0], 1'b0} :
+      ROOM_RSV;
+  wire [ROOM_W-1:0] f1_limit = {{(ROOM_W - TAG_QUOTA_W) {1'b0}}, f1_quota} - f1_reserve;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,6 +286,10 @@ module nd_sqfetch (
       sz_fhead_q <= qctx_sf_fhead;
       sz_cqid_q <= qctx_sf_cqid;
       sz_ctx_valid_q <= qctx_sf_valid;
+      sz_func_q <= qctx_sf_owner;
+      sz_local_qid_q <= qctx_sf_local_qid;
+      sz_limit_q <= f1_limit;
+      sz_count_q <= f1_count_sum;
     end
   end
 
@@ -236,7 +307,16 @@ module nd_sqfetch (
   wire [BURST_W-1:0] before_wrap_sat = before_wrap_short ? before_wrap[BURST_W-1:0] : BURST_CAP;
   wire [BURST_W-1:0] min_a = (sz_burst_q < to_block_end) ? sz_burst_q : to_block_end;
   wire [BURST_W-1:0] min_b = tail_behind ? before_wrap_sat : direct_sat;
-  wire [BURST_W-1:0] sz_fetch = !sz_ctx_valid_q ? {BURST_W{1'b0}} : (min_a < min_b) ? min_a : min_b;
+  wire [BURST_W-1:0] sz_ring = !sz_ctx_valid_q ? {BURST_W{1'b0}} : (min_a < min_b) ? min_a : min_b;
+
+  // The room goes negative when the quota lies below the count or the
+  // reserve, and then no SQE is read. The burst may come out as zero.
+  wire sz_f2_same = f2_fetching && (f2_func == sz_func_q);
+  wire [ROOM_W-1:0] sz_room = sz_limit_q - sz_count_q -
+      (sz_f2_same ? {{(ROOM_W - BURST_W) {1'b0}}, f2_fetch} : {ROOM_W{1'b0}});
+  wire [BURST_W-1:0] sz_room_sat = sz_room[ROOM_W-1] ? {BURST_W{1'b0}} :
+      (sz_room > ROOM_BURST_CAP) ? BURST_CAP : sz_room[BURST_W-1:0];
+  wire [BURST_W-1:0] sz_fetch = (sz_room_sat < sz_ring) ? sz_room_sat : sz_ring;
 
   // SQE address. The ring offset adds into the low page bits only, and the
   // upper base and its increment are registered side by side, so F2 only
@@ -249,6 +329,8 @@ module nd_sqfetch (
 
   reg [QID_W-1:0] f2_qid_q;
   reg [QID_W-1:0] f2_cqid_q;
+  reg [FUNC_W-1:0] f2_func_q;
+  reg [QID_W-1:0] f2_local_qid_q;
   reg [CREDIT_CLS_W-1:0] f2_cls_q;
   reg [BURST_W-1:0] f2_fetch_q;
   reg [BURST_W-1:0] f2_burst_q;
@@ -271,6 +353,8 @@ module nd_sqfetch (
     if (sz_valid_q) begin
       f2_qid_q    <= sz_qid_q;
       f2_cqid_q   <= sz_cqid_q;
+      f2_func_q   <= sz_func_q;
+      f2_local_qid_q <= sz_local_qid_q;
       f2_cls_q    <= sz_cls_q;
       f2_fetch_q  <= sz_fetch;
       f2_burst_q <= sz_burst_q;
@@ -284,7 +368,10 @@ module nd_sqfetch (
   end
 
   // F2: count, slot and AR
-  wire f2_fetching = f2_valid_q && (f2_fetch_q != 0);
+  assign f2_fetching = f2_valid_q && (f2_fetch_q != 0);
+  assign f2_func = f2_func_q;
+  assign f2_fetch = f2_fetch_q;
+  wire f2_epoch = epoch_all[f2_func_q];
   wire [QPTR_W-1:0] f2_head_sum = f2_fhead_q + {{(QPTR_W - BURST_W) {1'b0}}, f2_fetch_q};
   wire f2_wrap = f2_wrap_near_q && (f2_fetch_q == f2_to_wrap_q);
   wire [QPTR_W-1:0] f2_new_head = f2_wrap ? {QPTR_W{1'b0}} : f2_head_sum;
@@ -294,6 +381,7 @@ module nd_sqfetch (
   assign sqfetch_cnt_inc_valid = f2_fetching;
   assign sqfetch_cnt_inc_qid   = f2_qid_q;
   assign sqfetch_cnt_inc_cnt   = f2_fetch_q;
+  assign sqfetch_cnt_inc_func  = f2_func_q;
 
   // F3: head write. It leaves from a register because in nd_qctx it feeds
   // the work compare of every SQ, and done follows in F4.
@@ -341,7 +429,7 @@ module nd_sqfetch (
   wire [ADDR_W-1:0] f2_addr = {
     f2_page_hi, f2_page_lo_q[PAGE_OFS_W-1:0], f2_fhead_q[SQ_OFS_W-1:0], {SQE_SHIFT{1'b0}}
   };
-  wire [AR_W-1:0] f2_ar = {f2_arid, f2_addr, f2_arlen};
+  wire [AR_W-1:0] f2_ar = {f2_func_q, f2_arid, f2_addr, f2_arlen};
   wire ar_queue_valid;
   wire [AR_W-1:0] ar_queue_data;
   wire ar_direct = f2_fetching && !ar_queue_valid && sqfetch_arready;
@@ -367,7 +455,8 @@ module nd_sqfetch (
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign sqfetch_arvalid = ar_queue_valid || f2_fetching;
-  assign {sqfetch_arid, sqfetch_araddr, sqfetch_arlen} = ar_queue_valid ? ar_queue_data : f2_ar;
+  assign {sqfetch_aruser, sqfetch_arid, sqfetch_araddr, sqfetch_arlen} = ar_queue_valid ?
+      ar_queue_data : f2_ar;
 
   // slot state
   reg [FETCH_SLOTS-1:0] slot_used_q;
@@ -377,6 +466,9 @@ module nd_sqfetch (
   reg [BEAT_W-1:0] slot_beat_q[0:FETCH_SLOTS-1];
   reg [QID_W-1:0] slot_qid_q[0:FETCH_SLOTS-1];
   reg [QID_W-1:0] slot_cqid_q[0:FETCH_SLOTS-1];
+  reg [FUNC_W-1:0] slot_func_q[0:FETCH_SLOTS-1];
+  reg [QID_W-1:0] slot_local_qid_q[0:FETCH_SLOTS-1];
+  reg [FETCH_SLOTS-1:0] slot_epoch_q;
   reg [CREDIT_CLS_W-1:0] slot_cls_q[0:FETCH_SLOTS-1];
   reg [BURST_W-1:0] slot_cnt_q[0:FETCH_SLOTS-1];
   reg [QPTR_W-1:0] slot_fhead_q[0:FETCH_SLOTS-1];
@@ -459,6 +551,9 @@ module nd_sqfetch (
     if (f2_fetching) begin
       slot_qid_q[alloc_ptr_q]   <= f2_qid_q;
       slot_cqid_q[alloc_ptr_q]  <= f2_cqid_q;
+      slot_func_q[alloc_ptr_q]  <= f2_func_q;
+      slot_local_qid_q[alloc_ptr_q] <= f2_local_qid_q;
+      slot_epoch_q[alloc_ptr_q] <= f2_epoch;
       slot_cls_q[alloc_ptr_q]   <= f2_cls_q;
       slot_cnt_q[alloc_ptr_q]   <= f2_fetch_q;
       slot_fhead_q[alloc_ptr_q] <= f2_fhead_q;
@@ -528,6 +623,9 @@ module nd_sqfetch (
       sqfetch_sqe_qid  <= slot_qid_q[ret_ptr_q];
       sqfetch_sqe_cqid <= slot_cqid_q[ret_ptr_q];
       sqfetch_sqe_cls  <= slot_cls_q[ret_ptr_q];
+      sqfetch_sqe_func <= slot_func_q[ret_ptr_q];
+      sqfetch_sqe_local_qid <= slot_local_qid_q[ret_ptr_q];
+      sqfetch_sqe_epoch <= slot_epoch_q[ret_ptr_q];
     end
     if (lo_rd_q) begin
       lo_word_q <= buf_rd_data;
@@ -545,7 +643,10 @@ module nd_sqfetch (
       sqfetch_cnt_dec_valid <= 1'b0;
       sqfetch_cnt_dec_qid <= {QID_W{1'b0}};
       sqfetch_cnt_dec_cnt <= {BURST_W{1'b0}};
+      sqfetch_cnt_dec_func <= FUNC_PF;
+      sqfetch_cnt_dec_epoch <= 1'b0;
       sqfetch_cfs_set <= 1'b0;
+      sqfetch_cfs_func <= FUNC_PF;
       sqfetch_ev_valid <= 1'b0;
       sqfetch_ev_data <= {EV_W{1'b0}};
     end else begin
@@ -564,9 +665,13 @@ module nd_sqfetch (
       if (head_err) begin
         sqfetch_cnt_dec_qid <= slot_qid_q[ret_ptr_q];
         sqfetch_cnt_dec_cnt <= slot_cnt_q[ret_ptr_q];
+        sqfetch_cnt_dec_func <= slot_func_q[ret_ptr_q];
+        sqfetch_cnt_dec_epoch <= slot_epoch_q[ret_ptr_q];
+        sqfetch_cfs_func <= slot_func_q[ret_ptr_q];
         sqfetch_ev_data <= {
           EV_SQ_FETCH_ERR,
-          {(EV_W - EV_CODE_W - 2 - QID_W) {1'b0}},
+          {(EV_W - EV_CODE_W - EV_FUNC_LSB - FUNC_W) {1'b0}},
+          slot_func_q[ret_ptr_q],
           slot_resp_q[ret_ptr_q],
           slot_qid_q[ret_ptr_q]
         };

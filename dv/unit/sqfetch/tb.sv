@@ -7,6 +7,7 @@ module tb;
   parameter int NUM_RD = 48;
   parameter int CYCLES = 30000;
   parameter int ERR_PCT = 3;
+  parameter int NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -41,6 +42,11 @@ module tb;
   logic [QPTR_W-1:0] qctx_sf_fhead;
   logic [QID_W-1:0] qctx_sf_cqid;
   logic qctx_sf_valid;
+  logic [FUNC_W-1:0] qctx_sf_owner;
+  logic [QID_W-1:0] qctx_sf_local_qid;
+  logic [NUM_FUNC*TAGCNT_W-1:0] tags_func_count;
+  logic [NUM_FUNC-1:0] tags_func_epoch;
+  logic [NUM_FUNC*TAG_QUOTA_W-1:0] regs_func_tag_quota;
   wire sqfetch_fhead_wr_valid;
   wire [QID_W-1:0] sqfetch_fhead_wr_qid;
   wire [QPTR_W-1:0] sqfetch_fhead_wr_value;
@@ -52,6 +58,7 @@ module tb;
   wire [AXI_ID_W-1:0] sqfetch_arid;
   wire [ADDR_W-1:0] sqfetch_araddr;
   wire [AXI_LEN_W-1:0] sqfetch_arlen;
+  wire [AXI_USER_W-1:0] sqfetch_aruser;
   logic sqfetch_rvalid;
   logic [AXI_ID_W-1:0] rd_rid;
   logic [DATA_W-1:0] rd_rdata;
@@ -62,14 +69,21 @@ module tb;
   wire [QID_W-1:0] sqfetch_sqe_qid;
   wire [QID_W-1:0] sqfetch_sqe_cqid;
   wire [CREDIT_CLS_W-1:0] sqfetch_sqe_cls;
+  wire [FUNC_W-1:0] sqfetch_sqe_func;
+  wire [QID_W-1:0] sqfetch_sqe_local_qid;
+  wire sqfetch_sqe_epoch;
   wire [SQE_W-1:0] sqfetch_sqe_data;
   wire sqfetch_cnt_inc_valid;
   wire [QID_W-1:0] sqfetch_cnt_inc_qid;
   wire [BURST_W-1:0] sqfetch_cnt_inc_cnt;
+  wire [FUNC_W-1:0] sqfetch_cnt_inc_func;
   wire sqfetch_cnt_dec_valid;
   wire [QID_W-1:0] sqfetch_cnt_dec_qid;
   wire [BURST_W-1:0] sqfetch_cnt_dec_cnt;
+  wire [FUNC_W-1:0] sqfetch_cnt_dec_func;
+  wire sqfetch_cnt_dec_epoch;
   wire sqfetch_cfs_set;
+  wire [FUNC_W-1:0] sqfetch_cfs_func;
   wire sqfetch_ev_valid;
   wire [EV_W-1:0] sqfetch_ev_data;
   wire sqfetch_idle;
@@ -77,7 +91,8 @@ module tb;
   nd_sqfetch #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -103,6 +118,11 @@ module tb;
       .qctx_sf_fhead          (qctx_sf_fhead),
       .qctx_sf_cqid           (qctx_sf_cqid),
       .qctx_sf_valid          (qctx_sf_valid),
+      .qctx_sf_owner          (qctx_sf_owner),
+      .qctx_sf_local_qid      (qctx_sf_local_qid),
+      .tags_func_count        (tags_func_count),
+      .tags_func_epoch        (tags_func_epoch),
+      .regs_func_tag_quota    (regs_func_tag_quota),
       .sqfetch_fhead_wr_valid (sqfetch_fhead_wr_valid),
       .sqfetch_fhead_wr_qid   (sqfetch_fhead_wr_qid),
       .sqfetch_fhead_wr_value (sqfetch_fhead_wr_value),
@@ -114,6 +134,7 @@ module tb;
       .sqfetch_arid           (sqfetch_arid),
       .sqfetch_araddr         (sqfetch_araddr),
       .sqfetch_arlen          (sqfetch_arlen),
+      .sqfetch_aruser         (sqfetch_aruser),
       .sqfetch_rvalid         (sqfetch_rvalid),
       .rd_rid                 (rd_rid),
       .rd_rdata               (rd_rdata),
@@ -124,14 +145,21 @@ module tb;
       .sqfetch_sqe_qid        (sqfetch_sqe_qid),
       .sqfetch_sqe_cqid       (sqfetch_sqe_cqid),
       .sqfetch_sqe_cls        (sqfetch_sqe_cls),
+      .sqfetch_sqe_func       (sqfetch_sqe_func),
+      .sqfetch_sqe_local_qid  (sqfetch_sqe_local_qid),
+      .sqfetch_sqe_epoch      (sqfetch_sqe_epoch),
       .sqfetch_sqe_data       (sqfetch_sqe_data),
       .sqfetch_cnt_inc_valid  (sqfetch_cnt_inc_valid),
       .sqfetch_cnt_inc_qid    (sqfetch_cnt_inc_qid),
       .sqfetch_cnt_inc_cnt    (sqfetch_cnt_inc_cnt),
+      .sqfetch_cnt_inc_func   (sqfetch_cnt_inc_func),
       .sqfetch_cnt_dec_valid  (sqfetch_cnt_dec_valid),
       .sqfetch_cnt_dec_qid    (sqfetch_cnt_dec_qid),
       .sqfetch_cnt_dec_cnt    (sqfetch_cnt_dec_cnt),
+      .sqfetch_cnt_dec_func   (sqfetch_cnt_dec_func),
+      .sqfetch_cnt_dec_epoch  (sqfetch_cnt_dec_epoch),
       .sqfetch_cfs_set        (sqfetch_cfs_set),
+      .sqfetch_cfs_func       (sqfetch_cfs_func),
       .sqfetch_ev_valid       (sqfetch_ev_valid),
       .sqfetch_ev_data        (sqfetch_ev_data),
       .sqfetch_idle           (sqfetch_idle)
@@ -650,6 +678,11 @@ module tb;
     sqfetch_rvalid = 0;
     sqfetch_arready = 0;
     sqfetch_sqe_ready = 0;
+    qctx_sf_owner = '0;
+    qctx_sf_local_qid = '0;
+    tags_func_count = '0;
+    tags_func_epoch = '0;
+    for (int f = 0; f < NUM_FUNC; f++) regs_func_tag_quota[f*TAG_QUOTA_W+:TAG_QUOTA_W] = NUM_TAGS;
     foreach (refund_seen[i]) begin
       refund_seen[i] = 0;
       refund_expected[i] = 0;
