@@ -19,6 +19,7 @@ module nd_sqarb_chk #(
     input logic [NUM_IOQ:0] mask_q,
     input logic [NUM_IOQ:0] sqarb_sq_busy,
     input logic [1:0] sqarb_gnt_busy,
+    input logic [NUM_IOQ:0] admin_member,
     input logic [$clog2(NUM_TAGS):0] tag_total_q,
     input logic [$clog2(NUM_TAGS):0] tag_used_admin,
     input logic [$clog2(NUM_TAGS):0] tag_used_urgent,
@@ -74,12 +75,12 @@ module nd_sqarb_chk #(
   // nd_ctl ends its drains on these, so every grant in flight must show
   grant_shown_busy :
   assert property (@(posedge clk) disable iff (!rst_n) sqarb_gnt_valid |->
-      sqarb_sq_busy[sqarb_gnt_qid] && sqarb_gnt_busy[sqarb_gnt_qid != 0])
+      sqarb_sq_busy[sqarb_gnt_qid] && sqarb_gnt_busy[!admin_member[sqarb_gnt_qid]])
   else $error("%m: grant of SQ %0d in flight but not shown busy", sqarb_gnt_qid);
 
   in_flight_shown_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (mask_q & ~sqarb_sq_busy) == '0 &&
-      sqarb_gnt_busy == {|mask_q[NUM_IOQ:1], mask_q[0]})
+      sqarb_gnt_busy == {|(mask_q & ~admin_member), |(mask_q & admin_member)})
   else $error("%m: a grant in flight is missing from the busy outputs");
 
   done_of_masked :
@@ -192,5 +193,6 @@ bind nd_sqarb nd_sqarb_chk #(
     .full_high       (wrr_full_q[0]),
     .full_medium     (wrr_full_q[1]),
     .full_low        (wrr_full_q[2]),
+    .admin_member    (member[4]),
     .*
 );

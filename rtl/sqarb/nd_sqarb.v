@@ -549,7 +549,9 @@ module nd_sqarb (
       debt_q <= {NUM_Q{1'b0}};
       all_debt_q <= 1'b0;
     end else begin
-      admin_last_q <= take && grant_admin;
+      // An admin grant made while I/O is stopped holds back no admin grant
+      // after it, since the urgent SQ it would yield to cannot go.
+      admin_last_q <= take && grant_admin && !ctl_stop_io;
       if (take && round_end) begin
         pf_served_q <= grant_pf;
         served_q <= (fresh_round ? {NUM_Q{1'b0}} : debt_q) |

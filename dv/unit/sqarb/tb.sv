@@ -14,6 +14,10 @@ module tb;
 
   localparam int SLOTS = FETCH_SLOTS;
   localparam int NUM_CLS = 3;
+  localparam int ADMIN_GROUP = 4;
+  localparam int VF_GROUP = 5;
+  localparam int FALLBACK_GROUP = 6;
+  localparam int NUM_GROUPS = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -135,8 +139,9 @@ module tb;
   bit [NUM_Q-1:0] mask_before;
   bit [NUM_Q-1:0] elig_prev;
   bit [NUM_Q-1:0] work_prev;
-  bit class_work_prev[4];
-  int ptr[4];
+  bit [NUM_Q-1:0] work_raw_prev;
+  bit class_work_prev[NUM_GROUPS];
+  int ptr[NUM_GROUPS];
   int wrr_cur;
   int tag_used[NUM_CLS];
   int slot_used[NUM_CLS];
@@ -194,19 +199,41 @@ module tb;
   int round_sqes[int][4];
   bit count_rounds = 0;
 
+  // Functions: the owner and admin bit of every SQ as nd_qctx shows them,
+  // and the quota room flags of nd_tags. Pair 0 is the PF's admin SQ.
+  int owner[NUM_Q];
+  bit admin[NUM_Q];
+
+  function automatic bit admin_member(int q);
+    return q == 0 || admin[q];
+  endfunction
+
+  function automatic bit vf_member(int q);
+    return !admin_member(q) && owner[q] != 0;
+  endfunction
+
   function automatic int group_of(int q);
+    if (admin_member(q)) return ADMIN_GROUP;
+    if (owner[q] != 0) return VF_GROUP;
     if (!wrr) return QPRIO_HIGH;
     return prio[q];
   endfunction
 
   function automatic bit weighted_class(int q);
-    return wrr && q != 0 && prio[q] != QPRIO_URGENT;
+    return wrr && group_of(q) >= QPRIO_HIGH && group_of(q) <= QPRIO_LOW;
   endfunction
 
   function automatic int cls_of(int q);
-    if (q == 0) return CRD_ADMIN;
-    if (wrr && prio[q] == QPRIO_URGENT) return CRD_URGENT;
+    if (admin_member(q)) return CRD_ADMIN;
+    if (group_of(q) == QPRIO_URGENT && wrr) return CRD_URGENT;
     return CRD_NORMAL;
+  endfunction
+
+  // quota room of an SQ, by owner and class
+  function automatic bit room_of(int q);
+    if (admin_member(q)) return tags_func_room_admin[owner[q]];
+    if (wrr && owner[q] == 0 && prio[q] == QPRIO_URGENT) return tags_pf_room_urgent;
+    return tags_func_room_io[owner[q]];
   endfunction
 
   function automatic int rsv_left(int used, int reserve);
@@ -247,14 +274,107 @@ module tb;
   // stage 1 as seen by stage 2: the first eligible queue of the group at or
   // after its pointer, from last cycle's eligibility less last cycle's grant
   function automatic int candidate(int group);
+    if (group == VF_GROUP || group == FALLBACK_GROUP) return turn_cand[group];
     for (int step = 0; step < NUM_Q; step++) begin
       int q = (ptr[group] + step) % NUM_Q;
-      if (q != 0 && elig_prev[q] && group_of(q) == group && !(last_decided && last_qid == q)) begin
+      if (elig_prev[q] && group_of(q) == group && !(last_decided && last_qid == q)) begin
         return q;
       end
     end
     return -1;
   endfunction
+
+  // Turns between functions. The VF and fallback candidates depend on the
+  // served marks of the cycle before, so they are kept as registers of the
+  // model and formed at the end of each cycle from that cycle's state.
+  int turn_cand[NUM_GROUPS];
+  bit served[NUM_Q];
+  bit debt[NUM_Q];
+  bit pf_served;
+  bit all_debt;
+  bit admin_last;
+  bit exp_round_end;
+  bit exp_pf_cand;
+  int exp_group;
+  int func_grants[NUM_FUNC];
+
+  function automatic int first_from(int start, bit req[NUM_Q]);
+    for (int step = 0; step < NUM_Q; step++) begin
+      int q = (start + step) % NUM_Q;
+      if (req[q]) return q;
+    end
+    return -1;
+  endfunction
+
+  // end of the cycle just predicted: stage 1 of the VF and fallback groups
+  // and the marks, from this cycle's eligibility and decision
+  task automatic turns_update();
+    bit req[NUM_Q];
+    bit vf_elig[NUM_Q];
+    int next_vf;
+    int next_fb;
+    int vf_owner = turn_cand[VF_GROUP] >= 0 ? owner[turn_cand[VF_GROUP]] : 0;
+    int fb_owner = turn_cand[FALLBACK_GROUP] >= 0 ? owner[turn_cand[FALLBACK_GROUP]] : 0;
+    bit take_vf = exp_valid && exp_group == VF_GROUP;
+    bit take_fb = exp_valid && exp_group == FALLBACK_GROUP;
+    bit take_end = exp_valid && exp_round_end;
+    bit fresh = all_debt && !exp_pf_cand;
+    bit vf_was_served = turn_cand[VF_GROUP] >= 0 && served[turn_cand[VF_GROUP]];
+    bit any_free = 0;
+    for (int q = 0; q < NUM_Q; q++) vf_elig[q] = elig_prev[q] && vf_member(q);
+
+    // VF group
+    if (take_vf) begin
+      ptr[VF_GROUP] = (turn_cand[VF_GROUP] + 1) % NUM_Q;
+      for (int q = 0; q < NUM_Q; q++)
+        req[q] = vf_elig[q] && !served[q] && q != turn_cand[VF_GROUP];
+    end else if (take_end) begin
+      for (int q = 0; q < NUM_Q; q++)
+        req[q] = vf_elig[q] && !(debt[q] && !fresh) &&
+            !(q == turn_cand[FALLBACK_GROUP] && !exp_pf_cand);
+    end else begin
+      for (int q = 0; q < NUM_Q; q++) req[q] = vf_elig[q] && !served[q];
+    end
+    next_vf = first_from(ptr[VF_GROUP], req);
+
+    // fallback group, which skips the VF candidate
+    if (take_fb) begin
+      ptr[FALLBACK_GROUP] = (turn_cand[FALLBACK_GROUP] + 1) % NUM_Q;
+      for (int q = 0; q < NUM_Q; q++) req[q] = vf_elig[q] && q != turn_cand[FALLBACK_GROUP];
+    end else begin
+      for (int q = 0; q < NUM_Q; q++) req[q] = vf_elig[q] && q != turn_cand[VF_GROUP];
+    end
+    next_fb = first_from(ptr[FALLBACK_GROUP], req);
+
+    // all in debt, as registered for the next cycle
+    for (int q = 0; q < NUM_Q; q++) begin
+      bit in_debt = debt[q] || (take_vf && vf_was_served && vf_member(q) && owner[q] == vf_owner);
+      if (vf_elig[q] && !in_debt) any_free = 1;
+    end
+
+    // marks
+    if (take_end) begin
+      pf_served = exp_group != FALLBACK_GROUP;
+      for (int q = 0; q < NUM_Q; q++) begin
+        served[q] = (debt[q] && !fresh) || (take_fb && vf_member(q) && owner[q] == fb_owner);
+        debt[q] = 0;
+      end
+    end else begin
+      if (exp_valid && exp_group <= QPRIO_LOW && exp_group != QPRIO_URGENT) pf_served = 1;
+      if (take_vf) begin
+        for (int q = 0; q < NUM_Q; q++) begin
+          if (vf_member(q) && owner[q] == vf_owner) begin
+            if (vf_was_served) debt[q] = 1;
+            else served[q] = 1;
+          end
+        end
+      end
+    end
+    all_debt = !take_end && !any_free;
+    admin_last = exp_valid && exp_group == ADMIN_GROUP && !ctl_stop_io;
+    turn_cand[VF_GROUP] = next_vf;
+    turn_cand[FALLBACK_GROUP] = next_fb;
+  endtask
 
   function automatic int weight(int group);
     case (group)
@@ -277,13 +397,14 @@ module tb;
   // grant sees the credits after the round add.
   task automatic predict();
     bit out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
-    bit adm_cand = elig_prev[0] && !(last_decided && last_qid == 0);
     bit any_weighted = 0;
     bit weighted_credit = 0;
-    bit in_flight[4];
-    int cand[4];
+    bit in_flight[NUM_GROUPS];
+    int cand[NUM_GROUPS];
     int cap = burst_cap;
-    for (int g = 0; g < 4; g++) cand[g] = candidate(g);
+    bit ok_urgent;
+    bit pf_turn;
+    for (int g = 0; g < NUM_GROUPS; g++) cand[g] = candidate(g);
 
     // credit state of this cycle, whatever the decision
     foreach (in_flight[g]) in_flight[g] = 0;
@@ -307,37 +428,53 @@ module tb;
     exp_valid = 0;
     exp_qid = -1;
     exp_wrr = -1;
+    exp_group = -1;
+    exp_round_end = 0;
+    exp_pf_cand = wrr ? (cand[QPRIO_HIGH] >= 0 || cand[QPRIO_MEDIUM] >= 0 ||
+                         cand[QPRIO_LOW] >= 0) : cand[QPRIO_HIGH] >= 0;
     if (!out_free || ctl_stop_all || ctl_clear) return;
-    if (adm_cand && credit_ok(CRD_ADMIN)) begin
-      exp_valid = 1;
-      exp_qid   = 0;
+    // admin never twice in a row while the PF's urgent class can go
+    ok_urgent = wrr && cand[QPRIO_URGENT] >= 0 && credit_ok(CRD_URGENT);
+    pf_turn = !pf_served && exp_pf_cand;
+    if (cand[ADMIN_GROUP] >= 0 && credit_ok(CRD_ADMIN) && !(admin_last && ok_urgent)) begin
+      exp_group = ADMIN_GROUP;
     end else if (!ctl_stop_io) begin
-      if (!wrr) begin
-        if (cand[QPRIO_HIGH] >= 0 && credit_ok(CRD_NORMAL)) begin
-          exp_valid = 1;
-          exp_qid   = cand[QPRIO_HIGH];
-        end
-      end else if (cand[QPRIO_URGENT] >= 0 && credit_ok(CRD_URGENT)) begin
-        exp_valid = 1;
-        exp_qid   = cand[QPRIO_URGENT];
+      if (ok_urgent) begin
+        exp_group = QPRIO_URGENT;
       end else if (credit_ok(CRD_NORMAL)) begin
-        int order[3];
-        int cur = wrr_cur - 1;
-        order[0] = wrr_cur;
-        order[1] = 1 + (cur + 1) % 3;
-        order[2] = 1 + (cur + 2) % 3;
-        foreach (order[i]) begin
-          if (!exp_valid && cand[order[i]] >= 0 && (credit[order[i]] > 0 || exp_start)) begin
-            exp_valid = 1;
-            exp_qid   = cand[order[i]];
-            exp_wrr   = order[i];
-          end
+        if (pf_turn) begin
+          exp_group = QPRIO_HIGH;
+        end else if (cand[VF_GROUP] >= 0) begin
+          exp_group = VF_GROUP;
+        end else if (exp_pf_cand || cand[FALLBACK_GROUP] >= 0) begin
+          exp_round_end = 1;
+          exp_group = exp_pf_cand ? QPRIO_HIGH : FALLBACK_GROUP;
         end
       end
+    end
+    // the PF's own mechanism
+    if (exp_group == QPRIO_HIGH && wrr) begin
+      int order[3];
+      int cur = wrr_cur - 1;
+      order[0] = wrr_cur;
+      order[1] = 1 + (cur + 1) % 3;
+      order[2] = 1 + (cur + 2) % 3;
+      exp_group = -1;
+      foreach (order[i]) begin
+        if (exp_group < 0 && cand[order[i]] >= 0 && (credit[order[i]] > 0 || exp_start)) begin
+          exp_group = order[i];
+          exp_wrr   = order[i];
+        end
+      end
+    end
+    if (exp_group >= 0) begin
+      exp_valid = 1;
+      exp_qid   = cand[exp_group];
     end
     if (exp_valid) begin
       exp_cls   = cls_of(exp_qid);
       exp_burst = min2(tag_avail(exp_cls), cap);
+      func_grants[owner[exp_qid]]++;
       if (exp_wrr >= 0) exp_burst = min2(exp_burst, exp_start ? full[exp_wrr] : credit[exp_wrr]);
       exp_shared_full = tag_avail(CRD_NORMAL) <= 0 || slot_avail(CRD_NORMAL) <= 0;
     end
@@ -348,12 +485,15 @@ module tb;
   // gives every class credit.
   function automatic bit could_grant();
     bit out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
-    bit adm_cand = elig_prev[0] && !(last_decided && last_qid == 0);
-    bit io = 0;
+    bit io = candidate(VF_GROUP) >= 0 || candidate(FALLBACK_GROUP) >= 0;
     if (!out_free || ctl_stop_all || ctl_clear) return 0;
-    if (adm_cand && credit_ok(CRD_ADMIN)) return 1;
+    bit urgent_ok = wrr && candidate(QPRIO_URGENT) >= 0 && credit_ok(CRD_URGENT);
+    // An admin SQ that yields to the urgent SQ loses the one cycle in which
+    // ctl_stop_io rises, because the stop comes too late for the pick.
+    if (candidate(ADMIN_GROUP) >= 0 && credit_ok(CRD_ADMIN) && !(admin_last && urgent_ok && ctl_stop_io))
+      return 1;
     if (ctl_stop_io) return 0;
-    if (!wrr) return candidate(QPRIO_HIGH) >= 0 && credit_ok(CRD_NORMAL);
+    if (!wrr) return (io || candidate(QPRIO_HIGH) >= 0) && credit_ok(CRD_NORMAL);
     if (candidate(QPRIO_URGENT) >= 0 && credit_ok(CRD_URGENT)) return 1;
     for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) if (candidate(g) >= 0) io = 1;
     return io && credit_ok(CRD_NORMAL);
@@ -388,7 +528,7 @@ module tb;
     tag_total += burst;
     slot_used[cls] += 1;
     slot_total += 1;
-    if (qid != 0) ptr[group] = (qid + 1) % NUM_Q;
+    if (group != VF_GROUP) ptr[group] = (qid + 1) % NUM_Q;
     if (weighted_class(qid)) begin
       wrr_cur = group;
       weighted_grants[group]++;
@@ -401,7 +541,16 @@ module tb;
     mask_before = '0;
     elig_prev = '0;
     work_prev = '0;
+    work_raw_prev = '0;
     foreach (ptr[i]) ptr[i] = 0;
+    foreach (turn_cand[i]) turn_cand[i] = -1;
+    for (int q = 0; q < NUM_Q; q++) begin
+      served[q] = 0;
+      debt[q] = 0;
+    end
+    pf_served = 0;
+    all_debt = 0;
+    admin_last = 0;
     wrr_cur = QPRIO_LOW;
     foreach (class_work_prev[i]) class_work_prev[i] = 0;
     foreach (tag_used[i]) begin
@@ -469,6 +618,8 @@ module tb;
       errors++;
     end else if (decided) begin
       decisions++;
+      sq_grants[sqarb_gnt_qid]++;
+      grant_log.push_back(sqarb_gnt_qid);
       if (sqarb_gnt_qid != exp_qid || sqarb_gnt_burst != exp_burst || sqarb_gnt_cls != exp_cls) begin
         $error("t=%0d: grant SQ %0d burst %0d class %0d, expected SQ %0d burst %0d class %0d", now,
                sqarb_gnt_qid, sqarb_gnt_burst, sqarb_gnt_cls, exp_qid, exp_burst, exp_cls);
@@ -482,7 +633,8 @@ module tb;
       if (exp_shared_full && exp_cls == CRD_ADMIN) admin_reserve_grants++;
     end
     if (could_last && !decided) begin
-      $error("t=%0d: no grant in a cycle that could grant", now);
+      $error("t=%0d: no grant in a cycle that could grant (stop_io %0d, admin last %0d)", now,
+             ctl_stop_io, admin_last);
       errors++;
       missed_grants++;
     end
@@ -503,10 +655,13 @@ module tb;
     end
 
     // grants in flight, per class
-    if (sqarb_gnt_busy != {|mask[NUM_Q-1:1], mask[0]}) begin
-      $error("t=%0d: grants in flight %b, expected %b", now, sqarb_gnt_busy, {|mask[NUM_Q-1:1],
-                                                                              mask[0]});
-      errors++;
+    begin
+      bit [1:0] busy_exp = 0;
+      for (int q = 0; q < NUM_Q; q++) if (mask[q]) busy_exp[!admin_member(q)] = 1;
+      if (sqarb_gnt_busy != busy_exp) begin
+        $error("t=%0d: grants in flight %b, expected %b", now, sqarb_gnt_busy, busy_exp);
+        errors++;
+      end
     end
     for (int q = 0; q < NUM_Q; q++) begin
       if (mask[q] && !sqarb_sq_busy[q]) begin
@@ -549,9 +704,11 @@ module tb;
     if (exp_start) round_starts++;
     // the arbiter registers the work vector and the weights
     for (int q = 0; q < NUM_Q; q++) elig_prev[q] = work_prev[q] && !mask[q];
+    turns_update();
     foreach (class_work_prev[g]) class_work_prev[g] = 0;
-    for (int q = 1; q < NUM_Q; q++) if (work_prev[q]) class_work_prev[group_of(q)] = 1;
-    work_prev = qctx_sq_work;
+    for (int q = 1; q < NUM_Q; q++) if (work_raw_prev[q]) class_work_prev[group_of(q)] = 1;
+    work_raw_prev = qctx_sq_work;
+    for (int q = 0; q < NUM_Q; q++) work_prev[q] = qctx_sq_work[q] && room_of(q);
     full[QPRIO_HIGH] = regs_arb_hpw + 1;
     full[QPRIO_MEDIUM] = regs_arb_mpw + 1;
     full[QPRIO_LOW] = regs_arb_lpw + 1;
@@ -1016,6 +1173,287 @@ module tb;
     check_shares(name, sqes, expected, 0.05);
   endtask
 
+  // functions
+
+  int sq_grants[NUM_Q];
+  int grant_log[$];
+
+  task automatic drive_owners();
+    for (int q = 0; q < NUM_Q; q++) begin
+      qctx_sq_owner[q*FUNC_W+:FUNC_W] = FUNC_W'(owner[q]);
+      qctx_sq_admin[q] = admin_member(q);
+    end
+  endtask
+
+  // Owners change only while the controller is stopped and the SQs are
+  // empty, as at a queue creation.
+  task automatic func_setup(bit weighted, int funcs, bit interleaved, bit admin_sqs);
+    int per = (NUM_Q - 1) / funcs;
+    quiesce_and_clear(weighted);
+    for (int q = 1; q < NUM_Q; q++) begin
+      owner[q] = interleaved ? (q - 1) % funcs : ((q - 1) / per < funcs ? (q - 1) / per : 0);
+      admin[q] = 0;
+    end
+    // the first SQ of every VF is its admin SQ
+    if (admin_sqs) begin
+      for (int f = 1; f < funcs; f++) begin
+        for (int q = 1; q < NUM_Q; q++) begin
+          if (owner[q] == f) begin
+            admin[q] = 1;
+            break;
+          end
+        end
+      end
+    end
+    drive_owners();
+    tags_func_room_io = '1;
+    tags_func_room_admin = '1;
+    tags_pf_room_urgent = 1;
+    repeat (3) cycle();
+  endtask
+
+  task automatic func_release();
+    quiesce_and_clear(0);
+    for (int q = 0; q < NUM_Q; q++) begin
+      owner[q] = 0;
+      admin[q] = 0;
+    end
+    drive_owners();
+    tags_func_room_io = '1;
+    tags_func_room_admin = '1;
+    tags_pf_room_urgent = 1;
+    repeat (3) cycle();
+  endtask
+
+  function automatic int func_count();
+    return NUM_FUNC < 8 ? NUM_FUNC : 8;
+  endfunction
+
+  // Eight functions with full I/O SQs, one SQE per grant and fast credit
+  // returns. Over 1,000 grants each function must get 119 to 131.
+  task automatic func_shares(bit weighted, bit interleaved);
+    string name = $sformatf("%s SQs, %s", interleaved ? "interleaved" : "contiguous",
+                            weighted ? "weighted round robin" : "round robin");
+    int funcs = 8;
+    int counts[8];
+    func_setup(weighted, funcs, interleaved, 0);
+    for (int q = 1; q < NUM_Q; q++) begin
+      prio[q] = QPRIO_HIGH + q % 3;
+      qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
+    end
+    regs_arb_ab = 3'd0;
+    regs_arb_hpw = 8'd3;
+    regs_arb_mpw = 8'd1;
+    regs_arb_lpw = 8'd0;
+    set_phase(0, 100, 10, 0, 0, 1, 1);
+    cycle();
+    fill(1, NUM_Q - 1, 1000000);
+    repeat (200) cycle();
+    grant_log.delete();
+    while (grant_log.size() < 1000) cycle();
+    foreach (counts[f]) counts[f] = 0;
+    for (int i = 0; i < 1000; i++) counts[owner[grant_log[i]]]++;
+    for (int f = 0; f < funcs; f++) begin
+      $display("sqarb: shares, %s: function %0d took %0d of 1000 grants", name, f, counts[f]);
+      if (counts[f] < 119 || counts[f] > 131) begin
+        $error("%s: function %0d took %0d of 1000 grants, expected 119 to 131", name, f,
+               counts[f]);
+        errors++;
+      end
+    end
+  endtask
+
+  // The admin SQs of every function ring together while every I/O SQ is
+  // full. They are all fetched first, one grant per cycle.
+  task automatic func_admin_first();
+    int funcs = func_count();
+    int admins[$];
+    int start;
+    func_setup(0, funcs, 1, 1);
+    regs_arb_ab = 3'd0;
+    set_phase(0, 100, 10, 0, 0, 1, 1);
+    cycle();
+    for (int q = 1; q < NUM_Q; q++) if (!admin[q]) fill(q, q, 1000000);
+    repeat (100) cycle();
+    for (int q = 0; q < NUM_Q; q++) if (admin_member(q)) admins.push_back(q);
+    foreach (admins[i]) fill(admins[i], admins[i], 2);
+    start = now;
+    grant_log.delete();
+    repeat (3 + admins.size() + 20) cycle();
+    foreach (admins[i]) begin
+      if (pending[admins[i]] != 0) begin
+        $error("admin SQ %0d of function %0d still holds %0d entries %0d cycles after its doorbell",
+               admins[i], owner[admins[i]], pending[admins[i]], now - start);
+        errors++;
+      end
+    end
+    // A few grants after the doorbell still come from the I/O work in the
+    // pipeline, and from the first admin grant on every admin SQ is granted,
+    // one per cycle.
+    begin
+      int first = 0;
+      while (first < grant_log.size() && !admin_member(grant_log[first])) first++;
+      $display("sqarb: admin first, %0d I/O grants before the first admin grant", first);
+      if (first > 3) begin
+        $error("%0d I/O grants after the admin doorbells", first);
+        errors++;
+      end
+      for (int i = first; i < first + admins.size() && i < grant_log.size(); i++) begin
+        if (!admin_member(grant_log[i])) begin
+          $error("grant %0d after the admin doorbells went to I/O SQ %0d", i, grant_log[i]);
+          errors++;
+          break;
+        end
+      end
+    end
+    $display("sqarb: admin first, %0d admin SQs fetched while every I/O SQ was full",
+             admins.size());
+  endtask
+
+  // Weighted round robin with the PF's urgent SQ full and the admin SQ of
+  // every function full: admin never takes two grants in a row while the
+  // urgent SQ can be granted.
+  task automatic func_urgent();
+    int funcs = func_count();
+    int urgent_q = -1;
+    int urgent_grants = 0;
+    int admin_grants = 0;
+    int gap = 0;
+    int max_gap = 0;
+    func_setup(1, funcs, 1, 1);
+    for (int q = 1; q < NUM_Q; q++) begin
+      if (urgent_q < 0 && owner[q] == 0 && !admin[q]) urgent_q = q;
+    end
+    for (int q = 1; q < NUM_Q; q++) begin
+      prio[q] = (q == urgent_q) ? QPRIO_URGENT : QPRIO_HIGH + q % 3;
+      qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
+    end
+    regs_arb_ab = 3'd0;
+    set_phase(0, 100, 10, 0, 0, 1, 1);
+    repeat (3) cycle();
+    for (int q = 0; q < NUM_Q; q++) fill(q, q, 1000000);
+    repeat (100) cycle();
+    grant_log.delete();
+    repeat (2000) cycle();
+    foreach (grant_log[i]) begin
+      if (grant_log[i] == urgent_q) begin
+        urgent_grants++;
+        gap = 0;
+      end else begin
+        gap++;
+        if (gap > max_gap) max_gap = gap;
+      end
+      if (admin_member(grant_log[i])) admin_grants++;
+    end
+    $display("sqarb: urgent with every admin SQ full: %0d urgent and %0d admin grants, %0d grants at most between urgent grants",
+             urgent_grants, admin_grants, max_gap);
+    // the urgent SQ is masked from its grant to its done, about eight cycles
+    if (urgent_q < 0 || urgent_grants < 2000 / 12 || max_gap > 10) begin
+      $error("urgent SQ %0d got %0d grants, up to %0d grants apart", urgent_q, urgent_grants,
+             max_gap);
+      errors++;
+    end
+  endtask
+
+  // A function without quota room is not granted, and the others share
+  // what it leaves. The PF's urgent flag gates only its urgent SQ.
+  task automatic func_quota();
+    int funcs = func_count();
+    int gated = funcs - 1;
+    int urgent_q = -1;
+    int bad = 0;
+    int pf_normal = 0;
+    func_setup(1, funcs, 0, 1);
+    for (int q = 1; q < NUM_Q; q++) begin
+      if (urgent_q < 0 && owner[q] == 0 && !admin[q]) urgent_q = q;
+    end
+    for (int q = 1; q < NUM_Q; q++) begin
+      prio[q] = (q == urgent_q) ? QPRIO_URGENT : QPRIO_HIGH + q % 3;
+      qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
+    end
+    regs_arb_ab = 3'd0;
+    set_phase(0, 100, 10, 0, 0, 1, 1);
+    repeat (3) cycle();
+    // admin SQs go first, so only the gated function's admin SQ rings
+    for (int q = 0; q < NUM_Q; q++) begin
+      if (!admin_member(q) || owner[q] == gated) fill(q, q, 1000000);
+    end
+    repeat (100) cycle();
+    tags_func_room_io[gated] = 0;
+    tags_func_room_admin[gated] = 0;
+    tags_pf_room_urgent = 0;
+    // the flags pass the work register and the two stages
+    repeat (3) cycle();
+    grant_log.delete();
+    repeat (1000) cycle();
+    foreach (grant_log[i]) begin
+      if (owner[grant_log[i]] == gated || grant_log[i] == urgent_q) bad++;
+      if (owner[grant_log[i]] == 0 && !admin_member(grant_log[i]) && grant_log[i] != urgent_q)
+        pf_normal++;
+    end
+    $display("sqarb: quota room off for function %0d and the PF's urgent SQ: %0d of %0d grants to them, %0d to the PF's other SQs",
+             gated, bad, grant_log.size(), pf_normal);
+    if (bad != 0 || pf_normal == 0) begin
+      $error("room gating: %0d grants without room, %0d PF normal grants", bad, pf_normal);
+      errors++;
+    end
+    // room back: the function is granted again
+    tags_func_room_io[gated] = 1;
+    tags_func_room_admin[gated] = 1;
+    tags_pf_room_urgent = 1;
+    grant_log.delete();
+    repeat (200) cycle();
+    bad = 0;
+    foreach (grant_log[i]) if (owner[grant_log[i]] == gated || grant_log[i] == urgent_q) bad++;
+    if (bad == 0) begin
+      $error("room gating: function %0d not granted after its room came back", gated);
+      errors++;
+    end
+  endtask
+
+  // random traffic with random owners, admin SQs and room flags
+  task automatic func_traffic(int cycles);
+    int funcs = NUM_FUNC < 6 ? NUM_FUNC : $urandom_range(2, 6);
+    func_setup($urandom_range(1), funcs, $urandom_range(1), 1);
+    for (int q = 1; q < NUM_Q; q++) begin
+      if (!$urandom_range(3)) owner[q] = $urandom_range(NUM_FUNC - 1);
+    end
+    drive_owners();
+    repeat (3) cycle();
+    for (int i = 0; i < cycles; i++) begin
+      if (i % 500 == 0) begin
+        tags_func_room_io = NUM_FUNC'({$urandom(), $urandom()}) | NUM_FUNC'($urandom_range(1));
+        tags_func_room_admin = NUM_FUNC'({$urandom(), $urandom()}) | NUM_FUNC'(1);
+        tags_pf_room_urgent = $urandom_range(3) != 0;
+        ctl_stop_io = $urandom_range(9) == 0;
+        set_phase($urandom_range(5, 90), $urandom_range(30, 100), $urandom_range(20, 400), 0, 0, 0,
+                  NUM_Q - 1);
+      end
+      cycle();
+    end
+    ctl_stop_io = 0;
+  endtask
+
+  task automatic func_tests();
+    if (NUM_FUNC < 8 || NUM_IOQ < 16) begin
+      $display("sqarb: function share phases skipped, they need 8 functions and 16 I/O SQs");
+    end else begin
+      func_shares(0, 0);
+      func_shares(0, 1);
+      func_shares(1, 1);
+    end
+    if (NUM_FUNC < 2 || NUM_IOQ < 4) begin
+      $display("sqarb: function phases skipped, the build has %0d functions and %0d I/O SQs",
+               NUM_FUNC, NUM_IOQ);
+    end else begin
+      func_admin_first();
+      func_urgent();
+      func_quota();
+      func_traffic(CYCLES / 3);
+    end
+    func_release();
+  endtask
+
   task automatic weighted_tests();
     if (NUM_IOQ < 36) begin
       $display("sqarb: weighted share phases skipped, they need 36 I/O SQs and the build has %0d",
@@ -1078,7 +1516,11 @@ module tb;
       pending[q] = 0;
       work_count[q] = 0;
       prio[q] = QPRIO_URGENT;
+      owner[q] = 0;
+      admin[q] = 0;
+      sq_grants[q] = 0;
     end
+    foreach (func_grants[f]) func_grants[f] = 0;
     wrr = 0;
     reset_model();
     set_phase(0, 100, 50, 0, 0, 0, NUM_Q - 1);
@@ -1098,6 +1540,7 @@ module tb;
     reserve_test(1, 1, 0);
     share_test();
     weighted_tests();
+    func_tests();
     quiesce_and_clear(1);
 
     $display(
@@ -1119,7 +1562,7 @@ module tb;
   end
 
   initial begin
-    #(20 * (CYCLES + 40000));
+    #(20 * (CYCLES + 80000));
     $fatal(1, "watchdog: the test did not finish");
   end
 
