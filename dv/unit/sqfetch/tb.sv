@@ -185,6 +185,8 @@ module tb;
     int fhead;
     int chead;
     int cqid;
+    int func;
+    int local_qid;
   } sq_t;
 
   typedef struct {
@@ -197,6 +199,8 @@ module tb;
     bit err;
     int err_resp;
     int grant_time;
+    int func;
+    int local_qid;
   } read_t;
 
   typedef struct {
@@ -236,6 +240,23 @@ module tb;
   int max_outstanding = 0;
   int ooo_beats = 0;
 
+  // Functions: the tags each holds as nd_tags counts them, its quota and
+  // epoch. A fetched SQE leaves the count when its tag is freed, some
+  // cycles after it is taken.
+  typedef struct {
+    int func;
+    int due;
+  } free_t;
+
+  int func_count[NUM_FUNC];
+  int func_quota[NUM_FUNC];
+  bit func_epoch[NUM_FUNC];
+  free_t free_list[$];
+  int read_epoch[int];
+  int cut_grants = 0;
+  int zero_room_grants = 0;
+  int free_delay_max = 100;
+
   // knobs
   int grant_pct = 60;
   int ring_pct = 30;
@@ -260,6 +281,17 @@ module tb;
     if (before_wrap < n) n = before_wrap;
     if (block_left < n) n = block_left;
     return n;
+  endfunction
+
+  // Quota room of a grant: the quota less the reserve of its class, less the
+  // tags of the function and every earlier fetch of it not yet counted.
+  function automatic int room_of(int q, int cls);
+    int f = sq[q].func;
+    int reserve = cls == CRD_ADMIN ? 0 : (cls == CRD_NORMAL && f == 0) ? 2 * TAG_RESERVE :
+        TAG_RESERVE;
+    int room = func_quota[f] - reserve - func_count[f];
+    foreach (inc_list[i]) if (inc_list[i].func == f) room -= inc_list[i].cnt;
+    return room < 0 ? 0 : room;
   endfunction
 
   task automatic error(string msg);
@@ -306,9 +338,12 @@ module tb;
     // count raise and AR three cycles after the grant, head write a cycle later
     if (inc_list.size() != 0 && inc_list[0].grant_time + 3 == now) begin
       read_t rd = inc_list.pop_front();
-      if (!sqfetch_cnt_inc_valid || sqfetch_cnt_inc_qid != rd.qid || sqfetch_cnt_inc_cnt != rd.cnt) begin
+      if (!sqfetch_cnt_inc_valid || sqfetch_cnt_inc_qid != rd.qid || sqfetch_cnt_inc_cnt != rd.cnt ||
+          sqfetch_cnt_inc_func != rd.func) begin
         error("count raise does not match the read");
       end
+      func_count[rd.func] += rd.cnt;
+      read_epoch[rd.grant_time] = tags_func_epoch[rd.func];
       if (!sqfetch_arvalid) error("no AR three cycles after the grant");
     end else if (sqfetch_cnt_inc_valid) begin
       error("unexpected count raise");
@@ -379,6 +414,8 @@ module tb;
           error($sformatf("AR %h of %0d beats crosses 512 bytes", sqfetch_araddr, beats));
         end
         if (sqfetch_arid[AXI_ID_W-1:RID_SRC_LSB] != RID_SRC_SQFETCH) error("AR ID source");
+        if (sqfetch_aruser != rd.func)
+          error($sformatf("AR of SQ %0d with user %0d, owner %0d", rd.qid, sqfetch_aruser, rd.func));
         foreach (host_list[i]) begin
           if (host_list[i].id == sqfetch_arid)
             error($sformatf("AR ID %h reused while outstanding", sqfetch_arid));
@@ -434,6 +471,20 @@ module tb;
             rd.cls
             ));
     end
+    if (sqfetch_sqe_func != rd.func || sqfetch_sqe_local_qid != rd.local_qid ||
+        sqfetch_sqe_epoch != read_epoch[rd.grant_time]) begin
+      error($sformatf(
+            "SQE of SQ %0d with function %0d local %0d epoch %0d, expected %0d %0d %0d",
+            rd.qid,
+            sqfetch_sqe_func,
+            sqfetch_sqe_local_qid,
+            sqfetch_sqe_epoch,
+            rd.func,
+            rd.local_qid,
+            read_epoch[rd.grant_time]
+            ));
+    end
+    free_list.push_back('{func: rd.func, due: now + $urandom_range(free_delay_max)});
     if (sqfetch_sqe_data !== {beat_at(addr + 32), beat_at(addr)}) begin
       error($sformatf("SQE data of SQ %0d at %h", rd.qid, addr));
     end
@@ -479,8 +530,13 @@ module tb;
     end
     rd = retire_list.pop_front();
     dropped_reads++;
-    if (sqfetch_cnt_dec_qid != rd.qid || sqfetch_cnt_dec_cnt != rd.cnt)
+    if (sqfetch_cnt_dec_qid != rd.qid || sqfetch_cnt_dec_cnt != rd.cnt ||
+        sqfetch_cnt_dec_func != rd.func || sqfetch_cnt_dec_epoch != read_epoch[rd.grant_time])
       error("count lowered wrongly");
+    if (sqfetch_cfs_func != rd.func || sqfetch_ev_data[15:10] != rd.func)
+      error($sformatf("CFS of function %0d, event function %0d, expected %0d", sqfetch_cfs_func,
+                      sqfetch_ev_data[15:10], rd.func));
+    func_count[rd.func] -= rd.cnt;
     if (sqfetch_ev_data[63:56] != EV_SQ_FETCH_ERR || sqfetch_ev_data[7:0] != rd.qid ||
         sqfetch_ev_data[9:8] != rd.err_resp) begin
       error($sformatf("event %h for SQ %0d resp %0d", sqfetch_ev_data, rd.qid, rd.err_resp));
@@ -491,10 +547,26 @@ module tb;
   // driving at the falling edge
 
   task automatic drive();
+    // tags freed
+    for (int i = free_list.size() - 1; i >= 0; i--) begin
+      if (free_list[i].due <= now) begin
+        func_count[free_list[i].func]--;
+        free_list.delete(i);
+      end
+    end
+
     // context answer
     if (ctx_pending) begin
       int q = ctx_qid;
       int n = expected_burst(q, ctx_burst);
+      int room = room_of(q, ctx_cls);
+      if (room < n) begin
+        cut_grants++;
+        if (room == 0) zero_room_grants++;
+        n = room;
+      end
+      qctx_sf_owner = FUNC_W'(sq[q].func);
+      qctx_sf_local_qid = QID_W'(sq[q].local_qid);
       qctx_sf_base  = sq[q].base;
       qctx_sf_size  = QPTR_W'(sq[q].size);
       qctx_sf_tail  = QPTR_W'(sq[q].tail);
@@ -510,6 +582,8 @@ module tb;
         rd.addr = sq[q].base + 64'(sq[q].fhead * 64);
         rd.new_head = ring_add(sq[q].fhead, n, sq[q].size);
         rd.grant_time = ctx_time;
+        rd.func = sq[q].func;
+        rd.local_qid = sq[q].local_qid;
         if (rd.new_head == 0) wraps++;
         issue_list.push_back(rd);
         head_list.push_back(rd);
@@ -527,6 +601,13 @@ module tb;
       qctx_sf_fhead = 'x;
       qctx_sf_cqid  = 'x;
       qctx_sf_valid = 'x;
+      qctx_sf_owner = 'x;
+      qctx_sf_local_qid = 'x;
+    end
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      tags_func_count[f*TAGCNT_W+:TAGCNT_W] = TAGCNT_W'(func_count[f]);
+      regs_func_tag_quota[f*TAG_QUOTA_W+:TAG_QUOTA_W] = TAG_QUOTA_W'(func_quota[f]);
+      tags_func_epoch[f] = func_epoch[f];
     end
 
     // grants: one slot each, never to a queue still in flight
@@ -587,6 +668,14 @@ module tb;
   endtask
 
 
+  // Quotas: every function at NUM_TAGS, or small quotas that cut bursts,
+  // some below the reserve or the count
+  task automatic set_quotas(bit tight);
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      func_quota[f] = tight ? $urandom_range(0, 3 * TAG_RESERVE + 24) : NUM_TAGS;
+    end
+  endtask
+
   task automatic traffic(int cycles);
     for (int cycle = 0; cycle < cycles; cycle++) begin
       if (cycle % 2000 == 0) begin
@@ -595,6 +684,11 @@ module tb;
         arready_pct = $urandom_range(30, 100);
         sqe_ready_pct = $urandom_range(20, 100);
         latency_max = $urandom_range(3, 300);
+        set_quotas($urandom_range(1));
+      end
+      if ($urandom_range(199) == 0) begin
+        int f = $urandom_range(NUM_FUNC - 1);
+        func_epoch[f] = !func_epoch[f];
       end
       @(negedge clk);
       now++;
@@ -639,6 +733,8 @@ module tb;
       slot_frees[i] = 0;
     end
     slots_out   = 0;
+    free_list.delete();
+    foreach (func_count[f]) func_count[f] = 0;
     chead_due   = 0;
     sqe_index   = 0;
     ctx_pending = 0;
@@ -669,6 +765,8 @@ module tb;
       sq[q].tail  = sq[q].fhead;
       sq[q].chead = sq[q].fhead;
       sq[q].cqid  = $urandom_range(NUM_Q - 1);
+      sq[q].func  = $urandom_range(NUM_FUNC - 1);
+      sq[q].local_qid = $urandom_range(NUM_Q - 1);
     end
   endtask
 
@@ -680,9 +778,11 @@ module tb;
     sqfetch_sqe_ready = 0;
     qctx_sf_owner = '0;
     qctx_sf_local_qid = '0;
-    tags_func_count = '0;
-    tags_func_epoch = '0;
-    for (int f = 0; f < NUM_FUNC; f++) regs_func_tag_quota[f*TAG_QUOTA_W+:TAG_QUOTA_W] = NUM_TAGS;
+    foreach (func_count[f]) begin
+      func_count[f] = 0;
+      func_epoch[f] = 0;
+    end
+    set_quotas(0);
     foreach (refund_seen[i]) begin
       refund_seen[i] = 0;
       refund_expected[i] = 0;
@@ -692,7 +792,8 @@ module tb;
     gnt_taken   = 0;
     ctx_pending = 0;
     for (int q = 0; q < NUM_Q; q++) begin
-      sq[q] = '{valid: 0, base: 0, size: 1, tail: 0, fhead: 0, chead: 0, cqid: 0};
+      sq[q] = '{valid: 0, base: 0, size: 1, tail: 0, fhead: 0, chead: 0, cqid: 0, func: 0,
+                local_qid: 0};
       inflight[q] = 0;
     end
     if (NUM_Q < QUEUES) $fatal(1, "the testbench needs %0d queues", QUEUES);
@@ -721,6 +822,11 @@ module tb;
              reads_seen, sqes_seen, dropped_reads, empty_grants, wraps);
     $display("sqfetch: up to %0d reads outstanding, %0d beats out of order", max_outstanding,
              ooo_beats);
+    $display("sqfetch: %0d bursts cut to the quota room, %0d of them to zero", cut_grants,
+             zero_room_grants);
+    foreach (func_count[f]) begin
+      if (func_count[f] != 0) error($sformatf("function %0d still counts %0d tags", f, func_count[f]));
+    end
     if (!sqfetch_idle) error("not idle at the end");
     if (retire_list.size() != 0 || issue_list.size() != 0) error("reads never retired");
     if (slots_out != 0) error($sformatf("%0d slots never returned", slots_out));
@@ -735,7 +841,8 @@ module tb;
       end
     end
     if (reads_seen < CYCLES / 50 || wraps == 0 || empty_grants == 0 || ooo_beats == 0 ||
-        max_outstanding < 8 || (ERR_PCT > 0 && dropped_reads == 0)) begin
+        max_outstanding < 8 || (ERR_PCT > 0 && dropped_reads == 0) || cut_grants == 0 ||
+        zero_room_grants == 0) begin
       error("the traffic missed a case");
     end
     if (errors == 0) $display("TEST PASSED");
