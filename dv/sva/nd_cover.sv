@@ -48,7 +48,12 @@ module nd_sqarb_cover (
     input logic [2:0] candidates,
     input logic [2:0] in_flight,
     input logic [2:0] refund,
-    input logic [2:0] weighted_take
+    input logic [2:0] weighted_take,
+    input logic take,
+    input logic round_end,
+    input logic fresh_round,
+    input logic vf_debt_take,
+    input logic admin_yields
 );
   default clocking @(posedge clk);
   endclocking
@@ -62,6 +67,14 @@ module nd_sqarb_cover (
   cover property (round_start && |(in_flight & ~candidates));
   c_sqarb_refund_at_grant :
   cover property (|(refund & weighted_take));
+  c_sqarb_round_end :
+  cover property (take && round_end && !fresh_round);
+  c_sqarb_fresh_round :
+  cover property (take && round_end && fresh_round);
+  c_sqarb_vf_debt :
+  cover property (vf_debt_take);
+  c_sqarb_admin_yields_to_urgent :
+  cover property (take && admin_yields);
 endmodule
 
 bind nd_sqarb nd_sqarb_cover u_nd_sqarb_cover (
@@ -74,7 +87,36 @@ bind nd_sqarb nd_sqarb_cover u_nd_sqarb_cover (
     .candidates(wrr_cand),
     .in_flight(wrr_busy_q),
     .refund(wrr_refund_q),
-    .weighted_take(wrr_take)
+    .weighted_take(wrr_take),
+    .take(take),
+    .round_end(round_end),
+    .fresh_round(fresh_round),
+    .vf_debt_take(vf_debt_take),
+    .admin_yields(cand_valid_q[4] && credit_adm && admin_last_q && ok_urgent)
+);
+
+// fetch bursts cut to the quota room
+module nd_sqfetch_room_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic sized,
+    input logic [3:0] ring,
+    input logic [3:0] room
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_sqfetch_room_cut :
+  cover property (sized && room != 0 && room < ring);
+  c_sqfetch_room_zero :
+  cover property (sized && room == 0 && ring != 0);
+endmodule
+
+bind nd_sqfetch nd_sqfetch_room_cover u_nd_sqfetch_room_cover (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .sized(sz_valid_q),
+    .ring (sz_ring),
+    .room (sz_room_sat)
 );
 
 // write data responses

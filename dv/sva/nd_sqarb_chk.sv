@@ -20,6 +20,9 @@ module nd_sqarb_chk #(
     input logic [NUM_IOQ:0] sqarb_sq_busy,
     input logic [1:0] sqarb_gnt_busy,
     input logic [NUM_IOQ:0] admin_member,
+    input logic [NUM_IOQ:0] vf_member,
+    input logic [NUM_IOQ:0] served_q,
+    input logic [NUM_IOQ:0] debt_q,
     input logic [$clog2(NUM_TAGS):0] tag_total_q,
     input logic [$clog2(NUM_TAGS):0] tag_used_admin,
     input logic [$clog2(NUM_TAGS):0] tag_used_urgent,
@@ -82,6 +85,23 @@ module nd_sqarb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (mask_q & ~sqarb_sq_busy) == '0 &&
       sqarb_gnt_busy == {|(mask_q & ~admin_member), |(mask_q & admin_member)})
   else $error("%m: a grant in flight is missing from the busy outputs");
+
+  // The admin SQs of every function decode as admin commands, and a VF SQ
+  // is never urgent.
+  class_of_function_sqs :
+  assert property (@(posedge clk) disable iff (!rst_n) sqarb_gnt_valid |->
+      (admin_member[sqarb_gnt_qid] ? sqarb_gnt_cls == 2'd0 :
+       !vf_member[sqarb_gnt_qid] || sqarb_gnt_cls == 2'd2))
+  else $error("%m: grant of SQ %0d with class %0d", sqarb_gnt_qid, sqarb_gnt_cls);
+
+  // a function goes into debt only once it has been served in the round
+  debt_after_served :
+  assert property (@(posedge clk) disable iff (!rst_n) (debt_q & ~served_q) == '0)
+  else $error("%m: debt without served marks");
+
+  marks_on_vf_sqs :
+  assert property (@(posedge clk) disable iff (!rst_n) ((served_q | debt_q) & ~vf_member) == '0)
+  else $error("%m: served or debt mark on an SQ outside the VF group");
 
   done_of_masked :
   assert property (@(posedge clk) disable iff (!rst_n) sqfetch_done_valid |->
@@ -194,5 +214,6 @@ bind nd_sqarb nd_sqarb_chk #(
     .full_medium     (wrr_full_q[1]),
     .full_low        (wrr_full_q[2]),
     .admin_member    (member[4]),
+    .vf_member       (member[5]),
     .*
 );

@@ -36,28 +36,58 @@ module nd_sqfetch_chk #(
     input logic sqfetch_done_valid,
     input logic [7:0] sqfetch_done_qid,
     input logic [3:0] sqfetch_done_unused,
-    input logic [3:0] sqfetch_cnt_inc_cnt
+    input logic [3:0] sqfetch_cnt_inc_cnt,
+    input logic [5:0] sqfetch_aruser,
+    input logic [5:0] sqfetch_sqe_func,
+    input logic [7:0] sqfetch_sqe_local_qid,
+    input logic sqfetch_sqe_epoch,
+    input logic [5:0] sqfetch_cnt_dec_func,
+    input logic [5:0] sqfetch_cfs_func,
+    input logic [63:0] sqfetch_ev_data,
+    input logic sz_valid_q,
+    input logic [3:0] sz_fetch,
+    input logic [3:0] sz_room_sat
 );
 
   nd_hs_chk #(
-      .WIDTH(80)
+      .WIDTH(86)
   ) u_ar (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(sqfetch_arvalid),
       .ready(sqfetch_arready),
-      .data ({sqfetch_arid, sqfetch_araddr, sqfetch_arlen})
+      .data ({sqfetch_aruser, sqfetch_arid, sqfetch_araddr, sqfetch_arlen})
   );
 
   nd_hs_chk #(
-      .WIDTH(530)
+      .WIDTH(545)
   ) u_sqe (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
       .valid(sqfetch_sqe_valid),
       .ready(sqfetch_sqe_ready),
-      .data ({sqfetch_sqe_qid, sqfetch_sqe_cqid, sqfetch_sqe_cls, sqfetch_sqe_data})
+      .data({
+        sqfetch_sqe_qid,
+        sqfetch_sqe_cqid,
+        sqfetch_sqe_cls,
+        sqfetch_sqe_func,
+        sqfetch_sqe_local_qid,
+        sqfetch_sqe_epoch,
+        sqfetch_sqe_data
+      })
   );
+
+  // a burst never reads past the quota room of its function
+  burst_in_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sz_valid_q |-> sz_fetch <= sz_room_sat)
+  else $error("%m: burst of %0d SQEs with room for %0d", sz_fetch, sz_room_sat);
+
+  // the CFS, count fall and event of a dropped read name one function
+  drop_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_cfs_set |->
+      sqfetch_cnt_dec_func == sqfetch_cfs_func && sqfetch_ev_data[15:10] == sqfetch_cfs_func)
+  else
+    $error("%m: dropped read with functions %0d and %0d", sqfetch_cnt_dec_func, sqfetch_cfs_func);
 
   ar_in_block :
   assert property (@(posedge clk) disable iff (!rst_n) sqfetch_arvalid |->

@@ -106,7 +106,7 @@ module nd_sqfetch (
   localparam [AR_CNT_W-1:0] AR_LIMIT = AR_DEPTH;
   localparam FUNC_SEL_W = 1 << FUNC_W;
   localparam ROOM_W = ((TAG_QUOTA_W > TAGCNT_W) ? TAG_QUOTA_W : TAGCNT_W) + 2;
-  localparam [ROOM_W-1:0] ROOM_RSV = TAG_RESERVE;
+  localparam [ROOM_W-1:0] ROOM_RSV = TAG_RESERVE[ROOM_W-1:0];
   localparam [ROOM_W-1:0] ROOM_BURST_CAP = SQ_BURST_MAX;
 
   input wire clk;
@@ -549,15 +549,15 @@ module nd_sqfetch (
 
   always @(posedge clk) begin
     if (f2_fetching) begin
-      slot_qid_q[alloc_ptr_q]   <= f2_qid_q;
-      slot_cqid_q[alloc_ptr_q]  <= f2_cqid_q;
-      slot_func_q[alloc_ptr_q]  <= f2_func_q;
+      slot_qid_q[alloc_ptr_q] <= f2_qid_q;
+      slot_cqid_q[alloc_ptr_q] <= f2_cqid_q;
+      slot_func_q[alloc_ptr_q] <= f2_func_q;
       slot_local_qid_q[alloc_ptr_q] <= f2_local_qid_q;
       slot_epoch_q[alloc_ptr_q] <= f2_epoch;
-      slot_cls_q[alloc_ptr_q]   <= f2_cls_q;
-      slot_cnt_q[alloc_ptr_q]   <= f2_fetch_q;
+      slot_cls_q[alloc_ptr_q] <= f2_cls_q;
+      slot_cnt_q[alloc_ptr_q] <= f2_fetch_q;
       slot_fhead_q[alloc_ptr_q] <= f2_fhead_q;
-      slot_wrap_q[alloc_ptr_q]  <= f2_wrap;
+      slot_wrap_q[alloc_ptr_q] <= f2_wrap;
     end
   end
 
@@ -617,15 +617,15 @@ module nd_sqfetch (
 
   always @(posedge clk) begin
     if (lo_issue) begin
-      hi_addr_q        <= {ret_ptr_q, ret_idx_q, 1'b1};
-      out_slot_q       <= ret_ptr_q;
-      out_chead_q      <= ret_chead;
-      sqfetch_sqe_qid  <= slot_qid_q[ret_ptr_q];
-      sqfetch_sqe_cqid <= slot_cqid_q[ret_ptr_q];
-      sqfetch_sqe_cls  <= slot_cls_q[ret_ptr_q];
-      sqfetch_sqe_func <= slot_func_q[ret_ptr_q];
+      hi_addr_q             <= {ret_ptr_q, ret_idx_q, 1'b1};
+      out_slot_q            <= ret_ptr_q;
+      out_chead_q           <= ret_chead;
+      sqfetch_sqe_qid       <= slot_qid_q[ret_ptr_q];
+      sqfetch_sqe_cqid      <= slot_cqid_q[ret_ptr_q];
+      sqfetch_sqe_cls       <= slot_cls_q[ret_ptr_q];
+      sqfetch_sqe_func      <= slot_func_q[ret_ptr_q];
       sqfetch_sqe_local_qid <= slot_local_qid_q[ret_ptr_q];
-      sqfetch_sqe_epoch <= slot_epoch_q[ret_ptr_q];
+      sqfetch_sqe_epoch     <= slot_epoch_q[ret_ptr_q];
     end
     if (lo_rd_q) begin
       lo_word_q <= buf_rd_data;

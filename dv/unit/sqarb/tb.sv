@@ -326,11 +326,10 @@ module tb;
     // VF group
     if (take_vf) begin
       ptr[VF_GROUP] = (turn_cand[VF_GROUP] + 1) % NUM_Q;
-      for (int q = 0; q < NUM_Q; q++)
-        req[q] = vf_elig[q] && !served[q] && q != turn_cand[VF_GROUP];
+      for (int q = 0; q < NUM_Q; q++) req[q] = vf_elig[q] && !served[q] && q != turn_cand[VF_GROUP];
     end else if (take_end) begin
       for (int q = 0; q < NUM_Q; q++)
-        req[q] = vf_elig[q] && !(debt[q] && !fresh) &&
+      req[q] = vf_elig[q] && !(debt[q] && !fresh) &&
             !(q == turn_cand[FALLBACK_GROUP] && !exp_pf_cand);
     end else begin
       for (int q = 0; q < NUM_Q; q++) req[q] = vf_elig[q] && !served[q];
@@ -357,7 +356,7 @@ module tb;
       pf_served = exp_group != FALLBACK_GROUP;
       for (int q = 0; q < NUM_Q; q++) begin
         served[q] = (debt[q] && !fresh) || (take_fb && vf_member(q) && owner[q] == fb_owner);
-        debt[q] = 0;
+        debt[q]   = 0;
       end
     end else begin
       if (exp_valid && exp_group <= QPRIO_LOW && exp_group != QPRIO_URGENT) pf_served = 1;
@@ -435,7 +434,7 @@ module tb;
     if (!out_free || ctl_stop_all || ctl_clear) return;
     // admin never twice in a row while the PF's urgent class can go
     ok_urgent = wrr && cand[QPRIO_URGENT] >= 0 && credit_ok(CRD_URGENT);
-    pf_turn = !pf_served && exp_pf_cand;
+    pf_turn   = !pf_served && exp_pf_cand;
     if (cand[ADMIN_GROUP] >= 0 && credit_ok(CRD_ADMIN) && !(admin_last && ok_urgent)) begin
       exp_group = ADMIN_GROUP;
     end else if (!ctl_stop_io) begin
@@ -456,9 +455,9 @@ module tb;
     if (exp_group == QPRIO_HIGH && wrr) begin
       int order[3];
       int cur = wrr_cur - 1;
-      order[0] = wrr_cur;
-      order[1] = 1 + (cur + 1) % 3;
-      order[2] = 1 + (cur + 2) % 3;
+      order[0]  = wrr_cur;
+      order[1]  = 1 + (cur + 1) % 3;
+      order[2]  = 1 + (cur + 2) % 3;
       exp_group = -1;
       foreach (order[i]) begin
         if (exp_group < 0 && cand[order[i]] >= 0 && (credit[order[i]] > 0 || exp_start)) begin
@@ -490,7 +489,11 @@ module tb;
     bit urgent_ok = wrr && candidate(QPRIO_URGENT) >= 0 && credit_ok(CRD_URGENT);
     // An admin SQ that yields to the urgent SQ loses the one cycle in which
     // ctl_stop_io rises, because the stop comes too late for the pick.
-    if (candidate(ADMIN_GROUP) >= 0 && credit_ok(CRD_ADMIN) && !(admin_last && urgent_ok && ctl_stop_io))
+    if (candidate(
+            ADMIN_GROUP
+        ) >= 0 && credit_ok(
+            CRD_ADMIN
+        ) && !(admin_last && urgent_ok && ctl_stop_io))
       return 1;
     if (ctl_stop_io) return 0;
     if (!wrr) return (io || candidate(QPRIO_HIGH) >= 0) && credit_ok(CRD_NORMAL);
@@ -546,7 +549,7 @@ module tb;
     foreach (turn_cand[i]) turn_cand[i] = -1;
     for (int q = 0; q < NUM_Q; q++) begin
       served[q] = 0;
-      debt[q] = 0;
+      debt[q]   = 0;
     end
     pf_served = 0;
     all_debt = 0;
@@ -1232,8 +1235,11 @@ module tb;
   // Eight functions with full I/O SQs, one SQE per grant and fast credit
   // returns. Over 1,000 grants each function must get 119 to 131.
   task automatic func_shares(bit weighted, bit interleaved);
-    string name = $sformatf("%s SQs, %s", interleaved ? "interleaved" : "contiguous",
-                            weighted ? "weighted round robin" : "round robin");
+    string name = $sformatf(
+        "%s SQs, %s",
+        interleaved ? "interleaved" : "contiguous",
+        weighted ? "weighted round robin" : "round robin"
+    );
     int funcs = 8;
     int counts[8];
     func_setup(weighted, funcs, interleaved, 0);
@@ -1241,7 +1247,7 @@ module tb;
       prio[q] = QPRIO_HIGH + q % 3;
       qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
     end
-    regs_arb_ab = 3'd0;
+    regs_arb_ab  = 3'd0;
     regs_arb_hpw = 8'd3;
     regs_arb_mpw = 8'd1;
     regs_arb_lpw = 8'd0;
@@ -1256,8 +1262,7 @@ module tb;
     for (int f = 0; f < funcs; f++) begin
       $display("sqarb: shares, %s: function %0d took %0d of 1000 grants", name, f, counts[f]);
       if (counts[f] < 119 || counts[f] > 131) begin
-        $error("%s: function %0d took %0d of 1000 grants, expected 119 to 131", name, f,
-               counts[f]);
+        $error("%s: function %0d took %0d of 1000 grants, expected 119 to 131", name, f, counts[f]);
         errors++;
       end
     end
@@ -1345,8 +1350,9 @@ module tb;
       end
       if (admin_member(grant_log[i])) admin_grants++;
     end
-    $display("sqarb: urgent with every admin SQ full: %0d urgent and %0d admin grants, %0d grants at most between urgent grants",
-             urgent_grants, admin_grants, max_gap);
+    $display(
+        "sqarb: urgent with every admin SQ full: %0d urgent and %0d admin grants, %0d grants at most between urgent grants",
+        urgent_grants, admin_grants, max_gap);
     // the urgent SQ is masked from its grant to its done, about eight cycles
     if (urgent_q < 0 || urgent_grants < 2000 / 12 || max_gap > 10) begin
       $error("urgent SQ %0d got %0d grants, up to %0d grants apart", urgent_q, urgent_grants,
@@ -1391,8 +1397,9 @@ module tb;
       if (owner[grant_log[i]] == 0 && !admin_member(grant_log[i]) && grant_log[i] != urgent_q)
         pf_normal++;
     end
-    $display("sqarb: quota room off for function %0d and the PF's urgent SQ: %0d of %0d grants to them, %0d to the PF's other SQs",
-             gated, bad, grant_log.size(), pf_normal);
+    $display(
+        "sqarb: quota room off for function %0d and the PF's urgent SQ: %0d of %0d grants to them, %0d to the PF's other SQs",
+        gated, bad, grant_log.size(), pf_normal);
     if (bad != 0 || pf_normal == 0) begin
       $error("room gating: %0d grants without room, %0d PF normal grants", bad, pf_normal);
       errors++;

@@ -415,7 +415,8 @@ module tb;
         end
         if (sqfetch_arid[AXI_ID_W-1:RID_SRC_LSB] != RID_SRC_SQFETCH) error("AR ID source");
         if (sqfetch_aruser != rd.func)
-          error($sformatf("AR of SQ %0d with user %0d, owner %0d", rd.qid, sqfetch_aruser, rd.func));
+          error($sformatf("AR of SQ %0d with user %0d, owner %0d", rd.qid, sqfetch_aruser, rd.func
+                ));
         foreach (host_list[i]) begin
           if (host_list[i].id == sqfetch_arid)
             error($sformatf("AR ID %h reused while outstanding", sqfetch_arid));
@@ -534,8 +535,12 @@ module tb;
         sqfetch_cnt_dec_func != rd.func || sqfetch_cnt_dec_epoch != read_epoch[rd.grant_time])
       error("count lowered wrongly");
     if (sqfetch_cfs_func != rd.func || sqfetch_ev_data[15:10] != rd.func)
-      error($sformatf("CFS of function %0d, event function %0d, expected %0d", sqfetch_cfs_func,
-                      sqfetch_ev_data[15:10], rd.func));
+      error($sformatf(
+            "CFS of function %0d, event function %0d, expected %0d",
+            sqfetch_cfs_func,
+            sqfetch_ev_data[15:10],
+            rd.func
+            ));
     func_count[rd.func] -= rd.cnt;
     if (sqfetch_ev_data[63:56] != EV_SQ_FETCH_ERR || sqfetch_ev_data[7:0] != rd.qid ||
         sqfetch_ev_data[9:8] != rd.err_resp) begin
@@ -567,11 +572,11 @@ module tb;
       end
       qctx_sf_owner = FUNC_W'(sq[q].func);
       qctx_sf_local_qid = QID_W'(sq[q].local_qid);
-      qctx_sf_base  = sq[q].base;
-      qctx_sf_size  = QPTR_W'(sq[q].size);
-      qctx_sf_tail  = QPTR_W'(sq[q].tail);
+      qctx_sf_base = sq[q].base;
+      qctx_sf_size = QPTR_W'(sq[q].size);
+      qctx_sf_tail = QPTR_W'(sq[q].tail);
       qctx_sf_fhead = QPTR_W'(sq[q].fhead);
-      qctx_sf_cqid  = QID_W'(sq[q].cqid);
+      qctx_sf_cqid = QID_W'(sq[q].cqid);
       qctx_sf_valid = sq[q].valid;
       if (n > 0) begin
         read_t rd;
@@ -595,11 +600,11 @@ module tb;
       slot_grants[ctx_cls]++;
       done_list.push_back('{qid: q, due: ctx_time + 5, unused: ctx_burst - n});
     end else begin
-      qctx_sf_base  = 'x;
-      qctx_sf_size  = 'x;
-      qctx_sf_tail  = 'x;
+      qctx_sf_base = 'x;
+      qctx_sf_size = 'x;
+      qctx_sf_tail = 'x;
       qctx_sf_fhead = 'x;
-      qctx_sf_cqid  = 'x;
+      qctx_sf_cqid = 'x;
       qctx_sf_valid = 'x;
       qctx_sf_owner = 'x;
       qctx_sf_local_qid = 'x;
@@ -732,7 +737,7 @@ module tb;
       slot_grants[i] = 0;
       slot_frees[i] = 0;
     end
-    slots_out   = 0;
+    slots_out = 0;
     free_list.delete();
     foreach (func_count[f]) func_count[f] = 0;
     chead_due   = 0;
@@ -762,10 +767,10 @@ module tb;
         default: sq[q].size = 65535;
       endcase
       sq[q].fhead = $urandom_range(sq[q].size);
-      sq[q].tail  = sq[q].fhead;
+      sq[q].tail = sq[q].fhead;
       sq[q].chead = sq[q].fhead;
-      sq[q].cqid  = $urandom_range(NUM_Q - 1);
-      sq[q].func  = $urandom_range(NUM_FUNC - 1);
+      sq[q].cqid = $urandom_range(NUM_Q - 1);
+      sq[q].func = $urandom_range(NUM_FUNC - 1);
       sq[q].local_qid = $urandom_range(NUM_Q - 1);
     end
   endtask
@@ -792,8 +797,17 @@ module tb;
     gnt_taken   = 0;
     ctx_pending = 0;
     for (int q = 0; q < NUM_Q; q++) begin
-      sq[q] = '{valid: 0, base: 0, size: 1, tail: 0, fhead: 0, chead: 0, cqid: 0, func: 0,
-                local_qid: 0};
+      sq[q] = '{
+          valid: 0,
+          base: 0,
+          size: 1,
+          tail: 0,
+          fhead: 0,
+          chead: 0,
+          cqid: 0,
+          func: 0,
+          local_qid: 0
+      };
       inflight[q] = 0;
     end
     if (NUM_Q < QUEUES) $fatal(1, "the testbench needs %0d queues", QUEUES);
@@ -825,7 +839,8 @@ module tb;
     $display("sqfetch: %0d bursts cut to the quota room, %0d of them to zero", cut_grants,
              zero_room_grants);
     foreach (func_count[f]) begin
-      if (func_count[f] != 0) error($sformatf("function %0d still counts %0d tags", f, func_count[f]));
+      if (func_count[f] != 0)
+        error($sformatf("function %0d still counts %0d tags", f, func_count[f]));
     end
     if (!sqfetch_idle) error("not idle at the end");
     if (retire_list.size() != 0 || issue_list.size() != 0) error("reads never retired");
