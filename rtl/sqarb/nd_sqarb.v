@@ -232,49 +232,18 @@ module nd_sqarb (
     end
   endgenerate
 
-  wire [NUM_Q-1:0] mask_d = (mask_q & ~done_dec) | grant_dec;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q <= {NUM_Q{1'b0}};
     end else if (ctl_clear) begin
       mask_q <= {NUM_Q{1'b0}};
     end else begin
-      mask_q <= mask_d;
-    end
-  end
-
-  // Every group has its own copy of the work and mask registers, already
-  // cut to its members, so that no register bit loads every search. The
-  // fallback shares the copies of the VF group.
-  reg [NUM_Q-1:0] group_work_q[0:VF_GROUP];
-  reg [NUM_Q-1:0] group_mask_q[0:VF_GROUP];
-  reg [NUM_Q-1:0] io_mask_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      io_mask_q <= {NUM_Q{1'b0}};
-      for (k = 0; k <= VF_GROUP; k = k + 1) begin
-        group_work_q[k] <= {NUM_Q{1'b0}};
-        group_mask_q[k] <= {NUM_Q{1'b0}};
-      end
-    end else begin
-      io_mask_q <= ctl_clear ? {NUM_Q{1'b0}} : mask_d & ~member_d[ADMIN_GROUP];
-      for (k = 0; k <= VF_GROUP; k = k + 1) begin
-        group_work_q[k] <= qctx_sq_work & room & member_d[k];
-        group_mask_q[k] <= ctl_clear ? {NUM_Q{1'b0}} : mask_d & member_d[k];
-      end
+      mask_q <= (mask_q & ~done_dec) | grant_dec;
     end
   end
 
   // stage 1: candidates
-  reg [NUM_Q-1:0] group_eligible[0:VF_GROUP];
-
-  always @(*) begin
-    for (k = 0; k <= VF_GROUP; k = k + 1) begin
-      group_eligible[k] = group_work_q[k] & ~group_mask_q[k];
-    end
-  end
+  wire [NUM_Q-1:0] eligible = work_q & ~mask_q;
 
   // Each group keeps its candidate as an index and as the mask of the
   // queues above it, and its pointer as the mask of the queues at or above
@@ -301,7 +270,7 @@ module nd_sqarb (
   reg [NUM_Q-1:0] debt_q;
   reg all_debt_q;
   wire fresh_round;
-  wire [NUM_Q-1:0] vf_eligible = group_eligible[VF_GROUP];
+  wire [NUM_Q-1:0] vf_eligible = eligible & member[VF_GROUP];
 
   generate
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin : g_group
@@ -313,8 +282,8 @@ module nd_sqarb (
         assign hold_req[g] = vf_eligible & ~cand_onehot[VF_GROUP];
         assign next_req[g] = vf_eligible & ~cand_onehot[g];
       end else begin : g_req
-        assign hold_req[g] = group_eligible[g];
-        assign next_req[g] = group_eligible[g] & ~cand_onehot[g];
+        assign hold_req[g] = eligible & member[g];
+        assign next_req[g] = eligible & member[g] & ~cand_onehot[g];
       end
 
       // candidate if this group is not granted now
@@ -406,7 +375,7 @@ module nd_sqarb (
   end
 
   assign sqarb_sq_busy  = work_q | cand_any | mask_q;
-  assign sqarb_gnt_busy = {|io_mask_q, |group_mask_q[ADMIN_GROUP]};
+  assign sqarb_gnt_busy = {|(mask_q & ~member[ADMIN_GROUP]), |(mask_q & member[ADMIN_GROUP])};
 
   // credits in use, per class and in total
   reg [TAGCNT_W-1:0] tag_used_q[0:NUM_CLS-1];
