@@ -387,22 +387,34 @@ normal, round robin   12 - 5 = 7       burst of up to 7
 
 With functions the groups of stage 1 become the admin group (pair 0 and
 every SQ with the admin-class bit), the PF's groups (plain round robin, or
-urgent, high, medium and low, restricted to SQs owned by the PF) and one VF
-group holding every other SQ owned by a VF. Membership comes from the owner
-and admin flops of nd_qctx and is registered as today. Stage 2 takes, in
+urgent, high, medium and low, restricted to I/O SQs owned by the PF), the VF
+group of every other I/O SQ, and the fallback, which holds the same SQs as
+the VF group. Membership comes from the owner and admin flops of nd_qctx and
+is registered as today. The admin group has a hold and a next search like the
+other groups, so the admin SQs of all functions take turns. Stage 2 takes, in
 order: the admin candidate, unless the admin group was granted in the cycle
-before and the PF's urgent group has a candidate; the PF's urgent candidate;
-and then the I/O turn of a function.
+before and the PF's urgent group can be granted; the PF's urgent candidate;
+and then the I/O turn of a function. Every SQ with the admin bit is granted
+with class ``CRD_ADMIN``, which nd_tags uses to decode its SQEs as admin
+commands, and ``sqarb_gnt_busy`` counts such a grant as an admin grant.
+
+An admin grant made while ``ctl_stop_io`` is high does not hold back the
+admin grant after it, because the urgent SQ cannot go then. The stop arrives
+too late to enter the pick, so in the one cycle in which it rises an admin
+SQ that yields to a waiting urgent SQ loses that cycle. Nothing else can
+leave a cycle idle while a grantable SQ has work.
 
 The turn between functions is kept as a served mask. ``pf_served_q`` is one
 flop, and every SQ has a served bit and a debt bit. The VF group's hold and
-next searches run on its eligible SQs with the served bits removed, and a
-third search, the fallback, runs without them and is registered as a
-candidate of its own. Stage 2 gives the I/O turn to the PF's mechanism if
+next searches run on its eligible SQs with the served bits removed. The
+fallback search runs without them and also leaves out the current VF
+candidate, so a fallback granted in the cycle after a VF grant is never the
+SQ just granted. Stage 2 gives the I/O turn to the PF's mechanism if
 ``pf_served_q`` is clear and the PF has a candidate, otherwise to the VF
 candidate. When neither exists, a round ends: stage 2 grants the PF if it
-has a candidate and the fallback otherwise, and the served bits are loaded
-from the debt bits, with the granted function's set. Each VF grant sets the
+has a candidate and the fallback otherwise, the served bits are loaded from
+the debt bits with the granted function's set, ``pf_served_q`` is set only
+if the PF was granted, and the debt bits are cleared. Each VF grant sets the
 served bit of every SQ whose owner equals the granted SQ's owner. The owner
 is read from the registered candidate by an AND-OR over its one-hot and
 compared with the 129 owners beside the grant decision, off the path to the
@@ -413,9 +425,32 @@ candidate registered in the grant cycle may be of the same function. Stage
 2 takes it, so no cycle is lost, and because its served bit is already set
 the grant sets the function's debt bits instead. A function with debt sits
 out the next round, so each function gets one grant per round on average.
-With 8 functions holding full SQs and AB = 0, a function leads or trails the
-others by at most two grants, which over 1,000 commands keeps each share
-within 5% of 125.
+
+A round end loads new served bits, which the VF search of that cycle cannot
+see yet. A fourth VF search, the renewal, therefore runs beside the others
+on the eligible SQs less those with debt (less nothing in a fresh round,
+below), and less the fallback candidate when the fallback is the one
+granted. At a round end the VF candidate register takes the renewal, so the
+first VF candidate of the new round is already right. Without it the stale
+candidate would end the round a second time in the next cycle and wipe the
+debt bits.
+
+A round can also end while every function that has work is in debt. Then
+loading the debt bits as served bits would leave only the functions without
+debt, which are the ones without work, and in a cycle model the PF got 175
+grants against 118 for a VF. So in that case the debt bits are not loaded,
+the fallback candidate is granted, only its own function is marked served,
+and ``pf_served_q`` is left clear, which gives the PF the first turn of the
+new round. The flag that every VF SQ with work is in debt is registered from
+the eligible SQs and the debt bits, including the debt that a grant of the
+same cycle adds. It reads clear in the cycle after a round end, because the
+debt bits are clear then.
+
+With 8 functions holding full SQs and AB = 0, every function got 122 to 126
+of 1,000 grants, with the SQs of each function together, interleaved, and
+interleaved with the PF in weighted round robin (``make unit-sqarb``, which
+checks every grant against a cycle model of the two stages and each share
+against 119 to 131).
 
 A function at its TAG_QUOTA is kept off the search in the work register.
 With R = max(1, NUM_TAGS / 128) nd_tags sends registered room flags:
@@ -434,31 +469,24 @@ quota written below the count, or below the reserve, shows no room instead
 of wrapping. The work register ANDs every SQ's work bit with the flag of
 its owner and class (admin flag for an SQ with the admin bit, the urgent
 flag for a PF SQ of the urgent class while CC.AMS = 1, the I/O flag
-otherwise), a multiplexer of NUM_FUNC inputs per SQ from registered inputs.
-The separate urgent flag keeps the PF's urgent SQ fetchable while its normal
-SQs fill the quota. The PF's normal limit stays at quota - 2R in round-robin
-mode too, so R of the PF's quota is left unused there. The flags follow a grant by six cycles (four to F2, one
-for the flag and one for the work register), so a grant can still be made
-for a function that has just filled its quota. nd_sqfetch then cuts the
-burst to the function's exact room, down to zero SQEs, and a zero burst is
-returned whole, as unused SQEs are today. The tag and slot credits of the
+otherwise), a multiplexer of NUM_FUNC inputs per SQ. The owner and the
+group membership it reads are the registered ones, so the multiplexer sits
+in front of the work register only. The separate urgent flag keeps the
+PF's urgent SQ fetchable while its normal SQs fill the quota. The PF's
+normal limit stays at quota - 2R in round-robin mode too, so R of the PF's
+quota is left unused there. The flags follow a grant by six cycles (four to
+F2, one for the flag and one for the work register), so a grant can still
+be made for a function that has just filled its quota. nd_sqfetch then cuts
+the burst to the function's exact room, down to zero SQEs, and a zero burst
+is returned whole, as unused SQEs are today. The tag and slot credits of the
 release are unchanged and apply to every function.
 
-A round can also end while every function that has work is in debt. Then
-loading the debt bits as served bits would leave only the functions without
-debt, which are the ones without work, and in a cycle model the PF got 175
-grants against 118 for a VF. So in that case no served bit is loaded, the
-fallback candidate is granted, and ``pf_served_q`` stays clear, which gives
-the PF the first turn of the new round. The debt bits are cleared in the
-same cycle.
-
 A work change still reaches the grant register in three cycles. The served
-bits add one AND term to the request of each search, as the in-flight mask
-does, and the fallback search sits in parallel. The weighted credits, CC.AMS
-and FW_ARB are the PF's, a VF's QPRIO is ignored, and the burst of every VF
-grant is 2^AB of the PF's FW_ARB like any other. Every SQ with the
-admin bit is granted with class ``CRD_ADMIN``, which nd_tags uses to decode
-its SQEs as admin commands.
+and debt bits add AND terms to the requests of the VF searches, as the
+in-flight mask does, and the fallback and renewal searches sit in parallel.
+The weighted credits, CC.AMS and FW_ARB are the PF's, a VF's QPRIO is
+ignored, and the burst of every VF grant is 2^AB of the PF's FW_ARB like any
+other.
 
 SQE fetch
 ---------
@@ -512,17 +540,29 @@ credits come back, CSTS.CFS is set and EV_SQ_FETCH_ERR is posted. Credit
 returns wait in per-class counters, because a refund, a dropped read and a
 retiring slot can fall in one cycle.
 
-With functions F0 also reads the SQ's owner and local QID, which go with the
-AR as ``host_aruser`` and into the fetch slot for nd_tags. In F1 nd_sqfetch
-registers the owner's tag count, including the rise of a fetch in F2 in
-that cycle, and its TAG_QUOTA (a multiplexer by owner from nd_tags and
-nd_regs). FS cuts the burst to the room they leave, less the burst of a
-fetch of the same function that is in F2 in the FS cycle and less the
-reserve of the grant's class: 0 for ``CRD_ADMIN``, R for a PF urgent grant
-and for every VF I/O grant, 2R for a PF normal grant. The room saturates at
-0, and a zero burst is returned whole. F2 adds the burst to the function's
-count together with the queue count and tags it with ``tags_func_epoch`` of
-the function, which the slot keeps.
+With functions the context answer in F1 also carries the SQ's owner and
+local QID. The owner goes with the AR as ``sqfetch_aruser`` and into the
+fetch slot, with the local QID, for nd_tags. In F1 nd_sqfetch registers the
+owner's tag count, including the rise of a fetch of the same function in F2
+in that cycle, and its TAG_QUOTA less the reserve of the grant's class: 0
+for ``CRD_ADMIN``, R for a PF urgent grant and for every VF I/O grant, 2R
+for a PF normal grant (both are multiplexers by owner, from nd_tags and
+nd_regs). FS takes the room they leave, less the burst of a fetch of the same
+function that is in F2 in the FS cycle, saturates it at 0 and cuts the burst
+to it, beside the ring and block limits. The tags freed in the meantime are
+not seen, so the room is never overstated. A zero burst issues no read and
+is returned whole with ``sqfetch_done_unused``, ``sqfetch_rfd`` and
+``sqfetch_slot_free``, as a grant on an empty SQ is. F2 raises the
+function's count together with the queue count (``sqfetch_cnt_inc_func``),
+and the slot keeps ``tags_func_epoch`` of the function as shown in that
+cycle. The slot hands its function, local QID and epoch to nd_tags with
+every SQE, and a dropped read lowers the count with the same function and
+epoch. Its CFS set names the owner (``sqfetch_cfs_func``), and the event
+carries it in bits 15:10.
+
+For example, take R = 8, a VF with TAG_QUOTA 20 that holds 9 tags and a
+burst of 4 SQEs of the same VF in F2 during FS. A grant of 8 on another SQ
+of that VF is cut to 20 - 8 - 9 - 4 = -1, so to zero, and is returned whole.
 
 Command table
 -------------
