@@ -508,6 +508,13 @@ start while a class has a
 grant in flight
 refund of unused SQEs in the   ``c_sqarb_refund_at_grant``
 cycle of a grant to its class
+turns between functions        ``c_sqarb_round_end``, ``c_sqarb_fresh_round``
+                               (round end with every VF with work in debt),
+                               ``c_sqarb_vf_debt``
+admin SQ after an admin grant  ``c_sqarb_admin_yields_to_urgent``
+while the PF's urgent SQ waits
+SQE burst cut to the quota     ``c_sqfetch_room_cut``, ``c_sqfetch_room_zero``
+room of its function
 ============================== ================================================
 
 The target fails when a build or a run fails, when lines or branches are

@@ -1181,6 +1181,23 @@ module tb;
   int sq_grants[NUM_Q];
   int grant_log[$];
 
+  // turn events seen inside the arbiter, for the report
+  int round_ends = 0;
+  int fresh_rounds = 0;
+  int debt_grants = 0;
+  int admin_yields = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.take && dut.round_end) begin
+      if (dut.fresh_round) fresh_rounds++;
+      else round_ends++;
+    end
+    if (rst_n && dut.vf_debt_take) debt_grants++;
+    if (rst_n && dut.take && dut.cand_valid_q[4] && dut.credit_adm && dut.admin_last_q &&
+        dut.ok_urgent)
+      admin_yields++;
+  end
+
   task automatic drive_owners();
     for (int q = 0; q < NUM_Q; q++) begin
       qctx_sq_owner[q*FUNC_W+:FUNC_W] = FUNC_W'(owner[q]);
@@ -1555,6 +1572,8 @@ module tb;
         decisions, busy_grants, busy_cycles, urgent_reserve_grants, admin_reserve_grants);
     $display("sqarb: %0d round starts, %0d cycles could grant and did not", round_starts,
              missed_grants);
+    $display("sqarb: %0d round ends, %0d fresh rounds, %0d grants into debt, %0d admin yields",
+             round_ends, fresh_rounds, debt_grants, admin_yields);
     if (decisions < CYCLES / 10) begin
       $error("only %0d decisions", decisions);
       errors++;
