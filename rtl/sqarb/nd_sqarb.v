@@ -374,8 +374,27 @@ module nd_sqarb (
     end
   end
 
-  assign sqarb_sq_busy  = work_q | cand_any | mask_q;
-  assign sqarb_gnt_busy = {|(mask_q & ~member[ADMIN_GROUP]), |(mask_q & member[ADMIN_GROUP])};
+  assign sqarb_sq_busy = work_q | cand_any | mask_q;
+  // The busy outputs leave from flops, formed from the mask before the
+  // grant and done of the cycle are added, because the OR over every queue
+  // would otherwise sit in front of the output budget.
+  reg [1:0] gnt_busy_q;
+  wire [NUM_Q-1:0] mask_kept = mask_q & ~done_dec;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gnt_busy_q <= 2'b00;
+    end else if (ctl_clear) begin
+      gnt_busy_q <= 2'b00;
+    end else begin
+      gnt_busy_q <= {
+        (|(mask_kept & ~member_d[ADMIN_GROUP])) || (take && grant && !grant_admin),
+        (|(mask_kept & member_d[ADMIN_GROUP])) || (take && grant_admin)
+      };
+    end
+  end
+
+  assign sqarb_gnt_busy = gnt_busy_q;
 
   // credits in use, per class and in total
   reg [TAGCNT_W-1:0] tag_used_q[0:NUM_CLS-1];
