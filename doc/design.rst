@@ -1593,14 +1593,18 @@ Each of the five meets 480 MHz alone by the estimate of synthesis, measured by
 ``synth-regs``, and their figures are in the synthesis notes (Results). Two
 netlists as written still miss before layout buffers them. In nd_sqarb it is
 the candidate search, from ``mask_q`` to ``cand_index_q`` and
-``cand_above_q``, and in nd_sqfetch the idle output behind nets of 146 and
-116 loads. Both layouts close.
+``cand_above_q``, and in nd_sqfetch the read of the AR queue to its
+outputs. The layouts of the release closed, and neither has been run on the
+RTL with functions.
 
 The candidate search of nd_sqarb stays in one cycle. Split over two, it would
 add a cycle to the idle doorbell latency, which is at its target of 10 cycles
 (``make top-latency``). With the two-level search the netlist misses by
-22.9 ps (``make synth-sqarb``), and most of that is in the final choice
-between the two searches, a net that is not yet buffered. The weighted
+122.5 ps (``make synth-sqarb``, -22.9 ps before the function groups), and
+much of that is in the final choice between the two searches, a net that
+is not yet buffered. The layout estimate meets the clock by 4.2 ps. The
+served and debt bits are AND terms on the requests of the VF searches, and
+the fallback and renewal searches run beside the others. The weighted
 credits stay off this path. The pick of the weighted class reads registered
 flags of a nonzero credit, and the credit update starts from registered
 weights and AB.
