@@ -383,6 +383,35 @@ Scenario                 Stimulus and what it checks
                          first cycle after it
 ======================== ======================================================
 
+Arbiter and fetch unit tests with functions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench of nd_sqarb in ``dv/unit/sqarb`` predicts every grant from a
+cycle model of the two stages, written from Nanded-NVMe microarchitecture,
+section Arbitration and credits. The model keeps the served and debt bits,
+the PF's turn, the VF and fallback candidates and the flag of a round in
+which every VF with work is in debt, and it takes the quota room flags into
+the work it sees. Its phases with functions are the shares of 8 functions
+with full SQs at AB = 0, each of which must get 119 to 131 of 1,000 grants
+(SQs of each function together, interleaved, and interleaved under weighted
+round robin), the admin SQs of every function rung while every I/O SQ is
+full, the PF's urgent SQ against full admin SQs, a function and the PF's
+urgent SQ without quota room, and random traffic with random owners, admin
+SQs and room flags. A cycle in which an SQ could be granted and none is
+fails the test, except in the one case given in ``dv/known_issues.rst``.
+The sets NUM_VF = 0 and NUM_IOQ = 1 with NUM_VF = 1 run the same phases as
+far as their SQs and functions allow.
+
+The testbench of nd_sqfetch in ``dv/unit/sqfetch`` gives every SQ an owner
+and a local QID, models the tag count of every function as nd_tags keeps it,
+with frees some cycles after each SQE is taken, and sets quotas of NUM_TAGS or
+small ones, some below the reserve. It expects each burst cut to the quota
+less the reserve of its class, the count and every earlier fetch of the
+function not yet counted, and checks the owner on AR, the function, local
+QID and epoch of every SQE, the function of every count raise and fall, and
+the function of the CFS set and the event of a failed read. A zero burst must
+issue no read and return its slot and credits whole.
+
 Coverage
 --------
 
