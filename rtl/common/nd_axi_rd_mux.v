@@ -11,16 +11,19 @@ module nd_axi_rd_mux (
     s0_arid,
     s0_araddr,
     s0_arlen,
+    s0_aruser,
     s1_arvalid,
     s1_arready,
     s1_arid,
     s1_araddr,
     s1_arlen,
+    s1_aruser,
     s2_arvalid,
     s2_arready,
     s2_arid,
     s2_araddr,
     s2_arlen,
+    s2_aruser,
     s0_rvalid,
     s1_rvalid,
     s2_rvalid,
@@ -35,6 +38,7 @@ module nd_axi_rd_mux (
     m_arlen,
     m_arsize,
     m_arburst,
+    m_aruser,
     m_rvalid,
     m_rready,
     m_rid,
@@ -45,7 +49,7 @@ module nd_axi_rd_mux (
 
   `include "nd_defs.vh"
 
-  localparam AR_W = AXI_ID_W + ADDR_W + AXI_LEN_W;
+  localparam AR_W = AXI_USER_W + AXI_ID_W + ADDR_W + AXI_LEN_W;
   localparam SRC_W = AXI_ID_W - RID_SRC_LSB;
 
   input wire clk;
@@ -55,16 +59,19 @@ module nd_axi_rd_mux (
   input wire [AXI_ID_W-1:0] s0_arid;
   input wire [ADDR_W-1:0] s0_araddr;
   input wire [AXI_LEN_W-1:0] s0_arlen;
+  input wire [AXI_USER_W-1:0] s0_aruser;
   input wire s1_arvalid;
   output wire s1_arready;
   input wire [AXI_ID_W-1:0] s1_arid;
   input wire [ADDR_W-1:0] s1_araddr;
   input wire [AXI_LEN_W-1:0] s1_arlen;
+  input wire [AXI_USER_W-1:0] s1_aruser;
   input wire s2_arvalid;
   output wire s2_arready;
   input wire [AXI_ID_W-1:0] s2_arid;
   input wire [ADDR_W-1:0] s2_araddr;
   input wire [AXI_LEN_W-1:0] s2_arlen;
+  input wire [AXI_USER_W-1:0] s2_aruser;
   output wire s0_rvalid;
   output wire s1_rvalid;
   output wire s2_rvalid;
@@ -79,6 +86,7 @@ module nd_axi_rd_mux (
   output wire [AXI_LEN_W-1:0] m_arlen;
   output wire [2:0] m_arsize;
   output wire [1:0] m_arburst;
+  output wire [AXI_USER_W-1:0] m_aruser;
   input wire m_rvalid;
   output wire m_rready;
   input wire [AXI_ID_W-1:0] m_rid;
@@ -101,9 +109,9 @@ module nd_axi_rd_mux (
   wire gnt2 = s2_arvalid && !s0_arvalid && !s1_arvalid;
   wire ar_valid = s0_arvalid || s1_arvalid || s2_arvalid;
 
-  wire [AR_W-1:0] ar_in = gnt0 ? {s0_arid, s0_araddr, s0_arlen} :
-                          gnt1 ? {s1_arid, s1_araddr, s1_arlen} :
-                                 {s2_arid, s2_araddr, s2_arlen};
+  wire [AR_W-1:0] ar_in = gnt0 ? {s0_aruser, s0_arid, s0_araddr, s0_arlen} :
+                          gnt1 ? {s1_aruser, s1_arid, s1_araddr, s1_arlen} :
+                                 {s2_aruser, s2_arid, s2_araddr, s2_arlen};
 
   nd_skid #(
       .WIDTH(AR_W)
@@ -121,7 +129,7 @@ module nd_axi_rd_mux (
   assign s0_arready = ar_ready && gnt0;
   assign s1_arready = ar_ready && gnt1;
   assign s2_arready = ar_ready && gnt2;
-  assign {m_arid, m_araddr, m_arlen} = ar_out;
+  assign {m_aruser, m_arid, m_araddr, m_arlen} = ar_out;
   assign m_arsize = AXI_SIZE_32B;
   assign m_arburst = AXI_BURST_INCR;
 

@@ -11,6 +11,7 @@ module nd_axi_wr_mux (
     s0_awready,
     s0_awaddr,
     s0_awlen,
+    s0_awuser,
     s0_wvalid,
     s0_wready,
     s0_wdata,
@@ -22,6 +23,7 @@ module nd_axi_wr_mux (
     s1_awready,
     s1_awaddr,
     s1_awlen,
+    s1_awuser,
     s1_wvalid,
     s1_wready,
     s1_wdata,
@@ -33,6 +35,7 @@ module nd_axi_wr_mux (
     s2_awready,
     s2_awaddr,
     s2_awlen,
+    s2_awuser,
     s2_wvalid,
     s2_wready,
     s2_wdata,
@@ -47,6 +50,7 @@ module nd_axi_wr_mux (
     m_awlen,
     m_awsize,
     m_awburst,
+    m_awuser,
     m_wvalid,
     m_wready,
     m_wdata,
@@ -69,7 +73,7 @@ module nd_axi_wr_mux (
   parameter S1_AHEAD = 8;
   parameter S2_AHEAD = 4;
 
-  localparam AW_W = AXI_ID_W + ADDR_W + AXI_LEN_W;
+  localparam AW_W = AXI_USER_W + AXI_ID_W + ADDR_W + AXI_LEN_W;
   localparam W_W = DATA_W + STRB_W + 1;
   localparam ORDER_DEPTH = S0_AHEAD + S1_AHEAD + S2_AHEAD;
   localparam ORDER_CNT_W = $clog2(ORDER_DEPTH + 1);
@@ -86,6 +90,7 @@ module nd_axi_wr_mux (
   output wire s0_awready;
   input wire [ADDR_W-1:0] s0_awaddr;
   input wire [AXI_LEN_W-1:0] s0_awlen;
+  input wire [AXI_USER_W-1:0] s0_awuser;
   input wire s0_wvalid;
   output wire s0_wready;
   input wire [DATA_W-1:0] s0_wdata;
@@ -97,6 +102,7 @@ module nd_axi_wr_mux (
   output wire s1_awready;
   input wire [ADDR_W-1:0] s1_awaddr;
   input wire [AXI_LEN_W-1:0] s1_awlen;
+  input wire [AXI_USER_W-1:0] s1_awuser;
   input wire s1_wvalid;
   output wire s1_wready;
   input wire [DATA_W-1:0] s1_wdata;
@@ -108,6 +114,7 @@ module nd_axi_wr_mux (
   output wire s2_awready;
   input wire [ADDR_W-1:0] s2_awaddr;
   input wire [AXI_LEN_W-1:0] s2_awlen;
+  input wire [AXI_USER_W-1:0] s2_awuser;
   input wire s2_wvalid;
   output wire s2_wready;
   input wire [DATA_W-1:0] s2_wdata;
@@ -122,6 +129,7 @@ module nd_axi_wr_mux (
   output wire [AXI_LEN_W-1:0] m_awlen;
   output wire [2:0] m_awsize;
   output wire [1:0] m_awburst;
+  output wire [AXI_USER_W-1:0] m_awuser;
   output wire m_wvalid;
   input wire m_wready;
   output wire [DATA_W-1:0] m_wdata;
@@ -177,9 +185,9 @@ module nd_axi_wr_mux (
     end
   end
 
-  wire [AW_W-1:0] aw_in = gnt0 ? {S0_ID, s0_awaddr, s0_awlen} :
-                          gnt1 ? {S1_ID, s1_awaddr, s1_awlen} :
-                                 {S2_ID, s2_awaddr, s2_awlen};
+  wire [AW_W-1:0] aw_in = gnt0 ? {s0_awuser, S0_ID, s0_awaddr, s0_awlen} :
+                          gnt1 ? {s1_awuser, S1_ID, s1_awaddr, s1_awlen} :
+                                 {s2_awuser, S2_ID, s2_awaddr, s2_awlen};
   wire [1:0] aw_src = gnt0 ? 2'd0 : gnt1 ? 2'd1 : 2'd2;
 
   nd_skid #(
@@ -198,7 +206,7 @@ module nd_axi_wr_mux (
   assign s0_awready = aw_ready && aw_valid && gnt0;
   assign s1_awready = aw_ready && aw_valid && gnt1;
   assign s2_awready = aw_ready && aw_valid && gnt2;
-  assign {m_awid, m_awaddr, m_awlen} = aw_out;
+  assign {m_awuser, m_awid, m_awaddr, m_awlen} = aw_out;
   assign m_awsize = AXI_SIZE_32B;
   assign m_awburst = AXI_BURST_INCR;
 
