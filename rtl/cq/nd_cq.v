@@ -19,6 +19,7 @@ module nd_cq (
     tags_rec_status,
     tags_rec_dw0,
     tags_rec_dw1,
+    tags_rec_local_sqid,
     cq_rpl_valid,
     cq_rpl_ready,
     cq_rpl_tag,
@@ -35,6 +36,7 @@ module nd_cq (
     qctx_cq_vec,
     qctx_cq_ien,
     qctx_cq_sq_chead,
+    qctx_cq_owner,
     cq_tail_wr_valid,
     cq_tail_wr_cqid,
     cq_tail_wr_tail,
@@ -46,6 +48,7 @@ module nd_cq (
     cq_awready,
     cq_awaddr,
     cq_awlen,
+    cq_awuser,
     cq_wvalid,
     cq_wready,
     cq_wdata,
@@ -56,6 +59,7 @@ module nd_cq (
     cq_irq_valid,
     cq_irq_vec,
     cq_cfs_set,
+    cq_cfs_func,
     cq_ev_valid,
     cq_ev_data,
     cq_busy,
@@ -64,6 +68,7 @@ module nd_cq (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
   `include "nd_defs.vh"
   `include "nd_params.vh"
 
@@ -84,14 +89,16 @@ module nd_cq (
   localparam REC_STATUS_LSB = REC_CID_LSB + 16;
   localparam REC_DW0_LSB = REC_STATUS_LSB + STATUS_W;
   localparam REC_DW1_LSB = REC_DW0_LSB + 32;
-  localparam REC_W = REC_DW1_LSB + 32;
+  localparam REC_LSQID_LSB = REC_DW1_LSB + 32;
+  localparam REC_W = REC_LSQID_LSB + QID_W;
 
   // outstanding write entry fields
   localparam OUT_TAG_LSB = 0;
   localparam OUT_CQID_LSB = OUT_TAG_LSB + TAG_W;
   localparam OUT_VEC_LSB = OUT_CQID_LSB + QID_W;
   localparam OUT_IEN_BIT = OUT_VEC_LSB + VEC_W;
-  localparam OUT_W = OUT_IEN_BIT + 1;
+  localparam OUT_FUNC_LSB = OUT_IEN_BIT + 1;
+  localparam OUT_W = OUT_FUNC_LSB + FUNC_W;
 
   localparam EV_TAG_LSB = 16;
   localparam SLOT_LO_W = PAGE_SHIFT - CQE_SHIFT;
@@ -115,6 +122,7 @@ module nd_cq (
   input wire [STATUS_W-1:0] tags_rec_status;
   input wire [31:0] tags_rec_dw0;
   input wire [31:0] tags_rec_dw1;
+  input wire [QID_W-1:0] tags_rec_local_sqid;
   output wire cq_rpl_valid;
   input wire cq_rpl_ready;
   output wire [TAG_W-1:0] cq_rpl_tag;
@@ -131,6 +139,7 @@ module nd_cq (
   input wire [VEC_W-1:0] qctx_cq_vec;
   input wire qctx_cq_ien;
   input wire [QPTR_W-1:0] qctx_cq_sq_chead;
+  input wire [FUNC_W-1:0] qctx_cq_owner;
   output reg cq_tail_wr_valid;
   output reg [QID_W-1:0] cq_tail_wr_cqid;
   output reg [QPTR_W-1:0] cq_tail_wr_tail;
@@ -142,6 +151,7 @@ module nd_cq (
   input wire cq_awready;
   output wire [ADDR_W-1:0] cq_awaddr;
   output wire [AXI_LEN_W-1:0] cq_awlen;
+  output wire [AXI_USER_W-1:0] cq_awuser;
   output wire cq_wvalid;
   input wire cq_wready;
   output wire [DATA_W-1:0] cq_wdata;
@@ -152,6 +162,7 @@ module nd_cq (
   output reg cq_irq_valid;
   output reg [VEC_W-1:0] cq_irq_vec;
   output reg cq_cfs_set;
+  output reg [FUNC_W-1:0] cq_cfs_func;
   output reg cq_ev_valid;
   output reg [EV_W-1:0] cq_ev_data;
   output wire [NUM_Q-1:0] cq_busy;
@@ -180,6 +191,7 @@ module nd_cq (
   reg [VEC_W-1:0] cq_vec_c1;
   reg cq_ien_c1;
   reg [QPTR_W-1:0] cq_sqhd_c1;
+  reg [FUNC_W-1:0] cq_owner_c1;
 
   // C2
   reg cq_valid_c2;
@@ -196,12 +208,14 @@ module nd_cq (
   reg [VEC_W-1:0] cq_vec_c2;
   reg cq_ien_c2;
   reg [QPTR_W-1:0] cq_sqhd_c2;
+  reg [FUNC_W-1:0] cq_owner_c2;
 
   // C3
   reg cq_valid_c3;
   reg [ADDR_W-1:0] cq_addr_c3;
   reg [CQE_W-1:0] cq_cqe_c3;
   reg [OUT_W-1:0] cq_out_c3;
+  reg [FUNC_W-1:0] cq_owner_c3;
 
   // per-CQ CQE writes from the slot decision to the B response
   reg [INFL_W-1:0] cq_infl[0:NUM_Q-1];
@@ -238,7 +252,7 @@ module nd_cq (
   wire [QID_W-1:0] cq_sqid_c0 = cq_rec_c0[REC_SQID_LSB+:QID_W];
   wire [QID_W-1:0] cq_cqid_c1 = cq_rec_c1[REC_CQID_LSB+:QID_W];
   wire [TAG_W-1:0] cq_tag_c2 = cq_rec_c2[REC_TAG_LSB+:TAG_W];
-  wire [QID_W-1:0] cq_sqid_c2 = cq_rec_c2[REC_SQID_LSB+:QID_W];
+  wire [QID_W-1:0] cq_lsqid_c2 = cq_rec_c2[REC_LSQID_LSB+:QID_W];
   wire [QID_W-1:0] cq_cqid_c2 = cq_rec_c2[REC_CQID_LSB+:QID_W];
   wire [15:0] cq_cid_c2 = cq_rec_c2[REC_CID_LSB+:16];
   wire [STATUS_W-1:0] cq_status_c2 = cq_rec_c2[REC_STATUS_LSB+:STATUS_W];
@@ -256,6 +270,7 @@ module nd_cq (
   wire [QID_W-1:0] cq_b_cqid = cq_out_data[OUT_CQID_LSB+:QID_W];
   wire [VEC_W-1:0] cq_b_vec = cq_out_data[OUT_VEC_LSB+:VEC_W];
   wire cq_b_ien = cq_out_data[OUT_IEN_BIT];
+  wire [FUNC_W-1:0] cq_b_func = cq_out_data[OUT_FUNC_LSB+:FUNC_W];
 
   // C2 decision against the live head. The compare with the registered head
   // is kept in a flop, and the one with the doorbell value runs beside the
@@ -307,7 +322,7 @@ module nd_cq (
     cq_cqe_c2[CQE_DW0_LSB+:32] = cq_dw0_c2;
     cq_cqe_c2[CQE_DW1_LSB+:32] = cq_dw1_c2;
     cq_cqe_c2[CQE_SQHD_LSB+:QPTR_W] = cq_sqhd_c2;
-    cq_cqe_c2[CQE_SQID_LSB+:QID_W] = cq_sqid_c2;
+    cq_cqe_c2[CQE_SQID_LSB+:QID_W] = cq_lsqid_c2;
     cq_cqe_c2[CQE_CID_LSB+:16] = cq_cid_c2;
     cq_cqe_c2[CQE_PHASE_BIT] = cq_phase_c2;
     cq_cqe_c2[CQE_STATUS_LSB+:STATUS_W] = cq_status_c2;
@@ -333,6 +348,7 @@ module nd_cq (
   wire [VEC_W-1:0] cq_vec_eff_c1 = cq_first_c1 ? qctx_cq_vec : cq_vec_c1;
   wire cq_ien_eff_c1 = cq_first_c1 ? qctx_cq_ien : cq_ien_c1;
   wire [QPTR_W-1:0] cq_sqhd_eff_c1 = cq_first_c1 ? qctx_cq_sq_chead : cq_sqhd_c1;
+  wire [FUNC_W-1:0] cq_owner_eff_c1 = cq_first_c1 ? qctx_cq_owner : cq_owner_c1;
   wire [QPTR_W-1:0] cq_head_eff_c1 = cq_db_hit_c1 ? regs_db_wr_value : cq_head_read_c1;
 
   // Both successors of the tail are formed before the late tail select, to
@@ -435,6 +451,7 @@ module nd_cq (
 
   // pipeline data, not reset
   wire [REC_W-1:0] cq_rec_in = {
+    tags_rec_local_sqid,
     tags_rec_dw1,
     tags_rec_dw0,
     tags_rec_status,
@@ -471,6 +488,7 @@ module nd_cq (
     cq_vec_c1   <= cq_vec_eff_c1;
     cq_ien_c1   <= cq_ien_eff_c1;
     cq_sqhd_c1  <= cq_sqhd_eff_c1;
+    cq_owner_c1 <= cq_owner_eff_c1;
 
     if (cq_leave_c1) begin
       cq_replay_c2 <= cq_replay_c1;
@@ -488,6 +506,7 @@ module nd_cq (
       cq_vec_c2 <= cq_vec_eff_c1;
       cq_ien_c2 <= cq_ien_eff_c1;
       cq_sqhd_c2 <= cq_sqhd_eff_c1;
+      cq_owner_c2 <= cq_owner_eff_c1;
     end else if (cq_valid_c2) begin
       // a stalled decision is taken again with the newest head
       cq_head_c2 <= cq_live_head_c2;
@@ -497,7 +516,8 @@ module nd_cq (
     if (cq_post_c2) begin
       cq_addr_c3 <= cq_addr_c2;
       cq_cqe_c3  <= cq_cqe_c2;
-      cq_out_c3  <= {cq_ien_c2, cq_vec_c2, cq_cqid_c2, cq_tag_c2};
+      cq_out_c3  <= {cq_owner_c2, cq_ien_c2, cq_vec_c2, cq_cqid_c2, cq_tag_c2};
+      cq_owner_c3 <= cq_owner_c2;
     end
   end
 
@@ -524,6 +544,7 @@ module nd_cq (
   assign cq_awvalid = cq_valid_c3 && cq_out_in_ready && cq_wq_in_ready;
   assign cq_awaddr = cq_addr_c3;
   assign cq_awlen = {AXI_LEN_W{1'b0}};
+  assign cq_awuser = cq_owner_c3;
   assign cq_wvalid = cq_wq_valid;
   assign cq_wdata = cq_wq_upper ? {cq_wq_cqe, {HALF_W{1'b0}}} : {{HALF_W{1'b0}}, cq_wq_cqe};
   assign cq_wstrb = cq_wq_upper ? {{HALF_STRB{1'b1}}, {HALF_STRB{1'b0}}} :
@@ -553,6 +574,7 @@ module nd_cq (
       cq_irq_valid <= 1'b0;
       cq_irq_vec <= {VEC_W{1'b0}};
       cq_cfs_set <= 1'b0;
+      cq_cfs_func <= {FUNC_W{1'b0}};
       cq_ev_valid <= 1'b0;
       cq_ev_data <= {EV_W{1'b0}};
     end else begin
@@ -561,11 +583,13 @@ module nd_cq (
       cq_irq_valid <= cq_bvalid && cq_b_ien && !cq_b_err;
       cq_irq_vec <= cq_b_vec;
       cq_cfs_set <= cq_bvalid && cq_b_err;
+      cq_cfs_func <= cq_b_func;
       cq_ev_valid <= cq_bvalid && cq_b_err;
       cq_ev_data <= {EV_W{1'b0}};
       cq_ev_data[EV_CODE_LSB+:EV_CODE_W] <= EV_CQE_WR_ERR;
       cq_ev_data[QID_W-1:0] <= cq_b_cqid;
       cq_ev_data[EV_TAG_LSB+:TAG_W] <= cq_b_tag;
+      cq_ev_data[EV_FUNC_LSB+:FUNC_W] <= cq_b_func;
     end
   end
 
