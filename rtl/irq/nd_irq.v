@@ -16,10 +16,10 @@ module nd_irq (
     irq_tbl_rd_vec,
     regs_tbl_rd_addr,
     regs_tbl_rd_data,
+    regs_tbl_rd_func,
     regs_msix_mask,
+    regs_vec_clear,
     irq_pba,
-    pcie_msix_enable,
-    pcie_msix_func_mask,
     regs_coal_wr_valid,
     regs_coal_vec,
     regs_coal_thr,
@@ -29,6 +29,7 @@ module nd_irq (
     irq_awready,
     irq_awaddr,
     irq_awlen,
+    irq_awuser,
     irq_wvalid,
     irq_wready,
     irq_wdata,
@@ -37,6 +38,7 @@ module nd_irq (
     irq_bvalid,
     irq_bresp,
     irq_cfs_set,
+    irq_cfs_func,
     irq_ev_valid,
     irq_ev_data,
     irq_idle
@@ -44,6 +46,7 @@ module nd_irq (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
   // clock cycles per 100 us coalescing tick
   parameter PRESCALE = 48000;
   `include "nd_defs.vh"
@@ -57,7 +60,7 @@ module nd_irq (
   localparam [PRE_W-1:0] PRE_LAST = PRESCALE[PRE_W-1:0] - 1'b1;
   localparam MSG_DEPTH = 4;
   localparam MSG_CNT_W = $clog2(MSG_DEPTH + 1);
-  localparam MSG_W = NUM_Q + VEC_W + 32 + ADDR_W;
+  localparam MSG_W = FUNC_W + NUM_Q + VEC_W + 32 + ADDR_W;
   localparam [MSG_CNT_W:0] MSG_ROOM = MSG_DEPTH;
   // messages from AW to B, as many as nd_cq has CQE writes in flight
   localparam TRK_DEPTH = 64;
@@ -79,10 +82,10 @@ module nd_irq (
   output wire [VEC_W-1:0] irq_tbl_rd_vec;
   input wire [ADDR_W-1:0] regs_tbl_rd_addr;
   input wire [31:0] regs_tbl_rd_data;
+  input wire [FUNC_W-1:0] regs_tbl_rd_func;
   input wire [NUM_Q-1:0] regs_msix_mask;
+  input wire [NUM_Q-1:0] regs_vec_clear;
   output wire [NUM_Q-1:0] irq_pba;
-  input wire pcie_msix_enable;
-  input wire pcie_msix_func_mask;
   input wire regs_coal_wr_valid;
   input wire [VEC_W-1:0] regs_coal_vec;
   input wire [7:0] regs_coal_thr;
@@ -92,6 +95,7 @@ module nd_irq (
   input wire irq_awready;
   output wire [ADDR_W-1:0] irq_awaddr;
   output wire [AXI_LEN_W-1:0] irq_awlen;
+  output wire [AXI_USER_W-1:0] irq_awuser;
   output wire irq_wvalid;
   input wire irq_wready;
   output wire [DATA_W-1:0] irq_wdata;
@@ -100,6 +104,7 @@ module nd_irq (
   input wire irq_bvalid;
   input wire [1:0] irq_bresp;
   output reg irq_cfs_set;
+  output reg [FUNC_W-1:0] irq_cfs_func;
   output reg irq_ev_valid;
   output reg [EV_W-1:0] irq_ev_data;
   output wire irq_idle;
@@ -140,6 +145,7 @@ module nd_irq (
   wire [MSG_W-1:0] irq_msg_data;
   wire [MSG_CNT_W-1:0] irq_msg_count;
   wire [VEC_W-1:0] irq_trk_vec;
+  wire [FUNC_W-1:0] irq_trk_func;
   wire [TRK_CNT_W-1:0] irq_trk_count;
   wire irq_wq_in_ready;
   wire irq_wq_valid;
@@ -156,11 +162,7 @@ module nd_irq (
     end
   endfunction
 
-  // The function mask and MSI-X Enable join each per-vector mask test last, so
-  // they never fan out across all vectors ahead of a long path.
-  wire irq_all_masked = pcie_msix_func_mask || !pcie_msix_enable;
-  wire [NUM_Q-1:0] irq_masked = regs_msix_mask | {NUM_Q{irq_all_masked}};
-  assign irq_pba = irq_want & irq_masked;
+  assign irq_pba = irq_want & regs_msix_mask;
 
   // The CQE event is registered with its one-hot vector before it selects any
   // vector state, so no path runs from cq_irq_vec to the table port.
@@ -210,7 +212,7 @@ module nd_irq (
 
   wire irq_ev_coal = !(|(irq_cd & irq_ev_sel)) && (irq_ev_q != {Q_IDX_W{1'b0}});
   wire irq_ev_run = |(irq_run & irq_ev_sel);
-  wire irq_ev_masked = irq_all_masked || (|(regs_msix_mask & irq_ev_sel));
+  wire irq_ev_masked = |(regs_msix_mask & irq_ev_sel);
 
   // timer sweep
   wire [Q_IDX_W-1:0] irq_sw_q = irq_sweep_idx;
@@ -251,7 +253,7 @@ module nd_irq (
       .index(irq_scan_q)
   );
 
-  wire irq_scan_found = irq_scan_any && !irq_all_masked;
+  wire irq_scan_found = irq_scan_any;
   wire irq_ready_masked = |(regs_msix_mask & irq_ready_q);
   wire irq_fast = irq_fire_ev && !irq_ev_masked && irq_port_free && !irq_scan_found;
   wire irq_serve = irq_scan_found && irq_port_free && !irq_ready_masked;
@@ -264,7 +266,7 @@ module nd_irq (
   wire [NUM_Q-1:0] irq_serve_dec = irq_tbl_rd_valid ? q_onehot(irq_rd_q) : {NUM_Q{1'b0}};
   wire [NUM_Q-1:0] irq_set_want = (irq_fire_ev && !irq_fast ? irq_ev_dec : {NUM_Q{1'b0}}) |
       (irq_fire_sw ? irq_sw_dec : {NUM_Q{1'b0}}) | irq_drop_dec;
-  wire [NUM_Q-1:0] irq_want_next = (irq_want | irq_set_want) & ~irq_serve_dec;
+  wire [NUM_Q-1:0] irq_want_next = (irq_want | irq_set_want) & ~irq_serve_dec & ~regs_vec_clear;
   wire [Q_IDX_W-1:0] irq_coal_q = regs_coal_vec[Q_IDX_W-1:0];
   wire [NUM_Q-1:0] irq_coal_dec = (regs_coal_wr_valid && (regs_coal_vec < VEC_COUNT)) ? q_onehot(
       irq_coal_q
@@ -280,7 +282,9 @@ module nd_irq (
       irq_cd <= {NUM_Q{1'b0}};
     end else begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
-        if (irq_coal_dec[q]) begin
+        if (regs_vec_clear[q]) begin
+          irq_cd[q] <= 1'b1;
+        end else if (irq_coal_dec[q]) begin
           irq_thr[q]  <= regs_coal_thr;
           irq_time[q] <= regs_coal_time;
           irq_cd[q]   <= regs_coal_cd;
@@ -308,7 +312,11 @@ module nd_irq (
       irq_ready_q <= {NUM_Q{1'b0}};
     end else begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
-        if (irq_ev_dec[q]) begin
+        if (regs_vec_clear[q]) begin
+          irq_cnt[q]   <= {COAL_W{1'b0}};
+          irq_timer[q] <= {COAL_W{1'b0}};
+          irq_run[q]   <= 1'b0;
+        end else if (irq_ev_dec[q]) begin
           if (irq_fire_ev) begin
             irq_cnt[q] <= {COAL_W{1'b0}};
             irq_run[q] <= 1'b0;
@@ -383,7 +391,9 @@ module nd_irq (
   // vector mask reaches AW valid through one AND-OR.
   wire irq_head_done;
   wire irq_head_valid = irq_msg_valid || irq_rd_pend;
-  wire [MSG_W-1:0] irq_answer = {irq_rd_sel_q, irq_rd_vec_q, regs_tbl_rd_data, regs_tbl_rd_addr};
+  wire [MSG_W-1:0] irq_answer = {
+    regs_tbl_rd_func, irq_rd_sel_q, irq_rd_vec_q, regs_tbl_rd_data, regs_tbl_rd_addr
+  };
   wire [MSG_W-1:0] irq_head = irq_msg_valid ? irq_msg_data : irq_answer;
 
   nd_fifo #(
@@ -406,12 +416,13 @@ module nd_irq (
   wire [31:0] irq_msg_word = irq_head[ADDR_W+:32];
   wire [VEC_W-1:0] irq_msg_vec = irq_head[ADDR_W+32+:VEC_W];
   wire [NUM_Q-1:0] irq_msg_sel = irq_head[ADDR_W+32+VEC_W+:NUM_Q];
+  wire [FUNC_W-1:0] irq_msg_func = irq_head[ADDR_W+32+VEC_W+NUM_Q+:FUNC_W];
   wire [LANE_W-1:0] irq_msg_lane = irq_msg_addr[LANE_SHIFT+:LANE_W];
 
   // A vector masked after its table read loses the message here, before the
   // write multiplexer, and goes back to pending. Its beat never enters the W
   // queue, and the unmask reads the table again.
-  wire irq_msg_masked = irq_all_masked || (|(regs_msix_mask & irq_msg_sel));
+  wire irq_msg_masked = |(regs_msix_mask & irq_msg_sel);
   wire irq_msg_drop = irq_head_valid && irq_msg_masked;
   assign irq_drop_dec = irq_msg_drop ? irq_msg_sel : {NUM_Q{1'b0}};
   wire irq_aw_take = irq_awvalid && irq_awready;
@@ -422,21 +433,25 @@ module nd_irq (
   // response cannot return before that.
   reg irq_trk_push_q;
   reg [VEC_W-1:0] irq_trk_push_vec_q;
+  reg [FUNC_W-1:0] irq_trk_push_func_q;
   wire irq_trk_room = ({1'b0, irq_trk_count} + {{TRK_CNT_W{1'b0}}, irq_trk_push_q}) < TRK_ROOM;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_trk_push_q <= 1'b0;
       irq_trk_push_vec_q <= {VEC_W{1'b0}};
+      irq_trk_push_func_q <= {FUNC_W{1'b0}};
     end else begin
       irq_trk_push_q <= irq_aw_take;
       irq_trk_push_vec_q <= irq_msg_vec;
+      irq_trk_push_func_q <= irq_msg_func;
     end
   end
 
   assign irq_awvalid = irq_head_valid && !irq_msg_masked && irq_trk_room && irq_wq_in_ready;
   assign irq_awaddr  = irq_msg_addr;
   assign irq_awlen   = {AXI_LEN_W{1'b0}};
+  assign irq_awuser  = irq_msg_func;
 
   // The beat waits apart from the address, so the next message AW never
   // waits for data bursts that the W channel still owes.
@@ -461,19 +476,19 @@ module nd_irq (
   assign irq_wstrb  = {{(STRB_W - 4) {1'b0}}, 4'hF} << {irq_wq_lane, {LANE_SHIFT{1'b0}}};
   assign irq_wlast  = 1'b1;
 
-  // vectors of messages waiting for their B response
+  // vectors and functions of messages waiting for their B response
   nd_fifo #(
-      .WIDTH(VEC_W),
+      .WIDTH(FUNC_W + VEC_W),
       .DEPTH(TRK_DEPTH)
   ) u_trk (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (irq_trk_push_q),
       .in_ready (irq_trk_in_ready),
-      .in_data  (irq_trk_push_vec_q),
+      .in_data  ({irq_trk_push_func_q, irq_trk_push_vec_q}),
       .out_valid(irq_trk_valid),
       .out_ready(irq_bvalid),
-      .out_data (irq_trk_vec),
+      .out_data ({irq_trk_func, irq_trk_vec}),
       .count    (irq_trk_count)
   );
 
@@ -481,14 +496,17 @@ module nd_irq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_cfs_set  <= 1'b0;
+      irq_cfs_func <= {FUNC_W{1'b0}};
       irq_ev_valid <= 1'b0;
       irq_ev_data  <= {EV_W{1'b0}};
     end else begin
       irq_cfs_set <= irq_bvalid && irq_bresp[1];
+      irq_cfs_func <= irq_trk_func;
       irq_ev_valid <= irq_bvalid && irq_bresp[1];
       irq_ev_data <= {EV_W{1'b0}};
       irq_ev_data[EV_CODE_LSB+:EV_CODE_W] <= EV_MSIX_WR_ERR;
       irq_ev_data[VEC_W-1:0] <= irq_trk_vec;
+      irq_ev_data[EV_FUNC_LSB+:FUNC_W] <= irq_trk_func;
     end
   end
 
