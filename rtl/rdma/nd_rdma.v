@@ -12,11 +12,13 @@ module nd_rdma (
     tags_rjob_ready,
     tags_rjob_tag,
     tags_rjob_len,
+    tags_rjob_func,
     regs_rjob_valid,
     regs_rjob_ready,
     regs_rjob_tag,
     regs_rjob_len,
     regs_rjob_off,
+    regs_rjob_func,
     tags_abort_vec,
     rdma_seg_req_valid,
     rdma_seg_req_ready,
@@ -35,6 +37,7 @@ module nd_rdma (
     rdma_arid,
     rdma_araddr,
     rdma_arlen,
+    rdma_aruser,
     rdma_rvalid,
     rd_rid,
     rd_rdata,
@@ -62,6 +65,7 @@ module nd_rdma (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -84,11 +88,13 @@ module nd_rdma (
   output wire tags_rjob_ready;
   input wire [TAG_W-1:0] tags_rjob_tag;
   input wire [LEN_W-1:0] tags_rjob_len;
+  input wire [FUNC_W-1:0] tags_rjob_func;
   input wire regs_rjob_valid;
   output wire regs_rjob_ready;
   input wire [TAG_W-1:0] regs_rjob_tag;
   input wire [LEN_W-1:0] regs_rjob_len;
   input wire [FWB_OFF_W-1:0] regs_rjob_off;
+  input wire [FUNC_W-1:0] regs_rjob_func;
   input wire [NUM_TAGS-1:0] tags_abort_vec;
   output wire rdma_seg_req_valid;
   input wire rdma_seg_req_ready;
@@ -107,6 +113,7 @@ module nd_rdma (
   output wire [AXI_ID_W-1:0] rdma_arid;
   output wire [ADDR_W-1:0] rdma_araddr;
   output wire [AXI_LEN_W-1:0] rdma_arlen;
+  output wire [AXI_USER_W-1:0] rdma_aruser;
   input wire rdma_rvalid;
   input wire [AXI_ID_W-1:0] rd_rid;
   input wire [DATA_W-1:0] rd_rdata;
@@ -143,6 +150,7 @@ module nd_rdma (
   wire seg_fw;
   wire [FWB_ADDR_W-1:0] seg_off;
   wire [SEQ_W-1:0] seg_seq;
+  wire [FUNC_W-1:0] seg_func;
   wire rq_valid;
   wire [SEQ_W-1:0] rq_seq;
   wire ar_stop;
@@ -161,11 +169,13 @@ module nd_rdma (
       .tags_rjob_ready    (tags_rjob_ready),
       .tags_rjob_tag      (tags_rjob_tag),
       .tags_rjob_len      (tags_rjob_len),
+      .tags_rjob_func     (tags_rjob_func),
       .regs_rjob_valid    (regs_rjob_valid),
       .regs_rjob_ready    (regs_rjob_ready),
       .regs_rjob_tag      (regs_rjob_tag),
       .regs_rjob_len      (regs_rjob_len),
       .regs_rjob_off      (regs_rjob_off),
+      .regs_rjob_func     (regs_rjob_func),
       .tags_abort_vec     (tags_abort_vec),
       .rdma_seg_req_valid (rdma_seg_req_valid),
       .rdma_seg_req_ready (rdma_seg_req_ready),
@@ -193,6 +203,7 @@ module nd_rdma (
       .seg_fw             (seg_fw),
       .seg_off            (seg_off),
       .seg_seq            (seg_seq),
+      .seg_func           (seg_func),
       .rq_valid           (rq_valid),
       .rq_seq             (rq_seq),
       .req_idle           (req_idle)
@@ -238,6 +249,7 @@ module nd_rdma (
       .seg_fw        (seg_fw),
       .seg_off       (seg_off),
       .seg_seq       (seg_seq),
+      .seg_func      (seg_func),
       .slot_free     (slot_free),
       .alloc_ptr     (alloc_ptr),
       .slot_alloc    (slot_alloc),
@@ -262,6 +274,7 @@ module nd_rdma (
       .rdma_arid     (rdma_arid),
       .rdma_araddr   (rdma_araddr),
       .rdma_arlen    (rdma_arlen),
+      .rdma_aruser   (rdma_aruser),
       .issue_idle    (issue_idle)
   );
 

@@ -20,6 +20,7 @@ module nd_rdma_issue (
     seg_fw,
     seg_off,
     seg_seq,
+    seg_func,
     slot_free,
     alloc_ptr,
     slot_alloc,
@@ -44,6 +45,7 @@ module nd_rdma_issue (
     rdma_arid,
     rdma_araddr,
     rdma_arlen,
+    rdma_aruser,
     issue_idle
 );
 
@@ -76,6 +78,7 @@ module nd_rdma_issue (
   input wire seg_fw;
   input wire [FWB_ADDR_W-1:0] seg_off;
   input wire [SEQ_W-1:0] seg_seq;
+  input wire [FUNC_W-1:0] seg_func;
   input wire slot_free;
   input wire [SLOT_W-1:0] alloc_ptr;
   output wire slot_alloc;
@@ -100,6 +103,7 @@ module nd_rdma_issue (
   output wire [AXI_ID_W-1:0] rdma_arid;
   output wire [ADDR_W-1:0] rdma_araddr;
   output wire [AXI_LEN_W-1:0] rdma_arlen;
+  output wire [AXI_USER_W-1:0] rdma_aruser;
   output wire issue_idle;
 
   // the segment being cut
@@ -116,6 +120,7 @@ module nd_rdma_issue (
   reg sg_fw_q;
   reg [FWB_ADDR_W-1:0] sg_off_q;
   reg [SEQ_W-1:0] sg_seq_q;
+  reg [FUNC_W-1:0] sg_func_q;
 
   reg ar_stop_q;
   reg [SEQ_W-1:0] ar_stop_seq_q;
@@ -201,6 +206,7 @@ module nd_rdma_issue (
       sg_fw_q     <= seg_fw;
       sg_off_q    <= seg_off;
       sg_seq_q    <= seg_seq;
+      sg_func_q   <= seg_func;
     end
   end
 
@@ -250,23 +256,25 @@ module nd_rdma_issue (
   wire [SLOT_W-1:0] arslot;
   wire [ADDR_W-1:0] araddr;
   wire [SLOT_BEATS_W-1:0] arlen;
+  wire [FUNC_W-1:0] aruser;
 
   nd_skid #(
-      .WIDTH(SLOT_W + ADDR_W + SLOT_BEATS_W)
+      .WIDTH(FUNC_W + SLOT_W + ADDR_W + SLOT_BEATS_W)
   ) u_ar_slice (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (fire_read),
       .in_ready (ar_free),
-      .in_data  ({alloc_ptr, sg_page_q, sg_pos_q[PAGE_SHIFT-1:0], read_beats_m1}),
+      .in_data  ({sg_func_q, alloc_ptr, sg_page_q, sg_pos_q[PAGE_SHIFT-1:0], read_beats_m1}),
       .out_valid(rdma_arvalid),
       .out_ready(rdma_arready),
-      .out_data ({arslot, araddr, arlen})
+      .out_data ({aruser, arslot, araddr, arlen})
   );
 
   assign rdma_arid   = {RID_SRC_RDMA, {(RID_SLOT_W - SLOT_W) {1'b0}}, arslot};
   assign rdma_araddr = araddr;
   assign rdma_arlen  = {{(AXI_LEN_W - SLOT_BEATS_W) {1'b0}}, arlen};
+  assign rdma_aruser = aruser;
 
   assign issue_idle  = !sg_valid_q && !rdma_arvalid;
 

@@ -10,11 +10,13 @@ module nd_rdma_req (
     tags_rjob_ready,
     tags_rjob_tag,
     tags_rjob_len,
+    tags_rjob_func,
     regs_rjob_valid,
     regs_rjob_ready,
     regs_rjob_tag,
     regs_rjob_len,
     regs_rjob_off,
+    regs_rjob_func,
     tags_abort_vec,
     rdma_seg_req_valid,
     rdma_seg_req_ready,
@@ -42,6 +44,7 @@ module nd_rdma_req (
     seg_fw,
     seg_off,
     seg_seq,
+    seg_func,
     rq_valid,
     rq_seq,
     req_idle
@@ -60,8 +63,8 @@ module nd_rdma_req (
 
   localparam BEAT_SHIFT = 5;
   localparam FW_CNT_W = $clog2(FW_JOBS + 1);
-  localparam JOB_W = TAG_W + LEN_W + 1 + FWB_ADDR_W;
-  localparam SEG_FIFO_W = ADDR_W + SEG_W + 1 + 1 + SC_W + 1 + TAG_W + 1 + FWB_ADDR_W + SEQ_W;
+  localparam JOB_W = FUNC_W + TAG_W + LEN_W + 1 + FWB_ADDR_W;
+  localparam SEG_FIFO_W = ADDR_W + SEG_W + 1 + 1 + SC_W + 1 + TAG_W + 1 + FWB_ADDR_W + SEQ_W + FUNC_W;
   localparam [LEN_W-1:0] SEG_MAX = 19'd4096;
   localparam [FW_CNT_W-1:0] FW_JOBS_ALL = FW_JOBS[FW_CNT_W-1:0];
 
@@ -71,11 +74,13 @@ module nd_rdma_req (
   output wire tags_rjob_ready;
   input wire [TAG_W-1:0] tags_rjob_tag;
   input wire [LEN_W-1:0] tags_rjob_len;
+  input wire [FUNC_W-1:0] tags_rjob_func;
   input wire regs_rjob_valid;
   output wire regs_rjob_ready;
   input wire [TAG_W-1:0] regs_rjob_tag;
   input wire [LEN_W-1:0] regs_rjob_len;
   input wire [FWB_OFF_W-1:0] regs_rjob_off;
+  input wire [FUNC_W-1:0] regs_rjob_func;
   input wire [NUM_TAGS-1:0] tags_abort_vec;
   output wire rdma_seg_req_valid;
   input wire rdma_seg_req_ready;
@@ -103,6 +108,7 @@ module nd_rdma_req (
   output wire seg_fw;
   output wire [FWB_ADDR_W-1:0] seg_off;
   output wire [SEQ_W-1:0] seg_seq;
+  output wire [FUNC_W-1:0] seg_func;
   output wire rq_valid;
   output wire [SEQ_W-1:0] rq_seq;
   output wire req_idle;
@@ -168,9 +174,10 @@ module nd_rdma_req (
       .rst_n(rst_n),
       .in_valid(job_take),
       .in_ready(job_in_ready),
-      .in_data  (job_pick_fw ? {regs_rjob_tag, regs_rjob_len, 1'b1,
+      .in_data  (job_pick_fw ? {regs_rjob_func, regs_rjob_tag, regs_rjob_len, 1'b1,
                                 regs_rjob_off[FWB_OFF_W-1:BEAT_SHIFT]} :
-                               {tags_rjob_tag, tags_rjob_len, 1'b0, {FWB_ADDR_W{1'b0}}}),
+                               {tags_rjob_func, tags_rjob_tag, tags_rjob_len, 1'b0,
+                                {FWB_ADDR_W{1'b0}}}),
       .out_valid(job_front_valid),
       .out_ready(job_front_ready),
       .out_data(job_front_data),
@@ -194,6 +201,7 @@ module nd_rdma_req (
 
   // segment requests for the oldest job
   reg rq_valid_q;
+  reg [FUNC_W-1:0] rq_func_q;
   reg [TAG_W-1:0] rq_tag_q;
   reg [LEN_W-1:0] rq_len_q;
   reg rq_fw_q;
@@ -273,7 +281,7 @@ module nd_rdma_req (
 
   always @(posedge clk) begin
     if (job_pop) begin
-      {rq_tag_q, rq_len_q, rq_fw_q, rq_off_q} <= job_data;
+      {rq_func_q, rq_tag_q, rq_len_q, rq_fw_q, rq_off_q} <= job_data;
     end
   end
 
@@ -298,6 +306,7 @@ module nd_rdma_req (
       .in_valid(seg_push),
       .in_ready(seg_in_ready),
       .in_data({
+        rq_func_q,
         rq_seq_q,
         rq_off_q,
         rq_fw_q,
@@ -327,6 +336,7 @@ module nd_rdma_req (
   assign seg_fw     = seg_data[SEG_HI+1+TAG_W];
   assign seg_off    = seg_data[SEG_HI+2+TAG_W+:FWB_ADDR_W];
   assign seg_seq    = seg_data[SEG_HI+2+TAG_W+FWB_ADDR_W+:SEQ_W];
+  assign seg_func   = seg_data[SEG_HI+2+TAG_W+FWB_ADDR_W+SEQ_W+:FUNC_W];
 
   assign req_idle   = !job_front_valid && !job_valid && !rq_valid_q && !seg_valid;
 
