@@ -31,10 +31,12 @@ module nd_wdma (
     wdma_seg_rsp_bucket,
     wdma_seg_rsp_err,
     wdma_seg_rsp_sc,
+    wdma_seg_rsp_func,
     wdma_awvalid,
     wdma_awready,
     wdma_awaddr,
     wdma_awlen,
+    wdma_awuser,
     wdma_wvalid,
     wdma_wready,
     wdma_wdata,
@@ -53,6 +55,7 @@ module nd_wdma (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -71,7 +74,7 @@ module nd_wdma (
   localparam FWS_W = DATA_W + 1 + TAG_W;
   localparam IN_W = DATA_W + 1;
   localparam PKT_W = PKT_BEATS_W + TAG_W + 1;
-  localparam SEG_FIFO_W = ADDR_W + SEG_W + 1 + 1 + 1 + SC_W + TAG_W + 1 + 1;
+  localparam SEG_FIFO_W = ADDR_W + SEG_W + 1 + 1 + 1 + SC_W + TAG_W + 1 + FUNC_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -99,10 +102,12 @@ module nd_wdma (
   input wire wdma_seg_rsp_bucket;
   input wire wdma_seg_rsp_err;
   input wire [SC_W-1:0] wdma_seg_rsp_sc;
+  input wire [FUNC_W-1:0] wdma_seg_rsp_func;
   output wire wdma_awvalid;
   input wire wdma_awready;
   output wire [ADDR_W-1:0] wdma_awaddr;
   output wire [AXI_LEN_W-1:0] wdma_awlen;
+  output wire [AXI_USER_W-1:0] wdma_awuser;
   output wire wdma_wvalid;
   input wire wdma_wready;
   output wire [DATA_W-1:0] wdma_wdata;
@@ -350,6 +355,7 @@ module nd_wdma (
       .in_ready(seg_in_ready),
       .in_data({
         rsp_pkt_end,
+        wdma_seg_rsp_func,
         req_fw_q,
         req_tag_q,
         wdma_seg_rsp_sc,
@@ -369,7 +375,7 @@ module nd_wdma (
   localparam BB_DEPTH = 64;
   localparam BB_AW = $clog2(BB_DEPTH);
   localparam BURST_BEATS_W = 4;
-  localparam AQ_W = 1 + ADDR_W + BURST_BEATS_W + TAG_W + 1 + 1 + 1 + SC_W;
+  localparam AQ_W = 1 + FUNC_W + ADDR_W + BURST_BEATS_W + TAG_W + 1 + 1 + 1 + SC_W;
   localparam WQ_W = BB_AW + BURST_BEATS_W + BEAT_SHIFT + BEAT_SHIFT;
 
   wire bb_wr_en;
@@ -451,6 +457,7 @@ module nd_wdma (
       .wdma_awready  (wdma_awready),
       .wdma_awaddr   (wdma_awaddr),
       .wdma_awlen    (wdma_awlen),
+      .wdma_awuser   (wdma_awuser),
       .wdma_wvalid   (wdma_wvalid),
       .wdma_wready   (wdma_wready),
       .wdma_wdata    (wdma_wdata),

@@ -44,8 +44,8 @@ module nd_wdma_pack (
   localparam BURST_BEATS_W = 4;
   localparam BURST_BYTES_W = 10;
   localparam PAGE_W = ADDR_W - PAGE_SHIFT;
-  localparam SEG_FIFO_W = ADDR_W + SEG_W + 1 + 1 + 1 + SC_W + TAG_W + 1 + 1;
-  localparam AQ_W = 1 + ADDR_W + BURST_BEATS_W + TAG_W + 1 + 1 + 1 + SC_W;
+  localparam SEG_FIFO_W = ADDR_W + SEG_W + 1 + 1 + 1 + SC_W + TAG_W + 1 + FUNC_W + 1;
+  localparam AQ_W = 1 + FUNC_W + ADDR_W + BURST_BEATS_W + TAG_W + 1 + 1 + 1 + SC_W;
   localparam WQ_W = BB_AW + BURST_BEATS_W + BEAT_SHIFT + BEAT_SHIFT;
   localparam [BB_CNT_W-1:0] BB_FULL = BB_DEPTH[BB_CNT_W-1:0];
   localparam [5:0] BEAT_BYTES_6 = 6'd32;
@@ -81,6 +81,7 @@ module nd_wdma_pack (
   wire [SC_W-1:0] seg_sc = seg_data[ADDR_W+SEG_W+3+:SC_W];
   wire [TAG_W-1:0] seg_tag = seg_data[ADDR_W+SEG_W+3+SC_W+:TAG_W];
   wire seg_fw = seg_data[ADDR_W+SEG_W+3+SC_W+TAG_W];
+  wire [FUNC_W-1:0] seg_func = seg_data[ADDR_W+SEG_W+4+SC_W+TAG_W+:FUNC_W];
   wire seg_pkt_end = seg_data[SEG_FIFO_W-1];
 
   // active segment
@@ -94,6 +95,7 @@ module nd_wdma_pack (
   reg [SC_W-1:0] sg_sc_q;
   reg [TAG_W-1:0] sg_tag_q;
   reg sg_fw_q;
+  reg [FUNC_W-1:0] sg_func_q;
   reg sg_pkt_end_q;
 
   // input window
@@ -203,6 +205,7 @@ module nd_wdma_pack (
       sg_sc_q   <= seg_sc;
       sg_tag_q  <= seg_tag;
       sg_fw_q   <= seg_fw;
+      sg_func_q <= seg_func;
     end
   end
 
@@ -313,6 +316,7 @@ module nd_wdma_pack (
   assign aq_valid = push_burst || push_dataless;
   assign aq_data = {
     push_dataless,
+    sg_func_q,
     burst_addr,
     burst_beats_m1,
     sg_tag_q,

@@ -22,6 +22,7 @@ module nd_wdma_wr (
     wdma_awready,
     wdma_awaddr,
     wdma_awlen,
+    wdma_awuser,
     wdma_wvalid,
     wdma_wready,
     wdma_wdata,
@@ -50,7 +51,7 @@ module nd_wdma_wr (
   localparam BEAT_SHIFT = 5;
   localparam BB_AW = $clog2(BB_DEPTH);
   localparam BURST_BEATS_W = 4;
-  localparam AQ_W = 1 + ADDR_W + BURST_BEATS_W + TAG_W + 1 + 1 + 1 + SC_W;
+  localparam AQ_W = 1 + FUNC_W + ADDR_W + BURST_BEATS_W + TAG_W + 1 + 1 + 1 + SC_W;
   localparam WQ_W = BB_AW + BURST_BEATS_W + BEAT_SHIFT + BEAT_SHIFT;
   localparam [1:0] AW_AHEAD = 2'd2;
   localparam AQ_DEPTH = 8;
@@ -82,6 +83,7 @@ module nd_wdma_wr (
   input wire wdma_awready;
   output wire [ADDR_W-1:0] wdma_awaddr;
   output wire [AXI_LEN_W-1:0] wdma_awlen;
+  output wire [AXI_USER_W-1:0] wdma_awuser;
   output wire wdma_wvalid;
   input wire wdma_wready;
   output wire [DATA_W-1:0] wdma_wdata;
@@ -125,6 +127,7 @@ module nd_wdma_wr (
   wire [TAG_W-1:0] aw_head_tag = aw_head[SC_W+3+:TAG_W];
   wire [BURST_BEATS_W-1:0] aw_head_beats_m1 = aw_head[SC_W+3+TAG_W+:BURST_BEATS_W];
   wire [ADDR_W-1:0] aw_head_addr = aw_head[SC_W+3+TAG_W+BURST_BEATS_W+:ADDR_W];
+  wire [FUNC_W-1:0] aw_head_func = aw_head[AQ_W-1-FUNC_W+:FUNC_W];
   wire aw_head_dataless = aw_head[AQ_W-1];
 
   // Address issue into the tracker. At most two bursts may wait for their
@@ -139,6 +142,7 @@ module nd_wdma_wr (
       (aw_open_q != AW_AHEAD);
   assign wdma_awaddr = aw_head_addr;
   assign wdma_awlen = {{(AXI_LEN_W - BURST_BEATS_W) {1'b0}}, aw_head_beats_m1};
+  assign wdma_awuser = aw_head_func;
   assign aw_head_pop = aw_head_valid && trk_in_ready && (aw_head_dataless || aw_take);
 
   always @(posedge clk or negedge rst_n) begin
