@@ -514,9 +514,9 @@ module nd_cq (
     end
 
     if (cq_post_c2) begin
-      cq_addr_c3 <= cq_addr_c2;
-      cq_cqe_c3  <= cq_cqe_c2;
-      cq_out_c3  <= {cq_owner_c2, cq_ien_c2, cq_vec_c2, cq_cqid_c2, cq_tag_c2};
+      cq_addr_c3  <= cq_addr_c2;
+      cq_cqe_c3   <= cq_cqe_c2;
+      cq_out_c3   <= {cq_owner_c2, cq_ien_c2, cq_vec_c2, cq_cqid_c2, cq_tag_c2};
       cq_owner_c3 <= cq_owner_c2;
     end
   end

@@ -4,5 +4,5 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cq/nd_cq.v" -match "*cq_bresp*"
 // CQ bases are 4 KiB aligned, the low bits of the base never reach the CQE address
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cq/nd_cq.v" -match "*cq_base_c2*"
-// The global SQID has addressed the SQ head read by C2, and the CQE takes the local one
+// The global SQID has addressed the SQ head read from C0, and the CQE takes the local one
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cq/nd_cq.v" -match "*cq_rec_c2*"
