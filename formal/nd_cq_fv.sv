@@ -107,61 +107,65 @@ module nd_cq_fv #(
       .NUM_TAGS(NUM_TAGS),
       .NUM_RD  (NUM_RD)
   ) u_cq (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ctl_clear       (1'b0),
-      .ctl_discard     (1'b0),
-      .tags_rec_valid  (tags_rec_valid),
-      .tags_rec_ready  (tags_rec_ready),
-      .tags_rec_replay (tags_rec_replay),
-      .tags_rec_tag    (tags_rec_tag),
-      .tags_rec_sqid   ({7'd0, rec_sqid[tags_rec_tag]}),
-      .tags_rec_cqid   ({7'd0, rec_cqid[tags_rec_tag]}),
-      .tags_rec_cid    ({13'd0, tags_rec_tag}),
-      .tags_rec_status (rec_status(tags_rec_tag)),
-      .tags_rec_dw0    (rec_dw0(tags_rec_tag)),
-      .tags_rec_dw1    (~rec_dw0(tags_rec_tag)),
-      .cq_rpl_valid    (cq_rpl_valid),
-      .cq_rpl_ready    (cq_rpl_ready),
-      .cq_rpl_tag      (cq_rpl_tag),
-      .cq_free_valid   (cq_free_valid),
-      .cq_free_tag     (cq_free_tag),
-      .cq_ctx_rd_valid (cq_ctx_rd_valid),
-      .cq_ctx_rd_cqid  (cq_ctx_rd_cqid),
-      .cq_ctx_rd_sqid  (cq_ctx_rd_sqid),
-      .qctx_cq_base    (qctx_cq_base),
-      .qctx_cq_size    (qctx_cq_size),
-      .qctx_cq_head    (qctx_cq_head),
-      .qctx_cq_tail    (qctx_cq_tail),
-      .qctx_cq_phase   (qctx_cq_phase),
-      .qctx_cq_vec     (qctx_cq_vec),
-      .qctx_cq_ien     (qctx_cq_ien),
-      .qctx_cq_sq_chead(qctx_cq_sq_chead),
-      .cq_tail_wr_valid(cq_tail_wr_valid),
-      .cq_tail_wr_cqid (cq_tail_wr_cqid),
-      .cq_tail_wr_tail (cq_tail_wr_tail),
-      .cq_tail_wr_phase(cq_tail_wr_phase),
-      .regs_db_cq_wr   (regs_db_cq_wr),
-      .regs_db_wr_qid  (regs_db_wr_qid),
-      .regs_db_wr_value(regs_db_wr_value),
-      .cq_awvalid      (cq_awvalid),
-      .cq_awready      (cq_awready),
-      .cq_awaddr       (cq_awaddr),
-      .cq_awlen        (cq_awlen),
-      .cq_wvalid       (cq_wvalid),
-      .cq_wready       (cq_wready),
-      .cq_wdata        (cq_wdata),
-      .cq_wstrb        (cq_wstrb),
-      .cq_wlast        (cq_wlast),
-      .cq_bvalid       (cq_bvalid),
-      .cq_bresp        (2'b00),
-      .cq_irq_valid    (),
-      .cq_irq_vec      (),
-      .cq_cfs_set      (),
-      .cq_ev_valid     (),
-      .cq_ev_data      (),
-      .cq_busy         (),
-      .cq_idle         ()
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctl_clear          (1'b0),
+      .ctl_discard        (1'b0),
+      .tags_rec_valid     (tags_rec_valid),
+      .tags_rec_ready     (tags_rec_ready),
+      .tags_rec_replay    (tags_rec_replay),
+      .tags_rec_tag       (tags_rec_tag),
+      .tags_rec_sqid      ({7'd0, rec_sqid[tags_rec_tag]}),
+      .tags_rec_cqid      ({7'd0, rec_cqid[tags_rec_tag]}),
+      .tags_rec_cid       ({13'd0, tags_rec_tag}),
+      .tags_rec_status    (rec_status(tags_rec_tag)),
+      .tags_rec_dw0       (rec_dw0(tags_rec_tag)),
+      .tags_rec_dw1       (~rec_dw0(tags_rec_tag)),
+      .tags_rec_local_sqid({7'd0, !rec_sqid[tags_rec_tag]}),
+      .cq_rpl_valid       (cq_rpl_valid),
+      .cq_rpl_ready       (cq_rpl_ready),
+      .cq_rpl_tag         (cq_rpl_tag),
+      .cq_free_valid      (cq_free_valid),
+      .cq_free_tag        (cq_free_tag),
+      .cq_ctx_rd_valid    (cq_ctx_rd_valid),
+      .cq_ctx_rd_cqid     (cq_ctx_rd_cqid),
+      .cq_ctx_rd_sqid     (cq_ctx_rd_sqid),
+      .qctx_cq_base       (qctx_cq_base),
+      .qctx_cq_size       (qctx_cq_size),
+      .qctx_cq_head       (qctx_cq_head),
+      .qctx_cq_tail       (qctx_cq_tail),
+      .qctx_cq_phase      (qctx_cq_phase),
+      .qctx_cq_vec        (qctx_cq_vec),
+      .qctx_cq_ien        (qctx_cq_ien),
+      .qctx_cq_sq_chead   (qctx_cq_sq_chead),
+      .qctx_cq_owner      (6'd0),
+      .cq_tail_wr_valid   (cq_tail_wr_valid),
+      .cq_tail_wr_cqid    (cq_tail_wr_cqid),
+      .cq_tail_wr_tail    (cq_tail_wr_tail),
+      .cq_tail_wr_phase   (cq_tail_wr_phase),
+      .regs_db_cq_wr      (regs_db_cq_wr),
+      .regs_db_wr_qid     (regs_db_wr_qid),
+      .regs_db_wr_value   (regs_db_wr_value),
+      .cq_awvalid         (cq_awvalid),
+      .cq_awready         (cq_awready),
+      .cq_awaddr          (cq_awaddr),
+      .cq_awlen           (cq_awlen),
+      .cq_awuser          (),
+      .cq_wvalid          (cq_wvalid),
+      .cq_wready          (cq_wready),
+      .cq_wdata           (cq_wdata),
+      .cq_wstrb           (cq_wstrb),
+      .cq_wlast           (cq_wlast),
+      .cq_bvalid          (cq_bvalid),
+      .cq_bresp           (2'b00),
+      .cq_irq_valid       (),
+      .cq_irq_vec         (),
+      .cq_cfs_set         (),
+      .cq_cfs_func        (),
+      .cq_ev_valid        (),
+      .cq_ev_data         (),
+      .cq_busy            (),
+      .cq_idle            ()
   );
 
   // Both CQs get four entries (size 3). The admin pair loads from AQA and ACQ
@@ -339,7 +343,7 @@ module nd_cq_fv #(
   wire [127:0] cqe = cq_wstrb[16] ? cq_wdata[255:128] : cq_wdata[127:0];
   wire [TAG_W-1:0] w_tag = cqe[96+:TAG_W];
   wire w_known = cqe[111:96+TAG_W] == '0 && state[w_tag] == T_QUEUED;
-  wire w_match = rec_cqid[w_tag] == w_q && cqe[87:80] == {7'd0, rec_sqid[w_tag]} &&
+  wire w_match = rec_cqid[w_tag] == w_q && cqe[87:80] == {7'd0, !rec_sqid[w_tag]} &&
       cqe[31:0] == rec_dw0(
       w_tag
   ) && cqe[63:32] == ~rec_dw0(
@@ -560,15 +564,15 @@ module nd_cq_fv #(
   wire [51:0] adm_base = u_qctx.adm_cq_base_q;
   wire [15:0] adm_size = u_qctx.adm_cq_size_q;
   // records by stage, from the skid buffer to C3
-  wire [113:0] skid_rec = u_cq.cq_skid_rec;
+  wire [121:0] skid_rec = u_cq.cq_skid_rec;
   wire skid_replay = u_cq.cq_skid_replay;
-  wire [113:0] c0_rec = u_cq.cq_rec_c0;
+  wire [121:0] c0_rec = u_cq.cq_rec_c0;
   wire c0_replay = u_cq.cq_replay_c0;
-  wire [113:0] c1_rec = u_cq.cq_rec_c1;
+  wire [121:0] c1_rec = u_cq.cq_rec_c1;
   wire c1_replay = u_cq.cq_replay_c1;
-  wire [113:0] c2_rec = u_cq.cq_rec_c2;
+  wire [121:0] c2_rec = u_cq.cq_rec_c2;
   wire c2_replay = u_cq.cq_replay_c2;
-  wire [19:0] c3_out = u_cq.cq_out_c3;
+  wire [25:0] c3_out = u_cq.cq_out_c3;
   wire [127:0] c3_cqe = u_cq.cq_cqe_c3;
   // CQE writes waiting for their B response
   wire [6:0] out_count = u_cq.u_out.count_q;
@@ -708,7 +712,7 @@ module nd_cq_fv #(
   end
 
   // record fields of a stage: CID and CQID as the nd_tags model gives them
-  function automatic logic rec_ok(input logic [113:0] rec);
+  function automatic logic rec_ok(input logic [121:0] rec);
     return rec[34:19] == {13'd0, rec[TAG_W-1:0]} && rec[18:11] == {7'd0, rec_cqid[rec[TAG_W-1:0]]};
   endfunction
 
@@ -832,7 +836,7 @@ module nd_cq_fv #(
 
   // Every stage and every waiting W beat carries the fields that the nd_tags
   // model gives its tag, and each waiting AW went to the ring of its record.
-  function automatic logic rec_fields_ok(input logic [113:0] rec);
+  function automatic logic rec_fields_ok(input logic [121:0] rec);
     logic [TAG_W-1:0] tag;
     logic [31:0] dw0;
     logic [14:0] status;
@@ -840,14 +844,14 @@ module nd_cq_fv #(
     dw0 = rec_dw0(tag);
     status = rec_status(tag);
     return rec[10:3] == {7'd0, rec_sqid[tag]} && rec[49:35] == status && rec[81:50] == dw0 &&
-        rec[113:82] == ~dw0;
+        rec[113:82] == ~dw0 && rec[121:114] == {7'd0, !rec_sqid[tag]};
   endfunction
   function automatic logic cqe_fields_ok(input logic [127:0] entry, input logic [TAG_W-1:0] tag);
     logic [31:0] dw0;
     logic [14:0] status;
     dw0 = rec_dw0(tag);
     status = rec_status(tag);
-    return entry[87:80] == {7'd0, rec_sqid[tag]} && entry[31:0] == dw0 && entry[63:32] == ~dw0 &&
+    return entry[87:80] == {7'd0, !rec_sqid[tag]} && entry[31:0] == dw0 && entry[63:32] == ~dw0 &&
         entry[127:113] == status;
   endfunction
 

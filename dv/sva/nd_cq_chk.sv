@@ -37,6 +37,12 @@ module nd_cq_chk #(
     input logic cq_awvalid,
     input logic cq_awready,
     input logic [63:0] cq_awaddr,
+    input logic [5:0] cq_awuser,
+    input logic [5:0] qctx_cq_owner,
+    input logic cq_first_c1,
+    input logic [7:0] cq_cqid_c1,
+    input logic cq_cfs_set,
+    input logic [5:0] cq_cfs_func,
     input logic cq_wvalid,
     input logic cq_wready,
     input logic [255:0] cq_wdata,
@@ -85,13 +91,13 @@ module nd_cq_chk #(
   );
 
   nd_hs_chk #(
-      .WIDTH(64)
+      .WIDTH(64 + 6)
   ) u_aw_hs (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(cq_awvalid),
       .ready(cq_awready),
-      .data (cq_awaddr)
+      .data ({cq_awuser, cq_awaddr})
   );
 
   nd_hs_chk #(
@@ -148,6 +154,39 @@ module nd_cq_chk #(
         else $error("%m: CQE beat with no CQE address ahead of it");
       end
       aw_ahead <= aw_ahead + int'(cq_awvalid && cq_awready) - int'(cq_wvalid && cq_wready);
+    end
+  end
+
+  // The owner that C1 reads with the CQ context goes on the CQE address, and
+  // its error response sets CFS of that owner.
+  logic [5:0] owner_read[NUM_Q];
+  logic [5:0] owner_aw[$];
+  logic [5:0] owner_b[$];
+  logic [5:0] owner_err;
+  logic err_due;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctl_clear) begin
+      owner_aw.delete();
+      if (!rst_n) owner_b.delete();
+      err_due <= 1'b0;
+    end else begin
+      if (cq_first_c1 && cq_cqid_c1 < NUM_Q) owner_read[cq_cqid_c1] = qctx_cq_owner;
+      if (cq_awvalid && cq_awready) begin
+        awuser_is_owner :
+        assert (owner_aw.size() > 0 && cq_awuser == owner_aw[0])
+        else $error("%m: CQE address carries function %0d, not the CQ's owner", cq_awuser);
+        if (owner_aw.size() > 0) owner_b.push_back(owner_aw.pop_front());
+      end
+      if (cq_post_c2 && cq_cqid_c2 < NUM_Q) owner_aw.push_back(owner_read[cq_cqid_c2]);
+      err_due <= cq_bvalid && cq_bresp[1];
+      if (cq_bvalid && owner_b.size() > 0) owner_err <= owner_b.pop_front();
+      if (err_due) begin
+        cfs_of_owner :
+        assert (cq_cfs_set && cq_cfs_func == owner_err)
+        else $error("%m: CQE write error sets CFS of function %0d, the owner is %0d",
+                    cq_cfs_func, owner_err);
+      end
     end
   end
 

@@ -15,6 +15,7 @@ module nd_fv_cq_chk #(
     input logic tags_rec_replay,
     input logic [$clog2(NUM_TAGS)-1:0] tags_rec_tag,
     input logic [7:0] tags_rec_sqid,
+    input logic [7:0] tags_rec_local_sqid,
     input logic [7:0] tags_rec_cqid,
     input logic [15:0] tags_rec_cid,
     input logic [14:0] tags_rec_status,
@@ -209,7 +210,7 @@ module nd_fv_cq_chk #(
       if (rec_fire && !tags_rec_replay) begin
         state[tags_rec_tag] <= T_QUEUED;
         rec[tags_rec_tag] <= '{
-            tags_rec_sqid,
+            tags_rec_local_sqid,
             tags_rec_cid,
             tags_rec_status,
             tags_rec_dw0,

@@ -7,6 +7,7 @@ module tb;
   parameter int NUM_IOQ = 3;
   parameter int NUM_TAGS = 64;
   parameter int NUM_RD = 4;
+  parameter int NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -41,6 +42,7 @@ module tb;
   logic [STATUS_W-1:0] tags_rec_status;
   logic [31:0] tags_rec_dw0;
   logic [31:0] tags_rec_dw1;
+  logic [QID_W-1:0] tags_rec_local_sqid;
   logic cq_rpl_valid;
   logic cq_rpl_ready;
   logic [TAG_W-1:0] cq_rpl_tag;
@@ -57,6 +59,7 @@ module tb;
   logic [VEC_W-1:0] qctx_cq_vec;
   logic qctx_cq_ien;
   logic [QPTR_W-1:0] qctx_cq_sq_chead;
+  logic [FUNC_W-1:0] qctx_cq_owner;
   logic cq_tail_wr_valid;
   logic [QID_W-1:0] cq_tail_wr_cqid;
   logic [QPTR_W-1:0] cq_tail_wr_tail;
@@ -68,6 +71,7 @@ module tb;
   logic cq_awready;
   logic [ADDR_W-1:0] cq_awaddr;
   logic [AXI_LEN_W-1:0] cq_awlen;
+  logic [AXI_USER_W-1:0] cq_awuser;
   logic cq_wvalid;
   logic cq_wready;
   logic [DATA_W-1:0] cq_wdata;
@@ -78,6 +82,7 @@ module tb;
   logic cq_irq_valid;
   logic [VEC_W-1:0] cq_irq_vec;
   logic cq_cfs_set;
+  logic [FUNC_W-1:0] cq_cfs_func;
   logic cq_ev_valid;
   logic [EV_W-1:0] cq_ev_data;
   logic [NUM_Q-1:0] cq_busy;
@@ -86,7 +91,8 @@ module tb;
   nd_cq #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_dut (
       .*
   );
@@ -101,6 +107,7 @@ module tb;
   logic [QPTR_W-1:0] cfg_size[NUM_Q];
   logic cfg_ien[NUM_Q];
   logic [VEC_W-1:0] cfg_vec[NUM_Q];
+  logic [FUNC_W-1:0] cfg_owner[NUM_Q];
   int sq_cq[NSQ];
   logic [QPTR_W-1:0] sq_chead[NSQ];
 
@@ -125,6 +132,7 @@ module tb;
   // records
   tag_state_t t_state[NUM_TAGS];
   int t_sqid[NUM_TAGS];
+  logic [QID_W-1:0] t_lsqid[NUM_TAGS];
   int t_cqid[NUM_TAGS];
   logic [15:0] t_cid[NUM_TAGS];
   logic [STATUS_W-1:0] t_status[NUM_TAGS];
@@ -271,7 +279,9 @@ module tb;
     if (cqe[CQE_SQHD_LSB+:16] !== sq_chead[t_sqid[tag]])
       fail($sformatf(
            "tag %0d: SQHD %h, expected %h", tag, cqe[CQE_SQHD_LSB+:16], sq_chead[t_sqid[tag]]));
-    if (cqe[CQE_SQID_LSB+:16] !== 16'(t_sqid[tag])) fail($sformatf("tag %0d: SQID mismatch", tag));
+    if (cqe[CQE_SQID_LSB+:16] !== 16'(t_lsqid[tag]))
+      fail($sformatf(
+           "tag %0d: SQID %h, expected the local SQID %h", tag, cqe[CQE_SQID_LSB+:16], t_lsqid[tag]));
     if (cqe[CQE_STATUS_LSB+:STATUS_W] !== t_status[tag])
       fail($sformatf("tag %0d: status mismatch", tag));
     owned[q][slot] = 1'b1;
@@ -372,6 +382,7 @@ module tb;
         qctx_cq_vec <= cfg_vec[cq_ctx_rd_cqid];
         qctx_cq_ien <= cfg_ien[cq_ctx_rd_cqid];
         qctx_cq_sq_chead <= sq_chead[cq_ctx_rd_sqid];
+        qctx_cq_owner <= cfg_owner[cq_ctx_rd_cqid];
       end else begin
         qctx_cq_base <= {$urandom, $urandom};
         qctx_cq_size <= 16'($urandom);
@@ -381,6 +392,7 @@ module tb;
         qctx_cq_vec <= 8'($urandom);
         qctx_cq_ien <= 1'($urandom);
         qctx_cq_sq_chead <= 16'($urandom);
+        qctx_cq_owner <= FUNC_W'($urandom);
       end
 
       // host write channel
@@ -388,6 +400,16 @@ module tb;
         aw_q.push_back(cq_awaddr);
         aw_cycle.push_back(cycle);
         if (cq_awlen != 0) fail("CQE write with more than one beat");
+        for (int i = 0; i < NUM_Q; i++) begin
+          if (cq_awaddr >= cq_base(i) && cq_awaddr < cq_base(i) + (1 << PAGE_SHIFT) &&
+              cq_awuser !== cfg_owner[i])
+            fail($sformatf(
+                 "CQ %0d: CQE AW carries function %0d, the CQ's owner is %0d",
+                 i,
+                 cq_awuser,
+                 cfg_owner[i]
+                 ));
+        end
       end
       if (cq_wvalid && cq_wready) begin
         w_data_q.push_back(cq_wdata);
@@ -459,7 +481,9 @@ module tb;
         tag = exp_err_tag.pop_front();
         void'(exp_err_due.pop_front());
         if (!cq_cfs_set || !cq_ev_valid || cq_ev_data[EV_CODE_LSB+:EV_CODE_W] != EV_CQE_WR_ERR ||
-            cq_ev_data[7:0] != 8'(t_cqid[tag]) || cq_ev_data[16+:TAG_W] != TAG_W'(tag))
+            cq_ev_data[7:0] != 8'(t_cqid[tag]) || cq_ev_data[16+:TAG_W] != TAG_W'(tag) ||
+            cq_cfs_func !== cfg_owner[t_cqid[tag]] ||
+            cq_ev_data[EV_FUNC_LSB+:FUNC_W] !== cfg_owner[t_cqid[tag]])
           fail($sformatf("expected CFS and an event for the failed CQE of tag %0d", tag));
       end else if (cq_cfs_set || cq_ev_valid) fail("CFS or event without a failed CQE write");
     end
@@ -494,6 +518,7 @@ module tb;
     t_state[tag] = T_WAIT;
     t_reaped[tag] = 1'b0;
     t_sqid[tag] = sq;
+    t_lsqid[tag] = QID_W'($urandom);
     t_cqid[tag] = sq_cq[sq];
     t_cid[tag] = 16'((t_gen[tag] << TAG_W) | tag);
     t_status[tag] = STATUS_W'($urandom);
@@ -542,6 +567,7 @@ module tb;
       tags_rec_status = p_valid ? t_status[p_tag] : STATUS_W'($urandom);
       tags_rec_dw0 = p_valid ? t_dw0[p_tag] : $urandom;
       tags_rec_dw1 = p_valid ? t_dw1[p_tag] : $urandom;
+      tags_rec_local_sqid = p_valid ? t_lsqid[p_tag] : QID_W'($urandom);
 
       cq_rpl_ready = (rpl_mode == 2) || (rpl_mode == 0 && chance(rpl_pct));
       cq_awready = chance(aw_pct);
@@ -635,6 +661,7 @@ module tb;
       cfg_size[q] = QPTR_W'(sizes[q] - 1);
       cfg_ien[q] = 1'($urandom);
       cfg_vec[q] = VEC_W'(q * 7 + 3);
+      cfg_owner[q] = (q == 0) ? FUNC_PF : FUNC_W'($urandom_range(NUM_VF, 0));
       ctx_head[q] = '0;
       ctx_tail[q] = '0;
       ctx_phase[q] = 1'b1;
