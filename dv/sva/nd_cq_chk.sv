@@ -184,8 +184,12 @@ module nd_cq_chk #(
       if (err_due) begin
         cfs_of_owner :
         assert (cq_cfs_set && cq_cfs_func == owner_err)
-        else $error("%m: CQE write error sets CFS of function %0d, the owner is %0d",
-                    cq_cfs_func, owner_err);
+        else
+          $error(
+              "%m: CQE write error sets CFS of function %0d, the owner is %0d",
+              cq_cfs_func,
+              owner_err
+          );
       end
     end
   end

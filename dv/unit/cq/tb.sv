@@ -281,7 +281,8 @@ module tb;
            "tag %0d: SQHD %h, expected %h", tag, cqe[CQE_SQHD_LSB+:16], sq_chead[t_sqid[tag]]));
     if (cqe[CQE_SQID_LSB+:16] !== 16'(t_lsqid[tag]))
       fail($sformatf(
-           "tag %0d: SQID %h, expected the local SQID %h", tag, cqe[CQE_SQID_LSB+:16], t_lsqid[tag]));
+           "tag %0d: SQID %h, expected the local SQID %h", tag, cqe[CQE_SQID_LSB+:16], t_lsqid[tag]
+           ));
     if (cqe[CQE_STATUS_LSB+:STATUS_W] !== t_status[tag])
       fail($sformatf("tag %0d: status mismatch", tag));
     owned[q][slot] = 1'b1;
@@ -401,8 +402,11 @@ module tb;
         aw_cycle.push_back(cycle);
         if (cq_awlen != 0) fail("CQE write with more than one beat");
         for (int i = 0; i < NUM_Q; i++) begin
-          if (cq_awaddr >= cq_base(i) && cq_awaddr < cq_base(i) + (1 << PAGE_SHIFT) &&
-              cq_awuser !== cfg_owner[i])
+          if (cq_awaddr >= cq_base(
+                  i
+              ) && cq_awaddr < cq_base(
+                  i
+              ) + (1 << PAGE_SHIFT) && cq_awuser !== cfg_owner[i])
             fail($sformatf(
                  "CQ %0d: CQE AW carries function %0d, the CQ's owner is %0d",
                  i,
