@@ -8,6 +8,7 @@ module tb;
   parameter int NUM_RD = 48;
   parameter int NUM_JOBS = 300;
   parameter int PERF_JOBS = 64;
+  parameter int NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -29,11 +30,13 @@ module tb;
   logic tags_rjob_ready;
   logic [TAG_W-1:0] tags_rjob_tag = '0;
   logic [LEN_W-1:0] tags_rjob_len = '0;
+  logic [FUNC_W-1:0] tags_rjob_func = '0;
   logic regs_rjob_valid = 1'b0;
   logic regs_rjob_ready;
   logic [TAG_W-1:0] regs_rjob_tag = '0;
   logic [LEN_W-1:0] regs_rjob_len = '0;
   logic [FWB_OFF_W-1:0] regs_rjob_off = '0;
+  logic [FUNC_W-1:0] regs_rjob_func = '0;
   logic [NUM_TAGS-1:0] abort_vec = '0;
   logic seg_req_valid;
   logic seg_req_ready = 1'b0;
@@ -52,6 +55,7 @@ module tb;
   logic [AXI_ID_W-1:0] arid;
   logic [ADDR_W-1:0] araddr;
   logic [AXI_LEN_W-1:0] arlen;
+  logic [AXI_USER_W-1:0] aruser;
   logic rvalid = 1'b0;
   logic [AXI_ID_W-1:0] rid = '0;
   logic [DATA_W-1:0] rdata = '0;
@@ -78,7 +82,8 @@ module tb;
   nd_rdma #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -87,11 +92,13 @@ module tb;
       .tags_rjob_ready    (tags_rjob_ready),
       .tags_rjob_tag      (tags_rjob_tag),
       .tags_rjob_len      (tags_rjob_len),
+      .tags_rjob_func     (tags_rjob_func),
       .regs_rjob_valid    (regs_rjob_valid),
       .regs_rjob_ready    (regs_rjob_ready),
       .regs_rjob_tag      (regs_rjob_tag),
       .regs_rjob_len      (regs_rjob_len),
       .regs_rjob_off      (regs_rjob_off),
+      .regs_rjob_func     (regs_rjob_func),
       .tags_abort_vec     (abort_vec),
       .rdma_seg_req_valid (seg_req_valid),
       .rdma_seg_req_ready (seg_req_ready),
@@ -110,6 +117,7 @@ module tb;
       .rdma_arid          (arid),
       .rdma_araddr        (araddr),
       .rdma_arlen         (arlen),
+      .rdma_aruser        (aruser),
       .rdma_rvalid        (rvalid),
       .rd_rid             (rid),
       .rd_rdata           (rdata),
@@ -145,6 +153,7 @@ module tb;
 
   piece_t pieces[ALL_JOBS][$];
   int job_tag[ALL_JOBS];
+  logic [FUNC_W-1:0] job_func[ALL_JOBS];
   int job_len[ALL_JOBS];
   bit job_fw[ALL_JOBS];
   int job_off[ALL_JOBS];
@@ -323,6 +332,7 @@ module tb;
       do tag = $urandom_range(0, NUM_TAGS - 1); while (tag_owner[tag] >= 0);
       tag_owner[tag] = job;
       job_tag[job]   = tag;
+      job_func[job]  = FUNC_W'($urandom_range(NUM_VF, 0));
       gen_job(job, fw, aligned);
       active_jobs++;
       issued++;
@@ -345,6 +355,7 @@ module tb;
       automatic bit fw = (tag == fw_at);
       tag_owner[tag] = job;
       job_tag[job]   = tag;
+      job_func[job]  = FUNC_W'($urandom_range(NUM_VF, 0));
       gen_job(job, fw, 1'b0);
       active_jobs++;
       issued++;
@@ -373,6 +384,7 @@ module tb;
         tags_rjob_valid <= 1'b1;
         tags_rjob_tag   <= TAG_W'(job_tag[be_pend[0]]);
         tags_rjob_len   <= LEN_W'(job_len[be_pend[0]]);
+        tags_rjob_func  <= job_func[be_pend[0]];
       end else begin
         tags_rjob_valid <= 1'b0;
       end
@@ -381,6 +393,7 @@ module tb;
         regs_rjob_tag   <= TAG_W'(job_tag[fw_pend[0]]);
         regs_rjob_len   <= LEN_W'(job_len[fw_pend[0]]);
         regs_rjob_off   <= FWB_OFF_W'(job_off[fw_pend[0]]);
+        regs_rjob_func  <= job_func[fw_pend[0]];
       end else begin
         regs_rjob_valid <= 1'b0;
       end
@@ -536,6 +549,11 @@ module tb;
           $error("read at %h outside every data buffer in flight", start);
           errors++;
         end else begin
+          if (aruser !== job_func[rd.job]) begin
+            $error("read for job %0d carries function %0d, the job's is %0d", rd.job, aruser,
+                   job_func[rd.job]);
+            errors++;
+          end
           if (aborted[rd.job] && ar_shown_at > abort_at[rd.job] + 2) begin
             $error("read for job %0d issued after its abort mark", rd.job);
             errors++;
