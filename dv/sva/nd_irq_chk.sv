@@ -13,7 +13,10 @@ module nd_irq_chk #(
     input logic [7:0] cq_irq_vec,
     input logic irq_tbl_rd_valid,
     input logic [7:0] irq_tbl_rd_vec,
-    input logic [NUM_IOQ:0] irq_masked,
+    input logic [NUM_IOQ:0] regs_msix_mask,
+    input logic [NUM_IOQ:0] regs_vec_clear,
+    input logic [NUM_IOQ:0] irq_want,
+    input logic [5:0] irq_awuser,
     input logic irq_awvalid,
     input logic irq_awready,
     input logic [63:0] irq_awaddr,
@@ -74,12 +77,12 @@ module nd_irq_chk #(
 
   read_unmasked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      irq_tbl_rd_valid |-> irq_tbl_rd_vec < NUM_Q && !irq_masked[irq_tbl_rd_vec])
+      irq_tbl_rd_valid |-> irq_tbl_rd_vec < NUM_Q && !regs_msix_mask[irq_tbl_rd_vec])
   else $error("%m: message for a masked vector");
 
   aw_unmasked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      irq_awvalid |-> irq_msg_vec < NUM_Q && !irq_masked[irq_msg_vec])
+      irq_awvalid |-> irq_msg_vec < NUM_Q && !regs_msix_mask[irq_msg_vec])
   else $error("%m: message address for a masked vector");
 
   // A sweep of every vector ends well inside one prescaler period.
@@ -103,6 +106,23 @@ module nd_irq_chk #(
       aw_ahead <= aw_ahead + int'(irq_awvalid && irq_awready) - int'(irq_wvalid && irq_wready);
     end
   end
+
+  // The function of a message holds with its address.
+  awuser_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_awvalid && !irq_awready && !$past(
+      irq_msg_drop
+  ) |=> !irq_awvalid || $stable(
+      irq_awuser
+  ))
+  else $error("%m: message function changed while its address waited");
+
+  // A vector clear leaves no pending bit behind, even for a message that the
+  // new mask drops in the same cycle.
+  clear_leaves_nothing_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_vec_clear != 0 |=> (irq_want & $past(
+      regs_vec_clear
+  )) == 0)
+  else $error("%m: vector pending after its clear");
 
   // MSI-X only after a CQE response: never more messages than CQE events.
   // A dropped message leaves its event pending, so its read does not count.

@@ -7,6 +7,7 @@ module tb;
   parameter int NUM_TAGS = 64;
   parameter int NUM_RD = 4;
   parameter int PRESCALE = 200;
+  parameter int NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -22,10 +23,16 @@ module tb;
   logic [VEC_W-1:0] irq_tbl_rd_vec;
   logic [ADDR_W-1:0] regs_tbl_rd_addr;
   logic [31:0] regs_tbl_rd_data;
+  logic [FUNC_W-1:0] regs_tbl_rd_func;
   logic [NUM_Q-1:0] regs_msix_mask;
+  logic [NUM_Q-1:0] regs_vec_clear;
   logic [NUM_Q-1:0] irq_pba;
   logic pcie_msix_enable;
   logic pcie_msix_func_mask;
+  // nd_regs folds the function term of the owner into the vector mask, and
+  // here every vector belongs to the function whose bits these are
+  logic [NUM_Q-1:0] dut_msix_mask;
+  assign dut_msix_mask = regs_msix_mask | {NUM_Q{pcie_msix_func_mask || !pcie_msix_enable}};
   logic regs_coal_wr_valid;
   logic [VEC_W-1:0] regs_coal_vec;
   logic [7:0] regs_coal_thr;
@@ -35,6 +42,7 @@ module tb;
   logic irq_awready;
   logic [ADDR_W-1:0] irq_awaddr;
   logic [AXI_LEN_W-1:0] irq_awlen;
+  logic [AXI_USER_W-1:0] irq_awuser;
   logic irq_wvalid;
   logic irq_wready;
   logic [DATA_W-1:0] irq_wdata;
@@ -43,6 +51,7 @@ module tb;
   logic irq_bvalid;
   logic [1:0] irq_bresp;
   logic irq_cfs_set;
+  logic [FUNC_W-1:0] irq_cfs_func;
   logic irq_ev_valid;
   logic [EV_W-1:0] irq_ev_data;
   logic irq_idle;
@@ -51,10 +60,16 @@ module tb;
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
       .NUM_RD  (NUM_RD),
-      .PRESCALE(PRESCALE)
+      .PRESCALE(PRESCALE),
+      .NUM_VF  (NUM_VF)
   ) u_dut (
-      .*
+      .*,
+      .regs_msix_mask(dut_msix_mask)
   );
+
+  // owner of every vector, given with the table answer
+  logic [FUNC_W-1:0] tbl_func[NUM_Q];
+  int exp_err_func[$];
 
   int cycle;
   int errors;
@@ -191,10 +206,12 @@ module tb;
         end
         regs_tbl_rd_addr <= tbl_addr[v];
         regs_tbl_rd_data <= tbl_data[v];
+        regs_tbl_rd_func <= (v < NUM_Q) ? tbl_func[v] : FUNC_W'($urandom);
         if (v < NUM_Q) tbl_data[v] = $urandom;
       end else begin
         regs_tbl_rd_addr <= {$urandom, $urandom};
         regs_tbl_rd_data <= $urandom;
+        regs_tbl_rd_func <= FUNC_W'($urandom);
       end
 
       // message writes
@@ -206,6 +223,9 @@ module tb;
         v = -1;
         for (int i = 0; i < NUM_Q; i++) if (tbl_addr[i] == irq_awaddr) v = i;
         if (v >= 0 && masked(v)) fail($sformatf("MSI-X address of vector %0d while masked", v));
+        if (v >= 0 && irq_awuser !== tbl_func[v])
+          fail($sformatf(
+               "vector %0d: message carries function %0d, owner %0d", v, irq_awuser, tbl_func[v]));
       end
       if (irq_wvalid && irq_wready) begin
         w_data_q.push_back(irq_wdata);
@@ -263,14 +283,18 @@ module tb;
 
       if (irq_bvalid && b_err) begin
         exp_err_vec.push_back(b_vec);
+        exp_err_func.push_back(int'(tbl_func[b_vec]));
         exp_err_due.push_back(cycle + 1);
       end
       if (exp_err_due.size() > 0 && exp_err_due[0] == cycle) begin
         int v;
+        int f;
         v = exp_err_vec.pop_front();
+        f = exp_err_func.pop_front();
         void'(exp_err_due.pop_front());
         if (!irq_cfs_set || !irq_ev_valid || irq_ev_data[EV_CODE_LSB+:EV_CODE_W] != EV_MSIX_WR_ERR ||
-            int'(irq_ev_data[VEC_W-1:0]) != v)
+            int'(irq_ev_data[VEC_W-1:0]) != v || int'(irq_cfs_func) != f ||
+            int'(irq_ev_data[EV_FUNC_LSB+:FUNC_W]) != f)
           fail($sformatf("expected CFS and an event for the failed message of vector %0d", v));
       end else if (irq_cfs_set || irq_ev_valid) fail("CFS or event without a failed message");
     end
@@ -319,8 +343,12 @@ module tb;
     cq_irq_valid = 1'b0;
     cq_irq_vec = '0;
     regs_msix_mask = '0;
+    regs_vec_clear = '0;
     pcie_msix_enable = 1'b1;
     pcie_msix_func_mask = 1'b0;
+    for (int v = 0; v < NUM_Q; v++)
+      tbl_func[v] = (v == 0) ? FUNC_PF : FUNC_W'($urandom_range(NUM_VF, 0));
+    exp_err_func.delete();
     regs_coal_wr_valid = 1'b0;
     regs_coal_vec = '0;
     regs_coal_thr = '0;
@@ -503,6 +531,77 @@ module tb;
     else if (last_word[v] !== word)
       fail($sformatf("%s: message data %h, table holds %h", name, last_word[v], word));
     settle(name);
+  endtask
+
+  task automatic vec_clear(int v);
+    @(negedge clk);
+    regs_vec_clear[v] = 1'b1;
+    repeat (2) @(negedge clk);
+    regs_vec_clear[v] = 1'b0;
+  endtask
+
+  // A vector that changes owner loses its pending bit, count and timer, and
+  // its coalescing is turned off. A message of the vector that waits for AW
+  // when the new mask arrives is dropped without leaving the vector pending,
+  // whether the mask comes with the first cycle of the clear or the second.
+  task automatic phase_vec_clear();
+    int v;
+    setup();
+    exact = 1'b0;
+    v = 2;
+    coal(v, 0, 0, 1'b1);
+    regs_msix_mask[v] = 1'b1;
+    cqe(v);
+    repeat (6) @(posedge clk);
+    if (!irq_pba[v]) fail("vector clear: masked vector not pending before the clear");
+    vec_clear(v);
+    @(posedge clk);
+    if (irq_pba[v]) fail("vector clear: pending bit left after the clear");
+    @(negedge clk);
+    regs_msix_mask[v] = 1'b0;
+    repeat (20) @(posedge clk);
+    if (reads[v] != 0) fail("vector clear: a cleared pending bit sent a message");
+
+    coal(v, 3, 200, 1'b0);
+    cqe(v);
+    cqe(v);
+    repeat (6) @(posedge clk);
+    if (reads[v] != 0) fail("vector clear: coalescing vector fired below its threshold");
+    vec_clear(v);
+    cqe(v);
+    repeat (6) @(posedge clk);
+    if (reads[v] != 1) fail("vector clear: coalescing not turned off, no message for the CQE");
+    settle("vector clear pending");
+
+    for (int late = 0; late < 2; late++) begin
+      setup();
+      exact = 1'b0;
+      v = 3;
+      aw_pct = 0;
+      cqe(v);
+      repeat (6) @(posedge clk);
+      if (reads[v] != 1) fail("vector clear: no table read before the clear");
+      @(negedge clk);
+      regs_vec_clear[v] = 1'b1;
+      if (late == 0) regs_msix_mask[v] = 1'b1;
+      @(negedge clk);
+      regs_msix_mask[v] = 1'b1;
+      @(negedge clk);
+      regs_vec_clear[v] = 1'b0;
+      repeat (4) @(posedge clk);
+      if (irq_pba[v])
+        fail($sformatf("vector clear: dropped message left pending (mask %0d)", late));
+      aw_pct = 100;
+      repeat (20) @(posedge clk);
+      if (msgs[v] != 0) fail("vector clear: queued message sent under the new mask");
+      @(negedge clk);
+      regs_msix_mask[v] = 1'b0;
+      repeat (20) @(posedge clk);
+      if (reads[v] != 1 || msgs[v] != 0)
+        fail($sformatf(
+             "vector clear: %0d reads and %0d messages after the unmask", reads[v], msgs[v]));
+      settle("vector clear queued");
+    end
   endtask
 
   // CQE events over several vectors while the write mux gives nd_irq every
@@ -692,6 +791,7 @@ module tb;
     phase_mask_race(0);
     phase_mask_race(1);
     phase_mask_race(2);
+    phase_vec_clear();
     phase_burst("paced burst", 2, 64, 4);
     phase_burst("full burst", 1, 64, 2 * ((NUM_Q > 17 ? 16 : NUM_Q - 1) + 3) + 1);
     phase_random(3000);
