@@ -8,6 +8,7 @@ module tb;
   parameter int NUM_RD = 48;
   parameter int NUM_CMDS = 240;
   parameter int PERF_CMDS = 64;
+  parameter int NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -44,10 +45,12 @@ module tb;
   logic seg_rsp_bucket = 1'b0;
   logic seg_rsp_err = 1'b0;
   logic [SC_W-1:0] seg_rsp_sc = '0;
+  logic [FUNC_W-1:0] seg_rsp_func = '0;
   logic awvalid;
   logic awready = 1'b0;
   logic [ADDR_W-1:0] awaddr;
   logic [AXI_LEN_W-1:0] awlen;
+  logic [AXI_USER_W-1:0] awuser;
   logic wvalid;
   logic wready = 1'b0;
   logic [DATA_W-1:0] wdata;
@@ -65,7 +68,8 @@ module tb;
   nd_wdma #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -93,10 +97,12 @@ module tb;
       .wdma_seg_rsp_bucket(seg_rsp_bucket),
       .wdma_seg_rsp_err   (seg_rsp_err),
       .wdma_seg_rsp_sc    (seg_rsp_sc),
+      .wdma_seg_rsp_func  (seg_rsp_func),
       .wdma_awvalid       (awvalid),
       .wdma_awready       (awready),
       .wdma_awaddr        (awaddr),
       .wdma_awlen         (awlen),
+      .wdma_awuser        (awuser),
       .wdma_wvalid        (wvalid),
       .wdma_wready        (wready),
       .wdma_wdata         (wdata),
@@ -125,6 +131,7 @@ module tb;
 
   piece_t pieces[NUM_CMDS+PERF_CMDS][$];
   int cmd_tag[NUM_CMDS+PERF_CMDS];
+  logic [FUNC_W-1:0] cmd_func[NUM_CMDS+PERF_CMDS];
   int cmd_len[NUM_CMDS+PERF_CMDS];
   bit cmd_fw[NUM_CMDS+PERF_CMDS];
   int cmd_err_at[NUM_CMDS+PERF_CMDS];
@@ -293,6 +300,7 @@ module tb;
       do tag = $urandom_range(0, NUM_TAGS - 1); while (tag_owner[tag] >= 0);
       tag_owner[tag] = inst;
       cmd_tag[inst]  = tag;
+      cmd_func[inst] = FUNC_W'($urandom_range(NUM_VF, 0));
       gen_cmd(inst, ($urandom_range(99) < fw_pct), aligned);
       active_cmds++;
       issued++;
@@ -388,6 +396,7 @@ module tb;
     bit bucket;
     bit err;
     logic [7:0] sc;
+    logic [FUNC_W-1:0] func;
   } seg_t;
 
   seg_t seg_q[$];
@@ -443,6 +452,7 @@ module tb;
           errors++;
         end else begin
           seg = walk(inst, int'(seg_req_max));
+          seg.func = cmd_func[inst];
           seg.ready_at = cycle + (perf ? 2 : $urandom_range(1, walk_lat_max));
           seg_q.push_back(seg);
         end
@@ -461,6 +471,7 @@ module tb;
         seg_rsp_bucket <= seg_q[0].bucket;
         seg_rsp_err    <= seg_q[0].err;
         seg_rsp_sc     <= seg_q[0].sc;
+        seg_rsp_func   <= seg_q[0].func;
       end else if (!rsp_showing) begin
         seg_rsp_valid <= 1'b0;
       end
@@ -518,6 +529,11 @@ module tb;
           $error("write at %h belongs to no command in flight", start);
           errors++;
         end else begin
+          if (awuser !== cmd_func[aw.owner]) begin
+            $error("burst at %h carries function %0d, its command's is %0d", start, awuser,
+                   cmd_func[aw.owner]);
+            errors++;
+          end
           bursts_open[aw.owner]++;
         end
         aw_q.push_back(aw);
