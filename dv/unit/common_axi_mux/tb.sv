@@ -24,6 +24,8 @@ module tb;
   logic [7:0] s_arid[3];
   logic [63:0] s_araddr[3];
   logic [7:0] s_arlen[3];
+  logic [5:0] s_aruser[3];
+  logic [5:0] ar_user_q[3][$];
   logic [2:0] s_rvalid;
   logic [7:0] s_rid;
   logic [255:0] s_rdata;
@@ -34,6 +36,7 @@ module tb;
   logic [7:0] m_arid;
   logic [63:0] m_araddr;
   logic [7:0] m_arlen;
+  logic [5:0] m_aruser;
   logic [2:0] m_arsize;
   logic [1:0] m_arburst;
   logic m_rvalid;
@@ -48,6 +51,8 @@ module tb;
   logic [2:0] s_awready;
   logic [63:0] s_awaddr[3];
   logic [7:0] s_awlen[3];
+  logic [5:0] s_awuser[3];
+  logic [5:0] aw_user_q[3][$];
   logic [2:0] s_wvalid;
   logic [2:0] s_wready;
   logic [255:0] s_wdata[3];
@@ -60,6 +65,7 @@ module tb;
   logic [7:0] m_awid;
   logic [63:0] m_awaddr;
   logic [7:0] m_awlen;
+  logic [5:0] m_awuser;
   logic [2:0] m_awsize;
   logic [1:0] m_awburst;
   logic m_wvalid;
@@ -85,16 +91,19 @@ module tb;
       .s0_arid   (s_arid[0]),
       .s0_araddr (s_araddr[0]),
       .s0_arlen  (s_arlen[0]),
+      .s0_aruser (s_aruser[0]),
       .s1_arvalid(s_arvalid[1]),
       .s1_arready(s_arready[1]),
       .s1_arid   (s_arid[1]),
       .s1_araddr (s_araddr[1]),
       .s1_arlen  (s_arlen[1]),
+      .s1_aruser (s_aruser[1]),
       .s2_arvalid(s_arvalid[2]),
       .s2_arready(s_arready[2]),
       .s2_arid   (s_arid[2]),
       .s2_araddr (s_araddr[2]),
       .s2_arlen  (s_arlen[2]),
+      .s2_aruser (s_aruser[2]),
       .s0_rvalid (s_rvalid[0]),
       .s1_rvalid (s_rvalid[1]),
       .s2_rvalid (s_rvalid[2]),
@@ -107,6 +116,7 @@ module tb;
       .m_arid    (m_arid),
       .m_araddr  (m_araddr),
       .m_arlen   (m_arlen),
+      .m_aruser  (m_aruser),
       .m_arsize  (m_arsize),
       .m_arburst (m_arburst),
       .m_rvalid  (m_rvalid),
@@ -128,6 +138,7 @@ module tb;
       .s0_awready(s_awready[0]),
       .s0_awaddr (s_awaddr[0]),
       .s0_awlen  (s_awlen[0]),
+      .s0_awuser (s_awuser[0]),
       .s0_wvalid (s_wvalid[0]),
       .s0_wready (s_wready[0]),
       .s0_wdata  (s_wdata[0]),
@@ -139,6 +150,7 @@ module tb;
       .s1_awready(s_awready[1]),
       .s1_awaddr (s_awaddr[1]),
       .s1_awlen  (s_awlen[1]),
+      .s1_awuser (s_awuser[1]),
       .s1_wvalid (s_wvalid[1]),
       .s1_wready (s_wready[1]),
       .s1_wdata  (s_wdata[1]),
@@ -150,6 +162,7 @@ module tb;
       .s2_awready(s_awready[2]),
       .s2_awaddr (s_awaddr[2]),
       .s2_awlen  (s_awlen[2]),
+      .s2_awuser (s_awuser[2]),
       .s2_wvalid (s_wvalid[2]),
       .s2_wready (s_wready[2]),
       .s2_wdata  (s_wdata[2]),
@@ -162,6 +175,7 @@ module tb;
       .m_awid    (m_awid),
       .m_awaddr  (m_awaddr),
       .m_awlen   (m_awlen),
+      .m_awuser  (m_awuser),
       .m_awsize  (m_awsize),
       .m_awburst (m_awburst),
       .m_wvalid  (m_wvalid),
@@ -213,6 +227,7 @@ module tb;
       s_arid[src] = '0;
       s_araddr[src] = '0;
       s_arlen[src] = '0;
+      s_aruser[src] = '0;
       @(posedge rst_n);
       forever begin
         @(negedge clk);
@@ -225,6 +240,7 @@ module tb;
           s_arid[src] = {2'(src), 6'(slot)};
           s_araddr[src] = {$urandom(), $urandom()} & ~64'h1F;
           s_arlen[src] = 8'($urandom_range(15));
+          s_aruser[src] = 6'($urandom);
           s_arvalid[src] = 1'b1;
         end
       end
@@ -236,6 +252,7 @@ module tb;
     for (int src = 0; src < 3; src++) begin
       if (s_arvalid[src] && s_arready[src]) begin
         reads_out[src].push_back('{s_arid[src], s_araddr[src], int'(s_arlen[src]), 0});
+        ar_user_q[src].push_back(s_aruser[src]);
         slot_busy[src][s_arid[src][5:0]] = 1'b1;
         reads_issued[src]++;
       end
@@ -305,6 +322,11 @@ module tb;
   always @(posedge clk) begin
     if (m_arvalid && m_arready) begin
       host_reads.push_back('{m_arid, m_araddr, int'(m_arlen), 0});
+      if (m_arid[7:6] < 3) begin
+        if (ar_user_q[m_arid[7:6]].size() == 0 || ar_user_q[m_arid[7:6]][0] !== m_aruser)
+          fail($sformatf("AR of RID %h carries user %h, not its source's", m_arid, m_aruser));
+        if (ar_user_q[m_arid[7:6]].size() != 0) void'(ar_user_q[m_arid[7:6]].pop_front());
+      end
       if (m_arsize !== 3'd5 || m_arburst !== 2'b01) fail("AR size or burst type wrong");
     end
     if (rst_n && m_rvalid && !m_rready) fail("RREADY low");
@@ -326,6 +348,7 @@ module tb;
       s_awvalid[src] = 1'b0;
       s_awaddr[src]  = '0;
       s_awlen[src]   = '0;
+      s_awuser[src]  = '0;
       @(posedge rst_n);
       forever begin
         @(negedge clk);
@@ -333,6 +356,7 @@ module tb;
         if (!s_awvalid[src] && !stop_issue && $urandom_range(99) < SOURCE_VALID_PCT / 2) begin
           s_awaddr[src]  = {$urandom(), $urandom()} & ~64'h1F;
           s_awlen[src]   = (src == 2) ? 8'($urandom_range(15)) : 8'd0;
+          s_awuser[src]  = 6'($urandom);
           s_awvalid[src] = 1'b1;
         end
       end
@@ -363,6 +387,7 @@ module tb;
     for (int src = 0; src < 3; src++) begin
       if (s_awvalid[src] && s_awready[src]) begin
         w_len[src].push_back(int'(s_awlen[src]));
+        aw_user_q[src].push_back(s_awuser[src]);
         writes_issued[src]++;
       end
       if (s_wvalid[src] && s_wready[src]) begin
@@ -470,7 +495,12 @@ module tb;
     if (m_awvalid && m_awready) begin
       automatic int src = id_source(m_awid);
       if (src < 0) fail($sformatf("AWID %h names no source", m_awid));
-      else host_aws.push_back('{src, int'(m_awlen)});
+      else begin
+        host_aws.push_back('{src, int'(m_awlen)});
+        if (aw_user_q[src].size() == 0 || aw_user_q[src][0] !== m_awuser)
+          fail($sformatf("AW of source %0d carries user %h, not its own", src, m_awuser));
+        if (aw_user_q[src].size() != 0) void'(aw_user_q[src].pop_front());
+      end
       if (m_awsize !== 3'd5 || m_awburst !== 2'b01) fail("AW size or burst type wrong");
     end
     if (m_wvalid && m_wready) begin
