@@ -14,11 +14,13 @@ module nd_rdma_chk #(
     input logic tags_rjob_ready,
     input logic [TAG_W-1:0] tags_rjob_tag,
     input logic [18:0] tags_rjob_len,
+    input logic [5:0] tags_rjob_func,
     input logic regs_rjob_valid,
     input logic regs_rjob_ready,
     input logic [TAG_W-1:0] regs_rjob_tag,
     input logic [18:0] regs_rjob_len,
     input logic [11:0] regs_rjob_off,
+    input logic [5:0] regs_rjob_func,
     input logic rdma_seg_req_valid,
     input logic rdma_seg_req_ready,
     input logic [TAG_W-1:0] rdma_seg_req_tag,
@@ -30,6 +32,7 @@ module nd_rdma_chk #(
     input logic [7:0] rdma_arid,
     input logic [63:0] rdma_araddr,
     input logic [7:0] rdma_arlen,
+    input logic [5:0] rdma_aruser,
     input logic h2d_tvalid,
     input logic h2d_tready,
     input logic [255:0] h2d_tdata,
@@ -61,25 +64,25 @@ module nd_rdma_chk #(
 
   // handshakes
   nd_hs_chk #(
-      .WIDTH(TAG_W + 19),
+      .WIDTH(TAG_W + 19 + 6),
       .CHECK_KNOWN(0)
   ) u_tags_rjob (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(tags_rjob_valid),
       .ready(tags_rjob_ready),
-      .data ({tags_rjob_tag, tags_rjob_len})
+      .data ({tags_rjob_tag, tags_rjob_len, tags_rjob_func})
   );
 
   nd_hs_chk #(
-      .WIDTH(TAG_W + 19 + 12),
+      .WIDTH(TAG_W + 19 + 12 + 6),
       .CHECK_KNOWN(0)
   ) u_regs_rjob (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(regs_rjob_valid),
       .ready(regs_rjob_ready),
-      .data ({regs_rjob_tag, regs_rjob_len, regs_rjob_off})
+      .data ({regs_rjob_tag, regs_rjob_len, regs_rjob_off, regs_rjob_func})
   );
 
   nd_hs_chk #(
@@ -93,13 +96,13 @@ module nd_rdma_chk #(
   );
 
   nd_hs_chk #(
-      .WIDTH(8 + 64 + 8)
+      .WIDTH(8 + 64 + 8 + 6)
   ) u_ar (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(rdma_arvalid),
       .ready(rdma_arready),
-      .data ({rdma_arid, rdma_araddr, rdma_arlen})
+      .data ({rdma_arid, rdma_araddr, rdma_arlen, rdma_aruser})
   );
 
   // lanes past the end of a partial last beat may be unknown
@@ -157,6 +160,27 @@ module nd_rdma_chk #(
     rdma_arvalid |-> (rdma_arlen <= 8'd15) &&
         (({1'b0, rdma_araddr[8:5]} + {1'b0, rdma_arlen[3:0]}) <= 5'd15))
   else $error("%m: read at %h of %0d beats crosses 512 bytes", rdma_araddr, rdma_arlen + 1);
+
+  // Every data read carries the function its job was queued with. A tag has
+  // one job at a time, so the function is kept per tag from the job handshake.
+  logic [5:0] job_func[NUM_TAGS];
+  logic [5:0] read_func[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_func.delete();
+    end else begin
+      if (rdma_arvalid && rdma_arready) begin
+        aruser_of_job :
+        assert (read_func.size() > 0 && rdma_aruser == read_func[0])
+        else $error("%m: data read carries function %0d, not its job's", rdma_aruser);
+        if (read_func.size() > 0) void'(read_func.pop_front());
+      end
+      if (fire_read) read_func.push_back(job_func[sg_tag_q]);
+      if (tags_rjob_valid && tags_rjob_ready) job_func[tags_rjob_tag] = tags_rjob_func;
+      if (regs_rjob_valid && regs_rjob_ready) job_func[regs_rjob_tag] = regs_rjob_func;
+    end
+  end
 
   slot_range :
   assert property (@(posedge clk) disable iff (!rst_n)

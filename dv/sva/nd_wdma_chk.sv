@@ -23,10 +23,13 @@ module nd_wdma_chk #(
     input logic [12:0] wdma_seg_req_max,
     input logic wdma_seg_rsp_valid,
     input logic wdma_seg_rsp_ready,
+    input logic [5:0] wdma_seg_rsp_func,
     input logic wdma_awvalid,
     input logic wdma_awready,
     input logic [63:0] wdma_awaddr,
     input logic [7:0] wdma_awlen,
+    input logic [5:0] wdma_awuser,
+    input logic [TAG_W-1:0] aw_head_tag,
     input logic wdma_wvalid,
     input logic wdma_wready,
     input logic [255:0] wdma_wdata,
@@ -74,13 +77,13 @@ module nd_wdma_chk #(
   );
 
   nd_hs_chk #(
-      .WIDTH(64 + 8)
+      .WIDTH(64 + 8 + 6)
   ) u_aw (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(wdma_awvalid),
       .ready(wdma_awready),
-      .data ({wdma_awaddr, wdma_awlen})
+      .data ({wdma_awaddr, wdma_awlen, wdma_awuser})
   );
 
   // unwritten lanes of the burst buffer may be unknown behind a zero strobe
@@ -113,6 +116,31 @@ module nd_wdma_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (seg_out >= 0) && (seg_out <= 1) && !(wdma_seg_rsp_ready && seg_out == 0))
   else $error("%m: %0d segment requests outstanding", seg_out);
+
+  // A burst carries the function that the walker gave the segments of its
+  // tag. Answers come in request order, one request at a time.
+  logic [5:0] seg_func[NUM_TAGS];
+  logic [TAG_W-1:0] req_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_tag_q <= '0;
+    end else begin
+      if (wdma_seg_req_valid && wdma_seg_req_ready) req_tag_q <= wdma_seg_req_tag;
+      if (wdma_seg_rsp_valid && wdma_seg_rsp_ready) seg_func[req_tag_q] = wdma_seg_rsp_func;
+    end
+  end
+
+  awuser_of_segment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdma_awvalid |-> wdma_awuser == seg_func[aw_head_tag])
+  else
+    $error(
+        "%m: burst of tag %0d carries function %0d, its segments had %0d",
+        aw_head_tag,
+        wdma_awuser,
+        seg_func[aw_head_tag]
+    );
 
   // bursts stay in one 512-byte block
   burst_len :
@@ -236,7 +264,12 @@ module nd_wdma_wr_chk #(
 
 endmodule
 
-bind nd_wdma nd_wdma_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_wdma_chk (.*);
+bind nd_wdma nd_wdma_chk #(
+    .NUM_TAGS(NUM_TAGS)
+) u_nd_wdma_chk (
+    .*,
+    .aw_head_tag(u_wr.aw_head_tag)
+);
 
 bind nd_wdma_pack nd_wdma_pack_chk #(
     .NUM_TAGS(NUM_TAGS),
