@@ -60,7 +60,7 @@ module nd_irq (
   localparam [PRE_W-1:0] PRE_LAST = PRESCALE[PRE_W-1:0] - 1'b1;
   localparam MSG_DEPTH = 4;
   localparam MSG_CNT_W = $clog2(MSG_DEPTH + 1);
-  localparam MSG_W = FUNC_W + NUM_Q + VEC_W + 32 + ADDR_W;
+  localparam MSG_W = 1 + FUNC_W + NUM_Q + VEC_W + 32 + ADDR_W;
   localparam [MSG_CNT_W:0] MSG_ROOM = MSG_DEPTH;
   // messages from AW to B, as many as nd_cq has CQE writes in flight
   localparam TRK_DEPTH = 64;
@@ -385,6 +385,27 @@ module nd_irq (
     end
   end
 
+  // A vector that changes owner flips its generation bit at the first cycle of
+  // its clear, and every message carries the generation of its read. A read
+  // in a clear cycle takes the old one. A message of an older generation
+  // that meets the new mask is dropped without making the vector pending,
+  // however long it waited behind other messages.
+  reg [NUM_Q-1:0] irq_clear_q;
+  reg [NUM_Q-1:0] irq_gen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_clear_q <= {NUM_Q{1'b0}};
+      irq_gen <= {NUM_Q{1'b0}};
+    end else begin
+      irq_clear_q <= regs_vec_clear;
+      irq_gen <= irq_gen ^ (regs_vec_clear & ~irq_clear_q);
+    end
+  end
+
+  wire irq_answer_stale = |(irq_rd_sel_q & irq_clear_q);
+  wire irq_answer_gen = (|(irq_rd_sel_q & irq_gen)) ^ irq_answer_stale;
+
   // The head message is the oldest one queued or, with the queue empty, the
   // table answer of this cycle, which goes into the queue only if its address
   // does not leave at once. Each message carries its vector one-hot, so a
@@ -392,7 +413,7 @@ module nd_irq (
   wire irq_head_done;
   wire irq_head_valid = irq_msg_valid || irq_rd_pend;
   wire [MSG_W-1:0] irq_answer = {
-    regs_tbl_rd_func, irq_rd_sel_q, irq_rd_vec_q, regs_tbl_rd_data, regs_tbl_rd_addr
+    irq_answer_gen, regs_tbl_rd_func, irq_rd_sel_q, irq_rd_vec_q, regs_tbl_rd_data, regs_tbl_rd_addr
   };
   wire [MSG_W-1:0] irq_head = irq_msg_valid ? irq_msg_data : irq_answer;
 
@@ -417,6 +438,7 @@ module nd_irq (
   wire [VEC_W-1:0] irq_msg_vec = irq_head[ADDR_W+32+:VEC_W];
   wire [NUM_Q-1:0] irq_msg_sel = irq_head[ADDR_W+32+VEC_W+:NUM_Q];
   wire [FUNC_W-1:0] irq_msg_func = irq_head[ADDR_W+32+VEC_W+NUM_Q+:FUNC_W];
+  wire irq_msg_gen = irq_head[MSG_W-1];
   wire [LANE_W-1:0] irq_msg_lane = irq_msg_addr[LANE_SHIFT+:LANE_W];
 
   // A vector masked after its table read loses the message here, before the
@@ -424,7 +446,9 @@ module nd_irq (
   // queue, and the unmask reads the table again.
   wire irq_msg_masked = |(regs_msix_mask & irq_msg_sel);
   wire irq_msg_drop = irq_head_valid && irq_msg_masked;
-  assign irq_drop_dec = irq_msg_drop ? irq_msg_sel : {NUM_Q{1'b0}};
+  wire irq_msg_current = irq_msg_valid ? |(irq_msg_sel & ~(irq_gen ^ {NUM_Q{irq_msg_gen}})) :
+      !irq_answer_stale;
+  assign irq_drop_dec = (irq_msg_drop && irq_msg_current) ? irq_msg_sel : {NUM_Q{1'b0}};
   wire irq_aw_take = irq_awvalid && irq_awready;
   assign irq_head_done = irq_aw_take || irq_msg_drop;
 

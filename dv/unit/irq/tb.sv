@@ -602,6 +602,38 @@ module tb;
              "vector clear: %0d reads and %0d messages after the unmask", reads[v], msgs[v]));
       settle("vector clear queued");
     end
+
+    // two messages of the vector wait behind one of another vector, so the
+    // new mask meets them only after the clear has ended
+    setup();
+    exact = 1'b0;
+    v = 3;
+    aw_pct = 0;
+    cqe(1);
+    repeat (3) @(posedge clk);
+    cqe(v);
+    repeat (3) @(posedge clk);
+    cqe(v);
+    repeat (6) @(posedge clk);
+    if (reads[1] != 1 || reads[v] != 2)
+      fail($sformatf("vector clear: %0d and %0d reads queued, expected 1 and 2", reads[1], reads[v]
+           ));
+    @(negedge clk);
+    regs_msix_mask[v] = 1'b1;
+    vec_clear(v);
+    repeat (4) @(posedge clk);
+    aw_pct = 100;
+    repeat (20) @(posedge clk);
+    if (msgs[1] != 1) fail("vector clear: message of the other vector lost");
+    if (msgs[v] != 0) fail("vector clear: old message sent under the new mask");
+    if (irq_pba[v]) fail("vector clear: old message left the vector pending after the clear");
+    @(negedge clk);
+    regs_msix_mask[v] = 1'b0;
+    repeat (20) @(posedge clk);
+    if (reads[v] != 2 || msgs[v] != 0)
+      fail($sformatf("vector clear: %0d reads and %0d messages after the unmask", reads[v], msgs[v]
+           ));
+    settle("vector clear deep");
   endtask
 
   // CQE events over several vectors while the write mux gives nd_irq every
