@@ -85,6 +85,13 @@ tag counts per function     nd_tags     flops, 33 x 35 (count, count held
 function, epoch of a tag    nd_tags     +7 bits in the queue table
 function, local SQID        nd_tags     +14 bits in the record table
 function of a walk          nd_ptrwalk  +6 bits in the walk state RAM
+function of a job           nd_rdma     +6 bits in the job queue RAM
+                                        (1,028 entries)
+owner of a CQE write        nd_cq       +6 bits in each stage and in the
+                                        outstanding FIFO, 64 x 6
+function of a message,      nd_irq      +7 bits in the message queue, +6
+generation of a vector                  in the tracker (64 x 6), flops
+                                        129 x 2
 =========================== =========== ===================================
 
 The parameters and widths are given in `Parameters`_ under Unit
@@ -1177,9 +1184,12 @@ command's finish and error, and a command with no write at all still finishes.
 
 The walk state of every tag holds its function, so every list fetch carries
 it on ``host_aruser`` and every segment hands it to nd_rdma and nd_wdma.
-nd_rdma puts the function of its job on every data read, and nd_wdma puts
-the function of a burst's segment on its AW, so a burst never mixes
-functions because it never mixes tags.
+nd_rdma keeps the function of a job beside its tag in the job queue and
+hands it through the segment FIFO and the cutting stage to the AR slice, so
+every data read of the job carries it. nd_wdma keeps the function of each
+segment answer in its segment FIFO and its burst queue and puts it on the
+burst's AW. A burst ends at the end of its segment, so it never mixes tags
+and never mixes functions.
 
 Completion engine
 -----------------
@@ -1342,8 +1352,17 @@ has moved since. nd_sqfetch likewise sets CFS of the SQ's owner on a failed
 SQE read.
 ``regs_vec_clear`` clears the pending bit, count and timer of a vector that
 changes owner and turns its coalescing off. It is held two cycles, so a
-queued message of that vector that meets the new mask is dropped rather
-than marked pending.
+message of that vector that meets the new mask in those cycles is dropped
+rather than marked pending. A message can also wait longer than that in the
+message queue, behind one of another vector that the host holds back. To
+cover it, every vector has a generation bit that flips in the first cycle of
+its clear, and every message carries the generation of its table read (the
+old one for a read in a clear cycle). A message of an older generation that
+meets the mask is dropped without setting the pending bit. Two owner changes
+of one vector while an old message still waits bring the bit back to its old
+value, and that message would then set the pending bit of the new owner, so
+the new owner could see one spurious message after its unmask. No message
+goes out under the wrong function in that case.
 
 Control
 -------
