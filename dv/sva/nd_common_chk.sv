@@ -242,6 +242,12 @@ module nd_axi_rd_mux_chk (
     input logic s1_arready,
     input logic s2_arvalid,
     input logic s2_arready,
+    input logic [63:0] s0_araddr,
+    input logic [63:0] s1_araddr,
+    input logic [63:0] s2_araddr,
+    input logic [5:0] s0_aruser,
+    input logic [5:0] s1_aruser,
+    input logic [5:0] s2_aruser,
     input logic s0_rvalid,
     input logic s1_rvalid,
     input logic s2_rvalid,
@@ -252,6 +258,7 @@ module nd_axi_rd_mux_chk (
     input logic [7:0] m_arid,
     input logic [63:0] m_araddr,
     input logic [7:0] m_arlen,
+    input logic [5:0] m_aruser,
     input logic m_rvalid,
     input logic m_rready,
     input logic [7:0] m_rid,
@@ -261,14 +268,33 @@ module nd_axi_rd_mux_chk (
   wire r_take = m_rvalid && m_rready;
 
   nd_hs_chk #(
-      .WIDTH(80)
+      .WIDTH(86)
   ) u_ar (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(m_arvalid),
       .ready(m_arready),
-      .data ({m_arid, m_araddr, m_arlen})
+      .data ({m_aruser, m_arid, m_araddr, m_arlen})
   );
+
+  // each aruser leaves with the address it came with
+  logic [69:0] ar_sent[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_sent.delete();
+    end else begin
+      if (m_arvalid && m_arready) begin
+        aruser_with_address :
+        assert (ar_sent.size() > 0 && ar_sent[0] == {m_aruser, m_araddr})
+        else $error("%m: AR at %h carries user %0d, not the one it came with", m_araddr, m_aruser);
+        if (ar_sent.size() > 0) void'(ar_sent.pop_front());
+      end
+      if (s0_arvalid && s0_arready) ar_sent.push_back({s0_aruser, s0_araddr});
+      if (s1_arvalid && s1_arready) ar_sent.push_back({s1_aruser, s1_araddr});
+      if (s2_arvalid && s2_arready) ar_sent.push_back({s2_aruser, s2_araddr});
+    end
+  end
 
   ar_priority :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -329,6 +355,8 @@ module nd_axi_wr_mux_chk #(
     input logic s0_awvalid,
     input logic s0_awready,
     input logic [7:0] s0_awlen,
+    input logic [63:0] s0_awaddr,
+    input logic [5:0] s0_awuser,
     input logic s0_wvalid,
     input logic s0_wready,
     input logic s0_wlast,
@@ -338,6 +366,8 @@ module nd_axi_wr_mux_chk #(
     input logic s1_waited_q,
     input logic s1_room,
     input logic [7:0] s1_awlen,
+    input logic [63:0] s1_awaddr,
+    input logic [5:0] s1_awuser,
     input logic s1_wvalid,
     input logic s1_wready,
     input logic s1_wlast,
@@ -345,6 +375,8 @@ module nd_axi_wr_mux_chk #(
     input logic s2_awvalid,
     input logic s2_awready,
     input logic [7:0] s2_awlen,
+    input logic [63:0] s2_awaddr,
+    input logic [5:0] s2_awuser,
     input logic s2_wvalid,
     input logic s2_wready,
     input logic s2_wlast,
@@ -354,6 +386,7 @@ module nd_axi_wr_mux_chk #(
     input logic [7:0] m_awid,
     input logic [63:0] m_awaddr,
     input logic [7:0] m_awlen,
+    input logic [5:0] m_awuser,
     input logic m_wvalid,
     input logic m_wready,
     input logic [255:0] m_wdata,
@@ -379,14 +412,33 @@ module nd_axi_wr_mux_chk #(
   wire [23:0] aw_len = {s2_awlen, s1_awlen, s0_awlen};
 
   nd_hs_chk #(
-      .WIDTH(80)
+      .WIDTH(86)
   ) u_aw (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(m_awvalid),
       .ready(m_awready),
-      .data ({m_awid, m_awaddr, m_awlen})
+      .data ({m_awuser, m_awid, m_awaddr, m_awlen})
   );
+
+  // each awuser leaves with the address it came with
+  logic [69:0] aw_sent[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_sent.delete();
+    end else begin
+      if (m_awvalid && m_awready) begin
+        awuser_with_address :
+        assert (aw_sent.size() > 0 && aw_sent[0] == {m_awuser, m_awaddr})
+        else $error("%m: AW at %h carries user %0d, not the one it came with", m_awaddr, m_awuser);
+        if (aw_sent.size() > 0) void'(aw_sent.pop_front());
+      end
+      if (aw_take[0]) aw_sent.push_back({s0_awuser, s0_awaddr});
+      if (aw_take[1]) aw_sent.push_back({s1_awuser, s1_awaddr});
+      if (aw_take[2]) aw_sent.push_back({s2_awuser, s2_awaddr});
+    end
+  end
 
   nd_hs_chk #(
       .WIDTH(289)
