@@ -1342,7 +1342,8 @@ CSTS.CFS and posts EV_MSIX_WR_ERR.
 
 With functions nd_irq takes the mask of every vector from nd_regs with the
 function term already ORed in, so its one AND-OR check as a message leaves
-is unchanged. The per-function MSI-X enable and function mask act from the
+is unchanged, and the PCIe MSI-X Enable and Function Mask no longer reach
+nd_irq. The per-function MSI-X enable and function mask act from the
 second cycle after they change at the port, which is far inside any
 configuration write. The table answer brings the vector's owner from the
 owner flops, the message carries it, and it leaves as ``host_awuser``. The
