@@ -232,7 +232,7 @@ module nd_wdma_fv (
   wire [12:0] req_max = u_wdma.req_max_q;
   wire [2:0] seg_count = u_wdma.u_seg_fifo.count_q;
   wire [1:0] seg_rd_ptr = u_wdma.u_seg_fifo.rd_ptr_q;
-  logic [3:0][92:0] seg_mem;
+  logic [3:0][98:0] seg_mem;
   for (genvar i = 0; i < 4; i++) begin : g_seg_mem
     assign seg_mem[i] = u_wdma.u_seg_fifo.mem[i];
   end
@@ -246,7 +246,7 @@ module nd_wdma_fv (
   wire [63:0] bo_addr = u_wdma.u_pack.bo_addr_q;
   wire [3:0] aq_count = u_wdma.u_wr.u_aw_queue.count_q;
   wire [2:0] aq_rd_ptr = u_wdma.u_wr.u_aw_queue.rd_ptr_q;
-  logic [7:0][82:0] aq_mem;
+  logic [7:0][88:0] aq_mem;
   for (genvar i = 0; i < 8; i++) begin : g_aq_mem
     assign aq_mem[i] = u_wdma.u_wr.u_aw_queue.mem[i];
   end
@@ -305,7 +305,7 @@ module nd_wdma_fv (
   always_comb begin
     for (int i = 0; i < 8; i++) begin
       logic [14:0] trk;
-      logic [82:0] aw;
+      logic [88:0] aw;
       trk = trk_mem[6'(trk_rd_ptr+i)];
       slot_valid[i] = i < trk_count;
       slot_tag[i] = trk[11+:TAG_W];
@@ -315,7 +315,7 @@ module nd_wdma_fv (
       slot_valid[8+i] = i < aq_count;
       slot_tag[8+i] = aw[11+:TAG_W];
       slot_marker[8+i] = aw[9];
-      slot_shape_ok[8+i] = !aw[82] && !aw[8] && aw[18+45+:TAG_W] == aw[11+:TAG_W];
+      slot_shape_ok[8+i] = !aw[88] && !aw[8] && aw[18+45+:TAG_W] == aw[11+:TAG_W];
     end
     slot_valid[16] = sg_valid;
     slot_tag[16] = sg_tag;
@@ -323,7 +323,7 @@ module nd_wdma_fv (
     slot_shape_ok[16] = sg_plain && sg_left != '0 && sg_page[33+:TAG_W] == sg_tag &&
         (!bo_open || bo_addr[45+:TAG_W] == sg_tag);
     for (int i = 0; i < 4; i++) begin
-      logic [92:0] seg;
+      logic [98:0] seg;
       seg = seg_mem[2'(seg_rd_ptr+i)];
       slot_valid[17+i] = i < seg_count;
       slot_tag[17+i] = seg[88+:TAG_W];
