@@ -27,6 +27,7 @@ module nd_cq_hold (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
   `include "nd_defs.vh"
   `include "nd_params.vh"
   localparam Q_IDX_W = (NUM_Q > 1) ? $clog2(NUM_Q) : 1;

@@ -51,6 +51,7 @@ module nd_rdma_issue (
 
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
   parameter SEQ_W = 7;
 
   localparam NUM_IOQ = 128;

@@ -35,6 +35,7 @@ module nd_rdma_pack (
 
   localparam NUM_IOQ = 128;
   localparam NUM_RD = 48;
+  localparam NUM_VF = 0;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"

@@ -39,6 +39,7 @@ module nd_rdma_reorder (
 
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
   parameter PF_DEPTH = 4;
   parameter SEQ_W = 7;
 
