@@ -517,19 +517,19 @@ endmodule
 bind nd_ptrwalk nd_ptrwalk_refill_cover #(
     .NUM_TAGS(NUM_TAGS)
 ) u_nd_ptrwalk_refill_cover (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .retry_w4   (retry_done),
-    .fetch_w4   (u_pipe.fetch_w4),
-    .refused_w4 (refill_refused),
+    .clk(clk),
+    .rst_n(rst_n),
+    .retry_w4(retry_done),
+    .fetch_w4(u_pipe.fetch_w4),
+    .refused_w4(refill_refused),
     .abort_clear(|(u_refill.pending_q & tags_abort_vec)),
-    .pending    (u_refill.pending_q),
+    .pending(u_refill.pending_q),
     .write_valid(u_refill.write_valid_q),
-    .write_set  (u_refill.write_set_q),
-    .retry_full (u_refill.cand_valid_q),
+    .write_set(u_refill.write_set_q),
+    .retry_full(u_refill.cand_valid_q),
     .retry_busy (|(busy_valid & {u_pipe.type_w4 == OP_RETRY, u_pipe.type_w3 == OP_RETRY,
         u_pipe.type_w2 == OP_RETRY, u_pipe.type_w1 == OP_RETRY})),
-    .first_take (first_issue_take)
+    .first_take(first_issue_take)
 );
 
 // CQE write responses
@@ -638,9 +638,7 @@ module nd_regs_func_cover (
 );
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  c_regs_vector_move :
+  default disable iff (!rst_n); c_regs_vector_move :
   cover property (move);
   c_regs_move_refused_bound :
   cover property (refused);
