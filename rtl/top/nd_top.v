@@ -9,6 +9,7 @@ module nd_top (
     bar_awvalid,
     bar_awready,
     bar_awaddr,
+    bar_awuser,
     bar_wvalid,
     bar_wready,
     bar_wdata,
@@ -19,6 +20,7 @@ module nd_top (
     bar_arvalid,
     bar_arready,
     bar_araddr,
+    bar_aruser,
     bar_rvalid,
     bar_rready,
     bar_rdata,
@@ -31,6 +33,7 @@ module nd_top (
     host_awlen,
     host_awsize,
     host_awburst,
+    host_awuser,
     host_wvalid,
     host_wready,
     host_wdata,
@@ -47,6 +50,7 @@ module nd_top (
     host_arlen,
     host_arsize,
     host_arburst,
+    host_aruser,
     host_rvalid,
     host_rready,
     host_rid,
@@ -56,10 +60,13 @@ module nd_top (
     // PCIe sideband
     pcie_msix_enable,
     pcie_msix_func_mask,
+    pcie_vf_flr_req,
+    pcie_vf_flr_done,
     // back end command
     be_cmd_valid,
     be_cmd_ready,
     be_cmd_tag,
+    be_cmd_func,
     be_cmd_read,
     be_cmd_write,
     be_cmd_flush,
@@ -111,9 +118,12 @@ module nd_top (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
+
+  localparam VF_PORT_W = (NUM_VF > 0) ? NUM_VF : 1;
 
   input wire clk;
   input wire rst_n;
@@ -121,6 +131,7 @@ module nd_top (
   input wire bar_awvalid;
   output wire bar_awready;
   input wire [REG_ADDR_W-1:0] bar_awaddr;
+  input wire [AXI_USER_W-1:0] bar_awuser;
   input wire bar_wvalid;
   output wire bar_wready;
   input wire [REG_DATA_W-1:0] bar_wdata;
@@ -131,6 +142,7 @@ module nd_top (
   input wire bar_arvalid;
   output wire bar_arready;
   input wire [REG_ADDR_W-1:0] bar_araddr;
+  input wire [AXI_USER_W-1:0] bar_aruser;
   output wire bar_rvalid;
   input wire bar_rready;
   output wire [REG_DATA_W-1:0] bar_rdata;
@@ -143,6 +155,7 @@ module nd_top (
   output wire [AXI_LEN_W-1:0] host_awlen;
   output wire [2:0] host_awsize;
   output wire [1:0] host_awburst;
+  output wire [AXI_USER_W-1:0] host_awuser;
   output wire host_wvalid;
   input wire host_wready;
   output wire [DATA_W-1:0] host_wdata;
@@ -159,6 +172,7 @@ module nd_top (
   output wire [AXI_LEN_W-1:0] host_arlen;
   output wire [2:0] host_arsize;
   output wire [1:0] host_arburst;
+  output wire [AXI_USER_W-1:0] host_aruser;
   input wire host_rvalid;
   output wire host_rready;
   input wire [AXI_ID_W-1:0] host_rid;
@@ -166,12 +180,15 @@ module nd_top (
   input wire [1:0] host_rresp;
   input wire host_rlast;
 
-  input wire pcie_msix_enable;
-  input wire pcie_msix_func_mask;
+  input wire [NUM_FUNC-1:0] pcie_msix_enable;
+  input wire [NUM_FUNC-1:0] pcie_msix_func_mask;
+  input wire [VF_PORT_W-1:0] pcie_vf_flr_req;
+  output wire [VF_PORT_W-1:0] pcie_vf_flr_done;
 
   output wire be_cmd_valid;
   input wire be_cmd_ready;
   output wire [BE_TAG_W-1:0] be_cmd_tag;
+  output wire [FUNC_W-1:0] be_cmd_func;
   output wire be_cmd_read;
   output wire be_cmd_write;
   output wire be_cmd_flush;
@@ -576,6 +593,95 @@ module nd_top (
   wire wdma_bvalid;
   wire [1:0] wdma_bresp;
 
+  // function table and VF enables
+  wire [NUM_FUNC*QID_W-1:0] regs_func_qbase;
+  wire [NUM_FUNC*QID_W-1:0] regs_func_qcount;
+  wire [NUM_FUNC*VEC_W-1:0] regs_func_vbase;
+  wire [NUM_FUNC*VEC_W-1:0] regs_func_vcount;
+  wire [NUM_FUNC*TAG_QUOTA_W-1:0] regs_func_tag_quota;
+  wire [NUM_FUNC*NS_ATTACH_W-1:0] regs_func_ns_attach;
+  wire [NUM_FUNC-1:0] regs_func_online;
+  wire [NUM_FUNC-1:0] regs_func_cc_en;
+  wire regs_func_barrier_valid;
+  wire [FUNC_W-1:0] regs_func_barrier_func;
+  wire [NUM_FUNC-1:0] tags_func_barrier;
+  wire ctl_vf_cfg_rd_valid;
+  wire [FUNC_W-1:0] ctl_vf_cfg_rd_func;
+  wire [REG_DATA_W-1:0] regs_vf_cfg_cc;
+  wire [REG_DATA_W-1:0] regs_vf_cfg_aqa;
+  wire [ADDR_W-1:0] regs_vf_cfg_asq;
+  wire [ADDR_W-1:0] regs_vf_cfg_acq;
+  wire [NUM_FUNC-1:0] ctl_func_rdy;
+  wire [NUM_FUNC-1:0] ctl_func_cfs;
+  wire [NUM_FUNC*2-1:0] ctl_func_shst;
+  wire ctl_drain_busy;
+  wire ctl_vf_load_valid;
+  wire [FUNC_W-1:0] ctl_vf_load_func;
+  wire [QID_W-1:0] ctl_vf_load_qid;
+  wire [VEC_W-1:0] ctl_vf_load_vec;
+  wire [REG_DATA_W-1:0] ctl_vf_load_aqa;
+  wire [ADDR_W-1:0] ctl_vf_load_asq;
+  wire [ADDR_W-1:0] ctl_vf_load_acq;
+  wire [FUNC_W-1:0] sqfetch_cfs_func;
+  wire [FUNC_W-1:0] cq_cfs_func;
+  wire [FUNC_W-1:0] irq_cfs_func;
+
+  // owners and local QIDs of pairs and vectors
+  wire [FUNC_W-1:0] regs_db_lk_func;
+  wire [FUNC_W-1:0] regs_qc_owner;
+  wire [QID_W-1:0] regs_qc_local_qid;
+  wire [FUNC_W*NUM_Q-1:0] qctx_sq_owner;
+  wire [NUM_Q-1:0] qctx_sq_admin;
+  wire [FUNC_W-1:0] qctx_sf_owner;
+  wire [QID_W-1:0] qctx_sf_local_qid;
+  wire [FUNC_W-1:0] qctx_cq_owner;
+  wire [NUM_Q-1:0] qctx_vec_bound;
+  wire [NUM_Q-1:0] qctx_pair_valid;
+
+  // tag quotas, counts and the function of every SQE
+  wire [NUM_FUNC-1:0] tags_func_room_io;
+  wire [NUM_FUNC-1:0] tags_func_room_admin;
+  wire tags_pf_room_urgent;
+  wire [NUM_FUNC*TAGCNT_W-1:0] tags_func_count;
+  wire [NUM_FUNC-1:0] tags_func_epoch;
+  wire [FUNC_W-1:0] sqfetch_sqe_func;
+  wire [QID_W-1:0] sqfetch_sqe_local_qid;
+  wire sqfetch_sqe_epoch;
+  wire [FUNC_W-1:0] sqfetch_cnt_inc_func;
+  wire [FUNC_W-1:0] sqfetch_cnt_dec_func;
+  wire sqfetch_cnt_dec_epoch;
+
+  // function of tags, walks, jobs and firmware transfers
+  wire [FUNC_W-1:0] regs_pwl_func;
+  wire [FUNC_W-1:0] wdma_seg_rsp_func;
+  wire [FUNC_W-1:0] tags_rjob_func;
+  wire [FUNC_W-1:0] regs_rjob_func;
+  wire regs_xfer_func_rd_valid;
+  wire regs_xfer_func_rd_ready;
+  wire [TAG_W-1:0] regs_xfer_func_rd_tag;
+  wire tags_xfer_func_valid;
+  wire [FUNC_W-1:0] tags_xfer_func;
+  wire [FUNC_W-1:0] tags_mb_func;
+  wire [QID_W-1:0] tags_mb_local_sqid;
+  wire [QID_W-1:0] tags_rec_local_sqid;
+
+  // function of every host transaction and of MSI-X table reads
+  wire [AXI_USER_W-1:0] sqfetch_aruser;
+  wire [AXI_USER_W-1:0] ptrwalk_aruser;
+  wire [AXI_USER_W-1:0] rdma_aruser;
+  wire [AXI_USER_W-1:0] irq_awuser;
+  wire [AXI_USER_W-1:0] cq_awuser;
+  wire [AXI_USER_W-1:0] wdma_awuser;
+  wire [FUNC_W-1:0] regs_tbl_rd_func;
+  wire [NUM_Q-1:0] regs_vec_clear;
+
+  // The function reset of a VF is not built, so its FLR request has no
+  // reader yet and its done stays low.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VF_PORT_W-1:0] top_vf_flr_req_unused = pcie_vf_flr_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign pcie_vf_flr_done = {VF_PORT_W{1'b0}};
+
   nd_rst_sync u_rst_sync (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -585,179 +691,202 @@ module nd_top (
   nd_regs #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_regs (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .bar_awvalid          (bar_awvalid),
-      .bar_awready          (bar_awready),
-      .bar_awaddr           (bar_awaddr),
-      .bar_wvalid           (bar_wvalid),
-      .bar_wready           (bar_wready),
-      .bar_wdata            (bar_wdata),
-      .bar_wstrb            (bar_wstrb),
-      .bar_bvalid           (bar_bvalid),
-      .bar_bready           (bar_bready),
-      .bar_bresp            (bar_bresp),
-      .bar_arvalid          (bar_arvalid),
-      .bar_arready          (bar_arready),
-      .bar_araddr           (bar_araddr),
-      .bar_rvalid           (bar_rvalid),
-      .bar_rready           (bar_rready),
-      .bar_rdata            (bar_rdata),
-      .bar_rresp            (bar_rresp),
-      .fw_awvalid           (fw_awvalid),
-      .fw_awready           (fw_awready),
-      .fw_awaddr            (fw_awaddr),
-      .fw_wvalid            (fw_wvalid),
-      .fw_wready            (fw_wready),
-      .fw_wdata             (fw_wdata),
-      .fw_wstrb             (fw_wstrb),
-      .fw_bvalid            (fw_bvalid),
-      .fw_bready            (fw_bready),
-      .fw_bresp             (fw_bresp),
-      .fw_arvalid           (fw_arvalid),
-      .fw_arready           (fw_arready),
-      .fw_araddr            (fw_araddr),
-      .fw_rvalid            (fw_rvalid),
-      .fw_rready            (fw_rready),
-      .fw_rdata             (fw_rdata),
-      .fw_rresp             (fw_rresp),
-      .fw_irq               (fw_irq),
-      .regs_cc              (regs_cc),
-      .regs_aqa             (regs_aqa),
-      .regs_asq             (regs_asq),
-      .regs_acq             (regs_acq),
-      .regs_shn_ack         (regs_shn_ack),
-      .ctl_csts_rdy         (ctl_csts_rdy),
-      .ctl_csts_cfs         (ctl_csts_cfs),
-      .ctl_csts_shst        (ctl_csts_shst),
-      .ctl_fw_shn_req       (ctl_fw_shn_req),
-      .ctl_fw_rst_req       (ctl_fw_rst_req),
-      .regs_db_lk_valid     (regs_db_lk_valid),
-      .regs_db_lk_cq        (regs_db_lk_cq),
-      .regs_db_lk_qid       (regs_db_lk_qid),
-      .regs_db_lk_value     (regs_db_lk_value),
-      .qctx_db_exists       (qctx_db_exists),
-      .qctx_db_value_ok     (qctx_db_value_ok),
-      .regs_db_sq_wr        (regs_db_sq_wr),
-      .regs_db_cq_wr        (regs_db_cq_wr),
-      .regs_db_wr_qid       (regs_db_wr_qid),
-      .regs_db_wr_value     (regs_db_wr_value),
-      .regs_qc_valid        (regs_qc_valid),
-      .regs_qc_cq           (regs_qc_cq),
-      .regs_qc_qid          (regs_qc_qid),
-      .regs_qc_base         (regs_qc_base),
-      .regs_qc_size         (regs_qc_size),
-      .regs_qc_cqid         (regs_qc_cqid),
-      .regs_qc_class        (regs_qc_class),
-      .regs_qc_vec          (regs_qc_vec),
-      .regs_qc_ien          (regs_qc_ien),
-      .regs_qdel_valid      (regs_qdel_valid),
-      .regs_qdel_ready      (regs_qdel_ready),
-      .regs_qdel_cq         (regs_qdel_cq),
-      .regs_qdel_qid        (regs_qdel_qid),
-      .ctl_qdel_done_valid  (ctl_qdel_done_valid),
-      .ctl_qdel_done_cq     (ctl_qdel_done_cq),
-      .ctl_qdel_done_qid    (ctl_qdel_done_qid),
-      .regs_arb_ab          (regs_arb_ab),
-      .regs_arb_hpw         (regs_arb_hpw),
-      .regs_arb_mpw         (regs_arb_mpw),
-      .regs_arb_lpw         (regs_arb_lpw),
-      .regs_ns_active       (regs_ns_active),
-      .regs_coal_wr_valid   (regs_coal_wr_valid),
-      .regs_coal_vec        (regs_coal_vec),
-      .regs_coal_thr        (regs_coal_thr),
-      .regs_coal_time       (regs_coal_time),
-      .regs_coal_cd         (regs_coal_cd),
-      .regs_abort_valid     (regs_abort_valid),
-      .regs_abort_ready     (regs_abort_ready),
-      .regs_abort_by_cid    (regs_abort_by_cid),
-      .regs_abort_sqid      (regs_abort_sqid),
-      .regs_abort_cid       (regs_abort_cid),
-      .tags_mb_valid        (tags_mb_valid),
-      .tags_mb_ready        (tags_mb_ready),
-      .tags_mb_tag          (tags_mb_tag),
-      .tags_mb_sqid         (tags_mb_sqid),
-      .tags_mb_sqe          (tags_mb_sqe),
-      .regs_post_valid      (regs_post_valid),
-      .regs_post_ready      (regs_post_ready),
-      .regs_post_tag        (regs_post_tag),
-      .regs_post_dw0        (regs_post_dw0),
-      .regs_post_dw1        (regs_post_dw1),
-      .regs_post_status     (regs_post_status),
-      .regs_xfer_start_valid(regs_xfer_start_valid),
-      .regs_xfer_start_tag  (regs_xfer_start_tag),
-      .regs_xfer_start_d2h  (regs_xfer_start_d2h),
-      .regs_pwl_valid       (regs_pwl_valid),
-      .regs_pwl_ready       (regs_pwl_ready),
-      .regs_pwl_tag         (regs_pwl_tag),
-      .regs_pwl_dptr        (regs_pwl_dptr),
-      .regs_pwl_sgl         (regs_pwl_sgl),
-      .regs_pwl_len         (regs_pwl_len),
-      .regs_rjob_valid      (regs_rjob_valid),
-      .regs_rjob_ready      (regs_rjob_ready),
-      .regs_rjob_tag        (regs_rjob_tag),
-      .regs_rjob_len        (regs_rjob_len),
-      .regs_rjob_off        (regs_rjob_off),
-      .regs_fws_tvalid      (regs_fws_tvalid),
-      .regs_fws_tready      (regs_fws_tready),
-      .regs_fws_tdata       (regs_fws_tdata),
-      .regs_fws_tlast       (regs_fws_tlast),
-      .regs_fws_tid         (regs_fws_tid),
-      .rdma_fwb_wr_valid    (rdma_fwb_wr_valid),
-      .rdma_fwb_wr_addr     (rdma_fwb_wr_addr),
-      .rdma_fwb_wr_data     (rdma_fwb_wr_data),
-      .rdma_fwb_wr_strb     (rdma_fwb_wr_strb),
-      .rdma_fin_valid       (rdma_fin_valid),
-      .rdma_fin_tag         (rdma_fin_tag),
-      .rdma_fin_fw          (rdma_fin_fw),
-      .rdma_fin_err         (rdma_fin_err),
-      .rdma_fin_sc          (rdma_fin_sc),
-      .wdma_fin_valid       (wdma_fin_valid),
-      .wdma_fin_tag         (wdma_fin_tag),
-      .wdma_fin_fw          (wdma_fin_fw),
-      .wdma_fin_err         (wdma_fin_err),
-      .wdma_fin_sc          (wdma_fin_sc),
-      .irq_tbl_rd_valid     (irq_tbl_rd_valid),
-      .irq_tbl_rd_vec       (irq_tbl_rd_vec),
-      .regs_tbl_rd_addr     (regs_tbl_rd_addr),
-      .regs_tbl_rd_data     (regs_tbl_rd_data),
-      .regs_msix_mask       (regs_msix_mask),
-      .irq_pba              (irq_pba),
-      .sqfetch_ev_valid     (sqfetch_ev_valid),
-      .sqfetch_ev_data      (sqfetch_ev_data),
-      .tags_ev_valid        (tags_ev_valid),
-      .tags_ev_data         (tags_ev_data),
-      .cq_ev_valid          (cq_ev_valid),
-      .cq_ev_data           (cq_ev_data),
-      .irq_ev_valid         (irq_ev_valid),
-      .irq_ev_data          (irq_ev_data)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .bar_awvalid            (bar_awvalid),
+      .bar_awready            (bar_awready),
+      .bar_awaddr             (bar_awaddr),
+      .bar_awuser             (bar_awuser),
+      .bar_wvalid             (bar_wvalid),
+      .bar_wready             (bar_wready),
+      .bar_wdata              (bar_wdata),
+      .bar_wstrb              (bar_wstrb),
+      .bar_bvalid             (bar_bvalid),
+      .bar_bready             (bar_bready),
+      .bar_bresp              (bar_bresp),
+      .bar_arvalid            (bar_arvalid),
+      .bar_arready            (bar_arready),
+      .bar_araddr             (bar_araddr),
+      .bar_aruser             (bar_aruser),
+      .bar_rvalid             (bar_rvalid),
+      .bar_rready             (bar_rready),
+      .bar_rdata              (bar_rdata),
+      .bar_rresp              (bar_rresp),
+      .fw_awvalid             (fw_awvalid),
+      .fw_awready             (fw_awready),
+      .fw_awaddr              (fw_awaddr),
+      .fw_wvalid              (fw_wvalid),
+      .fw_wready              (fw_wready),
+      .fw_wdata               (fw_wdata),
+      .fw_wstrb               (fw_wstrb),
+      .fw_bvalid              (fw_bvalid),
+      .fw_bready              (fw_bready),
+      .fw_bresp               (fw_bresp),
+      .fw_arvalid             (fw_arvalid),
+      .fw_arready             (fw_arready),
+      .fw_araddr              (fw_araddr),
+      .fw_rvalid              (fw_rvalid),
+      .fw_rready              (fw_rready),
+      .fw_rdata               (fw_rdata),
+      .fw_rresp               (fw_rresp),
+      .fw_irq                 (fw_irq),
+      .regs_cc                (regs_cc),
+      .regs_aqa               (regs_aqa),
+      .regs_asq               (regs_asq),
+      .regs_acq               (regs_acq),
+      .regs_shn_ack           (regs_shn_ack),
+      .ctl_csts_rdy           (ctl_csts_rdy),
+      .ctl_csts_cfs           (ctl_csts_cfs),
+      .ctl_csts_shst          (ctl_csts_shst),
+      .ctl_fw_shn_req         (ctl_fw_shn_req),
+      .ctl_fw_rst_req         (ctl_fw_rst_req),
+      .ctl_func_rdy           (ctl_func_rdy),
+      .ctl_func_cfs           (ctl_func_cfs),
+      .ctl_func_shst          (ctl_func_shst),
+      .ctl_drain_busy         (ctl_drain_busy),
+      .ctl_vf_cfg_rd_valid    (ctl_vf_cfg_rd_valid),
+      .ctl_vf_cfg_rd_func     (ctl_vf_cfg_rd_func),
+      .regs_vf_cfg_cc         (regs_vf_cfg_cc),
+      .regs_vf_cfg_aqa        (regs_vf_cfg_aqa),
+      .regs_vf_cfg_asq        (regs_vf_cfg_asq),
+      .regs_vf_cfg_acq        (regs_vf_cfg_acq),
+      .regs_func_qbase        (regs_func_qbase),
+      .regs_func_qcount       (regs_func_qcount),
+      .regs_func_vbase        (regs_func_vbase),
+      .regs_func_vcount       (regs_func_vcount),
+      .regs_func_tag_quota    (regs_func_tag_quota),
+      .regs_func_ns_attach    (regs_func_ns_attach),
+      .regs_func_online       (regs_func_online),
+      .regs_func_cc_en        (regs_func_cc_en),
+      .regs_func_barrier_valid(regs_func_barrier_valid),
+      .regs_func_barrier_func (regs_func_barrier_func),
+      .tags_func_barrier      (tags_func_barrier),
+      .regs_db_lk_valid       (regs_db_lk_valid),
+      .regs_db_lk_func        (regs_db_lk_func),
+      .regs_db_lk_cq          (regs_db_lk_cq),
+      .regs_db_lk_qid         (regs_db_lk_qid),
+      .regs_db_lk_value       (regs_db_lk_value),
+      .qctx_db_exists         (qctx_db_exists),
+      .qctx_db_value_ok       (qctx_db_value_ok),
+      .regs_db_sq_wr          (regs_db_sq_wr),
+      .regs_db_cq_wr          (regs_db_cq_wr),
+      .regs_db_wr_qid         (regs_db_wr_qid),
+      .regs_db_wr_value       (regs_db_wr_value),
+      .regs_qc_valid          (regs_qc_valid),
+      .regs_qc_cq             (regs_qc_cq),
+      .regs_qc_qid            (regs_qc_qid),
+      .regs_qc_base           (regs_qc_base),
+      .regs_qc_size           (regs_qc_size),
+      .regs_qc_cqid           (regs_qc_cqid),
+      .regs_qc_class          (regs_qc_class),
+      .regs_qc_vec            (regs_qc_vec),
+      .regs_qc_ien            (regs_qc_ien),
+      .regs_qc_owner          (regs_qc_owner),
+      .regs_qc_local_qid      (regs_qc_local_qid),
+      .qctx_vec_bound         (qctx_vec_bound),
+      .regs_qdel_valid        (regs_qdel_valid),
+      .regs_qdel_ready        (regs_qdel_ready),
+      .regs_qdel_cq           (regs_qdel_cq),
+      .regs_qdel_qid          (regs_qdel_qid),
+      .ctl_qdel_done_valid    (ctl_qdel_done_valid),
+      .ctl_qdel_done_cq       (ctl_qdel_done_cq),
+      .ctl_qdel_done_qid      (ctl_qdel_done_qid),
+      .regs_arb_ab            (regs_arb_ab),
+      .regs_arb_hpw           (regs_arb_hpw),
+      .regs_arb_mpw           (regs_arb_mpw),
+      .regs_arb_lpw           (regs_arb_lpw),
+      .regs_ns_active         (regs_ns_active),
+      .regs_coal_wr_valid     (regs_coal_wr_valid),
+      .regs_coal_vec          (regs_coal_vec),
+      .regs_coal_thr          (regs_coal_thr),
+      .regs_coal_time         (regs_coal_time),
+      .regs_coal_cd           (regs_coal_cd),
+      .regs_abort_valid       (regs_abort_valid),
+      .regs_abort_ready       (regs_abort_ready),
+      .regs_abort_by_cid      (regs_abort_by_cid),
+      .regs_abort_sqid        (regs_abort_sqid),
+      .regs_abort_cid         (regs_abort_cid),
+      .tags_mb_valid          (tags_mb_valid),
+      .tags_mb_ready          (tags_mb_ready),
+      .tags_mb_tag            (tags_mb_tag),
+      .tags_mb_sqid           (tags_mb_sqid),
+      .tags_mb_sqe            (tags_mb_sqe),
+      .tags_mb_func           (tags_mb_func),
+      .tags_mb_local_sqid     (tags_mb_local_sqid),
+      .regs_post_valid        (regs_post_valid),
+      .regs_post_ready        (regs_post_ready),
+      .regs_post_tag          (regs_post_tag),
+      .regs_post_dw0          (regs_post_dw0),
+      .regs_post_dw1          (regs_post_dw1),
+      .regs_post_status       (regs_post_status),
+      .regs_xfer_start_valid  (regs_xfer_start_valid),
+      .regs_xfer_start_tag    (regs_xfer_start_tag),
+      .regs_xfer_start_d2h    (regs_xfer_start_d2h),
+      .regs_xfer_func_rd_valid(regs_xfer_func_rd_valid),
+      .regs_xfer_func_rd_ready(regs_xfer_func_rd_ready),
+      .regs_xfer_func_rd_tag  (regs_xfer_func_rd_tag),
+      .tags_xfer_func_valid   (tags_xfer_func_valid),
+      .tags_xfer_func         (tags_xfer_func),
+      .regs_pwl_valid         (regs_pwl_valid),
+      .regs_pwl_ready         (regs_pwl_ready),
+      .regs_pwl_tag           (regs_pwl_tag),
+      .regs_pwl_dptr          (regs_pwl_dptr),
+      .regs_pwl_sgl           (regs_pwl_sgl),
+      .regs_pwl_len           (regs_pwl_len),
+      .regs_pwl_func          (regs_pwl_func),
+      .regs_rjob_valid        (regs_rjob_valid),
+      .regs_rjob_ready        (regs_rjob_ready),
+      .regs_rjob_tag          (regs_rjob_tag),
+      .regs_rjob_len          (regs_rjob_len),
+      .regs_rjob_off          (regs_rjob_off),
+      .regs_rjob_func         (regs_rjob_func),
+      .regs_fws_tvalid        (regs_fws_tvalid),
+      .regs_fws_tready        (regs_fws_tready),
+      .regs_fws_tdata         (regs_fws_tdata),
+      .regs_fws_tlast         (regs_fws_tlast),
+      .regs_fws_tid           (regs_fws_tid),
+      .rdma_fwb_wr_valid      (rdma_fwb_wr_valid),
+      .rdma_fwb_wr_addr       (rdma_fwb_wr_addr),
+      .rdma_fwb_wr_data       (rdma_fwb_wr_data),
+      .rdma_fwb_wr_strb       (rdma_fwb_wr_strb),
+      .rdma_fin_valid         (rdma_fin_valid),
+      .rdma_fin_tag           (rdma_fin_tag),
+      .rdma_fin_fw            (rdma_fin_fw),
+      .rdma_fin_err           (rdma_fin_err),
+      .rdma_fin_sc            (rdma_fin_sc),
+      .wdma_fin_valid         (wdma_fin_valid),
+      .wdma_fin_tag           (wdma_fin_tag),
+      .wdma_fin_fw            (wdma_fin_fw),
+      .wdma_fin_err           (wdma_fin_err),
+      .wdma_fin_sc            (wdma_fin_sc),
+      .irq_tbl_rd_valid       (irq_tbl_rd_valid),
+      .irq_tbl_rd_vec         (irq_tbl_rd_vec),
+      .regs_tbl_rd_addr       (regs_tbl_rd_addr),
+      .regs_tbl_rd_data       (regs_tbl_rd_data),
+      .regs_tbl_rd_func       (regs_tbl_rd_func),
+      .regs_msix_mask         (regs_msix_mask),
+      .irq_pba                (irq_pba),
+      .regs_vec_clear         (regs_vec_clear),
+      .pcie_msix_enable       (pcie_msix_enable),
+      .pcie_msix_func_mask    (pcie_msix_func_mask),
+      .sqfetch_ev_valid       (sqfetch_ev_valid),
+      .sqfetch_ev_data        (sqfetch_ev_data),
+      .tags_ev_valid          (tags_ev_valid),
+      .tags_ev_data           (tags_ev_data),
+      .cq_ev_valid            (cq_ev_valid),
+      .cq_ev_data             (cq_ev_data),
+      .irq_ev_valid           (irq_ev_valid),
+      .irq_ev_data            (irq_ev_data)
   );
 
-  // Function ports of nd_ctl and nd_qctx, tied to the PF alone until the
-  // function ports of every unit are wired
-  wire ctl_vf_load_valid;
-  wire [FUNC_W-1:0] ctl_vf_load_func;
-  wire [QID_W-1:0] ctl_vf_load_qid;
-  wire [VEC_W-1:0] ctl_vf_load_vec;
-  wire [REG_DATA_W-1:0] ctl_vf_load_aqa;
-  wire [ADDR_W-1:0] ctl_vf_load_asq;
-  wire [ADDR_W-1:0] ctl_vf_load_acq;
-  wire [NUM_Q-1:0] qctx_pair_valid;
-  wire [QID_W-1:0] pf_qcount = NUM_Q[QID_W-1:0];
-  wire [VEC_W-1:0] pf_vcount = NUM_Q[VEC_W-1:0];
-  wire [TAG_QUOTA_W-1:0] pf_tag_quota = NUM_TAGS[TAG_QUOTA_W-1:0];
-  wire pf_cc_en = regs_cc[0];
-  // end of the function tie-off
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // the function outputs have no reader until the other units take functions
   nd_ctl #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
       .NUM_RD  (NUM_RD),
-      .NUM_VF  (0)
+      .NUM_VF  (NUM_VF)
   ) u_ctl (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -765,27 +894,27 @@ module nd_top (
       .regs_aqa           (regs_aqa),
       .regs_asq           (regs_asq),
       .regs_acq           (regs_acq),
-      .regs_func_qbase    ({QID_W{1'b0}}),
-      .regs_func_qcount   (pf_qcount),
-      .regs_func_vbase    ({VEC_W{1'b0}}),
-      .regs_func_vcount   (pf_vcount),
-      .regs_func_tag_quota(pf_tag_quota),
-      .regs_func_online   (1'b1),
-      .regs_func_cc_en    (pf_cc_en),
-      .ctl_vf_cfg_rd_valid(),
-      .ctl_vf_cfg_rd_func (),
-      .regs_vf_cfg_cc     ({REG_DATA_W{1'b0}}),
-      .regs_vf_cfg_aqa    ({REG_DATA_W{1'b0}}),
-      .regs_vf_cfg_asq    ({ADDR_W{1'b0}}),
-      .regs_vf_cfg_acq    ({ADDR_W{1'b0}}),
+      .regs_func_qbase    (regs_func_qbase),
+      .regs_func_qcount   (regs_func_qcount),
+      .regs_func_vbase    (regs_func_vbase),
+      .regs_func_vcount   (regs_func_vcount),
+      .regs_func_tag_quota(regs_func_tag_quota),
+      .regs_func_online   (regs_func_online),
+      .regs_func_cc_en    (regs_func_cc_en),
+      .ctl_vf_cfg_rd_valid(ctl_vf_cfg_rd_valid),
+      .ctl_vf_cfg_rd_func (ctl_vf_cfg_rd_func),
+      .regs_vf_cfg_cc     (regs_vf_cfg_cc),
+      .regs_vf_cfg_aqa    (regs_vf_cfg_aqa),
+      .regs_vf_cfg_asq    (regs_vf_cfg_asq),
+      .regs_vf_cfg_acq    (regs_vf_cfg_acq),
       .qctx_pair_valid    (qctx_pair_valid),
-      .sqfetch_cfs_func   (FUNC_PF),
-      .cq_cfs_func        (FUNC_PF),
-      .irq_cfs_func       (FUNC_PF),
-      .ctl_func_rdy       (),
-      .ctl_func_cfs       (),
-      .ctl_func_shst      (),
-      .ctl_drain_busy     (),
+      .sqfetch_cfs_func   (sqfetch_cfs_func),
+      .cq_cfs_func        (cq_cfs_func),
+      .irq_cfs_func       (irq_cfs_func),
+      .ctl_func_rdy       (ctl_func_rdy),
+      .ctl_func_cfs       (ctl_func_cfs),
+      .ctl_func_shst      (ctl_func_shst),
+      .ctl_drain_busy     (ctl_drain_busy),
       .ctl_vf_load_valid  (ctl_vf_load_valid),
       .ctl_vf_load_func   (ctl_vf_load_func),
       .ctl_vf_load_qid    (ctl_vf_load_qid),
@@ -840,7 +969,7 @@ module nd_top (
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
       .NUM_RD  (NUM_RD),
-      .NUM_VF  (0)
+      .NUM_VF  (NUM_VF)
   ) u_qctx (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -861,8 +990,8 @@ module nd_top (
       .regs_qc_class         (regs_qc_class),
       .regs_qc_vec           (regs_qc_vec),
       .regs_qc_ien           (regs_qc_ien),
-      .regs_qc_owner         (FUNC_PF),
-      .regs_qc_local_qid     (regs_qc_qid),
+      .regs_qc_owner         (regs_qc_owner),
+      .regs_qc_local_qid     (regs_qc_local_qid),
       .ctl_vf_load_valid     (ctl_vf_load_valid),
       .ctl_vf_load_func      (ctl_vf_load_func),
       .ctl_vf_load_qid       (ctl_vf_load_qid),
@@ -870,7 +999,7 @@ module nd_top (
       .ctl_vf_load_aqa       (ctl_vf_load_aqa),
       .ctl_vf_load_asq       (ctl_vf_load_asq),
       .ctl_vf_load_acq       (ctl_vf_load_acq),
-      .regs_db_lk_func       (FUNC_PF),
+      .regs_db_lk_func       (regs_db_lk_func),
       .regs_db_lk_valid      (regs_db_lk_valid),
       .regs_db_lk_cq         (regs_db_lk_cq),
       .regs_db_lk_qid        (regs_db_lk_qid),
@@ -889,8 +1018,8 @@ module nd_top (
       .qctx_sf_fhead         (qctx_sf_fhead),
       .qctx_sf_cqid          (qctx_sf_cqid),
       .qctx_sf_valid         (qctx_sf_valid),
-      .qctx_sf_owner         (),
-      .qctx_sf_local_qid     (),
+      .qctx_sf_owner         (qctx_sf_owner),
+      .qctx_sf_local_qid     (qctx_sf_local_qid),
       .sqfetch_fhead_wr_valid(sqfetch_fhead_wr_valid),
       .sqfetch_fhead_wr_qid  (sqfetch_fhead_wr_qid),
       .sqfetch_fhead_wr_value(sqfetch_fhead_wr_value),
@@ -908,24 +1037,24 @@ module nd_top (
       .qctx_cq_vec           (qctx_cq_vec),
       .qctx_cq_ien           (qctx_cq_ien),
       .qctx_cq_sq_chead      (qctx_cq_sq_chead),
-      .qctx_cq_owner         (),
+      .qctx_cq_owner         (qctx_cq_owner),
       .cq_tail_wr_valid      (cq_tail_wr_valid),
       .cq_tail_wr_cqid       (cq_tail_wr_cqid),
       .cq_tail_wr_tail       (cq_tail_wr_tail),
       .cq_tail_wr_phase      (cq_tail_wr_phase),
       .qctx_sq_work          (qctx_sq_work),
       .qctx_sq_class         (qctx_sq_class),
-      .qctx_sq_owner         (),
-      .qctx_sq_admin         (),
-      .qctx_vec_bound        (),
+      .qctx_sq_owner         (qctx_sq_owner),
+      .qctx_sq_admin         (qctx_sq_admin),
+      .qctx_vec_bound        (qctx_vec_bound),
       .qctx_pair_valid       (qctx_pair_valid)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   nd_sqarb #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_sqarb (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
@@ -939,6 +1068,11 @@ module nd_top (
       .regs_arb_lpw           (regs_arb_lpw),
       .qctx_sq_work           (qctx_sq_work),
       .qctx_sq_class          (qctx_sq_class),
+      .qctx_sq_owner          (qctx_sq_owner),
+      .qctx_sq_admin          (qctx_sq_admin),
+      .tags_func_room_io      (tags_func_room_io),
+      .tags_func_room_admin   (tags_func_room_admin),
+      .tags_pf_room_urgent    (tags_pf_room_urgent),
       .sqarb_gnt_valid        (sqarb_gnt_valid),
       .sqarb_gnt_ready        (sqarb_gnt_ready),
       .sqarb_gnt_qid          (sqarb_gnt_qid),
@@ -961,7 +1095,8 @@ module nd_top (
   nd_sqfetch #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_sqfetch (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
@@ -987,6 +1122,11 @@ module nd_top (
       .qctx_sf_fhead          (qctx_sf_fhead),
       .qctx_sf_cqid           (qctx_sf_cqid),
       .qctx_sf_valid          (qctx_sf_valid),
+      .qctx_sf_owner          (qctx_sf_owner),
+      .qctx_sf_local_qid      (qctx_sf_local_qid),
+      .tags_func_count        (tags_func_count),
+      .tags_func_epoch        (tags_func_epoch),
+      .regs_func_tag_quota    (regs_func_tag_quota),
       .sqfetch_fhead_wr_valid (sqfetch_fhead_wr_valid),
       .sqfetch_fhead_wr_qid   (sqfetch_fhead_wr_qid),
       .sqfetch_fhead_wr_value (sqfetch_fhead_wr_value),
@@ -998,6 +1138,7 @@ module nd_top (
       .sqfetch_arid           (sqfetch_arid),
       .sqfetch_araddr         (sqfetch_araddr),
       .sqfetch_arlen          (sqfetch_arlen),
+      .sqfetch_aruser         (sqfetch_aruser),
       .sqfetch_rvalid         (sqfetch_rvalid),
       .rd_rid                 (rd_rid),
       .rd_rdata               (rd_rdata),
@@ -1009,17 +1150,62 @@ module nd_top (
       .sqfetch_sqe_cqid       (sqfetch_sqe_cqid),
       .sqfetch_sqe_cls        (sqfetch_sqe_cls),
       .sqfetch_sqe_data       (sqfetch_sqe_data),
+      .sqfetch_sqe_func       (sqfetch_sqe_func),
+      .sqfetch_sqe_local_qid  (sqfetch_sqe_local_qid),
+      .sqfetch_sqe_epoch      (sqfetch_sqe_epoch),
       .sqfetch_cnt_inc_valid  (sqfetch_cnt_inc_valid),
       .sqfetch_cnt_inc_qid    (sqfetch_cnt_inc_qid),
       .sqfetch_cnt_inc_cnt    (sqfetch_cnt_inc_cnt),
+      .sqfetch_cnt_inc_func   (sqfetch_cnt_inc_func),
       .sqfetch_cnt_dec_valid  (sqfetch_cnt_dec_valid),
       .sqfetch_cnt_dec_qid    (sqfetch_cnt_dec_qid),
       .sqfetch_cnt_dec_cnt    (sqfetch_cnt_dec_cnt),
+      .sqfetch_cnt_dec_func   (sqfetch_cnt_dec_func),
+      .sqfetch_cnt_dec_epoch  (sqfetch_cnt_dec_epoch),
       .sqfetch_cfs_set        (sqfetch_cfs_set),
+      .sqfetch_cfs_func       (sqfetch_cfs_func),
       .sqfetch_ev_valid       (sqfetch_ev_valid),
       .sqfetch_ev_data        (sqfetch_ev_data),
       .sqfetch_idle           (sqfetch_idle)
   );
+
+  // PF values for the function ports of nd_tags and nd_ptrwalk, which do not
+  // take functions yet: every room flag set, counts and epochs 0, barrier
+  // set, function 0 everywhere, the local SQID equal to the global one and
+  // the function of a firmware transfer answered at once.
+  assign tags_func_room_io = {NUM_FUNC{1'b1}};
+  assign tags_func_room_admin = {NUM_FUNC{1'b1}};
+  assign tags_pf_room_urgent = 1'b1;
+  assign tags_func_count = {(NUM_FUNC * TAGCNT_W) {1'b0}};
+  assign tags_func_epoch = {NUM_FUNC{1'b0}};
+  assign tags_func_barrier = {NUM_FUNC{1'b1}};
+  assign be_cmd_func = FUNC_PF;
+  assign tags_rjob_func = FUNC_PF;
+  assign tags_mb_func = FUNC_PF;
+  assign tags_mb_local_sqid = tags_mb_sqid;
+  assign tags_rec_local_sqid = tags_rec_sqid;
+  assign regs_xfer_func_rd_ready = 1'b1;
+  assign tags_xfer_func_valid = regs_xfer_func_rd_valid;
+  assign tags_xfer_func = FUNC_PF;
+  assign ptrwalk_aruser = FUNC_PF;
+  assign wdma_seg_rsp_func = FUNC_PF;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire top_pf_unused = &{
+    1'b0,
+    sqfetch_sqe_func,
+    sqfetch_sqe_local_qid,
+    sqfetch_sqe_epoch,
+    sqfetch_cnt_inc_func,
+    sqfetch_cnt_dec_func,
+    sqfetch_cnt_dec_epoch,
+    regs_func_ns_attach,
+    regs_func_barrier_valid,
+    regs_func_barrier_func,
+    regs_xfer_func_rd_tag,
+    regs_pwl_func
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+  // end of the PF values of nd_tags and nd_ptrwalk
 
   nd_tags #(
       .NUM_IOQ (NUM_IOQ),
@@ -1189,28 +1375,11 @@ module nd_top (
       .ptrwalk_idle       (ptrwalk_idle)
   );
 
-  // Function ports of nd_cq, nd_irq, nd_rdma, nd_wdma and the host
-  // multiplexers, tied to the PF until the units that drive them land. The
-  // function term of the MSI-X mask is ORed in here until nd_regs takes the
-  // PCIe ports.
-  wire [FUNC_W-1:0] top_pf_func = FUNC_PF;
-  wire [NUM_Q-1:0] top_irq_mask = regs_msix_mask |
-      {NUM_Q{pcie_msix_func_mask || !pcie_msix_enable}};
-  wire [AXI_USER_W-1:0] rdma_aruser;
-  wire [AXI_USER_W-1:0] irq_awuser;
-  wire [AXI_USER_W-1:0] cq_awuser;
-  wire [AXI_USER_W-1:0] wdma_awuser;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [FUNC_W-1:0] cq_cfs_func;
-  wire [FUNC_W-1:0] irq_cfs_func;
-  wire [AXI_USER_W-1:0] top_host_aruser;
-  wire [AXI_USER_W-1:0] top_host_awuser;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   nd_rdma #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_rdma (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -1219,13 +1388,13 @@ module nd_top (
       .tags_rjob_ready    (tags_rjob_ready),
       .tags_rjob_tag      (tags_rjob_tag),
       .tags_rjob_len      (tags_rjob_len),
-      .tags_rjob_func     (top_pf_func),
+      .tags_rjob_func     (tags_rjob_func),
       .regs_rjob_valid    (regs_rjob_valid),
       .regs_rjob_ready    (regs_rjob_ready),
       .regs_rjob_tag      (regs_rjob_tag),
       .regs_rjob_len      (regs_rjob_len),
       .regs_rjob_off      (regs_rjob_off),
-      .regs_rjob_func     (top_pf_func),
+      .regs_rjob_func     (regs_rjob_func),
       .tags_abort_vec     (tags_abort_vec),
       .rdma_seg_req_valid (rdma_seg_req_valid),
       .rdma_seg_req_ready (rdma_seg_req_ready),
@@ -1272,7 +1441,8 @@ module nd_top (
   nd_wdma #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_wdma (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -1300,7 +1470,7 @@ module nd_top (
       .wdma_seg_rsp_bucket(wdma_seg_rsp_bucket),
       .wdma_seg_rsp_err   (wdma_seg_rsp_err),
       .wdma_seg_rsp_sc    (wdma_seg_rsp_sc),
-      .wdma_seg_rsp_func  (top_pf_func),
+      .wdma_seg_rsp_func  (wdma_seg_rsp_func),
       .wdma_awvalid       (wdma_awvalid),
       .wdma_awready       (wdma_awready),
       .wdma_awaddr        (wdma_awaddr),
@@ -1324,7 +1494,8 @@ module nd_top (
   nd_cq #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_cq (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -1340,7 +1511,7 @@ module nd_top (
       .tags_rec_status    (tags_rec_status),
       .tags_rec_dw0       (tags_rec_dw0),
       .tags_rec_dw1       (tags_rec_dw1),
-      .tags_rec_local_sqid(tags_rec_sqid),
+      .tags_rec_local_sqid(tags_rec_local_sqid),
       .cq_rpl_valid       (cq_rpl_valid),
       .cq_rpl_ready       (cq_rpl_ready),
       .cq_rpl_tag         (cq_rpl_tag),
@@ -1357,7 +1528,7 @@ module nd_top (
       .qctx_cq_vec        (qctx_cq_vec),
       .qctx_cq_ien        (qctx_cq_ien),
       .qctx_cq_sq_chead   (qctx_cq_sq_chead),
-      .qctx_cq_owner      (top_pf_func),
+      .qctx_cq_owner      (qctx_cq_owner),
       .cq_tail_wr_valid   (cq_tail_wr_valid),
       .cq_tail_wr_cqid    (cq_tail_wr_cqid),
       .cq_tail_wr_tail    (cq_tail_wr_tail),
@@ -1390,7 +1561,8 @@ module nd_top (
   nd_irq #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_irq (
       .clk               (clk),
       .rst_n             (rst_sync_n),
@@ -1401,9 +1573,9 @@ module nd_top (
       .irq_tbl_rd_vec    (irq_tbl_rd_vec),
       .regs_tbl_rd_addr  (regs_tbl_rd_addr),
       .regs_tbl_rd_data  (regs_tbl_rd_data),
-      .regs_tbl_rd_func  (top_pf_func),
-      .regs_msix_mask    (top_irq_mask),
-      .regs_vec_clear    ({NUM_Q{1'b0}}),
+      .regs_tbl_rd_func  (regs_tbl_rd_func),
+      .regs_msix_mask    (regs_msix_mask),
+      .regs_vec_clear    (regs_vec_clear),
       .irq_pba           (irq_pba),
       .regs_coal_wr_valid(regs_coal_wr_valid),
       .regs_coal_vec     (regs_coal_vec),
@@ -1438,13 +1610,13 @@ module nd_top (
       .s0_arid   (sqfetch_arid),
       .s0_araddr (sqfetch_araddr),
       .s0_arlen  (sqfetch_arlen),
-      .s0_aruser (top_pf_func),
+      .s0_aruser (sqfetch_aruser),
       .s1_arvalid(ptrwalk_arvalid),
       .s1_arready(ptrwalk_arready),
       .s1_arid   (ptrwalk_arid),
       .s1_araddr (ptrwalk_araddr),
       .s1_arlen  (ptrwalk_arlen),
-      .s1_aruser (top_pf_func),
+      .s1_aruser (ptrwalk_aruser),
       .s2_arvalid(rdma_arvalid),
       .s2_arready(rdma_arready),
       .s2_arid   (rdma_arid),
@@ -1465,7 +1637,7 @@ module nd_top (
       .m_arlen   (host_arlen),
       .m_arsize  (host_arsize),
       .m_arburst (host_arburst),
-      .m_aruser  (top_host_aruser),
+      .m_aruser  (host_aruser),
       .m_rvalid  (host_rvalid),
       .m_rready  (host_rready),
       .m_rid     (host_rid),
@@ -1525,7 +1697,7 @@ module nd_top (
       .m_awlen   (host_awlen),
       .m_awsize  (host_awsize),
       .m_awburst (host_awburst),
-      .m_awuser  (top_host_awuser),
+      .m_awuser  (host_awuser),
       .m_wvalid  (host_wvalid),
       .m_wready  (host_wready),
       .m_wdata   (host_wdata),
