@@ -26,9 +26,10 @@ STUB_FILES := dv/sim/stubs.f
 SIM_MODELS := dv/sim/sim.f
 
 # shipped builds and their parameters
-BUILDS := default ioq1 tags64 rd4
+BUILDS := default vf0 ioq1 tags64 rd4
 default_BUILD_PARAMS :=
-ioq1_BUILD_PARAMS := NUM_IOQ=1
+vf0_BUILD_PARAMS := NUM_VF=0
+ioq1_BUILD_PARAMS := NUM_IOQ=1 NUM_VF=1
 tags64_BUILD_PARAMS := NUM_TAGS=64
 rd4_BUILD_PARAMS := NUM_RD=4
 
@@ -293,7 +294,7 @@ gate-level:
 
 SYNTH := $(BUILD)/synth
 SYNTH_SDC := syn/nd_top.sdc pnr/nd_unit.sdc
-SYNTH_PARAMS := NUM_IOQ=128 NUM_TAGS=1024 NUM_RD=48
+SYNTH_PARAMS := NUM_IOQ=128 NUM_TAGS=1024 NUM_RD=48 NUM_VF=32
 SYNTH_UNITS := regs ctl qctx sqarb sqfetch tags ptrwalk rdma wdma cq irq
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 

@@ -8,6 +8,7 @@ module tb;
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -38,8 +39,15 @@ module tb;
   logic [1:0] host_awburst, host_arburst, host_bresp, host_rresp;
   logic [255:0] host_wdata, host_rdata;
   logic [31:0] host_wstrb;
-  logic pcie_msix_enable = 1;
-  logic pcie_msix_func_mask = 0;
+  // function ports at PF values: BAR0 accesses of function 0, MSI-X of
+  // every function enabled and unmasked, no FLR
+  logic [ 5:0] bar_awuser = '0;
+  logic [ 5:0] bar_aruser = '0;
+  logic [5:0] host_awuser, host_aruser, be_cmd_func;
+  logic [NUM_VF:0] pcie_msix_enable = '1;
+  logic [NUM_VF:0] pcie_msix_func_mask = '0;
+  logic [(NUM_VF > 0 ? NUM_VF : 1)-1:0] pcie_vf_flr_req = '0;
+  logic [(NUM_VF > 0 ? NUM_VF : 1)-1:0] pcie_vf_flr_done;
   logic be_cmd_valid, be_cmd_ready, be_cmd_read, be_cmd_write, be_cmd_flush, be_cmd_fua;
   logic [ 9:0] be_cmd_tag;
   logic [31:0] be_cmd_nsid;
@@ -66,7 +74,8 @@ module tb;
   nd_top #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) dut (
       .*
   );

@@ -1,11 +1,11 @@
 # Top-level tests of nd_top, run with +TEST=name
 
-MIN_BUILD := NUM_IOQ=1,NUM_TAGS=64,NUM_RD=4
+MIN_BUILD := NUM_IOQ=1,NUM_TAGS=64,NUM_RD=4,NUM_VF=1
 
 # main path
 TOP_TESTS += smoke
 smoke_SEEDS := 1
-smoke_PARAMS := - $(MIN_BUILD)
+smoke_PARAMS := - $(MIN_BUILD) NUM_VF=0
 
 TOP_TESTS += identify
 identify_SEEDS := 1
