@@ -503,13 +503,17 @@ Every compare is made as count + reserve < quota with one more bit, so a
 quota written below the count, or below the reserve, shows no room instead
 of wrapping. The work register ANDs every SQ's work bit with the flag of
 its owner and class (admin flag for an SQ with the admin bit, the urgent
-flag for a PF SQ of the urgent class while CC.AMS = 1, the I/O flag
-otherwise), a multiplexer of NUM_FUNC inputs per SQ. The owner and the
+flag for a PF SQ of the urgent class while CC.AMS = 1 and for every PF I/O
+SQ while CC.AMS = 0, the I/O flag otherwise), a multiplexer of NUM_FUNC
+inputs per SQ. The owner and the
 group membership it reads are the registered ones, so the multiplexer sits
 in front of the work register only. The separate urgent flag keeps the
-PF's urgent SQ fetchable while its normal SQs fill the quota. The PF's
-normal limit stays at quota - 2R in round-robin mode too, so R of the PF's
-quota is left unused there. The flags follow a grant by six cycles (four to
+PF's urgent SQ fetchable while its normal SQs fill the quota. In
+round-robin mode there is no urgent class, and the release lets I/O SQs
+use the urgent reserve of the shared pool, so the PF's I/O SQs take the
+urgent flag and its limit of quota - R. A build with NUM_VF = 0 then holds
+as many I/O tags as the release, which the tests that put every tag in
+flight need. The flags follow a grant by six cycles (four to
 F2, one for the flag and one for the work register), so a grant can still
 be made for a function that has just filled its quota. nd_sqfetch then cuts
 the burst to the function's exact room, down to zero SQEs, and a zero burst
@@ -581,8 +585,9 @@ fetch slot, with the local QID, for nd_tags. In F1 nd_sqfetch registers the
 owner's tag count, including the rise of a fetch of the same function in F2
 in that cycle, and its TAG_QUOTA less the reserve of the grant's class: 0
 for ``CRD_ADMIN``, R for a PF urgent grant and for every VF I/O grant, 2R
-for a PF normal grant (both are multiplexers by owner, from nd_tags and
-nd_regs). FS takes the room they leave, less the burst of a fetch of the same
+for a PF normal grant while CC.AMS = 1 and R while CC.AMS = 0 (both are
+multiplexers by owner, from nd_tags and nd_regs, and nd_sqfetch takes
+``regs_cc`` for the mode). FS takes the room they leave, less the burst of a fetch of the same
 function that is in F2 in the FS cycle, saturates it at 0 and cuts the burst
 to it, beside the ring and block limits. The tags freed in the meantime are
 not seen, so the room is never overstated. A zero burst issues no read and
@@ -2112,7 +2117,14 @@ Arbitration, fetch and tags:
      - 1
      - nd_tags
      - nd_sqarb
-     - level, registered; count + R < quota of the PF
+     - level, registered; count + R < quota of the PF, used for the PF's
+       urgent SQs and, while CC.AMS = 0, for all its I/O SQs
+   * - ``regs_cc``
+     - REG_DATA_W
+     - nd_regs
+     - nd_sqfetch
+     - existing level, now also read by nd_sqfetch, which registers
+       CC.AMS and takes the PF's normal reserve from it
    * - ``tags_func_count``
      - NUM_FUNC x TAGCNT_W
      - nd_tags

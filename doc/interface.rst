@@ -411,14 +411,19 @@ SQs                              Fetched while the function holds
 ================================ ===================================
 admin SQ of any function         fewer than TAG_QUOTA
 urgent SQs of the PF             fewer than TAG_QUOTA - R
-other I/O SQs of the PF          fewer than TAG_QUOTA - 2R
+other I/O SQs of the PF          fewer than TAG_QUOTA - 2R with
+                                 weighted round robin (CC.AMS = 1),
+                                 fewer than TAG_QUOTA - R with round
+                                 robin (CC.AMS = 0)
 I/O SQs of a VF                  fewer than TAG_QUOTA - R
 ================================ ===================================
 
 A fetch reads no more SQEs than leave the count within that limit. A limit
 at or below 0 means no room, and a quota written below the count never
 wraps round to room. These limits keep an urgent SQ of the PF fetchable
-while the PF's normal SQs fill its quota.
+while the PF's normal SQs fill its quota. Round robin has no urgent class,
+and its I/O SQs may use the urgent reserve of the shared pool as in a block
+without functions, so the PF alone holds as many tags as that block.
 
 Isolation between functions needs one rule of firmware: the TAG_QUOTA of
 the online functions must sum to at most NUM_TAGS less the admin and urgent

@@ -154,9 +154,12 @@ module nd_sqarb (
   end
 
   // Quota room of every SQ, by its owner and class: the admin flag for the
-  // admin group, the urgent flag of the PF for its urgent class, the I/O
-  // flag of the owner otherwise. The flags and the owners are flops, so this
-  // is a multiplexer in front of the work register only.
+  // admin group, the urgent flag of the PF for its urgent class and, in
+  // round robin, for all its I/O SQs, the I/O flag of the owner otherwise.
+  // Round robin lets the PF's I/O SQs use the urgent reserve, as a build
+  // without functions does, so they get the PF's urgent limit there. The
+  // flags and the owners are flops, so this is a multiplexer in front of the
+  // work register only.
   reg [ROOM_W-1:0] room_io_all;
   reg [ROOM_W-1:0] room_admin_all;
   reg [ NUM_Q-1:0] room;
@@ -171,7 +174,7 @@ module nd_sqarb (
     for (k = 0; k < NUM_Q; k = k + 1) begin
       if (member[ADMIN_GROUP][k]) begin
         room[k] = room_admin_all[owner_q[k]];
-      end else if (member[URGENT_GROUP][k]) begin
+      end else if (member[URGENT_GROUP][k] || (member[RR_GROUP][k] && !wrr_mode)) begin
         room[k] = tags_pf_room_urgent;
       end else begin
         room[k] = room_io_all[owner_q[k]];

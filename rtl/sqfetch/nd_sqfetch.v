@@ -9,6 +9,7 @@ module nd_sqfetch (
     clk,
     rst_n,
     ctl_clear,
+    regs_cc,
     sqarb_gnt_valid,
     sqarb_gnt_ready,
     sqarb_gnt_qid,
@@ -84,6 +85,7 @@ module nd_sqfetch (
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
+  `include "nd_regmap.vh"
 
   localparam SLOT_W = $clog2(FETCH_SLOTS);
   localparam BEAT_W = 4;
@@ -112,6 +114,7 @@ module nd_sqfetch (
   input wire clk;
   input wire rst_n;
   input wire ctl_clear;
+  input wire [31:0] regs_cc;
   input wire sqarb_gnt_valid;
   output wire sqarb_gnt_ready;
   input wire [QID_W-1:0] sqarb_gnt_qid;
@@ -201,13 +204,17 @@ module nd_sqfetch (
   reg [BURST_W-1:0] f1_burst_q;
   reg [CREDIT_CLS_W-1:0] f1_cls_q;
 
+  reg wrr_mode_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= 1'b0;
       f1_valid_q <= 1'b0;
+      wrr_mode_q <= 1'b0;
     end else begin
       run_q <= 1'b1;
       f1_valid_q <= grant_take;
+      wrr_mode_q <= regs_cc[CC_AMS_LSB+:CC_AMS_W] == CC_AMS_WRR;
     end
   end
 
@@ -238,7 +245,9 @@ module nd_sqfetch (
   // Quota room of the owner. The count of nd_tags does not hold the burst
   // in F2 yet, so it is added here, and the one in F2 during FS is taken
   // off there. The reserve left for the other classes is taken off the
-  // quota here, where the class and the owner are known.
+  // quota here, where the class and the owner are known. The PF's normal
+  // SQs leave 2R only under weighted round robin. In round robin they may
+  // use the urgent reserve, as in a build without functions, so they leave R.
   wire [FUNC_W-1:0] f2_func;
   wire [BURST_W-1:0] f2_fetch;
   wire f2_fetching;
@@ -263,7 +272,8 @@ module nd_sqfetch (
   wire [ROOM_W-1:0] f1_count_sum = {{(ROOM_W - TAGCNT_W) {1'b0}}, f1_count} +
       (f1_f2_same ? {{(ROOM_W - BURST_W) {1'b0}}, f2_fetch} : {ROOM_W{1'b0}});
   wire [ROOM_W-1:0] f1_reserve = (f1_cls_q == CRD_ADMIN) ? {ROOM_W{1'b0}} :
-      (f1_cls_q == CRD_NORMAL && qctx_sf_owner == FUNC_PF) ? {ROOM_RSV[ROOM_W-2:0], 1'b0} :
+      (f1_cls_q == CRD_NORMAL && qctx_sf_owner == FUNC_PF && wrr_mode_q) ?
+      {ROOM_RSV[ROOM_W-2:0], 1'b0} :
       ROOM_RSV;
   wire [ROOM_W-1:0] f1_limit = {{(ROOM_W - TAG_QUOTA_W) {1'b0}}, f1_quota} - f1_reserve;
 

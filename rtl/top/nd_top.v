@@ -1101,6 +1101,7 @@ module nd_top (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
       .ctl_clear              (ctl_clear),
+      .regs_cc                (regs_cc),
       .sqarb_gnt_valid        (sqarb_gnt_valid),
       .sqarb_gnt_ready        (sqarb_gnt_ready),
       .sqarb_gnt_qid          (sqarb_gnt_qid),

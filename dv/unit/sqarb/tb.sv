@@ -232,7 +232,8 @@ module tb;
   // quota room of an SQ, by owner and class
   function automatic bit room_of(int q);
     if (admin_member(q)) return tags_func_room_admin[owner[q]];
-    if (wrr && owner[q] == 0 && prio[q] == QPRIO_URGENT) return tags_pf_room_urgent;
+    // round robin lets the PF's I/O SQs use the urgent reserve
+    if (owner[q] == 0 && (!wrr || prio[q] == QPRIO_URGENT)) return tags_pf_room_urgent;
     return tags_func_room_io[owner[q]];
   endfunction
 

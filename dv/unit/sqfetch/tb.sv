@@ -11,6 +11,7 @@ module tb;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
+  `include "nd_regmap.vh"
 
   localparam int SLOTS = FETCH_SLOTS;
   localparam int QUEUES = 12;
@@ -21,6 +22,9 @@ module tb;
   always #1 clk = ~clk;
 
   logic ctl_clear;
+  // arbitration mode, drawn once per run
+  bit wrr_mode = 1'($urandom_range(1));
+  wire [31:0] regs_cc = {18'd0, wrr_mode ? CC_AMS_WRR : CC_AMS_RR, 11'd0};
   logic sqarb_gnt_valid;
   wire sqarb_gnt_ready;
   logic [QID_W-1:0] sqarb_gnt_qid;
@@ -97,6 +101,7 @@ module tb;
       .clk                    (clk),
       .rst_n                  (rst_n),
       .ctl_clear              (ctl_clear),
+      .regs_cc                (regs_cc),
       .sqarb_gnt_valid        (sqarb_gnt_valid),
       .sqarb_gnt_ready        (sqarb_gnt_ready),
       .sqarb_gnt_qid          (sqarb_gnt_qid),
@@ -284,11 +289,12 @@ module tb;
   endfunction
 
   // Quota room of a grant: the quota less the reserve of its class, less the
-  // tags of the function and every earlier fetch of it not yet counted.
+  // tags of the function and every earlier fetch of it not yet counted. The
+  // PF's normal class leaves 2R under weighted round robin only.
   function automatic int room_of(int q, int cls);
     int f = sq[q].func;
-    int reserve = cls == CRD_ADMIN ? 0 : (cls == CRD_NORMAL && f == 0) ? 2 * TAG_RESERVE :
-        TAG_RESERVE;
+    int reserve = cls == CRD_ADMIN ? 0 :
+        (cls == CRD_NORMAL && f == 0 && wrr_mode) ? 2 * TAG_RESERVE : TAG_RESERVE;
     int room = func_quota[f] - reserve - func_count[f];
     foreach (inc_list[i]) if (inc_list[i].func == f) room -= inc_list[i].cnt;
     return room < 0 ? 0 : room;
@@ -836,8 +842,8 @@ module tb;
              reads_seen, sqes_seen, dropped_reads, empty_grants, wraps);
     $display("sqfetch: up to %0d reads outstanding, %0d beats out of order", max_outstanding,
              ooo_beats);
-    $display("sqfetch: %0d bursts cut to the quota room, %0d of them to zero", cut_grants,
-             zero_room_grants);
+    $display("sqfetch: %0d bursts cut to the quota room, %0d of them to zero, CC.AMS %0d",
+             cut_grants, zero_room_grants, regs_cc[CC_AMS_LSB+:CC_AMS_W]);
     foreach (func_count[f]) begin
       if (func_count[f] != 0)
         error($sformatf("function %0d still counts %0d tags", f, func_count[f]));
