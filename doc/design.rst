@@ -1711,13 +1711,14 @@ Parameter  Default Taken by
 NUM_IOQ    128     ``nd_top`` and every unit
 NUM_TAGS   1024    ``nd_top`` and every unit
 NUM_RD     48      ``nd_top`` and every unit
-NUM_VF     32      ``nd_top`` and every unit, once its function ports land
+NUM_VF     32      ``nd_top`` and every unit
 ========== ======= =========================================================
 
-Once every unit module takes NUM_VF, ``nd_params.vh`` derives
-NUM_FUNC = NUM_VF + 1 beside NUM_Q. Until then NUM_FUNC is written out in
-the text below, and the fixed widths (``FUNC_W``, ``TAG_QUOTA_W``,
-``NS_ATTACH_W``, ``AXI_USER_W``) come from ``nd_defs.vh``. A port whose
+``nd_params.vh`` derives NUM_FUNC = NUM_VF + 1 beside NUM_Q, so every
+module that includes it declares NUM_VF. A submodule that takes no function
+port keeps the default, which it does not use. The fixed widths
+(``FUNC_W``, ``TAG_QUOTA_W``, ``NS_ATTACH_W``, ``AXI_USER_W``) come from
+``nd_defs.vh``. A port whose
 width is NUM_VF is max(1, NUM_VF) bits wide, so the NUM_VF = 0 build keeps
 one unused bit there.
 
