@@ -327,9 +327,10 @@ Stage Work
 ===== ======================================================================
 S1    decode the SQE as it is taken, write the table entry, then either put
       the SQE in the firmware mailbox or load its data pointer into
-      nd_ptrwalk
-S2    queue the H2D job in nd_rdma if the command is a Write, then present
-      the back end command
+      nd_ptrwalk, and park a held Read in the held command RAM
+S2    load the command of S1 or a ready held Read (in turns when both
+      wait), queue the H2D job in nd_rdma if the command is a Write, then
+      present the back end command
 ===== ======================================================================
 
 The back end thus never sees a tag before its data pointer is loaded, and the
@@ -347,47 +348,155 @@ data at once. nd_wdma would then ask for a segment that cannot be answered for
 a host read's time, and because D2H is one stream every other Read would wait
 behind it. So such a Read is held until its first list line is on chip.
 
-The hold entries are HOLD_N = min(32, NUM_TAGS) registers of a back end
-command each. S1 takes a free entry for such a Read and writes its tag into it
-before the pointer load goes out with ``tags_pwl_hold`` set. When no entry is
-free the Read waits in S1, and dispatch waits behind it. S2 then parks the
-command in its entry instead of presenting it. The walker reads the first list
-line at once and reports the tag on ``ptrwalk_first`` when the line is on
-chip, when its read failed, or at once when the walk failed at load. Because
-the entry holds the tag before the load, a report can never come for a tag
-that has no entry. The report is matched against the tags of the entries (one
-flop compare each) and marks its entry ready, also when it lands in the cycle
-in which S2 parks the command.
+A held Read leaves the dispatch path in S1. It writes its table entry and
+loads its data pointer with ``tags_pwl_hold`` set like any other Read, and in
+the cycle in which it leaves S1 (the park) it writes its back end fields into
+the held command RAM at its tag and sets its bit in the held vector. It does
+not pass through S2, so the next SQE enters S1 in the following cycle, exactly
+as behind a PRP Read, and nothing fetched later waits for it. Every tag has
+its own bit and its own RAM word, so any number of Reads up to NUM_TAGS can be
+held at once. The walker reports the tag on ``ptrwalk_first`` when the lines
+of its first descriptor are on chip, when a read of them failed, or at once
+when the walk failed at load. The report sets the tag's bit in the reported
+vector. A tag whose held and reported bits are both set is ready, and ready
+tags are picked, read back from the RAM and dispatched through S2. All of this
+sits in ``nd_tags_hold``.
 
-Ready entries go to the back end lowest entry first. When only S2 or only a
-ready entry waits for the port, it goes at once, so Flush, Writes, PRP Reads
-and Reads with a data block in SGL1 keep their dispatch latency while an
-entry is free. When both wait, they take turns, so a back end that takes
-fewer commands than arrive cannot hold ready entries back for longer than
-every second command. Behind a Read that waits in S1 for an entry, every
-command fetched later, on any SQ, waits until a held Read has its lines and
-leaves its entry, which can take a whole list read (``make
-top-sgl_hold_dispatch``, dv/known_issues.rst).
+==================== ============================ ===========================
+State                At 1,024 tags                Written by
+==================== ============================ ===========================
+held vector          1,024 flops                  set at the park, cleared
+                                                  by the take in H1
+reported vector      1,024 flops                  set from H0, cleared by the
+                                                  take in H1
+held command RAM     1,024 x 80, ``nd_ram_1r1w``  the park (NSID, SLBA, NLB,
+                                                  FUA)
+report register (H0) valid and tag                ``ptrwalk_first``
+read-back (H2)       valid and tag, with the RAM  the take in H1
+                     output register
+pick                 ``nd_group_pick``, 32 group  every cycle
+                     pointers of 5 bits
+==================== ============================ ===========================
+
+A word keeps six bits of NSID and nine of NLB, because a command that reaches
+the back end has an active namespace and a length within MDTS, so it is 80
+bits (6 + 64 + 9 + 1) and the tag is its address. The RAM holds 81,920 bits
+at 1,024 tags and 5,120 at 64 tags, both tiled from register-file macros, and
+becomes flops in the 8-tag formal build. The new flops come to about 2,280
+(two vectors, the pick and three small registers). The 32 hold entries they
+replace held 2,976 flops and a 32-way tag compare on every report.
+
+===== ======================================================================
+Stage Work
+===== ======================================================================
+H0    register ``ptrwalk_first_valid`` and ``ptrwalk_first_tag``, decode the
+      tag to one bit per tag, set its reported bit and, when its held bit is
+      set or being set, pass it to the group look-ahead as a new request
+H1    in the group that nd_group_pick registered, find the first ready tag
+      at or after the group's pointer, and when the read-back register is
+      empty take it: clear its held and reported bits, move the pointer
+      past it and start the RAM read at the tag
+H2    the read-back register and the RAM output hold the Read until S2
+      loads it, and S2 forms the byte count from NLB as it loads
+===== ======================================================================
+
+A report can come before the park, because S1 may wait for the table write
+grant after the load has gone out, in the same cycle or after it. The two
+bits are set independently, each by its own event, and the new request for
+the look-ahead is the park's bit ANDed with the reported vector or the H0 bit,
+ORed with the H0 bit ANDed with the held vector. So the tag becomes a
+request in the cycle its second bit is set, whichever comes first, and a
+report that lands in the cycle of the park is never lost. A report for a tag
+without a hold load cannot occur, since the walker reports exactly once per
+load with ``hold``, and the bound checker asserts it. The park writes the RAM
+in some cycle c and the pick sees the held bit from c + 1 at the earliest,
+when the write has landed, so the RAM needs no bypass. A tag's word is only
+written again after the tag has been dispatched, completed and allocated
+anew.
+
+The pick is ``nd_group_pick`` with ``INNER_ROUND_ROBIN`` set. It is the round
+robin over groups of min(32, NUM_TAGS) tags that the pending records of the
+join and the refused refills of the walker use, and in addition each group
+has a pointer, so inside the group the first ready tag at or after the
+pointer is taken and the pointer moves past it. Those two users keep the
+lowest-first pick. Lowest first would let a low tag that is held again go
+ahead of a high one any number of times, and the bounds below need every tag
+to be passed at most once. The group is chosen a cycle ahead and registered,
+so H1 holds the 32:1 select of the group's bits, the decode of its 5-bit
+pointer into a mask, two 32-bit find-firsts (at or above the pointer, and
+over the whole group) with a 2:1 select, and the RAM address. That is no
+flat 1,024-bit search and about two gate levels more than the pick of the
+join, and ``make synth-tags`` has to confirm it at 480 MHz. The take waits
+for an empty read-back register, so the late ``be_cmd_ready`` never reaches
+the 1,024 bit clears or the pointers. Ready Reads therefore leave at one per
+two cycles at most, the rate at which S1 offers fresh commands too.
 
 S2 is the register that drives the back end command, so the back end outputs
-leave from flops. A ready entry reaches the port by loading S2 in place of the
-next command of S1, and the turn is decided between those two loads. A Read
-that has left its entry for S2 no longer counts against HOLD_N, so one Read
-more than the entries can be loaded with ``tags_pwl_hold`` and not yet
-dispatched. The entries sit in flops (in nd_tags_hold). At 32 entries of 90
-bits the RAM wrapper would build flops as well, and flops let the chosen entry
-load S2 in the cycle it is picked. An entry keeps six bits of NSID and nine of
-NLB, because a command that reaches the back end has an active namespace and a
-length within MDTS.
+leave from flops. It loads either the command in S1 or the Read in the
+read-back register. When only one of them waits it goes at once, and when
+both wait they take turns through the flop ``tags_turn_hold_q``, so a back
+end that takes fewer commands than arrive cannot hold ready Reads back for
+longer than every second command. Between the cycle in which a command that
+is not held is ready in S1 and its own load into S2, at most one held Read is
+loaded. With the back end taking every command, a Flush, a Write, a PRP Read
+or a Read with a data block in SGL1 therefore reaches ``be_cmd_valid`` at
+most one cycle later than on an idle controller, however many Reads are held
+(``make top-sgl_hold_dispatch`` compares the two).
 
-A held Read is always dispatched in the end, because every list read returns.
-An abort mark, an SQ deletion or a controller reset does not take it out of
-its entry, so it can reach the back end after CC.EN has been cleared or a
-deletion has started. The back end sends its data and returns done as for any
-Read, and the data is discarded. A Read whose first list read failed, or whose
-walk failed at load, is dispatched too. Its segments are then error segments
-and it completes with the walker's status. ``tags_idle`` and the queue counts
-stay busy while its entry is taken.
+A held Read reaches the back end within a bound counted in cycles in which S2
+can load, which are those with ``be_cmd_valid`` low or ``be_cmd_ready`` high,
+leaving out the cycles in which a Write in S2 waits to queue its H2D job. Let its report be
+``ptrwalk_first_valid`` in cycle r. It is in H0 in r + 1 and can be picked
+from r + 2. Between two takes from its group the group round robin takes at
+most once from each other group, and the pointer reaches the tag after at
+most min(32, NUM_TAGS) - 1 takes in its own group, so at most NUM_TAGS - 1
+tags are taken ahead of it. Each take costs at most three counted cycles: the
+take, the cycle in H2 and one turn lost to S1. The tag's own take, H2, lost
+turn and load of S2 add three more, so ``be_cmd_valid`` rises within
+3 x NUM_TAGS + 2 counted cycles of the report (3,074 at 1,024 tags, 194 at 64
+and 26 at 8). The bound checker asserts it for every held Read.
+
+As an example take the 64-tag build, a back end that takes every command,
+tags 3 and 9 held with their lines on the bus, and the pointer of group 0 at
+5. The walker reports tag 3 in cycle 200 and tag 9 in cycle 201, and a PRP
+Read is ready in S1 in cycle 204.
+
+===== ====================================================================
+Cycle What happens
+===== ====================================================================
+201   H0 holds tag 3, whose held bit is set, so the look-ahead registers
+      group 0
+202   H1 finds nothing at or above 5, wraps, takes tag 3, moves the pointer
+      to 4 and reads word 3. H0 holds tag 9.
+203   the read-back register holds tag 3 and S2 loads it
+204   ``be_cmd_valid`` with tag 3, H1 takes tag 9 (at or above 4), and S1
+      loads its PRP Read into S2 unopposed
+205   ``be_cmd_valid`` with the PRP Read, S2 loads tag 9 from the read-back
+      register
+206   ``be_cmd_valid`` with tag 9
+===== ====================================================================
+
+A held Read is always dispatched in the end, because every list read returns
+and every hold load gets its report. An abort mark or an SQ deletion does not
+take it out of the held vector, so it can reach the back end after the
+deletion has started or CC.EN has been cleared. The back end sends its data
+and returns done as for any Read, the walker gives an aborted tag bucket
+segments, and the Read completes with 07h or 08h. A Read whose first list
+read failed, or whose walk failed at load, is dispatched too. Its segments are
+then error segments and it completes with the walker's status. ``ctl_clear``
+leaves the vectors, the pick, H0 and the read-back register alone. It never
+finds a held Read, because nd_ctl pulses it only once ``tags_idle`` is high,
+and leaving the held state alone keeps that rule from depending on the
+order. ``rst_n`` clears the vectors, the pick pointers, H0 and the read-back
+register, and the RAM is not reset, because every word is written at its
+park before it is read.
+
+A held Read's tag is in use, so ``tags_idle`` stays low and its SQ's count
+stays above zero until the tag is freed, as for any command. The hold also
+drives ``tags_hold_busy`` into ``tags_idle`` and ``tags_hw_idle``: a flop that
+holds the OR of the held vector together with a park of that cycle, ORed with
+H0 and the read-back register. The 1,024-bit OR thus stays behind a flop, and
+a park shows in the cycle after it, before its held bit could be missed.
 
 Flop vectors hold what each tag still waits for: the back end done, the finish
 of its mover, the firmware post, and the finish of each firmware transfer that
@@ -589,7 +698,7 @@ slot is empty and has no read on the bus, and the walk, with this operation's
 own segment already counted, still has bytes left, has not failed, has no
 abort mark and waits for no first lines. A walk waits for first lines while
 its want bit is set or while either slot holds a first line that is still
-queued or on the bus (First list line). A load is no exception, so a PRP list
+pending or on the bus (First list line). A load is no exception, so a PRP list
 load or an SGL load without ``hold`` whose first fetch is refused sets the bit
 too. A refused refill changes nothing else. The slot stays empty and the list
 position (address, length and fetch state) is not advanced, so a retry finds
@@ -643,18 +752,19 @@ Refills and first lines share the IDs as follows:
 
 * A refill at w4 takes the free ID of its cycle, except on a first line's
   turn.
-* A first line at the head of the first-line queue takes a free ID that no
-  refill takes in that cycle while no refused refill waits (a bit set, a
-  write at w5 that sets one, a full retry register or a retry in w1 to w4).
+* A first line in the head register of the first-line pick takes a free ID
+  that no refill takes in that cycle while no refused refill waits (a bit
+  set, a write at w5 that sets one, a full retry register or a retry in w1
+  to w4).
 * While a refused refill waits, a first line takes an ID only on its turn.
-  Every refill start while a first line waits gives the turn to the queue,
-  and a first line that takes an ID gives it back. On its turn the head goes
-  ahead of the refill at w4, which is refused and sets its bit, and the
-  retry gate keeps that ID back.
+  Every refill start while a first line waits gives the turn to the first
+  lines, and a first line that takes an ID gives it back. On its turn the
+  head goes ahead of the refill at w4, which is refused and sets its bit,
+  and the retry gate keeps that ID back.
 * First-line reads never hold more than 16 of the 32 IDs.
 
 So with both waiting they take freed IDs in turn, and with only one waiting
-it takes every ID. A queue that was empty starts with the refills' turn,
+it takes every ID. An empty head register starts with the refills' turn,
 because the last first line to leave it took an ID. The turn is one flop in
 ``nd_ptrwalk_fetch``, and the head's claim only gates ``alloc_ready``, so it
 adds one gate to the refill path of w4.
@@ -679,32 +789,41 @@ at a time and asserts the bound in every simulation run. The longest wait in
 
 A first line's wait for its ID is bounded in cycles in which a read ID is
 free and first-line reads hold fewer than 16 IDs. Cycles at the cap are left
-out, because only first-line fills end them. At the head of the queue, a
-line takes an ID in the first such cycle of its turn. Off its turn it takes
-one at once unless a refill takes the ID or a refused refill waits. A refill
-that takes the ID gives it the turn. A refused refill that waits while an ID
-stays free cannot be refused again, so the bits only drain, and some refill
-starts within the allowances above: two cycles for the write register, one
-to load the retry register, one at w0, two for operations ahead of it and
-four in w1 to w4, ten in all. With one cycle for the turn and one to move
-the next entry into the head register, a line waits at most 12 counted
-cycles at the head. The queue presents a line pushed into it while empty two
-cycles later. A held load whose push finds L lines queued ahead of it
-therefore gets its first-line ID within 12 x (L + 1) + 2 counted cycles. The
-queue holds at most 32 entries of one or two lines, so L is at most 62 and
-the bound at most 758 cycles. It is not a proof either, because the ten
-cycles depend on the traffic. The bound checker watches one push at a time
-and asserts it in every simulation run. The longest wait in ``make
-unit-ptrwalk`` was 21 counted cycles, and 5 in ``make unit-ptrwalk_refill``.
+out, because only first-line fills end them. In the head register a line
+takes an ID in the first such cycle of its turn. Off its turn it takes one at
+once unless a refill takes the ID or a refused refill waits. A refill that
+takes the ID gives it the turn. A refused refill that waits while an ID stays
+free cannot be refused again, so the bits only drain, and some refill starts
+within the allowances above: two cycles for the write register, one to load
+the retry register, one at w0, two for operations ahead of it and four in w1
+to w4, ten in all. With one cycle for the turn and two to read the next
+tag's word into the head register once the last line of the one before has
+gone, a line waits at most 13 counted cycles in the head register.
+
+The order of the pick is exact, unlike that of the refill retries, because
+each group of the first-line vector has a pointer (First list line). Between
+two takes from the group of tag T the group round robin takes at most once
+from each other group, and the pointer reaches T after at most
+min(32, NUM_TAGS) - 1 takes in its own group, so at most NUM_TAGS - 1 tags
+are taken ahead of T. A tag pushed while the vector and the head register
+are empty is in the head register two cycles later. A held load whose push
+is in cycle p therefore gets its first-line ID within 13 x (L + 1) + 2
+counted cycles, where L is the number of first lines issued after p and
+before its own. These are at most two lines still in the head register at p
+and two lines of each tag taken ahead, so L is at most 2 x NUM_TAGS and the
+bound at most 26,639 counted cycles at 1,024 tags, 1,679 at 64 and 223 at
+8. A second line follows within 13 more counted cycles. It is not a proof,
+because the ten cycles depend on the traffic. The bound checker watches one
+push at a time, counts L from the first lines it sees issued, and asserts
+the bound in every simulation run.
 
 In the case that made us add the turns, the host latency is 2 µs and the back
 end interleaves 512-byte packets of 40 Reads of 256 KiB whose segments hold
 64-byte data blocks. Each packet uses two lines, so the walks want about 40
 refills per host read against 32 IDs, and the pending vector never empties.
 Without the turns, a new held Read's first line would wait until those Reads
-end, about 2.5 ms, and 32 such Reads would fill the hold entries of nd_tags
-and stop dispatch for every queue. With the turns the head of the queue
-takes one of the next two IDs that free up.
+end, about 2.5 ms. With the turns the head register takes one of the next two
+IDs that free up.
 
 Retries also read the lines of walks that their mover has not reached yet.
 A Write queued behind others has its walk loaded at dispatch, and its refill
@@ -752,19 +871,50 @@ costs nothing, but reports only those with ``hold``.
 In the walker the load sets a want bit in the walk state. When the load
 passes w4 the walk state is written as if the walk had fetched those lines
 itself (the slots pending and marked as first lines, the list position past
-them), and the lines go into a queue in ``nd_ptrwalk_first`` instead of taking
+them), and the lines are pushed into ``nd_ptrwalk_first`` instead of taking
 an ID there and then. For the second line w3 sizes the line after the first
-one as well. The queue holds 32 entries, one per held load, which is the most
-nd_tags can hold (HOLD_N), and the fetch takes its entries in order. A fill
-of a first line clears the slot's first-line mark and reports the tag from
-w4 once the other slot holds no first line still on the bus, or at once when
-its read failed, and the report leaves through a register. Other SGL loads
-start their first line at w4 as before, when an ID is free. Two cases keep
-the want bit set past the load. A slot may still wait for a line of the
+one as well. The push sets the tag's bit in the first-line vector (one flop
+per tag) and writes the line address, the slot and whether a second line
+follows into the first-line table at the tag (``nd_ram_1r1w``, 60 bits a
+word). The vector holds every tag, so it never fills, however many Reads
+nd_tags holds. Pending tags are picked by ``nd_group_pick`` with
+``INNER_ROUND_ROBIN`` set, the pick with a pointer in every group that nd_tags
+uses for ready held Reads (Held Reads). The picked tag's bit is cleared and
+its table word is read into the head register, from which the fetch issues
+its first line and then its second. The pick takes only while the head
+register is empty, so the late ``first_take`` of the fetch never reaches the
+1,024 bit clears or the group pointers. A push writes the table in some
+cycle c and the pick can take the tag from c + 1, when the write has landed,
+so the table needs no bypass.
+
+A fill of a first line clears the slot's first-line mark and reports the tag
+from w4 once the other slot holds no first line still on the bus, or at once
+when its read failed, and the report leaves through a register. Other SGL
+loads start their first line at w4 as before, when an ID is free. Two cases
+keep the want bit set past the load. A slot may still wait for a line of the
 tag's previous walk, and then the first lines start when that fill passes
 w4. And a look of the list prefetch at such a walk answers as if the walk
-waited for a pointer, so a stream never starts at a line that the queue will
-read.
+waited for a pointer, so a stream never starts at a line that the first-line
+pick will read.
+
+Abort marks leave the first-line bits alone, since every hold load must get
+its report. ``ctl_clear`` clears the vector, the group pointers and the head
+register, which it only ever finds empty, because nd_ctl waits for
+``ptrwalk_idle`` first. The walker is idle for first lines when no bit is set
+(a flop holds the OR of the vector with this cycle's push), the head register
+is empty and no report is in its register.
+
+As an example take the 64-tag build with every read ID but one held by walks
+under way and group 1's pointer at 40. Held loads push tag 45 in cycle 300,
+tag 33 in cycle 301 and tag 41, whose segment starts at qword 7 and so has
+two lines, in cycle 302. Tag 45 is picked in cycle 301 and is in the head
+register in 302. Its line takes the free ID on its turn, and the pointer is
+now at 46. The next pick finds nothing at or above 46, wraps and takes 33,
+and the one after takes 41, the first at or above 34, which issues its two
+lines from one visit to the head register. If tag 34 is pushed after 41 has
+been taken (a new held Read on a reused tag), it lies below the pointer at
+42 and waits until the pointer wraps, where a lowest-first pick would put it
+ahead of every tag still pending above it.
 
 A segment at qword 1, 3 or 5 whose first descriptors run on into the next
 line has one first line, and the other slot is empty once the load has
@@ -1158,6 +1308,8 @@ record table            nd_tags    1024 x 40      SQID, CQID, CID, nd_rdma
                                                   error
 status table            nd_tags    1024 x 79      status, DW0, DW1
 write error table       nd_tags    1024 x 8       nd_wdma error
+held commands           nd_tags    1024 x 80      NSID, SLBA, NLB, FUA of
+                                                  held Reads
 queue table             nd_tags    1024 x 26      SQID, CID, credit class
 free tags               nd_tags    1024 x 10      FIFO
 walk state              nd_ptrwalk 1024 x 270     walk position per tag
@@ -1165,7 +1317,9 @@ line store, even words  nd_ptrwalk 2048 x 256     two 64 B lines per tag
 line store, odd words   nd_ptrwalk 2048 x 256
 prefetch queue          nd_ptrwalk 1024 x 10      SGL loads, oldest first
 prefetch pool           nd_ptrwalk 64 x 256       32 lines of 64 B
-first-line queue        nd_ptrwalk 32 x 70        first lines of held Reads
+first-line table        nd_ptrwalk 1024 x 60      first line address, slot
+                                                  and second line of held
+                                                  Reads
 reorder buffer          nd_rdma    768 x 256      NUM_RD slots of 512 B
 beat queue              nd_wdma    64 x 257       D2H beats and TLAST
 burst buffer            nd_wdma    64 x 256       2 KiB
@@ -1378,7 +1532,8 @@ Dispatch, data pointers and movers
 * ``ptrwalk_first_valid`` pulses with ``ptrwalk_first_tag`` once per load
   with ``hold``, when the lines of its first descriptor are on chip, a read
   of them failed or the walk failed at load. It has no ready, and nd_tags
-  takes every report.
+  takes every report, whether it comes before, with or after the cycle in
+  which nd_tags parks the Read.
 * ``tags_rjob`` (handshake) queues a Write's H2D job; ``regs_rjob`` a firmware
   transfer into the firmware buffer at a 32-byte aligned offset. nd_rdma
   serves jobs in the order it accepts them.
@@ -1462,11 +1617,14 @@ an index width written ``IW`` below is ``max(1, $clog2(N))``.
   output as well.
 * ``nd_rr_pick #(WIDTH)``: ``req[WIDTH-1:0]``, ``ptr[IW-1:0]``, ``found``,
   ``index[IW-1:0]``, the first set bit at or above ``ptr``, wrapping.
-* ``nd_group_pick #(NUM_TAGS)``: ``clk``, ``rst_n``, ``clr``, ``req``,
-  ``req_new`` (requests set in this cycle), ``take``, ``found``,
-  ``index[IW-1:0]`` and ``onehot`` (the bit within its group), a round
-  robin over groups of min(32, NUM_TAGS) with the group registered a cycle
-  ahead. The caller clears the taken request in the cycle of ``take``.
+* ``nd_group_pick #(NUM_TAGS, INNER_ROUND_ROBIN)``: ``clk``, ``rst_n``,
+  ``clr``, ``req``, ``req_new`` (requests set in this cycle), ``take``,
+  ``found``, ``index[IW-1:0]`` and ``onehot`` (the bit within its group), a
+  round robin over groups of min(32, NUM_TAGS) with the group registered a
+  cycle ahead. Inside the group it takes the lowest request, or with
+  ``INNER_ROUND_ROBIN`` = 1 the first request at or after the group's own
+  pointer, which then moves past it. The caller clears the taken request in
+  the cycle of ``take``.
 * ``nd_rr_arb #(WIDTH)``: ``clk``, ``rst_n``, ``req``, ``advance``,
   ``gnt_valid``, ``gnt_onehot``, ``gnt_index``. The grant is combinational
   from ``req``, and the arbiter keeps its own pointer and moves it past the

@@ -178,21 +178,37 @@ be_cmd_bytes    out 19    transfer length, (NLB + 1) x 512, 0 for Flush
 
 The logical block size is 512 bytes. A command is dispatched to the back end
 only after its data pointer has been taken by the walker, so the back end may
-start moving data at once. A Read whose SGL1 is a Segment or Last Segment
-descriptor is dispatched only once the 64-byte lines that hold its first
-descriptor have been read from host memory, or a read of them failed, or its
-SGL1 was found invalid. That adds one host read to its latency while list
-read IDs are free. While the list reads of walks under way hold them, the
-Read first waits for an ID, which first-line reads and those walks take in
-turns. It gets one within 12 x (L + 1) + 2 cycles in which an ID is free and
-first-line reads hold fewer than 16 IDs, where L is the number of first lines
-queued ahead of its own (at most 62). :doc:`design` derives this bound
-(section Pointer walker, Refused refills). Such Reads can therefore reach the
-back end after commands that were fetched later, and after CC.EN has been
-cleared or the deletion of their SQ has started, in which case their data is
-discarded. At most min(32, NUM_TAGS) Reads are held at
-once. Every other command reaches the back end in the order of the SQEs it
-was fetched from, within one SQ.
+start moving data at once.
+
+A Read whose SGL1 is a Segment or Last Segment descriptor is held. It is
+dispatched only once the 64-byte lines that hold its first descriptor have
+been read from host memory, or a read of them failed, or its SGL1 was found
+invalid. Any number of Reads up to NUM_TAGS can be held at once. The read of
+a held Read's first line waits for a list read ID, which first-line reads and
+the list reads of walks under way take in turns. It gets one within
+13 x (L + 1) + 2 cycles in which an ID is free and first-line reads hold
+fewer than 16 IDs, counted from the cycle in which the walker queues the
+line. L is the number of first lines of other held Reads that the walker
+issues in that time, at most 2 x NUM_TAGS. When the first descriptor
+straddles two lines, the second line gets its ID within 13 more such cycles.
+Once the walker has the lines (or the read failed), the Read reaches
+``be_cmd_valid`` within 3 x NUM_TAGS + 2 cycles, counting the cycles in which
+``be_cmd_valid`` is low or ``be_cmd_ready`` is high and leaving out those in
+which a dispatched Write waits to queue its host-to-device job. :doc:`design`
+derives both bounds (sections Held Reads and Refused refills). While list
+read IDs are free, holding thus adds one host read and a few cycles to a
+Read's latency. Held Reads can reach the back end after commands that were
+fetched later, and after CC.EN has been cleared or the deletion of their SQ
+has started, in which case their data is discarded.
+
+A Flush, a Write, a PRP Read or a Read with a data block in SGL1 is never
+held and never waits behind a held Read before the command port. Where it
+and a ready held Read both wait for the port they take turns, so at most one
+held Read is dispatched between the cycle in which it is ready and its own
+dispatch. With ``be_cmd_ready`` high it is therefore presented at most one
+cycle later than on an idle controller, however many Reads are held. Every
+command that is not held reaches the back end in the order of the SQEs it was
+fetched from, within one SQ.
 
 Back end data
 ~~~~~~~~~~~~~
@@ -459,6 +475,9 @@ a firmware post and its own transfer        the CQE waits until the transfer
 an abort and a back end done on one tag     the done is taken; the abort
                                             status wins over the back end
                                             status
+a ready held Read and another command at    they take turns, one each, so
+the back end command port                   neither waits for more than one
+                                            command of the other kind
 a doorbell while CSTS.RDY is 0              dropped, with an invalid
                                             doorbell register event
 CC.EN written to 1 during the drain of a    takes effect when the drain has
