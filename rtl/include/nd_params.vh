@@ -5,5 +5,3 @@ localparam TAG_W = $clog2(NUM_TAGS);
 localparam TAGCNT_W = TAG_W + 1;
 localparam RD_W = $clog2(NUM_RD);
 localparam TAG_RESERVE = (NUM_TAGS / 128 > 1) ? NUM_TAGS / 128 : 1;
-localparam HOLD_N = (NUM_TAGS < 32) ? NUM_TAGS : 32;
-localparam HOLD_W = $clog2(HOLD_N);

@@ -1,8 +1,9 @@
 // SQE decode and dispatch. An SQE is decoded as it is taken from the fetch
 // buffer and waits in the first stage until its table entry is written and it
-// has gone to the firmware mailbox or loaded its data pointer. The second
-// stage queues a Write's H2D job and then presents the back end command, so
-// the back end never sees a tag before its pointer is loaded.
+// has gone to the firmware mailbox or loaded its data pointer. A held Read is
+// parked from there, and everything else moves to the second stage, which
+// queues a Write's H2D job and then presents the back end command, so the
+// back end never sees a tag before its pointer is loaded.
 
 module nd_tags_dispatch (
     clk,
@@ -181,8 +182,6 @@ module nd_tags_dispatch (
   reg [CREDIT_CLS_W-1:0] tags_s1_cls_q;
   reg [SQE_W-1:0] tags_s1_sqe_q;
   reg tags_s1_hold_q;
-  reg tags_s1_entry_done_q;
-  reg [HOLD_W-1:0] tags_s1_entry_q;
 
   // The route drives the join's 1,024-bit vectors, so the valids of the
   // mailbox and the pointer load take their route bits from copies.
@@ -199,13 +198,9 @@ module nd_tags_dispatch (
   reg [NLB_W-1:0] tags_s2_nlb_q;
   reg tags_s2_fua_q;
   reg [LEN_W-1:0] tags_s2_len_q;
-  reg tags_s2_hold_q;
-  reg [HOLD_W-1:0] tags_s2_entry_q;
 
-  // hold entries and the turn between S1 and a ready entry
+  // held Reads and their turn against S1
   reg tags_turn_hold_q;
-  wire tags_hold_free_any;
-  wire [HOLD_W-1:0] tags_hold_free_entry;
   wire tags_hold_out_valid;
   wire [TAG_W-1:0] tags_hold_out_tag;
   wire [NSID_W-1:0] tags_hold_out_nsid;
@@ -221,12 +216,7 @@ module nd_tags_dispatch (
   wire tags_s1_mover = tags_s1_mover_q;
   wire tags_s1_write_now = new_valid && new_grant;
 
-  // A held Read counts as written only once it holds an entry, so that neither
-  // its pointer load nor its move to S2 can go ahead of the entry.
-  wire tags_s1_take = tags_s1_valid_q && tags_s1_hold_q && !tags_s1_entry_done_q && tags_hold_free_any;
-  wire tags_s1_entry_ok = !tags_s1_hold_q || tags_s1_entry_done_q || tags_hold_free_any;
-  wire [HOLD_W-1:0] tags_s1_entry = tags_s1_entry_done_q ? tags_s1_entry_q : tags_hold_free_entry;
-  wire tags_s1_written = (tags_s1_written_q || tags_s1_write_now) && tags_s1_entry_ok;
+  wire tags_s1_written = tags_s1_written_q || tags_s1_write_now;
   wire [NLB_W-1:0] tags_s1_nlb = tags_s1_sqe_q[SQE_NLB_LSB+:NLB_W];
   wire [MDTS_NLB_W:0] tags_s1_blocks = {1'b0, tags_s1_nlb[MDTS_NLB_W-1:0]} + 1'b1;
   wire [LEN_W-1:0] tags_s1_len = {tags_s1_blocks, {LBA_SHIFT{1'b0}}};
@@ -234,17 +224,20 @@ module nd_tags_dispatch (
   wire tags_pwl_fire = tags_pwl_valid && tags_pwl_ready;
   wire tags_rjob_fire = tags_rjob_valid && tags_rjob_ready;
   wire tags_be_fire = be_cmd_valid && be_cmd_ready;
-  wire tags_s2_park = tags_s2_valid_q && tags_s2_hold_q;
-  wire tags_s2_free = !tags_s2_valid_q || tags_be_fire || tags_s2_park;
-  wire tags_s1_ready = tags_s1_valid_q && !tags_s1_mb && tags_s1_written &&
+  wire tags_s2_free = !tags_s2_valid_q || tags_be_fire;
+  wire tags_s1_done = tags_s1_valid_q && !tags_s1_mb && tags_s1_written &&
       (!tags_s1_mover || tags_s1_pwl_done_q || tags_pwl_fire);
+  wire tags_s1_park = tags_s1_done && tags_s1_hold_q;
+  wire tags_s1_ready = tags_s1_done && !tags_s1_hold_q;
 
-  // S2 takes S1 or the lowest ready entry, and the two take turns when both wait.
+  // S2 loads the command of S1 ahead of a read-back held Read, and the Read
+  // goes first once it has lost one load to S1.
   wire tags_hold_wins = tags_hold_out_valid && (!tags_s1_ready || tags_turn_hold_q);
   wire tags_s1_to_s2 = tags_s1_ready && tags_s2_free && !tags_hold_wins;
   wire tags_hold_to_s2 = tags_hold_wins && tags_s2_free;
   wire tags_contest = tags_s1_ready && tags_hold_out_valid && tags_s2_free;
-  wire tags_s1_leave = tags_mb_fire || tags_s1_to_s2;
+  wire tags_hold_lost = tags_contest && !tags_turn_hold_q;
+  wire tags_s1_leave = tags_mb_fire || tags_s1_to_s2 || tags_s1_park;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -257,35 +250,25 @@ module nd_tags_dispatch (
   // stage 1 control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tags_s1_valid_q      <= 1'b0;
-      tags_s1_written_q    <= 1'b0;
-      tags_s1_pwl_done_q   <= 1'b0;
-      tags_s1_entry_done_q <= 1'b0;
-      tags_s1_hold_q       <= 1'b0;
+      tags_s1_valid_q    <= 1'b0;
+      tags_s1_written_q  <= 1'b0;
+      tags_s1_pwl_done_q <= 1'b0;
+      tags_s1_hold_q     <= 1'b0;
     end else if (ctl_clear) begin
-      tags_s1_valid_q      <= 1'b0;
-      tags_s1_written_q    <= 1'b0;
-      tags_s1_pwl_done_q   <= 1'b0;
-      tags_s1_entry_done_q <= 1'b0;
-      tags_s1_hold_q       <= 1'b0;
+      tags_s1_valid_q    <= 1'b0;
+      tags_s1_written_q  <= 1'b0;
+      tags_s1_pwl_done_q <= 1'b0;
+      tags_s1_hold_q     <= 1'b0;
     end else if (tags_sqe_take) begin
-      tags_s1_valid_q      <= 1'b1;
-      tags_s1_written_q    <= 1'b0;
-      tags_s1_pwl_done_q   <= 1'b0;
-      tags_s1_entry_done_q <= 1'b0;
-      tags_s1_hold_q       <= (tags_dec_route == ROUTE_READ) && tags_dec_hold;
+      tags_s1_valid_q    <= 1'b1;
+      tags_s1_written_q  <= 1'b0;
+      tags_s1_pwl_done_q <= 1'b0;
+      tags_s1_hold_q     <= (tags_dec_route == ROUTE_READ) && tags_dec_hold;
     end else if (tags_s1_leave) begin
       tags_s1_valid_q <= 1'b0;
     end else begin
-      tags_s1_written_q    <= tags_s1_written_q || tags_s1_write_now;
-      tags_s1_pwl_done_q   <= tags_s1_pwl_done_q || tags_pwl_fire;
-      tags_s1_entry_done_q <= tags_s1_entry_done_q || tags_s1_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tags_s1_take) begin
-      tags_s1_entry_q <= tags_hold_free_entry;
+      tags_s1_written_q  <= tags_s1_written_q || tags_s1_write_now;
+      tags_s1_pwl_done_q <= tags_s1_pwl_done_q || tags_pwl_fire;
     end
   end
 
@@ -307,32 +290,29 @@ module nd_tags_dispatch (
     if (!rst_n) begin
       tags_s2_valid_q     <= 1'b0;
       tags_s2_rjob_done_q <= 1'b0;
-      tags_s2_hold_q      <= 1'b0;
     end else if (ctl_clear) begin
       tags_s2_valid_q     <= 1'b0;
       tags_s2_rjob_done_q <= 1'b0;
-      tags_s2_hold_q      <= 1'b0;
     end else if (tags_s1_to_s2 || tags_hold_to_s2) begin
       tags_s2_valid_q     <= 1'b1;
       tags_s2_rjob_done_q <= 1'b0;
-      tags_s2_hold_q      <= tags_s1_to_s2 && tags_s1_hold_q;
     end else if (tags_be_fire) begin
-      tags_s2_valid_q <= 1'b0;
-    end else if (tags_s2_park) begin
       tags_s2_valid_q <= 1'b0;
     end else if (tags_rjob_fire) begin
       tags_s2_rjob_done_q <= 1'b1;
     end
   end
 
-  // The entry wins the next contest after S1 has won one, and the other way round.
+  // set when the read-back Read loses a load to S1, cleared when it loads
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tags_turn_hold_q <= 1'b0;
     end else if (ctl_clear) begin
       tags_turn_hold_q <= 1'b0;
-    end else if (tags_contest) begin
-      tags_turn_hold_q <= !tags_turn_hold_q;
+    end else if (tags_hold_to_s2) begin
+      tags_turn_hold_q <= 1'b0;
+    end else if (tags_hold_lost) begin
+      tags_turn_hold_q <= 1'b1;
     end
   end
 
@@ -347,7 +327,6 @@ module nd_tags_dispatch (
       tags_s2_nlb_q   <= tags_s1_nlb;
       tags_s2_fua_q   <= tags_s1_sqe_q[SQE_FUA_BIT];
       tags_s2_len_q   <= (tags_s1_route_q == ROUTE_FLUSH) ? {LEN_W{1'b0}} : tags_s1_len;
-      tags_s2_entry_q <= tags_s1_entry;
     end else if (tags_hold_to_s2) begin
       tags_s2_route_q <= ROUTE_READ;
       tags_s2_tag_q   <= tags_hold_out_tag;
@@ -366,16 +345,13 @@ module nd_tags_dispatch (
   ) u_hold (
       .clk        (clk),
       .rst_n      (rst_n),
-      .take_valid (tags_s1_take),
-      .take_tag   (tags_s1_tag_q),
-      .free_any   (tags_hold_free_any),
-      .free_entry (tags_hold_free_entry),
-      .park_valid (tags_s2_park),
-      .park_entry (tags_s2_entry_q),
-      .park_nsid  (tags_s2_nsid_q),
-      .park_slba  (tags_s2_slba_q),
-      .park_nlb   (tags_s2_nlb_q),
-      .park_fua   (tags_s2_fua_q),
+      .ctl_clear  (ctl_clear),
+      .park_valid (tags_s1_park),
+      .park_tag   (tags_s1_tag_q),
+      .park_nsid  (tags_s1_sqe_q[SQE_NSID_LSB+:NSID_W]),
+      .park_slba  (tags_s1_sqe_q[SQE_SLBA_LSB+:LBA_W]),
+      .park_nlb   (tags_s1_nlb),
+      .park_fua   (tags_s1_sqe_q[SQE_FUA_BIT]),
       .first_valid(ptrwalk_first_valid),
       .first_tag  (ptrwalk_first_tag),
       .out_valid  (tags_hold_out_valid),
@@ -429,8 +405,7 @@ module nd_tags_dispatch (
     tags_s2_tag_wide[TAG_W-1:0] = tags_s2_tag_q;
   end
 
-  assign be_cmd_valid = tags_s2_valid_q && !tags_s2_hold_q &&
-      ((tags_s2_route_q != ROUTE_WRITE) || tags_s2_rjob_done_q);
+  assign be_cmd_valid = tags_s2_valid_q && ((tags_s2_route_q != ROUTE_WRITE) || tags_s2_rjob_done_q);
   assign be_cmd_tag = tags_s2_tag_wide;
   assign be_cmd_read = (tags_s2_route_q == ROUTE_READ);
   assign be_cmd_write = (tags_s2_route_q == ROUTE_WRITE);

@@ -1,19 +1,15 @@
-// Hold entries of the SGL Reads that wait for their first list line. S1 takes
-// the lowest free entry and writes the tag into it before the pointer load
-// goes out, S2 parks the back end command in it, and the walker's report marks
-// it. An entry that is parked and reported is ready, and ready entries leave
-// lowest first. Only reset clears the entries, so a held Read always reaches
-// the back end in the end.
+// Held SGL Reads, one held bit, one reported bit and one RAM word per tag. S1
+// parks a Read by writing its back end fields at its tag and setting its held
+// bit, and the walker's report sets its reported bit. A tag with both bits
+// set is ready, and ready tags are picked round robin, read back from the RAM
+// and handed to S2 from the read-back register.
 
 module nd_tags_hold (
     clk,
     rst_n,
-    take_valid,
-    take_tag,
-    free_any,
-    free_entry,
+    ctl_clear,
     park_valid,
-    park_entry,
+    park_tag,
     park_nsid,
     park_slba,
     park_nlb,
@@ -38,19 +34,18 @@ module nd_tags_hold (
   `include "nd_params.vh"
 
   // A held command is a Read on an active namespace within MDTS, so its NSID
-  // is at most NS_MAX and its NLB fits the blocks of MDTS. The entries keep
+  // is at most NS_MAX and its NLB fits the blocks of MDTS. The RAM keeps
   // only those bits.
-  localparam ENTRY_NSID_W = $clog2(NS_MAX + 1);
-  localparam ENTRY_NLB_W = $clog2(MDTS_BYTES) - LBA_SHIFT;
+  localparam WORD_NSID_W = $clog2(NS_MAX + 1);
+  localparam WORD_NLB_W = $clog2(MDTS_BYTES) - LBA_SHIFT;
+  localparam WORD_W = WORD_NSID_W + LBA_W + WORD_NLB_W + 1;
+  localparam GROUP = (NUM_TAGS > 32) ? 32 : NUM_TAGS;
 
   input wire clk;
   input wire rst_n;
-  input wire take_valid;
-  input wire [TAG_W-1:0] take_tag;
-  output wire free_any;
-  output wire [HOLD_W-1:0] free_entry;
+  input wire ctl_clear;
   input wire park_valid;
-  input wire [HOLD_W-1:0] park_entry;
+  input wire [TAG_W-1:0] park_tag;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NSID_W-1:0] park_nsid;
   input wire [NLB_W-1:0] park_nlb;
@@ -61,126 +56,166 @@ module nd_tags_hold (
   input wire [TAG_W-1:0] first_tag;
   output wire out_valid;
   input wire out_take;
-  output reg [TAG_W-1:0] out_tag;
+  output wire [TAG_W-1:0] out_tag;
   output wire [NSID_W-1:0] out_nsid;
-  output reg [LBA_W-1:0] out_slba;
+  output wire [LBA_W-1:0] out_slba;
   output wire [NLB_W-1:0] out_nlb;
-  output reg out_fua;
+  output wire out_fua;
   output wire busy;
 
-  // entry state
-  reg [HOLD_N-1:0] tags_hold_taken_q;
-  reg [HOLD_N-1:0] tags_hold_parked_q;
-  reg [HOLD_N-1:0] tags_hold_reported_q;
-  reg [TAG_W-1:0] tags_hold_tag_q[0:HOLD_N-1];
-  reg [ENTRY_NSID_W-1:0] tags_hold_nsid_q[0:HOLD_N-1];
-  reg [LBA_W-1:0] tags_hold_slba_q[0:HOLD_N-1];
-  reg [ENTRY_NLB_W-1:0] tags_hold_nlb_q[0:HOLD_N-1];
-  reg [HOLD_N-1:0] tags_hold_fua_q;
+  // H0: the walker's report
+  reg tags_hold_first_valid_q;
+  reg [TAG_W-1:0] tags_hold_first_tag_q;
 
-  integer entry;
+  // per-tag state
+  reg [NUM_TAGS-1:0] tags_hold_held_q;
+  reg [NUM_TAGS-1:0] tags_hold_reported_q;
 
-  // lowest free entry
-  wire [HOLD_N-1:0] tags_hold_free = ~tags_hold_taken_q;
-  wire [HOLD_N-1:0] tags_hold_free_onehot;
+  // H1 take, acted on a cycle later
+  reg tags_hold_take_q;
+  reg [TAG_W-1:0] tags_hold_take_tag_q;
 
-  nd_find_first #(
-      .WIDTH(HOLD_N)
-  ) u_free (
-      .in_vec(tags_hold_free),
-      .found (free_any),
-      .onehot(tags_hold_free_onehot),
-      .index (free_entry)
-  );
+  // H2: the read-back register in front of S2
+  reg tags_hold_back_valid_q;
+  reg [TAG_W-1:0] tags_hold_back_tag_q;
 
-  // lowest ready entry
-  wire [HOLD_N-1:0] tags_hold_ready = tags_hold_taken_q & tags_hold_parked_q & tags_hold_reported_q;
-  wire [HOLD_N-1:0] tags_hold_out_onehot;
-  // A ready entry leaves by its one-hot pick, so the encoded index goes unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [HOLD_W-1:0] tags_hold_out_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg tags_hold_busy_q;
 
-  nd_find_first #(
-      .WIDTH(HOLD_N)
-  ) u_ready (
-      .in_vec(tags_hold_ready),
-      .found (out_valid),
-      .onehot(tags_hold_out_onehot),
-      .index (tags_hold_out_entry)
-  );
-
-  // A report is matched against the tag of every taken entry, one compare per
-  // entry. It may land in the cycle in which S2 parks the command.
-  reg [HOLD_N-1:0] tags_hold_first_hit;
-
-  always @(*) begin
-    for (entry = 0; entry < HOLD_N; entry = entry + 1) begin
-      tags_hold_first_hit[entry] = first_valid && tags_hold_taken_q[entry] &&
-          (tags_hold_tag_q[entry] == first_tag);
-    end
-  end
-
-  wire [HOLD_N-1:0] tags_hold_take_dec = take_valid ? tags_hold_free_onehot : {HOLD_N{1'b0}};
-  wire [HOLD_N-1:0] tags_hold_release = out_take ? tags_hold_out_onehot : {HOLD_N{1'b0}};
-
-  // entry control, left alone by a controller reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tags_hold_taken_q    <= {HOLD_N{1'b0}};
-      tags_hold_parked_q   <= {HOLD_N{1'b0}};
-      tags_hold_reported_q <= {HOLD_N{1'b0}};
+      tags_hold_first_valid_q <= 1'b0;
+      tags_hold_first_tag_q   <= {TAG_W{1'b0}};
+    end else if (ctl_clear) begin
+      tags_hold_first_valid_q <= 1'b0;
+      tags_hold_first_tag_q   <= {TAG_W{1'b0}};
     end else begin
-      tags_hold_taken_q <= (tags_hold_taken_q | tags_hold_take_dec) & ~tags_hold_release;
-      tags_hold_reported_q <= (tags_hold_reported_q | tags_hold_first_hit) & ~tags_hold_release;
-      for (entry = 0; entry < HOLD_N; entry = entry + 1) begin
-        if (tags_hold_release[entry]) begin
-          tags_hold_parked_q[entry] <= 1'b0;
-        end else if (park_valid && park_entry == entry[HOLD_W-1:0]) begin
-          tags_hold_parked_q[entry] <= 1'b1;
-        end
+      tags_hold_first_valid_q <= first_valid;
+      tags_hold_first_tag_q   <= first_tag;
+    end
+  end
+
+  // tag decodes of the park, the report and the registered take
+  wire [NUM_TAGS-1:0] tags_hold_park_dec = {{(NUM_TAGS - 1) {1'b0}}, park_valid} << park_tag;
+  wire [NUM_TAGS-1:0] tags_hold_first_dec =
+      {{(NUM_TAGS - 1) {1'b0}}, tags_hold_first_valid_q} << tags_hold_first_tag_q;
+  wire [NUM_TAGS-1:0] tags_hold_take_dec =
+      {{(NUM_TAGS - 1) {1'b0}}, tags_hold_take_q} << tags_hold_take_tag_q;
+
+  // The park falls in the cycle of the pointer load, so the report always
+  // finds the held bit set and makes the tag ready.
+  wire [NUM_TAGS-1:0] tags_hold_ready = tags_hold_held_q & tags_hold_reported_q;
+  wire [NUM_TAGS-1:0] tags_hold_ready_new = tags_hold_first_dec & tags_hold_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_hold_held_q     <= {NUM_TAGS{1'b0}};
+      tags_hold_reported_q <= {NUM_TAGS{1'b0}};
+    end else if (ctl_clear) begin
+      tags_hold_held_q     <= {NUM_TAGS{1'b0}};
+      tags_hold_reported_q <= {NUM_TAGS{1'b0}};
+    end else begin
+      tags_hold_held_q     <= (tags_hold_held_q | tags_hold_park_dec) & ~tags_hold_take_dec;
+      tags_hold_reported_q <= (tags_hold_reported_q | tags_hold_first_dec) & ~tags_hold_take_dec;
+    end
+  end
+
+  // H1: pick a ready tag. The take may fall in the cycle in which S2 empties
+  // the read-back register, and the pick gives nothing in the cycle after a
+  // take, so the bits and pointers are cleared from registered state.
+  wire tags_hold_pick_found;
+  wire [TAG_W-1:0] tags_hold_pick_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [GROUP-1:0] tags_hold_pick_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire tags_hold_back_free = !tags_hold_back_valid_q || out_take;
+  wire tags_hold_take = tags_hold_pick_found && tags_hold_back_free;
+
+  nd_group_pick #(
+      .NUM_TAGS         (NUM_TAGS),
+      .INNER_ROUND_ROBIN(1)
+  ) u_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clr    (ctl_clear),
+      .req    (tags_hold_ready),
+      .req_new(tags_hold_ready_new),
+      .take   (tags_hold_take),
+      .found  (tags_hold_pick_found),
+      .index  (tags_hold_pick_tag),
+      .onehot (tags_hold_pick_onehot)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_hold_take_q     <= 1'b0;
+      tags_hold_take_tag_q <= {TAG_W{1'b0}};
+    end else if (ctl_clear) begin
+      tags_hold_take_q     <= 1'b0;
+      tags_hold_take_tag_q <= {TAG_W{1'b0}};
+    end else begin
+      tags_hold_take_q <= tags_hold_take;
+      if (tags_hold_take) begin
+        tags_hold_take_tag_q <= tags_hold_pick_tag;
       end
     end
   end
 
-  // entry data
-  always @(posedge clk) begin
-    for (entry = 0; entry < HOLD_N; entry = entry + 1) begin
-      if (tags_hold_take_dec[entry]) begin
-        tags_hold_tag_q[entry] <= take_tag;
-      end
-      if (park_valid && park_entry == entry[HOLD_W-1:0]) begin
-        tags_hold_nsid_q[entry] <= park_nsid[ENTRY_NSID_W-1:0];
-        tags_hold_slba_q[entry] <= park_slba;
-        tags_hold_nlb_q[entry]  <= park_nlb[ENTRY_NLB_W-1:0];
-        tags_hold_fua_q[entry]  <= park_fua;
-      end
+  // held command RAM, written at the park and read a cycle after the take
+  wire [WORD_W-1:0] tags_hold_park_word = {
+    park_nsid[WORD_NSID_W-1:0], park_slba, park_nlb[WORD_NLB_W-1:0], park_fua
+  };
+  wire [WORD_W-1:0] tags_hold_back_word;
+
+  nd_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(NUM_TAGS)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (park_valid),
+      .wr_addr(park_tag),
+      .wr_data(tags_hold_park_word),
+      .wr_mask({WORD_W{1'b1}}),
+      .rd_en  (tags_hold_take_q),
+      .rd_addr(tags_hold_take_tag_q),
+      .rd_data(tags_hold_back_word)
+  );
+
+  // H2
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_hold_back_valid_q <= 1'b0;
+      tags_hold_back_tag_q   <= {TAG_W{1'b0}};
+    end else if (ctl_clear) begin
+      tags_hold_back_valid_q <= 1'b0;
+      tags_hold_back_tag_q   <= {TAG_W{1'b0}};
+    end else if (tags_hold_take_q) begin
+      tags_hold_back_valid_q <= 1'b1;
+      tags_hold_back_tag_q   <= tags_hold_take_tag_q;
+    end else if (out_take) begin
+      tags_hold_back_valid_q <= 1'b0;
     end
   end
 
-  // ready entry out, as an AND-OR on the one-hot pick
-  reg [ENTRY_NSID_W-1:0] tags_hold_out_nsid;
-  reg [ ENTRY_NLB_W-1:0] tags_hold_out_nlb;
+  assign out_valid = tags_hold_back_valid_q;
+  assign out_tag   = tags_hold_back_tag_q;
+  assign out_nsid  = {{(NSID_W - WORD_NSID_W) {1'b0}}, tags_hold_back_word[WORD_W-1-:WORD_NSID_W]};
+  assign out_slba  = tags_hold_back_word[WORD_NLB_W+1+:LBA_W];
+  assign out_nlb   = {{(NLB_W - WORD_NLB_W) {1'b0}}, tags_hold_back_word[1+:WORD_NLB_W]};
+  assign out_fua   = tags_hold_back_word[0];
 
-  always @(*) begin
-    out_tag = {TAG_W{1'b0}};
-    tags_hold_out_nsid = {ENTRY_NSID_W{1'b0}};
-    out_slba = {LBA_W{1'b0}};
-    tags_hold_out_nlb = {ENTRY_NLB_W{1'b0}};
-    out_fua = 1'b0;
-    for (entry = 0; entry < HOLD_N; entry = entry + 1) begin
-      out_tag = out_tag | (tags_hold_tag_q[entry] & {TAG_W{tags_hold_out_onehot[entry]}});
-      tags_hold_out_nsid = tags_hold_out_nsid |
-          (tags_hold_nsid_q[entry] & {ENTRY_NSID_W{tags_hold_out_onehot[entry]}});
-      out_slba = out_slba | (tags_hold_slba_q[entry] & {LBA_W{tags_hold_out_onehot[entry]}});
-      tags_hold_out_nlb = tags_hold_out_nlb |
-          (tags_hold_nlb_q[entry] & {ENTRY_NLB_W{tags_hold_out_onehot[entry]}});
-      out_fua = out_fua | (tags_hold_fua_q[entry] && tags_hold_out_onehot[entry]);
+  // The wide OR sits behind a flop. A park shows in the flop a cycle later,
+  // and H0, the take and the read-back register cover the rest.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_hold_busy_q <= 1'b0;
+    end else if (ctl_clear) begin
+      tags_hold_busy_q <= 1'b0;
+    end else begin
+      tags_hold_busy_q <= (|tags_hold_held_q) || park_valid;
     end
   end
 
-  assign out_nsid = {{(NSID_W - ENTRY_NSID_W) {1'b0}}, tags_hold_out_nsid};
-  assign out_nlb = {{(NLB_W - ENTRY_NLB_W) {1'b0}}, tags_hold_out_nlb};
-  assign busy = |tags_hold_taken_q;
+  assign busy = tags_hold_busy_q || tags_hold_first_valid_q || tags_hold_take_q ||
+      tags_hold_back_valid_q;
 
 endmodule
