@@ -391,31 +391,57 @@ bind nd_tags_finish nd_tags_join_cover #(
 );
 
 // held SGL Reads
-module nd_tags_hold_cover (
+module nd_tags_hold_cover #(
+    parameter int NUM_TAGS = 1024
+) (
     input logic clk,
     input logic rst_n,
-    input logic all_taken,
+    input logic [NUM_TAGS-1:0] held,
     input logic report_at_park,
+    input logic take,
+    input logic [$clog2(NUM_TAGS)-1:0] take_tag,
     input logic contest,
     input logic report_of_aborted
 );
+  localparam int GROUP = (NUM_TAGS > 32) ? 32 : NUM_TAGS;
+
+  // a take below the last take of its group, after the pointer wrapped
+  int   last_bit[NUM_TAGS/GROUP];
+  logic wrap;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (last_bit[g]) last_bit[g] = -1;
+      wrap <= 1'b0;
+    end else begin
+      wrap <= take && int'(take_tag % GROUP) < last_bit[take_tag/GROUP];
+      if (take) last_bit[take_tag/GROUP] = int'(take_tag % GROUP);
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n); c_tags_hold_all_taken :
-  cover property (all_taken);
+  default disable iff (!rst_n); c_tags_hold_all_but_one :
+  cover property ($countones(held) >= NUM_TAGS - 1);
   c_tags_hold_report_at_park :
   cover property (report_at_park);
+  c_tags_hold_pointer_wrap :
+  cover property (wrap);
   c_tags_hold_turn :
   cover property (contest);
   c_tags_hold_aborted :
   cover property (report_of_aborted);
 endmodule
 
-bind nd_tags nd_tags_hold_cover u_nd_tags_hold_cover (
+bind nd_tags nd_tags_hold_cover #(
+    .NUM_TAGS(NUM_TAGS)
+) u_nd_tags_hold_cover (
     .clk(clk),
     .rst_n(rst_n),
-    .all_taken(&u_dispatch.u_hold.tags_hold_taken_q),
-    .report_at_park   (u_dispatch.tags_s2_park && u_dispatch.u_hold.tags_hold_first_hit[u_dispatch.tags_s2_entry_q]),
+    .held(u_dispatch.u_hold.tags_hold_held_q),
+    .report_at_park   (u_dispatch.tags_s1_park && ptrwalk_first_valid &&
+                       ptrwalk_first_tag == u_dispatch.tags_s1_tag_q),
+    .take(u_dispatch.u_hold.tags_hold_take),
+    .take_tag(u_dispatch.u_hold.tags_hold_pick_tag),
     .contest(u_dispatch.tags_contest),
     .report_of_aborted(ptrwalk_first_valid && tags_abort_vec[ptrwalk_first_tag])
 );
@@ -475,19 +501,19 @@ endmodule
 bind nd_ptrwalk nd_ptrwalk_refill_cover #(
     .NUM_TAGS(NUM_TAGS)
 ) u_nd_ptrwalk_refill_cover (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .retry_w4   (retry_done),
-    .fetch_w4   (u_pipe.fetch_w4),
-    .refused_w4 (refill_refused),
+    .clk(clk),
+    .rst_n(rst_n),
+    .retry_w4(retry_done),
+    .fetch_w4(u_pipe.fetch_w4),
+    .refused_w4(refill_refused),
     .abort_clear(|(u_refill.pending_q & tags_abort_vec)),
-    .pending    (u_refill.pending_q),
+    .pending(u_refill.pending_q),
     .write_valid(u_refill.write_valid_q),
-    .write_set  (u_refill.write_set_q),
-    .retry_full (u_refill.cand_valid_q),
+    .write_set(u_refill.write_set_q),
+    .retry_full(u_refill.cand_valid_q),
     .retry_busy (|(busy_valid & {u_pipe.type_w4 == OP_RETRY, u_pipe.type_w3 == OP_RETRY,
         u_pipe.type_w2 == OP_RETRY, u_pipe.type_w1 == OP_RETRY})),
-    .first_take (first_issue_take)
+    .first_take(first_issue_take)
 );
 
 // CQE write responses

@@ -492,7 +492,9 @@ module nd_fv_tags_chk #(
         loaded[tags_pwl_tag] <= 1'b1;
         held[tags_pwl_tag]   <= tags_pwl_hold;
       end
-      if (ptrwalk_first_valid && loaded[ptrwalk_first_tag]) reported[ptrwalk_first_tag] <= 1'b1;
+      if (ptrwalk_first_valid && (loaded[ptrwalk_first_tag] ||
+          (pwl_fire && tags_pwl_tag == ptrwalk_first_tag)))
+        reported[ptrwalk_first_tag] <= 1'b1;
       if (be_done_fire) got_be[be_done_tag] <= 1'b1;
       if (rdma_fin_valid && !rdma_fin_fw) got_rdma[rdma_fin_tag] <= 1'b1;
       if (wdma_fin_valid && !wdma_fin_fw) got_wdma[wdma_fin_tag] <= 1'b1;

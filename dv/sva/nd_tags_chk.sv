@@ -219,9 +219,11 @@ module nd_tags_chk #(
           held[tags_pwl_tag] <= 1'b1;
         end
       end
-      // a held Read leaves once, after the one report of its first line
+      // a held Read leaves once, after the one report of its first line,
+      // which may come in the cycle of its load
       if (ptrwalk_first_valid) begin
-        assert (held[ptrwalk_first_tag] && !first_seen[ptrwalk_first_tag])
+        assert ((held[ptrwalk_first_tag] || (tags_pwl_valid && tags_pwl_ready && tags_pwl_hold &&
+                 tags_pwl_tag == ptrwalk_first_tag)) && !first_seen[ptrwalk_first_tag])
         else $error("%m: first line report for tag %0d, which waits for none", ptrwalk_first_tag);
         first_seen[ptrwalk_first_tag] <= 1'b1;
       end
@@ -464,62 +466,188 @@ module nd_tags_join_chk #(
 
 endmodule
 
-// Hold entries: a take finds a free entry, the command parks in the entry its
-// tag took, every report matches exactly one waiting entry, and an entry is
-// released once, ready, before it is taken again.
+// Held Reads: a park finds its tag not held, a report its tag not yet
+// reported, and every take a tag that is held and reported. A controller
+// clear finds the hold empty.
 module nd_tags_hold_chk #(
-    parameter int NUM_TAGS = 1024,
-    parameter int HOLD_N   = 32
+    parameter int NUM_TAGS = 1024
 ) (
     input logic clk,
     input logic rst_n,
-    input logic take_valid,
-    input logic free_any,
+    input logic ctl_clear,
     input logic park_valid,
-    input logic [$clog2(HOLD_N)-1:0] park_entry,
-    input logic first_valid,
-    input logic [$clog2(NUM_TAGS)-1:0] first_tag,
-    input logic out_valid,
-    input logic out_take,
-    input logic [HOLD_N-1:0] tags_hold_taken_q,
-    input logic [HOLD_N-1:0] tags_hold_parked_q,
-    input logic [HOLD_N-1:0] tags_hold_reported_q,
-    input logic [HOLD_N-1:0] tags_hold_take_dec,
-    input logic [HOLD_N-1:0] tags_hold_release,
-    input logic [$clog2(NUM_TAGS)-1:0] tags_hold_tag_q[HOLD_N]
+    input logic [$clog2(NUM_TAGS)-1:0] park_tag,
+    input logic tags_hold_first_valid_q,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_hold_first_tag_q,
+    input logic [NUM_TAGS-1:0] tags_hold_held_q,
+    input logic [NUM_TAGS-1:0] tags_hold_reported_q,
+    input logic tags_hold_take,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_hold_pick_tag,
+    input logic tags_hold_take_q,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_hold_take_tag_q,
+    input logic tags_hold_back_valid_q,
+    input logic out_take
 );
 
-  int waiting_hits;
-  always_comb begin
-    waiting_hits = 0;
-    for (int e = 0; e < HOLD_N; e++) begin
-      if (tags_hold_taken_q[e] && !tags_hold_reported_q[e] && tags_hold_tag_q[e] == first_tag)
-        waiting_hits++;
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); park_of_tag_not_held :
+  assert property (park_valid |-> !tags_hold_held_q[park_tag])
+  else $error("%m: park of tag %0d, which is held already", park_tag);
+
+  one_report_per_hold :
+  assert property (tags_hold_first_valid_q |-> !tags_hold_reported_q[tags_hold_first_tag_q])
+  else $error("%m: second report for tag %0d", tags_hold_first_tag_q);
+
+  take_of_ready_tag :
+  assert property (tags_hold_take |->
+      tags_hold_held_q[tags_hold_pick_tag] && tags_hold_reported_q[tags_hold_pick_tag])
+  else $error("%m: take of tag %0d, which is not held and reported", tags_hold_pick_tag);
+
+  // The bits of a take are cleared a cycle later, and no take falls in between.
+  take_two_cycles_apart :
+  assert property (tags_hold_take_q |-> !tags_hold_take &&
+      tags_hold_held_q[tags_hold_take_tag_q] && tags_hold_reported_q[tags_hold_take_tag_q])
+  else $error("%m: take in the cycle after a take");
+
+  take_with_room :
+  assert property (tags_hold_take |-> !tags_hold_back_valid_q || out_take)
+  else $error("%m: take with the read-back register full");
+
+  clear_finds_hold_empty :
+  assert property (ctl_clear |-> tags_hold_held_q == '0 && tags_hold_reported_q == '0 &&
+      !tags_hold_first_valid_q && !tags_hold_take_q && !tags_hold_back_valid_q)
+  else $error("%m: controller clear with held Reads");
+
+endmodule
+
+// Dispatch of held Reads against the back end port. A held Read is at the
+// port within BOUND counted cycles of its report, no tag goes to the back end
+// while its held bit is set, and a command that is not held meets at most one
+// held Read at the port between its ready cycle in S1 and its own handshake,
+// none when S2 was empty then and the back end stayed ready.
+module nd_tags_dispatch_chk #(
+    parameter int NUM_TAGS = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_clear,
+    input logic ptrwalk_first_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] ptrwalk_first_tag,
+    input logic be_cmd_valid,
+    input logic be_cmd_ready,
+    input logic [9:0] be_cmd_tag,
+    input logic tags_rjob_valid,
+    input logic tags_s1_ready,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_s1_tag_q,
+    input logic tags_s1_to_s2,
+    input logic tags_hold_to_s2,
+    input logic tags_s2_valid_q,
+    input logic [NUM_TAGS-1:0] held
+);
+
+  localparam int TAG_W = $clog2(NUM_TAGS);
+  localparam int BOUND = 3 * NUM_TAGS + 4;
+
+  wire be_fire = be_cmd_valid && be_cmd_ready;
+  wire [TAG_W-1:0] be_tag = be_cmd_tag[TAG_W-1:0];
+
+  // S2 loads no other command while a Write in it queues its H2D job
+  wire counted = (!be_cmd_valid || be_cmd_ready) && !tags_rjob_valid;
+
+  int unsigned wait_cycles[int];
+  int unsigned longest_wait;
+
+  no_back_end_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n) be_fire |-> !held[be_tag])
+  else $error("%m: back end command for tag %0d while its held bit is set", be_tag);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_cycles.delete();
+      longest_wait = 0;
+    end else begin
+      int done[$];
+      if (ctl_clear) wait_cycles.delete();
+      foreach (wait_cycles[tag]) begin
+        if (be_cmd_valid && int'(be_tag) == tag) begin
+          if (wait_cycles[tag] > longest_wait) longest_wait = wait_cycles[tag];
+          done.push_back(tag);
+        end else begin
+          assert (wait_cycles[tag] < BOUND)
+          else
+            $error(
+                "%m: held Read on tag %0d not at the back end %0d counted cycles after its report",
+                tag,
+                BOUND
+            );
+          if (counted) wait_cycles[tag]++;
+        end
+      end
+      foreach (done[i]) wait_cycles.delete(done[i]);
+      if (ptrwalk_first_valid) wait_cycles[int'(ptrwalk_first_tag)] = 0;
     end
   end
 
-  take_of_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> free_any)
-  else $error("%m: hold entry taken with none free");
+  // S2 content and the commands that wait for their handshake
+  typedef struct {
+    int tag;
+    int held_met;
+    bit quiet;
+  } fresh_t;
+  fresh_t fresh[$];
+  logic s2_held;
+  logic s1_seen;
 
-  take_never_overwrites :
-  assert property (@(posedge clk) disable iff (!rst_n) (tags_hold_take_dec & tags_hold_taken_q) == '0)
-  else $error("%m: hold entry taken twice");
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh.delete();
+      s2_held <= 1'b0;
+      s1_seen <= 1'b0;
+    end else if (ctl_clear) begin
+      fresh.delete();
+      s2_held <= 1'b0;
+      s1_seen <= 1'b0;
+    end else begin
+      if (tags_s1_ready && !s1_seen) begin
+        fresh_t f;
+        f.tag = int'(tags_s1_tag_q);
+        f.held_met = 0;
+        f.quiet = !tags_s2_valid_q;
+        fresh.push_back(f);
+      end
+      s1_seen <= tags_s1_ready && !tags_s1_to_s2;
+      if (!be_cmd_ready) foreach (fresh[i]) fresh[i].quiet = 1'b0;
+      if (be_fire && s2_held) begin
+        foreach (fresh[i]) fresh[i].held_met++;
+      end else if (be_fire) begin
+        assert (fresh.size() != 0 && fresh[0].tag == int'(be_tag))
+        else $error("%m: back end command for tag %0d out of the order of S1", be_tag);
+        if (fresh.size() != 0) begin
+          assert (fresh[0].held_met <= 1)
+          else
+            $error(
+                "%m: command on tag %0d met %0d held Reads at the back end after it was ready",
+                be_tag,
+                fresh[0].held_met
+            );
+          assert (!fresh[0].quiet || fresh[0].held_met == 0)
+          else $error("%m: command on tag %0d met a held Read at an idle, ready back end", be_tag);
+          void'(fresh.pop_front());
+        end
+      end
+      if (tags_hold_to_s2) s2_held <= 1'b1;
+      else if (tags_s1_to_s2) s2_held <= 1'b0;
+    end
+  end
 
-  park_in_own_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      park_valid |-> tags_hold_taken_q[park_entry] && !tags_hold_parked_q[park_entry])
-  else $error("%m: command parked in hold entry %0d, which is free or full", park_entry);
-
-  report_of_waiting_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) first_valid |-> waiting_hits == 1)
-  else $error("%m: report for tag %0d matches %0d waiting entries", first_tag, waiting_hits);
-
-  release_once_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) out_take |-> out_valid && $onehot(
-      tags_hold_release
-  ) && (tags_hold_release & ~(tags_hold_taken_q & tags_hold_parked_q & tags_hold_reported_q)) == '0)
-  else $error("%m: hold entry released that is not ready");
+  final
+    if (longest_wait != 0)
+      $display(
+          "held Reads: longest wait %0d counted cycles from report to the back end, bound %0d",
+          longest_wait,
+          BOUND
+      );
 
 endmodule
 
@@ -572,9 +700,26 @@ bind nd_tags_join nd_tags_join_chk #(
     .tags_read_tag        (u_record.tags_read_tag)
 );
 
-bind nd_tags_hold nd_tags_hold_chk #(
-    .NUM_TAGS(NUM_TAGS),
-    .HOLD_N  (HOLD_N)
-) u_nd_tags_hold_chk (.*);
+bind nd_tags_hold nd_tags_hold_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_tags_hold_chk (.*);
+
+bind nd_tags_dispatch nd_tags_dispatch_chk #(
+    .NUM_TAGS(NUM_TAGS)
+) u_nd_tags_dispatch_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctl_clear          (ctl_clear),
+    .ptrwalk_first_valid(ptrwalk_first_valid),
+    .ptrwalk_first_tag  (ptrwalk_first_tag),
+    .be_cmd_valid       (be_cmd_valid),
+    .be_cmd_ready       (be_cmd_ready),
+    .be_cmd_tag         (be_cmd_tag),
+    .tags_rjob_valid    (tags_rjob_valid),
+    .tags_s1_ready      (tags_s1_ready),
+    .tags_s1_tag_q      (tags_s1_tag_q),
+    .tags_s1_to_s2      (tags_s1_to_s2),
+    .tags_hold_to_s2    (tags_hold_to_s2),
+    .tags_s2_valid_q    (tags_s2_valid_q),
+    .held               (u_hold.tags_hold_held_q)
+);
 
 bind nd_tags_record nd_tags_record_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_tags_record_chk (.*);
