@@ -37,9 +37,8 @@ module tb;
 
   localparam int IO_QUEUES = (NUM_IOQ < 7) ? NUM_IOQ : 7;
 
-  // Reads held until the walker reports their first list line, at most
-  // min(32, NUM_TAGS) at once
-  localparam int HELD_MAX = (NUM_TAGS < 32) ? NUM_TAGS : 32;
+  // tags per group of the pick of ready held Reads
+  localparam int GROUP = (NUM_TAGS > 32) ? 32 : NUM_TAGS;
   localparam int COMMANDS = (RANDOM_COMMANDS != 0) ? RANDOM_COMMANDS :
       ((NUM_TAGS * 6 > 3000) ? NUM_TAGS * 3 : NUM_TAGS * 6);
 
@@ -286,6 +285,7 @@ module tb;
     bit hold;
     bit held;
     bit first_fast;
+    bit first_at_park;
     bit first_reported;
     longint first_cycle;
     longint pwl_cycle;
@@ -388,6 +388,15 @@ module tb;
   int ready_pct = 70;
   int be_ready_pct = 70;
   int first_delay_max = 40;
+  int be_ready_every = 0;
+  int park_report_pct = 20;
+  bit park_report;
+  int reports_at_park = 0;
+  int held_most = 0;
+  int group_checks = 0;
+  bit model_off = 1'b0;
+  bit held_log_on = 1'b0;
+  int held_log[$];
   int rec_ready_pct = 60;
   int send_pct = 60;
   int max_delay = 40;
@@ -614,16 +623,16 @@ module tb;
       fail($sformatf("pointer load of tag %0d with hold %b", tags_pwl_tag, tags_pwl_hold));
     cmds[id].pwl_done  = 1'b1;
     cmds[id].pwl_cycle = cycle;
-    // the walker's report, once per load with hold, some cycles later
-    // One Read more may be at the back end port, having left its entry.
+    // the walker's report, once per load with hold, in the cycle of the load
+    // or some cycles later
     if (cmds[id].held) begin
-      if (held_loaded > HELD_MAX)
-        fail($sformatf("hold load of tag %0d with %0d held Reads loaded", tags_pwl_tag, held_loaded
-             ));
       held_loaded++;
-      first_tags.push_back(int'(tags_pwl_tag));
-      first_due.push_back(cycle + (cmds[id].first_fast ? rand_range(1, 3) : rand_range(
-                          1, first_delay_max)));
+      if (held_loaded > held_most) held_most = held_loaded;
+      if (!cmds[id].first_at_park) begin
+        first_tags.push_back(int'(tags_pwl_tag));
+        first_due.push_back(cycle + (cmds[id].first_fast ? rand_range(4, 6) : rand_range(
+                            1, first_delay_max)));
+      end
     end
   endtask
 
@@ -689,13 +698,14 @@ module tb;
   endtask
 
   // A parked Read that is reported waits for at most the command already at the
-  // port and one command of S1 that wins the turn. The count runs from the
-  // report, or from two cycles after the command ahead of it left S2.
+  // port, two commands of S1 that reach S2 while the Read passes H0, the take
+  // and the RAM read, and one command of S1 that wins the turn. The count runs
+  // from the report, or from two cycles after the command ahead of it left S2.
   task automatic check_turn(input int id);
     if (!turn_check || !plain_since_ready.exists(id)) return;
     turn_checks++;
     if (plain_since_ready[id] > turn_worst) turn_worst = plain_since_ready[id];
-    if (plain_since_ready[id] > 2)
+    if (plain_since_ready[id] > 4)
       fail($sformatf(
            "held Read on tag %0d waited for %0d other commands after it was ready",
            cmds[id].tag,
@@ -867,7 +877,7 @@ module tb;
     event_t e;
     cycle++;
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
-    if (rst_n) begin
+    if (rst_n && !model_off) begin
       touched.delete();
 
       // idle outputs against the model state of the previous cycle
@@ -943,7 +953,10 @@ module tb;
         end
       end
 
-      // first line reports of the walker
+      // dispatch channels
+      if (tags_pwl_valid && tags_pwl_ready) check_pwl();
+
+      // first line reports of the walker, possibly in the cycle of the load
       if (ptrwalk_first_valid) begin
         id = tag_cmd[ptrwalk_first_tag];
         if (id < 0 || !cmds[id].held || !cmds[id].pwl_done || cmds[id].first_reported)
@@ -951,11 +964,9 @@ module tb;
         else begin
           cmds[id].first_reported = 1'b1;
           cmds[id].first_cycle = cycle;
+          reports_at_park += (cycle == cmds[id].pwl_cycle);
         end
       end
-
-      // dispatch channels
-      if (tags_pwl_valid && tags_pwl_ready) check_pwl();
       if (tags_mb_valid && tags_mb_ready) check_mb();
       if (tags_rjob_valid && tags_rjob_ready) check_rjob();
       if (be_cmd_valid && be_cmd_ready) check_be();
@@ -1065,8 +1076,12 @@ module tb;
       dec_late_qid   = int'(sqfetch_cnt_dec_qid);
       dec_late_cnt   = int'(sqfetch_cnt_dec_cnt);
 
+      if (be_cmd_valid && be_cmd_ready && held_log_on) begin
+        id = tag_cmd[be_cmd_tag[TAG_W-1:0]];
+        if (id >= 0 && cmds[id].held) held_log.push_back(int'(be_cmd_tag[TAG_W-1:0]));
+      end
     end
-    drive_next();
+    if (!model_off) drive_next();
   end
 
   // ---------------------------------------------------------------------
@@ -1113,20 +1128,34 @@ module tb;
     tags_pwl_ready <= chance(ready_pct);
     tags_rjob_ready <= chance(ready_pct);
     tags_mb_ready <= chance(ready_pct);
-    be_cmd_ready <= chance(be_ready_pct);
+    be_cmd_ready <= (be_ready_every != 0) ? ((cycle + 1) % be_ready_every == 0) : chance(
+        be_ready_pct
+    );
     tags_rec_ready <= chance(
         rec_ready_pct
     ) && !(meet_id >= 0 && cycle + 1 >= meet_done_cycle && cycle + 1 <= meet_done_cycle + 4);
 
-    // walker reports, one per cycle
+    // walker reports, one per cycle. A held Read whose load waits now and is
+    // taken next cycle may get its report in that cycle.
     ptrwalk_first_valid <= 1'b0;
     index = -1;
+    park_report = 1'b0;
+    if (tags_pwl_valid && !tags_pwl_ready && exp_pwl.size() != 0 && cmds[exp_pwl[0]].held &&
+        !first_hold_all && chance(
+            park_report_pct
+        )) begin
+      tags_pwl_ready <= 1'b1;
+      ptrwalk_first_valid <= 1'b1;
+      ptrwalk_first_tag <= tags_pwl_tag;
+      cmds[exp_pwl[0]].first_at_park = 1'b1;
+      park_report = 1'b1;
+    end
     foreach (first_tags[i]) begin
       if (index < 0 && first_due[i] <= cycle &&
           (!first_hold_all || cmds[tag_cmd[first_tags[i]]].first_fast))
         index = i;
     end
-    if (index >= 0) begin
+    if (index >= 0 && !park_report) begin
       ptrwalk_first_valid <= 1'b1;
       ptrwalk_first_tag   <= TAG_W'(first_tags[index]);
       first_tags.delete(index);
@@ -1392,36 +1421,175 @@ module tb;
     wait_quiet();
   endtask
 
-  // Every entry holds a Read whose report is withheld. One more held Read, whose
-  // report will come a cycle or two after its load as for a walk that fails at
-  // load, must wait in S1 for an entry rather than load without one.
-  task automatic hold_full_phase();
+  // Every tag holds a Read whose report is withheld, none reaches the back
+  // end, and all leave once the reports come. One Read fails at load and is
+  // reported about five cycles after its load.
+  task automatic all_held_phase();
     int ids[$];
     int extra;
     wait_quiet();
     first_hold_all = 1'b1;
-    for (int i = 0; i < HELD_MAX; i++)
+    for (int i = 0; i < NUM_TAGS - 1; i++)
       ids.push_back(held_read(rand_range(1, IO_QUEUES), chance(50)));
-    for (int i = 0; i < 4; i++) void'(plain_command(rand_range(1, IO_QUEUES)));
-    while (held_loaded < HELD_MAX) @(posedge clk);
+    while (held_loaded < NUM_TAGS - 1) @(posedge clk);
     extra = held_read(1, 1'b1);
     cmds[extra].first_fast = 1'b1;
-    for (int i = 0; i < 4; i++) void'(plain_command(rand_range(1, IO_QUEUES)));
-    wait_cycles(200);
+    wait_cycles(40);
     @(negedge clk);
-    if (cmds[extra].pwl_done) fail("hold load with every entry taken");
-    if (!cmds[extra].accepted) fail("the Read beyond the entries was never taken from sqfetch");
-    // the entries leave one at a time as their reports come
+    if (!cmds[extra].pwl_done) fail("the last tag's held Read was not loaded");
+    if (!cmds[extra].dispatched) fail("the reported Read did not pass the withheld ones");
+    foreach (ids[i]) if (cmds[ids[i]].dispatched) fail("a Read went out before its report");
     first_hold_all = 1'b0;
     wait_quiet();
-    if (!cmds[extra].recorded) fail("the Read beyond the entries never completed");
+    if (held_most < NUM_TAGS) fail($sformatf("only %0d Reads were held at once", held_most));
   endtask
 
-  // A back end that takes a command in about four cycles while SQEs come in
-  // every cycle or two: held Reads take turns with the commands behind them.
-  task automatic slow_backend_phase();
+  // Reads held on all tags but a few, while Flushes, Writes and PRP Reads go
+  // through the free ones
+  task automatic tags_free_phase();
+    int ids  [$];
+    int plain[$];
+    wait_quiet();
+    first_hold_all = 1'b1;
+    for (int i = 0; i < NUM_TAGS - 4; i++)
+      ids.push_back(held_read(rand_range(1, IO_QUEUES), chance(50)));
+    while (held_loaded < NUM_TAGS - 4) @(posedge clk);
+    for (int i = 0; i < 40; i++) plain.push_back(plain_command(rand_range(1, IO_QUEUES)));
+    wait_dispatched(plain);
+    @(negedge clk);
+    foreach (ids[i]) if (cmds[ids[i]].dispatched) fail("a Read went out before its report");
+    first_hold_all = 1'b0;
+    wait_quiet();
+  endtask
+
+  // Ready Reads in several groups leave by the group round robin while S2
+  // can load only every second or third cycle, so takes are blocked in
+  // between. The reports all land before the back end takes anything.
+  task automatic group_phase(input int every);
+    int ids[$];
+    int order[$];
+    int last_take[int];
+    wait_quiet();
+    first_hold_all = 1'b1;
+    for (int i = 0; i < GROUP + GROUP / 2; i++)
+      ids.push_back(held_read(rand_range(1, IO_QUEUES), chance(50)));
+    while (held_loaded < ids.size()) @(posedge clk);
+    be_ready_pct = 0;
+    held_log.delete();
+    held_log_on = 1'b1;
+    first_hold_all = 1'b0;
+    while (first_tags.size() != 0) @(posedge clk);
+    wait_cycles(8);
+    be_ready_every = every;
+    wait_dispatched(ids);
+    held_log_on = 1'b0;
+    be_ready_every = 0;
+    be_ready_pct = ready_pct;
+    wait_quiet();
+
+    // The first two were taken before every report was in.
+    order = held_log[2:$];
+    foreach (order[i]) begin
+      int group = order[i] / GROUP;
+      bit other_left = 1'b0;
+      for (int j = i; j < order.size(); j++) if (order[j] / GROUP != group) other_left = 1'b1;
+      if (i > 0 && other_left && order[i-1] / GROUP == group)
+        fail($sformatf("two takes in a row from group %0d with another group ready", group));
+      if (last_take.exists(group)) begin
+        int seen[int];
+        for (int j = last_take[group] + 1; j < i; j++) begin
+          if (seen.exists(order[j] / GROUP))
+            fail($sformatf(
+                 "group %0d taken twice between two takes of group %0d", order[j] / GROUP, group));
+          seen[order[j]/GROUP] = 1;
+        end
+      end
+      last_take[group] = i;
+    end
+    // inside a group the tags leave in rising order, wrapping once at most
+    foreach (last_take[group]) begin
+      int wraps = 0;
+      int prev = -1;
+      foreach (order[i]) begin
+        if (order[i] / GROUP != group) continue;
+        if (prev >= 0 && order[i] < prev) wraps++;
+        prev = order[i];
+      end
+      if (wraps > 1) fail($sformatf("group %0d wrapped %0d times", group, wraps));
+    end
+    group_checks += order.size();
+  endtask
+
+  // held Reads on a queue that is deleted before their reports come
+  task automatic held_delete_phase();
+    int ids[$];
+    int sqid = 3;
+    wait_quiet();
+    first_hold_all = 1'b1;
+    for (int i = 0; i < 5; i++) ids.push_back(held_read(sqid, chance(50)));
+    while (held_loaded < 5) @(posedge clk);
+    @(negedge clk);
+    ctl_sq_abort_valid = 1'b1;
+    ctl_sq_abort_qid   = 8'(sqid);
+    @(negedge clk);
+    ctl_sq_abort_valid = 1'b0;
+    wait_cycles(SCAN_WAIT);
+    @(negedge clk);
+    foreach (ids[i]) begin
+      if (tags_abort_vec[cmds[ids[i]].tag] !== 1'b1) fail("held Read not marked by the deletion");
+      if (cmds[ids[i]].dispatched) fail("held Read dispatched before its report");
+      cmds[ids[i]].abort_code = 8;
+    end
+    first_hold_all = 1'b0;
+    wait_quiet();
+    while (fake_dec_qid == sqid) @(posedge clk);
+    wait_cycles(3);
+    if (!tags_qidle[sqid]) fail("deleted SQ count not zero");
+    @(negedge clk);
+    ctl_sq_abort_clear = 1'b1;
+    @(negedge clk);
+    ctl_sq_abort_clear = 1'b0;
+  endtask
+
+  // held Reads whose reports are withheld when rst_n falls: the hold is
+  // empty and quiet after reset
+  task automatic reset_phase();
+    wait_quiet();
+    first_hold_all = 1'b1;
+    for (int i = 0; i < 6; i++) void'(held_read(rand_range(1, IO_QUEUES), chance(50)));
+    while (held_loaded < 6) @(posedge clk);
+    @(negedge clk);
+    if (!dut.u_dispatch.u_hold.busy) fail("hold not busy with held Reads");
+    model_off = 1'b1;
+    rst_n = 1'b0;
+    sqfetch_sqe_valid = 1'b0;
+    sqfetch_cnt_inc_valid = 1'b0;
+    sqfetch_cnt_dec_valid = 1'b0;
+    ptrwalk_first_valid = 1'b0;
+    be_done_valid = 1'b0;
+    rdma_fin_valid = 1'b0;
+    wdma_fin_valid = 1'b0;
+    cq_free_valid = 1'b0;
+    cq_rpl_valid = 1'b0;
+    be_cmd_ready = 1'b1;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    for (int i = 0; i < 30; i++) begin
+      @(negedge clk);
+      if (dut.u_dispatch.u_hold.tags_hold_held_q != '0) fail("held vector after reset");
+      if (dut.u_dispatch.u_hold.busy) fail("hold busy after reset");
+      if (be_cmd_valid) fail("back end command after reset");
+      if (!tags_idle) fail("not idle after reset");
+    end
+  endtask
+
+  // A back end that takes a command in about four cycles, or in exactly four,
+  // while SQEs come in every cycle or two: held Reads take turns with the
+  // commands behind them.
+  task automatic slow_backend_phase(input bit every_fourth);
     wait_quiet();
     be_ready_pct = 25;
+    be_ready_every = every_fourth ? 4 : 0;
     send_pct = 100;
     first_delay_max = 12;
     turn_check = 1'b1;
@@ -1431,6 +1599,7 @@ module tb;
     end
     wait_quiet();
     turn_check = 1'b0;
+    be_ready_every = 0;
     be_ready_pct = ready_pct;
     send_pct = 60;
     first_delay_max = 40;
@@ -1586,9 +1755,14 @@ module tb;
     pair_phase();
 
     // held SGL Reads
-    hold_full_phase();
-    slow_backend_phase();
+    all_held_phase();
+    tags_free_phase();
+    group_phase(2);
+    group_phase(3);
+    slow_backend_phase(1'b0);
+    slow_backend_phase(1'b1);
     held_abort_phase();
+    held_delete_phase();
     check_idle("after the held Reads");
 
     // shutdown with a firmware-held tag: hw idle, but not idle
@@ -1616,6 +1790,10 @@ module tb;
     allow_fake  = 1'b1;
     alloc_count = 0;
     for (int i = 0; i < NUM_TAGS + 8; i++) void'(new_command(-1, 1'b0));
+    for (int i = 0; i < 40; i++) begin
+      void'(held_read(rand_range(1, IO_QUEUES), chance(50)));
+      void'(plain_command(rand_range(1, IO_QUEUES)));
+    end
     wait_quiet();
     check_idle("end");
 
@@ -1631,6 +1809,12 @@ module tb;
       if (!cmds[i].recorded || !cmds[i].freed) fail($sformatf("command %0d never completed", i));
     end
     if (aborted_records == 0) fail("no aborted record was seen");
+    if (reports_at_park == 0) fail("no report fell in the cycle of its load");
+    if (group_checks == 0) fail("no take order was checked");
+    $display(
+        "held Reads: %0d at once at most, %0d reported in the cycle of the load, %0d takes checked for order",
+        held_most, reports_at_park, group_checks);
+    reset_phase();
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
     $finish;
