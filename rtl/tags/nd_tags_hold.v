@@ -95,11 +95,18 @@ module nd_tags_hold (
   end
 
   // tag decodes of the park, the report and the registered take
-  wire [NUM_TAGS-1:0] tags_hold_park_dec = {{(NUM_TAGS - 1) {1'b0}}, park_valid} << park_tag;
-  wire [NUM_TAGS-1:0] tags_hold_first_dec =
-      {{(NUM_TAGS - 1) {1'b0}}, tags_hold_first_valid_q} << tags_hold_first_tag_q;
-  wire [NUM_TAGS-1:0] tags_hold_take_dec =
-      {{(NUM_TAGS - 1) {1'b0}}, tags_hold_take_q} << tags_hold_take_tag_q;
+  reg [NUM_TAGS-1:0] tags_hold_park_dec;
+  reg [NUM_TAGS-1:0] tags_hold_first_dec;
+  reg [NUM_TAGS-1:0] tags_hold_take_dec;
+  integer tag;
+
+  always @(*) begin
+    for (tag = 0; tag < NUM_TAGS; tag = tag + 1) begin
+      tags_hold_park_dec[tag] = park_valid && (park_tag == tag[TAG_W-1:0]);
+      tags_hold_first_dec[tag] = tags_hold_first_valid_q && (tags_hold_first_tag_q == tag[TAG_W-1:0]);
+      tags_hold_take_dec[tag] = tags_hold_take_q && (tags_hold_take_tag_q == tag[TAG_W-1:0]);
+    end
+  end
 
   // The park falls in the cycle of the pointer load, so the report always
   // finds the held bit set and makes the tag ready.
