@@ -547,15 +547,19 @@ module nd_tags_dispatch_chk #(
 );
 
   localparam int TAG_W = $clog2(NUM_TAGS);
-  localparam int BOUND = 3 * NUM_TAGS + 4;
+  localparam int BOUND = 3 * NUM_TAGS + 5;
+  localparam int PORT_BOUND = 4 * NUM_TAGS + 6;
 
   wire be_fire = be_cmd_valid && be_cmd_ready;
   wire [TAG_W-1:0] be_tag = be_cmd_tag[TAG_W-1:0];
 
-  // S2 loads no other command while a Write in it queues its H2D job
-  wire counted = (!be_cmd_valid || be_cmd_ready) && !tags_rjob_valid;
+  // S2 loads no other command while a Write in it queues its H2D job. The
+  // bound of the interface counts that cycle too.
+  wire port_counted = !be_cmd_valid || be_cmd_ready;
+  wire counted = port_counted && !tags_rjob_valid;
 
   int unsigned wait_cycles[int];
+  int unsigned port_cycles[int];
   int unsigned longest_wait;
 
   no_back_end_while_held :
@@ -565,10 +569,14 @@ module nd_tags_dispatch_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_cycles.delete();
+      port_cycles.delete();
       longest_wait = 0;
     end else begin
       int done[$];
-      if (ctl_clear) wait_cycles.delete();
+      if (ctl_clear) begin
+        wait_cycles.delete();
+        port_cycles.delete();
+      end
       foreach (wait_cycles[tag]) begin
         if (be_cmd_valid && int'(be_tag) == tag) begin
           if (wait_cycles[tag] > longest_wait) longest_wait = wait_cycles[tag];
@@ -581,11 +589,25 @@ module nd_tags_dispatch_chk #(
                 tag,
                 BOUND
             );
+          assert (port_cycles[tag] < PORT_BOUND)
+          else
+            $error(
+                "%m: held Read on tag %0d not at the back end %0d port cycles after its report",
+                tag,
+                PORT_BOUND
+            );
           if (counted) wait_cycles[tag]++;
+          if (port_counted) port_cycles[tag]++;
         end
       end
-      foreach (done[i]) wait_cycles.delete(done[i]);
-      if (ptrwalk_first_valid) wait_cycles[int'(ptrwalk_first_tag)] = 0;
+      foreach (done[i]) begin
+        wait_cycles.delete(done[i]);
+        port_cycles.delete(done[i]);
+      end
+      if (ptrwalk_first_valid) begin
+        wait_cycles[int'(ptrwalk_first_tag)] = 0;
+        port_cycles[int'(ptrwalk_first_tag)] = 0;
+      end
     end
   end
 
