@@ -328,9 +328,10 @@ Stage Work
 S1    decode the SQE as it is taken, write the table entry, then either put
       the SQE in the firmware mailbox or load its data pointer into
       nd_ptrwalk, and park a held Read in the held command RAM
-S2    load the command of S1 or a ready held Read (in turns when both
-      wait), queue the H2D job in nd_rdma if the command is a Write, then
-      present the back end command
+S2    load the command of S1 or a held Read from the read-back register
+      (S1 first, the Read after it has lost one load), queue the H2D job
+      in nd_rdma if the command is a Write, then present the back end
+      command
 ===== ======================================================================
 
 The back end thus never sees a tag before its data pointer is loaded, and the
@@ -350,12 +351,15 @@ behind it. So such a Read is held until its first list line is on chip.
 
 A held Read leaves the dispatch path in S1. It writes its table entry and
 loads its data pointer with ``tags_pwl_hold`` set like any other Read, and in
-the cycle in which it leaves S1 (the park) it writes its back end fields into
-the held command RAM at its tag and sets its bit in the held vector. It does
+the cycle of the load handshake it leaves S1 (the park), writes its back end
+fields into the held command RAM at its tag and sets its bit in the held
+vector. It does
 not pass through S2, so the next SQE enters S1 in the following cycle, exactly
 as behind a PRP Read, and nothing fetched later waits for it. Every tag has
-its own bit and its own RAM word, so any number of Reads up to NUM_TAGS can be
-held at once. The walker reports the tag on ``ptrwalk_first`` when the lines
+its own bit and its own RAM word, so every tag can hold a Read. At the top level
+the admin reserve of the tag credit (Arbitration and credits) keeps at most
+NUM_TAGS - max(1, NUM_TAGS / 128) Reads held, and a command that finds no
+free tag waits for one as it would behind any other commands. The walker reports the tag on ``ptrwalk_first`` when the lines
 of its first descriptor are on chip, when a read of them failed, or at once
 when the walk failed at load. The report sets the tag's bit in the reported
 vector. A tag whose held and reported bits are both set is ready, and ready
@@ -366,53 +370,61 @@ sits in ``nd_tags_hold``.
 State                At 1,024 tags                Written by
 ==================== ============================ ===========================
 held vector          1,024 flops                  set at the park, cleared
-                                                  by the take in H1
+                                                  by the take register
 reported vector      1,024 flops                  set from H0, cleared by the
-                                                  take in H1
+                                                  take register
 held command RAM     1,024 x 80, ``nd_ram_1r1w``  the park (NSID, SLBA, NLB,
                                                   FUA)
 report register (H0) valid and tag                ``ptrwalk_first``
-read-back (H2)       valid and tag, with the RAM  the take in H1
+take register        valid and tag                the take in H1
+read-back (H2)       valid and tag, with the RAM  the take register
                      output register
-pick                 ``nd_group_pick``, 32 group  every cycle
+pick                 ``nd_group_pick``, 32 group  the take register
                      pointers of 5 bits
+turn flop            ``tags_turn_hold_q``         S2
 ==================== ============================ ===========================
+
+The registers are ``tags_hold_first_valid_q`` and ``tags_hold_first_tag_q``
+(H0), ``tags_hold_held_q``, ``tags_hold_reported_q``,
+``tags_hold_take_q`` and ``tags_hold_take_tag_q``,
+``tags_hold_back_valid_q`` and ``tags_hold_back_tag_q`` (H2) and
+``tags_hold_busy_q`` in ``nd_tags_hold``, and ``tags_turn_hold_q`` in
+``nd_tags_dispatch``.
 
 A word keeps six bits of NSID and nine of NLB, because a command that reaches
 the back end has an active namespace and a length within MDTS, so it is 80
 bits (6 + 64 + 9 + 1) and the tag is its address. The RAM holds 81,920 bits
 at 1,024 tags and 5,120 at 64 tags, both tiled from register-file macros, and
 becomes flops in the 8-tag formal build. The new flops come to about 2,280
-(two vectors, the pick and three small registers). The 32 hold entries they
+(two vectors, the pick and four small registers). The 32 hold entries they
 replace held 2,976 flops and a 32-way tag compare on every report.
 
 ===== ======================================================================
 Stage Work
 ===== ======================================================================
 H0    register ``ptrwalk_first_valid`` and ``ptrwalk_first_tag``, decode the
-      tag to one bit per tag, set its reported bit and, when its held bit is
-      set or being set, pass it to the group look-ahead as a new request
+      tag to one bit per tag, set its reported bit and pass it to the group
+      look-ahead as a new request
 H1    in the group that nd_group_pick registered, find the first ready tag
-      at or after the group's pointer, and when the read-back register is
-      empty take it: clear its held and reported bits, move the pointer
-      past it and start the RAM read at the tag
+      at or after the group's pointer, and take it into the take register
+      when the read-back register is empty or S2 loads it in this cycle
+T     from the take register, clear the tag's held and reported bits, move
+      the group pointers past it and read its RAM word
 H2    the read-back register and the RAM output hold the Read until S2
       loads it, and S2 forms the byte count from NLB as it loads
 ===== ======================================================================
 
-A report can come before the park, because S1 may wait for the table write
-grant after the load has gone out, in the same cycle or after it. The two
-bits are set independently, each by its own event, and the new request for
-the look-ahead is the park's bit ANDed with the reported vector or the H0 bit,
-ORed with the H0 bit ANDed with the held vector. So the tag becomes a
-request in the cycle its second bit is set, whichever comes first, and a
-report that lands in the cycle of the park is never lost. A report for a tag
-without a hold load cannot occur, since the walker reports exactly once per
-load with ``hold``, and the bound checker asserts it. The park writes the RAM
-in some cycle c and the pick sees the held bit from c + 1 at the earliest,
-when the write has landed, so the RAM needs no bypass. A tag's word is only
-written again after the tag has been dispatched, completed and allocated
-anew.
+The load goes out only once the table write has its grant, so the park
+falls in the cycle of the load handshake and the report comes in that cycle
+at the earliest. H0 holds it a cycle later, when the held bit is set, so the
+new request for the look-ahead is the H0 bit ANDed with the held vector. A
+report for a tag without an open hold load cannot occur, since the walker
+reports exactly once per load with ``hold``. The checker of nd_tags asserts
+it, and the checker of the hold asserts that no tag is reported twice and no
+park finds its held bit set. The park writes the RAM in some cycle c and the
+earliest RAM read of that tag is in c + 3, so the RAM needs no bypass. A
+tag's word is only written again after the tag has been dispatched,
+completed and allocated anew.
 
 The pick is ``nd_group_pick`` with ``INNER_ROUND_ROBIN`` set. It is the round
 robin over groups of min(32, NUM_TAGS) tags that the pending records of the
@@ -421,40 +433,58 @@ has a pointer, so inside the group the first ready tag at or after the
 pointer is taken and the pointer moves past it. Those two users keep the
 lowest-first pick. Lowest first would let a low tag that is held again go
 ahead of a high one any number of times, and the bounds below need every tag
-to be passed at most once. The group is chosen a cycle ahead and registered,
-so H1 holds the 32:1 select of the group's bits, the decode of its 5-bit
-pointer into a mask, two 32-bit find-firsts (at or above the pointer, and
-over the whole group) with a 2:1 select, and the RAM address. That is no
-flat 1,024-bit search and about two gate levels more than the pick of the
-join, and ``make synth-tags`` has to confirm it at 480 MHz. The take waits
-for an empty read-back register, so the late ``be_cmd_ready`` never reaches
-the 1,024 bit clears or the pointers. Ready Reads therefore leave at one per
-two cycles at most, the rate at which S1 offers fresh commands too.
+to be passed at most once. The group round robin pointer moves past the
+taken tag's group on a take only, never merely because a group was
+registered, so a cycle in which the take is blocked changes nothing.
+
+The group is chosen a cycle ahead and registered, so H1 holds only the 32:1
+select of the group's bits, the decode of its 5-bit pointer into a mask and
+two 32-bit find-firsts (at or above the pointer, and over the whole group)
+with a 2:1 select. The take is registered, and the 1,024 bit clears, the
+pointer moves, the look-ahead's exclusion of the taken tag and the RAM
+address all work from that register in the next cycle (T). In that cycle the
+taken tag is still set in the vectors, so the pick gives no tag, and takes
+are at least two cycles apart. A take may fall in the cycle in which S2 loads
+the read-back register, so the late ``be_cmd_ready`` reaches only the take
+register, never the bit clears or the pointers. Ready Reads therefore leave
+at one per two cycles at most, the rate at which S1 offers fresh commands
+too. ``make synth-tags`` gives the timing of this path (Synthesis in the
+README).
 
 S2 is the register that drives the back end command, so the back end outputs
 leave from flops. It loads either the command in S1 or the Read in the
-read-back register. When only one of them waits it goes at once, and when
-both wait they take turns through the flop ``tags_turn_hold_q``, so a back
-end that takes fewer commands than arrive cannot hold ready Reads back for
-longer than every second command. Between the cycle in which a command that
-is not held is ready in S1 and its own load into S2, at most one held Read is
-loaded. With the back end taking every command, a Flush, a Write, a PRP Read
-or a Read with a data block in SGL1 therefore reaches ``be_cmd_valid`` at
-most one cycle later than on an idle controller, however many Reads are held
-(``make top-sgl_hold_dispatch`` compares the two).
+read-back register. When only one of them waits it goes at once. When both
+wait, the command of S1 goes first, unless the Read has already lost a load.
+The flop ``tags_turn_hold_q`` is set when the Read in the read-back register
+loses a load to S1 and cleared when a Read loads, so a back end that takes
+fewer commands than arrive cannot hold ready Reads back for longer than
+every second command. Between the cycle in which a command that is not held
+is ready in S1 and its own handshake, at most one held Read is handshaked.
+
+With a back end that takes every command, S1 never offers in two cycles
+running, so a held Read uses the cycle in between and S2 is empty again when
+the next command of S1 is ready. A Flush, a Write, a PRP Read or a Read with a
+data block in SGL1 that finds S2 empty therefore reaches ``be_cmd_valid`` in
+exactly the cycles it takes on an idle controller, however many Reads are
+held, and the checker of the dispatch asserts that no held Read goes ahead
+of it. A Write keeps S2 for two cycles, so a held Read that lost to it goes
+ahead of the command after it, which then comes one cycle late.
 
 A held Read reaches the back end within a bound counted in cycles in which S2
 can load, which are those with ``be_cmd_valid`` low or ``be_cmd_ready`` high,
-leaving out the cycles in which a Write in S2 waits to queue its H2D job. Let its report be
-``ptrwalk_first_valid`` in cycle r. It is in H0 in r + 1 and can be picked
-from r + 2. Between two takes from its group the group round robin takes at
-most once from each other group, and the pointer reaches the tag after at
-most min(32, NUM_TAGS) - 1 takes in its own group, so at most NUM_TAGS - 1
-tags are taken ahead of it. Each take costs at most three counted cycles: the
-take, the cycle in H2 and one turn lost to S1. The tag's own take, H2, lost
-turn and load of S2 add three more, so ``be_cmd_valid`` rises within
-3 x NUM_TAGS + 2 counted cycles of the report (3,074 at 1,024 tags, 194 at 64
-and 26 at 8). The bound checker asserts it for every held Read.
+leaving out the cycles in which a Write in S2 waits to queue its H2D job. Let
+its report be ``ptrwalk_first_valid`` in cycle r. It is in H0 in r + 1 and
+can be taken from r + 2. A Read taken in r + 1 may still be on its way, and
+it has loaded into S2 by r + 4, when the next take can happen. Between two
+takes from its group the group round robin takes at most once from each
+other group, and the pointer reaches the tag after at most
+min(32, NUM_TAGS) - 1 takes in its own group, so at most NUM_TAGS - 1 tags
+are taken ahead of it. Each take costs at most three counted cycles: the
+take, the RAM read in T and one load lost to S1 in H2, and the next take
+falls in the cycle in which S2 loads. After its own take come T, H2, a lost
+load, the load of S2 and ``be_cmd_valid``, so ``be_cmd_valid`` rises within
+3 x NUM_TAGS + 5 counted cycles of the report (3,077 at 1,024 tags, 197 at
+64 and 29 at 8). The checker of the dispatch asserts it for every held Read.
 
 As an example take the 64-tag build, a back end that takes every command,
 tags 3 and 9 held with their lines on the bus, and the pointer of group 0 at
@@ -466,15 +496,21 @@ Cycle What happens
 ===== ====================================================================
 201   H0 holds tag 3, whose held bit is set, so the look-ahead registers
       group 0
-202   H1 finds nothing at or above 5, wraps, takes tag 3, moves the pointer
-      to 4 and reads word 3. H0 holds tag 9.
-203   the read-back register holds tag 3 and S2 loads it
-204   ``be_cmd_valid`` with tag 3, H1 takes tag 9 (at or above 4), and S1
-      loads its PRP Read into S2 unopposed
-205   ``be_cmd_valid`` with the PRP Read, S2 loads tag 9 from the read-back
-      register
-206   ``be_cmd_valid`` with tag 9
+202   H1 finds nothing at or above 5, wraps and takes tag 3. H0 holds
+      tag 9.
+203   T clears the bits of tag 3, moves the pointer of group 0 to 4 and
+      reads word 3. The pick gives no tag.
+204   the read-back register holds tag 3, but the PRP Read of S1 goes
+      first and tag 3 loses its load
+205   ``be_cmd_valid`` with the PRP Read, S2 loads tag 3, and H1 takes
+      tag 9 (at or above 4) as the read-back register empties
+206   ``be_cmd_valid`` with tag 3, T reads word 9
+207   the read-back register holds tag 9 and S2 loads it
+208   ``be_cmd_valid`` with tag 9
 ===== ====================================================================
+
+The PRP Read reaches ``be_cmd_valid`` one cycle after it is ready in S1, as
+on an idle controller.
 
 A held Read is always dispatched in the end, because every list read returns
 and every hold load gets its report. An abort mark or an SQ deletion does not
@@ -484,18 +520,18 @@ and returns done as for any Read, the walker gives an aborted tag bucket
 segments, and the Read completes with 07h or 08h. A Read whose first list
 read failed, or whose walk failed at load, is dispatched too. Its segments are
 then error segments and it completes with the walker's status. ``ctl_clear``
-leaves the vectors, the pick, H0 and the read-back register alone. It never
-finds a held Read, because nd_ctl pulses it only once ``tags_idle`` is high,
-and leaving the held state alone keeps that rule from depending on the
-order. ``rst_n`` clears the vectors, the pick pointers, H0 and the read-back
-register, and the RAM is not reset, because every word is written at its
-park before it is read.
+clears the vectors, the pick pointers, H0, the take register, the read-back
+register and the turn flop like ``rst_n`` does. It only ever finds them
+empty, because nd_ctl pulses it once ``tags_idle`` is high, and the checker
+of the hold asserts that, but clearing the reported vector keeps a stray
+report from one controller session out of the next. The RAM is not reset,
+because every word is written at its park before it is read.
 
 A held Read's tag is in use, so ``tags_idle`` stays low and its SQ's count
 stays above zero until the tag is freed, as for any command. The hold also
 drives ``tags_hold_busy`` into ``tags_idle`` and ``tags_hw_idle``: a flop that
 holds the OR of the held vector together with a park of that cycle, ORed with
-H0 and the read-back register. The 1,024-bit OR thus stays behind a flop, and
+H0, the take register and the read-back register. The 1,024-bit OR thus stays behind a flop, and
 a park shows in the cycle after it, before its held bit could be missed.
 
 Flop vectors hold what each tag still waits for: the back end done, the finish
@@ -1621,10 +1657,15 @@ an index width written ``IW`` below is ``max(1, $clog2(N))``.
   ``clr``, ``req``, ``req_new`` (requests set in this cycle), ``take``,
   ``found``, ``index[IW-1:0]`` and ``onehot`` (the bit within its group), a
   round robin over groups of min(32, NUM_TAGS) with the group registered a
-  cycle ahead. Inside the group it takes the lowest request, or with
-  ``INNER_ROUND_ROBIN`` = 1 the first request at or after the group's own
-  pointer, which then moves past it. The caller clears the taken request in
-  the cycle of ``take``.
+  cycle ahead. The group pointer moves past the taken group on a take only.
+  Inside the group it takes the lowest request, and the caller clears the
+  taken request in the cycle of ``take``. With ``INNER_ROUND_ROBIN`` = 1
+  (default 0) it takes the first request at or after the group's own
+  pointer instead. The take is then registered, and in the next cycle the
+  pointers move and the look-ahead leaves the taken request out, the caller
+  clears it, and ``found`` is low, so takes are at least two cycles apart.
+  Between two takes from a group every other group is taken from at most
+  once, so a request waits for at most NUM_TAGS - 1 other takes.
 * ``nd_rr_arb #(WIDTH)``: ``clk``, ``rst_n``, ``req``, ``advance``,
   ``gnt_valid``, ``gnt_onehot``, ``gnt_index``. The grant is combinational
   from ``req``, and the arbiter keeps its own pointer and moves it past the

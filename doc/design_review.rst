@@ -23,7 +23,9 @@ and counting the weighted round robin in commands were reviewed the same way
 before their RTL was written, which gave R24 to R31, and R32 came from a
 top-level test after the hold had landed. Keeping refused list refills as one
 pending bit per tag was reviewed the same way before its RTL was written,
-which gave R33 to R37. Each row gives the failing case, its
+which gave R33 to R37. Keeping held Reads and their first-line reads as one
+bit per tag was reviewed the same way before its RTL was written, which gave
+R38 to R46. Each row gives the failing case, its
 severity, the fix now in the design (or why there is none) and the test or
 run that covers it.
 
@@ -237,18 +239,21 @@ run that covers it.
      - ``make unit-irq`` (39 cycles over 16 vectors); no top-level run
        reaches the bound (``drain_burst`` peaks at 32 of 40)
    * - R24
-     - All hold entries hold Reads whose first lines are on the bus. A Read
+     - All 32 hold entries of the first hold design hold Reads whose first
+       lines are on the bus. A Read
        with a Last Segment SGL1 of length 0 is loaded with hold while it
        waits in S2 for an entry, the walk fails at load and the report comes
        about 5 cycles later, matches no entry and is dropped. When an entry
        frees the Read parks and is never marked ready, so it never completes
        and a controller reset or an SQ deletion never ends.
      - high
-     - S1 takes the entry and writes its tag before the load goes out with
-       hold, and waits there when none is free. A report that lands in the
-       cycle of parking still marks the entry.
-     - ``dv/unit/tags`` (entries full with a failed load); top-level
-       ``sgl_hold_full``
+     - Every tag has its own held bit, reported bit and RAM word, so a held
+       Read never waits for room. It parks in the cycle of its load, and
+       its report, which comes in that cycle or later, always finds the
+       held bit set.
+     - ``dv/unit/tags`` (every tag held, one with a failed load reported
+       about 5 cycles after its load; reports in the cycle of the load);
+       top-level ``sgl_hold_full``
    * - R25
      - CC.AMS = 1, AB = 3, every weight 0. A low SQ is granted 8 and all 8
        SQEs are read (credit 1 to -7), then the controller goes idle. Rounds
@@ -314,7 +319,8 @@ run that covers it.
        S2 always has a command waiting and kept the port first, so ready
        hold entries wait until the tags run out.
      - medium
-     - When S2 and a ready entry both wait, they take turns.
+     - When S1 and a read-back held Read both wait for S2, S1 goes first
+       and the Read goes once it has lost one load (R39).
      - ``dv/unit/tags`` (slow back end with held Reads); top-level
        ``sgl_read_fast``
    * - R32
@@ -325,10 +331,11 @@ run that covers it.
        the back end about 2,860 cycles after their doorbell instead of
        about 65, so commands that are never held wait for a list read.
      - medium
-     - None in the design yet. S1 would have to pass such a Read on
-       without an entry and let it wait apart from the dispatch path. It
-       is listed in the known issues.
-     - top-level ``sgl_hold_dispatch`` (a known failure)
+     - A held Read leaves S1 at its load and waits apart from the dispatch
+       path, on its own held bit and RAM word, so nothing fetched after it
+       waits for its list, and commands of S1 go ahead of ready held Reads
+       at S2 (R39).
+     - top-level ``sgl_hold_dispatch``
    * - R33
      - Every list read ID is taken. A segment request of tag 200 leaves a
        line slot at w4 and its refill is refused, so the tag's bit is set.
@@ -393,3 +400,102 @@ run that covers it.
        with a free ID.
      - ``refill_progress``, ``refill_none_at_load`` and ``first_line_wait``
        of the walker's bound checker
+   * - R38
+     - A held load whose segment starts at qword 7 reads two first lines.
+       The first to return fails with SLVERR and reports at once, and the
+       second returns OKAY later and reports again. The stale reported bit
+       in nd_tags then makes the next held Read on that tag ready at its
+       park, before its own line, and a reused tag can get an early report
+       from an old fill.
+     - high
+     - The walker reports exactly once per hold load: a failed first-line
+       fill clears the first-line marks of both slots, so the other fill is
+       an ordinary read-ahead fill without a report. nd_tags clears its
+       reported vector at ``ctl_clear``, and its checkers assert one report
+       per hold load.
+     - ``dv/unit/ptrwalk`` (qword-7 held loads with SLVERR on the line that
+       returns first, both orders, with and without reuse of the tag before
+       the late fill, one report per load asserted); ``one_report_per_hold``
+       of the hold checker; top-level ``sgl_read_list_slverr``
+   * - R39
+     - A held Read in the read-back register won S2 in the cycle in which a
+       fresh command became ready in S1, so the fresh command reached
+       ``be_cmd_valid`` a cycle later than on an idle controller.
+     - medium
+     - Fresh commands go first. A held Read wins only after it has lost one
+       load, through ``tags_turn_hold_q``, which is set when it loses and
+       cleared when it loads. With a back end that takes every command, S1
+       never offers in two cycles running, so held Reads use the cycle in
+       between. With a slow back end the two alternate.
+     - the fresh-command assertions of the dispatch checker in every run;
+       ``dv/unit/tags`` (slow back end at random and every fourth cycle);
+       top-level ``sgl_hold_dispatch`` (against the idle figures)
+   * - R40
+     - The first-line bound of the walker depended on the traffic: a retry
+       held at w0 by other operations for 8 cycles made 16 counted cycles
+       against a bound of 15.
+     - medium
+     - The walker's turn between first lines and refused refills is made
+       independent of the traffic at w0, or the bound is stated as a target
+       that the walker's bound checker asserts (Refused refills).
+     - ``dv/unit/ptrwalk`` (a retry held at w0, with the bound checker)
+   * - R41
+     - The pick path of H1 was too long for one stage: the 32:1 group
+       select, a 32-bit find-first and a 2:1 select, then the fan-out to
+       1,024 bit clears, 32 pointers, the RAM address and the look-ahead's
+       exclusion.
+     - medium
+     - The take is registered. The bit clears, the pointer moves, the
+       look-ahead's exclusion and the RAM read work from that register a
+       cycle later, and the pick gives nothing in that cycle, so takes are
+       at least two cycles apart. Only the select and the find-first stay
+       in H1.
+     - ``make synth-tags`` and ``make synth-ptrwalk``; ``dv/unit/common_arb``
+       (the registered take against a model of the order)
+   * - R42
+     - The text did not say whether the group pointer moves on every
+       registered group or only on a take, nor when ``tags_turn_hold_q``
+       flips.
+     - low
+     - The group pointer moves on a take only (Common library, Held Reads),
+       and Held Reads states when the turn flop is set and cleared.
+     - ``dv/unit/tags`` (group order with takes blocked every second and
+       every third cycle, ready tags in several groups)
+   * - R43
+     - ``ctl_clear`` left the held and reported vectors, the pointers, H0
+       and the read-back register alone.
+     - low
+     - ``ctl_clear`` clears them. They are empty then, and the hold checker
+       asserts it.
+     - ``clear_finds_hold_empty`` of the hold checker; ``dv/unit/tags``
+       (held Reads after ``ctl_clear``, ``rst_n`` with held Reads)
+   * - R44
+     - The interface bounds of a held Read could not be checked at the
+       ports. They were counted from the cycle in which the walker queues
+       the line, from IDs that count as free when the pipeline takes a
+       fill, and without the cycles in which a Write waits for its H2D job.
+     - low
+     - Back end command counts the dispatch bound from the RLAST of the
+       line's read, with an allowance of 12 cycles for the walker, counts
+       every cycle with ``be_cmd_valid`` low or ``be_cmd_ready`` high, and
+       adds one cycle per firmware transfer.
+     - the nd_tags part (4 x NUM_TAGS + 6 port cycles from the report)
+       asserted by the dispatch checker in every run; the walker's
+       allowance is not asserted
+   * - R45
+     - "Any number of Reads up to NUM_TAGS can be held" overclaimed: the
+       admin reserve of max(1, NUM_TAGS / 128) tags and the tag credit keep
+       fewer I/O Reads held, and a command that finds no free tag waits for
+       one, held Reads included.
+     - low
+     - Back end command says so.
+     - ``dv/unit/tags`` (every tag held, then all but four held while
+       Flushes, Writes and PRP Reads pass)
+   * - R46
+     - The text did not say what a look of the list prefetch at a held walk
+       does next: whether the tag leaves the prefetch queue and when a
+       stream starts.
+     - low
+     - First list line states it.
+     - ``dv/unit/ptrwalk`` (a look at a held walk, then a stream after the
+       report)

@@ -183,32 +183,43 @@ start moving data at once.
 A Read whose SGL1 is a Segment or Last Segment descriptor is held. It is
 dispatched only once the 64-byte lines that hold its first descriptor have
 been read from host memory, or a read of them failed, or its SGL1 was found
-invalid. Any number of Reads up to NUM_TAGS can be held at once. The read of
-a held Read's first line waits for a list read ID, which first-line reads and
-the list reads of walks under way take in turns. It gets one within
-13 x (L + 1) + 2 cycles in which an ID is free and first-line reads hold
-fewer than 16 IDs, counted from the cycle in which the walker queues the
-line. L is the number of first lines of other held Reads that the walker
-issues in that time, at most 2 x NUM_TAGS. When the first descriptor
-straddles two lines, the second line gets its ID within 13 more such cycles.
-Once the walker has the lines (or the read failed), the Read reaches
-``be_cmd_valid`` within 3 x NUM_TAGS + 2 cycles, counting the cycles in which
-``be_cmd_valid`` is low or ``be_cmd_ready`` is high and leaving out those in
-which a dispatched Write waits to queue its host-to-device job. :doc:`design`
-derives both bounds (sections Held Reads and Refused refills). While list
-read IDs are free, holding thus adds one host read and a few cycles to a
-Read's latency. Held Reads can reach the back end after commands that were
-fetched later, and after CC.EN has been cleared or the deletion of their SQ
-has started, in which case their data is discarded.
+invalid. Every tag can hold a Read, but the tag credit keeps
+max(1, NUM_TAGS / 128) tags for the admin queue, so at most
+NUM_TAGS - max(1, NUM_TAGS / 128) I/O Reads are held at once. A command that
+finds no free tag waits for one, whether the tags in use are held Reads or
+not.
+
+While list read IDs are free, holding adds one host read of a list line and
+a few cycles to a Read's latency. The AR of that line waits for a list read
+ID, which first-line reads and the list reads of walks under way take in
+turns, and :doc:`design` (section Refused refills) bounds that wait inside
+the walker. From the last beat (RLAST) of the read of the line, or of the
+later line when the first descriptor straddles two, or from an error
+response to either, the Read reaches ``be_cmd_valid`` within
+4 x NUM_TAGS + 18 cycles in which ``be_cmd_valid`` is low or
+``be_cmd_ready`` is high (4,114 at 1,024 tags). Of these, 12 are an
+allowance for the walker to take the fill and report it, and the rest is
+the pick and turn of nd_tags (:doc:`design`, section Held Reads). Each
+firmware transfer that starts in that time can add one cycle, because it
+can delay the host-to-device job of a Write by one. The nd_tags part
+(4 x NUM_TAGS + 6 from the walker's report) is asserted in every simulation
+run, and the walker's allowance is derived from its pipeline, not asserted.
+Held Reads can reach the back end after commands that were fetched later,
+and after CC.EN has been cleared or the deletion of their SQ has started, in
+which case their data is discarded.
 
 A Flush, a Write, a PRP Read or a Read with a data block in SGL1 is never
 held and never waits behind a held Read before the command port. Where it
-and a ready held Read both wait for the port they take turns, so at most one
-held Read is dispatched between the cycle in which it is ready and its own
-dispatch. With ``be_cmd_ready`` high it is therefore presented at most one
-cycle later than on an idle controller, however many Reads are held. Every
-command that is not held reaches the back end in the order of the SQEs it was
-fetched from, within one SQ.
+and a ready held Read both wait for the port, it goes first, and the held
+Read goes once it has lost one such turn. So at most one held Read is
+dispatched between the cycle in which a command that is not held is ready
+and its own dispatch. When such a command is ready while the port is idle
+(``be_cmd_valid`` low) and the back end keeps ``be_cmd_ready`` high, it is
+presented in exactly the cycles it takes on an idle controller, however many
+Reads are held. The one exception is a Write ahead of it whose
+host-to-device job waited for a firmware transfer. Every command that is not
+held reaches the back end in the order of the SQEs it was fetched from,
+within one SQ.
 
 Back end data
 ~~~~~~~~~~~~~
@@ -475,9 +486,11 @@ a firmware post and its own transfer        the CQE waits until the transfer
 an abort and a back end done on one tag     the done is taken; the abort
                                             status wins over the back end
                                             status
-a ready held Read and another command at    they take turns, one each, so
-the back end command port                   neither waits for more than one
-                                            command of the other kind
+a ready held Read and another command at    the other command goes first,
+the back end command port                   and the held Read goes once it
+                                            has lost one turn, so neither
+                                            waits for more than one command
+                                            of the other kind
 a doorbell while CSTS.RDY is 0              dropped, with an invalid
                                             doorbell register event
 CC.EN written to 1 during the drain of a    takes effect when the drain has
