@@ -353,18 +353,18 @@ A held Read leaves the dispatch path in S1. It writes its table entry and
 loads its data pointer with ``tags_pwl_hold`` set like any other Read, and in
 the cycle of the load handshake it leaves S1 (the park), writes its back end
 fields into the held command RAM at its tag and sets its bit in the held
-vector. It does
-not pass through S2, so the next SQE enters S1 in the following cycle, exactly
-as behind a PRP Read, and nothing fetched later waits for it. Every tag has
-its own bit and its own RAM word, so every tag can hold a Read. At the top level
-the admin reserve of the tag credit (Arbitration and credits) keeps at most
-NUM_TAGS - max(1, NUM_TAGS / 128) Reads held, and a command that finds no
-free tag waits for one as it would behind any other commands. The walker reports the tag on ``ptrwalk_first`` when the lines
-of its first descriptor are on chip, when a read of them failed, or at once
-when the walk failed at load. The report sets the tag's bit in the reported
-vector. A tag whose held and reported bits are both set is ready, and ready
-tags are picked, read back from the RAM and dispatched through S2. All of this
-sits in ``nd_tags_hold``.
+vector. It does not pass through S2, so the next SQE enters S1 in the
+following cycle, exactly as behind a PRP Read, and nothing fetched later waits
+for it. Every tag has its own bit and its own RAM word, so every tag can hold
+a Read. At the top level the admin reserve of the tag credit (Arbitration and
+credits) keeps at most NUM_TAGS - max(1, NUM_TAGS / 128) Reads held, fewer
+from queues that must also leave the urgent reserve, and a command that finds
+no free tag waits for one as it would behind any other commands. The walker reports the tag on ``ptrwalk_first`` when the lines of
+its first descriptor are on chip, when a read of them failed, or at once when
+the walk failed at load. The report sets the tag's bit in the reported vector.
+A tag whose held and reported bits are both set is ready, and ready tags are
+picked, read back from the RAM and dispatched through S2. All of this sits in
+``nd_tags_hold``.
 
 ==================== ============================ ===========================
 State                At 1,024 tags                Written by
@@ -531,8 +531,9 @@ A held Read's tag is in use, so ``tags_idle`` stays low and its SQ's count
 stays above zero until the tag is freed, as for any command. The hold also
 drives ``tags_hold_busy`` into ``tags_idle`` and ``tags_hw_idle``: a flop that
 holds the OR of the held vector together with a park of that cycle, ORed with
-H0, the take register and the read-back register. The 1,024-bit OR thus stays behind a flop, and
-a park shows in the cycle after it, before its held bit could be missed.
+H0, the take register and the read-back register. The 1,024-bit OR thus stays
+behind a flop, and a park shows in the cycle after it, before its held bit
+could be missed.
 
 Flop vectors hold what each tag still waits for: the back end done, the finish
 of its mover, the firmware post, and the finish of each firmware transfer that

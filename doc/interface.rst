@@ -183,11 +183,12 @@ start moving data at once.
 A Read whose SGL1 is a Segment or Last Segment descriptor is held. It is
 dispatched only once the 64-byte lines that hold its first descriptor have
 been read from host memory, or a read of them failed, or its SGL1 was found
-invalid. Every tag can hold a Read, but the tag credit keeps
-max(1, NUM_TAGS / 128) tags for the admin queue, so at most
-NUM_TAGS - max(1, NUM_TAGS / 128) I/O Reads are held at once. A command that
-finds no free tag waits for one, whether the tags in use are held Reads or
-not.
+invalid. Every tag can hold a Read, but the tag credit keeps max(1, NUM_TAGS
+/ 128) tags for the admin queue, so at most NUM_TAGS - max(1, NUM_TAGS /
+128) I/O Reads are held at once, and fewer from queues that must also leave
+the urgent reserve (:doc:`design`, section Arbitration and credits). A
+command that finds no free tag waits for one, whether the tags in use are
+held Reads or not.
 
 While list read IDs are free, holding adds one host read of a list line and
 a few cycles to a Read's latency. The AR of that line waits for a list read
