@@ -448,8 +448,11 @@ are at least two cycles apart. A take may fall in the cycle in which S2 loads
 the read-back register, so the late ``be_cmd_ready`` reaches only the take
 register, never the bit clears or the pointers. Ready Reads therefore leave
 at one per two cycles at most, the rate at which S1 offers fresh commands
-too. ``make synth-tags`` gives the timing of this path (Synthesis in the
-README).
+too. In the netlist of ``make synth-tags`` (ideal clocks, wide nets not yet
+buffered) the pick from the registered group to the take register has 410 ps
+of slack at 480 MHz, and the tightest path of the hold, from the take
+register through the look-ahead's exclusion to the registered group, has
+58 ps.
 
 S2 is the register that drives the back end command, so the back end outputs
 leave from flops. It loads either the command in S1 or the Read in the
