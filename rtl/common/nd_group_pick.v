@@ -4,7 +4,10 @@
 // not fit one cycle, so the group is chosen a cycle ahead and registered, and
 // the bit is found in the registered group's live requests. The look-ahead
 // counts the requests that arrive in this cycle and leaves out a group whose
-// last request is taken now.
+// last request is taken now. With INNER_ROUND_ROBIN set, each group keeps a
+// pointer and the pick inside it starts at that pointer. The take is then
+// registered and the pointers and the look-ahead act on it a cycle later, so
+// the module gives no pick in the cycle after a take.
 
 module nd_group_pick (
     clk,
@@ -19,6 +22,7 @@ module nd_group_pick (
 );
 
   parameter NUM_TAGS = 1024;
+  parameter INNER_ROUND_ROBIN = 0;
 
   localparam TAG_W = $clog2(NUM_TAGS);
   localparam GROUP = (NUM_TAGS > 32) ? 32 : NUM_TAGS;
@@ -36,7 +40,7 @@ module nd_group_pick (
   output wire [GROUP-1:0] onehot;
 
   generate
-    if (GROUPS > 1) begin : g_groups
+    if (GROUPS > 1 && INNER_ROUND_ROBIN == 0) begin : g_groups
       localparam GROUP_W = TAG_W - BIT_W;
 
       reg [GROUP_W-1:0] group_pick_group_ptr_q;
@@ -147,7 +151,124 @@ module nd_group_pick (
 
       assign found = group_pick_group_found_q && group_pick_slice_found;
       assign index = {group_pick_group_q, group_pick_bit};
-    end else begin : g_flat
+    end else if (GROUPS > 1) begin : g_groups_rr
+      localparam GROUP_W = TAG_W - BIT_W;
+
+      reg [GROUP_W-1:0] group_pick_group_ptr_q;
+      reg [BIT_W-1:0] group_pick_inner_ptr_q[0:GROUPS-1];
+      reg group_pick_group_found_q;
+      reg [GROUP_W-1:0] group_pick_group_q;
+      reg group_pick_take_q;
+      reg [GROUP_W-1:0] group_pick_take_group_q;
+      reg [BIT_W-1:0] group_pick_take_bit_q;
+      integer group_index;
+
+      // first request at or after the group's pointer
+      wire [GROUP-1:0] group_pick_slice = req[group_pick_group_q*GROUP+:GROUP];
+      wire [BIT_W-1:0] group_pick_inner_ptr = group_pick_inner_ptr_q[group_pick_group_q];
+      reg [GROUP-1:0] group_pick_upper_mask;
+      integer bit_pos;
+
+      always @(*) begin
+        for (bit_pos = 0; bit_pos < GROUP; bit_pos = bit_pos + 1) begin
+          group_pick_upper_mask[bit_pos] = (bit_pos >= group_pick_inner_ptr);
+        end
+      end
+
+      wire group_pick_upper_found;
+      wire [GROUP-1:0] group_pick_upper_onehot;
+      wire [BIT_W-1:0] group_pick_upper_bit;
+      wire group_pick_slice_found;
+      wire [GROUP-1:0] group_pick_any_onehot;
+      wire [BIT_W-1:0] group_pick_any_bit;
+
+      nd_find_first #(
+          .WIDTH(GROUP)
+      ) u_upper (
+          .in_vec(group_pick_slice & group_pick_upper_mask),
+          .found (group_pick_upper_found),
+          .onehot(group_pick_upper_onehot),
+          .index (group_pick_upper_bit)
+      );
+
+      nd_find_first #(
+          .WIDTH(GROUP)
+      ) u_any (
+          .in_vec(group_pick_slice),
+          .found (group_pick_slice_found),
+          .onehot(group_pick_any_onehot),
+          .index (group_pick_any_bit)
+      );
+
+      wire [BIT_W-1:0] group_pick_bit = group_pick_upper_found ? group_pick_upper_bit : group_pick_any_bit;
+      assign onehot = group_pick_upper_found ? group_pick_upper_onehot : group_pick_any_onehot;
+
+      // The taken request is still in req in the cycle after the take, so the
+      // look-ahead leaves it out by the registered tag.
+      reg [GROUPS-1:0] group_pick_any;
+
+      always @(*) begin
+        for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+          group_pick_any[group_index] = (|req_new[group_index*GROUP+:GROUP]) ||
+              (|(req[group_index*GROUP+:GROUP] &
+                 ~((group_pick_take_q && group_pick_take_group_q == group_index[GROUP_W-1:0]) ?
+                   ({{(GROUP - 1) {1'b0}}, 1'b1} << group_pick_take_bit_q) : {GROUP{1'b0}})));
+        end
+      end
+
+      wire [GROUP_W-1:0] group_pick_ptr = group_pick_take_q ? group_pick_take_group_q + 1'b1 :
+          group_pick_group_ptr_q;
+      wire group_pick_group_found;
+      wire [GROUP_W-1:0] group_pick_group;
+
+      nd_rr_pick #(
+          .WIDTH(GROUPS)
+      ) u_group (
+          .req  (group_pick_any),
+          .ptr  (group_pick_ptr),
+          .found(group_pick_group_found),
+          .index(group_pick_group)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          group_pick_group_ptr_q   <= {GROUP_W{1'b0}};
+          group_pick_group_found_q <= 1'b0;
+          group_pick_group_q       <= {GROUP_W{1'b0}};
+          group_pick_take_q        <= 1'b0;
+          group_pick_take_group_q  <= {GROUP_W{1'b0}};
+          group_pick_take_bit_q    <= {BIT_W{1'b0}};
+          for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+            group_pick_inner_ptr_q[group_index] <= {BIT_W{1'b0}};
+          end
+        end else if (clr) begin
+          group_pick_group_ptr_q   <= {GROUP_W{1'b0}};
+          group_pick_group_found_q <= 1'b0;
+          group_pick_group_q       <= {GROUP_W{1'b0}};
+          group_pick_take_q        <= 1'b0;
+          group_pick_take_group_q  <= {GROUP_W{1'b0}};
+          group_pick_take_bit_q    <= {BIT_W{1'b0}};
+          for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+            group_pick_inner_ptr_q[group_index] <= {BIT_W{1'b0}};
+          end
+        end else begin
+          group_pick_group_found_q <= group_pick_group_found;
+          group_pick_group_q       <= group_pick_group;
+          group_pick_group_ptr_q   <= group_pick_ptr;
+          group_pick_take_q        <= take && found;
+          if (take && found) begin
+            group_pick_take_group_q <= group_pick_group_q;
+            group_pick_take_bit_q   <= group_pick_bit;
+          end
+          if (group_pick_take_q) begin
+            group_pick_inner_ptr_q[group_pick_take_group_q] <= group_pick_take_bit_q + 1'b1;
+          end
+        end
+      end
+
+      assign found = group_pick_group_found_q && group_pick_slice_found && !group_pick_take_q;
+      assign index = {group_pick_group_q, group_pick_bit};
+    end else if (INNER_ROUND_ROBIN == 0) begin : g_flat
       reg [TAG_W-1:0] group_pick_ptr_q;
 
       nd_rr_pick #(
@@ -173,6 +294,47 @@ module nd_group_pick (
           group_pick_ptr_q <= index + 1'b1;
         end
       end
+    end else begin : g_flat_rr
+      reg [BIT_W-1:0] group_pick_ptr_q;
+      reg group_pick_take_q;
+      reg [BIT_W-1:0] group_pick_take_bit_q;
+      wire group_pick_found;
+
+      nd_rr_pick #(
+          .WIDTH(NUM_TAGS)
+      ) u_flat (
+          .req  (req),
+          .ptr  (group_pick_ptr_q),
+          .found(group_pick_found),
+          .index(index)
+      );
+
+      genvar bit_index;
+      for (bit_index = 0; bit_index < NUM_TAGS; bit_index = bit_index + 1) begin : g_onehot
+        assign onehot[bit_index] = (index == bit_index);
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          group_pick_ptr_q      <= {BIT_W{1'b0}};
+          group_pick_take_q     <= 1'b0;
+          group_pick_take_bit_q <= {BIT_W{1'b0}};
+        end else if (clr) begin
+          group_pick_ptr_q      <= {BIT_W{1'b0}};
+          group_pick_take_q     <= 1'b0;
+          group_pick_take_bit_q <= {BIT_W{1'b0}};
+        end else begin
+          group_pick_take_q <= take && found;
+          if (take && found) begin
+            group_pick_take_bit_q <= index;
+          end
+          if (group_pick_take_q) begin
+            group_pick_ptr_q <= group_pick_take_bit_q + 1'b1;
+          end
+        end
+      end
+
+      assign found = group_pick_found && !group_pick_take_q;
     end
   endgenerate
 
