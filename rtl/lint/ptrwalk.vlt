@@ -6,3 +6,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ptrwalk/nd_ptrwalk_fetch.v" -match "*rd_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ptrwalk/nd_ptrwalk_fetch.v" -match "*rd_rresp*"
 // Bytes 12 to 14 of an SGL descriptor are reserved
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ptrwalk/nd_ptrwalk_decide.v" -match "*desc_w2*"
+// The first-line pick reads the taken tag back by number, the one-hot bit serves callers that clear through the group
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ptrwalk/nd_ptrwalk_first.v" -match "*pick_onehot*"

@@ -73,7 +73,7 @@ module nd_ptrwalk (
 
   localparam NUM_IDS = 32;
   localparam FIRST_IDS = 16;
-  localparam FIRST_DEPTH = 32;
+  localparam FIRST_LATE = 10;
   localparam AHEAD_STREAMS = 4;
   localparam AHEAD_DEPTH = 8;
   localparam AHEAD_W = $clog2(AHEAD_STREAMS * AHEAD_DEPTH);
@@ -210,6 +210,7 @@ module nd_ptrwalk (
   wire [TAG_W-1:0] first_issue_tag;
   wire first_issue_slot;
   wire [LINE_ADDR_W-1:0] first_issue_line;
+  wire first_issue_pending;
   wire first_idle;
 
   // list prefetch
@@ -505,10 +506,11 @@ module nd_ptrwalk (
   );
 
   nd_ptrwalk_fetch #(
-      .NUM_TAGS (NUM_TAGS),
-      .NUM_IDS  (NUM_IDS),
-      .AHEAD_W  (AHEAD_W),
-      .FIRST_IDS(FIRST_IDS)
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_IDS(NUM_IDS),
+      .AHEAD_W(AHEAD_W),
+      .FIRST_IDS(FIRST_IDS),
+      .FIRST_LATE(FIRST_LATE)
   ) u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -525,6 +527,7 @@ module nd_ptrwalk (
       .first_tag      (first_issue_tag),
       .first_slot     (first_issue_slot),
       .first_line     (first_issue_line),
+      .first_pending  (first_issue_pending),
       .first_hold     (refill_wait),
       .first_ahead    (first_ahead),
       .free_count     (free_count),
@@ -617,8 +620,7 @@ module nd_ptrwalk (
   );
 
   nd_ptrwalk_first #(
-      .NUM_TAGS(NUM_TAGS),
-      .DEPTH   (FIRST_DEPTH)
+      .NUM_TAGS(NUM_TAGS)
   ) u_first (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -635,6 +637,7 @@ module nd_ptrwalk (
       .issue_tag          (first_issue_tag),
       .issue_slot         (first_issue_slot),
       .issue_line         (first_issue_line),
+      .issue_pending      (first_issue_pending),
       .ptrwalk_first_valid(ptrwalk_first_valid),
       .ptrwalk_first_tag  (ptrwalk_first_tag),
       .first_idle         (first_idle)

@@ -5,8 +5,9 @@
 // pipeline has taken the fill. A line that the prefetch already holds is
 // copied from its pool instead of being read, and the prefetch's own reads
 // share the read address register, behind the walk's, under IDs 32 and up.
-// First lines of held loads come from a queue of their own. They take an ID
-// that no refill takes, and while refills also wait they take turns with them.
+// First lines of held loads come from a head register of their own. They take
+// an ID that no refill takes, while refills also wait they take turns with
+// them, and a line that has waited FIRST_LATE cycles with a free ID takes one.
 
 module nd_ptrwalk_fetch (
     clk,
@@ -24,6 +25,7 @@ module nd_ptrwalk_fetch (
     first_tag,
     first_slot,
     first_line,
+    first_pending,
     first_hold,
     first_ahead,
     free_count,
@@ -68,6 +70,7 @@ module nd_ptrwalk_fetch (
   parameter NUM_IDS = 32;
   parameter AHEAD_W = 5;
   parameter FIRST_IDS = 16;
+  parameter FIRST_LATE = 10;
 
   `include "nd_defs.vh"
   `include "nd_ptrwalk_defs.vh"
@@ -78,6 +81,8 @@ module nd_ptrwalk_fetch (
   localparam [AXI_LEN_W-1:0] LINE_BEATS_M1 = 8'd1;
   localparam FIRST_W = $clog2(FIRST_IDS + 1);
   localparam [FIRST_W-1:0] FIRST_MAX = FIRST_IDS[FIRST_W-1:0];
+  localparam LATE_W = $clog2(FIRST_LATE + 1);
+  localparam [LATE_W-1:0] LATE_MAX = FIRST_LATE[LATE_W-1:0];
   localparam FREE_W = $clog2(NUM_IDS + 1);
   localparam [FREE_W-1:0] FREE_ALL = NUM_IDS[FREE_W-1:0];
 
@@ -96,6 +101,7 @@ module nd_ptrwalk_fetch (
   input wire [TAG_W-1:0] first_tag;
   input wire first_slot;
   input wire [LINE_ADDR_W-1:0] first_line;
+  input wire first_pending;
   input wire first_hold;
   output wire first_ahead;
   output wire [FREE_W-1:0] free_count;
@@ -194,11 +200,18 @@ module nd_ptrwalk_fetch (
 
   // A first line takes a free ID that no refill takes, and never more than
   // FIRST_IDS of them. While a refused refill waits it takes only its own
-  // turn, which comes after every refill start. On its turn it goes ahead
-  // of the refill at w4, which is then refused and retried later.
+  // turn, which comes after every refill start, or once it is late. On its
+  // turn it goes ahead of the refill at w4, which is then refused and retried
+  // later. Lateness counts the cycles in which the line could have taken an
+  // ID, so the wait of a line does not depend on how fast refills start.
+  // A tag on its way into the head register claims the turn as well, so a
+  // refill does not take the ID that the line will want a cycle later.
+  reg [LATE_W-1:0] first_wait_q;
   wire first_room = (first_count_q != FIRST_MAX);
+  wire first_late = (first_wait_q == LATE_MAX);
+  wire first_waits = first_valid || first_pending;
 
-  assign first_ahead = first_valid && first_turn_q && first_room;
+  assign first_ahead = first_waits && (first_turn_q || first_late) && first_room;
   assign alloc_ready = free_found && !first_ahead;
   assign alloc_id = free_id;
   assign free_count = free_count_q;
@@ -224,8 +237,20 @@ module nd_ptrwalk_fetch (
       first_turn_q <= 1'b0;
     end else if (first_take) begin
       first_turn_q <= 1'b0;
-    end else if (alloc_valid && first_valid) begin
+    end else if (alloc_valid && first_waits) begin
       first_turn_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_wait_q <= {LATE_W{1'b0}};
+    end else if (clear) begin
+      first_wait_q <= {LATE_W{1'b0}};
+    end else if (first_take || !first_valid) begin
+      first_wait_q <= {LATE_W{1'b0}};
+    end else if (free_found && first_room && !first_late) begin
+      first_wait_q <= first_wait_q + 1'b1;
     end
   end
 
