@@ -436,7 +436,7 @@ module nd_ptrwalk_pipe (
   wire want_w4 = st_w4[WS_WANT];
   // The state here already counts this operation's segment, so a walk that
   // it finished, failed or found aborted wants no refill. Nor does a walk
-  // whose first lines are still queued or on the bus, because its next line
+  // whose first lines are still pending or on the bus, because its next line
   // must not take an ID ahead of them.
   wire first_wait_w4 = st_w4[WS_SLOTS_LSB+SL_FIRST] || st_w4[WS_SLOTS_LSB+SL_W+SL_FIRST];
   wire refill_w4 = valid_w4 && (st_w4[WS_FSTATE_LSB+:FST_W] == FST_ACTIVE) &&
@@ -445,7 +445,7 @@ module nd_ptrwalk_pipe (
       !first_wait_w4;
   wire fetch_w4 = refill_w4 && alloc_ready;
 
-  // The first lines of a held load go to the first-line queue, which finds
+  // The first lines of a held load go to the first-line pick, which finds
   // them a read ID later, so they start whatever the IDs and the abort mark.
   // A slot that still waits for a line of the tag's last walk holds them
   // back until that fill has passed. A load that cannot read any list line
@@ -570,9 +570,11 @@ module nd_ptrwalk_pipe (
   assign ahead_res_list_len = st_wr_data[WS_FL_LSB+:SGL_LEN_W];
   assign ahead_res_list_last = st_wr_data[WS_FLAST];
   assign ahead_res_list_phase = st_wr_data[WS_FPHASE];
-  // A walk whose first lines have not started yet is looked at again later,
-  // so a stream never starts at a line the first-line queue will read.
-  assign ahead_res_fetch_state = st_wr_data[WS_WANT] ? FST_WAIT : st_wr_data[WS_FSTATE_LSB+:FST_W];
+  // A walk that waits for its first lines is looked at again later, so its
+  // stream starts only after the report, behind the lines the walk reads.
+  wire ahead_first_wait = st_wr_data[WS_WANT] || st_wr_data[WS_SLOTS_LSB+SL_FIRST] ||
+      st_wr_data[WS_SLOTS_LSB+SL_W+SL_FIRST];
+  assign ahead_res_fetch_state = ahead_first_wait ? FST_WAIT : st_wr_data[WS_FSTATE_LSB+:FST_W];
   assign ahead_res_sgl = st_wr_data[WS_SGL];
   assign ahead_res_fail = st_wr_data[WS_FAIL];
   assign ahead_res_rem_zero = (st_wr_data[WS_REM_LSB+:LEN_W] == {LEN_W{1'b0}});
