@@ -248,13 +248,35 @@ bind nd_ptrwalk_pipe nd_ptrwalk_pipe_cover u_nd_ptrwalk_pipe_cover (
 );
 
 // first list lines of held Reads
-module nd_ptrwalk_first_cover (
+module nd_ptrwalk_first_cover #(
+    parameter int NUM_TAGS = 1024,
+    localparam int TAG_W = $clog2(NUM_TAGS),
+    localparam int GROUP = (NUM_TAGS > 32) ? 32 : NUM_TAGS
+) (
     input logic clk,
     input logic rst_n,
     input logic report_on_error,
     input logic hold_qword7,
-    input logic [4:0] first_ids
+    input logic [4:0] first_ids,
+    input logic pick_take,
+    input logic [TAG_W-1:0] pick_tag,
+    input logic [NUM_TAGS-1:0] pending,
+    input logic late_take
 );
+  // last tag taken in each group, so a take at or below it wrapped the
+  // group's pointer
+  int last_bit[NUM_TAGS/GROUP];
+  bit taken_once[NUM_TAGS/GROUP];
+  wire [31:0] pick_group = pick_tag / GROUP;
+  wire [31:0] pick_bit = pick_tag % GROUP;
+
+  always @(posedge clk) begin
+    if (pick_take) begin
+      last_bit[pick_group]   <= pick_bit;
+      taken_once[pick_group] <= 1'b1;
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n); c_walk_first_on_error :
@@ -263,14 +285,26 @@ module nd_ptrwalk_first_cover (
   cover property (hold_qword7);
   c_walk_first_ids_cap :
   cover property (first_ids == 5'd16);
+  c_walk_first_pick_wrap :
+  cover property (pick_take && taken_once[pick_group] && pick_bit <= last_bit[pick_group]);
+  c_walk_first_many_pending :
+  cover property ($countones(pending) > 32);
+  c_walk_first_late :
+  cover property (late_take);
 endmodule
 
-bind nd_ptrwalk nd_ptrwalk_first_cover u_nd_ptrwalk_first_cover (
+bind nd_ptrwalk nd_ptrwalk_first_cover #(
+    .NUM_TAGS(NUM_TAGS)
+) u_nd_ptrwalk_first_cover (
     .clk(clk),
     .rst_n(rst_n),
     .report_on_error(u_pipe.valid_w2 && u_pipe.u_decide.first_done_w2 && u_pipe.err_w2),
     .hold_qword7(tags_pwl_valid && tags_pwl_ready && tags_pwl_hold && tags_pwl_dptr[5:3] == 3'd7),
-    .first_ids(u_fetch.first_count_q)
+    .first_ids(u_fetch.first_count_q),
+    .pick_take(u_first.pick_take),
+    .pick_tag(u_first.pick_tag),
+    .pending(u_first.pend_q),
+    .late_take(u_fetch.first_take && u_fetch.first_late && !u_fetch.first_turn_q)
 );
 
 // submission bursts
@@ -475,19 +509,19 @@ endmodule
 bind nd_ptrwalk nd_ptrwalk_refill_cover #(
     .NUM_TAGS(NUM_TAGS)
 ) u_nd_ptrwalk_refill_cover (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .retry_w4   (retry_done),
-    .fetch_w4   (u_pipe.fetch_w4),
-    .refused_w4 (refill_refused),
+    .clk(clk),
+    .rst_n(rst_n),
+    .retry_w4(retry_done),
+    .fetch_w4(u_pipe.fetch_w4),
+    .refused_w4(refill_refused),
     .abort_clear(|(u_refill.pending_q & tags_abort_vec)),
-    .pending    (u_refill.pending_q),
+    .pending(u_refill.pending_q),
     .write_valid(u_refill.write_valid_q),
-    .write_set  (u_refill.write_set_q),
-    .retry_full (u_refill.cand_valid_q),
+    .write_set(u_refill.write_set_q),
+    .retry_full(u_refill.cand_valid_q),
     .retry_busy (|(busy_valid & {u_pipe.type_w4 == OP_RETRY, u_pipe.type_w3 == OP_RETRY,
         u_pipe.type_w2 == OP_RETRY, u_pipe.type_w1 == OP_RETRY})),
-    .first_take (first_issue_take)
+    .first_take(first_issue_take)
 );
 
 // CQE write responses

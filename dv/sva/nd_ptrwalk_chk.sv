@@ -62,7 +62,13 @@ module nd_ptrwalk_chk #(
     input logic [31:0] walk_used,
     input logic [31:0] walk_queued,
     input logic fill_take,
-    input logic [TAG_W-1:0] fill_tag
+    input logic [TAG_W-1:0] fill_tag,
+    input logic [4:0] fill_id,
+    input logic id_new,
+    input logic [4:0] id_new_index,
+    input logic [TAG_W-1:0] id_new_tag,
+    input logic load_w4,
+    input logic [TAG_W-1:0] load_tag_w4
 );
 
   localparam int RSP_W = 64 + 13 + 3 + 8;
@@ -300,14 +306,17 @@ module nd_ptrwalk_chk #(
     end
   end
 
-  // Held loads: one report each, after a fill of the tag since the load, or
-  // for a first descriptor that fails at load without one. nd_tags holds at
-  // most HOLD_MAX Reads that wait for their report.
-  localparam int HOLD_MAX = 32;
+  // Held loads: exactly one report each, after a fill of a line that the
+  // walk read since its load, or for a first descriptor that fails at load
+  // without one. A walk starts at the load's w4, and each read ID carries the
+  // walk of its tag at allocation, so a late fill of an earlier walk on a
+  // reused tag does not count.
   localparam int LOST_AFTER = 32;
   logic [NUM_TAGS-1:0] hold_open;
   logic [NUM_TAGS-1:0] hold_filled;
   logic [NUM_TAGS-1:0] hold_bad;
+  int unsigned walk_of_tag[NUM_TAGS];
+  int unsigned walk_of_id[32];
   int idle_open;
 
   wire hold_load = tags_pwl_valid && tags_pwl_ready && tags_pwl_hold;
@@ -318,6 +327,15 @@ module nd_ptrwalk_chk #(
       tags_pwl_dptr[2:0] == 3'd0 && tags_pwl_len != 0;
   wire tags_load = tags_pwl_valid && tags_pwl_ready;
   wire regs_load = regs_pwl_valid && regs_pwl_ready;
+  wire fill_current = walk_of_id[fill_id] == walk_of_tag[fill_tag];
+
+  always @(posedge clk) begin
+    if (id_new) begin
+      walk_of_id[id_new_index] <= walk_of_tag[id_new_tag] +
+          ((load_w4 && load_tag_w4 == id_new_tag) ? 1 : 0);
+    end
+    if (load_w4) walk_of_tag[load_tag_w4] <= walk_of_tag[load_tag_w4] + 1;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,7 +347,7 @@ module nd_ptrwalk_chk #(
       hold_open <= '0;
       idle_open <= 0;
     end else begin
-      if (fill_take) hold_filled[fill_tag] <= 1'b1;
+      if (fill_take && fill_current) hold_filled[fill_tag] <= 1'b1;
       if (ptrwalk_first_valid) hold_open[ptrwalk_first_tag] <= 1'b0;
       if (hold_load) begin
         hold_open[tags_pwl_tag]   <= 1'b1;
@@ -349,18 +367,12 @@ module nd_ptrwalk_chk #(
   first_after_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
     ptrwalk_first_valid |-> hold_filled[ptrwalk_first_tag] || hold_bad[ptrwalk_first_tag])
-  else $error("%m: tag %0d reported before any line of it came in", ptrwalk_first_tag);
+  else $error("%m: tag %0d reported before any line of its walk came in", ptrwalk_first_tag);
 
   held_not_reloaded :
   assert property (@(posedge clk) disable iff (!rst_n)
     (tags_load |-> !hold_open[tags_pwl_tag]) and (regs_load |-> !hold_open[regs_pwl_tag]))
   else $error("%m: a tag loaded again before its held load was reported");
-
-  held_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_load |-> $countones(
-      hold_open
-  ) < HOLD_MAX)
-  else $error("%m: more than %0d held loads wait for their report", HOLD_MAX);
 
   held_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) idle_open < LOST_AFTER)
@@ -443,7 +455,13 @@ bind nd_ptrwalk nd_ptrwalk_chk #(
     .walk_used          (u_fetch.used_q),
     .walk_queued        (u_fetch.queued_q),
     .fill_take          (fill_take),
-    .fill_tag           (fill_tag)
+    .fill_tag           (fill_tag),
+    .fill_id            (u_fetch.done_id),
+    .id_new             (u_fetch.new_valid),
+    .id_new_index       (u_fetch.free_id),
+    .id_new_tag         (u_fetch.new_tag),
+    .load_w4            (u_pipe.valid_w4 && u_pipe.type_w4 == OP_LOAD),
+    .load_tag_w4        (u_pipe.tag_w4)
 );
 
 // Refused refills: pending bits, the retry register and retries in the walk
@@ -613,7 +631,8 @@ bind nd_ptrwalk nd_ptrwalk_refill_chk #(
     .first_report  (first_report_valid)
 );
 
-// First lines of held loads: wait for a read ID while refills also wait
+// First lines of held loads: one pending bit per tag, and the wait of every
+// first line for its read ID
 module nd_ptrwalk_first_wait_chk #(
     parameter int NUM_TAGS = 1024,
     localparam int TAG_W = $clog2(NUM_TAGS)
@@ -626,79 +645,125 @@ module nd_ptrwalk_first_wait_chk #(
     input logic [TAG_W-1:0] push_tag,
     input logic take,
     input logic [TAG_W-1:0] take_tag,
+    input logic take_second,
     input logic id_free,
-    input logic first_room
+    input logic first_room,
+    input logic [NUM_TAGS-1:0] pending,
+    input logic pick_valid,
+    input logic [TAG_W-1:0] pick_tag,
+    input logic head_valid,
+    input logic [TAG_W-1:0] head_tag
 );
 
-  // Each line waits at most this many counted cycles once it heads the
-  // queue, and the queue takes two cycles to present a line pushed into it
-  // empty. The microarchitecture document derives both (Pointer walker,
-  // Refused refills).
-  localparam int LINE_WAIT = 12;
-  localparam int QUEUE_DELAY = 2;
+  // A line waits at most LINE_WAIT counted cycles after the line issued
+  // before it, and a tag pushed into an empty pick reaches the head register
+  // PICK_DELAY cycles later. Counted cycles have a free read ID and fewer
+  // than 16 first lines out. The microarchitecture document derives both
+  // (Pointer walker, Refused refills).
+  localparam int LINE_WAIT = 13;
+  localparam int PICK_DELAY = 2;
 
-  // lines pushed and not yet given an ID
-  int lines_queued;
+  // A tag's bit is set only while it has none, is not being taken and is not
+  // in the head register, because its lines keep its slots busy until their
+  // fills pass.
+  first_push_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_valid |-> !pending[push_tag] && !(pick_valid && pick_tag == push_tag) &&
+      !(head_valid && head_tag == push_tag))
+  else $error("%m: first lines of tag %0d pushed while its last ones wait", push_tag);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lines_queued <= 0;
-    end else if (ctl_clear) begin
-      lines_queued <= 0;
-    end else begin
-      lines_queued <= lines_queued + (push_valid ? (push_two ? 2 : 1) : 0) - (take ? 1 : 0);
-    end
+  // Counted cycles and issued lines since reset, and where each stood at a
+  // tag's push or first line.
+  longint unsigned counted;
+  longint unsigned issued;
+  longint unsigned counted_at[NUM_TAGS];
+  longint unsigned issued_at[NUM_TAGS];
+  bit waiting[NUM_TAGS];
+  longint unsigned wait_now;
+  longint unsigned ahead_now;
+  longint unsigned wait_max;
+  longint unsigned ahead_max;
+  longint unsigned second_max;
+  int unsigned watched;
+
+  wire counted_now = id_free && first_room;
+
+  always_comb begin
+    wait_now  = counted - counted_at[take_tag];
+    ahead_now = issued - issued_at[take_tag];
   end
 
-  // one held load watched from its push until its first line has an ID
-  logic watch_on;
-  logic [TAG_W-1:0] watch_tag;
-  int watch_count;
-  int watch_limit;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      watch_on    <= 1'b0;
-      watch_count <= 0;
-      watch_limit <= 0;
+      counted <= 0;
+      issued  <= 0;
+      foreach (waiting[t]) waiting[t] <= 1'b0;
     end else if (ctl_clear) begin
-      watch_on <= 1'b0;
-    end else if (!watch_on) begin
-      if (push_valid) begin
-        watch_on    <= 1'b1;
-        watch_tag   <= push_tag;
-        watch_count <= 0;
-        watch_limit <= (lines_queued - (take ? 1 : 0) + 1) * LINE_WAIT + QUEUE_DELAY;
+      foreach (waiting[t]) waiting[t] <= 1'b0;
+    end else begin
+      counted <= counted + (counted_now ? 1 : 0);
+      issued  <= issued + (take ? 1 : 0);
+      if (take) begin
+        if (take_second) begin
+          if (wait_now > second_max) second_max = wait_now;
+        end else if (waiting[take_tag]) begin
+          waiting[take_tag] <= 1'b0;
+          watched++;
+          if (wait_now > wait_max) wait_max = wait_now;
+          if (ahead_now > ahead_max) ahead_max = ahead_now;
+        end
+        counted_at[take_tag] <= counted + (counted_now ? 1 : 0);
       end
-    end else if (take && take_tag == watch_tag) begin
-      watch_on <= 1'b0;
-    end else if (id_free && first_room) begin
-      watch_count <= watch_count + 1;
+      if (push_valid) begin
+        waiting[push_tag]    <= 1'b1;
+        counted_at[push_tag] <= counted + (counted_now ? 1 : 0);
+        issued_at[push_tag]  <= issued + (take ? 1 : 0);
+      end
     end
   end
 
   first_line_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) !watch_on || watch_count <= watch_limit)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take && !take_second && waiting[take_tag] |->
+      wait_now <= LINE_WAIT * (ahead_now + 1) + PICK_DELAY && ahead_now <= 2 * NUM_TAGS)
   else
     $error(
-        "%m: first line of held tag %0d waits past %0d cycles with a free ID",
-        watch_tag,
-        watch_limit
+        "%m: first line of held tag %0d waited %0d cycles with a free ID behind %0d lines",
+        take_tag,
+        wait_now,
+        ahead_now
     );
+
+  second_line_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) take && take_second |-> wait_now <= LINE_WAIT)
+  else
+    $error("%m: second first line of tag %0d waited %0d cycles with a free ID", take_tag, wait_now);
+
+  final begin
+    $display(
+        "first lines: %0d held loads, longest wait %0d counted cycles, most lines ahead %0d, longest second line %0d",
+        watched, wait_max, ahead_max, second_max);
+  end
 
 endmodule
 
 bind nd_ptrwalk nd_ptrwalk_first_wait_chk #(
     .NUM_TAGS(NUM_TAGS)
 ) u_ptrwalk_first_wait_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .ctl_clear (ctl_clear),
-    .push_valid(first_push_valid),
-    .push_two  (first_push_two),
-    .push_tag  (first_push_tag),
-    .take      (first_issue_take),
-    .take_tag  (first_issue_tag),
-    .id_free   (u_fetch.free_found),
-    .first_room(u_fetch.first_room)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ctl_clear  (ctl_clear),
+    .push_valid (first_push_valid),
+    .push_two   (first_push_two),
+    .push_tag   (first_push_tag),
+    .take       (first_issue_take),
+    .take_tag   (first_issue_tag),
+    .take_second(u_first.head_second_q),
+    .id_free    (u_fetch.free_found),
+    .first_room (u_fetch.first_room),
+    .pending    (u_first.pend_q),
+    .pick_valid (u_first.take_q),
+    .pick_tag   (u_first.take_tag_q),
+    .head_valid (u_first.head_valid_q),
+    .head_tag   (u_first.head_tag_q)
 );
