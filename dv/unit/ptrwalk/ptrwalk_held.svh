@@ -9,9 +9,11 @@ int reports_seen;
 int reports_at_once;
 int reports_on_error;
 int reports_two_lines;
+int held_max;
+int looks_at_held;
+int late_claims;
 
 localparam int FIRST_CAP = 16;
-localparam int HOLD_MAX = 32;
 localparam int REPORT_LATE = 64;
 
 // The lines of the first descriptor, as the rule gives them: one, or two
@@ -195,13 +197,22 @@ function automatic void check_report(int tag);
            in_first
            ));
   end
-  c.reported = 1;
+  c.reported  = 1;
+  c.report_at = cycle;
   held.delete(tag);
   active[c.h2d?0 : 1].push_back(c);
 endfunction
 
 always @(negedge clk) begin
   if (rst_n && first_valid) check_report(int'(first_tag));
+end
+
+// looks of the list prefetch at walks still held, and first lines that took
+// an ID because they had waited too long, off their turn
+always @(posedge clk) begin
+  if (rst_n && dut.u_pipe.ahead_res_valid && held.exists(int'(dut.u_pipe.tag_w4))) looks_at_held++;
+  if (rst_n && dut.u_fetch.first_take && dut.u_fetch.first_late && !dut.u_fetch.first_turn_q)
+    late_claims++;
 end
 
 // ---------------------------------------------------------------------
@@ -312,9 +323,139 @@ task automatic held_against_refill();
   lat_max = old_max;
 endtask
 
+// SLVERR on the line of a straddling first descriptor that returns first,
+// while the other line is held back, in both orders. The walk reports once.
+// In the reuse cases the Read ends and its tag is loaded again with a new
+// held Read before the late line is in, and the new load must wait for its
+// own lines. Those Reads are aborted, so that they end without the late line.
+task automatic held_first_errors();
+  int old_reuse = reuse_pct;
+  for (int k = 0; k < 4; k++) begin
+    bit   fail_second = k[0];
+    bit   reuse = k[1];
+    cmd_t c = make_held_last(7, $urandom_range(2, 6));
+    cmd_t next;
+    poison[c.first_line[fail_second]>>6] = 1;
+    line_delay[c.first_line[!fail_second]] = 3000;
+    c.expect_sc = SC_XFER;
+    if (reuse) c.abort_at = 0;
+    reuse_pct = reuse ? 100 : 0;
+    submit(c, $sformatf("held read, slverr on line %0d before the other", fail_second), 0);
+    while (!c.finished) @(posedge clk);
+    if (reuse) begin
+      next = make_held_last($urandom_range(6, 7), $urandom_range(1, 6));
+      submit(next, "held read on a tag whose last first line is out", 0);
+      while (next.load_at == 0) @(posedge clk);
+      if (next.tag != c.tag) fail("test bug: the tag was not loaded again");
+      if (line_delay.exists(c.first_line[!fail_second]) && reads.size() == 0)
+        fail("test bug: the late line came in before the tag was loaded again");
+    end
+    drain("held read with slverr on its first line in");
+    line_delay.delete(c.first_line[!fail_second]);
+    reuse_pct = old_reuse;
+  end
+endtask
+
+// A look of the list prefetch at a held walk whose first line is still out
+// starts no stream. The walk is looked at again later, and its stream starts
+// after the report.
+task automatic held_looked_at();
+  cmd_t c = make_chain_walk("held walk looked at", 8);
+  u64   line;
+  int   looks;
+  int   waited = 0;
+  while (dut.u_ahead.live_q != '0 && waited < 40_000) begin
+    waited++;
+    @(posedge clk);
+  end
+  if (dut.u_ahead.live_q != '0) fail("test bug: no stream of the list prefetch was free");
+  c.hold = 1;
+  plan_first(c);
+  line_delay[c.first_line[0]] = 1500;
+  looks = looks_at_held;
+  submit(c, "held walk looked at", 0);
+  drain("held walk looked at");
+  line_delay.delete(c.first_line[0]);
+  line = first_ahead(c);
+  if (looks_at_held == looks)
+    fail($sformatf("tag %0d: the list prefetch never looked at the held walk", c.tag));
+  if (line == 0) fail($sformatf("tag %0d: no stream for the held walk after its report", c.tag));
+  else if (ahead_at[line] <= c.report_at)
+    fail($sformatf(
+         "tag %0d: stream read line %h at %0d, the report came at %0d",
+         c.tag,
+         line,
+         ahead_at[line],
+         c.report_at
+         ));
+endtask
+
+// the given tag goes to the next load
+function automatic void front_tag(int tag);
+  foreach (free_tags[i]) begin
+    if (free_tags[i] == tag) begin
+      free_tags.delete(i);
+      break;
+    end
+  end
+  free_tags.push_front(tag);
+endfunction
+
+task automatic held_on_tag(int tag, ref cmd_t loads[$]);
+  cmd_t c = make_held_last(0, 1);
+  front_tag(tag);
+  submit(c, $sformatf("held read on tag %0d", tag), 0);
+  while (c.load_at == 0) @(posedge clk);
+  if (c.tag != tag) fail($sformatf("test bug: tag %0d loaded on %0d", tag, c.tag));
+  repeat (4) @(posedge clk);
+  loads.push_back(c);
+endtask
+
+// Tags of group 0 only. Tags 0 to 9 take the group's pointer to 10, tags 10
+// to 25 fill the 16 first-line reads while the host holds every read, and
+// tag 26 waits in the head register with the pointer at 27. Tag 4, loaded
+// again, is pushed before 28 and 30, but it lies below the pointer, so
+// their first lines go out ahead of its own.
+task automatic held_below_pointer();
+  cmd_t loads[$];
+  cmd_t late [$];
+  for (int t = 0; t < 10; t++) held_on_tag(t, loads);
+  drain("held reads on tags 0 to 9");
+  stall_reads = 1;
+  loads.delete();
+  for (int t = 10; t < 26; t++) held_on_tag(t, loads);
+  held_on_tag(26, late);
+  held_on_tag(4, late);
+  held_on_tag(28, late);
+  held_on_tag(30, late);
+  repeat (50) @(posedge clk);
+  foreach (late[i])
+    if (late[i].first_ar[0] != 0)
+      fail($sformatf("tag %0d: first line read past the cap of %0d", late[i].tag, FIRST_CAP));
+  for (int i = 0; i < 4; i++) begin
+    void'(release_reads(1));
+    repeat (80) @(posedge clk);
+  end
+  stall_reads = 0;
+  void'(release_reads(NUM_TAGS));
+  foreach (late[i])
+    if (late[i].first_ar[0] == 0) fail($sformatf("tag %0d: first line never read", late[i].tag));
+  if (!(late[0].first_ar[0] < late[2].first_ar[0] && late[2].first_ar[0] < late[3].first_ar[0] &&
+        late[3].first_ar[0] < late[1].first_ar[0]))
+    fail($sformatf(
+         "first lines of tags 26, 28, 30 and 4 read at %0d, %0d, %0d and %0d",
+         late[0].first_ar[0],
+         late[2].first_ar[0],
+         late[3].first_ar[0],
+         late[1].first_ar[0]
+         ));
+  drain("held read loaded again below the pointer");
+endtask
+
 function automatic void held_summary();
-  $display("%0d held loads reported: %0d at once, %0d on a failed read, %0d with two lines",
-           reports_seen, reports_at_once, reports_on_error, reports_two_lines);
+  $display(
+      "%0d held loads reported: %0d at once, %0d on a failed read, %0d with two lines, %0d held at once at most",
+      reports_seen, reports_at_once, reports_on_error, reports_two_lines, held_max);
   if (held.size() != 0) fail($sformatf("%0d held loads were never reported", held.size()));
   if (reports_on_error == 0 || reports_at_once == 0 || reports_two_lines == 0)
     fail("a kind of report was never seen");

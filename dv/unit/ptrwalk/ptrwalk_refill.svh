@@ -749,6 +749,81 @@ task automatic refill_looked_at();
   finish_walks(walks, "refill looked at by the list prefetch");
 endtask
 
+// A held load's first line waits while refused refills wait and a burst of
+// loads that read no list keeps their retries from w0, as IDs free one at a
+// time. The line takes an ID on its turn or once it has waited ten cycles
+// with a free ID, and the bound checker asserts its wait.
+task automatic refill_first_late();
+  cmd_t holders[$];
+  cmd_t walks[$];
+  cmd_t refused[$];
+  cmd_t loads[$];
+  int claims = late_claims;
+  make_holders(holders);
+  for (int i = 0; i < 8; i++) refused.push_back(make_list_walk("walk refused a refill", i % 2));
+  walks = {holders, refused};
+  prepare(walks);
+  hold_every_id(holders);
+  refuse(refused);
+  for (int round = 0; round < 6; round++) begin
+    cmd_t c = make_held(8192, 0, 1024, -1, SF_NONE);
+    c.stop_at = 0;
+    loads.push_back(c);
+    submit(c, "held read behind a burst of loads", 0);
+    while (c.load_at == 0) @(posedge clk);
+    for (int i = 0; i < 48; i++) begin
+      cmd_t b = make_prp(512, 512 * $urandom_range(0, 7), 0, PF_NONE);
+      submit(b, "load without a list", i % 2);
+    end
+    repeat (4 + round) @(posedge clk);
+    void'(release_reads(1));
+    repeat (300) @(posedge clk);
+  end
+  release_all();
+  walks = {walks, loads};
+  finish_walks(walks, "first lines behind a burst of loads");
+  $display("%0d first lines took an ID late, off their turn", late_claims - claims);
+  if (late_claims == claims) fail("no first line took an ID for having waited too long");
+endtask
+
+// Held loads against saturated refills: every ID held, refused refills
+// waiting and the host giving back one read at a time, with up to count
+// held loads at once where the tags allow it.
+task automatic refill_held_crowd(int count);
+  cmd_t holders[$];
+  cmd_t walks[$];
+  cmd_t refused[$];
+  cmd_t loads[$];
+  int busy = 0;
+  make_holders(holders);
+  for (int i = 0; i < ((NUM_TAGS < 128) ? 4 : 32); i++)
+    refused.push_back(make_list_walk("walk refused a refill", i % 2));
+  walks = {holders, refused};
+  prepare(walks);
+  hold_every_id(holders);
+  refuse(refused);
+  held_max = 0;
+  for (int i = 0; i < count; i++) begin
+    cmd_t c = make_held_last($urandom_range(0, 7), $urandom_range(1, 3));
+    loads.push_back(c);
+    submit(c, "held read in a crowd", 0);
+  end
+  repeat (200) @(posedge clk);
+  foreach (loads[i]) begin
+    while (!loads[i].finished && busy < 2_000_000) begin
+      void'(release_reads(1));
+      repeat (12) @(posedge clk);
+      busy += 12;
+    end
+  end
+  if (busy >= 2_000_000) fail("held reads in a crowd never ended");
+  release_all();
+  finish_walks(walks, $sformatf("%0d held reads against refused refills", count));
+  $display("%0d held reads against refused refills, %0d held at once at most", count, held_max);
+  if (held_max <= 32 && NUM_TAGS - walks.size() > 32)
+    fail($sformatf("only %0d held loads at once", held_max));
+endtask
+
 function automatic void refill_summary();
   $display("%0d refills refused, %0d of them read, longest wait %0d cycles, %0d late",
            refills_refused, refills_retried, refused_max_wait, refills_late);

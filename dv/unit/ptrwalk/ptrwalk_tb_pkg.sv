@@ -294,6 +294,7 @@ package ptrwalk_tb_pkg;
     bit check_both_ar;
     bit reported;
     u64 load_at;
+    u64 report_at;
     u64 first_line[$];
     u64 first_ar[$];
     u64 first_done[$];

@@ -150,6 +150,9 @@ module tb;
   // walk reads taken while this is set get no R data until released
   bit stall_reads;
 
+  // extra latency of reads of given lines, to order the fills of one load
+  int unsigned line_delay[u64];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       arready <= 0;
@@ -168,7 +171,8 @@ module tb;
         foreach (reads[i]) if (reads[i].id == arid) fail($sformatf("read ID %h reused", arid));
         r.id = arid;
         r.addr = araddr;
-        r.due = cycle + $urandom_range(lat_min, lat_max);
+        r.due = cycle + $urandom_range(lat_min, lat_max) +
+            (line_delay.exists(araddr) ? line_delay[araddr] : 0);
         r.beat = 0;
         r.stall = stall_reads && !arid[5];
         note_first_ar(r);
@@ -227,11 +231,6 @@ module tb;
       free_tags.delete(0);
       c.model = new(c.sgl, c.dptr, c.len);
       if (!regs_side) begin
-        // as nd_tags, at most HOLD_MAX held loads wait for their report
-        if (c.hold && held.size() >= HOLD_MAX) begin
-          tags_pwl_valid <= 0;
-          while (held.size() >= HOLD_MAX) @(posedge clk);
-        end
         if (c.abort_load) tags_abort_vec[c.tag] = 1;
         tags_pwl_tag   <= c.tag[TAG_W-1:0];
         tags_pwl_dptr  <= c.dptr;
@@ -254,6 +253,7 @@ module tb;
         c.load_at = cycle;
         if (walk_reads_out >= 32) loads_on_full_ids++;
         held[c.tag] = c;
+        if (held.size() > held_max) held_max = held.size();
       end else begin
         active[c.h2d?0 : 1].push_back(c);
       end
@@ -739,6 +739,9 @@ module tb;
       refill_ended_walks();
       refill_after_clear();
       refill_looked_at();
+      refill_first_late();
+      refill_held_crowd(64);
+      if (NUM_TAGS >= 1024) refill_held_crowd(1024);
       wait_idle();
     end else begin
       directed_prp();
@@ -749,6 +752,9 @@ module tb;
       held_directed();
       held_on_full_ids();
       held_against_refill();
+      held_first_errors();
+      held_looked_at();
+      held_below_pointer();
 
       interleaved_lists((NUM_TAGS < 40) ? NUM_TAGS : 40, 131072);
       paced_stream();
