@@ -362,12 +362,18 @@ module nd_ptrwalk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     ptrwalk_first_valid |-> hold_open[ptrwalk_first_tag])
   else
-    $error("%m: first-line report of tag %0d, which has no held load waiting", ptrwalk_first_tag);
+    $error(
+        "%m: first-line report of tag %0d, which has no held load waiting",
+        $sampled(
+            ptrwalk_first_tag
+        )
+    );
 
   first_after_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
     ptrwalk_first_valid |-> hold_filled[ptrwalk_first_tag] || hold_bad[ptrwalk_first_tag])
-  else $error("%m: tag %0d reported before any line of its walk came in", ptrwalk_first_tag);
+  else
+    $error("%m: tag %0d reported before any line of its walk came in", $sampled(ptrwalk_first_tag));
 
   held_not_reloaded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -656,12 +662,13 @@ module nd_ptrwalk_first_wait_chk #(
 );
 
   // A line waits at most LINE_WAIT counted cycles after the line issued
-  // before it, and a tag pushed into an empty pick reaches the head register
-  // PICK_DELAY cycles later. Counted cycles have a free read ID and fewer
+  // before it, HEAD_WAIT of them in the head register, and a tag pushed into
+  // an empty pick reaches the head register PICK_DELAY cycles later. Counted cycles have a free read ID and fewer
   // than 16 first lines out. The microarchitecture document derives both
   // (Pointer walker, Refused refills).
   localparam int LINE_WAIT = 13;
   localparam int PICK_DELAY = 2;
+  localparam int HEAD_WAIT = 11;
 
   // A tag's bit is set only while it has none, is not being taken and is not
   // in the head register, because its lines keep its slots busy until their
@@ -729,15 +736,29 @@ module nd_ptrwalk_first_wait_chk #(
   else
     $error(
         "%m: first line of held tag %0d waited %0d cycles with a free ID behind %0d lines",
-        take_tag,
-        wait_now,
-        ahead_now
+        $sampled(
+            take_tag
+        ),
+        $sampled(
+            wait_now
+        ),
+        $sampled(
+            ahead_now
+        )
     );
 
   second_line_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) take && take_second |-> wait_now <= LINE_WAIT)
+  assert property (@(posedge clk) disable iff (!rst_n) take && take_second |-> wait_now < HEAD_WAIT)
   else
-    $error("%m: second first line of tag %0d waited %0d cycles with a free ID", take_tag, wait_now);
+    $error(
+        "%m: second first line of tag %0d waited %0d cycles with a free ID",
+        $sampled(
+            take_tag
+        ),
+        $sampled(
+            wait_now
+        )
+    );
 
   final begin
     $display(
