@@ -756,18 +756,30 @@ Refills and first lines share the IDs as follows:
   that no refill takes in that cycle while no refused refill waits (a bit
   set, a write at w5 that sets one, a full retry register or a retry in w1
   to w4).
-* While a refused refill waits, a first line takes an ID only on its turn.
-  Every refill start while a first line waits gives the turn to the first
-  lines, and a first line that takes an ID gives it back. On its turn the
-  head goes ahead of the refill at w4, which is refused and sets its bit,
-  and the retry gate keeps that ID back.
+* While a refused refill waits, a first line takes an ID only on its turn,
+  or once it is late (below). Every refill start while a first line waits
+  gives the turn to the first lines, and a first line that takes an ID gives
+  it back. On its turn the head goes ahead of the refill at w4, which is
+  refused and sets its bit, and the retry gate keeps that ID back.
 * First-line reads never hold more than 16 of the 32 IDs.
 
-So with both waiting they take freed IDs in turn, and with only one waiting
-it takes every ID. An empty head register starts with the refills' turn,
-because the last first line to leave it took an ID. The turn is one flop in
-``nd_ptrwalk_fetch``, and the head's claim only gates ``alloc_ready``, so it
-adds one gate to the refill path of w4.
+A first line waits from its push until it takes an ID, so the turn and the
+claim also hold while its tag is pending or on its way into the head
+register. A refill then finds the ID held back for a cycle or two until the
+line is in the head register, and refills and first lines keep alternating
+across the change of head. So with both waiting they take freed IDs in turn,
+and with only one waiting it takes every ID. With no first line pending the
+refills have the turn, because the last first line to leave took an ID. The
+turn is one flop in ``nd_ptrwalk_fetch``, and the claim only gates
+``alloc_ready``, so it adds one gate to the refill path of w4.
+
+A line in the head register is late once it has waited ten cycles there in
+which an ID was free and first-line reads held fewer than 16 IDs. A four-bit
+counter in ``nd_ptrwalk_fetch`` counts those cycles and clears when the line
+takes its ID, and a late line claims the next such cycle as if it had the
+turn. Without it, the wait of a line off its turn ended only at the next
+refill start, and that start can be held back at w0 by fills, loads and
+requests for as long as they come.
 
 The time from a refusal to the start of its refill, or to the operation that
 drops it, is bounded in cycles in which a read ID is free for refills,
@@ -788,17 +800,14 @@ at a time and asserts the bound in every simulation run. The longest wait in
 ``make unit-ptrwalk`` was 1,247 such cycles at 1,024 tags and 158 at 64.
 
 A first line's wait for its ID is bounded in cycles in which a read ID is
-free and first-line reads hold fewer than 16 IDs. Cycles at the cap are left
-out, because only first-line fills end them. In the head register a line
-takes an ID in the first such cycle of its turn. Off its turn it takes one at
-once unless a refill takes the ID or a refused refill waits. A refill that
-takes the ID gives it the turn. A refused refill that waits while an ID stays
-free cannot be refused again, so the bits only drain, and some refill starts
-within the allowances above: two cycles for the write register, one to load
-the retry register, one at w0, two for operations ahead of it and four in w1
-to w4, ten in all. With one cycle for the turn and two to read the next
-tag's word into the head register once the last line of the one before has
-gone, a line waits at most 13 counted cycles in the head register.
+free and first-line reads hold fewer than 16 IDs (counted cycles). Cycles at
+the cap are left out, because only first-line fills end them. A line in the
+head register takes an ID within 11 counted cycles, the ten that make it
+late and the one it claims, whatever the refills and the other operations
+do. When the last line of one tag leaves the head register in cycle t, the
+pick takes the next tag in t + 1 and the table word is in the head register
+in t + 2, so a line takes its ID within 13 counted cycles of the line issued
+before it.
 
 The order of the pick is exact, unlike that of the refill retries, because
 each group of the first-line vector has a pointer (First list line). Between
@@ -812,10 +821,28 @@ counted cycles, where L is the number of first lines issued after p and
 before its own. These are at most two lines still in the head register at p
 and two lines of each tag taken ahead, so L is at most 2 x NUM_TAGS and the
 bound at most 26,639 counted cycles at 1,024 tags, 1,679 at 64 and 223 at
-8. A second line follows within 13 more counted cycles. It is not a proof,
-because the ten cycles depend on the traffic. The bound checker watches one
-push at a time, counts L from the first lines it sees issued, and asserts
-the bound in every simulation run.
+8. A second line follows within 11 more counted cycles. Both bounds follow
+from the counter and the pick alone, not from the traffic, though they are
+derived here and not proved. The bound
+checker asserts them for every held load in every simulation run and counts
+L from the first lines it sees issued.
+
+============================ ===== ============= ================
+Run                          Tags  Longest wait  Most lines ahead
+============================ ===== ============= ================
+``make unit-ptrwalk``        1,024 435           369
+``make unit-ptrwalk``        64    86            68
+``make unit-ptrwalk_refill`` 1,024 1,286         1,104
+``make unit-ptrwalk_refill`` 64    52            32
+============================ ===== ============= ================
+
+The table gives the longest wait of a first line in counted cycles over the
+three seeds of each run, and the most first lines issued ahead of one held
+load, which need not be the same load. The longest second line took 10 more
+counted cycles. The refill runs put 1,024 and 64 held loads against refused
+refills while the host memory gives back one read at a time, with up to 943
+loads held at once at 1,024 tags, and a burst of loads that keeps the
+retries from w0 makes five or six lines late in each run.
 
 In the case that made us add the turns, the host latency is 2 µs and the back
 end interleaves 512-byte packets of 40 Reads of 256 KiB whose segments hold
@@ -883,33 +910,46 @@ uses for ready held Reads (Held Reads). The picked tag's bit is cleared and
 its table word is read into the head register, from which the fetch issues
 its first line and then its second. The pick takes only while the head
 register is empty, so the late ``first_take`` of the fetch never reaches the
-1,024 bit clears or the group pointers. A push writes the table in some
-cycle c and the pick can take the tag from c + 1, when the write has landed,
-so the table needs no bypass.
+1,024 bit clears or the group pointers. The take itself is registered, and the
+bit clear, the move of the group's pointer and the look-ahead's exclusion of
+the taken tag all act from that register a cycle later. Takes are at least
+two cycles apart, because the head register is full in the cycle after one,
+so the bit that is still set in that cycle is never taken twice. The pick
+cycle thus holds only the group select, the two find-firsts and the table's
+read address. A push writes the table in some cycle c and the pick can take
+the tag from c + 1, when the write has landed, so the table needs no bypass.
 
 A fill of a first line clears the slot's first-line mark and reports the tag
-from w4 once the other slot holds no first line still on the bus, or at once
-when its read failed, and the report leaves through a register. Other SGL
+from w4 once the other slot holds no first line still pending or on the bus,
+and the report leaves through a register. A fill whose read failed reports at
+once and clears the first-line marks of both slots, so when the other line of
+a two-line load returns later, its fill is an ordinary fill of a line read
+ahead and reports nothing. Every hold load is thus reported exactly once,
+whichever line fails and in whichever order the two return. By the time that
+late fill comes, the Read may have ended and its tag may hold a new walk. The
+load of the new walk cleared both slots, so the old fill finds its slot not
+pending and only clears the slot's busy bit, and the new walk's own first
+lines start only when that fill has passed w4 (below). An old fill therefore
+never reports a later held Read on the same tag. Other SGL
 loads start their first line at w4 as before, when an ID is free. Two cases
 keep the want bit set past the load. A slot may still wait for a line of the
 tag's previous walk, and then the first lines start when that fill passes
-w4. And a look of the list prefetch at such a walk answers as if the walk
-waited for a pointer, so a stream never starts at a line that the first-line
-pick will read.
+w4. And a look of the list prefetch at a walk that waits for its first lines
+starts no stream (List prefetch).
 
 Abort marks leave the first-line bits alone, since every hold load must get
 its report. ``ctl_clear`` clears the vector, the group pointers and the head
 register, which it only ever finds empty, because nd_ctl waits for
 ``ptrwalk_idle`` first. The walker is idle for first lines when no bit is set
-(a flop holds the OR of the vector with this cycle's push), the head register
-is empty and no report is in its register.
+(a flop holds the OR of the vector as it will be in the next cycle), the head
+register is empty and no report is in its register.
 
 As an example take the 64-tag build with every read ID but one held by walks
 under way and group 1's pointer at 40. Held loads push tag 45 in cycle 300,
 tag 33 in cycle 301 and tag 41, whose segment starts at qword 7 and so has
 two lines, in cycle 302. Tag 45 is picked in cycle 301 and is in the head
-register in 302. Its line takes the free ID on its turn, and the pointer is
-now at 46. The next pick finds nothing at or above 46, wraps and takes 33,
+register in 302, when the pointer moves to 46. Its line takes the free ID on
+its turn. The next pick finds nothing at or above 46, wraps and takes 33,
 and the one after takes 41, the first at or above 34, which issues its two
 lines from one visit to the head register. If tag 34 is pushed after 41 has
 been taken (a new held Read on a reused tag), it lies below the pointer at
@@ -945,6 +985,19 @@ the Segment or Last Segment descriptor and goes on at the next segment
 without waiting for the walk. A stream ends at the Last Segment, at a
 descriptor that is not a valid pointer, after a read error, and before a
 segment at an odd qword, which it leaves to the walk.
+
+A look at a walk that waits for a pointer starts no stream. The tag stays the
+candidate and goes down the pipeline again about 64 cycles later, and the
+queue behind it waits. A walk that waits for its first lines (its want bit is set
+or a slot holds a first line that is still pending or on the bus) is
+answered the same way, so the look at a held Read is repeated until its
+report has gone out, and its stream starts at the first look after that, at
+the list position behind the lines that the walk has read itself. A stream
+thus never reads a held Read's list before its first line, and the
+candidate holds up the queue until the report, one host read after the first
+line has taken its ID. In
+``make unit-ptrwalk`` a held walk whose first line comes 1,500 cycles late
+is looked at while it waits and gets its stream after the report.
 
 When the walk starts a fetch, its line is compared with the next line of the
 stream that has the tag. On a match the fetch takes a read ID and the line
