@@ -513,7 +513,7 @@ module nd_buffer_fv #(
         // These name the walk state RAM entry of tag 2, the stage registers
         // of the walk pipeline, the load slices, both segment ports, the busy
         // bits and the read ID table, and the idle state of the list
-        // prefetch and the first-line queue. They must follow any change to
+        // prefetch and the first-line pick. They must follow any change to
         // those units.
         wire [WS_W-1:0] walk = u_ptrwalk.u_pipe.u_state.g_flops.mem[2];
         wire [3:0] stage_valid = {
@@ -558,7 +558,8 @@ module nd_buffer_fv #(
             !u_ptrwalk.u_ahead.cand_valid_q && !u_ptrwalk.u_ahead.start_valid_q &&
             u_ptrwalk.u_ahead.live_q == '0 && u_ptrwalk.u_ahead.ent_att_q == '0 &&
             !u_ptrwalk.u_ahead.copy_busy_q && !u_ptrwalk.u_ahead.copy_rd_q;
-        wire first_quiet = u_ptrwalk.u_first.stored_q == '0 && !u_ptrwalk.u_first.head_valid_q;
+        wire first_quiet = u_ptrwalk.u_first.pend_q == '0 && !u_ptrwalk.u_first.pend_any_q &&
+            !u_ptrwalk.u_first.take_q && !u_ptrwalk.u_first.head_valid_q;
         wire refill_quiet = u_ptrwalk.u_refill.pending_q == '0 && !u_ptrwalk.u_refill.any_q &&
             !u_ptrwalk.u_refill.write_set_q && !u_ptrwalk.u_refill.cand_valid_q &&
             u_ptrwalk.u_refill.flight_q == '0;
