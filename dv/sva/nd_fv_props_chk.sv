@@ -323,7 +323,8 @@ endmodule
 // Completion join, on the ports of nd_tags
 module nd_fv_tags_chk #(
     parameter int NUM_IOQ  = 128,
-    parameter int NUM_TAGS = 1024
+    parameter int NUM_TAGS = 1024,
+    parameter int NUM_VF   = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -332,7 +333,10 @@ module nd_fv_tags_chk #(
     input logic sqfetch_sqe_ready,
     input logic [7:0] sqfetch_sqe_qid,
     input logic [511:0] sqfetch_sqe_data,
+    input logic [1:0] sqfetch_sqe_cls,
+    input logic [5:0] sqfetch_sqe_func,
     input logic [31:0] regs_ns_active,
+    input logic [32*(NUM_VF+1)-1:0] regs_func_ns_attach,
     input logic be_cmd_valid,
     input logic be_cmd_ready,
     input logic [9:0] be_cmd_tag,
@@ -417,19 +421,29 @@ module nd_fv_tags_chk #(
   wire [23:0] mb_key = {tags_mb_sqid, tags_mb_sqe[31:16]};
 
   // Read, Write and Flush that the hardware runs itself: I/O SQ, not fused,
-  // PSDT not 11b, an active namespace (or all for Flush) and at most MDTS
-  function automatic logic hw_command(input logic [7:0] sqid, input logic [511:0] sqe);
+  // PSDT not 11b, an active and attached namespace (or all for a Flush of
+  // the PF) and at most MDTS. Decode sees the attached set of the cycle
+  // before it takes the SQE.
+  logic [32*(NUM_VF+1)-1:0] attach_q;
+  always @(posedge clk) attach_q <= regs_func_ns_attach;
+
+  function automatic logic hw_command(input logic admin, input logic [5:0] func,
+                                      input logic [511:0] sqe);
     logic [31:0] nsid = sqe[63:32];
-    logic ns_ok = nsid != 0 && nsid <= 32 && regs_ns_active[nsid[4:0]-5'd1];
-    logic common = sqid != 0 && sqe[9:8] == 2'b00 && sqe[15:14] != 2'b11;
+    logic [31:0] attached = (func <= NUM_VF) ? attach_q[32*func+:32] : 32'd0;
+    logic ns_ok = nsid != 0 && nsid <= 32 && regs_ns_active[nsid[4:0]-5'd1] &&
+        attached[nsid[4:0]-5'd1];
+    logic common = !admin && sqe[9:8] == 2'b00 && sqe[15:14] != 2'b11;
     case (sqe[7:0])
       8'h01, 8'h02: return common && ns_ok && sqe[399:393] == 7'd0;
-      8'h00: return common && (ns_ok || nsid == 32'hffff_ffff);
+      8'h00: return common && (ns_ok || (nsid == 32'hffff_ffff && func == 6'd0));
       default: return 1'b0;
     endcase
   endfunction
+  logic hw_at_take[logic [23:0]];
   wire  mb_open = open.exists(mb_key);
-  wire  mb_hw_command = hw_command(tags_mb_sqid, tags_mb_sqe);
+  logic mb_hw_command;
+  always_comb mb_hw_command = hw_at_take.exists(mb_key) ? hw_at_take[mb_key] : 1'b0;
 
   // the opcode behind each back end route
   logic rec_route_ok;
@@ -470,6 +484,7 @@ module nd_fv_tags_chk #(
       end
       open.delete();
       opcode.delete();
+      hw_at_take.delete();
       rpl_wait.delete();
       taken <= 0;
       dispatched <= 0;
@@ -477,6 +492,8 @@ module nd_fv_tags_chk #(
       if (sqe_fire) begin
         open[{sqfetch_sqe_qid, sqfetch_sqe_data[31:16]}]++;
         opcode[{sqfetch_sqe_qid, sqfetch_sqe_data[31:16]}] = sqfetch_sqe_data[7:0];
+        hw_at_take[{sqfetch_sqe_qid, sqfetch_sqe_data[31:16]}] =
+            hw_command(sqfetch_sqe_cls == 2'd0, sqfetch_sqe_func, sqfetch_sqe_data);
       end
       taken <= taken + int'(sqe_fire);
       dispatched <= dispatched + int'(be_fire) + int'(mb_fire);
@@ -811,7 +828,8 @@ bind nd_cq nd_fv_cq_chk #(
 
 bind nd_tags nd_fv_tags_chk #(
     .NUM_IOQ (NUM_IOQ),
-    .NUM_TAGS(NUM_TAGS)
+    .NUM_TAGS(NUM_TAGS),
+    .NUM_VF  (NUM_VF)
 ) u_nd_fv_tags_chk (.*);
 
 bind nd_ptrwalk nd_fv_ptrwalk_chk u_nd_fv_ptrwalk_chk (.*);

@@ -12,18 +12,34 @@ module nd_tags (
     ctl_sq_abort_qid,
     ctl_sq_abort_clear,
     regs_ns_active,
+    regs_func_ns_attach,
+    regs_func_tag_quota,
+    regs_func_barrier_valid,
+    regs_func_barrier_func,
+    tags_func_barrier,
+    tags_func_room_io,
+    tags_func_room_admin,
+    tags_pf_room_urgent,
+    tags_func_count,
+    tags_func_epoch,
     sqfetch_sqe_valid,
     sqfetch_sqe_ready,
     sqfetch_sqe_qid,
     sqfetch_sqe_cqid,
     sqfetch_sqe_cls,
     sqfetch_sqe_data,
+    sqfetch_sqe_func,
+    sqfetch_sqe_local_qid,
+    sqfetch_sqe_epoch,
     sqfetch_cnt_inc_valid,
     sqfetch_cnt_inc_qid,
     sqfetch_cnt_inc_cnt,
+    sqfetch_cnt_inc_func,
     sqfetch_cnt_dec_valid,
     sqfetch_cnt_dec_qid,
     sqfetch_cnt_dec_cnt,
+    sqfetch_cnt_dec_func,
+    sqfetch_cnt_dec_epoch,
     be_cmd_valid,
     be_cmd_ready,
     be_cmd_tag,
@@ -35,6 +51,7 @@ module nd_tags (
     be_cmd_nlb,
     be_cmd_fua,
     be_cmd_bytes,
+    be_cmd_func,
     be_done_valid,
     be_done_ready,
     be_done_tag,
@@ -46,18 +63,22 @@ module nd_tags (
     tags_pwl_sgl,
     tags_pwl_len,
     tags_pwl_hold,
+    tags_pwl_func,
     ptrwalk_first_valid,
     ptrwalk_first_tag,
     tags_rjob_valid,
     tags_rjob_ready,
     tags_rjob_tag,
     tags_rjob_len,
+    tags_rjob_func,
     tags_abort_vec,
     tags_mb_valid,
     tags_mb_ready,
     tags_mb_tag,
     tags_mb_sqid,
     tags_mb_sqe,
+    tags_mb_func,
+    tags_mb_local_sqid,
     regs_post_valid,
     regs_post_ready,
     regs_post_tag,
@@ -67,6 +88,11 @@ module nd_tags (
     regs_xfer_start_valid,
     regs_xfer_start_tag,
     regs_xfer_start_d2h,
+    regs_xfer_func_rd_valid,
+    regs_xfer_func_rd_ready,
+    regs_xfer_func_rd_tag,
+    tags_xfer_func_valid,
+    tags_xfer_func,
     regs_abort_valid,
     regs_abort_ready,
     regs_abort_by_cid,
@@ -87,6 +113,7 @@ module nd_tags (
     tags_rec_replay,
     tags_rec_tag,
     tags_rec_sqid,
+    tags_rec_local_sqid,
     tags_rec_cqid,
     tags_rec_cid,
     tags_rec_status,
@@ -109,6 +136,7 @@ module nd_tags (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -121,18 +149,34 @@ module nd_tags (
   input wire [QID_W-1:0] ctl_sq_abort_qid;
   input wire ctl_sq_abort_clear;
   input wire [NS_MAX-1:0] regs_ns_active;
+  input wire [NUM_FUNC*NS_ATTACH_W-1:0] regs_func_ns_attach;
+  input wire [NUM_FUNC*TAG_QUOTA_W-1:0] regs_func_tag_quota;
+  input wire regs_func_barrier_valid;
+  input wire [FUNC_W-1:0] regs_func_barrier_func;
+  output wire [NUM_FUNC-1:0] tags_func_barrier;
+  output wire [NUM_FUNC-1:0] tags_func_room_io;
+  output wire [NUM_FUNC-1:0] tags_func_room_admin;
+  output wire tags_pf_room_urgent;
+  output wire [NUM_FUNC*TAGCNT_W-1:0] tags_func_count;
+  output wire [NUM_FUNC-1:0] tags_func_epoch;
   input wire sqfetch_sqe_valid;
   output wire sqfetch_sqe_ready;
   input wire [QID_W-1:0] sqfetch_sqe_qid;
   input wire [QID_W-1:0] sqfetch_sqe_cqid;
   input wire [CREDIT_CLS_W-1:0] sqfetch_sqe_cls;
   input wire [SQE_W-1:0] sqfetch_sqe_data;
+  input wire [FUNC_W-1:0] sqfetch_sqe_func;
+  input wire [QID_W-1:0] sqfetch_sqe_local_qid;
+  input wire sqfetch_sqe_epoch;
   input wire sqfetch_cnt_inc_valid;
   input wire [QID_W-1:0] sqfetch_cnt_inc_qid;
   input wire [BURST_W-1:0] sqfetch_cnt_inc_cnt;
+  input wire [FUNC_W-1:0] sqfetch_cnt_inc_func;
   input wire sqfetch_cnt_dec_valid;
   input wire [QID_W-1:0] sqfetch_cnt_dec_qid;
   input wire [BURST_W-1:0] sqfetch_cnt_dec_cnt;
+  input wire [FUNC_W-1:0] sqfetch_cnt_dec_func;
+  input wire sqfetch_cnt_dec_epoch;
   output wire be_cmd_valid;
   input wire be_cmd_ready;
   output wire [BE_TAG_W-1:0] be_cmd_tag;
@@ -144,6 +188,7 @@ module nd_tags (
   output wire [NLB_W-1:0] be_cmd_nlb;
   output wire be_cmd_fua;
   output wire [LEN_W-1:0] be_cmd_bytes;
+  output wire [FUNC_W-1:0] be_cmd_func;
   input wire be_done_valid;
   output wire be_done_ready;
   input wire [BE_TAG_W-1:0] be_done_tag;
@@ -155,18 +200,22 @@ module nd_tags (
   output wire tags_pwl_sgl;
   output wire [LEN_W-1:0] tags_pwl_len;
   output wire tags_pwl_hold;
+  output wire [FUNC_W-1:0] tags_pwl_func;
   input wire ptrwalk_first_valid;
   input wire [TAG_W-1:0] ptrwalk_first_tag;
   output wire tags_rjob_valid;
   input wire tags_rjob_ready;
   output wire [TAG_W-1:0] tags_rjob_tag;
   output wire [LEN_W-1:0] tags_rjob_len;
+  output wire [FUNC_W-1:0] tags_rjob_func;
   output wire [NUM_TAGS-1:0] tags_abort_vec;
   output wire tags_mb_valid;
   input wire tags_mb_ready;
   output wire [TAG_W-1:0] tags_mb_tag;
   output wire [QID_W-1:0] tags_mb_sqid;
   output wire [SQE_W-1:0] tags_mb_sqe;
+  output wire [FUNC_W-1:0] tags_mb_func;
+  output wire [QID_W-1:0] tags_mb_local_sqid;
   input wire regs_post_valid;
   output wire regs_post_ready;
   input wire [TAG_W-1:0] regs_post_tag;
@@ -176,6 +225,11 @@ module nd_tags (
   input wire regs_xfer_start_valid;
   input wire [TAG_W-1:0] regs_xfer_start_tag;
   input wire regs_xfer_start_d2h;
+  input wire regs_xfer_func_rd_valid;
+  output wire regs_xfer_func_rd_ready;
+  input wire [TAG_W-1:0] regs_xfer_func_rd_tag;
+  output wire tags_xfer_func_valid;
+  output wire [FUNC_W-1:0] tags_xfer_func;
   input wire regs_abort_valid;
   output wire regs_abort_ready;
   input wire regs_abort_by_cid;
@@ -196,6 +250,7 @@ module nd_tags (
   output wire tags_rec_replay;
   output wire [TAG_W-1:0] tags_rec_tag;
   output wire [QID_W-1:0] tags_rec_sqid;
+  output wire [QID_W-1:0] tags_rec_local_sqid;
   output wire [QID_W-1:0] tags_rec_cqid;
   output wire [15:0] tags_rec_cid;
   output wire [STATUS_W-1:0] tags_rec_status;
@@ -224,6 +279,9 @@ module nd_tags (
   wire [QID_W-1:0] tags_new_cqid;
   wire [SQE_CID_W-1:0] tags_new_cid;
   wire [CREDIT_CLS_W-1:0] tags_new_cls;
+  wire [FUNC_W-1:0] tags_new_func;
+  wire [QID_W-1:0] tags_new_local_sqid;
+  wire tags_new_epoch;
   wire tags_new_mb;
   wire tags_new_be;
   wire tags_new_mover;
@@ -239,6 +297,9 @@ module nd_tags (
   wire tags_mark_del;
   wire tags_free_done_valid;
   wire [QID_W-1:0] tags_free_done_sqid;
+  wire [FUNC_W-1:0] tags_free_done_func;
+  wire tags_free_done_epoch;
+  wire tags_free_done_mb;
 
   // Back end tags above TAG_W never occur: the back end returns the tags it was given.
   wire [TAG_W-1:0] tags_be_done_tag = be_done_tag[TAG_W-1:0];
@@ -250,7 +311,8 @@ module nd_tags (
   nd_tags_alloc #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_alloc (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -265,18 +327,23 @@ module nd_tags (
   nd_tags_dispatch #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_dispatch (
       .clk                (clk),
       .rst_n              (rst_n),
       .ctl_clear          (ctl_clear),
       .regs_ns_active     (regs_ns_active),
+      .regs_func_ns_attach(regs_func_ns_attach),
       .sqfetch_sqe_valid  (sqfetch_sqe_valid),
       .sqfetch_sqe_ready  (sqfetch_sqe_ready),
       .sqfetch_sqe_qid    (sqfetch_sqe_qid),
       .sqfetch_sqe_cqid   (sqfetch_sqe_cqid),
       .sqfetch_sqe_cls    (sqfetch_sqe_cls),
       .sqfetch_sqe_data   (sqfetch_sqe_data),
+      .sqfetch_sqe_func   (sqfetch_sqe_func),
+      .sqfetch_sqe_local_qid(sqfetch_sqe_local_qid),
+      .sqfetch_sqe_epoch  (sqfetch_sqe_epoch),
       .alloc_avail        (tags_alloc_avail),
       .alloc_take         (tags_alloc_take),
       .alloc_tag          (tags_alloc_tag),
@@ -287,6 +354,9 @@ module nd_tags (
       .new_cqid           (tags_new_cqid),
       .new_cid            (tags_new_cid),
       .new_cls            (tags_new_cls),
+      .new_func           (tags_new_func),
+      .new_local_sqid     (tags_new_local_sqid),
+      .new_epoch          (tags_new_epoch),
       .new_mb             (tags_new_mb),
       .new_be             (tags_new_be),
       .new_mover          (tags_new_mover),
@@ -298,6 +368,7 @@ module nd_tags (
       .tags_pwl_sgl       (tags_pwl_sgl),
       .tags_pwl_len       (tags_pwl_len),
       .tags_pwl_hold      (tags_pwl_hold),
+      .tags_pwl_func      (tags_pwl_func),
       .ptrwalk_first_valid(ptrwalk_first_valid),
       .ptrwalk_first_tag  (ptrwalk_first_tag),
       .hold_busy          (tags_hold_busy),
@@ -305,11 +376,14 @@ module nd_tags (
       .tags_rjob_ready    (tags_rjob_ready),
       .tags_rjob_tag      (tags_rjob_tag),
       .tags_rjob_len      (tags_rjob_len),
+      .tags_rjob_func     (tags_rjob_func),
       .tags_mb_valid      (tags_mb_valid),
       .tags_mb_ready      (tags_mb_ready),
       .tags_mb_tag        (tags_mb_tag),
       .tags_mb_sqid       (tags_mb_sqid),
       .tags_mb_sqe        (tags_mb_sqe),
+      .tags_mb_func       (tags_mb_func),
+      .tags_mb_local_sqid (tags_mb_local_sqid),
       .be_cmd_valid       (be_cmd_valid),
       .be_cmd_ready       (be_cmd_ready),
       .be_cmd_tag         (be_cmd_tag),
@@ -320,13 +394,15 @@ module nd_tags (
       .be_cmd_slba        (be_cmd_slba),
       .be_cmd_nlb         (be_cmd_nlb),
       .be_cmd_fua         (be_cmd_fua),
-      .be_cmd_bytes       (be_cmd_bytes)
+      .be_cmd_bytes       (be_cmd_bytes),
+      .be_cmd_func        (be_cmd_func)
   );
 
   nd_tags_join #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_join (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -336,6 +412,8 @@ module nd_tags (
       .new_grant            (tags_new_grant),
       .new_tag              (tags_new_tag),
       .new_sqid             (tags_new_sqid),
+      .new_func             (tags_new_func),
+      .new_local_sqid       (tags_new_local_sqid),
       .new_cqid             (tags_new_cqid),
       .new_cid              (tags_new_cid),
       .new_mb               (tags_new_mb),
@@ -376,6 +454,7 @@ module nd_tags (
       .tags_rec_replay      (tags_rec_replay),
       .tags_rec_tag         (tags_rec_tag),
       .tags_rec_sqid        (tags_rec_sqid),
+      .tags_rec_local_sqid  (tags_rec_local_sqid),
       .tags_rec_cqid        (tags_rec_cqid),
       .tags_rec_cid         (tags_rec_cid),
       .tags_rec_status      (tags_rec_status),
@@ -395,7 +474,8 @@ module nd_tags (
   nd_tags_scan #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_scan (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -413,6 +493,9 @@ module nd_tags (
       .new_sqid          (tags_new_sqid),
       .new_cid           (tags_new_cid),
       .new_cls           (tags_new_cls),
+      .new_func          (tags_new_func),
+      .new_epoch         (tags_new_epoch),
+      .new_mb            (tags_new_mb),
       .new_mark          (tags_new_scan_mark),
       .new_mark_del      (tags_new_scan_del),
       .active_vec        (tags_active_vec),
@@ -421,6 +504,14 @@ module nd_tags (
       .free_done_valid   (tags_free_done_valid),
       .free_done_sqid    (tags_free_done_sqid),
       .free_done_cls     (tags_free_cls),
+      .free_done_func    (tags_free_done_func),
+      .free_done_epoch   (tags_free_done_epoch),
+      .free_done_mb      (tags_free_done_mb),
+      .regs_xfer_func_rd_valid(regs_xfer_func_rd_valid),
+      .regs_xfer_func_rd_ready(regs_xfer_func_rd_ready),
+      .regs_xfer_func_rd_tag(regs_xfer_func_rd_tag),
+      .tags_xfer_func_valid(tags_xfer_func_valid),
+      .tags_xfer_func    (tags_xfer_func),
       .mark_valid        (tags_mark_valid),
       .mark_tag          (tags_mark_tag),
       .mark_del          (tags_mark_del)
@@ -429,7 +520,8 @@ module nd_tags (
   nd_tags_count #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_count (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -443,6 +535,40 @@ module nd_tags (
       .free_valid           (tags_free_done_valid),
       .free_sqid            (tags_free_done_sqid),
       .tags_qidle           (tags_qidle)
+  );
+
+  nd_tags_func #(
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
+  ) u_func (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctl_clear              (ctl_clear),
+      .regs_func_tag_quota    (regs_func_tag_quota),
+      .regs_func_barrier_valid(regs_func_barrier_valid),
+      .regs_func_barrier_func (regs_func_barrier_func),
+      .sqfetch_cnt_inc_valid  (sqfetch_cnt_inc_valid),
+      .sqfetch_cnt_inc_func   (sqfetch_cnt_inc_func),
+      .sqfetch_cnt_inc_cnt    (sqfetch_cnt_inc_cnt),
+      .sqfetch_cnt_dec_valid  (sqfetch_cnt_dec_valid),
+      .sqfetch_cnt_dec_func   (sqfetch_cnt_dec_func),
+      .sqfetch_cnt_dec_epoch  (sqfetch_cnt_dec_epoch),
+      .sqfetch_cnt_dec_cnt    (sqfetch_cnt_dec_cnt),
+      .free_valid             (tags_free_done_valid),
+      .free_func              (tags_free_done_func),
+      .free_epoch             (tags_free_done_epoch),
+      .free_mb                (tags_free_done_mb),
+      .mb_valid               (tags_new_valid && tags_new_grant && tags_new_mb),
+      .mb_func                (tags_new_func),
+      .mb_epoch               (tags_new_epoch),
+      .tags_func_room_io      (tags_func_room_io),
+      .tags_func_room_admin   (tags_func_room_admin),
+      .tags_pf_room_urgent    (tags_pf_room_urgent),
+      .tags_func_count        (tags_func_count),
+      .tags_func_epoch        (tags_func_epoch),
+      .tags_func_barrier      (tags_func_barrier)
   );
 
   // idle outputs

@@ -19,6 +19,7 @@ module nd_tags_count (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"

@@ -10,12 +10,16 @@ module nd_tags_dispatch (
     rst_n,
     ctl_clear,
     regs_ns_active,
+    regs_func_ns_attach,
     sqfetch_sqe_valid,
     sqfetch_sqe_ready,
     sqfetch_sqe_qid,
     sqfetch_sqe_cqid,
     sqfetch_sqe_cls,
     sqfetch_sqe_data,
+    sqfetch_sqe_func,
+    sqfetch_sqe_local_qid,
+    sqfetch_sqe_epoch,
     alloc_avail,
     alloc_take,
     alloc_tag,
@@ -26,6 +30,9 @@ module nd_tags_dispatch (
     new_cqid,
     new_cid,
     new_cls,
+    new_func,
+    new_local_sqid,
+    new_epoch,
     new_mb,
     new_be,
     new_mover,
@@ -37,6 +44,7 @@ module nd_tags_dispatch (
     tags_pwl_sgl,
     tags_pwl_len,
     tags_pwl_hold,
+    tags_pwl_func,
     ptrwalk_first_valid,
     ptrwalk_first_tag,
     hold_busy,
@@ -44,11 +52,14 @@ module nd_tags_dispatch (
     tags_rjob_ready,
     tags_rjob_tag,
     tags_rjob_len,
+    tags_rjob_func,
     tags_mb_valid,
     tags_mb_ready,
     tags_mb_tag,
     tags_mb_sqid,
     tags_mb_sqe,
+    tags_mb_func,
+    tags_mb_local_sqid,
     be_cmd_valid,
     be_cmd_ready,
     be_cmd_tag,
@@ -59,12 +70,14 @@ module nd_tags_dispatch (
     be_cmd_slba,
     be_cmd_nlb,
     be_cmd_fua,
-    be_cmd_bytes
+    be_cmd_bytes,
+    be_cmd_func
 );
 
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -73,12 +86,16 @@ module nd_tags_dispatch (
   input wire rst_n;
   input wire ctl_clear;
   input wire [NS_MAX-1:0] regs_ns_active;
+  input wire [NUM_FUNC*NS_ATTACH_W-1:0] regs_func_ns_attach;
   input wire sqfetch_sqe_valid;
   output wire sqfetch_sqe_ready;
   input wire [QID_W-1:0] sqfetch_sqe_qid;
   input wire [QID_W-1:0] sqfetch_sqe_cqid;
   input wire [CREDIT_CLS_W-1:0] sqfetch_sqe_cls;
   input wire [SQE_W-1:0] sqfetch_sqe_data;
+  input wire [FUNC_W-1:0] sqfetch_sqe_func;
+  input wire [QID_W-1:0] sqfetch_sqe_local_qid;
+  input wire sqfetch_sqe_epoch;
   input wire alloc_avail;
   output wire alloc_take;
   input wire [TAG_W-1:0] alloc_tag;
@@ -89,6 +106,9 @@ module nd_tags_dispatch (
   output wire [QID_W-1:0] new_cqid;
   output wire [SQE_CID_W-1:0] new_cid;
   output wire [CREDIT_CLS_W-1:0] new_cls;
+  output wire [FUNC_W-1:0] new_func;
+  output wire [QID_W-1:0] new_local_sqid;
+  output wire new_epoch;
   output wire new_mb;
   output wire new_be;
   output wire new_mover;
@@ -100,6 +120,7 @@ module nd_tags_dispatch (
   output wire tags_pwl_sgl;
   output wire [LEN_W-1:0] tags_pwl_len;
   output wire tags_pwl_hold;
+  output wire [FUNC_W-1:0] tags_pwl_func;
   input wire ptrwalk_first_valid;
   input wire [TAG_W-1:0] ptrwalk_first_tag;
   output wire hold_busy;
@@ -107,11 +128,14 @@ module nd_tags_dispatch (
   input wire tags_rjob_ready;
   output wire [TAG_W-1:0] tags_rjob_tag;
   output wire [LEN_W-1:0] tags_rjob_len;
+  output wire [FUNC_W-1:0] tags_rjob_func;
   output wire tags_mb_valid;
   input wire tags_mb_ready;
   output wire [TAG_W-1:0] tags_mb_tag;
   output wire [QID_W-1:0] tags_mb_sqid;
   output wire [SQE_W-1:0] tags_mb_sqe;
+  output wire [FUNC_W-1:0] tags_mb_func;
+  output wire [QID_W-1:0] tags_mb_local_sqid;
   output wire be_cmd_valid;
   input wire be_cmd_ready;
   output wire [BE_TAG_W-1:0] be_cmd_tag;
@@ -123,6 +147,7 @@ module nd_tags_dispatch (
   output wire [NLB_W-1:0] be_cmd_nlb;
   output wire be_cmd_fua;
   output wire [LEN_W-1:0] be_cmd_bytes;
+  output wire [FUNC_W-1:0] be_cmd_func;
 
   // NLB values within MDTS use the low bits only
   localparam MDTS_NLB_W = $clog2(MDTS_BYTES) - LBA_SHIFT;
@@ -137,6 +162,36 @@ module nd_tags_dispatch (
   localparam [ROUTE_W-1:0] ROUTE_WRITE = 2'd2;
   localparam [ROUTE_W-1:0] ROUTE_FLUSH = 2'd3;
 
+  // Namespaces attached to the function of the SQE on offer. Retire shows
+  // the function a cycle before the handshake, so the register holds the
+  // right word by then. An SQE whose function differs from the registered
+  // one waits a cycle for the reload.
+  reg [NS_ATTACH_W-1:0] tags_attach_q;
+  reg [FUNC_W-1:0] tags_attach_func_q;
+  reg [NS_ATTACH_W-1:0] tags_attach_sel;
+  integer func_index;
+
+  always @(*) begin
+    tags_attach_sel = {NS_ATTACH_W{1'b0}};
+    for (func_index = 0; func_index < NUM_FUNC; func_index = func_index + 1) begin
+      if (sqfetch_sqe_func == func_index[FUNC_W-1:0]) begin
+        tags_attach_sel = regs_func_ns_attach[func_index*NS_ATTACH_W+:NS_ATTACH_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_attach_q      <= {NS_ATTACH_W{1'b0}};
+      tags_attach_func_q <= FUNC_PF;
+    end else begin
+      tags_attach_q      <= tags_attach_sel;
+      tags_attach_func_q <= sqfetch_sqe_func;
+    end
+  end
+
+  wire tags_attach_match = (tags_attach_func_q == sqfetch_sqe_func);
+
   // decode of the incoming SQE
   wire [SQE_OPC_W-1:0] tags_dec_opc = sqfetch_sqe_data[SQE_OPC_LSB+:SQE_OPC_W];
   wire [SQE_FUSE_W-1:0] tags_dec_fuse = sqfetch_sqe_data[SQE_FUSE_LSB+:SQE_FUSE_W];
@@ -146,12 +201,14 @@ module nd_tags_dispatch (
       sqfetch_sqe_data[SQE_NLB_LSB+MDTS_NLB_W+:NLB_W-MDTS_NLB_W];
   wire [NS_IDX_W-1:0] tags_dec_nsid_index = tags_dec_nsid[NS_IDX_W-1:0] - 1'b1;
   wire tags_dec_ns_in_range = (tags_dec_nsid != {NSID_W{1'b0}}) && (tags_dec_nsid <= NSID_LAST);
-  wire tags_dec_ns_ok = tags_dec_ns_in_range && regs_ns_active[tags_dec_nsid_index];
+  wire tags_dec_ns_ok = tags_dec_ns_in_range && regs_ns_active[tags_dec_nsid_index] &&
+      tags_attach_q[tags_dec_nsid_index];
   wire tags_dec_len_ok = (tags_dec_nlb_high == {(NLB_W - MDTS_NLB_W) {1'b0}});
-  wire tags_dec_common_ok = (sqfetch_sqe_qid != {QID_W{1'b0}}) && (tags_dec_fuse == 2'b00) &&
+  wire tags_dec_common_ok = (sqfetch_sqe_cls != CRD_ADMIN) && (tags_dec_fuse == 2'b00) &&
       (tags_dec_psdt != PSDT_RSVD);
   wire tags_dec_rw_ok = tags_dec_common_ok && tags_dec_ns_ok && tags_dec_len_ok;
-  wire tags_dec_flush_ok = tags_dec_common_ok && (tags_dec_ns_ok || tags_dec_nsid == NSID_ALL);
+  wire tags_dec_flush_ok = tags_dec_common_ok &&
+      (tags_dec_ns_ok || (tags_dec_nsid == NSID_ALL && sqfetch_sqe_func == FUNC_PF));
   reg [ROUTE_W-1:0] tags_dec_route;
 
   // An SGL Read whose SGL1 points to a segment is held until its first list
@@ -181,6 +238,9 @@ module nd_tags_dispatch (
   reg [QID_W-1:0] tags_s1_cqid_q;
   reg [CREDIT_CLS_W-1:0] tags_s1_cls_q;
   reg [SQE_W-1:0] tags_s1_sqe_q;
+  reg [FUNC_W-1:0] tags_s1_func_q;
+  reg [QID_W-1:0] tags_s1_local_qid_q;
+  reg tags_s1_epoch_q;
   reg tags_s1_hold_q;
 
   // The route drives the join's 1,024-bit vectors, so the valids of the
@@ -198,6 +258,7 @@ module nd_tags_dispatch (
   reg [NLB_W-1:0] tags_s2_nlb_q;
   reg tags_s2_fua_q;
   reg [LEN_W-1:0] tags_s2_len_q;
+  reg [FUNC_W-1:0] tags_s2_func_q;
 
   // held Reads and their turn against S1
   reg tags_turn_hold_q;
@@ -207,6 +268,7 @@ module nd_tags_dispatch (
   wire [LBA_W-1:0] tags_hold_out_slba;
   wire [NLB_W-1:0] tags_hold_out_nlb;
   wire tags_hold_out_fua;
+  wire [FUNC_W-1:0] tags_hold_out_func;
 
   reg tags_run_q;
   reg [BE_TAG_W-1:0] tags_s2_tag_wide;
@@ -282,6 +344,9 @@ module nd_tags_dispatch (
       tags_s1_cqid_q  <= sqfetch_sqe_cqid;
       tags_s1_cls_q   <= sqfetch_sqe_cls;
       tags_s1_sqe_q   <= sqfetch_sqe_data;
+      tags_s1_func_q  <= sqfetch_sqe_func;
+      tags_s1_local_qid_q <= sqfetch_sqe_local_qid;
+      tags_s1_epoch_q <= sqfetch_sqe_epoch;
     end
   end
 
@@ -327,6 +392,7 @@ module nd_tags_dispatch (
       tags_s2_nlb_q   <= tags_s1_nlb;
       tags_s2_fua_q   <= tags_s1_sqe_q[SQE_FUA_BIT];
       tags_s2_len_q   <= (tags_s1_route_q == ROUTE_FLUSH) ? {LEN_W{1'b0}} : tags_s1_len;
+      tags_s2_func_q  <= tags_s1_func_q;
     end else if (tags_hold_to_s2) begin
       tags_s2_route_q <= ROUTE_READ;
       tags_s2_tag_q   <= tags_hold_out_tag;
@@ -335,13 +401,15 @@ module nd_tags_dispatch (
       tags_s2_nlb_q   <= tags_hold_out_nlb;
       tags_s2_fua_q   <= tags_hold_out_fua;
       tags_s2_len_q   <= {tags_hold_blocks, {LBA_SHIFT{1'b0}}};
+      tags_s2_func_q  <= tags_hold_out_func;
     end
   end
 
   nd_tags_hold #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_hold (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -352,6 +420,7 @@ module nd_tags_dispatch (
       .park_slba  (tags_s1_sqe_q[SQE_SLBA_LSB+:LBA_W]),
       .park_nlb   (tags_s1_nlb),
       .park_fua   (tags_s1_sqe_q[SQE_FUA_BIT]),
+      .park_func  (tags_s1_func_q),
       .first_valid(ptrwalk_first_valid),
       .first_tag  (ptrwalk_first_tag),
       .out_valid  (tags_hold_out_valid),
@@ -361,11 +430,13 @@ module nd_tags_dispatch (
       .out_slba   (tags_hold_out_slba),
       .out_nlb    (tags_hold_out_nlb),
       .out_fua    (tags_hold_out_fua),
+      .out_func   (tags_hold_out_func),
       .busy       (hold_busy)
   );
 
   // allocation
-  assign sqfetch_sqe_ready = tags_run_q && !tags_s1_valid_q && alloc_avail && !ctl_clear;
+  assign sqfetch_sqe_ready = tags_run_q && !tags_s1_valid_q && alloc_avail && !ctl_clear &&
+      tags_attach_match;
   assign alloc_take = tags_sqe_take;
 
   // table write request
@@ -375,6 +446,9 @@ module nd_tags_dispatch (
   assign new_cqid = tags_s1_cqid_q;
   assign new_cid = tags_s1_sqe_q[SQE_CID_LSB+:SQE_CID_W];
   assign new_cls = tags_s1_cls_q;
+  assign new_func = tags_s1_func_q;
+  assign new_local_sqid = tags_s1_local_qid_q;
+  assign new_epoch = tags_s1_epoch_q;
   assign new_mb = (tags_s1_route_q == ROUTE_MB);
   assign new_be = (tags_s1_route_q != ROUTE_MB);
   assign new_mover = (tags_s1_route_q == ROUTE_READ) || (tags_s1_route_q == ROUTE_WRITE);
@@ -385,6 +459,8 @@ module nd_tags_dispatch (
   assign tags_mb_tag = tags_s1_tag_q;
   assign tags_mb_sqid = tags_s1_qid_q;
   assign tags_mb_sqe = tags_s1_sqe_q;
+  assign tags_mb_func = tags_s1_func_q;
+  assign tags_mb_local_sqid = tags_s1_local_qid_q;
 
   // data pointer load
   assign tags_pwl_valid = tags_s1_valid_q && tags_s1_mover && tags_s1_written && !tags_s1_pwl_done_q;
@@ -393,11 +469,13 @@ module nd_tags_dispatch (
   assign tags_pwl_sgl = (tags_s1_sqe_q[SQE_PSDT_LSB+:SQE_PSDT_W] != PSDT_PRP);
   assign tags_pwl_len = tags_s1_len;
   assign tags_pwl_hold = tags_s1_hold_q;
+  assign tags_pwl_func = tags_s1_func_q;
 
   // H2D job of a Write
   assign tags_rjob_valid = tags_s2_valid_q && (tags_s2_route_q == ROUTE_WRITE) && !tags_s2_rjob_done_q;
   assign tags_rjob_tag = tags_s2_tag_q;
   assign tags_rjob_len = tags_s2_len_q;
+  assign tags_rjob_func = tags_s2_func_q;
 
   // back end command
   always @(*) begin
@@ -415,5 +493,6 @@ module nd_tags_dispatch (
   assign be_cmd_nlb = tags_s2_nlb_q;
   assign be_cmd_fua = tags_s2_fua_q;
   assign be_cmd_bytes = tags_s2_len_q;
+  assign be_cmd_func = tags_s2_func_q;
 
 endmodule

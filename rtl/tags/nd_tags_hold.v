@@ -14,6 +14,7 @@ module nd_tags_hold (
     park_slba,
     park_nlb,
     park_fua,
+    park_func,
     first_valid,
     first_tag,
     out_valid,
@@ -23,12 +24,14 @@ module nd_tags_hold (
     out_slba,
     out_nlb,
     out_fua,
+    out_func,
     busy
 );
 
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -38,7 +41,7 @@ module nd_tags_hold (
   // only those bits.
   localparam WORD_NSID_W = $clog2(NS_MAX + 1);
   localparam WORD_NLB_W = $clog2(MDTS_BYTES) - LBA_SHIFT;
-  localparam WORD_W = WORD_NSID_W + LBA_W + WORD_NLB_W + 1;
+  localparam WORD_W = FUNC_W + WORD_NSID_W + LBA_W + WORD_NLB_W + 1;
   localparam GROUP = (NUM_TAGS > 32) ? 32 : NUM_TAGS;
 
   input wire clk;
@@ -52,6 +55,7 @@ module nd_tags_hold (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [LBA_W-1:0] park_slba;
   input wire park_fua;
+  input wire [FUNC_W-1:0] park_func;
   input wire first_valid;
   input wire [TAG_W-1:0] first_tag;
   output wire out_valid;
@@ -61,6 +65,7 @@ module nd_tags_hold (
   output wire [LBA_W-1:0] out_slba;
   output wire [NLB_W-1:0] out_nlb;
   output wire out_fua;
+  output wire [FUNC_W-1:0] out_func;
   output wire busy;
 
   // H0: the walker's report
@@ -169,7 +174,7 @@ module nd_tags_hold (
 
   // held command RAM, written at the park and read a cycle after the take
   wire [WORD_W-1:0] tags_hold_park_word = {
-    park_nsid[WORD_NSID_W-1:0], park_slba, park_nlb[WORD_NLB_W-1:0], park_fua
+    park_func, park_nsid[WORD_NSID_W-1:0], park_slba, park_nlb[WORD_NLB_W-1:0], park_fua
   };
   wire [WORD_W-1:0] tags_hold_back_word;
 
@@ -205,10 +210,11 @@ module nd_tags_hold (
 
   assign out_valid = tags_hold_back_valid_q;
   assign out_tag   = tags_hold_back_tag_q;
-  assign out_nsid  = {{(NSID_W - WORD_NSID_W) {1'b0}}, tags_hold_back_word[WORD_W-1-:WORD_NSID_W]};
+  assign out_nsid  = {{(NSID_W - WORD_NSID_W) {1'b0}}, tags_hold_back_word[WORD_W-FUNC_W-1-:WORD_NSID_W]};
   assign out_slba  = tags_hold_back_word[WORD_NLB_W+1+:LBA_W];
   assign out_nlb   = {{(NLB_W - WORD_NLB_W) {1'b0}}, tags_hold_back_word[1+:WORD_NLB_W]};
   assign out_fua   = tags_hold_back_word[0];
+  assign out_func  = tags_hold_back_word[WORD_W-1-:FUNC_W];
 
   // The wide OR sits behind a flop. A park shows in the flop a cycle later,
   // and H0, the take and the read-back register cover the rest.

@@ -14,6 +14,8 @@ module nd_tags_join (
     new_grant,
     new_tag,
     new_sqid,
+    new_func,
+    new_local_sqid,
     new_cqid,
     new_cid,
     new_mb,
@@ -54,6 +56,7 @@ module nd_tags_join (
     tags_rec_replay,
     tags_rec_tag,
     tags_rec_sqid,
+    tags_rec_local_sqid,
     tags_rec_cqid,
     tags_rec_cid,
     tags_rec_status,
@@ -73,6 +76,7 @@ module nd_tags_join (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -85,6 +89,8 @@ module nd_tags_join (
   output wire new_grant;
   input wire [TAG_W-1:0] new_tag;
   input wire [QID_W-1:0] new_sqid;
+  input wire [FUNC_W-1:0] new_func;
+  input wire [QID_W-1:0] new_local_sqid;
   input wire [QID_W-1:0] new_cqid;
   input wire [SQE_CID_W-1:0] new_cid;
   input wire new_mb;
@@ -125,6 +131,7 @@ module nd_tags_join (
   output wire tags_rec_replay;
   output wire [TAG_W-1:0] tags_rec_tag;
   output wire [QID_W-1:0] tags_rec_sqid;
+  output wire [QID_W-1:0] tags_rec_local_sqid;
   output wire [QID_W-1:0] tags_rec_cqid;
   output wire [SQE_CID_W-1:0] tags_rec_cid;
   output wire [STATUS_W-1:0] tags_rec_status;
@@ -185,7 +192,8 @@ module nd_tags_join (
   nd_tags_event #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_event (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -238,7 +246,8 @@ module nd_tags_join (
   nd_tags_finish #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_finish (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -297,7 +306,8 @@ module nd_tags_join (
   nd_tags_record #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_record (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -305,6 +315,8 @@ module nd_tags_join (
       .new_write       (tags_new_write),
       .new_tag         (new_tag),
       .new_sqid        (new_sqid),
+      .new_func        (new_func),
+      .new_local_sqid  (new_local_sqid),
       .new_cqid        (new_cqid),
       .new_cid         (new_cid),
       .be_done_valid   (be_done_valid),
@@ -338,6 +350,7 @@ module nd_tags_join (
       .tags_rec_replay (tags_rec_replay),
       .tags_rec_tag    (tags_rec_tag),
       .tags_rec_sqid   (tags_rec_sqid),
+      .tags_rec_local_sqid(tags_rec_local_sqid),
       .tags_rec_cqid   (tags_rec_cqid),
       .tags_rec_cid    (tags_rec_cid),
       .tags_rec_status (tags_rec_status),

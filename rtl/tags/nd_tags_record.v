@@ -12,6 +12,8 @@ module nd_tags_record (
     new_write,
     new_tag,
     new_sqid,
+    new_func,
+    new_local_sqid,
     new_cqid,
     new_cid,
     be_done_valid,
@@ -45,6 +47,7 @@ module nd_tags_record (
     tags_rec_replay,
     tags_rec_tag,
     tags_rec_sqid,
+    tags_rec_local_sqid,
     tags_rec_cqid,
     tags_rec_cid,
     tags_rec_status,
@@ -60,6 +63,7 @@ module nd_tags_record (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -75,11 +79,13 @@ module nd_tags_record (
   localparam EVC_CID_LSB = 24;
   localparam EVC_STATUS_LSB = 40;
 
-  // record table: SQID, CQID, CID, rdma error code
+  // record table: SQID, CQID, CID, function, local SQID, rdma error code
   localparam RA_SQID_LSB = 0;
   localparam RA_CQID_LSB = RA_SQID_LSB + QID_W;
   localparam RA_CID_LSB = RA_CQID_LSB + QID_W;
-  localparam RA_SC_LSB = RA_CID_LSB + SQE_CID_W;
+  localparam RA_FUNC_LSB = RA_CID_LSB + SQE_CID_W;
+  localparam RA_LOCAL_LSB = RA_FUNC_LSB + FUNC_W;
+  localparam RA_SC_LSB = RA_LOCAL_LSB + QID_W;
   localparam RA_W = RA_SC_LSB + SC_W;
   localparam [RA_W-1:0] RA_STATIC_MASK = {{SC_W{1'b0}}, {(RA_SC_LSB) {1'b1}}};
   localparam [RA_W-1:0] RA_SC_MASK = {{SC_W{1'b1}}, {(RA_SC_LSB) {1'b0}}};
@@ -98,6 +104,8 @@ module nd_tags_record (
   input wire new_write;
   input wire [TAG_W-1:0] new_tag;
   input wire [QID_W-1:0] new_sqid;
+  input wire [FUNC_W-1:0] new_func;
+  input wire [QID_W-1:0] new_local_sqid;
   input wire [QID_W-1:0] new_cqid;
   input wire [SQE_CID_W-1:0] new_cid;
   input wire be_done_valid;
@@ -131,6 +139,7 @@ module nd_tags_record (
   output wire tags_rec_replay;
   output wire [TAG_W-1:0] tags_rec_tag;
   output wire [QID_W-1:0] tags_rec_sqid;
+  output wire [QID_W-1:0] tags_rec_local_sqid;
   output wire [QID_W-1:0] tags_rec_cqid;
   output wire [SQE_CID_W-1:0] tags_rec_cid;
   output wire [STATUS_W-1:0] tags_rec_status;
@@ -213,7 +222,7 @@ module nd_tags_record (
 
   // record tables
   wire tags_ra_wr_en = rdma_err_write || new_write;
-  wire [RA_W-1:0] tags_ra_wr_data = {ev_rdma_sc, new_cid, new_cqid, new_sqid};
+  wire [RA_W-1:0] tags_ra_wr_data = {ev_rdma_sc, new_local_sqid, new_func, new_cid, new_cqid, new_sqid};
   wire [RA_W-1:0] tags_ra_wr_mask = rdma_err_write ? RA_SC_MASK : RA_STATIC_MASK;
   wire [TAG_W-1:0] tags_ra_wr_addr = rdma_err_write ? ev_rdma_tag : new_tag;
   wire [RA_W-1:0] tags_ra_rd_data;
@@ -387,6 +396,7 @@ module nd_tags_record (
   assign tags_rec_sqid = tags_ra_rd_data[RA_SQID_LSB+:QID_W];
   assign tags_rec_cqid = tags_ra_rd_data[RA_CQID_LSB+:QID_W];
   assign tags_rec_cid = tags_ra_rd_data[RA_CID_LSB+:SQE_CID_W];
+  assign tags_rec_local_sqid = tags_ra_rd_data[RA_LOCAL_LSB+:QID_W];
   assign tags_rec_status = tags_rb_rd_data[RB_STATUS_LSB+:STATUS_W];
   assign tags_rec_dw0 = tags_rb_rd_data[RB_DW0_LSB+:32];
   assign tags_rec_dw1 = tags_rb_rd_data[RB_DW1_LSB+:32];
@@ -401,6 +411,7 @@ module nd_tags_record (
     tags_err_ev_word = {EV_W{1'b0}};
     tags_err_ev_word[EV_CODE_LSB+:EV_CODE_W] = EV_CMD_ERR;
     tags_err_ev_word[TAG_W-1:0] = tags_rec_tag_q;
+    tags_err_ev_word[EV_FUNC_LSB+:FUNC_W] = tags_ra_rd_data[RA_FUNC_LSB+:FUNC_W];
     tags_err_ev_word[EVC_SQID_LSB+:QID_W] = tags_rec_sqid;
     tags_err_ev_word[EVC_CID_LSB+:SQE_CID_W] = tags_rec_cid;
     tags_err_ev_word[EVC_STATUS_LSB+:STATUS_W] = tags_rec_status;

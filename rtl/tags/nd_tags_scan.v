@@ -21,6 +21,9 @@ module nd_tags_scan (
     new_sqid,
     new_cid,
     new_cls,
+    new_func,
+    new_epoch,
+    new_mb,
     new_mark,
     new_mark_del,
     active_vec,
@@ -29,6 +32,14 @@ module nd_tags_scan (
     free_done_valid,
     free_done_sqid,
     free_done_cls,
+    free_done_func,
+    free_done_epoch,
+    free_done_mb,
+    regs_xfer_func_rd_valid,
+    regs_xfer_func_rd_ready,
+    regs_xfer_func_rd_tag,
+    tags_xfer_func_valid,
+    tags_xfer_func,
     mark_valid,
     mark_tag,
     mark_del
@@ -37,6 +48,7 @@ module nd_tags_scan (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -57,6 +69,9 @@ module nd_tags_scan (
   input wire [QID_W-1:0] new_sqid;
   input wire [SQE_CID_W-1:0] new_cid;
   input wire [CREDIT_CLS_W-1:0] new_cls;
+  input wire [FUNC_W-1:0] new_func;
+  input wire new_epoch;
+  input wire new_mb;
   output wire new_mark;
   output wire new_mark_del;
   input wire [NUM_TAGS-1:0] active_vec;
@@ -65,15 +80,26 @@ module nd_tags_scan (
   output wire free_done_valid;
   output wire [QID_W-1:0] free_done_sqid;
   output wire [CREDIT_CLS_W-1:0] free_done_cls;
+  output wire [FUNC_W-1:0] free_done_func;
+  output wire free_done_epoch;
+  output wire free_done_mb;
+  input wire regs_xfer_func_rd_valid;
+  output wire regs_xfer_func_rd_ready;
+  input wire [TAG_W-1:0] regs_xfer_func_rd_tag;
+  output wire tags_xfer_func_valid;
+  output wire [FUNC_W-1:0] tags_xfer_func;
   output wire mark_valid;
   output wire [TAG_W-1:0] mark_tag;
   output wire mark_del;
 
-  // queue table: SQID, CID, credit class
+  // queue table: SQID, CID, credit class, function, epoch, mailbox
   localparam RQ_SQID_LSB = 0;
   localparam RQ_CID_LSB = RQ_SQID_LSB + QID_W;
   localparam RQ_CLS_LSB = RQ_CID_LSB + SQE_CID_W;
-  localparam RQ_W = RQ_CLS_LSB + CREDIT_CLS_W;
+  localparam RQ_FUNC_LSB = RQ_CLS_LSB + CREDIT_CLS_W;
+  localparam RQ_EPOCH_BIT = RQ_FUNC_LSB + FUNC_W;
+  localparam RQ_MB_BIT = RQ_EPOCH_BIT + 1;
+  localparam RQ_W = RQ_MB_BIT + 1;
   localparam [TAG_W-1:0] TAG_LAST = {TAG_W{1'b1}};
 
   reg tags_run_q;
@@ -94,9 +120,13 @@ module nd_tags_scan (
   reg tags_scan_check_live_q;
   reg [TAG_W-1:0] tags_scan_check_tag_q;
   reg tags_free_done_q;
+  reg tags_xfer_done_q;
 
   wire [RQ_W-1:0] tags_rq_rd_data;
-  wire tags_scan_read = tags_scan_busy_q && !free_valid;
+  // The read port serves a free first, then a transfer's function query,
+  // then the scan.
+  wire tags_xfer_read = regs_xfer_func_rd_valid && !free_valid;
+  wire tags_scan_read = tags_scan_busy_q && !free_valid && !regs_xfer_func_rd_valid;
   wire tags_start_del = !tags_scan_busy_q && tags_sqdel_scan_req_q && !ctl_sq_abort_clear;
   wire tags_start_fw = regs_abort_valid && regs_abort_ready;
 
@@ -107,10 +137,10 @@ module nd_tags_scan (
       .clk    (clk),
       .wr_en  (new_write),
       .wr_addr(new_tag),
-      .wr_data({new_cls, new_cid, new_sqid}),
+      .wr_data({new_mb, new_epoch, new_func, new_cls, new_cid, new_sqid}),
       .wr_mask({RQ_W{1'b1}}),
-      .rd_en  (free_valid || tags_scan_read),
-      .rd_addr(free_valid ? free_tag : tags_scan_ptr_q),
+      .rd_en  (free_valid || tags_xfer_read || tags_scan_read),
+      .rd_addr(free_valid ? free_tag : tags_xfer_read ? regs_xfer_func_rd_tag : tags_scan_ptr_q),
       .rd_data(tags_rq_rd_data)
   );
 
@@ -187,8 +217,10 @@ module nd_tags_scan (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tags_free_done_q <= 1'b0;
+      tags_xfer_done_q <= 1'b0;
     end else begin
       tags_free_done_q <= free_valid;
+      tags_xfer_done_q <= tags_xfer_read;
     end
   end
 
@@ -211,5 +243,13 @@ module nd_tags_scan (
   assign free_done_valid = tags_free_done_q;
   assign free_done_sqid = tags_rq_rd_data[RQ_SQID_LSB+:QID_W];
   assign free_done_cls = tags_rq_rd_data[RQ_CLS_LSB+:CREDIT_CLS_W];
+  assign free_done_func = tags_rq_rd_data[RQ_FUNC_LSB+:FUNC_W];
+  assign free_done_epoch = tags_rq_rd_data[RQ_EPOCH_BIT];
+  assign free_done_mb = tags_rq_rd_data[RQ_MB_BIT];
+
+  // function query of a firmware transfer
+  assign regs_xfer_func_rd_ready = tags_run_q && !free_valid;
+  assign tags_xfer_func_valid = tags_xfer_done_q;
+  assign tags_xfer_func = tags_rq_rd_data[RQ_FUNC_LSB+:FUNC_W];
 
 endmodule

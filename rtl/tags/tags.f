@@ -8,4 +8,5 @@ rtl/tags/nd_tags_record.v
 rtl/tags/nd_tags_join.v
 rtl/tags/nd_tags_scan.v
 rtl/tags/nd_tags_count.v
+rtl/tags/nd_tags_func.v
 rtl/tags/nd_tags.v

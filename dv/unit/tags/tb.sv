@@ -6,6 +6,7 @@ module tb;
   parameter int NUM_IOQ = 8;
   parameter int NUM_TAGS = 64;
   parameter int NUM_RD = 48;
+  parameter int NUM_VF = 32;
   parameter int RANDOM_COMMANDS = 0;
   parameter int MAX_CYCLES = 2000000;
 
@@ -54,6 +55,33 @@ module tb;
   logic [QID_W-1:0] ctl_sq_abort_qid;
   logic ctl_sq_abort_clear;
   logic [NS_MAX-1:0] regs_ns_active;
+  logic [NUM_FUNC*NS_ATTACH_W-1:0] regs_func_ns_attach;
+  logic [NUM_FUNC*TAG_QUOTA_W-1:0] regs_func_tag_quota;
+  logic regs_func_barrier_valid;
+  logic [FUNC_W-1:0] regs_func_barrier_func;
+  logic [NUM_FUNC-1:0] tags_func_barrier;
+  logic [NUM_FUNC-1:0] tags_func_room_io;
+  logic [NUM_FUNC-1:0] tags_func_room_admin;
+  logic tags_pf_room_urgent;
+  logic [NUM_FUNC*TAGCNT_W-1:0] tags_func_count;
+  logic [NUM_FUNC-1:0] tags_func_epoch;
+  logic [FUNC_W-1:0] sqfetch_sqe_func;
+  logic [QID_W-1:0] sqfetch_sqe_local_qid;
+  logic sqfetch_sqe_epoch;
+  logic [FUNC_W-1:0] sqfetch_cnt_inc_func;
+  logic [FUNC_W-1:0] sqfetch_cnt_dec_func;
+  logic sqfetch_cnt_dec_epoch;
+  logic [FUNC_W-1:0] be_cmd_func;
+  logic [FUNC_W-1:0] tags_pwl_func;
+  logic [FUNC_W-1:0] tags_rjob_func;
+  logic [FUNC_W-1:0] tags_mb_func;
+  logic [QID_W-1:0] tags_mb_local_sqid;
+  logic regs_xfer_func_rd_valid;
+  logic regs_xfer_func_rd_ready;
+  logic [TAG_W-1:0] regs_xfer_func_rd_tag;
+  logic tags_xfer_func_valid;
+  logic [FUNC_W-1:0] tags_xfer_func;
+  logic [QID_W-1:0] tags_rec_local_sqid;
   logic sqfetch_sqe_valid;
   logic sqfetch_sqe_ready;
   logic [QID_W-1:0] sqfetch_sqe_qid;
@@ -150,7 +178,8 @@ module tb;
   nd_tags #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -160,6 +189,33 @@ module tb;
       .ctl_sq_abort_qid     (ctl_sq_abort_qid),
       .ctl_sq_abort_clear   (ctl_sq_abort_clear),
       .regs_ns_active       (regs_ns_active),
+      .regs_func_ns_attach  (regs_func_ns_attach),
+      .regs_func_tag_quota  (regs_func_tag_quota),
+      .regs_func_barrier_valid(regs_func_barrier_valid),
+      .regs_func_barrier_func(regs_func_barrier_func),
+      .tags_func_barrier    (tags_func_barrier),
+      .tags_func_room_io    (tags_func_room_io),
+      .tags_func_room_admin (tags_func_room_admin),
+      .tags_pf_room_urgent  (tags_pf_room_urgent),
+      .tags_func_count      (tags_func_count),
+      .tags_func_epoch      (tags_func_epoch),
+      .sqfetch_sqe_func     (sqfetch_sqe_func),
+      .sqfetch_sqe_local_qid(sqfetch_sqe_local_qid),
+      .sqfetch_sqe_epoch    (sqfetch_sqe_epoch),
+      .sqfetch_cnt_inc_func (sqfetch_cnt_inc_func),
+      .sqfetch_cnt_dec_func (sqfetch_cnt_dec_func),
+      .sqfetch_cnt_dec_epoch(sqfetch_cnt_dec_epoch),
+      .be_cmd_func          (be_cmd_func),
+      .tags_pwl_func        (tags_pwl_func),
+      .tags_rjob_func       (tags_rjob_func),
+      .tags_mb_func         (tags_mb_func),
+      .tags_mb_local_sqid   (tags_mb_local_sqid),
+      .regs_xfer_func_rd_valid(regs_xfer_func_rd_valid),
+      .regs_xfer_func_rd_ready(regs_xfer_func_rd_ready),
+      .regs_xfer_func_rd_tag(regs_xfer_func_rd_tag),
+      .tags_xfer_func_valid (tags_xfer_func_valid),
+      .tags_xfer_func       (tags_xfer_func),
+      .tags_rec_local_sqid  (tags_rec_local_sqid),
       .sqfetch_sqe_valid    (sqfetch_sqe_valid),
       .sqfetch_sqe_ready    (sqfetch_sqe_ready),
       .sqfetch_sqe_qid      (sqfetch_sqe_qid),
@@ -262,6 +318,10 @@ module tb;
     logic [QID_W-1:0] sqid;
     logic [QID_W-1:0] cqid;
     logic [CREDIT_CLS_W-1:0] cls;
+    int func;
+    int local_qid;
+    bit epoch;
+    bit mb_fired;
     int route;
     int alloc_index;
     int tag;
@@ -403,6 +463,200 @@ module tb;
   bit allow_park = 1'b1;
   bit allow_fake = 1'b1;
 
+  // ---------------------------------------------------------------------
+  // functions: attached namespaces, quotas, tag counts and barriers
+
+  localparam int RESERVE = (NUM_TAGS / 128 > 1) ? NUM_TAGS / 128 : 1;
+
+  logic [NS_ATTACH_W-1:0] attach[NUM_FUNC];
+  int quota[NUM_FUNC];
+  int quota_seen[NUM_FUNC];
+  int force_func = -1;
+  int vf_pct = 40;
+  int inc_cmd = -1;
+  bit sqe_epoch_fixed = 1'b0;
+  bit sqe_epoch_value = 1'b0;
+  int fake_func = 0;
+  bit fake_epoch = 1'b0;
+  bit barrier_random = 1'b0;
+  bit quota_random = 1'b0;
+  bit xfer_random = 1'b1;
+  int xfer_pending = -1;
+  bit xfer_answer_due = 1'b0;
+  int xfer_checks = 0;
+
+  // count model: a rise or a drop shows a cycle after its edge, a free three
+  int func_count[NUM_FUNC];
+  int free_delay1 = -1;
+  int free_delay2 = -1;
+  int count_checks = 0;
+  int room_checks = 0;
+  bit skip_room = 1'b1;
+
+  // barrier model: commands and dropped bursts held per function, and the
+  // ones held at the last write
+  bit outstanding[NUM_FUNC][int];
+  bit old_set[NUM_FUNC][int];
+  bit old_backend[int];
+  bit strict[NUM_FUNC];
+  longint pulse_edge[NUM_FUNC];
+  int quiet_edges[NUM_FUNC];
+  int fake_key = 0;
+  int fake_key_open = 0;
+  int barrier_sets = 0;
+  int barrier_writes = 0;
+  int barrier_strict_checks = 0;
+  int meet_free = 0;
+  int meet_rise = 0;
+  int meet_mb = 0;
+
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      regs_func_ns_attach[f*NS_ATTACH_W+:NS_ATTACH_W] = attach[f];
+      regs_func_tag_quota[f*TAG_QUOTA_W+:TAG_QUOTA_W] = TAG_QUOTA_W'(quota[f]);
+    end
+  end
+
+  // The SQE of the tb is offered in the cycle its count rises, so its epoch
+  // is the one shown in that cycle, and held from then on.
+  assign sqfetch_sqe_epoch = sqe_epoch_fixed ? sqe_epoch_value : tags_func_epoch[sqfetch_sqe_func];
+
+  // a command leaves the barrier's set when freed or handed to firmware
+  task automatic func_leave(input int id);
+    int f = cmds[id].func;
+    outstanding[f].delete(id);
+    old_set[f].delete(id);
+  endtask
+
+  task automatic func_model_reset();
+    foreach (func_count[f]) begin
+      func_count[f] = 0;
+      outstanding[f].delete();
+      old_set[f].delete();
+      strict[f] = 1'b0;
+      quiet_edges[f] = 0;
+    end
+    free_delay1 = -1;
+    free_delay2 = -1;
+  endtask
+
+  task automatic func_model_edge();
+    int f;
+    bit expect_io;
+    bit expect_admin;
+    // counts and room flags against the model
+    for (f = 0; f < NUM_FUNC; f++) begin
+      int shown = int'(tags_func_count[f*TAGCNT_W+:TAGCNT_W]);
+      count_checks++;
+      if (shown != func_count[f])
+        fail($sformatf("function %0d count %0d expected %0d", f, shown, func_count[f]));
+      expect_admin = func_count[f] < quota_seen[f];
+      expect_io = func_count[f] + ((f == 0) ? 2 * RESERVE : RESERVE) < quota_seen[f];
+      if (skip_room) continue;
+      room_checks++;
+      if (tags_func_room_admin[f] !== expect_admin)
+        fail($sformatf("function %0d admin room %b with count %0d quota %0d", f,
+                       tags_func_room_admin[f], func_count[f], quota_seen[f]));
+      if (tags_func_room_io[f] !== expect_io)
+        fail($sformatf("function %0d I/O room %b with count %0d quota %0d", f,
+                       tags_func_room_io[f], func_count[f], quota_seen[f]));
+      if (f == 0 && tags_pf_room_urgent !== (func_count[0] + RESERVE < quota_seen[0]))
+        fail($sformatf("PF urgent room %b with count %0d quota %0d", tags_pf_room_urgent,
+                       func_count[0], quota_seen[0]));
+    end
+
+    // barrier: never set while a back end command held at the write is out,
+    // and set soon once nothing held at the write is left
+    for (f = 0; f < NUM_FUNC; f++) begin
+      bit backend_old = 1'b0;
+      bit held_old[int] = old_set[f];
+      foreach (held_old[k]) if (old_backend.exists(k)) backend_old = 1'b1;
+      if (cycle >= pulse_edge[f] + 2 && tags_func_barrier[f] && backend_old)
+        fail($sformatf("function %0d barrier set with a command held at the write", f));
+      if (tags_func_barrier[f] && cycle == pulse_edge[f] + 2)
+        fail($sformatf("function %0d barrier not cleared by its write", f));
+      if (cycle < pulse_edge[f] + 3 || (strict[f] ? old_set[f].size() : outstanding[f].size()) != 0)
+        quiet_edges[f] = 0;
+      else quiet_edges[f]++;
+      if (quiet_edges[f] > 8 && !tags_func_barrier[f]) begin
+        fail($sformatf("function %0d barrier still clear with nothing held at the write", f));
+        quiet_edges[f] = 0;
+      end
+      if (quiet_edges[f] == 9 && strict[f] && outstanding[f].size() != 0) barrier_strict_checks++;
+    end
+
+    // same-cycle meetings of a write with the events of its function
+    if (dut.u_func.tags_barrier_valid_q) begin
+      f = int'(dut.u_func.tags_barrier_func_q);
+      if (dut.u_func.tags_free_valid_q && dut.u_func.tags_free_func_q == f) meet_free++;
+      if (dut.u_func.tags_mb_valid_q && dut.u_func.tags_mb_func_q == f) meet_mb++;
+      if (sqfetch_cnt_inc_valid && sqfetch_cnt_inc_func == f) meet_rise++;
+    end
+
+    // apply this edge's events
+    foreach (quota[f2]) quota_seen[f2] = quota[f2];
+    if (free_delay2 >= 0) func_count[free_delay2]--;
+    free_delay2 = free_delay1;
+    free_delay1 = cq_free_valid ? cmds[tag_cmd[cq_free_tag]].func : -1;
+    if (cq_free_valid) func_leave(tag_cmd[cq_free_tag]);
+    if (sqfetch_cnt_inc_valid) begin
+      f = int'(sqfetch_cnt_inc_func);
+      func_count[f] += int'(sqfetch_cnt_inc_cnt);
+      if (inc_cmd >= 0) begin
+        cmds[inc_cmd].epoch = tags_func_epoch[f];
+        sqe_epoch_fixed = 1'b1;
+        sqe_epoch_value = tags_func_epoch[f];
+        outstanding[f][inc_cmd] = 1'b1;
+        if (cmds[inc_cmd].route != ROUTE_MB) old_backend[inc_cmd] = 1'b1;
+      end else begin
+        fake_epoch = tags_func_epoch[f];
+        fake_key--;
+        fake_key_open = fake_key;
+        outstanding[f][fake_key] = 1'b1;
+        old_backend[fake_key] = 1'b1;
+      end
+    end
+    if (sqfetch_cnt_dec_valid) begin
+      f = int'(sqfetch_cnt_dec_func);
+      func_count[f] -= int'(sqfetch_cnt_dec_cnt);
+      outstanding[f].delete(fake_key_open);
+      old_set[f].delete(fake_key_open);
+    end
+    if (regs_func_barrier_valid) begin
+      f = int'(regs_func_barrier_func);
+      barrier_writes++;
+      strict[f] = (old_set[f].size() == 0);
+      old_set[f] = outstanding[f];
+      pulse_edge[f] = cycle;
+    end
+    if (tags_xfer_func_valid) begin
+      if (!xfer_answer_due) fail("function answer with no query");
+      else if (tags_xfer_func !== FUNC_W'(cmds[xfer_pending].func))
+        fail($sformatf("transfer function %0d for tag %0d", tags_xfer_func, cmds[xfer_pending].tag));
+      xfer_checks++;
+      xfer_answer_due = 1'b0;
+      xfer_pending = -1;
+    end else if (xfer_answer_due) begin
+      fail("no function answer in the cycle after the query");
+      xfer_answer_due = 1'b0;
+      xfer_pending = -1;
+    end
+    if (regs_xfer_func_rd_valid && regs_xfer_func_rd_ready) xfer_answer_due = 1'b1;
+    skip_room = ctl_clear;
+    if (ctl_clear) func_model_reset();
+    foreach (tags_func_barrier[f3]) if (tags_func_barrier[f3] && cycle == pulse_edge[f3] + 8) barrier_sets++;
+  endtask
+
+  // a barrier write of function f, with new attached namespaces if asked
+  task automatic barrier_write(input int f, input bit new_attach, input logic [31:0] value);
+    @(negedge clk);
+    if (new_attach) attach[f] = value;
+    regs_func_barrier_valid = 1'b1;
+    regs_func_barrier_func = FUNC_W'(f);
+    @(negedge clk);
+    regs_func_barrier_valid = 1'b0;
+  endtask
+
   task automatic fail(input string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
@@ -417,18 +671,20 @@ module tb;
   endfunction
 
   // decode rule of the specification
-  function automatic int predict_route(input logic [SQE_W-1:0] sqe, input logic [QID_W-1:0] sqid);
+  function automatic int predict_route(input logic [SQE_W-1:0] sqe,
+                                       input logic [CREDIT_CLS_W-1:0] cls, input int func);
     logic [7:0] opc = sqe[7:0];
     logic [1:0] fuse = sqe[9:8];
     logic [1:0] psdt = sqe[15:14];
     logic [31:0] nsid = sqe[63:32];
     logic [15:0] nlb = sqe[399:384];
-    bit ns_active = (nsid >= 1) && (nsid <= NS_MAX) && regs_ns_active[nsid-1];
+    bit ns_active = (nsid >= 1) && (nsid <= NS_MAX) && regs_ns_active[nsid-1] &&
+        attach[func][nsid-1];
     bit length_ok = ((nlb + 32'd1) * 512) <= 262144;
-    if (sqid == 0 || fuse != 2'b00 || psdt == 2'b11) return ROUTE_MB;
+    if (cls == CRD_ADMIN || fuse != 2'b00 || psdt == 2'b11) return ROUTE_MB;
     if (opc == 8'h02 && ns_active && length_ok) return ROUTE_READ;
     if (opc == 8'h01 && ns_active && length_ok) return ROUTE_WRITE;
-    if (opc == 8'h00 && (ns_active || nsid == 32'hFFFF_FFFF)) return ROUTE_FLUSH;
+    if (opc == 8'h00 && (ns_active || (nsid == 32'hFFFF_FFFF && func == 0))) return ROUTE_FLUSH;
     return ROUTE_MB;
   endfunction
 
@@ -511,7 +767,18 @@ module tb;
     c.sqid = 8'(qid);
     c.cqid = 8'($urandom);
     c.cls = (qid == 0) ? CRD_ADMIN : (chance(20) ? CRD_URGENT : CRD_NORMAL);
-    c.route = predict_route(sqe, 8'(qid));
+    // functions: a VF owns no pair 0, and its admin SQ is a global I/O pair
+    c.func = 0;
+    if (qid != 0 && NUM_VF > 0) begin
+      if (force_func >= 0) c.func = force_func;
+      else if (chance(vf_pct)) c.func = rand_range(1, NUM_VF);
+    end
+    c.local_qid = qid;
+    if (c.func != 0) begin
+      c.cls = chance(15) ? CRD_ADMIN : CRD_NORMAL;
+      c.local_qid = (c.cls == CRD_ADMIN) ? 0 : rand_range(1, 255);
+    end
+    c.route = predict_route(sqe, c.cls, c.func);
     c.held = predict_held(sqe, c.route);
     c.prev_plain = -1;
     c.tag = -1;
@@ -523,18 +790,32 @@ module tb;
 
   // a command with a given opcode on a given queue, other fields valid
   function automatic int directed_command(input int qid, input logic [7:0] opc, input bit hold);
-    int id = new_command(qid, hold);
+    int saved = vf_pct;
+    int id;
+    vf_pct = 0;
+    id = new_command(qid, hold);
+    vf_pct = saved;
     cmds[id].sqe[7:0] = opc;
     cmds[id].sqe[15:8] = 8'h00;
     cmds[id].sqe[63:32] = 32'hFFFF_FFFF;
-    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].sqid);
+    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].cls, cmds[id].func);
     cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
     return id;
   endfunction
 
   // a Read that the hardware runs, with a Segment or Last Segment SGL1
+  // a command of the PF, whose namespaces are all attached
+  function automatic int pf_command(input int qid);
+    int saved = vf_pct;
+    int id;
+    vf_pct = 0;
+    id = new_command(qid, 1'b0);
+    vf_pct = saved;
+    return id;
+  endfunction
+
   function automatic int held_read(input int qid, input bit last);
-    int id = new_command(qid, 1'b0);
+    int id = pf_command(qid);
     int nsid = 1;
     while (!regs_ns_active[nsid-1]) nsid++;
     cmds[id].sqe[7:0] = 8'h02;
@@ -543,7 +824,7 @@ module tb;
     cmds[id].sqe[63:32] = 32'(nsid);
     cmds[id].sqe[399:384] = 16'(rand_range(0, 63));
     cmds[id].sqe[319:316] = last ? 4'h3 : 4'h2;
-    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].sqid);
+    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].cls, cmds[id].func);
     cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
     if (!cmds[id].held) $fatal(1, "held_read built a command that is not held");
     return id;
@@ -551,7 +832,7 @@ module tb;
 
   // a command on an I/O queue that reaches the back end without a hold
   function automatic int plain_command(input int qid);
-    int id = new_command(qid, 1'b0);
+    int id = pf_command(qid);
     int nsid = 1;
     while (!regs_ns_active[nsid-1]) nsid++;
     case ($urandom % 3)
@@ -562,7 +843,7 @@ module tb;
     cmds[id].sqe[15:8] = 8'h00;
     cmds[id].sqe[63:32] = 32'(nsid);
     cmds[id].sqe[399:384] = 16'(rand_range(0, 63));
-    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].sqid);
+    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].cls, cmds[id].func);
     cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
     return id;
   endfunction
@@ -619,6 +900,7 @@ module tb;
     if (tags_pwl_dptr !== cmds[id].sqe[319:192]) fail("pointer load DPTR");
     if (tags_pwl_sgl !== (cmds[id].sqe[15:14] != 2'b00)) fail("pointer load SGL flag");
     if (tags_pwl_len !== LEN_W'((nlb + 1) * 512)) fail("pointer load length");
+    if (tags_pwl_func !== FUNC_W'(cmds[id].func)) fail("pointer load function");
     if (tags_pwl_hold !== cmds[id].held)
       fail($sformatf("pointer load of tag %0d with hold %b", tags_pwl_tag, tags_pwl_hold));
     cmds[id].pwl_done  = 1'b1;
@@ -645,6 +927,7 @@ module tb;
     id = exp_rjob.pop_front();
     if (!cmds[id].pwl_done) fail("H2D job before the pointer load");
     if (int'(tags_rjob_tag) != cmds[id].tag) fail("H2D job tag");
+    if (tags_rjob_func !== FUNC_W'(cmds[id].func)) fail("H2D job function");
     if (tags_rjob_len !== LEN_W'((cmds[id].sqe[399:384] + 1) * 512)) fail("H2D job length");
     cmds[id].rjob_done = 1'b1;
     rdma_events.push_back(make_event(KIND_RDMA, id, rand_range(1, max_delay)));
@@ -682,6 +965,7 @@ module tb;
         {cmds[id].route == ROUTE_READ, cmds[id].route == ROUTE_WRITE, cmds[id].route == ROUTE_FLUSH})
       fail($sformatf("back end opcode for route %0d", cmds[id].route));
     if (be_cmd_nsid !== cmds[id].sqe[63:32]) fail("back end NSID");
+    if (be_cmd_func !== FUNC_W'(cmds[id].func)) fail("back end function");
     if (be_cmd_slba !== cmds[id].sqe[383:320]) fail("back end SLBA");
     if (be_cmd_nlb !== cmds[id].sqe[399:384]) fail("back end NLB");
     if (be_cmd_fua !== cmds[id].sqe[414]) fail("back end FUA");
@@ -741,6 +1025,10 @@ module tb;
     id = exp_mb.pop_front();
     take_tag(id, int'(tags_mb_tag));
     if (tags_mb_sqid !== cmds[id].sqid) fail("mailbox SQID");
+    if (tags_mb_func !== FUNC_W'(cmds[id].func)) fail("mailbox function");
+    if (tags_mb_local_sqid !== QID_W'(cmds[id].local_qid)) fail("mailbox local SQID");
+    cmds[id].mb_fired = 1'b1;
+    func_leave(id);
     if (tags_mb_sqe !== cmds[id].sqe) fail("mailbox SQE changed");
     cmds[id].dispatched = 1'b1;
     // firmware transfers first, the post once they have started
@@ -807,6 +1095,7 @@ module tb;
            cmds[id].abort_code
            ));
     if (tags_rec_sqid !== cmds[id].sqid) fail("record SQID");
+    if (tags_rec_local_sqid !== QID_W'(cmds[id].local_qid)) fail("record local SQID");
     if (tags_rec_cqid !== cmds[id].cqid) fail("record CQID");
     if (tags_rec_cid !== cmds[id].sqe[31:16]) fail("record CID");
     if (cmds[id].route == ROUTE_MB) begin
@@ -833,6 +1122,7 @@ module tb;
     end
     cmds[id].evented = 1'b1;
     if (tags_ev_data[23:16] !== cmds[id].sqid) fail("event SQID");
+    if (tags_ev_data[15:10] !== FUNC_W'(cmds[id].func)) fail("event function");
     if (tags_ev_data[39:24] !== cmds[id].sqe[31:16]) fail("event CID");
     if (tags_ev_data[54:40] !== expected_status(id)) fail("event status");
   endtask
@@ -843,7 +1133,9 @@ module tb;
   task automatic apply_be(input int tag, input logic [STATUS_W-1:0] status);
     int id = tag_cmd[tag];
     if (id < 0 || !(cmds[id].need & NEED_BE)) begin
-      fail($sformatf("done for tag %0d not at the back end", tag));
+      fail($sformatf("done for tag %0d not at the back end (command %0d route %0d func %0d cls %0d need %0d)",
+                     tag, id, (id >= 0) ? cmds[id].route : -1, (id >= 0) ? cmds[id].func : -1,
+                     (id >= 0) ? cmds[id].cls : -1, (id >= 0) ? cmds[id].need : -1));
       return;
     end
     cmds[id].be_status = status;
@@ -879,6 +1171,7 @@ module tb;
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
     if (rst_n && !model_off) begin
       touched.delete();
+      func_model_edge();
 
       // idle outputs against the model state of the previous cycle
       if (tags_idle && in_use_count != 0) fail("tags_idle with tags in use");
@@ -1105,24 +1398,53 @@ module tb;
       sqfetch_sqe_cqid <= cmds[id].cqid;
       sqfetch_sqe_cls <= cmds[id].cls;
       sqfetch_sqe_data <= cmds[id].sqe;
+      sqfetch_sqe_func <= FUNC_W'(cmds[id].func);
+      sqfetch_sqe_local_qid <= QID_W'(cmds[id].local_qid);
+      sqe_epoch_fixed <= 1'b0;
       sqfetch_cnt_inc_valid <= 1'b1;
       sqfetch_cnt_inc_qid <= cmds[id].sqid;
+      sqfetch_cnt_inc_func <= FUNC_W'(cmds[id].func);
       sqfetch_cnt_inc_cnt <= 4'd1;
+      inc_cmd <= id;
     end else if (rst_n && allow_fake && fake_dec_qid < 0 && chance(1)) begin
       // a failed fetch raises and then lowers a count
       fake_dec_qid = rand_range(0, IO_QUEUES);
       fake_dec_cnt = rand_range(1, 8);
       fake_dec_due = cycle + rand_range(1, 10);
+      fake_func = (NUM_VF > 0 && chance(vf_pct)) ? rand_range(1, NUM_VF) : 0;
+      inc_cmd <= -1;
       sqfetch_cnt_inc_valid <= 1'b1;
+      sqfetch_cnt_inc_func  <= FUNC_W'(fake_func);
       sqfetch_cnt_inc_qid   <= 8'(fake_dec_qid);
       sqfetch_cnt_inc_cnt   <= 4'(fake_dec_cnt);
     end else if (fake_dec_qid >= 0 && cycle >= fake_dec_due) begin
       sqfetch_cnt_dec_valid <= 1'b1;
+      sqfetch_cnt_dec_func  <= FUNC_W'(fake_func);
+      sqfetch_cnt_dec_epoch <= fake_epoch;
       sqfetch_cnt_dec_qid   <= 8'(fake_dec_qid);
       sqfetch_cnt_dec_cnt   <= 4'(fake_dec_cnt);
       fake_dec_qid = -1;
     end
     sqfetch_sqe_valid <= sqe_pending;
+
+    // barrier writes, quota changes and function queries during traffic
+    regs_func_barrier_valid <= 1'b0;
+    if (rst_n && barrier_random && chance(1)) begin
+      regs_func_barrier_valid <= 1'b1;
+      regs_func_barrier_func  <= FUNC_W'(rand_range(0, NUM_VF));
+    end
+    if (rst_n && quota_random && chance(2)) quota[rand_range(0, NUM_VF)] = rand_range(0, NUM_TAGS);
+    if (regs_xfer_func_rd_valid && regs_xfer_func_rd_ready) regs_xfer_func_rd_valid <= 1'b0;
+    else if (!regs_xfer_func_rd_valid && xfer_pending < 0 && xfer_random && chance(5)) begin
+      foreach (tag_cmd[t]) begin
+        if (tag_cmd[t] >= 0 && !cmds[tag_cmd[t]].finished && chance(20)) begin
+          xfer_pending = tag_cmd[t];
+          regs_xfer_func_rd_valid <= 1'b1;
+          regs_xfer_func_rd_tag <= TAG_W'(t);
+          break;
+        end
+      end
+    end
 
     // ready of the dispatch channels
     tags_pwl_ready <= chance(ready_pct);
@@ -1668,6 +1990,24 @@ module tb;
     sqfetch_sqe_cqid = '0;
     sqfetch_sqe_cls = '0;
     sqfetch_sqe_data = '0;
+    sqfetch_sqe_func = '0;
+    sqfetch_sqe_local_qid = '0;
+    sqfetch_cnt_inc_func = '0;
+    sqfetch_cnt_dec_func = '0;
+    sqfetch_cnt_dec_epoch = 1'b0;
+    regs_func_barrier_valid = 1'b0;
+    regs_func_barrier_func = '0;
+    regs_xfer_func_rd_valid = 1'b0;
+    regs_xfer_func_rd_tag = '0;
+    // The PF attaches every namespace, each VF a random set, and quotas are
+    // random, some below the reserves.
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      attach[f] = (f == 0) ? '1 : NS_ATTACH_W'($urandom);
+      quota[f] = (f == 0) ? NUM_TAGS : (chance(20) ? rand_range(0, 2 * RESERVE) : rand_range(0, NUM_TAGS));
+      quota_seen[f] = quota[f];
+      pulse_edge[f] = -100;
+    end
+    func_model_reset();
     sqfetch_cnt_inc_valid = 1'b0;
     sqfetch_cnt_inc_qid = '0;
     sqfetch_cnt_inc_cnt = '0;
