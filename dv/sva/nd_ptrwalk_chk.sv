@@ -474,7 +474,7 @@ bind nd_ptrwalk nd_ptrwalk_chk #(
 // pipeline
 module nd_ptrwalk_refill_chk #(
     parameter int NUM_TAGS = 1024,
-    parameter int WS_BITS = 270,
+    parameter int WS_BITS = 276,
     localparam int TAG_W = $clog2(NUM_TAGS)
 ) (
     input logic clk,
@@ -787,4 +787,78 @@ bind nd_ptrwalk nd_ptrwalk_first_wait_chk #(
     .pick_tag   (u_first.take_tag_q),
     .head_valid (u_first.head_valid_q),
     .head_tag   (u_first.head_tag_q)
+);
+
+// The function of every list read of a walk is the one its tag was loaded
+// with, from either load port.
+module nd_ptrwalk_func_chk #(
+    parameter int NUM_TAGS = 1024,
+    localparam int TAG_W = $clog2(NUM_TAGS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic tags_pwl_valid,
+    input logic tags_pwl_ready,
+    input logic [TAG_W-1:0] tags_pwl_tag,
+    input logic [5:0] tags_pwl_func,
+    input logic regs_pwl_valid,
+    input logic regs_pwl_ready,
+    input logic [TAG_W-1:0] regs_pwl_tag,
+    input logic [5:0] regs_pwl_func,
+    input logic arvalid,
+    input logic arready,
+    input logic [7:0] arid,
+    input logic [5:0] aruser,
+    input logic [TAG_W-1:0] read_tag
+);
+
+  logic [5:0] loaded_func[NUM_TAGS];
+  logic loaded[NUM_TAGS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_TAGS; t++) loaded[t] <= 1'b0;
+    end else begin
+      if (tags_pwl_valid && tags_pwl_ready) begin
+        loaded[tags_pwl_tag] <= 1'b1;
+        loaded_func[tags_pwl_tag] <= tags_pwl_func;
+      end
+      if (regs_pwl_valid && regs_pwl_ready) begin
+        loaded[regs_pwl_tag] <= 1'b1;
+        loaded_func[regs_pwl_tag] <= regs_pwl_func;
+      end
+    end
+  end
+
+  list_read_function :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid && arready && !arid[5] && loaded[read_tag] |-> aruser == loaded_func[read_tag])
+  else $error("%m: list read of tag %0d with function %0d, loaded with %0d", read_tag, aruser,
+              loaded_func[read_tag]);
+
+  list_read_function_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid && !arready |=> $stable(aruser))
+  else $error("%m: user bits of a waiting list read changed");
+
+endmodule
+
+bind nd_ptrwalk nd_ptrwalk_func_chk #(
+    .NUM_TAGS(NUM_TAGS)
+) u_ptrwalk_func_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .tags_pwl_valid(tags_pwl_valid),
+    .tags_pwl_ready(tags_pwl_ready),
+    .tags_pwl_tag  (tags_pwl_tag),
+    .tags_pwl_func (tags_pwl_func),
+    .regs_pwl_valid(regs_pwl_valid),
+    .regs_pwl_ready(regs_pwl_ready),
+    .regs_pwl_tag  (regs_pwl_tag),
+    .regs_pwl_func (regs_pwl_func),
+    .arvalid       (ptrwalk_arvalid),
+    .arready       (ptrwalk_arready),
+    .arid          (ptrwalk_arid),
+    .aruser        (ptrwalk_aruser),
+    .read_tag      (u_fetch.tag_q[ptrwalk_arid[4:0]])
 );

@@ -17,6 +17,7 @@ module nd_ptrwalk (
     tags_pwl_sgl,
     tags_pwl_len,
     tags_pwl_hold,
+    tags_pwl_func,
     ptrwalk_first_valid,
     ptrwalk_first_tag,
     regs_pwl_valid,
@@ -25,6 +26,7 @@ module nd_ptrwalk (
     regs_pwl_dptr,
     regs_pwl_sgl,
     regs_pwl_len,
+    regs_pwl_func,
     tags_abort_vec,
     rdma_seg_req_valid,
     rdma_seg_req_ready,
@@ -50,11 +52,13 @@ module nd_ptrwalk (
     wdma_seg_rsp_bucket,
     wdma_seg_rsp_err,
     wdma_seg_rsp_sc,
+    wdma_seg_rsp_func,
     ptrwalk_arvalid,
     ptrwalk_arready,
     ptrwalk_arid,
     ptrwalk_araddr,
     ptrwalk_arlen,
+    ptrwalk_aruser,
     ptrwalk_rvalid,
     rd_rid,
     rd_rdata,
@@ -66,6 +70,7 @@ module nd_ptrwalk (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -80,8 +85,8 @@ module nd_ptrwalk (
   localparam STAGES = 4;
   localparam LINE_AW = TAG_W + 2;
   localparam BANK_AW = TAG_W + 1;
-  localparam RSP_W = ADDR_W + SEG_W + 3 + SC_W;
-  localparam LOAD_W = TAG_W + DPTR_W + 1 + LEN_W;
+  localparam RSP_W = FUNC_W + ADDR_W + SEG_W + 3 + SC_W;
+  localparam LOAD_W = TAG_W + DPTR_W + 1 + LEN_W + FUNC_W;
 
   input wire clk;
   input wire rst_n;
@@ -93,6 +98,7 @@ module nd_ptrwalk (
   input wire tags_pwl_sgl;
   input wire [LEN_W-1:0] tags_pwl_len;
   input wire tags_pwl_hold;
+  input wire [FUNC_W-1:0] tags_pwl_func;
   output wire ptrwalk_first_valid;
   output wire [TAG_W-1:0] ptrwalk_first_tag;
   input wire regs_pwl_valid;
@@ -101,6 +107,7 @@ module nd_ptrwalk (
   input wire [DPTR_W-1:0] regs_pwl_dptr;
   input wire regs_pwl_sgl;
   input wire [LEN_W-1:0] regs_pwl_len;
+  input wire [FUNC_W-1:0] regs_pwl_func;
   input wire [NUM_TAGS-1:0] tags_abort_vec;
   input wire rdma_seg_req_valid;
   output wire rdma_seg_req_ready;
@@ -126,11 +133,13 @@ module nd_ptrwalk (
   output wire wdma_seg_rsp_bucket;
   output wire wdma_seg_rsp_err;
   output wire [SC_W-1:0] wdma_seg_rsp_sc;
+  output wire [FUNC_W-1:0] wdma_seg_rsp_func;
   output wire ptrwalk_arvalid;
   input wire ptrwalk_arready;
   output wire [AXI_ID_W-1:0] ptrwalk_arid;
   output wire [ADDR_W-1:0] ptrwalk_araddr;
   output wire [AXI_LEN_W-1:0] ptrwalk_arlen;
+  output wire [AXI_USER_W-1:0] ptrwalk_aruser;
   input wire ptrwalk_rvalid;
   input wire [AXI_ID_W-1:0] rd_rid;
   input wire [DATA_W-1:0] rd_rdata;
@@ -162,6 +171,7 @@ module nd_ptrwalk (
   wire res_bucket;
   wire res_err;
   wire [SC_W-1:0] res_sc;
+  wire [FUNC_W-1:0] res_func;
   wire wake;
   wire line_rd_en;
   wire [BANK_AW-1:0] line_rd_even_addr;
@@ -174,6 +184,7 @@ module nd_ptrwalk (
   wire [TAG_W-1:0] alloc_tag;
   wire alloc_slot;
   wire [LINE_ADDR_W-1:0] alloc_line;
+  wire [FUNC_W-1:0] alloc_func;
   wire fill_valid;
   wire fill_take;
   wire [TAG_W-1:0] fill_tag;
@@ -203,6 +214,7 @@ module nd_ptrwalk (
   wire first_push_slot;
   wire first_push_two;
   wire [LINE_ADDR_W-1:0] first_push_line;
+  wire [FUNC_W-1:0] first_push_func;
   wire first_report_valid;
   wire [TAG_W-1:0] first_report_tag;
   wire first_issue_valid;
@@ -210,6 +222,7 @@ module nd_ptrwalk (
   wire [TAG_W-1:0] first_issue_tag;
   wire first_issue_slot;
   wire [LINE_ADDR_W-1:0] first_issue_line;
+  wire [FUNC_W-1:0] first_issue_func;
   wire first_issue_pending;
   wire first_idle;
 
@@ -227,10 +240,12 @@ module nd_ptrwalk (
   wire ahead_res_fail;
   wire ahead_res_rem_zero;
   wire ahead_res_abort;
+  wire [FUNC_W-1:0] ahead_res_func;
   wire ahead_ar_valid;
   wire ahead_ar_take;
   wire [AHEAD_W-1:0] ahead_ar_index;
   wire [LINE_ADDR_W-1:0] ahead_ar_line;
+  wire [FUNC_W-1:0] ahead_ar_func;
   wire ahead_r_valid;
   wire [AHEAD_W-1:0] ahead_r_index;
   wire [DATA_W-1:0] ahead_r_data;
@@ -245,7 +260,7 @@ module nd_ptrwalk (
   wire copy_err;
   wire ahead_idle;
 
-  wire [RSP_W-1:0] res_data = {res_addr, res_len, res_last, res_bucket, res_err, res_sc};
+  wire [RSP_W-1:0] res_data = {res_func, res_addr, res_len, res_last, res_bucket, res_err, res_sc};
 
   // Loads pass a register slice first, so their ready does not depend on
   // the tag comparisons of the pick.
@@ -256,12 +271,14 @@ module nd_ptrwalk (
   wire tags_load_sgl;
   wire [LEN_W-1:0] tags_load_len;
   wire tags_load_hold;
+  wire [FUNC_W-1:0] tags_load_func;
   wire regs_load_valid;
   wire regs_load_take;
   wire [TAG_W-1:0] regs_load_tag;
   wire [DPTR_W-1:0] regs_load_dptr;
   wire regs_load_sgl;
   wire [LEN_W-1:0] regs_load_len;
+  wire [FUNC_W-1:0] regs_load_func;
 
   nd_skid #(
       .WIDTH(LOAD_W + 1)
@@ -270,10 +287,10 @@ module nd_ptrwalk (
       .rst_n    (rst_n),
       .in_valid (tags_pwl_valid),
       .in_ready (tags_pwl_ready),
-      .in_data  ({tags_pwl_tag, tags_pwl_dptr, tags_pwl_sgl, tags_pwl_len, tags_pwl_hold}),
+      .in_data  ({tags_pwl_func, tags_pwl_tag, tags_pwl_dptr, tags_pwl_sgl, tags_pwl_len, tags_pwl_hold}),
       .out_valid(tags_load_valid),
       .out_ready(tags_load_take),
-      .out_data ({tags_load_tag, tags_load_dptr, tags_load_sgl, tags_load_len, tags_load_hold})
+      .out_data ({tags_load_func, tags_load_tag, tags_load_dptr, tags_load_sgl, tags_load_len, tags_load_hold})
   );
 
   nd_skid #(
@@ -283,10 +300,10 @@ module nd_ptrwalk (
       .rst_n    (rst_n),
       .in_valid (regs_pwl_valid),
       .in_ready (regs_pwl_ready),
-      .in_data  ({regs_pwl_tag, regs_pwl_dptr, regs_pwl_sgl, regs_pwl_len}),
+      .in_data  ({regs_pwl_func, regs_pwl_tag, regs_pwl_dptr, regs_pwl_sgl, regs_pwl_len}),
       .out_valid(regs_load_valid),
       .out_ready(regs_load_take),
-      .out_data ({regs_load_tag, regs_load_dptr, regs_load_sgl, regs_load_len})
+      .out_data ({regs_load_func, regs_load_tag, regs_load_dptr, regs_load_sgl, regs_load_len})
   );
 
   nd_ptrwalk_port #(
@@ -335,9 +352,12 @@ module nd_ptrwalk (
       .rsp_data  (wdma_rsp_data)
   );
 
-  assign {rdma_seg_rsp_addr, rdma_seg_rsp_len, rdma_seg_rsp_last, rdma_seg_rsp_bucket,
+  // nd_rdma takes the function of its job, so its answers leave it out.
+  wire [FUNC_W-1:0] rdma_rsp_func_unused;
+
+  assign {rdma_rsp_func_unused, rdma_seg_rsp_addr, rdma_seg_rsp_len, rdma_seg_rsp_last, rdma_seg_rsp_bucket,
           rdma_seg_rsp_err, rdma_seg_rsp_sc} = rdma_rsp_data;
-  assign {wdma_seg_rsp_addr, wdma_seg_rsp_len, wdma_seg_rsp_last, wdma_seg_rsp_bucket,
+  assign {wdma_seg_rsp_func, wdma_seg_rsp_addr, wdma_seg_rsp_len, wdma_seg_rsp_last, wdma_seg_rsp_bucket,
           wdma_seg_rsp_err, wdma_seg_rsp_sc} = wdma_rsp_data;
 
   // ---------------------------------------------------------------------
@@ -412,6 +432,7 @@ module nd_ptrwalk (
   wire op_sgl_w0 = tags_ok_w0 ? tags_load_sgl : regs_load_sgl;
   wire [LEN_W-1:0] op_len_w0 = tags_ok_w0 ? tags_load_len : regs_load_len;
   wire op_hold_w0 = tags_ok_w0 && tags_load_hold;
+  wire [FUNC_W-1:0] op_func_w0 = tags_ok_w0 ? tags_load_func : regs_load_func;
 
   nd_ptrwalk_pipe #(
       .NUM_TAGS(NUM_TAGS)
@@ -430,6 +451,7 @@ module nd_ptrwalk (
       .op_sgl_w0            (op_sgl_w0),
       .op_len_w0            (op_len_w0),
       .op_hold_w0           (op_hold_w0),
+      .op_func_w0           (op_func_w0),
       .busy_valid           (busy_valid),
       .busy_tags            (busy_tags),
       .abort_vec            (tags_abort_vec),
@@ -446,17 +468,20 @@ module nd_ptrwalk (
       .res_bucket           (res_bucket),
       .res_err              (res_err),
       .res_sc               (res_sc),
+      .res_func             (res_func),
       .wake                 (wake),
       .alloc_valid          (alloc_valid),
       .alloc_ready          (alloc_ready),
       .alloc_tag            (alloc_tag),
       .alloc_slot           (alloc_slot),
       .alloc_line           (alloc_line),
+      .alloc_func           (alloc_func),
       .first_push_valid     (first_push_valid),
       .first_push_tag       (first_push_tag),
       .first_push_slot      (first_push_slot),
       .first_push_two       (first_push_two),
       .first_push_line      (first_push_line),
+      .first_push_func      (first_push_func),
       .first_report_valid   (first_report_valid),
       .first_report_tag     (first_report_tag),
       .refill_note          (refill_note),
@@ -471,7 +496,8 @@ module nd_ptrwalk (
       .ahead_res_sgl        (ahead_res_sgl),
       .ahead_res_fail       (ahead_res_fail),
       .ahead_res_rem_zero   (ahead_res_rem_zero),
-      .ahead_res_abort      (ahead_res_abort)
+      .ahead_res_abort      (ahead_res_abort),
+      .ahead_res_func       (ahead_res_func)
   );
 
   // Two 64-byte lines per tag, the even and odd 32-byte words of every line
@@ -520,6 +546,7 @@ module nd_ptrwalk (
       .alloc_tag      (alloc_tag),
       .alloc_slot     (alloc_slot),
       .alloc_line     (alloc_line),
+      .alloc_func     (alloc_func),
       .alloc_hit      (alloc_hit),
       .alloc_id       (alloc_id),
       .first_valid    (first_issue_valid),
@@ -527,6 +554,7 @@ module nd_ptrwalk (
       .first_tag      (first_issue_tag),
       .first_slot     (first_issue_slot),
       .first_line     (first_issue_line),
+      .first_func     (first_issue_func),
       .first_pending  (first_issue_pending),
       .first_hold     (refill_wait),
       .first_ahead    (first_ahead),
@@ -535,6 +563,7 @@ module nd_ptrwalk (
       .ahead_ar_take  (ahead_ar_take),
       .ahead_ar_index (ahead_ar_index),
       .ahead_ar_line  (ahead_ar_line),
+      .ahead_ar_func  (ahead_ar_func),
       .ahead_r_valid  (ahead_r_valid),
       .ahead_r_index  (ahead_r_index),
       .ahead_r_data   (ahead_r_data),
@@ -557,6 +586,7 @@ module nd_ptrwalk (
       .ptrwalk_arid   (ptrwalk_arid),
       .ptrwalk_araddr (ptrwalk_araddr),
       .ptrwalk_arlen  (ptrwalk_arlen),
+      .ptrwalk_aruser (ptrwalk_aruser),
       .ptrwalk_rvalid (ptrwalk_rvalid),
       .rd_rid         (rd_rid),
       .rd_rdata       (rd_rdata),
@@ -594,6 +624,7 @@ module nd_ptrwalk (
       .res_fail       (ahead_res_fail),
       .res_rem_zero   (ahead_res_rem_zero),
       .res_abort      (ahead_res_abort),
+      .res_func       (ahead_res_func),
       .alloc_valid    (alloc_valid),
       .alloc_tag      (alloc_tag),
       .alloc_slot     (alloc_slot),
@@ -604,6 +635,7 @@ module nd_ptrwalk (
       .ar_take        (ahead_ar_take),
       .ar_index       (ahead_ar_index),
       .ar_line        (ahead_ar_line),
+      .ar_func        (ahead_ar_func),
       .r_valid        (ahead_r_valid),
       .r_index        (ahead_r_index),
       .r_data         (ahead_r_data),
@@ -630,6 +662,7 @@ module nd_ptrwalk (
       .push_slot          (first_push_slot),
       .push_two           (first_push_two),
       .push_line          (first_push_line),
+      .push_func          (first_push_func),
       .report_valid       (first_report_valid),
       .report_tag         (first_report_tag),
       .issue_valid        (first_issue_valid),
@@ -637,6 +670,7 @@ module nd_ptrwalk (
       .issue_tag          (first_issue_tag),
       .issue_slot         (first_issue_slot),
       .issue_line         (first_issue_line),
+      .issue_func         (first_issue_func),
       .issue_pending      (first_issue_pending),
       .ptrwalk_first_valid(ptrwalk_first_valid),
       .ptrwalk_first_tag  (ptrwalk_first_tag),

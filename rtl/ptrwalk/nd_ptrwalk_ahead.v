@@ -27,6 +27,7 @@ module nd_ptrwalk_ahead (
     res_fail,
     res_rem_zero,
     res_abort,
+    res_func,
     alloc_valid,
     alloc_tag,
     alloc_slot,
@@ -37,6 +38,7 @@ module nd_ptrwalk_ahead (
     ar_take,
     ar_index,
     ar_line,
+    ar_func,
     r_valid,
     r_index,
     r_data,
@@ -97,6 +99,7 @@ module nd_ptrwalk_ahead (
   input wire res_fail;
   input wire res_rem_zero;
   input wire res_abort;
+  input wire [FUNC_W-1:0] res_func;
   input wire alloc_valid;
   input wire [TAG_W-1:0] alloc_tag;
   input wire alloc_slot;
@@ -107,6 +110,7 @@ module nd_ptrwalk_ahead (
   input wire ar_take;
   output wire [ENT_W-1:0] ar_index;
   output wire [LINE_ADDR_W-1:0] ar_line;
+  output wire [FUNC_W-1:0] ar_func;
   input wire r_valid;
   input wire [ENT_W-1:0] r_index;
   input wire [DATA_W-1:0] r_data;
@@ -175,6 +179,8 @@ module nd_ptrwalk_ahead (
   reg [STREAMS-1:0] live_q;
   reg [STREAMS-1:0] dead_q;
   reg [TAG_W-1:0] tag_q[0:STREAMS-1];
+  reg [FUNC_W-1:0] func_q[0:STREAMS-1];
+  reg [FUNC_W-1:0] start_func_q;
   reg [STREAMS-1:0] seg_on_q;
   reg [STREAMS-1:0] seg_last_q;
   reg [STREAMS-1:0] wait_ptr_q;
@@ -336,6 +342,7 @@ module nd_ptrwalk_ahead (
   assign ar_valid = issue_found;
   assign ar_index = {issue_stream, tail_q[issue_stream]};
   assign ar_line  = next_line_q[issue_stream];
+  assign ar_func  = func_q[issue_stream];
 
   // Each stream has at most one read out for a line with a pointer in it.
   reg [STREAMS-1:0] ptr_beat_vec;
@@ -452,6 +459,7 @@ module nd_ptrwalk_ahead (
       start_addr_q <= res_list_addr;
       start_len_q  <= res_list_len;
       start_last_q <= res_list_last;
+      start_func_q <= res_func;
     end
   end
 
@@ -659,6 +667,7 @@ module nd_ptrwalk_ahead (
     for (s = 0; s < STREAMS; s = s + 1) begin
       if (start_now && free_stream == s[STREAM_W-1:0]) begin
         tag_q[s] <= cand_tag_q;
+        func_q[s] <= start_func_q;
         next_line_q[s] <= start_addr_q[ADDR_W-1:LINE_SHIFT];
         lines_q[s] <= start_lines;
         ptr_pos_q[s] <= start_pos;

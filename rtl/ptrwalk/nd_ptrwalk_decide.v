@@ -16,6 +16,7 @@ module nd_ptrwalk_decide (
     sgl_w2,
     len_w2,
     hold_w2,
+    func_w2,
     st_w2,
     ridx_w2,
     qsel_w2,
@@ -56,6 +57,7 @@ module nd_ptrwalk_decide (
   input wire sgl_w2;
   input wire [LEN_W-1:0] len_w2;
   input wire hold_w2;
+  input wire [FUNC_W-1:0] func_w2;
   input wire [WS_W-1:0] st_w2;
   input wire [IDX_W-1:0] ridx_w2;
   input wire [2:0] qsel_w2;
@@ -146,6 +148,7 @@ module nd_ptrwalk_decide (
         nst_w2[WS_SGL] = sgl_w2;
         nst_w2[WS_REM_LSB+:LEN_W] = len_w2;
         nst_w2[WS_WANT] = hold_w2;
+        nst_w2[WS_FUNC_LSB+:FUNC_W] = func_w2;
         nst_w2[WS_AT_START] = 1'b1;
         nst_w2[WS_FSTATE_LSB+:FST_W] = FST_DONE;
         if (!sgl_w2) begin

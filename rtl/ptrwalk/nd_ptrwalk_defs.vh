@@ -86,4 +86,5 @@ localparam WS_SGL = WS_REM_LSB + LEN_W;
 localparam WS_FPHASE = WS_SGL + 1;
 localparam WS_HOLD = WS_FPHASE + 1;
 localparam WS_WANT = WS_HOLD + 1;
-localparam WS_W = WS_WANT + 1;
+localparam WS_FUNC_LSB = WS_WANT + 1;
+localparam WS_W = WS_FUNC_LSB + FUNC_W;

@@ -18,6 +18,7 @@ module nd_ptrwalk_fetch (
     alloc_tag,
     alloc_slot,
     alloc_line,
+    alloc_func,
     alloc_hit,
     alloc_id,
     first_valid,
@@ -25,6 +26,7 @@ module nd_ptrwalk_fetch (
     first_tag,
     first_slot,
     first_line,
+    first_func,
     first_pending,
     first_hold,
     first_ahead,
@@ -33,6 +35,7 @@ module nd_ptrwalk_fetch (
     ahead_ar_take,
     ahead_ar_index,
     ahead_ar_line,
+    ahead_ar_func,
     ahead_r_valid,
     ahead_r_index,
     ahead_r_data,
@@ -55,6 +58,7 @@ module nd_ptrwalk_fetch (
     ptrwalk_arid,
     ptrwalk_araddr,
     ptrwalk_arlen,
+    ptrwalk_aruser,
     ptrwalk_rvalid,
     rd_rid,
     rd_rdata,
@@ -94,6 +98,7 @@ module nd_ptrwalk_fetch (
   input wire [TAG_W-1:0] alloc_tag;
   input wire alloc_slot;
   input wire [LINE_ADDR_W-1:0] alloc_line;
+  input wire [FUNC_W-1:0] alloc_func;
   input wire alloc_hit;
   output wire [ID_W-1:0] alloc_id;
   input wire first_valid;
@@ -101,6 +106,7 @@ module nd_ptrwalk_fetch (
   input wire [TAG_W-1:0] first_tag;
   input wire first_slot;
   input wire [LINE_ADDR_W-1:0] first_line;
+  input wire [FUNC_W-1:0] first_func;
   input wire first_pending;
   input wire first_hold;
   output wire first_ahead;
@@ -109,6 +115,7 @@ module nd_ptrwalk_fetch (
   output wire ahead_ar_take;
   input wire [AHEAD_W-1:0] ahead_ar_index;
   input wire [LINE_ADDR_W-1:0] ahead_ar_line;
+  input wire [FUNC_W-1:0] ahead_ar_func;
   output wire ahead_r_valid;
   output wire [AHEAD_W-1:0] ahead_r_index;
   output wire [DATA_W-1:0] ahead_r_data;
@@ -131,6 +138,7 @@ module nd_ptrwalk_fetch (
   output wire [AXI_ID_W-1:0] ptrwalk_arid;
   output wire [ADDR_W-1:0] ptrwalk_araddr;
   output wire [AXI_LEN_W-1:0] ptrwalk_arlen;
+  output wire [AXI_USER_W-1:0] ptrwalk_aruser;
   input wire ptrwalk_rvalid;
   input wire [AXI_ID_W-1:0] rd_rid;
   input wire [DATA_W-1:0] rd_rdata;
@@ -153,6 +161,8 @@ module nd_ptrwalk_fetch (
   reg [FREE_W-1:0] free_count_q;
   reg first_turn_q;
   reg [TAG_W-1:0] tag_q[0:NUM_IDS-1];
+  reg [FUNC_W-1:0] func_q[0:NUM_IDS-1];
+  reg [FUNC_W-1:0] ar_func_q;
   reg [LINE_ADDR_W-1:0] line_q[0:NUM_IDS-1];
 
   reg ar_valid_q;
@@ -222,6 +232,7 @@ module nd_ptrwalk_fetch (
   wire [TAG_W-1:0] new_tag = alloc_valid ? alloc_tag : first_tag;
   wire new_slot = alloc_valid ? alloc_slot : first_slot;
   wire [LINE_ADDR_W-1:0] new_line = alloc_valid ? alloc_line : first_line;
+  wire [FUNC_W-1:0] new_func = alloc_valid ? alloc_func : first_func;
   wire first_free = fill_take && first_q[done_id];
 
   // The fill take at w0 comes late, so the counts are formed ahead.
@@ -260,6 +271,7 @@ module nd_ptrwalk_fetch (
   reg ahead_held_q;
   reg [AHEAD_W-1:0] ahead_held_index_q;
   reg [LINE_ADDR_W-1:0] ahead_held_line_q;
+  reg [FUNC_W-1:0] ahead_held_func_q;
 
   wire ar_open = !ar_valid_q || ptrwalk_arready;
   wire ar_load = pick_found && ar_open;
@@ -282,6 +294,7 @@ module nd_ptrwalk_fetch (
     if (ahead_ar_take) begin
       ahead_held_index_q <= ahead_ar_index;
       ahead_held_line_q  <= ahead_ar_line;
+      ahead_held_func_q  <= ahead_ar_func;
     end
   end
 
@@ -334,6 +347,7 @@ module nd_ptrwalk_fetch (
     if (new_valid) begin
       tag_q[free_id]  <= new_tag;
       line_q[free_id] <= new_line;
+      func_q[free_id] <= new_func;
       slot_q[free_id] <= new_slot;
       beat_q[free_id] <= 1'b0;
       err_q[free_id]  <= 1'b0;
@@ -371,9 +385,11 @@ module nd_ptrwalk_fetch (
     if (ar_load) begin
       ar_id_q   <= {{(RID_SLOT_W - ID_W) {1'b0}}, pick_id};
       ar_line_q <= line_q[pick_id];
+      ar_func_q <= func_q[pick_id];
     end else if (ar_ahead) begin
       ar_id_q   <= {1'b1, {(RID_SLOT_W - 1 - AHEAD_W) {1'b0}}, ahead_held_index_q};
       ar_line_q <= ahead_held_line_q;
+      ar_func_q <= ahead_held_func_q;
     end
   end
 
@@ -381,6 +397,7 @@ module nd_ptrwalk_fetch (
   assign ptrwalk_arid = {RID_SRC_PTRWALK, ar_id_q};
   assign ptrwalk_araddr = {ar_line_q, {LINE_SHIFT{1'b0}}};
   assign ptrwalk_arlen = LINE_BEATS_M1;
+  assign ptrwalk_aruser = ar_func_q;
 
   // read data, registered once before the line store
   always @(posedge clk or negedge rst_n) begin

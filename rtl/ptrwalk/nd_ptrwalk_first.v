@@ -13,6 +13,7 @@ module nd_ptrwalk_first (
     push_slot,
     push_two,
     push_line,
+    push_func,
     report_valid,
     report_tag,
     issue_valid,
@@ -20,6 +21,7 @@ module nd_ptrwalk_first (
     issue_tag,
     issue_slot,
     issue_line,
+    issue_func,
     issue_pending,
     ptrwalk_first_valid,
     ptrwalk_first_tag,
@@ -33,7 +35,7 @@ module nd_ptrwalk_first (
 
   localparam TAG_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
   localparam GROUP = (NUM_TAGS > 32) ? 32 : NUM_TAGS;
-  localparam ENTRY_W = 2 + LINE_ADDR_W;
+  localparam ENTRY_W = FUNC_W + 2 + LINE_ADDR_W;
   localparam LINE_LO_W = HALF_W - LINE_SHIFT;
   localparam [NUM_TAGS-1:0] ONE_TAG = {{(NUM_TAGS - 1) {1'b0}}, 1'b1};
 
@@ -45,6 +47,7 @@ module nd_ptrwalk_first (
   input wire push_slot;
   input wire push_two;
   input wire [LINE_ADDR_W-1:0] push_line;
+  input wire [FUNC_W-1:0] push_func;
   input wire report_valid;
   input wire [TAG_W-1:0] report_tag;
   output wire issue_valid;
@@ -52,6 +55,7 @@ module nd_ptrwalk_first (
   output wire [TAG_W-1:0] issue_tag;
   output wire issue_slot;
   output wire [LINE_ADDR_W-1:0] issue_line;
+  output wire [FUNC_W-1:0] issue_func;
   output wire issue_pending;
   output wire ptrwalk_first_valid;
   output wire [TAG_W-1:0] ptrwalk_first_tag;
@@ -147,7 +151,7 @@ module nd_ptrwalk_first (
       .clk    (clk),
       .wr_en  (push_valid),
       .wr_addr(push_tag),
-      .wr_data({push_slot, push_two, push_line}),
+      .wr_data({push_func, push_slot, push_two, push_line}),
       .wr_mask({ENTRY_W{1'b1}}),
       .rd_en  (pick_take),
       .rd_addr(pick_tag),
@@ -194,6 +198,7 @@ module nd_ptrwalk_first (
   assign issue_tag = head_tag_q;
   assign issue_slot = head_slot ^ head_second_q;
   assign issue_line = head_second_q ? head_next : head_line;
+  assign issue_func = head_data[ENTRY_W-1-:FUNC_W];
   assign issue_pending = pend_any_q;
   assign first_idle = !pend_any_q && !head_valid_q && !report_q;
 

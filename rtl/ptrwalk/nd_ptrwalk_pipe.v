@@ -22,6 +22,7 @@ module nd_ptrwalk_pipe (
     op_sgl_w0,
     op_len_w0,
     op_hold_w0,
+    op_func_w0,
     busy_valid,
     busy_tags,
     abort_vec,
@@ -38,17 +39,20 @@ module nd_ptrwalk_pipe (
     res_bucket,
     res_err,
     res_sc,
+    res_func,
     wake,
     alloc_valid,
     alloc_ready,
     alloc_tag,
     alloc_slot,
     alloc_line,
+    alloc_func,
     first_push_valid,
     first_push_tag,
     first_push_slot,
     first_push_two,
     first_push_line,
+    first_push_func,
     first_report_valid,
     first_report_tag,
     refill_note,
@@ -63,7 +67,8 @@ module nd_ptrwalk_pipe (
     ahead_res_sgl,
     ahead_res_fail,
     ahead_res_rem_zero,
-    ahead_res_abort
+    ahead_res_abort,
+    ahead_res_func
 );
 
   parameter NUM_TAGS = 1024;
@@ -89,6 +94,7 @@ module nd_ptrwalk_pipe (
   input wire op_sgl_w0;
   input wire [LEN_W-1:0] op_len_w0;
   input wire op_hold_w0;
+  input wire [FUNC_W-1:0] op_func_w0;
   output wire [STAGES-1:0] busy_valid;
   output wire [STAGES*TAG_W-1:0] busy_tags;
   input wire [NUM_TAGS-1:0] abort_vec;
@@ -105,17 +111,20 @@ module nd_ptrwalk_pipe (
   output wire res_bucket;
   output wire res_err;
   output wire [SC_W-1:0] res_sc;
+  output wire [FUNC_W-1:0] res_func;
   output wire wake;
   output wire alloc_valid;
   input wire alloc_ready;
   output wire [TAG_W-1:0] alloc_tag;
   output wire alloc_slot;
   output wire [LINE_ADDR_W-1:0] alloc_line;
+  output wire [FUNC_W-1:0] alloc_func;
   output wire first_push_valid;
   output wire [TAG_W-1:0] first_push_tag;
   output wire first_push_slot;
   output wire first_push_two;
   output wire [LINE_ADDR_W-1:0] first_push_line;
+  output wire [FUNC_W-1:0] first_push_func;
   output wire first_report_valid;
   output wire [TAG_W-1:0] first_report_tag;
   output wire refill_note;
@@ -131,6 +140,7 @@ module nd_ptrwalk_pipe (
   output wire ahead_res_fail;
   output wire ahead_res_rem_zero;
   output wire ahead_res_abort;
+  output wire [FUNC_W-1:0] ahead_res_func;
 
   // ---------------------------------------------------------------------
   // stage registers
@@ -146,6 +156,7 @@ module nd_ptrwalk_pipe (
   reg sgl_w1;
   reg [LEN_W-1:0] len_w1;
   reg hold_w1;
+  reg [FUNC_W-1:0] func_w1;
 
   reg valid_w2;
   reg [OP_W-1:0] type_w2;
@@ -158,6 +169,7 @@ module nd_ptrwalk_pipe (
   reg sgl_w2;
   reg [LEN_W-1:0] len_w2;
   reg hold_w2;
+  reg [FUNC_W-1:0] func_w2;
   reg [WS_W-1:0] st_w2;
   reg [IDX_W-1:0] ridx_w2;
   reg [2:0] qsel_w2;
@@ -272,6 +284,7 @@ module nd_ptrwalk_pipe (
     sgl_w1  <= op_sgl_w0;
     len_w1  <= op_len_w0;
     hold_w1 <= op_hold_w0;
+    func_w1 <= op_func_w0;
   end
 
   // ---------------------------------------------------------------------
@@ -316,6 +329,7 @@ module nd_ptrwalk_pipe (
     sgl_w2   <= sgl_w1;
     len_w2   <= len_w1;
     hold_w2  <= hold_w1;
+    func_w2  <= func_w1;
     st_w2    <= st_rd_data;
     ridx_w2  <= ridx_w1;
     qsel_w2  <= qsel_w1;
@@ -341,6 +355,7 @@ module nd_ptrwalk_pipe (
       .sgl_w2       (sgl_w2),
       .len_w2       (len_w2),
       .hold_w2      (hold_w2),
+      .func_w2      (func_w2),
       .st_w2        (st_w2),
       .ridx_w2      (ridx_w2),
       .qsel_w2      (qsel_w2),
@@ -517,12 +532,14 @@ module nd_ptrwalk_pipe (
   assign alloc_tag   = tag_w4;
   assign alloc_slot  = fs_w4;
   assign alloc_line  = fa_line_w4;
+  assign alloc_func  = st_w4[WS_FUNC_LSB+:FUNC_W];
 
   assign first_push_valid = first_start_w4;
   assign first_push_tag = tag_w4;
   assign first_push_slot = fs_w4;
   assign first_push_two = first_two_w4;
   assign first_push_line = fa_line_w4;
+  assign first_push_func = st_w4[WS_FUNC_LSB+:FUNC_W];
   assign first_report_valid = first_none_w4 || (valid_w4 && report_w4);
   assign first_report_tag = tag_w4;
 
@@ -562,6 +579,7 @@ module nd_ptrwalk_pipe (
   assign res_bucket = (kind_w4 != KIND_DATA);
   assign res_err = (kind_w4 == KIND_ERR);
   assign res_sc = (kind_w4 == KIND_ERR) ? st_w4[WS_SC_LSB+:SC_W] : SC_SUCCESS;
+  assign res_func = st_w4[WS_FUNC_LSB+:FUNC_W];
   assign wake = valid_w4 && is_fill_w4;
 
   // where the walk stands, with this operation's own fetch in it
@@ -579,5 +597,6 @@ module nd_ptrwalk_pipe (
   assign ahead_res_fail = st_wr_data[WS_FAIL];
   assign ahead_res_rem_zero = (st_wr_data[WS_REM_LSB+:LEN_W] == {LEN_W{1'b0}});
   assign ahead_res_abort = abort_w4;
+  assign ahead_res_func = st_w4[WS_FUNC_LSB+:FUNC_W];
 
 endmodule

@@ -30,7 +30,7 @@ module nd_ptrwalk_port (
   `include "nd_ptrwalk_defs.vh"
 
   localparam TAG_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
-  localparam RSP_W = ADDR_W + SEG_W + 3 + SC_W;
+  localparam RSP_W = FUNC_W + ADDR_W + SEG_W + 3 + SC_W;
 
   localparam PS_W = 2;
   localparam [PS_W-1:0] PS_IDLE = 2'd0;

@@ -268,6 +268,7 @@ package ptrwalk_tb_pkg;
   class cmd_t;
     int id;
     int tag;
+    bit [5:0] func;
     bit sgl;
     bit [127:0] dptr;
     int unsigned len;

@@ -28,6 +28,13 @@ module tb;
   logic [127:0] regs_pwl_dptr;
   logic regs_pwl_sgl;
   logic [18:0] regs_pwl_len;
+  logic [5:0] tags_pwl_func = '0;
+  logic [5:0] regs_pwl_func = '0;
+  logic [5:0] wdma_rsp_func;
+  logic [5:0] aruser;
+  // functions given to loads so far, to check the user bits of list reads
+  int func_loads[64];
+  int func_checks;
   logic [NUM_TAGS-1:0] tags_abort_vec = '0;
 
   // segment ports, index 0 rdma and 1 wdma
@@ -73,6 +80,7 @@ module tb;
       .tags_pwl_sgl       (tags_pwl_sgl),
       .tags_pwl_len       (tags_pwl_len),
       .tags_pwl_hold      (tags_pwl_hold),
+      .tags_pwl_func      (tags_pwl_func),
       .ptrwalk_first_valid(first_valid),
       .ptrwalk_first_tag  (first_tag),
       .regs_pwl_valid     (regs_pwl_valid),
@@ -81,6 +89,7 @@ module tb;
       .regs_pwl_dptr      (regs_pwl_dptr),
       .regs_pwl_sgl       (regs_pwl_sgl),
       .regs_pwl_len       (regs_pwl_len),
+      .regs_pwl_func      (regs_pwl_func),
       .tags_abort_vec     (tags_abort_vec),
       .rdma_seg_req_valid (req_valid[0]),
       .rdma_seg_req_ready (req_ready[0]),
@@ -106,11 +115,13 @@ module tb;
       .wdma_seg_rsp_bucket(rsp_bucket[1]),
       .wdma_seg_rsp_err   (rsp_err[1]),
       .wdma_seg_rsp_sc    (rsp_sc[1]),
+      .wdma_seg_rsp_func  (wdma_rsp_func),
       .ptrwalk_arvalid    (arvalid),
       .ptrwalk_arready    (arready),
       .ptrwalk_arid       (arid),
       .ptrwalk_araddr     (araddr),
       .ptrwalk_arlen      (arlen),
+      .ptrwalk_aruser     (aruser),
       .ptrwalk_rvalid     (rvalid),
       .rd_rid             (rid),
       .rd_rdata           (rdata),
@@ -168,6 +179,8 @@ module tb;
         if (arlen != 1) fail($sformatf("list read of %0d beats", arlen + 1));
         if (araddr[5:0] != 0) fail($sformatf("list read at %h is not line aligned", araddr));
         if (arid[7:6] != 2'd1) fail($sformatf("list read ID %h has the wrong source", arid));
+        if (func_loads[aruser] == 0) fail($sformatf("list read with function %0d, which no load had", aruser));
+        func_checks++;
         foreach (reads[i]) if (reads[i].id == arid) fail($sformatf("read ID %h reused", arid));
         r.id = arid;
         r.addr = araddr;
@@ -230,6 +243,8 @@ module tb;
       c.tag = free_tags[0];
       free_tags.delete(0);
       c.model = new(c.sgl, c.dptr, c.len);
+      c.func = 6'($urandom);
+      func_loads[c.func]++;
       if (!regs_side) begin
         if (c.abort_load) tags_abort_vec[c.tag] = 1;
         tags_pwl_tag   <= c.tag[TAG_W-1:0];
@@ -237,6 +252,7 @@ module tb;
         tags_pwl_sgl   <= c.sgl;
         tags_pwl_len   <= c.len;
         tags_pwl_hold  <= c.hold;
+        tags_pwl_func  <= c.func;
         tags_pwl_valid <= 1;
         do @(negedge clk); while (!tags_pwl_ready);
       end else begin
@@ -244,6 +260,7 @@ module tb;
         regs_pwl_dptr  <= c.dptr;
         regs_pwl_sgl   <= c.sgl;
         regs_pwl_len   <= c.len;
+        regs_pwl_func  <= c.func;
         regs_pwl_valid <= 1;
         do @(negedge clk); while (!regs_pwl_ready);
       end
@@ -371,6 +388,12 @@ module tb;
            "%s tag %0d: segment %h+%0d leaves its buffer", c.name, c.tag, rsp_addr[p], rsp_len[p]));
     if (rsp_len[p] > max || rsp_len[p] == 0)
       fail($sformatf("%s tag %0d: length %0d for max %0d", c.name, c.tag, rsp_len[p], max));
+    if (p == 1) begin
+      func_checks++;
+      if (wdma_rsp_func !== c.func)
+        fail($sformatf("%s tag %0d: answer with function %0d, loaded with %0d", c.name, c.tag,
+                       wdma_rsp_func, c.func));
+    end
     if (rsp_err[p] && !c.saw_err) begin
       c.saw_err  = 1;
       c.first_sc = rsp_sc[p];
@@ -794,6 +817,8 @@ module tb;
     end
 
     $display("%0d list reads, %0d segments waited over 40 cycles", reads_seen, waits_seen);
+    $display("%0d function checks on list reads and write-side answers", func_checks);
+    if (func_checks == 0) fail("no function was checked");
     if (REFILL) refill_summary();
     else held_summary();
     if (errors == 0) $display("TEST PASSED");
