@@ -745,3 +745,101 @@ bind nd_tags_dispatch nd_tags_dispatch_chk #(
 );
 
 bind nd_tags_record nd_tags_record_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_tags_record_chk (.*);
+
+// Per-function counts and barrier of nd_tags_func against a shadow of the
+// events it takes: every count, the firmware count, and the old count as
+// the tags and SQEs of the function that carry the old epoch outside
+// firmware.
+module nd_tags_func_chk #(
+    parameter int NUM_TAGS = 1024,
+    parameter int NUM_VF = 32,
+    localparam int NUM_FUNC = NUM_VF + 1,
+    localparam int CNT_W = $clog2(NUM_TAGS) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_clear,
+    input logic sqfetch_cnt_inc_valid,
+    input logic [5:0] sqfetch_cnt_inc_func,
+    input logic [3:0] sqfetch_cnt_inc_cnt,
+    input logic sqfetch_cnt_dec_valid,
+    input logic [5:0] sqfetch_cnt_dec_func,
+    input logic sqfetch_cnt_dec_epoch,
+    input logic [3:0] sqfetch_cnt_dec_cnt,
+    input logic tags_free_valid_q,
+    input logic [5:0] tags_free_func_q,
+    input logic tags_free_epoch_q,
+    input logic tags_free_mb_q,
+    input logic tags_mb_valid_q,
+    input logic [5:0] tags_mb_func_q,
+    input logic tags_mb_epoch_q,
+    input logic [NUM_FUNC-1:0] tags_func_epoch,
+    input logic [NUM_FUNC-1:0] tags_func_barrier,
+    input logic [NUM_FUNC*CNT_W-1:0] tags_func_count
+);
+
+  int held[NUM_FUNC][2];
+  int in_fw[NUM_FUNC];
+  logic [CNT_W-1:0] old_count[NUM_FUNC];
+  logic [CNT_W-1:0] fw_count[NUM_FUNC];
+  logic epoch[NUM_FUNC];
+  logic rearm[NUM_FUNC];
+
+  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_tap
+    assign old_count[f] = g_func[f].tags_old_count_q;
+    assign fw_count[f] = g_func[f].tags_fw_count_q;
+    assign epoch[f] = g_func[f].tags_epoch_q;
+    assign rearm[f] = g_func[f].tags_rearm_q;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        held[f][0] = 0;
+        held[f][1] = 0;
+        in_fw[f] = 0;
+      end
+    end else if (ctl_clear) begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        held[f][0] = 0;
+        held[f][1] = 0;
+        in_fw[f] = 0;
+      end
+    end else begin
+      // the state reached by the last edge against the shadow
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        automatic int total = held[f][0] + held[f][1] + in_fw[f];
+        if (int'(tags_func_count[f*CNT_W+:CNT_W]) != total)
+          $error("%m: function %0d count %0d, shadow %0d", f, tags_func_count[f*CNT_W+:CNT_W],
+                 total);
+        if (int'(fw_count[f]) != in_fw[f])
+          $error("%m: function %0d firmware count %0d, shadow %0d", f, fw_count[f], in_fw[f]);
+        if (int'(old_count[f]) != held[f][!epoch[f]])
+          $error("%m: function %0d old count %0d, %0d held with the old epoch outside firmware",
+                 f, old_count[f], held[f][!epoch[f]]);
+        if (tags_func_barrier[f] && held[f][!epoch[f]] != 0)
+          $error("%m: function %0d barrier set with tags of the old epoch", f);
+      end
+
+      // this cycle's events
+      if (sqfetch_cnt_inc_valid && sqfetch_cnt_inc_func < NUM_FUNC)
+        held[sqfetch_cnt_inc_func][tags_func_epoch[sqfetch_cnt_inc_func]] += sqfetch_cnt_inc_cnt;
+      if (sqfetch_cnt_dec_valid && sqfetch_cnt_dec_func < NUM_FUNC)
+        held[sqfetch_cnt_dec_func][sqfetch_cnt_dec_epoch] -= sqfetch_cnt_dec_cnt;
+      if (tags_mb_valid_q && tags_mb_func_q < NUM_FUNC) begin
+        held[tags_mb_func_q][tags_mb_epoch_q] -= 1;
+        in_fw[tags_mb_func_q] += 1;
+      end
+      if (tags_free_valid_q && tags_free_func_q < NUM_FUNC) begin
+        if (tags_free_mb_q) in_fw[tags_free_func_q] -= 1;
+        else held[tags_free_func_q][tags_free_epoch_q] -= 1;
+      end
+    end
+  end
+
+endmodule
+
+bind nd_tags_func nd_tags_func_chk #(
+    .NUM_TAGS(NUM_TAGS),
+    .NUM_VF  (NUM_VF)
+) u_nd_tags_func_chk (.*);

@@ -509,6 +509,9 @@ module tb;
   int meet_free = 0;
   int meet_rise = 0;
   int meet_mb = 0;
+  bit barrier_meet = 1'b0;
+  int barrier_held_fw = 0;
+  int attach_checks = 0;
 
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
@@ -625,7 +628,7 @@ module tb;
     if (regs_func_barrier_valid) begin
       f = int'(regs_func_barrier_func);
       barrier_writes++;
-      strict[f] = (old_set[f].size() == 0);
+      strict[f] = (old_set[f].size() == 0) && tags_func_barrier[f] && cycle > pulse_edge[f] + 3;
       old_set[f] = outstanding[f];
       pulse_edge[f] = cycle;
     end
@@ -1432,8 +1435,15 @@ module tb;
     if (rst_n && barrier_random && chance(1)) begin
       regs_func_barrier_valid <= 1'b1;
       regs_func_barrier_func  <= FUNC_W'(rand_range(0, NUM_VF));
+    end else if (rst_n && barrier_meet && free_delay1 >= 0 && chance(30)) begin
+      // meets the free of this edge at its registered fall
+      regs_func_barrier_valid <= 1'b1;
+      regs_func_barrier_func  <= FUNC_W'(free_delay1);
+    end else if (rst_n && barrier_meet && send_list.size() != 0 && chance(10)) begin
+      regs_func_barrier_valid <= 1'b1;
+      regs_func_barrier_func  <= FUNC_W'(cmds[send_list[0]].func);
     end
-    if (rst_n && quota_random && chance(2)) quota[rand_range(0, NUM_VF)] = rand_range(0, NUM_TAGS);
+    if (rst_n && quota_random && chance(2)) quota[rand_range(0, NUM_VF)] <= rand_range(0, NUM_TAGS);
     if (regs_xfer_func_rd_valid && regs_xfer_func_rd_ready) regs_xfer_func_rd_valid <= 1'b0;
     else if (!regs_xfer_func_rd_valid && xfer_pending < 0 && xfer_random && chance(5)) begin
       foreach (tag_cmd[t]) begin
@@ -1973,6 +1983,93 @@ module tb;
     pair_id = -2;
   endtask
 
+  // ---------------------------------------------------------------------
+  // functions: barriers, attached namespaces and same-cycle meetings
+
+  // Tags of a function held at a write keep its barrier clear until they
+  // are freed, while tags fetched after the write and a firmware-held
+  // command do not hold it. A second write before the barrier sets waits
+  // for every tag held at it.
+  task automatic barrier_phase(input int f, input bit second_write);
+    int held_ids[$];
+    int aer;
+    int guard;
+    wait_quiet();
+    force_func = f;
+    aer = directed_command(1, 8'h0C, 1'b1);
+    for (int i = 0; i < 6; i++) held_ids.push_back(new_command(rand_range(1, IO_QUEUES), 1'b1));
+    held_ids.push_back(aer);
+    wait_dispatched(held_ids);
+    barrier_write(f, 1'b0, 32'd0);
+    for (int i = 0; i < 8; i++) void'(new_command(rand_range(1, IO_QUEUES), 1'b0));
+    wait_cycles(60);
+    @(negedge clk);
+    if (tags_func_barrier[f]) begin
+      foreach (held_ids[i]) begin
+        if (held_ids[i] != aer && cmds[held_ids[i]].route != ROUTE_MB)
+          fail($sformatf("function %0d barrier set with held back end commands", f));
+      end
+    end
+    if (second_write) begin
+      barrier_write(f, 1'b0, 32'd0);
+      for (int i = 0; i < 8; i++) void'(new_command(rand_range(1, IO_QUEUES), 1'b0));
+    end
+    // release everything but the firmware-held command
+    @(negedge clk);
+    foreach (held_ids[i]) if (held_ids[i] != aer) cmds[held_ids[i]].hold = 1'b0;
+    guard = 0;
+    while (!tags_func_barrier[f] && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (!tags_func_barrier[f]) fail($sformatf("function %0d barrier never set", f));
+    if (cmds[aer].freed) fail("firmware-held command freed before the barrier set");
+    else barrier_held_fw++;
+    @(negedge clk);
+    cmds[aer].hold = 1'b0;
+    force_func = -1;
+    wait_quiet();
+    if (!tags_func_barrier[f]) fail($sformatf("function %0d barrier clear when idle", f));
+  endtask
+
+  // A namespace detached from a function sends that function's commands to
+  // it to the mailbox, while the PF keeps it.
+  task automatic attach_phase(input int f);
+    logic [31:0] saved = attach[f];
+    logic [31:0] value = attach[f] & ~32'h0000_000F;
+    wait_quiet();
+    barrier_write(f, 1'b1, value);
+    force_func = f;
+    for (int i = 0; i < 30; i++) begin
+      int id = pf_command(rand_range(1, IO_QUEUES));
+      // pf_command keeps force_func, so the command is of f
+      cmds[id].sqe[63:32] = 32'(rand_range(1, 6));
+      cmds[id].sqe[15:8] = 8'h00;
+      cmds[id].sqe[399:384] = 16'(rand_range(0, 15));
+      cmds[id].route = predict_route(cmds[id].sqe, cmds[id].cls, cmds[id].func);
+      cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
+      if (cmds[id].sqe[63:32] <= 4 && cmds[id].route != ROUTE_MB) fail("model routes a detached NSID");
+      attach_checks++;
+    end
+    force_func = -1;
+    wait_quiet();
+    barrier_write(f, 1'b1, saved);
+    wait_quiet();
+  endtask
+
+  // Writes aimed at the cycles of frees and fetches of their function.
+  task automatic meet_traffic();
+    barrier_meet = 1'b1;
+    quota_random = 1'b1;
+    for (int i = 0; i < COMMANDS / 2; i++) void'(new_command(-1, 1'b0));
+    wait_quiet();
+    barrier_meet = 1'b0;
+    quota_random = 1'b0;
+    wait_cycles(20);
+    if (meet_free == 0) fail("no write met a free of its function");
+    if (meet_rise == 0) fail("no write met a fetch of its function");
+  endtask
+
   initial begin
     int aer;
     int ids [$];
@@ -2136,6 +2233,19 @@ module tb;
     end
     wait_quiet();
     check_idle("end");
+
+    // functions
+    barrier_phase(NUM_VF > 0 ? rand_range(1, NUM_VF) : 0, 1'b0);
+    barrier_phase(NUM_VF > 0 ? rand_range(1, NUM_VF) : 0, 1'b1);
+    barrier_phase(0, 1'b0);
+    attach_phase(NUM_VF > 0 ? rand_range(1, NUM_VF) : 0);
+    meet_traffic();
+    check_idle("after the function phases");
+    $display(
+        "functions: %0d count and %0d room checks, %0d function queries, %0d writes, %0d barrier sets, %0d set past a firmware-held tag, %0d writes meeting a free, %0d a fetch, %0d a mailbox dispatch, %0d detached decodes",
+        count_checks, room_checks, xfer_checks, barrier_writes, barrier_sets, barrier_held_fw,
+        meet_free, meet_rise, meet_mb, attach_checks);
+    if (xfer_checks == 0) fail("no function query was answered");
 
     $display(
         "%0d records, %0d replays, %0d error events, %0d aborted, %0d fresh tag checks, %0d latency checks, %0d held Reads",
