@@ -441,7 +441,7 @@ module nd_fv_tags_chk #(
     endcase
   endfunction
   logic hw_at_take[logic [23:0]];
-  wire  mb_open = open.exists(mb_key);
+  wire mb_open = open.exists(mb_key);
   logic mb_hw_command;
   always_comb mb_hw_command = hw_at_take.exists(mb_key) ? hw_at_take[mb_key] : 1'b0;
 

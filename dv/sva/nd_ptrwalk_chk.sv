@@ -833,12 +833,16 @@ module nd_ptrwalk_func_chk #(
   list_read_function :
   assert property (@(posedge clk) disable iff (!rst_n)
       arvalid && arready && !arid[5] && loaded[read_tag] |-> aruser == loaded_func[read_tag])
-  else $error("%m: list read of tag %0d with function %0d, loaded with %0d", read_tag, aruser,
-              loaded_func[read_tag]);
+  else
+    $error(
+        "%m: list read of tag %0d with function %0d, loaded with %0d",
+        read_tag,
+        aruser,
+        loaded_func[read_tag]
+    );
 
   list_read_function_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      arvalid && !arready |=> $stable(aruser))
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> $stable(aruser))
   else $error("%m: user bits of a waiting list read changed");
 
 endmodule

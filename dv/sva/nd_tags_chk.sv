@@ -797,26 +797,31 @@ module nd_tags_func_chk #(
       for (int f = 0; f < NUM_FUNC; f++) begin
         held[f][0] = 0;
         held[f][1] = 0;
-        in_fw[f] = 0;
+        in_fw[f]   = 0;
       end
     end else if (ctl_clear) begin
       for (int f = 0; f < NUM_FUNC; f++) begin
         held[f][0] = 0;
         held[f][1] = 0;
-        in_fw[f] = 0;
+        in_fw[f]   = 0;
       end
     end else begin
       // the state reached by the last edge against the shadow
       for (int f = 0; f < NUM_FUNC; f++) begin
         automatic int total = held[f][0] + held[f][1] + in_fw[f];
         if (int'(tags_func_count[f*CNT_W+:CNT_W]) != total)
-          $error("%m: function %0d count %0d, shadow %0d", f, tags_func_count[f*CNT_W+:CNT_W],
-                 total);
+          $error(
+              "%m: function %0d count %0d, shadow %0d", f, tags_func_count[f*CNT_W+:CNT_W], total
+          );
         if (int'(fw_count[f]) != in_fw[f])
           $error("%m: function %0d firmware count %0d, shadow %0d", f, fw_count[f], in_fw[f]);
         if (int'(old_count[f]) != held[f][!epoch[f]])
-          $error("%m: function %0d old count %0d, %0d held with the old epoch outside firmware",
-                 f, old_count[f], held[f][!epoch[f]]);
+          $error(
+              "%m: function %0d old count %0d, %0d held with the old epoch outside firmware",
+              f,
+              old_count[f],
+              held[f][!epoch[f]]
+          );
         if (tags_func_barrier[f] && held[f][!epoch[f]] != 0)
           $error("%m: function %0d barrier set with tags of the old epoch", f);
       end

@@ -283,14 +283,18 @@ module nd_ptrwalk (
   nd_skid #(
       .WIDTH(LOAD_W + 1)
   ) u_tags_load (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (tags_pwl_valid),
-      .in_ready (tags_pwl_ready),
-      .in_data  ({tags_pwl_func, tags_pwl_tag, tags_pwl_dptr, tags_pwl_sgl, tags_pwl_len, tags_pwl_hold}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(tags_pwl_valid),
+      .in_ready(tags_pwl_ready),
+      .in_data({
+        tags_pwl_func, tags_pwl_tag, tags_pwl_dptr, tags_pwl_sgl, tags_pwl_len, tags_pwl_hold
+      }),
       .out_valid(tags_load_valid),
       .out_ready(tags_load_take),
-      .out_data ({tags_load_func, tags_load_tag, tags_load_dptr, tags_load_sgl, tags_load_len, tags_load_hold})
+      .out_data({
+        tags_load_func, tags_load_tag, tags_load_dptr, tags_load_sgl, tags_load_len, tags_load_hold
+      })
   );
 
   nd_skid #(

@@ -209,12 +209,14 @@ module nd_tags_hold (
   end
 
   assign out_valid = tags_hold_back_valid_q;
-  assign out_tag   = tags_hold_back_tag_q;
-  assign out_nsid  = {{(NSID_W - WORD_NSID_W) {1'b0}}, tags_hold_back_word[WORD_W-FUNC_W-1-:WORD_NSID_W]};
-  assign out_slba  = tags_hold_back_word[WORD_NLB_W+1+:LBA_W];
-  assign out_nlb   = {{(NLB_W - WORD_NLB_W) {1'b0}}, tags_hold_back_word[1+:WORD_NLB_W]};
-  assign out_fua   = tags_hold_back_word[0];
-  assign out_func  = tags_hold_back_word[WORD_W-1-:FUNC_W];
+  assign out_tag = tags_hold_back_tag_q;
+  assign out_nsid = {
+    {(NSID_W - WORD_NSID_W) {1'b0}}, tags_hold_back_word[WORD_W-FUNC_W-1-:WORD_NSID_W]
+  };
+  assign out_slba = tags_hold_back_word[WORD_NLB_W+1+:LBA_W];
+  assign out_nlb = {{(NLB_W - WORD_NLB_W) {1'b0}}, tags_hold_back_word[1+:WORD_NLB_W]};
+  assign out_fua = tags_hold_back_word[0];
+  assign out_func = tags_hold_back_word[WORD_W-1-:FUNC_W];
 
   // The wide OR sits behind a flop. A park shows in the flop a cycle later,
   // and H0, the take and the read-back register cover the rest.

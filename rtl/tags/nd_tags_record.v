@@ -222,7 +222,9 @@ module nd_tags_record (
 
   // record tables
   wire tags_ra_wr_en = rdma_err_write || new_write;
-  wire [RA_W-1:0] tags_ra_wr_data = {ev_rdma_sc, new_local_sqid, new_func, new_cid, new_cqid, new_sqid};
+  wire [RA_W-1:0] tags_ra_wr_data = {
+    ev_rdma_sc, new_local_sqid, new_func, new_cid, new_cqid, new_sqid
+  };
   wire [RA_W-1:0] tags_ra_wr_mask = rdma_err_write ? RA_SC_MASK : RA_STATIC_MASK;
   wire [TAG_W-1:0] tags_ra_wr_addr = rdma_err_write ? ev_rdma_tag : new_tag;
   wire [RA_W-1:0] tags_ra_rd_data;

@@ -179,7 +179,8 @@ module tb;
         if (arlen != 1) fail($sformatf("list read of %0d beats", arlen + 1));
         if (araddr[5:0] != 0) fail($sformatf("list read at %h is not line aligned", araddr));
         if (arid[7:6] != 2'd1) fail($sformatf("list read ID %h has the wrong source", arid));
-        if (func_loads[aruser] == 0) fail($sformatf("list read with function %0d, which no load had", aruser));
+        if (func_loads[aruser] == 0)
+          fail($sformatf("list read with function %0d, which no load had", aruser));
         func_checks++;
         foreach (reads[i]) if (reads[i].id == arid) fail($sformatf("read ID %h reused", arid));
         r.id = arid;
@@ -243,7 +244,7 @@ module tb;
       c.tag = free_tags[0];
       free_tags.delete(0);
       c.model = new(c.sgl, c.dptr, c.len);
-      c.func = 6'($urandom);
+      c.func  = 6'($urandom);
       func_loads[c.func]++;
       if (!regs_side) begin
         if (c.abort_load) tags_abort_vec[c.tag] = 1;
@@ -391,8 +392,13 @@ module tb;
     if (p == 1) begin
       func_checks++;
       if (wdma_rsp_func !== c.func)
-        fail($sformatf("%s tag %0d: answer with function %0d, loaded with %0d", c.name, c.tag,
-                       wdma_rsp_func, c.func));
+        fail($sformatf(
+             "%s tag %0d: answer with function %0d, loaded with %0d",
+             c.name,
+             c.tag,
+             wdma_rsp_func,
+             c.func
+             ));
     end
     if (rsp_err[p] && !c.saw_err) begin
       c.saw_err  = 1;

@@ -181,133 +181,133 @@ module tb;
       .NUM_RD  (NUM_RD),
       .NUM_VF  (NUM_VF)
   ) dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ctl_clear            (ctl_clear),
-      .ctl_abort_all        (ctl_abort_all),
-      .ctl_sq_abort_valid   (ctl_sq_abort_valid),
-      .ctl_sq_abort_qid     (ctl_sq_abort_qid),
-      .ctl_sq_abort_clear   (ctl_sq_abort_clear),
-      .regs_ns_active       (regs_ns_active),
-      .regs_func_ns_attach  (regs_func_ns_attach),
-      .regs_func_tag_quota  (regs_func_tag_quota),
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctl_clear              (ctl_clear),
+      .ctl_abort_all          (ctl_abort_all),
+      .ctl_sq_abort_valid     (ctl_sq_abort_valid),
+      .ctl_sq_abort_qid       (ctl_sq_abort_qid),
+      .ctl_sq_abort_clear     (ctl_sq_abort_clear),
+      .regs_ns_active         (regs_ns_active),
+      .regs_func_ns_attach    (regs_func_ns_attach),
+      .regs_func_tag_quota    (regs_func_tag_quota),
       .regs_func_barrier_valid(regs_func_barrier_valid),
-      .regs_func_barrier_func(regs_func_barrier_func),
-      .tags_func_barrier    (tags_func_barrier),
-      .tags_func_room_io    (tags_func_room_io),
-      .tags_func_room_admin (tags_func_room_admin),
-      .tags_pf_room_urgent  (tags_pf_room_urgent),
-      .tags_func_count      (tags_func_count),
-      .tags_func_epoch      (tags_func_epoch),
-      .sqfetch_sqe_func     (sqfetch_sqe_func),
-      .sqfetch_sqe_local_qid(sqfetch_sqe_local_qid),
-      .sqfetch_sqe_epoch    (sqfetch_sqe_epoch),
-      .sqfetch_cnt_inc_func (sqfetch_cnt_inc_func),
-      .sqfetch_cnt_dec_func (sqfetch_cnt_dec_func),
-      .sqfetch_cnt_dec_epoch(sqfetch_cnt_dec_epoch),
-      .be_cmd_func          (be_cmd_func),
-      .tags_pwl_func        (tags_pwl_func),
-      .tags_rjob_func       (tags_rjob_func),
-      .tags_mb_func         (tags_mb_func),
-      .tags_mb_local_sqid   (tags_mb_local_sqid),
+      .regs_func_barrier_func (regs_func_barrier_func),
+      .tags_func_barrier      (tags_func_barrier),
+      .tags_func_room_io      (tags_func_room_io),
+      .tags_func_room_admin   (tags_func_room_admin),
+      .tags_pf_room_urgent    (tags_pf_room_urgent),
+      .tags_func_count        (tags_func_count),
+      .tags_func_epoch        (tags_func_epoch),
+      .sqfetch_sqe_func       (sqfetch_sqe_func),
+      .sqfetch_sqe_local_qid  (sqfetch_sqe_local_qid),
+      .sqfetch_sqe_epoch      (sqfetch_sqe_epoch),
+      .sqfetch_cnt_inc_func   (sqfetch_cnt_inc_func),
+      .sqfetch_cnt_dec_func   (sqfetch_cnt_dec_func),
+      .sqfetch_cnt_dec_epoch  (sqfetch_cnt_dec_epoch),
+      .be_cmd_func            (be_cmd_func),
+      .tags_pwl_func          (tags_pwl_func),
+      .tags_rjob_func         (tags_rjob_func),
+      .tags_mb_func           (tags_mb_func),
+      .tags_mb_local_sqid     (tags_mb_local_sqid),
       .regs_xfer_func_rd_valid(regs_xfer_func_rd_valid),
       .regs_xfer_func_rd_ready(regs_xfer_func_rd_ready),
-      .regs_xfer_func_rd_tag(regs_xfer_func_rd_tag),
-      .tags_xfer_func_valid (tags_xfer_func_valid),
-      .tags_xfer_func       (tags_xfer_func),
-      .tags_rec_local_sqid  (tags_rec_local_sqid),
-      .sqfetch_sqe_valid    (sqfetch_sqe_valid),
-      .sqfetch_sqe_ready    (sqfetch_sqe_ready),
-      .sqfetch_sqe_qid      (sqfetch_sqe_qid),
-      .sqfetch_sqe_cqid     (sqfetch_sqe_cqid),
-      .sqfetch_sqe_cls      (sqfetch_sqe_cls),
-      .sqfetch_sqe_data     (sqfetch_sqe_data),
-      .sqfetch_cnt_inc_valid(sqfetch_cnt_inc_valid),
-      .sqfetch_cnt_inc_qid  (sqfetch_cnt_inc_qid),
-      .sqfetch_cnt_inc_cnt  (sqfetch_cnt_inc_cnt),
-      .sqfetch_cnt_dec_valid(sqfetch_cnt_dec_valid),
-      .sqfetch_cnt_dec_qid  (sqfetch_cnt_dec_qid),
-      .sqfetch_cnt_dec_cnt  (sqfetch_cnt_dec_cnt),
-      .be_cmd_valid         (be_cmd_valid),
-      .be_cmd_ready         (be_cmd_ready),
-      .be_cmd_tag           (be_cmd_tag),
-      .be_cmd_read          (be_cmd_read),
-      .be_cmd_write         (be_cmd_write),
-      .be_cmd_flush         (be_cmd_flush),
-      .be_cmd_nsid          (be_cmd_nsid),
-      .be_cmd_slba          (be_cmd_slba),
-      .be_cmd_nlb           (be_cmd_nlb),
-      .be_cmd_fua           (be_cmd_fua),
-      .be_cmd_bytes         (be_cmd_bytes),
-      .be_done_valid        (be_done_valid),
-      .be_done_ready        (be_done_ready),
-      .be_done_tag          (be_done_tag),
-      .be_done_status       (be_done_status),
-      .tags_pwl_valid       (tags_pwl_valid),
-      .tags_pwl_ready       (tags_pwl_ready),
-      .tags_pwl_tag         (tags_pwl_tag),
-      .tags_pwl_dptr        (tags_pwl_dptr),
-      .tags_pwl_sgl         (tags_pwl_sgl),
-      .tags_pwl_len         (tags_pwl_len),
-      .tags_pwl_hold        (tags_pwl_hold),
-      .ptrwalk_first_valid  (ptrwalk_first_valid),
-      .ptrwalk_first_tag    (ptrwalk_first_tag),
-      .tags_rjob_valid      (tags_rjob_valid),
-      .tags_rjob_ready      (tags_rjob_ready),
-      .tags_rjob_tag        (tags_rjob_tag),
-      .tags_rjob_len        (tags_rjob_len),
-      .tags_abort_vec       (tags_abort_vec),
-      .tags_mb_valid        (tags_mb_valid),
-      .tags_mb_ready        (tags_mb_ready),
-      .tags_mb_tag          (tags_mb_tag),
-      .tags_mb_sqid         (tags_mb_sqid),
-      .tags_mb_sqe          (tags_mb_sqe),
-      .regs_post_valid      (regs_post_valid),
-      .regs_post_ready      (regs_post_ready),
-      .regs_post_tag        (regs_post_tag),
-      .regs_post_dw0        (regs_post_dw0),
-      .regs_post_dw1        (regs_post_dw1),
-      .regs_post_status     (regs_post_status),
-      .regs_xfer_start_valid(regs_xfer_start_valid),
-      .regs_xfer_start_tag  (regs_xfer_start_tag),
-      .regs_xfer_start_d2h  (regs_xfer_start_d2h),
-      .regs_abort_valid     (regs_abort_valid),
-      .regs_abort_ready     (regs_abort_ready),
-      .regs_abort_by_cid    (regs_abort_by_cid),
-      .regs_abort_sqid      (regs_abort_sqid),
-      .regs_abort_cid       (regs_abort_cid),
-      .rdma_fin_valid       (rdma_fin_valid),
-      .rdma_fin_tag         (rdma_fin_tag),
-      .rdma_fin_fw          (rdma_fin_fw),
-      .rdma_fin_err         (rdma_fin_err),
-      .rdma_fin_sc          (rdma_fin_sc),
-      .wdma_fin_valid       (wdma_fin_valid),
-      .wdma_fin_tag         (wdma_fin_tag),
-      .wdma_fin_fw          (wdma_fin_fw),
-      .wdma_fin_err         (wdma_fin_err),
-      .wdma_fin_sc          (wdma_fin_sc),
-      .tags_rec_valid       (tags_rec_valid),
-      .tags_rec_ready       (tags_rec_ready),
-      .tags_rec_replay      (tags_rec_replay),
-      .tags_rec_tag         (tags_rec_tag),
-      .tags_rec_sqid        (tags_rec_sqid),
-      .tags_rec_cqid        (tags_rec_cqid),
-      .tags_rec_cid         (tags_rec_cid),
-      .tags_rec_status      (tags_rec_status),
-      .tags_rec_dw0         (tags_rec_dw0),
-      .tags_rec_dw1         (tags_rec_dw1),
-      .cq_rpl_valid         (cq_rpl_valid),
-      .cq_rpl_ready         (cq_rpl_ready),
-      .cq_rpl_tag           (cq_rpl_tag),
-      .cq_free_valid        (cq_free_valid),
-      .cq_free_tag          (cq_free_tag),
-      .tags_free_valid      (tags_free_valid),
-      .tags_free_cls        (tags_free_cls),
-      .tags_idle            (tags_idle),
-      .tags_hw_idle         (tags_hw_idle),
-      .tags_qidle           (tags_qidle),
-      .tags_ev_valid        (tags_ev_valid),
-      .tags_ev_data         (tags_ev_data)
+      .regs_xfer_func_rd_tag  (regs_xfer_func_rd_tag),
+      .tags_xfer_func_valid   (tags_xfer_func_valid),
+      .tags_xfer_func         (tags_xfer_func),
+      .tags_rec_local_sqid    (tags_rec_local_sqid),
+      .sqfetch_sqe_valid      (sqfetch_sqe_valid),
+      .sqfetch_sqe_ready      (sqfetch_sqe_ready),
+      .sqfetch_sqe_qid        (sqfetch_sqe_qid),
+      .sqfetch_sqe_cqid       (sqfetch_sqe_cqid),
+      .sqfetch_sqe_cls        (sqfetch_sqe_cls),
+      .sqfetch_sqe_data       (sqfetch_sqe_data),
+      .sqfetch_cnt_inc_valid  (sqfetch_cnt_inc_valid),
+      .sqfetch_cnt_inc_qid    (sqfetch_cnt_inc_qid),
+      .sqfetch_cnt_inc_cnt    (sqfetch_cnt_inc_cnt),
+      .sqfetch_cnt_dec_valid  (sqfetch_cnt_dec_valid),
+      .sqfetch_cnt_dec_qid    (sqfetch_cnt_dec_qid),
+      .sqfetch_cnt_dec_cnt    (sqfetch_cnt_dec_cnt),
+      .be_cmd_valid           (be_cmd_valid),
+      .be_cmd_ready           (be_cmd_ready),
+      .be_cmd_tag             (be_cmd_tag),
+      .be_cmd_read            (be_cmd_read),
+      .be_cmd_write           (be_cmd_write),
+      .be_cmd_flush           (be_cmd_flush),
+      .be_cmd_nsid            (be_cmd_nsid),
+      .be_cmd_slba            (be_cmd_slba),
+      .be_cmd_nlb             (be_cmd_nlb),
+      .be_cmd_fua             (be_cmd_fua),
+      .be_cmd_bytes           (be_cmd_bytes),
+      .be_done_valid          (be_done_valid),
+      .be_done_ready          (be_done_ready),
+      .be_done_tag            (be_done_tag),
+      .be_done_status         (be_done_status),
+      .tags_pwl_valid         (tags_pwl_valid),
+      .tags_pwl_ready         (tags_pwl_ready),
+      .tags_pwl_tag           (tags_pwl_tag),
+      .tags_pwl_dptr          (tags_pwl_dptr),
+      .tags_pwl_sgl           (tags_pwl_sgl),
+      .tags_pwl_len           (tags_pwl_len),
+      .tags_pwl_hold          (tags_pwl_hold),
+      .ptrwalk_first_valid    (ptrwalk_first_valid),
+      .ptrwalk_first_tag      (ptrwalk_first_tag),
+      .tags_rjob_valid        (tags_rjob_valid),
+      .tags_rjob_ready        (tags_rjob_ready),
+      .tags_rjob_tag          (tags_rjob_tag),
+      .tags_rjob_len          (tags_rjob_len),
+      .tags_abort_vec         (tags_abort_vec),
+      .tags_mb_valid          (tags_mb_valid),
+      .tags_mb_ready          (tags_mb_ready),
+      .tags_mb_tag            (tags_mb_tag),
+      .tags_mb_sqid           (tags_mb_sqid),
+      .tags_mb_sqe            (tags_mb_sqe),
+      .regs_post_valid        (regs_post_valid),
+      .regs_post_ready        (regs_post_ready),
+      .regs_post_tag          (regs_post_tag),
+      .regs_post_dw0          (regs_post_dw0),
+      .regs_post_dw1          (regs_post_dw1),
+      .regs_post_status       (regs_post_status),
+      .regs_xfer_start_valid  (regs_xfer_start_valid),
+      .regs_xfer_start_tag    (regs_xfer_start_tag),
+      .regs_xfer_start_d2h    (regs_xfer_start_d2h),
+      .regs_abort_valid       (regs_abort_valid),
+      .regs_abort_ready       (regs_abort_ready),
+      .regs_abort_by_cid      (regs_abort_by_cid),
+      .regs_abort_sqid        (regs_abort_sqid),
+      .regs_abort_cid         (regs_abort_cid),
+      .rdma_fin_valid         (rdma_fin_valid),
+      .rdma_fin_tag           (rdma_fin_tag),
+      .rdma_fin_fw            (rdma_fin_fw),
+      .rdma_fin_err           (rdma_fin_err),
+      .rdma_fin_sc            (rdma_fin_sc),
+      .wdma_fin_valid         (wdma_fin_valid),
+      .wdma_fin_tag           (wdma_fin_tag),
+      .wdma_fin_fw            (wdma_fin_fw),
+      .wdma_fin_err           (wdma_fin_err),
+      .wdma_fin_sc            (wdma_fin_sc),
+      .tags_rec_valid         (tags_rec_valid),
+      .tags_rec_ready         (tags_rec_ready),
+      .tags_rec_replay        (tags_rec_replay),
+      .tags_rec_tag           (tags_rec_tag),
+      .tags_rec_sqid          (tags_rec_sqid),
+      .tags_rec_cqid          (tags_rec_cqid),
+      .tags_rec_cid           (tags_rec_cid),
+      .tags_rec_status        (tags_rec_status),
+      .tags_rec_dw0           (tags_rec_dw0),
+      .tags_rec_dw1           (tags_rec_dw1),
+      .cq_rpl_valid           (cq_rpl_valid),
+      .cq_rpl_ready           (cq_rpl_ready),
+      .cq_rpl_tag             (cq_rpl_tag),
+      .cq_free_valid          (cq_free_valid),
+      .cq_free_tag            (cq_free_tag),
+      .tags_free_valid        (tags_free_valid),
+      .tags_free_cls          (tags_free_cls),
+      .tags_idle              (tags_idle),
+      .tags_hw_idle           (tags_hw_idle),
+      .tags_qidle             (tags_qidle),
+      .tags_ev_valid          (tags_ev_valid),
+      .tags_ev_data           (tags_ev_data)
   );
 
   // ---------------------------------------------------------------------
@@ -558,14 +558,28 @@ module tb;
       if (skip_room) continue;
       room_checks++;
       if (tags_func_room_admin[f] !== expect_admin)
-        fail($sformatf("function %0d admin room %b with count %0d quota %0d", f,
-                       tags_func_room_admin[f], func_count[f], quota_seen[f]));
+        fail($sformatf(
+             "function %0d admin room %b with count %0d quota %0d",
+             f,
+             tags_func_room_admin[f],
+             func_count[f],
+             quota_seen[f]
+             ));
       if (tags_func_room_io[f] !== expect_io)
-        fail($sformatf("function %0d I/O room %b with count %0d quota %0d", f,
-                       tags_func_room_io[f], func_count[f], quota_seen[f]));
+        fail($sformatf(
+             "function %0d I/O room %b with count %0d quota %0d",
+             f,
+             tags_func_room_io[f],
+             func_count[f],
+             quota_seen[f]
+             ));
       if (f == 0 && tags_pf_room_urgent !== (func_count[0] + RESERVE < quota_seen[0]))
-        fail($sformatf("PF urgent room %b with count %0d quota %0d", tags_pf_room_urgent,
-                       func_count[0], quota_seen[0]));
+        fail($sformatf(
+             "PF urgent room %b with count %0d quota %0d",
+             tags_pf_room_urgent,
+             func_count[0],
+             quota_seen[0]
+             ));
     end
 
     // barrier: never set while a back end command held at the write is out,
@@ -635,7 +649,8 @@ module tb;
     if (tags_xfer_func_valid) begin
       if (!xfer_answer_due) fail("function answer with no query");
       else if (tags_xfer_func !== FUNC_W'(cmds[xfer_pending].func))
-        fail($sformatf("transfer function %0d for tag %0d", tags_xfer_func, cmds[xfer_pending].tag));
+        fail($sformatf("transfer function %0d for tag %0d", tags_xfer_func, cmds[xfer_pending].tag
+             ));
       xfer_checks++;
       xfer_answer_due = 1'b0;
       xfer_pending = -1;
@@ -647,7 +662,8 @@ module tb;
     if (regs_xfer_func_rd_valid && regs_xfer_func_rd_ready) xfer_answer_due = 1'b1;
     skip_room = ctl_clear;
     if (ctl_clear) func_model_reset();
-    foreach (tags_func_barrier[f3]) if (tags_func_barrier[f3] && cycle == pulse_edge[f3] + 8) barrier_sets++;
+    foreach (tags_func_barrier[f3])
+      if (tags_func_barrier[f3] && cycle == pulse_edge[f3] + 8) barrier_sets++;
   endtask
 
   // a barrier write of function f, with new attached namespaces if asked
@@ -655,7 +671,7 @@ module tb;
     @(negedge clk);
     if (new_attach) attach[f] = value;
     regs_func_barrier_valid = 1'b1;
-    regs_func_barrier_func = FUNC_W'(f);
+    regs_func_barrier_func  = FUNC_W'(f);
     @(negedge clk);
     regs_func_barrier_valid = 1'b0;
   endtask
@@ -1136,9 +1152,15 @@ module tb;
   task automatic apply_be(input int tag, input logic [STATUS_W-1:0] status);
     int id = tag_cmd[tag];
     if (id < 0 || !(cmds[id].need & NEED_BE)) begin
-      fail($sformatf("done for tag %0d not at the back end (command %0d route %0d func %0d cls %0d need %0d)",
-                     tag, id, (id >= 0) ? cmds[id].route : -1, (id >= 0) ? cmds[id].func : -1,
-                     (id >= 0) ? cmds[id].cls : -1, (id >= 0) ? cmds[id].need : -1));
+      fail($sformatf(
+           "done for tag %0d not at the back end (command %0d route %0d func %0d cls %0d need %0d)",
+           tag,
+           id,
+           (id >= 0) ? cmds[id].route : -1,
+           (id >= 0) ? cmds[id].func : -1,
+           (id >= 0) ? cmds[id].cls : -1,
+           (id >= 0) ? cmds[id].need : -1
+           ));
       return;
     end
     cmds[id].be_status = status;
@@ -1417,9 +1439,9 @@ module tb;
       fake_func = (NUM_VF > 0 && chance(vf_pct)) ? rand_range(1, NUM_VF) : 0;
       inc_cmd <= -1;
       sqfetch_cnt_inc_valid <= 1'b1;
-      sqfetch_cnt_inc_func  <= FUNC_W'(fake_func);
-      sqfetch_cnt_inc_qid   <= 8'(fake_dec_qid);
-      sqfetch_cnt_inc_cnt   <= 4'(fake_dec_cnt);
+      sqfetch_cnt_inc_func <= FUNC_W'(fake_func);
+      sqfetch_cnt_inc_qid <= 8'(fake_dec_qid);
+      sqfetch_cnt_inc_cnt <= 4'(fake_dec_cnt);
     end else if (fake_dec_qid >= 0 && cycle >= fake_dec_due) begin
       sqfetch_cnt_dec_valid <= 1'b1;
       sqfetch_cnt_dec_func  <= FUNC_W'(fake_func);
@@ -1450,7 +1472,7 @@ module tb;
         if (tag_cmd[t] >= 0 && !cmds[tag_cmd[t]].finished && chance(20)) begin
           xfer_pending = tag_cmd[t];
           regs_xfer_func_rd_valid <= 1'b1;
-          regs_xfer_func_rd_tag <= TAG_W'(t);
+          regs_xfer_func_rd_tag   <= TAG_W'(t);
           break;
         end
       end
@@ -2048,7 +2070,8 @@ module tb;
       cmds[id].sqe[399:384] = 16'(rand_range(0, 15));
       cmds[id].route = predict_route(cmds[id].sqe, cmds[id].cls, cmds[id].func);
       cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
-      if (cmds[id].sqe[63:32] <= 4 && cmds[id].route != ROUTE_MB) fail("model routes a detached NSID");
+      if (cmds[id].sqe[63:32] <= 4 && cmds[id].route != ROUTE_MB)
+        fail("model routes a detached NSID");
       attach_checks++;
     end
     force_func = -1;
@@ -2100,7 +2123,8 @@ module tb;
     // random, some below the reserves.
     for (int f = 0; f < NUM_FUNC; f++) begin
       attach[f] = (f == 0) ? '1 : NS_ATTACH_W'($urandom);
-      quota[f] = (f == 0) ? NUM_TAGS : (chance(20) ? rand_range(0, 2 * RESERVE) : rand_range(0, NUM_TAGS));
+      quota[f] = (f == 0) ?
+          NUM_TAGS : (chance(20) ? rand_range(0, 2 * RESERVE) : rand_range(0, NUM_TAGS));
       quota_seen[f] = quota[f];
       pulse_edge[f] = -100;
     end
