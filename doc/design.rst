@@ -82,9 +82,12 @@ served and debt bits        nd_sqarb    flops, 129 x 2
 tag counts per function     nd_tags     flops, 33 x 35 (count, count held
                                         by firmware, count of the old
                                         epoch, epoch, rearm)
-function, epoch of a tag    nd_tags     +7 bits in the queue table
+function, epoch of a tag    nd_tags     +8 bits in the queue table (with
+                                        the mailbox bit)
 function, local SQID        nd_tags     +14 bits in the record table
+function of a held Read     nd_tags     +6 bits in the held command RAM
 function of a walk          nd_ptrwalk  +6 bits in the walk state RAM
+                                        and in the first-line table
 =========================== =========== ===================================
 
 The parameters and widths are given in `Parameters`_ under Unit
@@ -552,12 +555,21 @@ within MDTS, PSDT 00b, 01b or 10b and FUSE 00b go to the back end. Everything
 else goes to the mailbox unchanged.
 
 With functions each tag records its function and the epoch its SQE was
-counted in (queue table, 7 bits) and its local SQID (record table, with the
-function). The slot of nd_sqfetch brings all three. ``be_cmd_func``, the
-pointer load of nd_ptrwalk, the H2D job of nd_rdma, the mailbox entry and
-the completion record all carry the function. A firmware transfer gets the
-function of its tag from a read of the queue table, which nd_regs asks for
-before it loads the walker.
+counted in (queue table, 7 bits, beside a bit set when decode sends the
+tag to the mailbox) and its local SQID (record table, with the function).
+The slot of nd_sqfetch brings all three. ``be_cmd_func``, the pointer load
+of nd_ptrwalk, the H2D job of nd_rdma, the mailbox entry and
+the completion record all carry the function. A held Read keeps its function
+in its word of the held command RAM, so the back end command it sends later
+needs no table read. The command error event takes the function from the
+record table with the record.
+
+A firmware transfer gets the function of its tag from a read of the queue
+table, which nd_regs asks for before it loads the walker. The read port of
+the queue table serves a tag free first, then the function query, then the
+abort scan, so ``regs_xfer_func_rd_ready`` is low only in the cycle of a
+free. The answer (``tags_xfer_func_valid`` with ``tags_xfer_func``) comes
+in the cycle after the accepted request.
 
 Decode tells an admin SQE by the class of its fetch slot (``CRD_ADMIN``)
 and never by the global QID, because a VF's admin SQ is an I/O pair of the
@@ -566,7 +578,12 @@ global table. Opcodes 00h to 02h on any admin SQ go to the mailbox.
 Decode checks the namespace against the function. Retire hands over an SQE
 in two cycles and the function is known in the first, so nd_tags registers
 the NS_ATTACH of that function then, and reloads the register in the cycle
-of an NS_ATTACH write. A Read, Write or Flush goes to the back end only with
+of an NS_ATTACH write. The register loads every cycle from the function on
+``sqfetch_sqe_func`` together with that function. If the function of an
+offered SQE differs from the registered one, ``sqfetch_sqe_ready`` stays low
+for that cycle, so an SQE is never decoded with the namespaces of another
+function. This costs a cycle only where retire shows the function no earlier
+than the handshake. A Read, Write or Flush goes to the back end only with
 an active and attached NSID, and a VF's Flush of FFFFFFFFh goes to the
 mailbox.
 
@@ -574,7 +591,13 @@ Every function has a tag count, which rises at F2 by the burst and falls at
 every tag free and every dropped SQE, each fall carrying the function and
 epoch recorded at F2. So the count covers SQEs in the fetch buffer, as the
 queue counts do. A rise and two falls can meet in one cycle. The room flags
-for nd_sqarb are registered from the counts and quotas.
+for nd_sqarb are registered from the counts and quotas. The queue table
+gives the function, epoch and mailbox bit of a freed tag in the cycle after
+``cq_free``, and this event is registered once more before it meets the
+counts, so a free lowers ``tags_func_count`` three cycles after ``cq_free``.
+A rise and a dropped SQE act in their own cycle. Each room flag is
+registered from the count of the next cycle, so it follows the rise of F2 by
+one cycle.
 
 The barrier of a TAG_QUOTA or NS_ATTACH write needs no scan of the table.
 Every function has an epoch bit, a count of the old epoch and a count of
@@ -600,6 +623,15 @@ stays out of the old count. A repeated flip of the rearm bit follows the same
 rule. The bound checker asserts that the old count always equals the number
 of tags of the function that carry the old epoch and are not held by
 firmware.
+
+The mailbox dispatch of the barrier is the table write of a tag that decode
+sends to the mailbox, which also sets the tag's mailbox bit in the queue
+table. It is registered like a free. The barrier bit is registered too. It
+is cleared in the flip cycle, and set in the cycle after the old count is
+seen at 0 with no rearm, so it reads 0 from the third cycle after the write
+fires and sets at the earliest in the fourth. A write of a function above
+NUM_VF changes nothing, and a controller reset clears every count, epoch
+and rearm bit and sets every barrier bit.
 
 Held Reads
 ~~~~~~~~~~
@@ -910,6 +942,15 @@ One five-stage pipeline (``nd_ptrwalk_pipe``) serves data pointer loads, the
 segment requests of both movers, returning list lines, the looks of the
 list prefetch and the retries of refused refills. Stage w2 sits in ``nd_ptrwalk_decide`` and stage w3 in
 ``nd_ptrwalk_size``.
+
+With functions the load writes its function (``tags_pwl_func`` or
+``regs_pwl_func``) into the walk state word, and every operation of the
+walk reads it back with the rest of the state. The segment answer carries
+it to ``wdma_seg_rsp_func``, and each list line request takes it along: a
+refill into its fetch entry, a first line into its word of the first-line
+table, and a prefetch stream into a register per stream. The read address
+register puts it on ``ptrwalk_aruser``. Answers to nd_rdma leave it out,
+because nd_rdma takes the function of its job.
 
 ===== ======================================================================
 Stage Work

@@ -782,11 +782,11 @@ QCOUNT or ONLINE of f is written            taken only while f is disabled,
 a doorbell of f and a write of f's          the order is free, neither
 TAG_QUOTA or NS_ATTACH                      changes the other's outcome
 NS_ATTACH of f written while an SQE of f    the SQE is decoded with the old
-is in decode                                value if its decode is in the
-                                            cycle of the write or before,
-                                            with the new one after; either
-                                            way the barrier waits for its
-                                            tag
+is in decode                                value if its decode is no later
+                                            than the cycle after the write
+                                            fires, with the new one from the
+                                            second cycle after; either way
+                                            the barrier waits for its tag
 a second NS_ATTACH or TAG_QUOTA write of f  the barrier bit stays clear and
 while its barrier bit is clear              sets once every SQE and tag held
                                             at the second write is freed

@@ -337,6 +337,48 @@ The refused refill scenarios run alone, as the registration
 ``ptrwalk_refill`` (testbench parameter ``REFILL`` = 1), and ``ptrwalk`` runs
 all the others.
 
+Every load of the walker test gets a random function. Each answer on the
+write side must carry the function of its command, and each list read must
+carry a function that some load was given. The bound checker
+``nd_ptrwalk_func_chk`` checks each walk read exactly, against the function
+its tag was loaded with.
+
+Functions in the tags unit test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench of nd_tags in ``dv/unit/tags`` gives each SQE on a pair other
+than 0 a random function, and some SQEs of a VF the admin class. Every VF
+attaches a random set of namespaces and has a random TAG_QUOTA, some below
+the reserves. The model decodes by the class and the attached set, and the
+testbench checks the function on the pointer load, the H2D job, the back end
+command, the mailbox entry and the error event, and the local SQID on the
+mailbox entry and the record. Random function queries of live tags are
+answered from the queue table in the next cycle.
+
+The model keeps the count of every function with the timing of the design
+description (Command table) and checks ``tags_func_count`` and the three room
+flags in every cycle. For the barrier it keeps the tags and dropped SQEs of
+each function that were held at the last write. The barrier bit must be
+clear from the second cycle after the write while a back end command held at
+the write is out, and must set within eight cycles once nothing held at the
+write is left (for a second write before the barrier set, once the function
+holds nothing). The directed cases are:
+
+* tags of a VF held at a write with an Asynchronous Event Request kept by
+  firmware, and tags fetched after the write: the barrier sets once the held
+  tags are freed, with the AER still held;
+* the same with a second write before the barrier sets;
+* a namespace detached from a VF, after which its commands to that namespace
+  go to the mailbox;
+* traffic with writes aimed at the cycle in which a free or a fetch of the
+  same function reaches the counts, each of which must occur at least once.
+
+The bound checker ``nd_tags_func_chk`` asserts in every run that each count,
+firmware count and old count equals a shadow kept from the events that
+nd_tags_func takes, the old count being the tags and SQEs of the function
+that carry the old epoch outside firmware. Parameter sets with NUM_VF = 0 run
+beside the default.
+
 ======================== ======================================================
 Scenario                 Stimulus and what it checks
 ======================== ======================================================
