@@ -125,6 +125,42 @@ bind nd_tags nd_tags_cover u_nd_tags_cover (
     .abort_one(regs_abort_valid)
 );
 
+// function counts and barriers
+module nd_tags_func_cover #(
+    parameter int NUM_VF = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_VF:0] tags_func_room_io,
+    input logic [NUM_VF:0] tags_func_room_admin,
+    input logic [NUM_VF:0] tags_func_barrier,
+    input logic tags_barrier_valid_q,
+    input logic [5:0] tags_barrier_func_q,
+    input logic tags_free_valid_q,
+    input logic [5:0] tags_free_func_q,
+    input logic tags_mb_valid_q,
+    input logic [5:0] tags_mb_func_q,
+    input logic sqfetch_cnt_inc_valid,
+    input logic [5:0] sqfetch_cnt_inc_func
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_tags_admin_room_only :
+  cover property (|(tags_func_room_admin & ~tags_func_room_io));
+  c_tags_write_meets_free :
+  cover property (tags_barrier_valid_q && tags_free_valid_q &&
+                  tags_free_func_q == tags_barrier_func_q);
+  c_tags_write_meets_mailbox :
+  cover property (tags_barrier_valid_q && tags_mb_valid_q && tags_mb_func_q == tags_barrier_func_q);
+  c_tags_write_meets_fetch :
+  cover property (tags_barrier_valid_q && sqfetch_cnt_inc_valid &&
+                  sqfetch_cnt_inc_func == tags_barrier_func_q);
+  c_tags_barrier_waits :
+  cover property (tags_barrier_valid_q ##3 !tags_func_barrier[tags_barrier_func_q] [* 20]);
+endmodule
+
+bind nd_tags_func nd_tags_func_cover #(.NUM_VF(NUM_VF)) u_nd_tags_func_cover (.*);
+
 // read data responses
 module nd_rdma_cover (
     input logic clk,
