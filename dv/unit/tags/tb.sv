@@ -512,6 +512,7 @@ module tb;
   bit barrier_meet = 1'b0;
   int barrier_held_fw = 0;
   int attach_checks = 0;
+  int below_quota_checks = 0;
 
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
@@ -2016,12 +2017,23 @@ module tb;
     int held_ids[$];
     int aer;
     int guard;
+    int saved_quota;
     wait_quiet();
     force_func = f;
     aer = directed_command(1, 8'h0C, 1'b1);
     for (int i = 0; i < 6; i++) held_ids.push_back(new_command(rand_range(1, IO_QUEUES), 1'b1));
     held_ids.push_back(aer);
     wait_dispatched(held_ids);
+    // a quota written below the count shows no room, however small
+    @(negedge clk);
+    saved_quota = quota[f];
+    quota[f] = rand_range(0, 3);
+    wait_cycles(20);
+    @(negedge clk);
+    if (tags_func_room_admin[f] || tags_func_room_io[f])
+      fail($sformatf("function %0d shows room at quota %0d below its count", f, quota[f]));
+    else below_quota_checks++;
+    quota[f] = saved_quota;
     barrier_write(f, 1'b0, 32'd0);
     for (int i = 0; i < 8; i++) void'(new_command(rand_range(1, IO_QUEUES), 1'b0));
     wait_cycles(60);
@@ -2270,6 +2282,7 @@ module tb;
         count_checks, room_checks, xfer_checks, barrier_writes, barrier_sets, barrier_held_fw,
         meet_free, meet_rise, meet_mb, attach_checks);
     if (xfer_checks == 0) fail("no function query was answered");
+    if (below_quota_checks == 0) fail("no quota below a count was checked");
 
     $display(
         "%0d records, %0d replays, %0d error events, %0d aborted, %0d fresh tag checks, %0d latency checks, %0d held Reads",
