@@ -119,6 +119,7 @@ module nd_tags_fv (
   logic be_done_ready;
   logic tags_pwl_valid;
   logic [TAG_W-1:0] tags_pwl_tag;
+  logic tags_pwl_hold;
   logic tags_rjob_valid;
   logic [TAG_W-1:0] tags_rjob_tag;
   logic tags_mb_valid;
@@ -144,6 +145,7 @@ module nd_tags_fv (
   logic [NUM_TAGS-1:0][7:0] cmd;
   logic [NUM_TAGS-1:0] be_sent;
   logic [NUM_TAGS-1:0] pwl_sent;
+  logic [NUM_TAGS-1:0] pwl_hold;
   logic [NUM_TAGS-1:0] reported;
   logic [NUM_TAGS-1:0] rjob_sent;
   logic [NUM_TAGS-1:0] mb_sent;
@@ -163,9 +165,9 @@ module nd_tags_fv (
   end
 
   // Events, each only where the contract of its source allows it. The walker
-  // reports the first list line of a tag any number of times once its pointer
-  // load has been taken, so Reads that are never held get reports too.
-  wire first_valid = rst_n && any_first && pwl_sent[any_first_tag];
+  // reports the first list line of a tag once per load that asked for it, at
+  // any time after the load.
+  wire first_valid = rst_n && any_first && pwl_hold[any_first_tag] && !reported[any_first_tag];
   wire be_done_valid = rst_n && any_be_done && be_sent[any_be_tag] && !got_be[any_be_tag];
   wire rdma_fin_valid = rst_n && any_rdma_fin && rjob_sent[any_rdma_tag] && !got_mover[any_rdma_tag];
   wire wdma_fin_valid = rst_n && any_wdma_fin && be_sent[any_wdma_tag] &&
@@ -240,7 +242,7 @@ module nd_tags_fv (
       .tags_pwl_dptr        (),
       .tags_pwl_sgl         (),
       .tags_pwl_len         (),
-      .tags_pwl_hold        (),
+      .tags_pwl_hold        (tags_pwl_hold),
       .ptrwalk_first_valid  (first_valid),
       .ptrwalk_first_tag    (any_first_tag),
       .tags_rjob_valid      (tags_rjob_valid),
@@ -311,6 +313,7 @@ module nd_tags_fv (
       known <= '0;
       be_sent <= '0;
       pwl_sent <= '0;
+      pwl_hold <= '0;
       reported <= '0;
       rjob_sent <= '0;
       mb_sent <= '0;
@@ -334,7 +337,10 @@ module nd_tags_fv (
       end
 
       // walker
-      if (pwl_fire) pwl_sent[tags_pwl_tag] <= 1'b1;
+      if (pwl_fire) begin
+        pwl_sent[tags_pwl_tag] <= 1'b1;
+        pwl_hold[tags_pwl_tag] <= tags_pwl_hold;
+      end
       if (first_valid) reported[any_first_tag] <= 1'b1;
 
       // dispatch names the SQE of each tag
@@ -384,6 +390,7 @@ module nd_tags_fv (
         known[any_free_tag] <= 1'b0;
         be_sent[any_free_tag] <= 1'b0;
         pwl_sent[any_free_tag] <= 1'b0;
+        pwl_hold[any_free_tag] <= 1'b0;
         reported[any_free_tag] <= 1'b0;
         rjob_sent[any_free_tag] <= 1'b0;
         mb_sent[any_free_tag] <= 1'b0;
@@ -650,7 +657,8 @@ module nd_tags_fv (
   // Each live tag waits for exactly the events of its route that have not
   // reached the join, counting one still in the event registers as not
   // reached, and the models send each event only once. The pointer load
-  // goes out from stage 1, before a Read or Write leaves it.
+  // goes out from stage 1, before a Read or Write leaves it, and asks for a
+  // report exactly for a held Read.
   logic inv_events_ok;
   always_comb begin
     inv_events_ok = ev_quiet && (!s1_valid || s1_route_ok) && (!s2_valid || s2_route_ok);
@@ -692,7 +700,8 @@ module nd_tags_fv (
         inv_events_ok = 1'b0;
       end
       if ((got_be[t] && !be_sent[t]) || (got_post[t] && !mb_sent[t])) inv_events_ok = 1'b0;
-      if (reported[t] && !pwl_sent[t]) inv_events_ok = 1'b0;
+      if (pwl_hold[t] != (pwl_sent[t] && held(cmd_at[t]))) inv_events_ok = 1'b0;
+      if (reported[t] && !pwl_hold[t]) inv_events_ok = 1'b0;
     end
   end
   always_comb begin
