@@ -65,7 +65,7 @@ module nd_tags_fv (
     return cmd[1:0];
   endfunction
 
-  // an SGL Read whose SGL1 points to a list waits in a hold entry
+  // an SGL Read whose SGL1 points to a list is held for its first list line
   function automatic logic held(input logic [7:0] cmd);
     return cmd[1:0] == K_READ && cmd[7];
   endfunction
@@ -405,7 +405,7 @@ module nd_tags_fv (
 
   // ---- RTL state: strengthening invariants for the unbounded proofs ----
   // These name registers inside nd_tags: the free-tag allocator and its FIFO,
-  // the dispatch stages and hold entries, the event registers, the join
+  // the dispatch stages and the held Reads, the event registers, the join
   // vectors, the record register, the fix pass and the record table. They
   // must follow any change to those units.
   wire [3:0] alloc_fresh = u_tags.u_alloc.tags_alloc_fresh_q;
@@ -427,28 +427,33 @@ module nd_tags_fv (
   wire s1_written = u_tags.u_dispatch.tags_s1_written_q;
   wire s1_pwl_done = u_tags.u_dispatch.tags_s1_pwl_done_q;
   wire s1_hold = u_tags.u_dispatch.tags_s1_hold_q;
-  wire s1_entry_done = u_tags.u_dispatch.tags_s1_entry_done_q;
-  wire [TAG_W-1:0] s1_entry = u_tags.u_dispatch.tags_s1_entry_q;
   wire [TAG_W-1:0] s1_tag = u_tags.u_dispatch.tags_s1_tag_q;
   wire [1:0] s1_route = u_tags.u_dispatch.tags_s1_route_q;
   wire s1_copies_ok = u_tags.u_dispatch.tags_s1_mb_q == (s1_route == R_MB) &&
       u_tags.u_dispatch.tags_s1_mover_q == (s1_route == R_READ || s1_route == R_WRITE);
   wire [511:0] s1_sqe = u_tags.u_dispatch.tags_s1_sqe_q;
   wire s2_valid = u_tags.u_dispatch.tags_s2_valid_q;
-  wire s2_hold = u_tags.u_dispatch.tags_s2_hold_q;
-  wire [TAG_W-1:0] s2_entry = u_tags.u_dispatch.tags_s2_entry_q;
   wire [TAG_W-1:0] s2_tag = u_tags.u_dispatch.tags_s2_tag_q;
   wire [1:0] s2_route = u_tags.u_dispatch.tags_s2_route_q;
   wire [7:0] s2_cmd = u_tags.u_dispatch.tags_s2_slba_q[7:0];
 
-  wire [NUM_TAGS-1:0] hold_taken = u_tags.u_dispatch.u_hold.tags_hold_taken_q;
-  wire [NUM_TAGS-1:0] hold_parked = u_tags.u_dispatch.u_hold.tags_hold_parked_q;
+  // A word of the held command RAM is NSID, SLBA, NLB and FUA, so the SLBA
+  // starts above the nine NLB bits of MDTS and the FUA bit.
+  localparam int HOLD_SLBA_LSB = 10;
+  wire [NUM_TAGS-1:0] hold_held = u_tags.u_dispatch.u_hold.tags_hold_held_q;
   wire [NUM_TAGS-1:0] hold_reported = u_tags.u_dispatch.u_hold.tags_hold_reported_q;
-  logic [NUM_TAGS-1:0][TAG_W-1:0] hold_tag;
+  wire hold_first_valid = u_tags.u_dispatch.u_hold.tags_hold_first_valid_q;
+  wire [TAG_W-1:0] hold_first_tag = u_tags.u_dispatch.u_hold.tags_hold_first_tag_q;
+  wire hold_take = u_tags.u_dispatch.u_hold.tags_hold_take_q;
+  wire [TAG_W-1:0] hold_take_tag = u_tags.u_dispatch.u_hold.tags_hold_take_tag_q;
+  wire pick_take = u_tags.u_dispatch.u_hold.u_pick.g_flat_rr.group_pick_take_q;
+  wire [TAG_W-1:0] pick_take_tag = u_tags.u_dispatch.u_hold.u_pick.g_flat_rr.group_pick_take_bit_q;
+  wire back_valid = u_tags.u_dispatch.u_hold.tags_hold_back_valid_q;
+  wire [TAG_W-1:0] back_tag = u_tags.u_dispatch.u_hold.tags_hold_back_tag_q;
+  wire [7:0] back_cmd = u_tags.u_dispatch.u_hold.u_ram.g_flops.rd_data_q[HOLD_SLBA_LSB+:8];
   logic [NUM_TAGS-1:0][7:0] hold_cmd;
   for (genvar i = 0; i < NUM_TAGS; i++) begin : g_hold
-    assign hold_tag[i] = u_tags.u_dispatch.u_hold.tags_hold_tag_q[i];
-    assign hold_cmd[i] = u_tags.u_dispatch.u_hold.tags_hold_slba_q[i][7:0];
+    assign hold_cmd[i] = u_tags.u_dispatch.u_hold.u_ram.g_flops.mem[i][HOLD_SLBA_LSB+:8];
   end
 
   wire ev_be_valid = u_tags.u_join.u_event.tags_ev_be_valid_q;
@@ -522,28 +527,21 @@ module nd_tags_fv (
   // where each tag is ahead of the back end or the mailbox, and its command
   logic [NUM_TAGS-1:0] in_s1;
   logic [NUM_TAGS-1:0] in_s2;
-  logic [NUM_TAGS-1:0] in_park;
+  logic [NUM_TAGS-1:0] in_back;
+  logic [NUM_TAGS-1:0] in_hold;
   logic [NUM_TAGS-1:0][7:0] cmd_at;
   logic [NUM_TAGS-1:0][3:0] seq_at;
   logic [NUM_TAGS-1:0][1:0] route_at;
-  logic [NUM_TAGS-1:0] hold_held;
   always_comb begin
     for (int t = 0; t < NUM_TAGS; t++) begin
-      logic [7:0] parked_cmd;
       in_s1[t]   = s1_valid && s1_tag == t;
       in_s2[t]   = s2_valid && s2_tag == t;
-      in_park[t] = 1'b0;
-      parked_cmd = '0;
-      for (int e = 0; e < NUM_TAGS; e++) begin
-        if (hold_parked[e] && hold_tag[e] == t) begin
-          in_park[t] = 1'b1;
-          parked_cmd = parked_cmd | hold_cmd[e];
-        end
-      end
-      cmd_at[t] = in_s1[t] ? s1_cmd : in_s2[t] ? s2_cmd : in_park[t] ? parked_cmd : cmd[t];
-      seq_at[t] = seq_of(cmd_at[t]);
+      in_back[t] = back_valid && back_tag == t;
+      in_hold[t] = hold_held[t] || in_back[t];
+      cmd_at[t]  = in_s1[t] ? s1_cmd : in_s2[t] ? s2_cmd : in_back[t] ? back_cmd :
+          hold_held[t] ? hold_cmd[t] : cmd[t];
+      seq_at[t]  = seq_of(cmd_at[t]);
       route_at[t] = in_s1[t] ? s1_route : in_s2[t] ? s2_route : route_of(kind_of(cmd_at[t]));
-      hold_held[t] = held(hold_cmd[t]);
     end
   end
 
@@ -573,7 +571,7 @@ module nd_tags_fv (
   end
 
   // Dispatch: stage 1 holds the image of its SQE and a tag that has no table
-  // entry yet or has just been written, stage 2 and the parked entries live
+  // entry yet or has just been written, stage 2 and the held Reads live
   // tags, and none of them has gone to the back end or the mailbox. Every
   // command not yet recorded has an open SQE of its own.
   logic inv_dispatch_ok;
@@ -588,7 +586,7 @@ module nd_tags_fv (
     for (int t = 0; t < NUM_TAGS; t++) begin
       logic busy_t;
       busy_t = in_s1[t] || (join_live[t] && !recorded[t]);
-      if (known[t] && !(join_live[t] && !in_s1[t] && !in_s2[t] && !in_park[t]))
+      if (known[t] && !(join_live[t] && !in_s1[t] && !in_s2[t] && !in_hold[t]))
         inv_dispatch_ok = 1'b0;
       if (busy_t && !open[seq_at[t]]) inv_dispatch_ok = 1'b0;
       for (int u = t + 1; u < NUM_TAGS; u++) begin
@@ -604,38 +602,34 @@ module nd_tags_fv (
     end
   end
 
-  // Hold entries: an entry is taken by a held Read in stage 1 or stage 2,
-  // which names it, or parked with its command, and it is reported exactly
-  // when the walker has reported that tag. A held Read in stage 2 that holds
-  // no entry has come out of one and was reported.
+  // Held Reads: a held Read leaves stage 1 in the cycle of its pointer load
+  // and is then held, taken, in the read-back register, in stage 2 or sent,
+  // one at a time, with its command in the RAM word of its tag or in the RAM
+  // output while it is read back. Its reported bit, or the report register
+  // ahead of it, is set exactly when the walker has reported it and it is
+  // still held, and a taken Read keeps both bits for the cycle of its RAM
+  // read.
   logic inv_hold_ok;
   always_comb begin
-    inv_hold_ok = 1'b1;
+    inv_hold_ok = !(back_valid && hold_take) && pick_take == hold_take &&
+        (!hold_take || (pick_take_tag == hold_take_tag && hold_held[hold_take_tag] &&
+                        hold_reported[hold_take_tag]));
     if (s1_valid && s1_hold != s1_held) inv_hold_ok = 1'b0;
-    if (s1_valid && s1_pwl_done && !(s1_written && s1_mover)) inv_hold_ok = 1'b0;
-    if (s1_valid && s1_hold && !s1_entry_done && (s1_written || s1_pwl_done)) inv_hold_ok = 1'b0;
-    if (s1_valid && s1_entry_done && !(s1_hold && hold_taken[s1_entry] &&
-        !hold_parked[s1_entry] && hold_tag[s1_entry] == s1_tag))
+    if (s1_valid && s1_pwl_done && !(s1_written && s1_mover && !s1_hold)) inv_hold_ok = 1'b0;
+    if (s2_valid && s2_held && !reported[s2_tag]) inv_hold_ok = 1'b0;
+    if (hold_first_valid && !(hold_held[hold_first_tag] && !hold_reported[hold_first_tag] &&
+        reported[hold_first_tag]))
       inv_hold_ok = 1'b0;
-    if (s2_valid && s2_hold && !(s2_held && hold_taken[s2_entry] && !hold_parked[s2_entry] &&
-        hold_tag[s2_entry] == s2_tag))
-      inv_hold_ok = 1'b0;
-    if (s2_valid && !s2_hold && s2_held && !reported[s2_tag]) inv_hold_ok = 1'b0;
-    for (int e = 0; e < NUM_TAGS; e++) begin
-      logic [TAG_W-1:0] t;
-      logic by_s1;
-      logic by_s2;
-      t = hold_tag[e];
-      by_s1 = s1_valid && s1_hold && s1_entry_done && s1_entry == e && s1_tag == t;
-      by_s2 = s2_valid && s2_hold && s2_entry == e && s2_tag == t;
-      if ((hold_parked[e] || hold_reported[e]) && !hold_taken[e]) inv_hold_ok = 1'b0;
-      if (hold_taken[e] && !hold_parked[e] && by_s1 == by_s2) inv_hold_ok = 1'b0;
-      if (hold_parked[e] && !(join_live[t] && !in_s1[t] && !in_s2[t] && hold_held[e]))
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (in_hold[t] && !(join_live[t] && !in_s1[t] && !in_s2[t] && held(cmd_at[t]) &&
+          pwl_hold[t]))
         inv_hold_ok = 1'b0;
-      if (hold_taken[e] && hold_reported[e] != reported[t]) inv_hold_ok = 1'b0;
-      for (int f = e + 1; f < NUM_TAGS; f++) begin
-        if (hold_taken[e] && hold_taken[f] && hold_tag[f] == t) inv_hold_ok = 1'b0;
-      end
+      if (hold_held[t] && in_back[t]) inv_hold_ok = 1'b0;
+      if ((in_back[t] || known[t]) && pwl_hold[t] && !reported[t]) inv_hold_ok = 1'b0;
+      if (hold_reported[t] && !(hold_held[t] && reported[t])) inv_hold_ok = 1'b0;
+      if (hold_held[t] && reported[t] && !hold_reported[t] &&
+          !(hold_first_valid && hold_first_tag == t))
+        inv_hold_ok = 1'b0;
     end
   end
   always_comb begin
@@ -681,7 +675,7 @@ module nd_tags_fv (
       post_now = ev_post_valid && ev_post_tag == t;
       mover_now = (ev_rdma_valid && ev_rdma_tag == t) || (ev_wdma_valid && ev_wdma_tag == t);
       if (join_live[t]) begin
-        if (!(in_s1[t] || in_s2[t] || in_park[t] || known[t])) inv_events_ok = 1'b0;
+        if (!(in_s1[t] || in_s2[t] || in_hold[t] || known[t])) inv_events_ok = 1'b0;
         if (join_wait_be[t] != (route != R_MB && (!got_be[t] || be_now))) inv_events_ok = 1'b0;
         if (join_wait_post[t] != (route == R_MB && (!got_post[t] || post_now)))
           inv_events_ok = 1'b0;
