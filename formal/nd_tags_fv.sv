@@ -165,9 +165,12 @@ module nd_tags_fv (
   end
 
   // Events, each only where the contract of its source allows it. The walker
-  // reports the first list line of a tag once per load that asked for it, at
-  // any time after the load.
-  wire first_valid = rst_n && any_first && pwl_hold[any_first_tag] && !reported[any_first_tag];
+  // reports the first list line of a tag once per load that asked for it, in
+  // the cycle of the load or later.
+  wire first_at_load = tags_pwl_valid && any_pwl_ready && tags_pwl_hold &&
+      tags_pwl_tag == any_first_tag;
+  wire first_valid = rst_n && any_first && (pwl_hold[any_first_tag] || first_at_load) &&
+      !reported[any_first_tag];
   wire be_done_valid = rst_n && any_be_done && be_sent[any_be_tag] && !got_be[any_be_tag];
   wire rdma_fin_valid = rst_n && any_rdma_fin && rjob_sent[any_rdma_tag] && !got_mover[any_rdma_tag];
   wire wdma_fin_valid = rst_n && any_wdma_fin && be_sent[any_wdma_tag] &&
