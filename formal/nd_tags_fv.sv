@@ -797,6 +797,8 @@ module nd_tags_fv (
   // reach of the harness, for a run in cover mode
   cover_held_dispatch :
   cover property (@(posedge clk) rst_n && be_fire && be_held);
+  cover_report_at_load :
+  cover property (@(posedge clk) rst_n && first_valid && first_at_load);
   cover_fixed_record :
   cover property (@(posedge clk) rst_n && rec_fire && !tags_rec_replay && failed[tags_rec_tag]);
   cover_requeue :

@@ -29,7 +29,7 @@ CQ = "rtl/cq/nd_cq.v"
 HOLD = "rtl/cq/nd_cq_hold.v"
 DISPATCH = "rtl/tags/nd_tags_dispatch.v"
 FINISH = "rtl/tags/nd_tags_finish.v"
-ENTRIES = "rtl/tags/nd_tags_hold.v"
+HELD = "rtl/tags/nd_tags_hold.v"
 RECORD = "rtl/tags/nd_tags_record.v"
 PIPE = "rtl/ptrwalk/nd_ptrwalk_pipe.v"
 DECIDE = "rtl/ptrwalk/nd_ptrwalk_decide.v"
@@ -108,14 +108,18 @@ FAULTS = [
      "wire tags_dec_flush_ok = tags_dec_common_ok && (tags_dec_ns_ok || tags_dec_nsid == NSID_ALL);",
      "wire tags_dec_flush_ok = 1'b0;",
      "nd_tags", "mailbox_of_open_sqe", "mailbox_of_open_sqe", 16),
-    ("held_twice", ENTRIES,
-     "wire [HOLD_N-1:0] tags_hold_release = out_take ? tags_hold_out_onehot : {HOLD_N{1'b0}};",
-     "wire [HOLD_N-1:0] tags_hold_release = {HOLD_N{1'b0}};",
+    ("held_twice", HELD,
+     "tags_hold_take_dec[tag] = tags_hold_take_q && (tags_hold_take_tag_q == tag[TAG_W-1:0]);",
+     "tags_hold_take_dec[tag] = 1'b0;",
      "nd_tags", "dispatch_of_open_sqe", "dispatch_of_open_sqe", 16),
-    ("held_unreported", ENTRIES,
-     "wire [HOLD_N-1:0] tags_hold_ready = tags_hold_taken_q & tags_hold_parked_q & tags_hold_reported_q;",
-     "wire [HOLD_N-1:0] tags_hold_ready = tags_hold_taken_q & tags_hold_parked_q;",
+    ("held_unreported", HELD,
+     "wire [NUM_TAGS-1:0] tags_hold_ready = tags_hold_held_q & tags_hold_reported_q;",
+     "wire [NUM_TAGS-1:0] tags_hold_ready = tags_hold_held_q;",
      "nd_tags", "dispatch_after_report", "dispatch_after_report", 16),
+    ("report_kept", HELD,
+     "tags_hold_reported_q <= (tags_hold_reported_q | tags_hold_first_dec) & ~tags_hold_take_dec;",
+     "tags_hold_reported_q <= tags_hold_reported_q | tags_hold_first_dec;",
+     "nd_tags", "dispatch_after_report", "dispatch_after_report", 18),
     ("no_req_max", DECIDE,
      "lim_w3        <= (max_w2 < rem_sat_w2) ? max_w2 : rem_sat_w2;",
      "lim_w3        <= rem_sat_w2;",
