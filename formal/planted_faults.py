@@ -119,7 +119,7 @@ FAULTS = [
     ("report_kept", HELD,
      "tags_hold_reported_q <= (tags_hold_reported_q | tags_hold_first_dec) & ~tags_hold_take_dec;",
      "tags_hold_reported_q <= tags_hold_reported_q | tags_hold_first_dec;",
-     "nd_tags", "dispatch_after_report", "dispatch_after_report", 18),
+     "nd_tags", "dispatch_after_report", "dispatch_after_report", 16),
     ("no_req_max", DECIDE,
      "lim_w3        <= (max_w2 < rem_sat_w2) ? max_w2 : rem_sat_w2;",
      "lim_w3        <= rem_sat_w2;",
