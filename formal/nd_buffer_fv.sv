@@ -254,6 +254,7 @@ module nd_buffer_fv #(
       .tags_pwl_sgl       (shape_sgl[pwl_user]),
       .tags_pwl_len       (shape_len[pwl_user]),
       .tags_pwl_hold      (1'b0),
+      .tags_pwl_func      (6'd0),
       .ptrwalk_first_valid(),
       .ptrwalk_first_tag  (),
       .regs_pwl_valid     (1'b0),
@@ -262,6 +263,7 @@ module nd_buffer_fv #(
       .regs_pwl_dptr      (128'd0),
       .regs_pwl_sgl       (1'b0),
       .regs_pwl_len       (19'd0),
+      .regs_pwl_func      (6'd0),
       .tags_abort_vec     (8'd0),
       .rdma_seg_req_valid (1'b0),
       .rdma_seg_req_ready (),
@@ -287,11 +289,13 @@ module nd_buffer_fv #(
       .wdma_seg_rsp_bucket(rsp_bucket),
       .wdma_seg_rsp_err   (rsp_err),
       .wdma_seg_rsp_sc    (),
+      .wdma_seg_rsp_func  (),
       .ptrwalk_arvalid    (arvalid),
       .ptrwalk_arready    (arready),
       .ptrwalk_arid       (arid),
       .ptrwalk_araddr     (araddr),
       .ptrwalk_arlen      (),
+      .ptrwalk_aruser     (),
       .ptrwalk_rvalid     (rvalid),
       .rd_rid             (ar_id_q[0]),
       .rd_rdata           (rdata),
@@ -513,7 +517,7 @@ module nd_buffer_fv #(
         // These name the walk state RAM entry of tag 2, the stage registers
         // of the walk pipeline, the load slices, both segment ports, the busy
         // bits and the read ID table, and the idle state of the list
-        // prefetch and the first-line queue. They must follow any change to
+        // prefetch and the first-line pick. They must follow any change to
         // those units.
         wire [WS_W-1:0] walk = u_ptrwalk.u_pipe.u_state.g_flops.mem[2];
         wire [3:0] stage_valid = {
@@ -558,7 +562,8 @@ module nd_buffer_fv #(
             !u_ptrwalk.u_ahead.cand_valid_q && !u_ptrwalk.u_ahead.start_valid_q &&
             u_ptrwalk.u_ahead.live_q == '0 && u_ptrwalk.u_ahead.ent_att_q == '0 &&
             !u_ptrwalk.u_ahead.copy_busy_q && !u_ptrwalk.u_ahead.copy_rd_q;
-        wire first_quiet = u_ptrwalk.u_first.stored_q == '0 && !u_ptrwalk.u_first.head_valid_q;
+        wire first_quiet = u_ptrwalk.u_first.pend_q == '0 && !u_ptrwalk.u_first.pend_any_q &&
+            !u_ptrwalk.u_first.take_q && !u_ptrwalk.u_first.head_valid_q;
         wire refill_quiet = u_ptrwalk.u_refill.pending_q == '0 && !u_ptrwalk.u_refill.any_q &&
             !u_ptrwalk.u_refill.write_set_q && !u_ptrwalk.u_refill.cand_valid_q &&
             u_ptrwalk.u_refill.flight_q == '0;

@@ -167,6 +167,42 @@ bind nd_tags nd_tags_cover u_nd_tags_cover (
     .abort_one(regs_abort_valid)
 );
 
+// function counts and barriers
+module nd_tags_func_cover #(
+    parameter int NUM_VF = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_VF:0] tags_func_room_io,
+    input logic [NUM_VF:0] tags_func_room_admin,
+    input logic [NUM_VF:0] tags_func_barrier,
+    input logic tags_barrier_valid_q,
+    input logic [5:0] tags_barrier_func_q,
+    input logic tags_free_valid_q,
+    input logic [5:0] tags_free_func_q,
+    input logic tags_mb_valid_q,
+    input logic [5:0] tags_mb_func_q,
+    input logic sqfetch_cnt_inc_valid,
+    input logic [5:0] sqfetch_cnt_inc_func
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_tags_admin_room_only :
+  cover property (|(tags_func_room_admin & ~tags_func_room_io));
+  c_tags_write_meets_free :
+  cover property (tags_barrier_valid_q && tags_free_valid_q &&
+                  tags_free_func_q == tags_barrier_func_q);
+  c_tags_write_meets_mailbox :
+  cover property (tags_barrier_valid_q && tags_mb_valid_q && tags_mb_func_q == tags_barrier_func_q);
+  c_tags_write_meets_fetch :
+  cover property (tags_barrier_valid_q && sqfetch_cnt_inc_valid &&
+                  sqfetch_cnt_inc_func == tags_barrier_func_q);
+  c_tags_barrier_waits :
+  cover property (tags_barrier_valid_q ##3 !tags_func_barrier[tags_barrier_func_q] [* 20]);
+endmodule
+
+bind nd_tags_func nd_tags_func_cover #(.NUM_VF(NUM_VF)) u_nd_tags_func_cover (.*);
+
 // read data responses
 module nd_rdma_cover (
     input logic clk,
@@ -290,13 +326,35 @@ bind nd_ptrwalk_pipe nd_ptrwalk_pipe_cover u_nd_ptrwalk_pipe_cover (
 );
 
 // first list lines of held Reads
-module nd_ptrwalk_first_cover (
+module nd_ptrwalk_first_cover #(
+    parameter int NUM_TAGS = 1024,
+    localparam int TAG_W = $clog2(NUM_TAGS),
+    localparam int GROUP = (NUM_TAGS > 32) ? 32 : NUM_TAGS
+) (
     input logic clk,
     input logic rst_n,
     input logic report_on_error,
     input logic hold_qword7,
-    input logic [4:0] first_ids
+    input logic [4:0] first_ids,
+    input logic pick_take,
+    input logic [TAG_W-1:0] pick_tag,
+    input logic [NUM_TAGS-1:0] pending,
+    input logic late_take
 );
+  // last tag taken in each group, so a take at or below it wrapped the
+  // group's pointer
+  int last_bit[NUM_TAGS/GROUP];
+  bit taken_once[NUM_TAGS/GROUP];
+  wire [31:0] pick_group = pick_tag / GROUP;
+  wire [31:0] pick_bit = pick_tag % GROUP;
+
+  always @(posedge clk) begin
+    if (pick_take) begin
+      last_bit[pick_group]   <= pick_bit;
+      taken_once[pick_group] <= 1'b1;
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n); c_walk_first_on_error :
@@ -305,14 +363,26 @@ module nd_ptrwalk_first_cover (
   cover property (hold_qword7);
   c_walk_first_ids_cap :
   cover property (first_ids == 5'd16);
+  c_walk_first_pick_wrap :
+  cover property (pick_take && taken_once[pick_group] && pick_bit <= last_bit[pick_group]);
+  c_walk_first_many_pending :
+  cover property ($countones(pending) > 32);
+  c_walk_first_late :
+  cover property (late_take);
 endmodule
 
-bind nd_ptrwalk nd_ptrwalk_first_cover u_nd_ptrwalk_first_cover (
+bind nd_ptrwalk nd_ptrwalk_first_cover #(
+    .NUM_TAGS(NUM_TAGS)
+) u_nd_ptrwalk_first_cover (
     .clk(clk),
     .rst_n(rst_n),
     .report_on_error(u_pipe.valid_w2 && u_pipe.u_decide.first_done_w2 && u_pipe.err_w2),
     .hold_qword7(tags_pwl_valid && tags_pwl_ready && tags_pwl_hold && tags_pwl_dptr[5:3] == 3'd7),
-    .first_ids(u_fetch.first_count_q)
+    .first_ids(u_fetch.first_count_q),
+    .pick_take(u_first.pick_take),
+    .pick_tag(u_first.pick_tag),
+    .pending(u_first.pend_q),
+    .late_take(u_fetch.first_take && u_fetch.first_late && !u_fetch.first_turn_q)
 );
 
 // submission bursts
@@ -433,31 +503,57 @@ bind nd_tags_finish nd_tags_join_cover #(
 );
 
 // held SGL Reads
-module nd_tags_hold_cover (
+module nd_tags_hold_cover #(
+    parameter int NUM_TAGS = 1024
+) (
     input logic clk,
     input logic rst_n,
-    input logic all_taken,
+    input logic [NUM_TAGS-1:0] held,
     input logic report_at_park,
+    input logic take,
+    input logic [$clog2(NUM_TAGS)-1:0] take_tag,
     input logic contest,
     input logic report_of_aborted
 );
+  localparam int GROUP = (NUM_TAGS > 32) ? 32 : NUM_TAGS;
+
+  // a take below the last take of its group, after the pointer wrapped
+  int   last_bit[NUM_TAGS/GROUP];
+  logic wrap;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (last_bit[g]) last_bit[g] = -1;
+      wrap <= 1'b0;
+    end else begin
+      wrap <= take && int'(take_tag % GROUP) < last_bit[take_tag/GROUP];
+      if (take) last_bit[take_tag/GROUP] = int'(take_tag % GROUP);
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n); c_tags_hold_all_taken :
-  cover property (all_taken);
+  default disable iff (!rst_n); c_tags_hold_all_but_one :
+  cover property ($countones(held) >= NUM_TAGS - 1);
   c_tags_hold_report_at_park :
   cover property (report_at_park);
+  c_tags_hold_pointer_wrap :
+  cover property (wrap);
   c_tags_hold_turn :
   cover property (contest);
   c_tags_hold_aborted :
   cover property (report_of_aborted);
 endmodule
 
-bind nd_tags nd_tags_hold_cover u_nd_tags_hold_cover (
+bind nd_tags nd_tags_hold_cover #(
+    .NUM_TAGS(NUM_TAGS)
+) u_nd_tags_hold_cover (
     .clk(clk),
     .rst_n(rst_n),
-    .all_taken(&u_dispatch.u_hold.tags_hold_taken_q),
-    .report_at_park   (u_dispatch.tags_s2_park && u_dispatch.u_hold.tags_hold_first_hit[u_dispatch.tags_s2_entry_q]),
+    .held(u_dispatch.u_hold.tags_hold_held_q),
+    .report_at_park   (u_dispatch.tags_s1_park && ptrwalk_first_valid &&
+                       ptrwalk_first_tag == u_dispatch.tags_s1_tag_q),
+    .take(u_dispatch.u_hold.tags_hold_take),
+    .take_tag(u_dispatch.u_hold.tags_hold_pick_tag),
     .contest(u_dispatch.tags_contest),
     .report_of_aborted(ptrwalk_first_valid && tags_abort_vec[ptrwalk_first_tag])
 );

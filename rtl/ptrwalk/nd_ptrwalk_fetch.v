@@ -5,8 +5,9 @@
 // pipeline has taken the fill. A line that the prefetch already holds is
 // copied from its pool instead of being read, and the prefetch's own reads
 // share the read address register, behind the walk's, under IDs 32 and up.
-// First lines of held loads come from a queue of their own. They take an ID
-// that no refill takes, and while refills also wait they take turns with them.
+// First lines of held loads come from a head register of their own. They take
+// an ID that no refill takes, while refills also wait they take turns with
+// them, and a line that has waited FIRST_LATE cycles with a free ID takes one.
 
 module nd_ptrwalk_fetch (
     clk,
@@ -17,6 +18,7 @@ module nd_ptrwalk_fetch (
     alloc_tag,
     alloc_slot,
     alloc_line,
+    alloc_func,
     alloc_hit,
     alloc_id,
     first_valid,
@@ -24,6 +26,8 @@ module nd_ptrwalk_fetch (
     first_tag,
     first_slot,
     first_line,
+    first_func,
+    first_pending,
     first_hold,
     first_ahead,
     free_count,
@@ -31,6 +35,7 @@ module nd_ptrwalk_fetch (
     ahead_ar_take,
     ahead_ar_index,
     ahead_ar_line,
+    ahead_ar_func,
     ahead_r_valid,
     ahead_r_index,
     ahead_r_data,
@@ -53,6 +58,7 @@ module nd_ptrwalk_fetch (
     ptrwalk_arid,
     ptrwalk_araddr,
     ptrwalk_arlen,
+    ptrwalk_aruser,
     ptrwalk_rvalid,
     rd_rid,
     rd_rdata,
@@ -68,6 +74,7 @@ module nd_ptrwalk_fetch (
   parameter NUM_IDS = 32;
   parameter AHEAD_W = 5;
   parameter FIRST_IDS = 16;
+  parameter FIRST_LATE = 10;
 
   `include "nd_defs.vh"
   `include "nd_ptrwalk_defs.vh"
@@ -78,6 +85,8 @@ module nd_ptrwalk_fetch (
   localparam [AXI_LEN_W-1:0] LINE_BEATS_M1 = 8'd1;
   localparam FIRST_W = $clog2(FIRST_IDS + 1);
   localparam [FIRST_W-1:0] FIRST_MAX = FIRST_IDS[FIRST_W-1:0];
+  localparam LATE_W = $clog2(FIRST_LATE + 1);
+  localparam [LATE_W-1:0] LATE_MAX = FIRST_LATE[LATE_W-1:0];
   localparam FREE_W = $clog2(NUM_IDS + 1);
   localparam [FREE_W-1:0] FREE_ALL = NUM_IDS[FREE_W-1:0];
 
@@ -89,6 +98,7 @@ module nd_ptrwalk_fetch (
   input wire [TAG_W-1:0] alloc_tag;
   input wire alloc_slot;
   input wire [LINE_ADDR_W-1:0] alloc_line;
+  input wire [FUNC_W-1:0] alloc_func;
   input wire alloc_hit;
   output wire [ID_W-1:0] alloc_id;
   input wire first_valid;
@@ -96,6 +106,8 @@ module nd_ptrwalk_fetch (
   input wire [TAG_W-1:0] first_tag;
   input wire first_slot;
   input wire [LINE_ADDR_W-1:0] first_line;
+  input wire [FUNC_W-1:0] first_func;
+  input wire first_pending;
   input wire first_hold;
   output wire first_ahead;
   output wire [FREE_W-1:0] free_count;
@@ -103,6 +115,7 @@ module nd_ptrwalk_fetch (
   output wire ahead_ar_take;
   input wire [AHEAD_W-1:0] ahead_ar_index;
   input wire [LINE_ADDR_W-1:0] ahead_ar_line;
+  input wire [FUNC_W-1:0] ahead_ar_func;
   output wire ahead_r_valid;
   output wire [AHEAD_W-1:0] ahead_r_index;
   output wire [DATA_W-1:0] ahead_r_data;
@@ -125,6 +138,7 @@ module nd_ptrwalk_fetch (
   output wire [AXI_ID_W-1:0] ptrwalk_arid;
   output wire [ADDR_W-1:0] ptrwalk_araddr;
   output wire [AXI_LEN_W-1:0] ptrwalk_arlen;
+  output wire [AXI_USER_W-1:0] ptrwalk_aruser;
   input wire ptrwalk_rvalid;
   input wire [AXI_ID_W-1:0] rd_rid;
   input wire [DATA_W-1:0] rd_rdata;
@@ -147,6 +161,8 @@ module nd_ptrwalk_fetch (
   reg [FREE_W-1:0] free_count_q;
   reg first_turn_q;
   reg [TAG_W-1:0] tag_q[0:NUM_IDS-1];
+  reg [FUNC_W-1:0] func_q[0:NUM_IDS-1];
+  reg [FUNC_W-1:0] ar_func_q;
   reg [LINE_ADDR_W-1:0] line_q[0:NUM_IDS-1];
 
   reg ar_valid_q;
@@ -194,11 +210,18 @@ module nd_ptrwalk_fetch (
 
   // A first line takes a free ID that no refill takes, and never more than
   // FIRST_IDS of them. While a refused refill waits it takes only its own
-  // turn, which comes after every refill start. On its turn it goes ahead
-  // of the refill at w4, which is then refused and retried later.
+  // turn, which comes after every refill start, or once it is late. On its
+  // turn it goes ahead of the refill at w4, which is then refused and retried
+  // later. Lateness counts the cycles in which the line could have taken an
+  // ID, so the wait of a line does not depend on how fast refills start.
+  // A tag on its way into the head register claims the turn as well, so a
+  // refill does not take the ID that the line will want a cycle later.
+  reg [LATE_W-1:0] first_wait_q;
   wire first_room = (first_count_q != FIRST_MAX);
+  wire first_late = (first_wait_q == LATE_MAX);
+  wire first_waits = first_valid || first_pending;
 
-  assign first_ahead = first_valid && first_turn_q && first_room;
+  assign first_ahead = first_waits && (first_turn_q || first_late) && first_room;
   assign alloc_ready = free_found && !first_ahead;
   assign alloc_id = free_id;
   assign free_count = free_count_q;
@@ -209,6 +232,7 @@ module nd_ptrwalk_fetch (
   wire [TAG_W-1:0] new_tag = alloc_valid ? alloc_tag : first_tag;
   wire new_slot = alloc_valid ? alloc_slot : first_slot;
   wire [LINE_ADDR_W-1:0] new_line = alloc_valid ? alloc_line : first_line;
+  wire [FUNC_W-1:0] new_func = alloc_valid ? alloc_func : first_func;
   wire first_free = fill_take && first_q[done_id];
 
   // The fill take at w0 comes late, so the counts are formed ahead.
@@ -224,8 +248,20 @@ module nd_ptrwalk_fetch (
       first_turn_q <= 1'b0;
     end else if (first_take) begin
       first_turn_q <= 1'b0;
-    end else if (alloc_valid && first_valid) begin
+    end else if (alloc_valid && first_waits) begin
       first_turn_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_wait_q <= {LATE_W{1'b0}};
+    end else if (clear) begin
+      first_wait_q <= {LATE_W{1'b0}};
+    end else if (first_take || !first_valid) begin
+      first_wait_q <= {LATE_W{1'b0}};
+    end else if (free_found && first_room && !first_late) begin
+      first_wait_q <= first_wait_q + 1'b1;
     end
   end
 
@@ -235,6 +271,7 @@ module nd_ptrwalk_fetch (
   reg ahead_held_q;
   reg [AHEAD_W-1:0] ahead_held_index_q;
   reg [LINE_ADDR_W-1:0] ahead_held_line_q;
+  reg [FUNC_W-1:0] ahead_held_func_q;
 
   wire ar_open = !ar_valid_q || ptrwalk_arready;
   wire ar_load = pick_found && ar_open;
@@ -257,6 +294,7 @@ module nd_ptrwalk_fetch (
     if (ahead_ar_take) begin
       ahead_held_index_q <= ahead_ar_index;
       ahead_held_line_q  <= ahead_ar_line;
+      ahead_held_func_q  <= ahead_ar_func;
     end
   end
 
@@ -309,6 +347,7 @@ module nd_ptrwalk_fetch (
     if (new_valid) begin
       tag_q[free_id]  <= new_tag;
       line_q[free_id] <= new_line;
+      func_q[free_id] <= new_func;
       slot_q[free_id] <= new_slot;
       beat_q[free_id] <= 1'b0;
       err_q[free_id]  <= 1'b0;
@@ -346,9 +385,11 @@ module nd_ptrwalk_fetch (
     if (ar_load) begin
       ar_id_q   <= {{(RID_SLOT_W - ID_W) {1'b0}}, pick_id};
       ar_line_q <= line_q[pick_id];
+      ar_func_q <= func_q[pick_id];
     end else if (ar_ahead) begin
       ar_id_q   <= {1'b1, {(RID_SLOT_W - 1 - AHEAD_W) {1'b0}}, ahead_held_index_q};
       ar_line_q <= ahead_held_line_q;
+      ar_func_q <= ahead_held_func_q;
     end
   end
 
@@ -356,6 +397,7 @@ module nd_ptrwalk_fetch (
   assign ptrwalk_arid = {RID_SRC_PTRWALK, ar_id_q};
   assign ptrwalk_araddr = {ar_line_q, {LINE_SHIFT{1'b0}}};
   assign ptrwalk_arlen = LINE_BEATS_M1;
+  assign ptrwalk_aruser = ar_func_q;
 
   // read data, registered once before the line store
   always @(posedge clk or negedge rst_n) begin

@@ -22,6 +22,7 @@ module nd_ptrwalk_pipe (
     op_sgl_w0,
     op_len_w0,
     op_hold_w0,
+    op_func_w0,
     busy_valid,
     busy_tags,
     abort_vec,
@@ -38,17 +39,20 @@ module nd_ptrwalk_pipe (
     res_bucket,
     res_err,
     res_sc,
+    res_func,
     wake,
     alloc_valid,
     alloc_ready,
     alloc_tag,
     alloc_slot,
     alloc_line,
+    alloc_func,
     first_push_valid,
     first_push_tag,
     first_push_slot,
     first_push_two,
     first_push_line,
+    first_push_func,
     first_report_valid,
     first_report_tag,
     refill_note,
@@ -63,7 +67,8 @@ module nd_ptrwalk_pipe (
     ahead_res_sgl,
     ahead_res_fail,
     ahead_res_rem_zero,
-    ahead_res_abort
+    ahead_res_abort,
+    ahead_res_func
 );
 
   parameter NUM_TAGS = 1024;
@@ -89,6 +94,7 @@ module nd_ptrwalk_pipe (
   input wire op_sgl_w0;
   input wire [LEN_W-1:0] op_len_w0;
   input wire op_hold_w0;
+  input wire [FUNC_W-1:0] op_func_w0;
   output wire [STAGES-1:0] busy_valid;
   output wire [STAGES*TAG_W-1:0] busy_tags;
   input wire [NUM_TAGS-1:0] abort_vec;
@@ -105,17 +111,20 @@ module nd_ptrwalk_pipe (
   output wire res_bucket;
   output wire res_err;
   output wire [SC_W-1:0] res_sc;
+  output wire [FUNC_W-1:0] res_func;
   output wire wake;
   output wire alloc_valid;
   input wire alloc_ready;
   output wire [TAG_W-1:0] alloc_tag;
   output wire alloc_slot;
   output wire [LINE_ADDR_W-1:0] alloc_line;
+  output wire [FUNC_W-1:0] alloc_func;
   output wire first_push_valid;
   output wire [TAG_W-1:0] first_push_tag;
   output wire first_push_slot;
   output wire first_push_two;
   output wire [LINE_ADDR_W-1:0] first_push_line;
+  output wire [FUNC_W-1:0] first_push_func;
   output wire first_report_valid;
   output wire [TAG_W-1:0] first_report_tag;
   output wire refill_note;
@@ -131,6 +140,7 @@ module nd_ptrwalk_pipe (
   output wire ahead_res_fail;
   output wire ahead_res_rem_zero;
   output wire ahead_res_abort;
+  output wire [FUNC_W-1:0] ahead_res_func;
 
   // ---------------------------------------------------------------------
   // stage registers
@@ -146,6 +156,7 @@ module nd_ptrwalk_pipe (
   reg sgl_w1;
   reg [LEN_W-1:0] len_w1;
   reg hold_w1;
+  reg [FUNC_W-1:0] func_w1;
 
   reg valid_w2;
   reg [OP_W-1:0] type_w2;
@@ -158,6 +169,7 @@ module nd_ptrwalk_pipe (
   reg sgl_w2;
   reg [LEN_W-1:0] len_w2;
   reg hold_w2;
+  reg [FUNC_W-1:0] func_w2;
   reg [WS_W-1:0] st_w2;
   reg [IDX_W-1:0] ridx_w2;
   reg [2:0] qsel_w2;
@@ -272,6 +284,7 @@ module nd_ptrwalk_pipe (
     sgl_w1  <= op_sgl_w0;
     len_w1  <= op_len_w0;
     hold_w1 <= op_hold_w0;
+    func_w1 <= op_func_w0;
   end
 
   // ---------------------------------------------------------------------
@@ -316,6 +329,7 @@ module nd_ptrwalk_pipe (
     sgl_w2   <= sgl_w1;
     len_w2   <= len_w1;
     hold_w2  <= hold_w1;
+    func_w2  <= func_w1;
     st_w2    <= st_rd_data;
     ridx_w2  <= ridx_w1;
     qsel_w2  <= qsel_w1;
@@ -341,6 +355,7 @@ module nd_ptrwalk_pipe (
       .sgl_w2       (sgl_w2),
       .len_w2       (len_w2),
       .hold_w2      (hold_w2),
+      .func_w2      (func_w2),
       .st_w2        (st_w2),
       .ridx_w2      (ridx_w2),
       .qsel_w2      (qsel_w2),
@@ -436,7 +451,7 @@ module nd_ptrwalk_pipe (
   wire want_w4 = st_w4[WS_WANT];
   // The state here already counts this operation's segment, so a walk that
   // it finished, failed or found aborted wants no refill. Nor does a walk
-  // whose first lines are still queued or on the bus, because its next line
+  // whose first lines are still pending or on the bus, because its next line
   // must not take an ID ahead of them.
   wire first_wait_w4 = st_w4[WS_SLOTS_LSB+SL_FIRST] || st_w4[WS_SLOTS_LSB+SL_W+SL_FIRST];
   wire refill_w4 = valid_w4 && (st_w4[WS_FSTATE_LSB+:FST_W] == FST_ACTIVE) &&
@@ -445,7 +460,7 @@ module nd_ptrwalk_pipe (
       !first_wait_w4;
   wire fetch_w4 = refill_w4 && alloc_ready;
 
-  // The first lines of a held load go to the first-line queue, which finds
+  // The first lines of a held load go to the first-line pick, which finds
   // them a read ID later, so they start whatever the IDs and the abort mark.
   // A slot that still waits for a line of the tag's last walk holds them
   // back until that fill has passed. A load that cannot read any list line
@@ -517,12 +532,14 @@ module nd_ptrwalk_pipe (
   assign alloc_tag   = tag_w4;
   assign alloc_slot  = fs_w4;
   assign alloc_line  = fa_line_w4;
+  assign alloc_func  = st_w4[WS_FUNC_LSB+:FUNC_W];
 
   assign first_push_valid = first_start_w4;
   assign first_push_tag = tag_w4;
   assign first_push_slot = fs_w4;
   assign first_push_two = first_two_w4;
   assign first_push_line = fa_line_w4;
+  assign first_push_func = st_w4[WS_FUNC_LSB+:FUNC_W];
   assign first_report_valid = first_none_w4 || (valid_w4 && report_w4);
   assign first_report_tag = tag_w4;
 
@@ -562,6 +579,7 @@ module nd_ptrwalk_pipe (
   assign res_bucket = (kind_w4 != KIND_DATA);
   assign res_err = (kind_w4 == KIND_ERR);
   assign res_sc = (kind_w4 == KIND_ERR) ? st_w4[WS_SC_LSB+:SC_W] : SC_SUCCESS;
+  assign res_func = st_w4[WS_FUNC_LSB+:FUNC_W];
   assign wake = valid_w4 && is_fill_w4;
 
   // where the walk stands, with this operation's own fetch in it
@@ -570,12 +588,15 @@ module nd_ptrwalk_pipe (
   assign ahead_res_list_len = st_wr_data[WS_FL_LSB+:SGL_LEN_W];
   assign ahead_res_list_last = st_wr_data[WS_FLAST];
   assign ahead_res_list_phase = st_wr_data[WS_FPHASE];
-  // A walk whose first lines have not started yet is looked at again later,
-  // so a stream never starts at a line the first-line queue will read.
-  assign ahead_res_fetch_state = st_wr_data[WS_WANT] ? FST_WAIT : st_wr_data[WS_FSTATE_LSB+:FST_W];
+  // A walk that waits for its first lines is looked at again later, so its
+  // stream starts only after the report, behind the lines the walk reads.
+  wire ahead_first_wait = st_wr_data[WS_WANT] || st_wr_data[WS_SLOTS_LSB+SL_FIRST] ||
+      st_wr_data[WS_SLOTS_LSB+SL_W+SL_FIRST];
+  assign ahead_res_fetch_state = ahead_first_wait ? FST_WAIT : st_wr_data[WS_FSTATE_LSB+:FST_W];
   assign ahead_res_sgl = st_wr_data[WS_SGL];
   assign ahead_res_fail = st_wr_data[WS_FAIL];
   assign ahead_res_rem_zero = (st_wr_data[WS_REM_LSB+:LEN_W] == {LEN_W{1'b0}});
   assign ahead_res_abort = abort_w4;
+  assign ahead_res_func = st_w4[WS_FUNC_LSB+:FUNC_W];
 
 endmodule

@@ -14,6 +14,8 @@ module nd_tags_join (
     new_grant,
     new_tag,
     new_sqid,
+    new_func,
+    new_local_sqid,
     new_cqid,
     new_cid,
     new_mb,
@@ -54,6 +56,7 @@ module nd_tags_join (
     tags_rec_replay,
     tags_rec_tag,
     tags_rec_sqid,
+    tags_rec_local_sqid,
     tags_rec_cqid,
     tags_rec_cid,
     tags_rec_status,
@@ -86,6 +89,8 @@ module nd_tags_join (
   output wire new_grant;
   input wire [TAG_W-1:0] new_tag;
   input wire [QID_W-1:0] new_sqid;
+  input wire [FUNC_W-1:0] new_func;
+  input wire [QID_W-1:0] new_local_sqid;
   input wire [QID_W-1:0] new_cqid;
   input wire [SQE_CID_W-1:0] new_cid;
   input wire new_mb;
@@ -126,6 +131,7 @@ module nd_tags_join (
   output wire tags_rec_replay;
   output wire [TAG_W-1:0] tags_rec_tag;
   output wire [QID_W-1:0] tags_rec_sqid;
+  output wire [QID_W-1:0] tags_rec_local_sqid;
   output wire [QID_W-1:0] tags_rec_cqid;
   output wire [SQE_CID_W-1:0] tags_rec_cid;
   output wire [STATUS_W-1:0] tags_rec_status;
@@ -186,7 +192,8 @@ module nd_tags_join (
   nd_tags_event #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_event (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -239,7 +246,8 @@ module nd_tags_join (
   nd_tags_finish #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_finish (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -298,57 +306,61 @@ module nd_tags_join (
   nd_tags_record #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) u_record (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ctl_clear       (ctl_clear),
-      .new_write       (tags_new_write),
-      .new_tag         (new_tag),
-      .new_sqid        (new_sqid),
-      .new_cqid        (new_cqid),
-      .new_cid         (new_cid),
-      .be_done_valid   (be_done_valid),
-      .be_done_ready   (be_done_ready),
-      .be_done_tag     (be_done_tag),
-      .be_done_status  (be_done_status),
-      .regs_post_valid (regs_post_valid),
-      .regs_post_ready (regs_post_ready),
-      .regs_post_tag   (regs_post_tag),
-      .regs_post_dw0   (regs_post_dw0),
-      .regs_post_dw1   (regs_post_dw1),
-      .regs_post_status(regs_post_status),
-      .ev_rdma_tag     (tags_ev_rdma_tag),
-      .ev_rdma_sc      (tags_ev_rdma_sc),
-      .ev_wdma_tag     (tags_ev_wdma_tag),
-      .ev_wdma_sc      (tags_ev_wdma_sc),
-      .rdma_err_write  (tags_rdma_err_write),
-      .wdma_err_write  (tags_wdma_err_write),
-      .fast_found      (tags_fast_found),
-      .fast_tag        (tags_fast_tag),
-      .pick_found      (tags_pick_found),
-      .pick_tag        (tags_pick_tag),
-      .code_pick       (tags_code_pick),
-      .code_fast       (tags_code_fast),
-      .pick_take       (tags_pick_take),
-      .fast_take       (tags_fast_take),
-      .requeue_valid   (tags_requeue_valid),
-      .requeue_tag     (tags_requeue_tag),
-      .tags_rec_valid  (tags_rec_valid),
-      .tags_rec_ready  (tags_rec_ready),
-      .tags_rec_replay (tags_rec_replay),
-      .tags_rec_tag    (tags_rec_tag),
-      .tags_rec_sqid   (tags_rec_sqid),
-      .tags_rec_cqid   (tags_rec_cqid),
-      .tags_rec_cid    (tags_rec_cid),
-      .tags_rec_status (tags_rec_status),
-      .tags_rec_dw0    (tags_rec_dw0),
-      .tags_rec_dw1    (tags_rec_dw1),
-      .cq_rpl_valid    (cq_rpl_valid),
-      .cq_rpl_ready    (cq_rpl_ready),
-      .cq_rpl_tag      (cq_rpl_tag),
-      .tags_ev_valid   (tags_ev_valid),
-      .tags_ev_data    (tags_ev_data)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctl_clear          (ctl_clear),
+      .new_write          (tags_new_write),
+      .new_tag            (new_tag),
+      .new_sqid           (new_sqid),
+      .new_func           (new_func),
+      .new_local_sqid     (new_local_sqid),
+      .new_cqid           (new_cqid),
+      .new_cid            (new_cid),
+      .be_done_valid      (be_done_valid),
+      .be_done_ready      (be_done_ready),
+      .be_done_tag        (be_done_tag),
+      .be_done_status     (be_done_status),
+      .regs_post_valid    (regs_post_valid),
+      .regs_post_ready    (regs_post_ready),
+      .regs_post_tag      (regs_post_tag),
+      .regs_post_dw0      (regs_post_dw0),
+      .regs_post_dw1      (regs_post_dw1),
+      .regs_post_status   (regs_post_status),
+      .ev_rdma_tag        (tags_ev_rdma_tag),
+      .ev_rdma_sc         (tags_ev_rdma_sc),
+      .ev_wdma_tag        (tags_ev_wdma_tag),
+      .ev_wdma_sc         (tags_ev_wdma_sc),
+      .rdma_err_write     (tags_rdma_err_write),
+      .wdma_err_write     (tags_wdma_err_write),
+      .fast_found         (tags_fast_found),
+      .fast_tag           (tags_fast_tag),
+      .pick_found         (tags_pick_found),
+      .pick_tag           (tags_pick_tag),
+      .code_pick          (tags_code_pick),
+      .code_fast          (tags_code_fast),
+      .pick_take          (tags_pick_take),
+      .fast_take          (tags_fast_take),
+      .requeue_valid      (tags_requeue_valid),
+      .requeue_tag        (tags_requeue_tag),
+      .tags_rec_valid     (tags_rec_valid),
+      .tags_rec_ready     (tags_rec_ready),
+      .tags_rec_replay    (tags_rec_replay),
+      .tags_rec_tag       (tags_rec_tag),
+      .tags_rec_sqid      (tags_rec_sqid),
+      .tags_rec_local_sqid(tags_rec_local_sqid),
+      .tags_rec_cqid      (tags_rec_cqid),
+      .tags_rec_cid       (tags_rec_cid),
+      .tags_rec_status    (tags_rec_status),
+      .tags_rec_dw0       (tags_rec_dw0),
+      .tags_rec_dw1       (tags_rec_dw1),
+      .cq_rpl_valid       (cq_rpl_valid),
+      .cq_rpl_ready       (cq_rpl_ready),
+      .cq_rpl_tag         (cq_rpl_tag),
+      .tags_ev_valid      (tags_ev_valid),
+      .tags_ev_data       (tags_ev_data)
   );
 
 endmodule

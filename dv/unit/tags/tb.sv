@@ -6,6 +6,7 @@ module tb;
   parameter int NUM_IOQ = 8;
   parameter int NUM_TAGS = 64;
   parameter int NUM_RD = 48;
+  parameter int NUM_VF = 32;
   parameter int RANDOM_COMMANDS = 0;
   parameter int MAX_CYCLES = 2000000;
 
@@ -37,9 +38,8 @@ module tb;
 
   localparam int IO_QUEUES = (NUM_IOQ < 7) ? NUM_IOQ : 7;
 
-  // Reads held until the walker reports their first list line, at most
-  // min(32, NUM_TAGS) at once
-  localparam int HELD_MAX = (NUM_TAGS < 32) ? NUM_TAGS : 32;
+  // tags per group of the pick of ready held Reads
+  localparam int GROUP = (NUM_TAGS > 32) ? 32 : NUM_TAGS;
   localparam int COMMANDS = (RANDOM_COMMANDS != 0) ? RANDOM_COMMANDS :
       ((NUM_TAGS * 6 > 3000) ? NUM_TAGS * 3 : NUM_TAGS * 6);
 
@@ -55,6 +55,33 @@ module tb;
   logic [QID_W-1:0] ctl_sq_abort_qid;
   logic ctl_sq_abort_clear;
   logic [NS_MAX-1:0] regs_ns_active;
+  logic [NUM_FUNC*NS_ATTACH_W-1:0] regs_func_ns_attach;
+  logic [NUM_FUNC*TAG_QUOTA_W-1:0] regs_func_tag_quota;
+  logic regs_func_barrier_valid;
+  logic [FUNC_W-1:0] regs_func_barrier_func;
+  logic [NUM_FUNC-1:0] tags_func_barrier;
+  logic [NUM_FUNC-1:0] tags_func_room_io;
+  logic [NUM_FUNC-1:0] tags_func_room_admin;
+  logic tags_pf_room_urgent;
+  logic [NUM_FUNC*TAGCNT_W-1:0] tags_func_count;
+  logic [NUM_FUNC-1:0] tags_func_epoch;
+  logic [FUNC_W-1:0] sqfetch_sqe_func;
+  logic [QID_W-1:0] sqfetch_sqe_local_qid;
+  logic sqfetch_sqe_epoch;
+  logic [FUNC_W-1:0] sqfetch_cnt_inc_func;
+  logic [FUNC_W-1:0] sqfetch_cnt_dec_func;
+  logic sqfetch_cnt_dec_epoch;
+  logic [FUNC_W-1:0] be_cmd_func;
+  logic [FUNC_W-1:0] tags_pwl_func;
+  logic [FUNC_W-1:0] tags_rjob_func;
+  logic [FUNC_W-1:0] tags_mb_func;
+  logic [QID_W-1:0] tags_mb_local_sqid;
+  logic regs_xfer_func_rd_valid;
+  logic regs_xfer_func_rd_ready;
+  logic [TAG_W-1:0] regs_xfer_func_rd_tag;
+  logic tags_xfer_func_valid;
+  logic [FUNC_W-1:0] tags_xfer_func;
+  logic [QID_W-1:0] tags_rec_local_sqid;
   logic sqfetch_sqe_valid;
   logic sqfetch_sqe_ready;
   logic [QID_W-1:0] sqfetch_sqe_qid;
@@ -151,108 +178,136 @@ module tb;
   nd_tags #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ctl_clear            (ctl_clear),
-      .ctl_abort_all        (ctl_abort_all),
-      .ctl_sq_abort_valid   (ctl_sq_abort_valid),
-      .ctl_sq_abort_qid     (ctl_sq_abort_qid),
-      .ctl_sq_abort_clear   (ctl_sq_abort_clear),
-      .regs_ns_active       (regs_ns_active),
-      .sqfetch_sqe_valid    (sqfetch_sqe_valid),
-      .sqfetch_sqe_ready    (sqfetch_sqe_ready),
-      .sqfetch_sqe_qid      (sqfetch_sqe_qid),
-      .sqfetch_sqe_cqid     (sqfetch_sqe_cqid),
-      .sqfetch_sqe_cls      (sqfetch_sqe_cls),
-      .sqfetch_sqe_data     (sqfetch_sqe_data),
-      .sqfetch_cnt_inc_valid(sqfetch_cnt_inc_valid),
-      .sqfetch_cnt_inc_qid  (sqfetch_cnt_inc_qid),
-      .sqfetch_cnt_inc_cnt  (sqfetch_cnt_inc_cnt),
-      .sqfetch_cnt_dec_valid(sqfetch_cnt_dec_valid),
-      .sqfetch_cnt_dec_qid  (sqfetch_cnt_dec_qid),
-      .sqfetch_cnt_dec_cnt  (sqfetch_cnt_dec_cnt),
-      .be_cmd_valid         (be_cmd_valid),
-      .be_cmd_ready         (be_cmd_ready),
-      .be_cmd_tag           (be_cmd_tag),
-      .be_cmd_read          (be_cmd_read),
-      .be_cmd_write         (be_cmd_write),
-      .be_cmd_flush         (be_cmd_flush),
-      .be_cmd_nsid          (be_cmd_nsid),
-      .be_cmd_slba          (be_cmd_slba),
-      .be_cmd_nlb           (be_cmd_nlb),
-      .be_cmd_fua           (be_cmd_fua),
-      .be_cmd_bytes         (be_cmd_bytes),
-      .be_done_valid        (be_done_valid),
-      .be_done_ready        (be_done_ready),
-      .be_done_tag          (be_done_tag),
-      .be_done_status       (be_done_status),
-      .tags_pwl_valid       (tags_pwl_valid),
-      .tags_pwl_ready       (tags_pwl_ready),
-      .tags_pwl_tag         (tags_pwl_tag),
-      .tags_pwl_dptr        (tags_pwl_dptr),
-      .tags_pwl_sgl         (tags_pwl_sgl),
-      .tags_pwl_len         (tags_pwl_len),
-      .tags_pwl_hold        (tags_pwl_hold),
-      .ptrwalk_first_valid  (ptrwalk_first_valid),
-      .ptrwalk_first_tag    (ptrwalk_first_tag),
-      .tags_rjob_valid      (tags_rjob_valid),
-      .tags_rjob_ready      (tags_rjob_ready),
-      .tags_rjob_tag        (tags_rjob_tag),
-      .tags_rjob_len        (tags_rjob_len),
-      .tags_abort_vec       (tags_abort_vec),
-      .tags_mb_valid        (tags_mb_valid),
-      .tags_mb_ready        (tags_mb_ready),
-      .tags_mb_tag          (tags_mb_tag),
-      .tags_mb_sqid         (tags_mb_sqid),
-      .tags_mb_sqe          (tags_mb_sqe),
-      .regs_post_valid      (regs_post_valid),
-      .regs_post_ready      (regs_post_ready),
-      .regs_post_tag        (regs_post_tag),
-      .regs_post_dw0        (regs_post_dw0),
-      .regs_post_dw1        (regs_post_dw1),
-      .regs_post_status     (regs_post_status),
-      .regs_xfer_start_valid(regs_xfer_start_valid),
-      .regs_xfer_start_tag  (regs_xfer_start_tag),
-      .regs_xfer_start_d2h  (regs_xfer_start_d2h),
-      .regs_abort_valid     (regs_abort_valid),
-      .regs_abort_ready     (regs_abort_ready),
-      .regs_abort_by_cid    (regs_abort_by_cid),
-      .regs_abort_sqid      (regs_abort_sqid),
-      .regs_abort_cid       (regs_abort_cid),
-      .rdma_fin_valid       (rdma_fin_valid),
-      .rdma_fin_tag         (rdma_fin_tag),
-      .rdma_fin_fw          (rdma_fin_fw),
-      .rdma_fin_err         (rdma_fin_err),
-      .rdma_fin_sc          (rdma_fin_sc),
-      .wdma_fin_valid       (wdma_fin_valid),
-      .wdma_fin_tag         (wdma_fin_tag),
-      .wdma_fin_fw          (wdma_fin_fw),
-      .wdma_fin_err         (wdma_fin_err),
-      .wdma_fin_sc          (wdma_fin_sc),
-      .tags_rec_valid       (tags_rec_valid),
-      .tags_rec_ready       (tags_rec_ready),
-      .tags_rec_replay      (tags_rec_replay),
-      .tags_rec_tag         (tags_rec_tag),
-      .tags_rec_sqid        (tags_rec_sqid),
-      .tags_rec_cqid        (tags_rec_cqid),
-      .tags_rec_cid         (tags_rec_cid),
-      .tags_rec_status      (tags_rec_status),
-      .tags_rec_dw0         (tags_rec_dw0),
-      .tags_rec_dw1         (tags_rec_dw1),
-      .cq_rpl_valid         (cq_rpl_valid),
-      .cq_rpl_ready         (cq_rpl_ready),
-      .cq_rpl_tag           (cq_rpl_tag),
-      .cq_free_valid        (cq_free_valid),
-      .cq_free_tag          (cq_free_tag),
-      .tags_free_valid      (tags_free_valid),
-      .tags_free_cls        (tags_free_cls),
-      .tags_idle            (tags_idle),
-      .tags_hw_idle         (tags_hw_idle),
-      .tags_qidle           (tags_qidle),
-      .tags_ev_valid        (tags_ev_valid),
-      .tags_ev_data         (tags_ev_data)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctl_clear              (ctl_clear),
+      .ctl_abort_all          (ctl_abort_all),
+      .ctl_sq_abort_valid     (ctl_sq_abort_valid),
+      .ctl_sq_abort_qid       (ctl_sq_abort_qid),
+      .ctl_sq_abort_clear     (ctl_sq_abort_clear),
+      .regs_ns_active         (regs_ns_active),
+      .regs_func_ns_attach    (regs_func_ns_attach),
+      .regs_func_tag_quota    (regs_func_tag_quota),
+      .regs_func_barrier_valid(regs_func_barrier_valid),
+      .regs_func_barrier_func (regs_func_barrier_func),
+      .tags_func_barrier      (tags_func_barrier),
+      .tags_func_room_io      (tags_func_room_io),
+      .tags_func_room_admin   (tags_func_room_admin),
+      .tags_pf_room_urgent    (tags_pf_room_urgent),
+      .tags_func_count        (tags_func_count),
+      .tags_func_epoch        (tags_func_epoch),
+      .sqfetch_sqe_func       (sqfetch_sqe_func),
+      .sqfetch_sqe_local_qid  (sqfetch_sqe_local_qid),
+      .sqfetch_sqe_epoch      (sqfetch_sqe_epoch),
+      .sqfetch_cnt_inc_func   (sqfetch_cnt_inc_func),
+      .sqfetch_cnt_dec_func   (sqfetch_cnt_dec_func),
+      .sqfetch_cnt_dec_epoch  (sqfetch_cnt_dec_epoch),
+      .be_cmd_func            (be_cmd_func),
+      .tags_pwl_func          (tags_pwl_func),
+      .tags_rjob_func         (tags_rjob_func),
+      .tags_mb_func           (tags_mb_func),
+      .tags_mb_local_sqid     (tags_mb_local_sqid),
+      .regs_xfer_func_rd_valid(regs_xfer_func_rd_valid),
+      .regs_xfer_func_rd_ready(regs_xfer_func_rd_ready),
+      .regs_xfer_func_rd_tag  (regs_xfer_func_rd_tag),
+      .tags_xfer_func_valid   (tags_xfer_func_valid),
+      .tags_xfer_func         (tags_xfer_func),
+      .tags_rec_local_sqid    (tags_rec_local_sqid),
+      .sqfetch_sqe_valid      (sqfetch_sqe_valid),
+      .sqfetch_sqe_ready      (sqfetch_sqe_ready),
+      .sqfetch_sqe_qid        (sqfetch_sqe_qid),
+      .sqfetch_sqe_cqid       (sqfetch_sqe_cqid),
+      .sqfetch_sqe_cls        (sqfetch_sqe_cls),
+      .sqfetch_sqe_data       (sqfetch_sqe_data),
+      .sqfetch_cnt_inc_valid  (sqfetch_cnt_inc_valid),
+      .sqfetch_cnt_inc_qid    (sqfetch_cnt_inc_qid),
+      .sqfetch_cnt_inc_cnt    (sqfetch_cnt_inc_cnt),
+      .sqfetch_cnt_dec_valid  (sqfetch_cnt_dec_valid),
+      .sqfetch_cnt_dec_qid    (sqfetch_cnt_dec_qid),
+      .sqfetch_cnt_dec_cnt    (sqfetch_cnt_dec_cnt),
+      .be_cmd_valid           (be_cmd_valid),
+      .be_cmd_ready           (be_cmd_ready),
+      .be_cmd_tag             (be_cmd_tag),
+      .be_cmd_read            (be_cmd_read),
+      .be_cmd_write           (be_cmd_write),
+      .be_cmd_flush           (be_cmd_flush),
+      .be_cmd_nsid            (be_cmd_nsid),
+      .be_cmd_slba            (be_cmd_slba),
+      .be_cmd_nlb             (be_cmd_nlb),
+      .be_cmd_fua             (be_cmd_fua),
+      .be_cmd_bytes           (be_cmd_bytes),
+      .be_done_valid          (be_done_valid),
+      .be_done_ready          (be_done_ready),
+      .be_done_tag            (be_done_tag),
+      .be_done_status         (be_done_status),
+      .tags_pwl_valid         (tags_pwl_valid),
+      .tags_pwl_ready         (tags_pwl_ready),
+      .tags_pwl_tag           (tags_pwl_tag),
+      .tags_pwl_dptr          (tags_pwl_dptr),
+      .tags_pwl_sgl           (tags_pwl_sgl),
+      .tags_pwl_len           (tags_pwl_len),
+      .tags_pwl_hold          (tags_pwl_hold),
+      .ptrwalk_first_valid    (ptrwalk_first_valid),
+      .ptrwalk_first_tag      (ptrwalk_first_tag),
+      .tags_rjob_valid        (tags_rjob_valid),
+      .tags_rjob_ready        (tags_rjob_ready),
+      .tags_rjob_tag          (tags_rjob_tag),
+      .tags_rjob_len          (tags_rjob_len),
+      .tags_abort_vec         (tags_abort_vec),
+      .tags_mb_valid          (tags_mb_valid),
+      .tags_mb_ready          (tags_mb_ready),
+      .tags_mb_tag            (tags_mb_tag),
+      .tags_mb_sqid           (tags_mb_sqid),
+      .tags_mb_sqe            (tags_mb_sqe),
+      .regs_post_valid        (regs_post_valid),
+      .regs_post_ready        (regs_post_ready),
+      .regs_post_tag          (regs_post_tag),
+      .regs_post_dw0          (regs_post_dw0),
+      .regs_post_dw1          (regs_post_dw1),
+      .regs_post_status       (regs_post_status),
+      .regs_xfer_start_valid  (regs_xfer_start_valid),
+      .regs_xfer_start_tag    (regs_xfer_start_tag),
+      .regs_xfer_start_d2h    (regs_xfer_start_d2h),
+      .regs_abort_valid       (regs_abort_valid),
+      .regs_abort_ready       (regs_abort_ready),
+      .regs_abort_by_cid      (regs_abort_by_cid),
+      .regs_abort_sqid        (regs_abort_sqid),
+      .regs_abort_cid         (regs_abort_cid),
+      .rdma_fin_valid         (rdma_fin_valid),
+      .rdma_fin_tag           (rdma_fin_tag),
+      .rdma_fin_fw            (rdma_fin_fw),
+      .rdma_fin_err           (rdma_fin_err),
+      .rdma_fin_sc            (rdma_fin_sc),
+      .wdma_fin_valid         (wdma_fin_valid),
+      .wdma_fin_tag           (wdma_fin_tag),
+      .wdma_fin_fw            (wdma_fin_fw),
+      .wdma_fin_err           (wdma_fin_err),
+      .wdma_fin_sc            (wdma_fin_sc),
+      .tags_rec_valid         (tags_rec_valid),
+      .tags_rec_ready         (tags_rec_ready),
+      .tags_rec_replay        (tags_rec_replay),
+      .tags_rec_tag           (tags_rec_tag),
+      .tags_rec_sqid          (tags_rec_sqid),
+      .tags_rec_cqid          (tags_rec_cqid),
+      .tags_rec_cid           (tags_rec_cid),
+      .tags_rec_status        (tags_rec_status),
+      .tags_rec_dw0           (tags_rec_dw0),
+      .tags_rec_dw1           (tags_rec_dw1),
+      .cq_rpl_valid           (cq_rpl_valid),
+      .cq_rpl_ready           (cq_rpl_ready),
+      .cq_rpl_tag             (cq_rpl_tag),
+      .cq_free_valid          (cq_free_valid),
+      .cq_free_tag            (cq_free_tag),
+      .tags_free_valid        (tags_free_valid),
+      .tags_free_cls          (tags_free_cls),
+      .tags_idle              (tags_idle),
+      .tags_hw_idle           (tags_hw_idle),
+      .tags_qidle             (tags_qidle),
+      .tags_ev_valid          (tags_ev_valid),
+      .tags_ev_data           (tags_ev_data)
   );
 
   // ---------------------------------------------------------------------
@@ -263,6 +318,10 @@ module tb;
     logic [QID_W-1:0] sqid;
     logic [QID_W-1:0] cqid;
     logic [CREDIT_CLS_W-1:0] cls;
+    int func;
+    int local_qid;
+    bit epoch;
+    bit mb_fired;
     int route;
     int alloc_index;
     int tag;
@@ -286,6 +345,7 @@ module tb;
     bit hold;
     bit held;
     bit first_fast;
+    bit first_at_park;
     bit first_reported;
     longint first_cycle;
     longint pwl_cycle;
@@ -388,11 +448,234 @@ module tb;
   int ready_pct = 70;
   int be_ready_pct = 70;
   int first_delay_max = 40;
+  int be_ready_every = 0;
+  int park_report_pct = 20;
+  bit park_report;
+  int reports_at_park = 0;
+  int held_most = 0;
+  int group_checks = 0;
+  bit model_off = 1'b0;
+  bit held_log_on = 1'b0;
+  int held_log[$];
   int rec_ready_pct = 60;
   int send_pct = 60;
   int max_delay = 40;
   bit allow_park = 1'b1;
   bit allow_fake = 1'b1;
+
+  // ---------------------------------------------------------------------
+  // functions: attached namespaces, quotas, tag counts and barriers
+
+  localparam int RESERVE = (NUM_TAGS / 128 > 1) ? NUM_TAGS / 128 : 1;
+
+  logic [NS_ATTACH_W-1:0] attach[NUM_FUNC];
+  int quota[NUM_FUNC];
+  int quota_seen[NUM_FUNC];
+  int force_func = -1;
+  int vf_pct = 40;
+  int inc_cmd = -1;
+  bit sqe_epoch_fixed = 1'b0;
+  bit sqe_epoch_value = 1'b0;
+  int fake_func = 0;
+  bit fake_epoch = 1'b0;
+  bit barrier_random = 1'b0;
+  bit quota_random = 1'b0;
+  bit xfer_random = 1'b1;
+  int xfer_pending = -1;
+  bit xfer_answer_due = 1'b0;
+  int xfer_checks = 0;
+
+  // count model: a rise or a drop shows a cycle after its edge, a free three
+  int func_count[NUM_FUNC];
+  int free_delay1 = -1;
+  int free_delay2 = -1;
+  int count_checks = 0;
+  int room_checks = 0;
+  bit skip_room = 1'b1;
+
+  // barrier model: commands and dropped bursts held per function, and the
+  // ones held at the last write
+  bit outstanding[NUM_FUNC][int];
+  bit old_set[NUM_FUNC][int];
+  bit old_backend[int];
+  bit strict[NUM_FUNC];
+  longint pulse_edge[NUM_FUNC];
+  int quiet_edges[NUM_FUNC];
+  int fake_key = 0;
+  int fake_key_open = 0;
+  int barrier_sets = 0;
+  int barrier_writes = 0;
+  int barrier_strict_checks = 0;
+  int meet_free = 0;
+  int meet_rise = 0;
+  int meet_mb = 0;
+  bit barrier_meet = 1'b0;
+  int barrier_held_fw = 0;
+  int attach_checks = 0;
+  int below_quota_checks = 0;
+
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      regs_func_ns_attach[f*NS_ATTACH_W+:NS_ATTACH_W] = attach[f];
+      regs_func_tag_quota[f*TAG_QUOTA_W+:TAG_QUOTA_W] = TAG_QUOTA_W'(quota[f]);
+    end
+  end
+
+  // The SQE of the tb is offered in the cycle its count rises, so its epoch
+  // is the one shown in that cycle, and held from then on.
+  assign sqfetch_sqe_epoch = sqe_epoch_fixed ? sqe_epoch_value : tags_func_epoch[sqfetch_sqe_func];
+
+  // a command leaves the barrier's set when freed or handed to firmware
+  task automatic func_leave(input int id);
+    int f = cmds[id].func;
+    outstanding[f].delete(id);
+    old_set[f].delete(id);
+  endtask
+
+  task automatic func_model_reset();
+    foreach (func_count[f]) begin
+      func_count[f] = 0;
+      outstanding[f].delete();
+      old_set[f].delete();
+      strict[f] = 1'b0;
+      quiet_edges[f] = 0;
+    end
+    free_delay1 = -1;
+    free_delay2 = -1;
+  endtask
+
+  task automatic func_model_edge();
+    int f;
+    bit expect_io;
+    bit expect_admin;
+    // counts and room flags against the model
+    for (f = 0; f < NUM_FUNC; f++) begin
+      int shown = int'(tags_func_count[f*TAGCNT_W+:TAGCNT_W]);
+      count_checks++;
+      if (shown != func_count[f])
+        fail($sformatf("function %0d count %0d expected %0d", f, shown, func_count[f]));
+      expect_admin = func_count[f] < quota_seen[f];
+      expect_io = func_count[f] + ((f == 0) ? 2 * RESERVE : RESERVE) < quota_seen[f];
+      if (skip_room) continue;
+      room_checks++;
+      if (tags_func_room_admin[f] !== expect_admin)
+        fail($sformatf(
+             "function %0d admin room %b with count %0d quota %0d",
+             f,
+             tags_func_room_admin[f],
+             func_count[f],
+             quota_seen[f]
+             ));
+      if (tags_func_room_io[f] !== expect_io)
+        fail($sformatf(
+             "function %0d I/O room %b with count %0d quota %0d",
+             f,
+             tags_func_room_io[f],
+             func_count[f],
+             quota_seen[f]
+             ));
+      if (f == 0 && tags_pf_room_urgent !== (func_count[0] + RESERVE < quota_seen[0]))
+        fail($sformatf(
+             "PF urgent room %b with count %0d quota %0d",
+             tags_pf_room_urgent,
+             func_count[0],
+             quota_seen[0]
+             ));
+    end
+
+    // barrier: never set while a back end command held at the write is out,
+    // and set soon once nothing held at the write is left
+    for (f = 0; f < NUM_FUNC; f++) begin
+      bit backend_old = 1'b0;
+      bit held_old[int] = old_set[f];
+      foreach (held_old[k]) if (old_backend.exists(k)) backend_old = 1'b1;
+      if (cycle >= pulse_edge[f] + 2 && tags_func_barrier[f] && backend_old)
+        fail($sformatf("function %0d barrier set with a command held at the write", f));
+      if (tags_func_barrier[f] && cycle == pulse_edge[f] + 2)
+        fail($sformatf("function %0d barrier not cleared by its write", f));
+      if (cycle < pulse_edge[f] + 3 || (strict[f] ? old_set[f].size() : outstanding[f].size()) != 0)
+        quiet_edges[f] = 0;
+      else quiet_edges[f]++;
+      if (quiet_edges[f] > 8 && !tags_func_barrier[f]) begin
+        fail($sformatf("function %0d barrier still clear with nothing held at the write", f));
+        quiet_edges[f] = 0;
+      end
+      if (quiet_edges[f] == 9 && strict[f] && outstanding[f].size() != 0) barrier_strict_checks++;
+    end
+
+    // same-cycle meetings of a write with the events of its function
+    if (dut.u_func.tags_barrier_valid_q) begin
+      f = int'(dut.u_func.tags_barrier_func_q);
+      if (dut.u_func.tags_free_valid_q && dut.u_func.tags_free_func_q == f) meet_free++;
+      if (dut.u_func.tags_mb_valid_q && dut.u_func.tags_mb_func_q == f) meet_mb++;
+      if (sqfetch_cnt_inc_valid && sqfetch_cnt_inc_func == f) meet_rise++;
+    end
+
+    // apply this edge's events
+    foreach (quota[f2]) quota_seen[f2] = quota[f2];
+    if (free_delay2 >= 0) func_count[free_delay2]--;
+    free_delay2 = free_delay1;
+    free_delay1 = cq_free_valid ? cmds[tag_cmd[cq_free_tag]].func : -1;
+    if (cq_free_valid) func_leave(tag_cmd[cq_free_tag]);
+    if (sqfetch_cnt_inc_valid) begin
+      f = int'(sqfetch_cnt_inc_func);
+      func_count[f] += int'(sqfetch_cnt_inc_cnt);
+      if (inc_cmd >= 0) begin
+        cmds[inc_cmd].epoch = tags_func_epoch[f];
+        sqe_epoch_fixed = 1'b1;
+        sqe_epoch_value = tags_func_epoch[f];
+        outstanding[f][inc_cmd] = 1'b1;
+        if (cmds[inc_cmd].route != ROUTE_MB) old_backend[inc_cmd] = 1'b1;
+      end else begin
+        fake_epoch = tags_func_epoch[f];
+        fake_key--;
+        fake_key_open = fake_key;
+        outstanding[f][fake_key] = 1'b1;
+        old_backend[fake_key] = 1'b1;
+      end
+    end
+    if (sqfetch_cnt_dec_valid) begin
+      f = int'(sqfetch_cnt_dec_func);
+      func_count[f] -= int'(sqfetch_cnt_dec_cnt);
+      outstanding[f].delete(fake_key_open);
+      old_set[f].delete(fake_key_open);
+    end
+    if (regs_func_barrier_valid) begin
+      f = int'(regs_func_barrier_func);
+      barrier_writes++;
+      strict[f] = (old_set[f].size() == 0) && tags_func_barrier[f] && cycle > pulse_edge[f] + 3;
+      old_set[f] = outstanding[f];
+      pulse_edge[f] = cycle;
+    end
+    if (tags_xfer_func_valid) begin
+      if (!xfer_answer_due) fail("function answer with no query");
+      else if (tags_xfer_func !== FUNC_W'(cmds[xfer_pending].func))
+        fail($sformatf("transfer function %0d for tag %0d", tags_xfer_func, cmds[xfer_pending].tag
+             ));
+      xfer_checks++;
+      xfer_answer_due = 1'b0;
+      xfer_pending = -1;
+    end else if (xfer_answer_due) begin
+      fail("no function answer in the cycle after the query");
+      xfer_answer_due = 1'b0;
+      xfer_pending = -1;
+    end
+    if (regs_xfer_func_rd_valid && regs_xfer_func_rd_ready) xfer_answer_due = 1'b1;
+    skip_room = ctl_clear;
+    if (ctl_clear) func_model_reset();
+    foreach (tags_func_barrier[f3])
+      if (tags_func_barrier[f3] && cycle == pulse_edge[f3] + 8) barrier_sets++;
+  endtask
+
+  // a barrier write of function f, with new attached namespaces if asked
+  task automatic barrier_write(input int f, input bit new_attach, input logic [31:0] value);
+    @(negedge clk);
+    if (new_attach) attach[f] = value;
+    regs_func_barrier_valid = 1'b1;
+    regs_func_barrier_func  = FUNC_W'(f);
+    @(negedge clk);
+    regs_func_barrier_valid = 1'b0;
+  endtask
 
   task automatic fail(input string msg);
     errors++;
@@ -408,18 +691,20 @@ module tb;
   endfunction
 
   // decode rule of the specification
-  function automatic int predict_route(input logic [SQE_W-1:0] sqe, input logic [QID_W-1:0] sqid);
+  function automatic int predict_route(input logic [SQE_W-1:0] sqe,
+                                       input logic [CREDIT_CLS_W-1:0] cls, input int func);
     logic [7:0] opc = sqe[7:0];
     logic [1:0] fuse = sqe[9:8];
     logic [1:0] psdt = sqe[15:14];
     logic [31:0] nsid = sqe[63:32];
     logic [15:0] nlb = sqe[399:384];
-    bit ns_active = (nsid >= 1) && (nsid <= NS_MAX) && regs_ns_active[nsid-1];
+    bit ns_active = (nsid >= 1) && (nsid <= NS_MAX) && regs_ns_active[nsid-1] &&
+        attach[func][nsid-1];
     bit length_ok = ((nlb + 32'd1) * 512) <= 262144;
-    if (sqid == 0 || fuse != 2'b00 || psdt == 2'b11) return ROUTE_MB;
+    if (cls == CRD_ADMIN || fuse != 2'b00 || psdt == 2'b11) return ROUTE_MB;
     if (opc == 8'h02 && ns_active && length_ok) return ROUTE_READ;
     if (opc == 8'h01 && ns_active && length_ok) return ROUTE_WRITE;
-    if (opc == 8'h00 && (ns_active || nsid == 32'hFFFF_FFFF)) return ROUTE_FLUSH;
+    if (opc == 8'h00 && (ns_active || (nsid == 32'hFFFF_FFFF && func == 0))) return ROUTE_FLUSH;
     return ROUTE_MB;
   endfunction
 
@@ -502,7 +787,18 @@ module tb;
     c.sqid = 8'(qid);
     c.cqid = 8'($urandom);
     c.cls = (qid == 0) ? CRD_ADMIN : (chance(20) ? CRD_URGENT : CRD_NORMAL);
-    c.route = predict_route(sqe, 8'(qid));
+    // functions: a VF owns no pair 0, and its admin SQ is a global I/O pair
+    c.func = 0;
+    if (qid != 0 && NUM_VF > 0) begin
+      if (force_func >= 0) c.func = force_func;
+      else if (chance(vf_pct)) c.func = rand_range(1, NUM_VF);
+    end
+    c.local_qid = qid;
+    if (c.func != 0) begin
+      c.cls = chance(15) ? CRD_ADMIN : CRD_NORMAL;
+      c.local_qid = (c.cls == CRD_ADMIN) ? 0 : rand_range(1, 255);
+    end
+    c.route = predict_route(sqe, c.cls, c.func);
     c.held = predict_held(sqe, c.route);
     c.prev_plain = -1;
     c.tag = -1;
@@ -514,18 +810,32 @@ module tb;
 
   // a command with a given opcode on a given queue, other fields valid
   function automatic int directed_command(input int qid, input logic [7:0] opc, input bit hold);
-    int id = new_command(qid, hold);
+    int saved = vf_pct;
+    int id;
+    vf_pct = 0;
+    id = new_command(qid, hold);
+    vf_pct = saved;
     cmds[id].sqe[7:0] = opc;
     cmds[id].sqe[15:8] = 8'h00;
     cmds[id].sqe[63:32] = 32'hFFFF_FFFF;
-    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].sqid);
+    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].cls, cmds[id].func);
     cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
     return id;
   endfunction
 
   // a Read that the hardware runs, with a Segment or Last Segment SGL1
+  // a command of the PF, whose namespaces are all attached
+  function automatic int pf_command(input int qid);
+    int saved = vf_pct;
+    int id;
+    vf_pct = 0;
+    id = new_command(qid, 1'b0);
+    vf_pct = saved;
+    return id;
+  endfunction
+
   function automatic int held_read(input int qid, input bit last);
-    int id = new_command(qid, 1'b0);
+    int id = pf_command(qid);
     int nsid = 1;
     while (!regs_ns_active[nsid-1]) nsid++;
     cmds[id].sqe[7:0] = 8'h02;
@@ -534,7 +844,7 @@ module tb;
     cmds[id].sqe[63:32] = 32'(nsid);
     cmds[id].sqe[399:384] = 16'(rand_range(0, 63));
     cmds[id].sqe[319:316] = last ? 4'h3 : 4'h2;
-    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].sqid);
+    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].cls, cmds[id].func);
     cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
     if (!cmds[id].held) $fatal(1, "held_read built a command that is not held");
     return id;
@@ -542,7 +852,7 @@ module tb;
 
   // a command on an I/O queue that reaches the back end without a hold
   function automatic int plain_command(input int qid);
-    int id = new_command(qid, 1'b0);
+    int id = pf_command(qid);
     int nsid = 1;
     while (!regs_ns_active[nsid-1]) nsid++;
     case ($urandom % 3)
@@ -553,7 +863,7 @@ module tb;
     cmds[id].sqe[15:8] = 8'h00;
     cmds[id].sqe[63:32] = 32'(nsid);
     cmds[id].sqe[399:384] = 16'(rand_range(0, 63));
-    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].sqid);
+    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].cls, cmds[id].func);
     cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
     return id;
   endfunction
@@ -610,20 +920,21 @@ module tb;
     if (tags_pwl_dptr !== cmds[id].sqe[319:192]) fail("pointer load DPTR");
     if (tags_pwl_sgl !== (cmds[id].sqe[15:14] != 2'b00)) fail("pointer load SGL flag");
     if (tags_pwl_len !== LEN_W'((nlb + 1) * 512)) fail("pointer load length");
+    if (tags_pwl_func !== FUNC_W'(cmds[id].func)) fail("pointer load function");
     if (tags_pwl_hold !== cmds[id].held)
       fail($sformatf("pointer load of tag %0d with hold %b", tags_pwl_tag, tags_pwl_hold));
     cmds[id].pwl_done  = 1'b1;
     cmds[id].pwl_cycle = cycle;
-    // the walker's report, once per load with hold, some cycles later
-    // One Read more may be at the back end port, having left its entry.
+    // the walker's report, once per load with hold, in the cycle of the load
+    // or some cycles later
     if (cmds[id].held) begin
-      if (held_loaded > HELD_MAX)
-        fail($sformatf("hold load of tag %0d with %0d held Reads loaded", tags_pwl_tag, held_loaded
-             ));
       held_loaded++;
-      first_tags.push_back(int'(tags_pwl_tag));
-      first_due.push_back(cycle + (cmds[id].first_fast ? rand_range(1, 3) : rand_range(
-                          1, first_delay_max)));
+      if (held_loaded > held_most) held_most = held_loaded;
+      if (!cmds[id].first_at_park) begin
+        first_tags.push_back(int'(tags_pwl_tag));
+        first_due.push_back(cycle + (cmds[id].first_fast ? rand_range(4, 6) : rand_range(
+                            1, first_delay_max)));
+      end
     end
   endtask
 
@@ -636,6 +947,7 @@ module tb;
     id = exp_rjob.pop_front();
     if (!cmds[id].pwl_done) fail("H2D job before the pointer load");
     if (int'(tags_rjob_tag) != cmds[id].tag) fail("H2D job tag");
+    if (tags_rjob_func !== FUNC_W'(cmds[id].func)) fail("H2D job function");
     if (tags_rjob_len !== LEN_W'((cmds[id].sqe[399:384] + 1) * 512)) fail("H2D job length");
     cmds[id].rjob_done = 1'b1;
     rdma_events.push_back(make_event(KIND_RDMA, id, rand_range(1, max_delay)));
@@ -673,6 +985,7 @@ module tb;
         {cmds[id].route == ROUTE_READ, cmds[id].route == ROUTE_WRITE, cmds[id].route == ROUTE_FLUSH})
       fail($sformatf("back end opcode for route %0d", cmds[id].route));
     if (be_cmd_nsid !== cmds[id].sqe[63:32]) fail("back end NSID");
+    if (be_cmd_func !== FUNC_W'(cmds[id].func)) fail("back end function");
     if (be_cmd_slba !== cmds[id].sqe[383:320]) fail("back end SLBA");
     if (be_cmd_nlb !== cmds[id].sqe[399:384]) fail("back end NLB");
     if (be_cmd_fua !== cmds[id].sqe[414]) fail("back end FUA");
@@ -689,13 +1002,14 @@ module tb;
   endtask
 
   // A parked Read that is reported waits for at most the command already at the
-  // port and one command of S1 that wins the turn. The count runs from the
-  // report, or from two cycles after the command ahead of it left S2.
+  // port, two commands of S1 that reach S2 while the Read passes H0, the take
+  // and the RAM read, and one command of S1 that wins the turn. The count runs
+  // from the report, or from two cycles after the command ahead of it left S2.
   task automatic check_turn(input int id);
     if (!turn_check || !plain_since_ready.exists(id)) return;
     turn_checks++;
     if (plain_since_ready[id] > turn_worst) turn_worst = plain_since_ready[id];
-    if (plain_since_ready[id] > 2)
+    if (plain_since_ready[id] > 4)
       fail($sformatf(
            "held Read on tag %0d waited for %0d other commands after it was ready",
            cmds[id].tag,
@@ -731,6 +1045,10 @@ module tb;
     id = exp_mb.pop_front();
     take_tag(id, int'(tags_mb_tag));
     if (tags_mb_sqid !== cmds[id].sqid) fail("mailbox SQID");
+    if (tags_mb_func !== FUNC_W'(cmds[id].func)) fail("mailbox function");
+    if (tags_mb_local_sqid !== QID_W'(cmds[id].local_qid)) fail("mailbox local SQID");
+    cmds[id].mb_fired = 1'b1;
+    func_leave(id);
     if (tags_mb_sqe !== cmds[id].sqe) fail("mailbox SQE changed");
     cmds[id].dispatched = 1'b1;
     // firmware transfers first, the post once they have started
@@ -797,6 +1115,7 @@ module tb;
            cmds[id].abort_code
            ));
     if (tags_rec_sqid !== cmds[id].sqid) fail("record SQID");
+    if (tags_rec_local_sqid !== QID_W'(cmds[id].local_qid)) fail("record local SQID");
     if (tags_rec_cqid !== cmds[id].cqid) fail("record CQID");
     if (tags_rec_cid !== cmds[id].sqe[31:16]) fail("record CID");
     if (cmds[id].route == ROUTE_MB) begin
@@ -823,6 +1142,7 @@ module tb;
     end
     cmds[id].evented = 1'b1;
     if (tags_ev_data[23:16] !== cmds[id].sqid) fail("event SQID");
+    if (tags_ev_data[15:10] !== FUNC_W'(cmds[id].func)) fail("event function");
     if (tags_ev_data[39:24] !== cmds[id].sqe[31:16]) fail("event CID");
     if (tags_ev_data[54:40] !== expected_status(id)) fail("event status");
   endtask
@@ -833,7 +1153,15 @@ module tb;
   task automatic apply_be(input int tag, input logic [STATUS_W-1:0] status);
     int id = tag_cmd[tag];
     if (id < 0 || !(cmds[id].need & NEED_BE)) begin
-      fail($sformatf("done for tag %0d not at the back end", tag));
+      fail($sformatf(
+           "done for tag %0d not at the back end (command %0d route %0d func %0d cls %0d need %0d)",
+           tag,
+           id,
+           (id >= 0) ? cmds[id].route : -1,
+           (id >= 0) ? cmds[id].func : -1,
+           (id >= 0) ? cmds[id].cls : -1,
+           (id >= 0) ? cmds[id].need : -1
+           ));
       return;
     end
     cmds[id].be_status = status;
@@ -867,8 +1195,9 @@ module tb;
     event_t e;
     cycle++;
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
-    if (rst_n) begin
+    if (rst_n && !model_off) begin
       touched.delete();
+      func_model_edge();
 
       // idle outputs against the model state of the previous cycle
       if (tags_idle && in_use_count != 0) fail("tags_idle with tags in use");
@@ -943,7 +1272,10 @@ module tb;
         end
       end
 
-      // first line reports of the walker
+      // dispatch channels
+      if (tags_pwl_valid && tags_pwl_ready) check_pwl();
+
+      // first line reports of the walker, possibly in the cycle of the load
       if (ptrwalk_first_valid) begin
         id = tag_cmd[ptrwalk_first_tag];
         if (id < 0 || !cmds[id].held || !cmds[id].pwl_done || cmds[id].first_reported)
@@ -951,11 +1283,9 @@ module tb;
         else begin
           cmds[id].first_reported = 1'b1;
           cmds[id].first_cycle = cycle;
+          reports_at_park += (cycle == cmds[id].pwl_cycle);
         end
       end
-
-      // dispatch channels
-      if (tags_pwl_valid && tags_pwl_ready) check_pwl();
       if (tags_mb_valid && tags_mb_ready) check_mb();
       if (tags_rjob_valid && tags_rjob_ready) check_rjob();
       if (be_cmd_valid && be_cmd_ready) check_be();
@@ -1065,8 +1395,12 @@ module tb;
       dec_late_qid   = int'(sqfetch_cnt_dec_qid);
       dec_late_cnt   = int'(sqfetch_cnt_dec_cnt);
 
+      if (be_cmd_valid && be_cmd_ready && held_log_on) begin
+        id = tag_cmd[be_cmd_tag[TAG_W-1:0]];
+        if (id >= 0 && cmds[id].held) held_log.push_back(int'(be_cmd_tag[TAG_W-1:0]));
+      end
     end
-    drive_next();
+    if (!model_off) drive_next();
   end
 
   // ---------------------------------------------------------------------
@@ -1090,43 +1424,93 @@ module tb;
       sqfetch_sqe_cqid <= cmds[id].cqid;
       sqfetch_sqe_cls <= cmds[id].cls;
       sqfetch_sqe_data <= cmds[id].sqe;
+      sqfetch_sqe_func <= FUNC_W'(cmds[id].func);
+      sqfetch_sqe_local_qid <= QID_W'(cmds[id].local_qid);
+      sqe_epoch_fixed <= 1'b0;
       sqfetch_cnt_inc_valid <= 1'b1;
       sqfetch_cnt_inc_qid <= cmds[id].sqid;
+      sqfetch_cnt_inc_func <= FUNC_W'(cmds[id].func);
       sqfetch_cnt_inc_cnt <= 4'd1;
+      inc_cmd <= id;
     end else if (rst_n && allow_fake && fake_dec_qid < 0 && chance(1)) begin
       // a failed fetch raises and then lowers a count
       fake_dec_qid = rand_range(0, IO_QUEUES);
       fake_dec_cnt = rand_range(1, 8);
       fake_dec_due = cycle + rand_range(1, 10);
+      fake_func = (NUM_VF > 0 && chance(vf_pct)) ? rand_range(1, NUM_VF) : 0;
+      inc_cmd <= -1;
       sqfetch_cnt_inc_valid <= 1'b1;
-      sqfetch_cnt_inc_qid   <= 8'(fake_dec_qid);
-      sqfetch_cnt_inc_cnt   <= 4'(fake_dec_cnt);
+      sqfetch_cnt_inc_func <= FUNC_W'(fake_func);
+      sqfetch_cnt_inc_qid <= 8'(fake_dec_qid);
+      sqfetch_cnt_inc_cnt <= 4'(fake_dec_cnt);
     end else if (fake_dec_qid >= 0 && cycle >= fake_dec_due) begin
       sqfetch_cnt_dec_valid <= 1'b1;
+      sqfetch_cnt_dec_func  <= FUNC_W'(fake_func);
+      sqfetch_cnt_dec_epoch <= fake_epoch;
       sqfetch_cnt_dec_qid   <= 8'(fake_dec_qid);
       sqfetch_cnt_dec_cnt   <= 4'(fake_dec_cnt);
       fake_dec_qid = -1;
     end
     sqfetch_sqe_valid <= sqe_pending;
 
+    // barrier writes, quota changes and function queries during traffic
+    regs_func_barrier_valid <= 1'b0;
+    if (rst_n && barrier_random && chance(1)) begin
+      regs_func_barrier_valid <= 1'b1;
+      regs_func_barrier_func  <= FUNC_W'(rand_range(0, NUM_VF));
+    end else if (rst_n && barrier_meet && free_delay1 >= 0 && chance(30)) begin
+      // meets the free of this edge at its registered fall
+      regs_func_barrier_valid <= 1'b1;
+      regs_func_barrier_func  <= FUNC_W'(free_delay1);
+    end else if (rst_n && barrier_meet && send_list.size() != 0 && chance(10)) begin
+      regs_func_barrier_valid <= 1'b1;
+      regs_func_barrier_func  <= FUNC_W'(cmds[send_list[0]].func);
+    end
+    if (rst_n && quota_random && chance(2)) quota[rand_range(0, NUM_VF)] <= rand_range(0, NUM_TAGS);
+    if (regs_xfer_func_rd_valid && regs_xfer_func_rd_ready) regs_xfer_func_rd_valid <= 1'b0;
+    else if (!regs_xfer_func_rd_valid && xfer_pending < 0 && xfer_random && chance(5)) begin
+      foreach (tag_cmd[t]) begin
+        if (tag_cmd[t] >= 0 && !cmds[tag_cmd[t]].finished && chance(20)) begin
+          xfer_pending = tag_cmd[t];
+          regs_xfer_func_rd_valid <= 1'b1;
+          regs_xfer_func_rd_tag   <= TAG_W'(t);
+          break;
+        end
+      end
+    end
+
     // ready of the dispatch channels
     tags_pwl_ready <= chance(ready_pct);
     tags_rjob_ready <= chance(ready_pct);
     tags_mb_ready <= chance(ready_pct);
-    be_cmd_ready <= chance(be_ready_pct);
+    be_cmd_ready <= (be_ready_every != 0) ? ((cycle + 1) % be_ready_every == 0) : chance(
+        be_ready_pct
+    );
     tags_rec_ready <= chance(
         rec_ready_pct
     ) && !(meet_id >= 0 && cycle + 1 >= meet_done_cycle && cycle + 1 <= meet_done_cycle + 4);
 
-    // walker reports, one per cycle
+    // walker reports, one per cycle. A held Read whose load waits now and is
+    // taken next cycle may get its report in that cycle.
     ptrwalk_first_valid <= 1'b0;
     index = -1;
+    park_report = 1'b0;
+    if (tags_pwl_valid && !tags_pwl_ready && exp_pwl.size() != 0 && cmds[exp_pwl[0]].held &&
+        !first_hold_all && chance(
+            park_report_pct
+        )) begin
+      tags_pwl_ready <= 1'b1;
+      ptrwalk_first_valid <= 1'b1;
+      ptrwalk_first_tag <= tags_pwl_tag;
+      cmds[exp_pwl[0]].first_at_park = 1'b1;
+      park_report = 1'b1;
+    end
     foreach (first_tags[i]) begin
       if (index < 0 && first_due[i] <= cycle &&
           (!first_hold_all || cmds[tag_cmd[first_tags[i]]].first_fast))
         index = i;
     end
-    if (index >= 0) begin
+    if (index >= 0 && !park_report) begin
       ptrwalk_first_valid <= 1'b1;
       ptrwalk_first_tag   <= TAG_W'(first_tags[index]);
       first_tags.delete(index);
@@ -1392,36 +1776,175 @@ module tb;
     wait_quiet();
   endtask
 
-  // Every entry holds a Read whose report is withheld. One more held Read, whose
-  // report will come a cycle or two after its load as for a walk that fails at
-  // load, must wait in S1 for an entry rather than load without one.
-  task automatic hold_full_phase();
+  // Every tag holds a Read whose report is withheld, none reaches the back
+  // end, and all leave once the reports come. One Read fails at load and is
+  // reported about five cycles after its load.
+  task automatic all_held_phase();
     int ids[$];
     int extra;
     wait_quiet();
     first_hold_all = 1'b1;
-    for (int i = 0; i < HELD_MAX; i++)
+    for (int i = 0; i < NUM_TAGS - 1; i++)
       ids.push_back(held_read(rand_range(1, IO_QUEUES), chance(50)));
-    for (int i = 0; i < 4; i++) void'(plain_command(rand_range(1, IO_QUEUES)));
-    while (held_loaded < HELD_MAX) @(posedge clk);
+    while (held_loaded < NUM_TAGS - 1) @(posedge clk);
     extra = held_read(1, 1'b1);
     cmds[extra].first_fast = 1'b1;
-    for (int i = 0; i < 4; i++) void'(plain_command(rand_range(1, IO_QUEUES)));
-    wait_cycles(200);
+    wait_cycles(40);
     @(negedge clk);
-    if (cmds[extra].pwl_done) fail("hold load with every entry taken");
-    if (!cmds[extra].accepted) fail("the Read beyond the entries was never taken from sqfetch");
-    // the entries leave one at a time as their reports come
+    if (!cmds[extra].pwl_done) fail("the last tag's held Read was not loaded");
+    if (!cmds[extra].dispatched) fail("the reported Read did not pass the withheld ones");
+    foreach (ids[i]) if (cmds[ids[i]].dispatched) fail("a Read went out before its report");
     first_hold_all = 1'b0;
     wait_quiet();
-    if (!cmds[extra].recorded) fail("the Read beyond the entries never completed");
+    if (held_most < NUM_TAGS) fail($sformatf("only %0d Reads were held at once", held_most));
   endtask
 
-  // A back end that takes a command in about four cycles while SQEs come in
-  // every cycle or two: held Reads take turns with the commands behind them.
-  task automatic slow_backend_phase();
+  // Reads held on all tags but a few, while Flushes, Writes and PRP Reads go
+  // through the free ones
+  task automatic tags_free_phase();
+    int ids  [$];
+    int plain[$];
+    wait_quiet();
+    first_hold_all = 1'b1;
+    for (int i = 0; i < NUM_TAGS - 4; i++)
+      ids.push_back(held_read(rand_range(1, IO_QUEUES), chance(50)));
+    while (held_loaded < NUM_TAGS - 4) @(posedge clk);
+    for (int i = 0; i < 40; i++) plain.push_back(plain_command(rand_range(1, IO_QUEUES)));
+    wait_dispatched(plain);
+    @(negedge clk);
+    foreach (ids[i]) if (cmds[ids[i]].dispatched) fail("a Read went out before its report");
+    first_hold_all = 1'b0;
+    wait_quiet();
+  endtask
+
+  // Ready Reads in several groups leave by the group round robin while S2
+  // can load only every second or third cycle, so takes are blocked in
+  // between. The reports all land before the back end takes anything.
+  task automatic group_phase(input int every);
+    int ids[$];
+    int order[$];
+    int last_take[int];
+    wait_quiet();
+    first_hold_all = 1'b1;
+    for (int i = 0; i < GROUP + GROUP / 2; i++)
+      ids.push_back(held_read(rand_range(1, IO_QUEUES), chance(50)));
+    while (held_loaded < ids.size()) @(posedge clk);
+    be_ready_pct = 0;
+    held_log.delete();
+    held_log_on = 1'b1;
+    first_hold_all = 1'b0;
+    while (first_tags.size() != 0) @(posedge clk);
+    wait_cycles(8);
+    be_ready_every = every;
+    wait_dispatched(ids);
+    held_log_on = 1'b0;
+    be_ready_every = 0;
+    be_ready_pct = ready_pct;
+    wait_quiet();
+
+    // The first two were taken before every report was in.
+    order = held_log[2:$];
+    foreach (order[i]) begin
+      int group = order[i] / GROUP;
+      bit other_left = 1'b0;
+      for (int j = i; j < order.size(); j++) if (order[j] / GROUP != group) other_left = 1'b1;
+      if (i > 0 && other_left && order[i-1] / GROUP == group)
+        fail($sformatf("two takes in a row from group %0d with another group ready", group));
+      if (last_take.exists(group)) begin
+        int seen[int];
+        for (int j = last_take[group] + 1; j < i; j++) begin
+          if (seen.exists(order[j] / GROUP))
+            fail($sformatf(
+                 "group %0d taken twice between two takes of group %0d", order[j] / GROUP, group));
+          seen[order[j]/GROUP] = 1;
+        end
+      end
+      last_take[group] = i;
+    end
+    // inside a group the tags leave in rising order, wrapping once at most
+    foreach (last_take[group]) begin
+      int wraps = 0;
+      int prev = -1;
+      foreach (order[i]) begin
+        if (order[i] / GROUP != group) continue;
+        if (prev >= 0 && order[i] < prev) wraps++;
+        prev = order[i];
+      end
+      if (wraps > 1) fail($sformatf("group %0d wrapped %0d times", group, wraps));
+    end
+    group_checks += order.size();
+  endtask
+
+  // held Reads on a queue that is deleted before their reports come
+  task automatic held_delete_phase();
+    int ids[$];
+    int sqid = 3;
+    wait_quiet();
+    first_hold_all = 1'b1;
+    for (int i = 0; i < 5; i++) ids.push_back(held_read(sqid, chance(50)));
+    while (held_loaded < 5) @(posedge clk);
+    @(negedge clk);
+    ctl_sq_abort_valid = 1'b1;
+    ctl_sq_abort_qid   = 8'(sqid);
+    @(negedge clk);
+    ctl_sq_abort_valid = 1'b0;
+    wait_cycles(SCAN_WAIT);
+    @(negedge clk);
+    foreach (ids[i]) begin
+      if (tags_abort_vec[cmds[ids[i]].tag] !== 1'b1) fail("held Read not marked by the deletion");
+      if (cmds[ids[i]].dispatched) fail("held Read dispatched before its report");
+      cmds[ids[i]].abort_code = 8;
+    end
+    first_hold_all = 1'b0;
+    wait_quiet();
+    while (fake_dec_qid == sqid) @(posedge clk);
+    wait_cycles(3);
+    if (!tags_qidle[sqid]) fail("deleted SQ count not zero");
+    @(negedge clk);
+    ctl_sq_abort_clear = 1'b1;
+    @(negedge clk);
+    ctl_sq_abort_clear = 1'b0;
+  endtask
+
+  // held Reads whose reports are withheld when rst_n falls: the hold is
+  // empty and quiet after reset
+  task automatic reset_phase();
+    wait_quiet();
+    first_hold_all = 1'b1;
+    for (int i = 0; i < 6; i++) void'(held_read(rand_range(1, IO_QUEUES), chance(50)));
+    while (held_loaded < 6) @(posedge clk);
+    @(negedge clk);
+    if (!dut.u_dispatch.u_hold.busy) fail("hold not busy with held Reads");
+    model_off = 1'b1;
+    rst_n = 1'b0;
+    sqfetch_sqe_valid = 1'b0;
+    sqfetch_cnt_inc_valid = 1'b0;
+    sqfetch_cnt_dec_valid = 1'b0;
+    ptrwalk_first_valid = 1'b0;
+    be_done_valid = 1'b0;
+    rdma_fin_valid = 1'b0;
+    wdma_fin_valid = 1'b0;
+    cq_free_valid = 1'b0;
+    cq_rpl_valid = 1'b0;
+    be_cmd_ready = 1'b1;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    for (int i = 0; i < 30; i++) begin
+      @(negedge clk);
+      if (dut.u_dispatch.u_hold.tags_hold_held_q != '0) fail("held vector after reset");
+      if (dut.u_dispatch.u_hold.busy) fail("hold busy after reset");
+      if (be_cmd_valid) fail("back end command after reset");
+      if (!tags_idle) fail("not idle after reset");
+    end
+  endtask
+
+  // A back end that takes a command in about four cycles, or in exactly four,
+  // while SQEs come in every cycle or two: held Reads take turns with the
+  // commands behind them.
+  task automatic slow_backend_phase(input bit every_fourth);
     wait_quiet();
     be_ready_pct = 25;
+    be_ready_every = every_fourth ? 4 : 0;
     send_pct = 100;
     first_delay_max = 12;
     turn_check = 1'b1;
@@ -1431,6 +1954,7 @@ module tb;
     end
     wait_quiet();
     turn_check = 1'b0;
+    be_ready_every = 0;
     be_ready_pct = ready_pct;
     send_pct = 60;
     first_delay_max = 40;
@@ -1482,6 +2006,105 @@ module tb;
     pair_id = -2;
   endtask
 
+  // ---------------------------------------------------------------------
+  // functions: barriers, attached namespaces and same-cycle meetings
+
+  // Tags of a function held at a write keep its barrier clear until they
+  // are freed, while tags fetched after the write and a firmware-held
+  // command do not hold it. A second write before the barrier sets waits
+  // for every tag held at it.
+  task automatic barrier_phase(input int f, input bit second_write);
+    int held_ids[$];
+    int aer;
+    int guard;
+    int saved_quota;
+    wait_quiet();
+    force_func = f;
+    aer = directed_command(1, 8'h0C, 1'b1);
+    for (int i = 0; i < 6; i++) held_ids.push_back(new_command(rand_range(1, IO_QUEUES), 1'b1));
+    held_ids.push_back(aer);
+    wait_dispatched(held_ids);
+    // a quota written below the count shows no room, however small
+    @(negedge clk);
+    saved_quota = quota[f];
+    quota[f] = rand_range(0, 3);
+    wait_cycles(20);
+    @(negedge clk);
+    if (tags_func_room_admin[f] || tags_func_room_io[f])
+      fail($sformatf("function %0d shows room at quota %0d below its count", f, quota[f]));
+    else below_quota_checks++;
+    quota[f] = saved_quota;
+    barrier_write(f, 1'b0, 32'd0);
+    for (int i = 0; i < 8; i++) void'(new_command(rand_range(1, IO_QUEUES), 1'b0));
+    wait_cycles(60);
+    @(negedge clk);
+    if (tags_func_barrier[f]) begin
+      foreach (held_ids[i]) begin
+        if (held_ids[i] != aer && cmds[held_ids[i]].route != ROUTE_MB)
+          fail($sformatf("function %0d barrier set with held back end commands", f));
+      end
+    end
+    if (second_write) begin
+      barrier_write(f, 1'b0, 32'd0);
+      for (int i = 0; i < 8; i++) void'(new_command(rand_range(1, IO_QUEUES), 1'b0));
+    end
+    // release everything but the firmware-held command
+    @(negedge clk);
+    foreach (held_ids[i]) if (held_ids[i] != aer) cmds[held_ids[i]].hold = 1'b0;
+    guard = 0;
+    while (!tags_func_barrier[f] && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (!tags_func_barrier[f]) fail($sformatf("function %0d barrier never set", f));
+    if (cmds[aer].freed) fail("firmware-held command freed before the barrier set");
+    else barrier_held_fw++;
+    @(negedge clk);
+    cmds[aer].hold = 1'b0;
+    force_func = -1;
+    wait_quiet();
+    if (!tags_func_barrier[f]) fail($sformatf("function %0d barrier clear when idle", f));
+  endtask
+
+  // A namespace detached from a function sends that function's commands to
+  // it to the mailbox, while the PF keeps it.
+  task automatic attach_phase(input int f);
+    logic [31:0] saved = attach[f];
+    logic [31:0] value = attach[f] & ~32'h0000_000F;
+    wait_quiet();
+    barrier_write(f, 1'b1, value);
+    force_func = f;
+    for (int i = 0; i < 30; i++) begin
+      int id = pf_command(rand_range(1, IO_QUEUES));
+      // pf_command keeps force_func, so the command is of f
+      cmds[id].sqe[63:32] = 32'(rand_range(1, 6));
+      cmds[id].sqe[15:8] = 8'h00;
+      cmds[id].sqe[399:384] = 16'(rand_range(0, 15));
+      cmds[id].route = predict_route(cmds[id].sqe, cmds[id].cls, cmds[id].func);
+      cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
+      if (cmds[id].sqe[63:32] <= 4 && cmds[id].route != ROUTE_MB)
+        fail("model routes a detached NSID");
+      attach_checks++;
+    end
+    force_func = -1;
+    wait_quiet();
+    barrier_write(f, 1'b1, saved);
+    wait_quiet();
+  endtask
+
+  // Writes aimed at the cycles of frees and fetches of their function.
+  task automatic meet_traffic();
+    barrier_meet = 1'b1;
+    quota_random = 1'b1;
+    for (int i = 0; i < COMMANDS / 2; i++) void'(new_command(-1, 1'b0));
+    wait_quiet();
+    barrier_meet = 1'b0;
+    quota_random = 1'b0;
+    wait_cycles(20);
+    if (meet_free == 0) fail("no write met a free of its function");
+    if (meet_rise == 0) fail("no write met a fetch of its function");
+  endtask
+
   initial begin
     int aer;
     int ids [$];
@@ -1499,6 +2122,25 @@ module tb;
     sqfetch_sqe_cqid = '0;
     sqfetch_sqe_cls = '0;
     sqfetch_sqe_data = '0;
+    sqfetch_sqe_func = '0;
+    sqfetch_sqe_local_qid = '0;
+    sqfetch_cnt_inc_func = '0;
+    sqfetch_cnt_dec_func = '0;
+    sqfetch_cnt_dec_epoch = 1'b0;
+    regs_func_barrier_valid = 1'b0;
+    regs_func_barrier_func = '0;
+    regs_xfer_func_rd_valid = 1'b0;
+    regs_xfer_func_rd_tag = '0;
+    // The PF attaches every namespace, each VF a random set, and quotas are
+    // random, some below the reserves.
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      attach[f] = (f == 0) ? '1 : NS_ATTACH_W'($urandom);
+      quota[f] = (f == 0) ?
+          NUM_TAGS : (chance(20) ? rand_range(0, 2 * RESERVE) : rand_range(0, NUM_TAGS));
+      quota_seen[f] = quota[f];
+      pulse_edge[f] = -100;
+    end
+    func_model_reset();
     sqfetch_cnt_inc_valid = 1'b0;
     sqfetch_cnt_inc_qid = '0;
     sqfetch_cnt_inc_cnt = '0;
@@ -1586,9 +2228,14 @@ module tb;
     pair_phase();
 
     // held SGL Reads
-    hold_full_phase();
-    slow_backend_phase();
+    all_held_phase();
+    tags_free_phase();
+    group_phase(2);
+    group_phase(3);
+    slow_backend_phase(1'b0);
+    slow_backend_phase(1'b1);
     held_abort_phase();
+    held_delete_phase();
     check_idle("after the held Reads");
 
     // shutdown with a firmware-held tag: hw idle, but not idle
@@ -1616,8 +2263,26 @@ module tb;
     allow_fake  = 1'b1;
     alloc_count = 0;
     for (int i = 0; i < NUM_TAGS + 8; i++) void'(new_command(-1, 1'b0));
+    for (int i = 0; i < 40; i++) begin
+      void'(held_read(rand_range(1, IO_QUEUES), chance(50)));
+      void'(plain_command(rand_range(1, IO_QUEUES)));
+    end
     wait_quiet();
     check_idle("end");
+
+    // functions
+    barrier_phase(NUM_VF > 0 ? rand_range(1, NUM_VF) : 0, 1'b0);
+    barrier_phase(NUM_VF > 0 ? rand_range(1, NUM_VF) : 0, 1'b1);
+    barrier_phase(0, 1'b0);
+    attach_phase(NUM_VF > 0 ? rand_range(1, NUM_VF) : 0);
+    meet_traffic();
+    check_idle("after the function phases");
+    $display(
+        "functions: %0d count and %0d room checks, %0d function queries, %0d writes, %0d barrier sets, %0d set past a firmware-held tag, %0d writes meeting a free, %0d a fetch, %0d a mailbox dispatch, %0d detached decodes",
+        count_checks, room_checks, xfer_checks, barrier_writes, barrier_sets, barrier_held_fw,
+        meet_free, meet_rise, meet_mb, attach_checks);
+    if (xfer_checks == 0) fail("no function query was answered");
+    if (below_quota_checks == 0) fail("no quota below a count was checked");
 
     $display(
         "%0d records, %0d replays, %0d error events, %0d aborted, %0d fresh tag checks, %0d latency checks, %0d held Reads",
@@ -1631,6 +2296,12 @@ module tb;
       if (!cmds[i].recorded || !cmds[i].freed) fail($sformatf("command %0d never completed", i));
     end
     if (aborted_records == 0) fail("no aborted record was seen");
+    if (reports_at_park == 0) fail("no report fell in the cycle of its load");
+    if (group_checks == 0) fail("no take order was checked");
+    $display(
+        "held Reads: %0d at once at most, %0d reported in the cycle of the load, %0d takes checked for order",
+        held_most, reports_at_park, group_checks);
+    reset_phase();
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
     $finish;
