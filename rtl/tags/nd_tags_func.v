@@ -71,8 +71,8 @@ module nd_tags_func (
   // Room compares carry two more bits than the widest operand, so a quota
   // below the count or the reserve never wraps round to room.
   localparam CMP_W = ((TAGCNT_W > TAG_QUOTA_W) ? TAGCNT_W : TAG_QUOTA_W) + 2;
-  localparam [CMP_W-1:0] RESERVE_ONE = TAG_RESERVE;
-  localparam [CMP_W-1:0] RESERVE_TWO = 2 * TAG_RESERVE;
+  localparam [CMP_W-1:0] RESERVE_ONE = TAG_RESERVE[CMP_W-1:0];
+  localparam [CMP_W-1:0] RESERVE_TWO = {RESERVE_ONE[CMP_W-2:0], 1'b0};
   localparam [TAGCNT_W-1:0] COUNT_ZERO = {TAGCNT_W{1'b0}};
 
   // free and mailbox events, registered before they meet the counts
