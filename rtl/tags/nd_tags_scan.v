@@ -125,7 +125,7 @@ module nd_tags_scan (
   wire [RQ_W-1:0] tags_rq_rd_data;
   // The read port serves a free first, then a transfer's function query,
   // then the scan.
-  wire tags_xfer_read = regs_xfer_func_rd_valid && !free_valid;
+  wire tags_xfer_read = regs_xfer_func_rd_valid && regs_xfer_func_rd_ready;
   wire tags_scan_read = tags_scan_busy_q && !free_valid && !regs_xfer_func_rd_valid;
   wire tags_start_del = !tags_scan_busy_q && tags_sqdel_scan_req_q && !ctl_sq_abort_clear;
   wire tags_start_fw = regs_abort_valid && regs_abort_ready;
