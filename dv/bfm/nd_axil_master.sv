@@ -8,6 +8,7 @@ module nd_axil_master #(
     output logic              awvalid,
     input  logic              awready,
     output logic [ADDR_W-1:0] awaddr,
+    output logic [       5:0] awuser,
     output logic              wvalid,
     input  logic              wready,
     output logic [      31:0] wdata,
@@ -18,6 +19,7 @@ module nd_axil_master #(
     output logic              arvalid,
     input  logic              arready,
     output logic [ADDR_W-1:0] araddr,
+    output logic [       5:0] aruser,
     input  logic              rvalid,
     output logic              rready,
     input  logic [      31:0] rdata,
@@ -33,6 +35,8 @@ module nd_axil_master #(
     arvalid = 0;
     awaddr  = '0;
     araddr  = '0;
+    awuser  = '0;
+    aruser  = '0;
     wdata   = '0;
     wstrb   = '0;
     bready  = 1;
@@ -64,19 +68,20 @@ module nd_axil_master #(
 
   // write with AW and W together; B is checked
   task automatic write(input logic [ADDR_W-1:0] addr, input logic [31:0] data,
-                       input logic [3:0] strb = 4'hF);
+                       input logic [3:0] strb = 4'hF, input logic [5:0] func = 0);
     acquire();
     @(posedge clk);
-    write_raw(addr, data, strb);
+    write_raw(addr, data, strb, func);
     release_bus();
   endtask
 
   // caller is just after a clock edge and owns the bus
   task automatic write_raw(input logic [ADDR_W-1:0] addr, input logic [31:0] data,
-                           input logic [3:0] strb);
+                           input logic [3:0] strb, input logic [5:0] func = 0);
     logic [1:0] resp;
     awvalid <= 1;
     awaddr  <= addr;
+    awuser  <= func;
     wvalid  <= 1;
     wdata   <= data;
     wstrb   <= strb;
@@ -96,16 +101,19 @@ module nd_axil_master #(
     check_resp("write", addr, resp);
   endtask
 
-  task automatic read(input logic [ADDR_W-1:0] addr, output logic [31:0] data);
+  task automatic read(input logic [ADDR_W-1:0] addr, output logic [31:0] data,
+                      input logic [5:0] func = 0);
     acquire();
     @(posedge clk);
-    read_raw(addr, data);
+    read_raw(addr, data, func);
     release_bus();
   endtask
 
-  task automatic read_raw(input logic [ADDR_W-1:0] addr, output logic [31:0] data);
+  task automatic read_raw(input logic [ADDR_W-1:0] addr, output logic [31:0] data,
+                          input logic [5:0] func = 0);
     arvalid <= 1;
     araddr  <= addr;
+    aruser  <= func;
     do @(posedge clk); while (!(arready === 1'b1));
     arvalid <= 0;
     while (!(rvalid === 1'b1)) @(posedge clk);
@@ -114,7 +122,8 @@ module nd_axil_master #(
   endtask
 
   // writes issued back to back, one address and data per cycle
-  task automatic write_burst(input logic [ADDR_W-1:0] addrs[$], input logic [31:0] datas[$]);
+  task automatic write_burst(input logic [ADDR_W-1:0] addrs[$], input logic [31:0] datas[$],
+                             input logic [5:0] func = 0);
     int count = addrs.size();
     int responses = 0;
     acquire();
@@ -124,6 +133,7 @@ module nd_axil_master #(
         for (int i = 0; i < count; i++) begin
           awvalid <= 1;
           awaddr  <= addrs[i];
+          awuser  <= func;
           do @(posedge clk); while (!(awready === 1'b1));
         end
         awvalid <= 0;

@@ -37,6 +37,7 @@ nd_axil_master #(
       .awvalid(awvalid),
       .awready(awready),
       .awaddr (awaddr),
+      .awuser (),
       .wvalid (wvalid),
       .wready (wready),
       .wdata  (wdata),
@@ -47,6 +48,7 @@ nd_axil_master #(
       .arvalid(arvalid),
       .arready(arready),
       .araddr (araddr),
+      .aruser (),
       .rvalid (rvalid),
       .rready (rready),
       .rdata  (rdata),
@@ -75,6 +77,10 @@ nd_axil_master #(
   int unsigned rst_requests;
   int unsigned aer_held[$];  // tags of pending Asynchronous Event Requests
   int unsigned xfer_errors;
+  int unsigned admin_by_func[int];  // admin commands taken, by function
+  int unsigned io_by_func[int];  // I/O commands posted back, by function
+  int unsigned ns_missed[int];  // I/O of a namespace not attached, by function
+  bit owner_written;  // FW_QC_OWNER holds a VF's owner
 
   class nd_deletion;
     int tag;
@@ -168,47 +174,73 @@ nd_axil_master #(
     write(FW_IRQ_STATUS, 1 << FW_IRQ_XFER_BIT);
   endtask
 
-  task automatic handle(int tag, int sqid, bit [31:0] sqe[16]);
+  // The owner goes first, so that a queue of a VF never takes the owner of
+  // the queue created before it. The PF's queues need the register only after
+  // a VF's, because an owner of 0 takes the global QID.
+  task automatic write_owner(int func, int local_qid, ref logic [15:0] addrs[$],
+                             ref logic [31:0] datas[$]);
+    if (func == 0 && !owner_written) return;
+    addrs.push_back(FW_QC_OWNER);
+    datas.push_back(32'(func) | (32'(local_qid) << FW_QC_OWNER_LOCAL_LSB));
+    owner_written = (func != 0);
+  endtask
+
+  // Queue IDs and vectors of a function's admin commands are local, and the
+  // firmware places them in the function's ranges.
+  task automatic handle(int tag, int func, int sqid, int local_sqid, bit [31:0] sqe[16]);
     bit [7:0] opcode = sqe[0][7:0];
     logic [15:0] addrs[$];
     logic [31:0] datas[$];
+    bit admin_sq = (func == 0) ? (sqid == 0) : (local_sqid == 0);
+    nd_func range = func_entry(func);
+    int qid = range.qbase + sqe[10][15:0];
     mailbox_seen++;
-    if (sqid != 0) begin
+    if (!admin_sq) begin
       // I/O commands the hardware does not execute
+      if (opcode <= 8'h02 && (sqe[1] == 0 || sqe[1] > 32 || !range.ns_attach[5'(sqe[1]-1)]))
+        ns_missed[func]++;
+      io_by_func[func]++;
       post(tag, 15'h0001);
       return;
     end
+    admin_by_func[func]++;
     case (opcode)
       ADM_CREATE_CQ: begin
-        addrs = '{FW_QC_QID, FW_QC_BASE_LO, FW_QC_BASE_HI, FW_QC_SIZE, FW_QC_CQ_ATTR, FW_QC_CREATE};
-        datas = '{
-            sqe[10][15:0],
-            sqe[6],
-            sqe[7],
-            sqe[10][31:16],
-            32'(sqe[11][31:16]) | (32'(sqe[11][1]) << FW_QC_IEN_BIT),
-            1
+        write_owner(func, sqe[10][15:0], addrs, datas);
+        addrs = {addrs, FW_QC_QID, FW_QC_BASE_LO, FW_QC_BASE_HI, FW_QC_SIZE, FW_QC_CQ_ATTR};
+        datas = {
+          datas,
+          32'(qid),
+          sqe[6],
+          sqe[7],
+          32'(sqe[10][31:16]),
+          32'(range.vbase + sqe[11][31:16]) | (32'(sqe[11][1]) << FW_QC_IEN_BIT)
         };
+        addrs.push_back(FW_QC_CREATE);
+        datas.push_back(1);
         bus.write_burst(addrs, datas);
         post(tag, 15'h0000);
       end
       ADM_CREATE_SQ: begin
-        addrs = '{FW_QC_QID, FW_QC_BASE_LO, FW_QC_BASE_HI, FW_QC_SIZE, FW_QC_SQ_ATTR, FW_QC_CREATE};
-        datas = '{
-            sqe[10][15:0],
-            sqe[6],
-            sqe[7],
-            sqe[10][31:16],
-            32'(sqe[11][31:16]) | (32'(sqe[11][2:1]) << FW_QC_QPRIO_LSB),
-            0
+        write_owner(func, sqe[10][15:0], addrs, datas);
+        addrs = {addrs, FW_QC_QID, FW_QC_BASE_LO, FW_QC_BASE_HI, FW_QC_SIZE, FW_QC_SQ_ATTR};
+        datas = {
+          datas,
+          32'(qid),
+          sqe[6],
+          sqe[7],
+          32'(sqe[10][31:16]),
+          32'(range.qbase + sqe[11][31:16]) | (32'(sqe[11][2:1]) << FW_QC_QPRIO_LSB)
         };
+        addrs.push_back(FW_QC_CREATE);
+        datas.push_back(0);
         bus.write_burst(addrs, datas);
         post(tag, 15'h0000);
       end
       ADM_DELETE_SQ, ADM_DELETE_CQ: begin
         nd_deletion d = new();
         d.tag = tag;
-        d.qid = sqe[10][15:0];
+        d.qid = qid;
         d.cq  = (opcode == ADM_DELETE_CQ);
         deletions.push_back(d);
       end
@@ -228,7 +260,7 @@ nd_axil_master #(
         post(tag, 15'h0000);
       end
       ADM_ABORT: begin
-        abort_command(sqe[10][15:0], sqe[10][31:16]);
+        abort_command(range.qbase + sqe[10][15:0], sqe[10][31:16]);
         post(tag, 15'h0000);
       end
       default: post(tag, 15'h0001);
@@ -291,7 +323,8 @@ nd_axil_master #(
       read(FW_MB_ENTRY, entry);
       for (int i = 0; i < 16; i++) read(FW_MB_SQE + 4 * i, sqe[i]);
       write(FW_MB_POP, 1);
-      handle(entry[9:0], entry[23:16], sqe);
+      handle(entry[FW_MB_TAG_LSB+:10], entry[FW_MB_FUNC_LSB+:6], entry[FW_MB_SQID_LSB+:8],
+             entry[FW_MB_LOCAL_SQID_LSB+:8], sqe);
     end
   endtask
 
@@ -364,8 +397,41 @@ nd_axil_master #(
     run_deletions();
   endtask
 
+  // one entry of the function table, in the order the registers sit
+  task automatic set_function(int func, int qbase, int qcount, int vbase, int vcount, int tag_quota,
+                              bit [31:0] ns_attach, bit online);
+    logic [15:0] addrs[$];
+    logic [31:0] datas[$];
+    addrs = '{
+        FW_FUNC_SEL,
+        FW_FUNC_QUEUES,
+        FW_FUNC_VECTORS,
+        FW_FUNC_TAG_QUOTA,
+        FW_FUNC_NS_ATTACH,
+        FW_FUNC_ONLINE
+    };
+    datas = '{
+        func,
+        32'(qbase) | (32'(qcount) << FW_FUNC_COUNT_LSB),
+        32'(vbase) | (32'(vcount) << FW_FUNC_COUNT_LSB),
+        tag_quota,
+        ns_attach,
+        online
+    };
+    bus.write_burst(addrs, datas);
+  endtask
+
+  task automatic set_function_field(int func, bit [15:0] offset, bit [31:0] value);
+    logic [15:0] addrs[$];
+    logic [31:0] datas[$];
+    addrs = '{FW_FUNC_SEL, offset};
+    datas = '{func, value};
+    bus.write_burst(addrs, datas);
+  endtask
+
   function automatic void forget();
     coal_cd.delete();
+    owner_written = 0;
     aer_held.delete();
     deletions.delete();
     deletion_running = 0;

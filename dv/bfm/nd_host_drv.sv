@@ -1,4 +1,4 @@
-// Host driver: queues, submission, reaping by phase, doorbells
+// Host driver of every function: queues, submission, reaping by phase, doorbells
 
 module nd_host_drv
   import nd_tb_pkg::*;
@@ -10,6 +10,7 @@ module nd_host_drv
     output logic        awvalid,
     input  logic        awready,
     output logic [13:0] awaddr,
+    output logic [ 5:0] awuser,
     output logic        wvalid,
     input  logic        wready,
     output logic [31:0] wdata,
@@ -20,6 +21,7 @@ module nd_host_drv
     output logic        arvalid,
     input  logic        arready,
     output logic [13:0] araddr,
+    output logic [ 5:0] aruser,
     input  logic        rvalid,
     output logic        rready,
     input  logic [31:0] rdata,
@@ -36,6 +38,7 @@ nd_axil_master #(
       .awvalid(awvalid),
       .awready(awready),
       .awaddr (awaddr),
+      .awuser (awuser),
       .wvalid (wvalid),
       .wready (wready),
       .wdata  (wdata),
@@ -46,6 +49,7 @@ nd_axil_master #(
       .arvalid(arvalid),
       .arready(arready),
       .araddr (araddr),
+      .aruser (aruser),
       .rvalid (rvalid),
       .rready (rready),
       .rdata  (rdata),
@@ -57,7 +61,7 @@ nd_axil_master #(
   localparam u64 MSIX_BASE = 64'h0000_00FE_E000_0000;
   localparam bit [31:0] MSIX_DATA = 32'hA500_0000;
 
-  // host view of the queues
+  // host view of the queues, by global QID
   int sq_tail[int];
   int sq_head[int];  // from the SQHD of CQEs only
   int sq_entries[int];
@@ -76,19 +80,34 @@ nd_axil_master #(
   int unsigned reaped_total;
   int unsigned reap_delay = 0;
   bit [31:0] cc_value;
+  bit [31:0] cc_values[int];  // by function
+  bit [31:0] csts_seen;
 
   // ---------------------------------------------------------------------
   // register access
   // ---------------------------------------------------------------------
-  task automatic bar_write(input bit [13:0] addr, input bit [31:0] data);
-    bar.write(addr, data);
+  task automatic bar_write(input bit [13:0] addr, input bit [31:0] data, input int func = 0);
+    bar.write(addr, data, 4'hF, func);
   endtask
 
-  task automatic bar_read(input bit [13:0] addr, output bit [31:0] data);
+  task automatic bar_read(input bit [13:0] addr, output bit [31:0] data, input int func = 0);
     logic [31:0] value;
-    bar.read(addr, value);
+    bar.read(addr, value, func);
     data = value;
   endtask
+
+  // global SQ of a function's local QID, the live one first
+  function automatic int global_sq(int func, int local_qid);
+    int g = owned_sq(func, local_qid);
+    if (g >= 0) return g;
+    foreach (sq_table[q]) if (sq_table[q].func == func && sq_table[q].local_qid == local_qid) g = q;
+    return (g >= 0) ? g : func_qbase(func) + local_qid;
+  endfunction
+
+  function automatic int global_cq(int func, int local_qid);
+    int g = owned_cq(func, local_qid);
+    return (g >= 0) ? g : func_qbase(func) + local_qid;
+  endfunction
 
   function automatic bit [13:0] sq_doorbell(int qid);
     return BAR_DB_BASE + BAR_DB_STRIDE * qid;
@@ -137,18 +156,23 @@ nd_axil_master #(
     cq_withhold.delete();
     cq_rung.delete();
     active_cqs.delete();
+    cc_values.delete();
     bar.busy = 0;
   endfunction
 
   // ---------------------------------------------------------------------
   // controller enable
   // ---------------------------------------------------------------------
-  task automatic program_msix();
+  // Every entry gets the address and data of its global vector, so a message
+  // names its vector whatever function sent it.
+  task automatic program_msix(input int func = 0, input bit unmask = 1);
     logic [13:0] addrs[$];
     logic [31:0] datas[$];
-    for (int v = 0; v <= NUM_IOQ; v++) begin
+    nd_func entry_range = func_entry(func);
+    for (int i = 0; i < entry_range.vcount; i++) begin
+      int v = entry_range.vbase + i;
       u64 address = MSIX_BASE + 4 * v;
-      bit [13:0] entry = BAR_MSIX_BASE + (v << MSIX_ENTRY_SHIFT);
+      bit [13:0] entry = BAR_MSIX_BASE + (i << MSIX_ENTRY_SHIFT);
       addrs.push_back(entry);
       datas.push_back(address[31:0]);
       addrs.push_back(entry + 4);
@@ -156,45 +180,57 @@ nd_axil_master #(
       addrs.push_back(entry + 8);
       datas.push_back(MSIX_DATA | v);
       addrs.push_back(entry + 12);
-      datas.push_back(0);
+      datas.push_back(!unmask);
     end
-    bar.write_burst(addrs, datas);
+    bar.write_burst(addrs, datas, func);
   endtask
 
+  // The admin pair of a VF sits in global pair QBASE with its CQ on vector VBASE.
+  // expect_ready = 0 leaves the outcome to the caller, which finds CSTS in csts_seen.
   task automatic enable(input int admin_entries = 32, input bit wrr = 0,
-                        input bit program_table = 1);
+                        input bit program_table = 1, input int func = 0,
+                        input bit expect_ready = 1);
     u64 asq = alloc_queue_memory(admin_entries * 64);
     u64 acq = alloc_queue_memory(admin_entries * 16);
+    int admin_pair = func_qbase(func);
     bit [31:0] csts;
     int polls = 0;
     nd_queue q;
-    if (program_table) program_msix();
+    if (program_table) program_msix(func);
     scrub_cq(acq, admin_entries);
-    q = new_queue(1, 0, acq, admin_entries, 0, 0, 1);
-    q = new_queue(0, 0, asq, admin_entries, 0, 0, 0);
-    sq_tail[0] = 0;
-    sq_head[0] = 0;
-    sq_entries[0] = admin_entries;
-    cq_head[0] = 0;
-    cq_phase[0] = 1;
-    cq_entries[0] = admin_entries;
-    cq_withhold[0] = 0;
-    cq_rung[0] = 0;
-    active_cqs = '{0};
-    bar_write(BAR_AQA, (admin_entries - 1) | ((admin_entries - 1) << AQA_ACQS_LSB));
-    bar_write(BAR_ASQ_LO, asq[31:0]);
-    bar_write(BAR_ASQ_HI, asq[63:32]);
-    bar_write(BAR_ACQ_LO, acq[31:0]);
-    bar_write(BAR_ACQ_HI, acq[63:32]);
-    cc_value = (1 << CC_EN_BIT) | (CC_IOSQES_VAL << CC_IOSQES_LSB) |
+    q = new_queue(1, admin_pair, acq, admin_entries, admin_pair, func_entry(func).vbase, 1);
+    q.func = func;
+    q.local_qid = 0;
+    q = new_queue(0, admin_pair, asq, admin_entries, admin_pair, 0, 0);
+    q.func = func;
+    q.local_qid = 0;
+    sq_tail[admin_pair] = 0;
+    sq_head[admin_pair] = 0;
+    sq_entries[admin_pair] = admin_entries;
+    cq_head[admin_pair] = 0;
+    cq_phase[admin_pair] = 1;
+    cq_entries[admin_pair] = admin_entries;
+    cq_withhold[admin_pair] = 0;
+    cq_rung[admin_pair] = 0;
+    if (func == 0) active_cqs = '{0};
+    else active_cqs.push_back(admin_pair);
+    bar_write(BAR_AQA, (admin_entries - 1) | ((admin_entries - 1) << AQA_ACQS_LSB), func);
+    bar_write(BAR_ASQ_LO, asq[31:0], func);
+    bar_write(BAR_ASQ_HI, asq[63:32], func);
+    bar_write(BAR_ACQ_LO, acq[31:0], func);
+    bar_write(BAR_ACQ_HI, acq[63:32], func);
+    cc_values[func] = (1 << CC_EN_BIT) | (CC_IOSQES_VAL << CC_IOSQES_LSB) |
         (CC_IOCQES_VAL << CC_IOCQES_LSB) | ((wrr ? CC_AMS_WRR : CC_AMS_RR) << CC_AMS_LSB);
-    bar_write(BAR_CC, cc_value);
+    if (func == 0) cc_value = cc_values[0];
+    bar_write(BAR_CC, cc_values[func], func);
     do begin
       repeat (8) @(posedge clk);
-      bar_read(BAR_CSTS, csts);
+      bar_read(BAR_CSTS, csts, func);
       polls++;
     end while (!csts[CSTS_RDY_BIT] && !csts[CSTS_CFS_BIT] && polls < 2000);
-    if (!csts[CSTS_RDY_BIT]) fail($sformatf("host: CSTS.RDY not set after enable, CSTS %h", csts));
+    csts_seen = csts;
+    if (expect_ready && !csts[CSTS_RDY_BIT])
+      fail($sformatf("host: CSTS.RDY of function %0d not set after enable, CSTS %h", func, csts));
   endtask
 
   // ---------------------------------------------------------------------
@@ -212,11 +248,15 @@ nd_axil_master #(
     return cid;
   endfunction
 
-  function automatic nd_cmd new_cmd(int sqid, bit [7:0] opcode);
+  // sqid is the function's local QID
+  function automatic nd_cmd new_cmd(int sqid, bit [7:0] opcode, int func = 0);
     nd_cmd c = new();
-    c.sqid = sqid;
-    c.cqid = (sqid == 0) ? 0 : sq_table[sqid].cqid;
-    c.cid = take_cid(sqid);
+    int g = global_sq(func, sqid);
+    c.sqid = g;
+    c.func = func;
+    c.local_sqid = sqid;
+    c.cqid = sq_table.exists(g) ? sq_table[g].cqid : g;
+    c.cid = take_cid(g);
     c.opcode = opcode;
     c.admin = (sqid == 0);
     c.to_firmware = c.admin;
@@ -333,11 +373,12 @@ nd_axil_master #(
     q.occupant[c.sq_slot] = c;
     sq_tail[sqid] = (sq_tail[sqid] + 1) % sq_entries[sqid];
     q.host_tail = sq_tail[sqid];
-    if (ring) bar_write(sq_doorbell(sqid), sq_tail[sqid]);
+    if (ring) bar_write(sq_doorbell(c.local_sqid), sq_tail[sqid], c.func);
   endtask
 
-  task automatic ring_sq(int sqid);
-    bar_write(sq_doorbell(sqid), sq_tail[sqid]);
+  task automatic ring_sq(int sqid, int func = 0);
+    int g = global_sq(func, sqid);
+    bar_write(sq_doorbell(sqid), sq_tail[g], func);
   endtask
 
   task automatic wait_cmd(nd_cmd c, int unsigned timeout = 200000);
@@ -350,8 +391,8 @@ nd_axil_master #(
   endtask
 
   task automatic admin(input bit [7:0] opcode, input bit [31:0] cdw10, input bit [31:0] cdw11,
-                       input u64 prp1, output bit [14:0] status);
-    nd_cmd c = new_cmd(0, opcode);
+                       input u64 prp1, output bit [14:0] status, input int func = 0);
+    nd_cmd c = new_cmd(0, opcode, func);
     c.cdw10 = cdw10;
     c.cdw11 = cdw11;
     c.prp1 = prp1;
@@ -361,49 +402,62 @@ nd_axil_master #(
     status = c.got_status;
   endtask
 
-  task automatic create_cq(int qid, int entries, int vector, bit ien);
+  // qid and vector are the function's local QID and MSI-X table entry; its
+  // firmware places them at QBASE + qid and VBASE + vector
+  task automatic create_cq(int qid, int entries, int vector, bit ien, int func = 0);
     u64 base = alloc_queue_memory(entries * 16);
+    int g = func_qbase(func) + qid;
     bit [14:0] status;
     nd_queue q;
     scrub_cq(base, entries);
-    q = new_queue(1, qid, base, entries, qid, vector, ien);
-    cq_head[qid] = 0;
-    cq_phase[qid] = 1;
-    cq_entries[qid] = entries;
-    cq_withhold[qid] = 0;
-    cq_rung[qid] = 0;
-    active_cqs.push_back(qid);
-    admin(8'h05, qid | ((entries - 1) << 16), 1 | (ien << 1) | (vector << 16), base, status);
-    if (status != 0) fail($sformatf("host: Create I/O CQ %0d status %h", qid, status));
+    q = new_queue(1, g, base, entries, g, func_entry(func).vbase + vector, ien);
+    q.func = func;
+    q.local_qid = qid;
+    cq_head[g] = 0;
+    cq_phase[g] = 1;
+    cq_entries[g] = entries;
+    cq_withhold[g] = 0;
+    cq_rung[g] = 0;
+    active_cqs.push_back(g);
+    admin(8'h05, qid | ((entries - 1) << 16), 1 | (ien << 1) | (vector << 16), base, status, func);
+    if (status != 0)
+      fail($sformatf("host: function %0d Create I/O CQ %0d status %h", func, qid, status));
   endtask
 
-  task automatic create_sq(int qid, int entries, int cqid, int prio = 0);
+  task automatic create_sq(int qid, int entries, int cqid, int prio = 0, int func = 0);
     u64 base = alloc_queue_memory(entries * 64);
+    int g = func_qbase(func) + qid;
     bit [14:0] status;
     nd_queue q;
     mem_fill_random(base, entries * 64);
-    q = new_queue(0, qid, base, entries, cqid, 0, 0);
-    sq_tail[qid] = 0;
-    sq_head[qid] = 0;
-    sq_entries[qid] = entries;
-    admin(8'h01, qid | ((entries - 1) << 16), 1 | (prio << 1) | (cqid << 16), base, status);
-    if (status != 0) fail($sformatf("host: Create I/O SQ %0d status %h", qid, status));
+    q = new_queue(0, g, base, entries, global_cq(func, cqid), 0, 0);
+    q.func = func;
+    q.local_qid = qid;
+    sq_tail[g] = 0;
+    sq_head[g] = 0;
+    sq_entries[g] = entries;
+    admin(8'h01, qid | ((entries - 1) << 16), 1 | (prio << 1) | (cqid << 16), base, status, func);
+    if (status != 0)
+      fail($sformatf("host: function %0d Create I/O SQ %0d status %h", func, qid, status));
   endtask
 
-  task automatic create_pair(int qid, int sq_size, int cq_size, bit ien = 1);
-    create_cq(qid, cq_size, qid, ien);
-    create_sq(qid, sq_size, qid);
+  task automatic create_pair(int qid, int sq_size, int cq_size, bit ien = 1, int func = 0);
+    int vcount = func_entry(func).vcount;
+    create_cq(qid, cq_size, (vcount > 0) ? qid % vcount : 0, ien, func);
+    create_sq(qid, sq_size, qid, 0, func);
   endtask
 
-  task automatic delete_sq(int qid, output bit [14:0] status);
-    admin(8'h00, qid, 0, 0, status);
-    if (sq_table.exists(qid)) sq_table[qid].active = 0;
+  task automatic delete_sq(int qid, output bit [14:0] status, input int func = 0);
+    int g = global_sq(func, qid);
+    admin(8'h00, qid, 0, 0, status, func);
+    if (sq_table.exists(g)) sq_table[g].active = 0;
   endtask
 
-  task automatic delete_cq(int qid, output bit [14:0] status);
-    admin(8'h04, qid, 0, 0, status);
+  task automatic delete_cq(int qid, output bit [14:0] status, input int func = 0);
+    int g = global_cq(func, qid);
+    admin(8'h04, qid, 0, 0, status, func);
     foreach (active_cqs[i])
-      if (active_cqs[i] == qid) begin
+      if (active_cqs[i] == g) begin
         active_cqs.delete(i);
         break;
       end
@@ -412,8 +466,8 @@ nd_axil_master #(
   // a Read or Write with a PRP buffer
   task automatic io(input int sqid, input bit [7:0] opcode, input u64 slba,
                     input int unsigned bytes, input int unsigned prp1_offset = 0,
-                    input bit ring = 1, output nd_cmd c);
-    c = new_cmd(sqid, opcode);
+                    input bit ring = 1, output nd_cmd c, input int func = 0);
+    c = new_cmd(sqid, opcode, func);
     build_rw(c, slba, bytes, prp1_offset);
     submit(c, ring);
   endtask
@@ -438,10 +492,11 @@ nd_axil_master #(
       bit [31:0] dw0 = mem_rd32(slot);
       bit [31:0] dw2 = mem_rd32(slot + 8);
       bit [31:0] dw3 = mem_rd32(slot + 12);
-      int sqid = dw2[31:16];
+      int sqid;
       int cid = dw3[15:0];
       nd_cmd c;
       if (dw3[16] != cq_phase[qid]) break;
+      sqid = global_sq(q.func, dw2[31:16]);
       if (!commands.exists(cmd_key(sqid, cid))) begin
         fail($sformatf(
              "host: CQ %0d slot %0d holds SQ %0d CID %0d, which is not outstanding",
@@ -479,7 +534,7 @@ nd_axil_master #(
         void'(reap_cq(qid));
         if (!cq_withhold[qid] && cq_rung[qid] != cq_head[qid]) begin
           cq_rung[qid] = cq_head[qid];
-          bar_write(cq_doorbell(qid), cq_head[qid]);
+          bar_write(cq_doorbell(cq_table[qid].local_qid), cq_head[qid], cq_table[qid].func);
         end
       end
       if (reap_delay > 0) repeat (reap_delay) @(posedge clk);

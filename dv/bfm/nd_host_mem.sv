@@ -10,6 +10,7 @@ module nd_host_mem
     input  logic [  7:0] awid,
     input  logic [ 63:0] awaddr,
     input  logic [  7:0] awlen,
+    input  logic [  5:0] awuser,
     input  logic [  2:0] awsize,
     input  logic [  1:0] awburst,
     input  logic         wvalid,
@@ -26,6 +27,7 @@ module nd_host_mem
     input  logic [  7:0] arid,
     input  logic [ 63:0] araddr,
     input  logic [  7:0] arlen,
+    input  logic [  5:0] aruser,
     input  logic [  2:0] arsize,
     input  logic [  1:0] arburst,
     output logic         rvalid,
@@ -59,6 +61,7 @@ module nd_host_mem
 
   class nd_rd_burst;
     bit [7:0] id;
+    bit [5:0] func;
     u64 addr;
     int len;
     int size;
@@ -69,6 +72,7 @@ module nd_host_mem
 
   class nd_wr_burst;
     bit [7:0] id;
+    bit [5:0] func;
     u64 addr;
     int len;
     int size;
@@ -78,6 +82,7 @@ module nd_host_mem
   class nd_wr_record;
     u64 cycle;
     bit [7:0] id;
+    bit [5:0] func;
     u64 addr;
     int len;
     bit [255:0] data[$];
@@ -104,6 +109,11 @@ module nd_host_mem
   int unsigned writes_seen_by_id[256];
   u64 write_bytes;
   u64 read_beats;
+  // transactions by the function they carry, and reads by source and function
+  int unsigned reads_by_func[int];
+  int unsigned writes_by_func[int];
+  int unsigned reads_by_source_func[int][int];
+  int unsigned writes_by_id_func[int][int];
 
   function automatic bit chance(int unsigned pct);
     return ($urandom_range(99, 0) < pct);
@@ -181,6 +191,7 @@ module nd_host_mem
         resp = 2'b10;
       record.cycle = cycle;
       record.id = burst.id;
+      record.func = burst.func;
       record.addr = burst.addr;
       record.len = burst.len;
       record.resp = resp;
@@ -240,6 +251,7 @@ module nd_host_mem
         automatic nd_rd_burst burst = new();
         u64 bytes;
         burst.id   = arid;
+        burst.func = aruser;
         burst.addr = araddr;
         burst.len  = arlen;
         burst.size = arsize;
@@ -249,6 +261,8 @@ module nd_host_mem
         bytes = u64'(arlen + 1) << arsize;
         burst.resp = err_take(araddr, bytes - (araddr & ((1 << arsize) - 1)), 0);
         reads_seen_by_source[arid[7:6]]++;
+        reads_by_func[aruser]++;
+        reads_by_source_func[arid[7:6]][aruser]++;
         if (fail_read_nth != 0 && arid[7:6] == fail_read_source &&
             reads_seen_by_source[arid[7:6]] == fail_read_nth)
           burst.resp = 2'b10;
@@ -256,8 +270,11 @@ module nd_host_mem
       end
       if (awvalid && awready) begin
         automatic nd_wr_burst burst = new();
-        burst.id = awid;
+        burst.id   = awid;
+        burst.func = awuser;
         burst.addr = awaddr;
+        writes_by_func[awuser]++;
+        writes_by_id_func[awid][awuser]++;
         burst.len = awlen;
         burst.size = awsize;
         burst.aw_cycle = cycle;

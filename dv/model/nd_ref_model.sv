@@ -3,42 +3,62 @@
 module nd_ref_model
   import nd_tb_pkg::*;
 #(
-    parameter int NUM_IOQ = 128
+    parameter int NUM_IOQ  = 128,
+    parameter int NUM_TAGS = 1024,
+    parameter int NUM_VF   = 32
 ) (
-    input logic         clk,
-    input logic         rst_n,
+    input  logic         clk,
+    input  logic         rst_n,
     // host write channels
-    input logic         awvalid,
-    input logic         awready,
-    input logic [  7:0] awid,
-    input logic [ 63:0] awaddr,
-    input logic [  7:0] awlen,
-    input logic         wvalid,
-    input logic         wready,
-    input logic [255:0] wdata,
-    input logic [ 31:0] wstrb,
-    input logic         bvalid,
-    input logic         bready,
-    input logic [  7:0] bid,
-    input logic [  1:0] bresp,
+    input  logic         awvalid,
+    input  logic         awready,
+    input  logic [  7:0] awid,
+    input  logic [ 63:0] awaddr,
+    input  logic [  7:0] awlen,
+    input  logic [  5:0] awuser,
+    input  logic         wvalid,
+    input  logic         wready,
+    input  logic [255:0] wdata,
+    input  logic [ 31:0] wstrb,
+    input  logic         bvalid,
+    input  logic         bready,
+    input  logic [  7:0] bid,
+    input  logic [  1:0] bresp,
     // host read channels
-    input logic         arvalid,
-    input logic         arready,
-    input logic [  7:0] arid,
-    input logic [ 63:0] araddr,
-    input logic [  7:0] arlen,
-    input logic         rvalid,
-    input logic         rready,
-    input logic [  7:0] rid,
-    input logic [  1:0] rresp,
-    input logic         rlast,
+    input  logic         arvalid,
+    input  logic         arready,
+    input  logic [  7:0] arid,
+    input  logic [ 63:0] araddr,
+    input  logic [  7:0] arlen,
+    input  logic [  5:0] aruser,
+    input  logic         rvalid,
+    input  logic         rready,
+    input  logic [  7:0] rid,
+    input  logic [  1:0] rresp,
+    input  logic         rlast,
     // BAR0 writes
-    input logic         bar_awvalid,
-    input logic         bar_awready,
-    input logic [ 13:0] bar_awaddr,
-    input logic         bar_wvalid,
-    input logic         bar_wready,
-    input logic [ 31:0] bar_wdata
+    input  logic         bar_awvalid,
+    input  logic         bar_awready,
+    input  logic [ 13:0] bar_awaddr,
+    input  logic [  5:0] bar_awuser,
+    input  logic         bar_wvalid,
+    input  logic         bar_wready,
+    input  logic [ 31:0] bar_wdata,
+    // firmware writes
+    input  logic         fw_awvalid,
+    input  logic         fw_awready,
+    input  logic [ 15:0] fw_awaddr,
+    input  logic         fw_wvalid,
+    input  logic         fw_wready,
+    input  logic [ 31:0] fw_wdata,
+    // back end commands
+    input  logic         be_cmd_valid,
+    input  logic [ 63:0] be_cmd_slba,
+    // function each channel must carry, -1 where the model cannot tell
+    output int           exp_ar_func,
+    output int           exp_aw_func,
+    output int           exp_aw_func_alt,
+    output int           exp_be_func
 );
 
   `include "nd_defs.vh"
@@ -100,15 +120,36 @@ module nd_ref_model
   bit vector_masked[int];
   bit mask_state[int];
   u64 mask_cycle[int];
-  bit msix_enable = 1;
-  bit function_mask = 0;
+  bit msix_enable[int];  // by function, 1 when absent
+  bit function_mask[int];
   u64 aw_start;
   bit aw_waiting;
   u64 ar_start;
   bit ar_waiting;
   u64 doorbell_cycle[int];
   bit [13:0] bar_aw_addr[$];
+  bit [5:0] bar_aw_func[$];
   bit [31:0] bar_w_data[$];
+  bit [15:0] fw_aw_addr[$];
+  bit [31:0] fw_w_data[$];
+
+  // functions as the BAR0 and firmware writes set them up
+  localparam int TAG_ROOM = (NUM_TAGS / 128 > 1) ? NUM_TAGS / 128 : 1;
+  bit [31:0] func_cc[int];
+  bit [31:0] func_aqa[int];
+  u64 func_asq[int];
+  u64 func_acq[int];
+  bit func_ready[int];
+  bit func_cfs[int];
+  int func_sel;
+  int unsigned func_rejects;  // table writes the block must refuse
+  int last_reject_func;
+  int last_reject_offset;
+  // host transactions whose function was checked, and those of VFs among them
+  int unsigned func_checked;
+  int unsigned vf_transactions;
+  int unsigned func_unknown;
+  int unsigned vf_fetches[int];  // SQE reads by function
 
   int unsigned cqes_checked;
   int unsigned msix_checked;
@@ -144,7 +185,19 @@ module nd_ref_model
     ar_waiting = 0;
     doorbell_cycle.delete();
     bar_aw_addr.delete();
+    bar_aw_func.delete();
     bar_w_data.delete();
+    fw_aw_addr.delete();
+    fw_w_data.delete();
+    func_cc.delete();
+    func_aqa.delete();
+    func_asq.delete();
+    func_acq.delete();
+    func_ready.delete();
+    func_cfs.delete();
+    msix_enable.delete();
+    function_mask.delete();
+    func_sel = 0;
   endfunction
 
   function automatic nd_queue find_queue(nd_queue table_[int], u64 addr, int unit);
@@ -275,8 +328,14 @@ module nd_ref_model
            slot,
            q.head
            ));
-    cqe = data[128*burst.addr[4]+:128];
-    sqid = cqe[CQE_SQID_LSB+:16];
+    cqe  = data[128*burst.addr[4]+:128];
+    // the CQE carries the local SQID of the CQ's function
+    sqid = owned_sq(q.func, cqe[CQE_SQID_LSB+:16]);
+    if (sqid < 0) begin
+      foreach (sq_table[g])
+      if (sq_table[g].func == q.func && sq_table[g].local_qid == cqe[CQE_SQID_LSB+:16]) sqid = g;
+      if (sqid < 0) sqid = cqe[CQE_SQID_LSB+:16];
+    end
     cid = cqe[CQE_CID_LSB+:16];
     status = cqe[CQE_STATUS_LSB+:15];
     if (cqe[CQE_PHASE_BIT] != q.phase)
@@ -353,8 +412,14 @@ module nd_ref_model
   // ---------------------------------------------------------------------
   // MSI-X
   // ---------------------------------------------------------------------
+  function automatic bit func_masked(int func);
+    return (msix_enable.exists(func) && !msix_enable[func]) ||
+        (function_mask.exists(func) && function_mask[func]);
+  endfunction
+
   function automatic bit is_masked(int vector);
-    return !msix_enable || function_mask || !vector_masked.exists(vector) || vector_masked[vector];
+    return func_masked(owner_of_vector(vector)) || !vector_masked.exists(vector) ||
+        vector_masked[vector];
   endfunction
 
   function automatic void sync_credit(int vector);
@@ -382,9 +447,17 @@ module nd_ref_model
   endfunction
 
   function automatic void set_sideband(bit enable, bit mask);
-    msix_enable   = enable;
-    function_mask = mask;
+    for (int f = 0; f <= NUM_VF; f++) begin
+      msix_enable[f]   = enable;
+      function_mask[f] = mask;
+    end
     for (int v = 0; v <= NUM_IOQ; v++) apply_mask(v);
+  endfunction
+
+  function automatic void set_func_sideband(int func, bit enable, bit mask);
+    msix_enable[func]   = enable;
+    function_mask[func] = mask;
+    for (int v = 0; v <= NUM_IOQ; v++) if (owner_of_vector(v) == func) apply_mask(v);
   endfunction
 
   function automatic void forget_interrupts();
@@ -397,10 +470,11 @@ module nd_ref_model
     busy_vectors.delete();
   endfunction
 
-  function automatic void take_table_write(bit [13:0] addr, bit [31:0] data);
-    int vector = addr[11:MSIX_ENTRY_SHIFT];
+  // entry i of the function is its global vector VBASE + i, if it owns that
+  function automatic void take_table_write(bit [13:0] addr, bit [31:0] data, int func);
+    int vector = func_vector(func, addr[11:MSIX_ENTRY_SHIFT]);
     nd_entry entry = new();
-    if (vector > NUM_IOQ) return;
+    if (vector < 0 || vector > NUM_IOQ) return;
     if (addr[3:2] == MSIX_DW_CTRL) begin
       vector_masked[vector] = data[MSIX_CTRL_MASK_BIT];
       apply_mask(vector);
@@ -641,6 +715,7 @@ module nd_ref_model
     if (arid[7:6] == RID_SRC_SQFETCH) begin
       fetch_reads++;
       q = find_queue(sq_table, araddr, 64);
+      if (q != null) vf_fetches[q.func]++;
       if (q == null) fail($sformatf("model: SQE fetch at 0x%0h outside every SQ", araddr));
       else if (doorbell_cycle.exists(q.qid) && (watch_sq < 0 || watch_sq == q.qid)) begin
         stat_sqe_ar.add(longint'(ar_start) - longint'(doorbell_cycle[q.qid]));
@@ -696,11 +771,15 @@ module nd_ref_model
   // ---------------------------------------------------------------------
   // BAR0 doorbells
   // ---------------------------------------------------------------------
-  function automatic void take_doorbell(bit [13:0] addr, bit [31:0] data);
+  function automatic void take_doorbell(bit [13:0] addr, bit [31:0] data, int func);
     int qid;
-    if (addr[13:12] == BAR_WIN_MSIX) take_table_write(addr, data);
+    if (func > NUM_VF) return;
+    if (addr[13:12] == BAR_WIN_CTRL) take_control_write(addr, data, func);
+    if (addr[13:12] == BAR_WIN_MSIX) take_table_write(addr, data, func);
     if (addr[13:12] != BAR_WIN_DB) return;
-    qid = addr[11:3];
+    if (!func_ready.exists(func) || !func_ready[func]) return;
+    qid = (addr[2] == 0) ? owned_sq(func, addr[11:3]) : owned_cq(func, addr[11:3]);
+    if (qid < 0 || addr[11:3] >= func_entry(func).qcount) return;
     if (addr[2] == 0) begin
       if (sq_table.exists(qid) && sq_table[qid].active && !doorbell_cycle.exists(qid))
         doorbell_cycle[qid] = cycle;
@@ -714,16 +793,241 @@ module nd_ref_model
   endfunction
 
   // ---------------------------------------------------------------------
+  // functions: enables, the function table and vector owners
+  // ---------------------------------------------------------------------
+  function automatic bit func_disabled(int func);
+    return !(func_cc.exists(func) && func_cc[func][CC_EN_BIT]) &&
+        !(func_ready.exists(func) && func_ready[func]);
+  endfunction
+
+  // the enable checks of the release, and for a VF those of its table entry
+  function automatic bit enable_allowed(int func);
+    bit [31:0] cc = func_cc[func];
+    bit [31:0] aqa = func_aqa.exists(func) ? func_aqa[func] : 0;
+    u64 asq = func_asq.exists(func) ? func_asq[func] : 0;
+    u64 acq = func_acq.exists(func) ? func_acq[func] : 0;
+    nd_func entry = func_entry(func);
+    if (aqa[11:0] == 0 || aqa[27:16] == 0 || asq[11:0] != 0 || acq[11:0] != 0) return 0;
+    if (cc[10:7] != 0 || cc[6:4] != 0 || cc[13:11] > 1 || cc[19:16] != 6 || cc[23:20] != 4)
+      return 0;
+    if (func == 0) return 1;
+    if (cc[13:11] != 0 || !entry.online || entry.qcount < 1 || entry.vcount < 1) return 0;
+    if (entry.tag_quota <= TAG_ROOM) return 0;
+    // the admin pair the host has just set up is not yet in the block
+    foreach (sq_table[g])
+    if (g == entry.qbase && sq_table[g].active && !(sq_table[g].func == func &&
+                                                    sq_table[g].local_qid == 0))
+      return 0;
+    foreach (cq_table[g])
+    if (g == entry.qbase && cq_table[g].active && !(cq_table[g].func == func &&
+                                                    cq_table[g].local_qid == 0))
+      return 0;
+    return 1;
+  endfunction
+
+  function automatic void take_control_write(bit [13:0] addr, bit [31:0] data, int func);
+    bit was_enabled = func_cc.exists(func) && func_cc[func][CC_EN_BIT];
+    case (addr)
+      BAR_AQA: func_aqa[func] = data;
+      BAR_ASQ_LO: func_asq[func][31:0] = data;
+      BAR_ASQ_LO + 4: func_asq[func][63:32] = data;
+      BAR_ACQ_LO: func_acq[func][31:0] = data;
+      BAR_ACQ_LO + 4: func_acq[func][63:32] = data;
+      BAR_CC: begin
+        func_cc[func] = data;
+        if (!was_enabled && data[CC_EN_BIT]) begin
+          if (func != 0 && func_ready.exists(func) && func_ready[func]) return;
+          func_ready[func] = enable_allowed(func);
+          func_cfs[func]   = !func_ready[func];
+        end else if (was_enabled && !data[CC_EN_BIT] && func == 0) begin
+          // the controller reset of the PF ends every VF's ready state
+          func_ready[0] = 0;
+          for (int f = 1; f <= NUM_VF; f++) begin
+            func_cfs[f]   = func_cc.exists(f) && func_cc[f][CC_EN_BIT];
+            func_ready[f] = 0;
+          end
+        end else if (!data[CC_EN_BIT] && func != 0 && !(func_ready.exists(
+                func
+            ) && func_ready[func]))
+          func_cfs[func] = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // a vector that changes owner is masked and loses its pending message
+  function automatic void retire_vector(int vector);
+    vector_masked[vector] = 1;
+    apply_mask(vector);
+    if (irq_held.exists(vector)) irq_held[vector].delete();
+    if (irq_due.exists(vector)) irq_due[vector].delete();
+    coal_turn_off(vector);
+    sync_credit(vector);
+  endfunction
+
+  function automatic bit vector_bound(int vector);
+    foreach (cq_table[g]) if (cq_table[g].active && cq_table[g].vector == vector) return 1;
+    return 0;
+  endfunction
+
+  function automatic void reject(int func, bit [15:0] addr);
+    func_rejects++;
+    last_reject_func   = func;
+    last_reject_offset = addr[7:0];
+  endfunction
+
+  function automatic void take_fw_write(bit [15:0] addr, bit [31:0] data);
+    int func = func_sel;
+    nd_func entry;
+    int moved[$];
+    if (addr == FW_FUNC_SEL) begin
+      func_sel = data[5:0];
+      return;
+    end
+    if (addr < FW_FUNC_QUEUES || addr > FW_FUNC_ONLINE) return;
+    if (func > NUM_VF) begin
+      reject(func, addr);
+      return;
+    end
+    entry = func_entry(func);
+    case (addr)
+      FW_FUNC_TAG_QUOTA: entry.tag_quota = data[10:0];
+      FW_FUNC_NS_ATTACH: entry.ns_attach = data;
+      FW_FUNC_QUEUES: begin
+        if (func != 0 && (!func_disabled(func) || data[7:0] == 0)) reject(func, addr);
+        else if (func != 0) begin
+          entry.qbase  = data[7:0];
+          entry.qcount = data[15:8];
+        end else if (func_disabled(0)) entry.qcount = data[15:8];
+        else reject(func, addr);
+      end
+      FW_FUNC_VECTORS: begin
+        bit refused = !func_disabled(func) || (func != 0 && data[7:0] == 0);
+        for (int v = 0; v <= NUM_IOQ && !refused && func != 0; v++) begin
+          bit now_in = (v >= data[7:0] && v < data[7:0] + data[15:8]);
+          bit was_in = (v >= entry.vbase && v < entry.vbase + entry.vcount);
+          if ((now_in && owner_of_vector(
+                  v
+              ) != func) || (was_in && !now_in && owner_of_vector(
+                  v
+              ) == func))
+            if (vector_bound(v)) refused = 1;
+        end
+        if (refused) reject(func, addr);
+        else begin
+          take_vector_range(func, data[7:0], data[15:8], moved);
+          foreach (moved[i]) retire_vector(moved[i]);
+        end
+      end
+      FW_FUNC_ONLINE: begin
+        if (func != 0 && !func_disabled(func)) reject(func, addr);
+        else if (func != 0) entry.online = data[0];
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // function of each host transaction
+  // ---------------------------------------------------------------------
+  function automatic int data_owner(u64 addr);
+    if (!page_segs.exists(addr / PAGE)) return -1;
+    foreach (page_segs[addr/PAGE][i]) begin
+      nd_seg seg = page_segs[addr/PAGE][i];
+      if (addr + 32 > seg.addr && addr < seg.addr + seg.len) return seg_owner[seg].func;
+    end
+    return -1;
+  endfunction
+
+  function automatic int ar_func(bit [7:0] id, u64 addr);
+    nd_queue q;
+    case (id[7:6])
+      RID_SRC_SQFETCH: begin
+        q = find_queue(sq_table, addr, 64);
+        return (q == null) ? -1 : q.func;
+      end
+      RID_SRC_RDMA: return data_owner(addr);
+      default: begin
+        u64 line = addr & ~u64'(63);
+        return list_line_owner.exists(line) ? list_line_owner[line].func : -1;
+      end
+    endcase
+  endfunction
+
+  // a message taken by the write path before its vector moved leaves with the old owner
+  function automatic void aw_func(bit [7:0] id, u64 addr, output int func, output int alt);
+    nd_queue q;
+    alt  = -1;
+    func = -1;
+    case (id)
+      WID_WDMA: func = data_owner(addr);
+      WID_CQ: begin
+        q = find_queue(cq_table, addr, 16);
+        if (q != null) func = q.func;
+      end
+      WID_IRQ:
+      foreach (entry_log[v])
+      if (entry_log[v].size() > 0 && entry_log[v][$].addr == addr) begin
+        func = owner_of_vector(v);
+        if (vector_prev_owner.exists(v)) alt = vector_prev_owner[v];
+      end
+      default:  ;
+    endcase
+  endfunction
+
+  // the function of every command with this starting LBA, if they agree
+  function automatic int be_func(u64 slba);
+    int func = -1;
+    foreach (commands[k]) begin
+      nd_cmd c = commands[k];
+      if (c.slba != slba || c.cqe_seen || c.admin) continue;
+      if (func >= 0 && func != c.func) return -1;
+      func = c.func;
+    end
+    return func;
+  endfunction
+
+  function automatic void count_func(bit [5:0] user, int func, int alt);
+    if (func < 0) begin
+      func_unknown++;
+      return;
+    end
+    func_checked++;
+    if (user != 0) vf_transactions++;
+  endfunction
+
+  // Taken at the falling edge, when the channels hold what the rising edge
+  // will hand over, for the bound function checker.
+  always @(negedge clk) begin
+    exp_ar_func = arvalid ? ar_func(arid, araddr) : -1;
+    if (awvalid) aw_func(awid, awaddr, exp_aw_func, exp_aw_func_alt);
+    else begin
+      exp_aw_func = -1;
+      exp_aw_func_alt = -1;
+    end
+    exp_be_func = be_cmd_valid ? be_func(be_cmd_slba) : -1;
+  end
+
+  // ---------------------------------------------------------------------
   // sampling
   // ---------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_state();
     end else begin
-      if (bar_awvalid && bar_awready) bar_aw_addr.push_back(bar_awaddr);
+      if (bar_awvalid && bar_awready) begin
+        bar_aw_addr.push_back(bar_awaddr);
+        bar_aw_func.push_back(bar_awuser);
+      end
       if (bar_wvalid && bar_wready) bar_w_data.push_back(bar_wdata);
       while (bar_aw_addr.size() > 0 && bar_w_data.size() > 0)
-      take_doorbell(bar_aw_addr.pop_front(), bar_w_data.pop_front());
+      take_doorbell(bar_aw_addr.pop_front(), bar_w_data.pop_front(), bar_aw_func.pop_front());
+      if (fw_awvalid && fw_awready) fw_aw_addr.push_back(fw_awaddr);
+      if (fw_wvalid && fw_wready) fw_w_data.push_back(fw_wdata);
+      while (fw_aw_addr.size() > 0 && fw_w_data.size() > 0)
+      take_fw_write(fw_aw_addr.pop_front(), fw_w_data.pop_front());
+      if (arvalid && arready) count_func(aruser, exp_ar_func, -1);
+      if (awvalid && awready) count_func(awuser, exp_aw_func, exp_aw_func_alt);
 
       if (arvalid && !ar_waiting) begin
         ar_waiting = 1;
@@ -1038,6 +1342,14 @@ module nd_ref_model
       coal_faults++;
       fail($sformatf("model: vector %0d still pending and unmasked at the end", v));
     end
+  endfunction
+
+  function automatic void coal_turn_off(int vector);
+    coal_pending.delete(vector);
+    coal_unmask_due.delete(vector);
+    if (coal_open.exists(vector)) coal_open[vector].delete();
+    coal_due.delete(vector);
+    if (coal_cfg.exists(vector)) coal_cfg[vector].cd = 1;
   endfunction
 
   function automatic void coal_clear_config();

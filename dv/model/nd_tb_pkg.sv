@@ -131,8 +131,10 @@ package nd_tb_pkg;
   endclass
 
   class nd_cmd;
-    int sqid;
+    int sqid;  // global
     int cqid;
+    int func;  // owner of the SQ
+    int local_sqid;
     int cid;
     bit [7:0] opcode;
     int unsigned nsid;
@@ -259,7 +261,9 @@ package nd_tb_pkg;
   class nd_queue;
     bit active;
     bit is_cq;
-    int qid;
+    int qid;  // global
+    int func;
+    int local_qid;
     u64 base;
     int entries;
     int cqid;
@@ -286,6 +290,8 @@ package nd_tb_pkg;
     q.active = 1;
     q.is_cq = is_cq;
     q.qid = qid;
+    q.func = 0;
+    q.local_qid = qid;
     q.base = base;
     q.entries = entries;
     q.cqid = cqid;
@@ -304,6 +310,103 @@ package nd_tb_pkg;
     if (is_cq) cq_table[qid] = q;
     else sq_table[qid] = q;
     return q;
+  endfunction
+
+  // local QID of a function to the global SQ it owns, -1 if none
+  function automatic int owned_sq(int func, int local_qid);
+    foreach (sq_table[g])
+    if (sq_table[g].active && sq_table[g].func == func && sq_table[g].local_qid == local_qid)
+      return g;
+    return -1;
+  endfunction
+
+  function automatic int owned_cq(int func, int local_qid);
+    foreach (cq_table[g])
+    if (cq_table[g].active && cq_table[g].func == func && cq_table[g].local_qid == local_qid)
+      return g;
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // function table as firmware wrote it
+  // ---------------------------------------------------------------------
+  class nd_func;
+    int qbase;
+    int qcount;
+    int vbase;
+    int vcount;
+    int tag_quota;
+    bit [31:0] ns_attach;
+    bit online;
+  endclass
+
+  nd_func func_table[int];
+  int vector_owner[int];  // PF when absent
+  int vector_prev_owner[int];
+  u64 vector_moved_cycle[int];
+  int num_funcs = 1;
+
+  function automatic nd_func func_entry(int func);
+    if (!func_table.exists(func)) begin
+      func_table[func] = new();
+      func_table[func].ns_attach = (func == 0) ? '1 : '0;
+      func_table[func].online = (func == 0);
+    end
+    return func_table[func];
+  endfunction
+
+  function automatic int func_qbase(int func);
+    return func_entry(func).qbase;
+  endfunction
+
+  function automatic int owner_of_vector(int vector);
+    return vector_owner.exists(vector) ? vector_owner[vector] : 0;
+  endfunction
+
+  // global vector of MSI-X table entry i of a function, -1 when it owns none there
+  function automatic int func_vector(int func, int entry);
+    nd_func f = func_entry(func);
+    int vector = f.vbase + entry;
+    if (entry >= f.vcount || owner_of_vector(vector) != func) return -1;
+    return vector;
+  endfunction
+
+  // A VBASE or VCOUNT write gives every vector of the new range to the function and
+  // returns the vectors that leave it to the PF. Returns the vectors whose owner changed.
+  function automatic void take_vector_range(int func, int vbase, int vcount, ref int moved[$]);
+    nd_func f = func_entry(func);
+    moved.delete();
+    if (func != 0)
+      for (int v = f.vbase; v < f.vbase + f.vcount; v++)
+      if (owner_of_vector(v) == func && !(v >= vbase && v < vbase + vcount)) begin
+        vector_prev_owner[v] = func;
+        vector_owner[v] = 0;
+        vector_moved_cycle[v] = cycle;
+        moved.push_back(v);
+      end
+    f.vbase  = vbase;
+    f.vcount = vcount;
+    if (func != 0)
+      for (int v = vbase; v < vbase + vcount; v++)
+      if (owner_of_vector(v) != func) begin
+        vector_prev_owner[v] = owner_of_vector(v);
+        vector_owner[v] = func;
+        vector_moved_cycle[v] = cycle;
+        moved.push_back(v);
+      end
+  endfunction
+
+  // the table after rst_n: the PF owns every pair and vector
+  function automatic void forget_functions(int num_ioq, int num_tags);
+    nd_func pf;
+    func_table.delete();
+    vector_owner.delete();
+    vector_prev_owner.delete();
+    vector_moved_cycle.delete();
+    pf = func_entry(0);
+    pf.qcount = num_ioq + 1;
+    pf.vcount = num_ioq + 1;
+    pf.tag_quota = num_tags;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -337,6 +440,9 @@ package nd_tb_pkg;
     foreach (c.list_pages[i]) if (c.list_pages[i] == line) return;
     c.list_pages.push_back(line);
   endfunction
+
+  // commands by the list lines their walk reads, for the function of a list fetch
+  nd_cmd list_line_owner[u64];
 
   function automatic bit [7:0] walk_prp(nd_cmd c);
     u64 remaining = c.bytes;
@@ -456,9 +562,13 @@ package nd_tb_pkg;
       page_segs[c.segs[i].addr/PAGE].push_back(c.segs[i]);
       seg_owner[c.segs[i]] = c;
     end
+    foreach (c.list_pages[i]) list_line_owner[c.list_pages[i]] = c;
   endfunction
 
   function automatic void unindex(nd_cmd c);
+    foreach (c.list_pages[i])
+    if (list_line_owner.exists(c.list_pages[i]) && list_line_owner[c.list_pages[i]] == c)
+      list_line_owner.delete(c.list_pages[i]);
     foreach (c.segs[i]) begin
       u64 page = c.segs[i].addr / PAGE;
       if (!page_segs.exists(page)) continue;

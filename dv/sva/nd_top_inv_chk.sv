@@ -3,13 +3,15 @@
 module nd_top_inv_chk #(
     parameter NUM_IOQ  = 128,
     parameter NUM_TAGS = 1024,
-    parameter NUM_RD   = 48
+    parameter NUM_RD   = 48,
+    parameter NUM_VF   = 32
 ) (
     input logic         clk,
     input logic         rst_n,
     input logic         bar_awvalid,
     input logic         bar_awready,
     input logic [ 13:0] bar_awaddr,
+    input logic [  5:0] bar_awuser,
     input logic         bar_wvalid,
     input logic         bar_wready,
     input logic [ 31:0] bar_wdata,
@@ -219,14 +221,22 @@ module nd_top_inv_chk #(
   int cq_head[NUM_IOQ+1];
   bit cq_phase[NUM_IOQ+1];
   bit cq_valid[NUM_IOQ+1];
-  logic [63:0] acq_base;
-  int acq_entries;
+  logic [63:0] acq_base[64];
+  int acq_entries[64];
+  // functions: the pair base of each, whether its admin pair is loaded, CQ owners
+  int qbase[64];
+  bit func_en[64];
+  bit func_live[64];
+  int cq_owner[NUM_IOQ+1];
+  int qc_owner;
+  int func_sel;
   logic [63:0] qc_base;
   int qc_qid;
   int qc_size;
   logic [15:0] fw_aw_q[$];
   logic [31:0] fw_w_q[$];
   logic [13:0] bar_aw_q[$];
+  logic [5:0] bar_user_q[$];
   logic [31:0] bar_w_q[$];
   int cqe_aw_slot[$];
   int cqe_aw_cq[$];
@@ -248,6 +258,14 @@ module nd_top_inv_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int q = 0; q <= NUM_IOQ; q++) cq_valid[q] = 0;
+      for (int f = 0; f < 64; f++) begin
+        qbase[f] = 0;
+        func_en[f] = 0;
+        func_live[f] = 0;
+      end
+      qc_owner = 0;
+      func_sel = 0;
+      bar_user_q.delete();
       fw_aw_q.delete();
       fw_w_q.delete();
       bar_aw_q.delete();
@@ -271,8 +289,16 @@ module nd_top_inv_chk #(
           16'h0504: qc_base[31:0] = d;
           16'h0508: qc_base[63:32] = d;
           16'h050C: qc_size = d[15:0];
+          16'h051C: qc_owner = d[5:0];
+          16'h0800: func_sel = d[5:0];
+          // QBASE is taken only while the VF is disabled, and never as 0
+          16'h0804:
+          if (func_sel != 0 && func_sel <= NUM_VF && !func_en[func_sel] && !func_live[func_sel] &&
+              d[7:0] != 0)
+            qbase[func_sel] = d[7:0];
           16'h0518:
           if (d[0] && qc_qid >= 1 && qc_qid <= NUM_IOQ) begin
+            cq_owner[qc_qid] = qc_owner;
             cq_base[qc_qid] = qc_base;
             cq_entries[qc_qid] = qc_size + 1;
             cq_tail[qc_qid] = 0;
@@ -280,36 +306,47 @@ module nd_top_inv_chk #(
             cq_phase[qc_qid] = 1;
             cq_valid[qc_qid] = 1;
           end
-          default:  ;
+          default: ;
         endcase
       end
 
-      // admin CQ at enable, head doorbells
-      if (bar_awvalid && bar_awready) bar_aw_q.push_back(bar_awaddr);
+      // admin CQ at enable, head doorbells, each in the map of its function
+      if (bar_awvalid && bar_awready) begin
+        bar_aw_q.push_back(bar_awaddr);
+        bar_user_q.push_back(bar_awuser);
+      end
       if (bar_wvalid && bar_wready) bar_w_q.push_back(bar_wdata);
       while (bar_aw_q.size() > 0 && bar_w_q.size() > 0) begin
         automatic logic [13:0] a = bar_aw_q.pop_front();
         automatic logic [31:0] d = bar_w_q.pop_front();
-        if (a == 14'h0024) acq_entries = d[27:16] + 1;
-        else if (a == 14'h0030) acq_base[31:0] = d;
-        else if (a == 14'h0034) acq_base[63:32] = d;
-        else if (a == 14'h0014 && d[0] && !cq_valid[0]) begin
-          cq_base[0] = acq_base;
-          cq_entries[0] = acq_entries;
-          cq_tail[0] = 0;
-          cq_head[0] = 0;
-          cq_phase[0] = 1;
-          cq_valid[0] = 1;
-        end else if (a == 14'h0014 && !d[0]) begin
+        automatic int f = bar_user_q.pop_front();
+        automatic int admin = qbase[f];
+        if (f > NUM_VF) begin
+        end else if (a == 14'h0024) acq_entries[f] = d[27:16] + 1;
+        else if (a == 14'h0030) acq_base[f][31:0] = d;
+        else if (a == 14'h0034) acq_base[f][63:32] = d;
+        else if (a == 14'h0014 && d[0] && !func_en[f] && !func_live[f] && admin <= NUM_IOQ &&
+                 !(f != 0 && cq_valid[admin])) begin
+          cq_base[admin] = acq_base[f];
+          cq_entries[admin] = acq_entries[f];
+          cq_tail[admin] = 0;
+          cq_head[admin] = 0;
+          cq_phase[admin] = 1;
+          cq_valid[admin] = 1;
+          cq_owner[admin] = f;
+          func_live[f] = (f != 0);
+        end else if (a == 14'h0014 && !d[0] && f == 0) begin
           for (int q = 0; q <= NUM_IOQ; q++) cq_valid[q] = 0;
+          for (int g = 0; g < 64; g++) func_live[g] = 0;
         end else if (a[13:12] == 2'd1 && a[2]) begin
-          automatic int q = a[11:3];
-          if (q <= NUM_IOQ && cq_valid[q]) begin
+          automatic int q = (f == 0) ? a[11:3] : qbase[f] + a[11:3];
+          if (q <= NUM_IOQ && cq_valid[q] && cq_owner[q] == f) begin
             automatic int posted = (cq_tail[q] - cq_head[q] + cq_entries[q]) % cq_entries[q];
             automatic int step = (int'(d[15:0]) - cq_head[q] + cq_entries[q]) % cq_entries[q];
             if (d[15:0] < cq_entries[q] && step <= posted) cq_head[q] = d[15:0];
           end
         end
+        if (a == 14'h0014 && f <= NUM_VF) func_en[f] = d[0];
       end
 
       // CQE address: the next slot, and never the slot before the head
@@ -385,5 +422,6 @@ endmodule
 bind nd_top nd_top_inv_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
-    .NUM_RD  (NUM_RD)
+    .NUM_RD  (NUM_RD),
+    .NUM_VF  (NUM_VF)
 ) u_inv_chk (.*);

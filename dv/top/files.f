@@ -3,6 +3,7 @@
 -f rtl/nd_top.f
 dv/model/nd_tb_pkg.sv
 dv/bfm/nd_axil_master.sv
+dv/bfm/nd_pcie_sb.sv
 dv/bfm/nd_host_mem.sv
 dv/bfm/nd_be_model.sv
 dv/bfm/nd_fw_model.sv
@@ -27,5 +28,6 @@ dv/sva/nd_irq_chk.sv
 +define+ND_CHK_QUEUE_EVENTS
 dv/sva/nd_fv_props_chk.sv
 dv/sva/nd_top_inv_chk.sv
+dv/sva/nd_func_chk.sv
 dv/top/nd_list_wait_mon.sv
 dv/top/tb_top.sv

@@ -113,9 +113,13 @@ endtask
 
 // the sideband levels, told to the model in the same cycle
 function automatic void set_msix_pins(bit enable, bit function_mask);
-  pcie_msix_enable = enable;
-  pcie_msix_func_mask = function_mask;
+  sideband.set_all(enable, function_mask);
   model.set_sideband(enable, function_mask);
+endfunction
+
+function automatic void set_func_msix_pins(int func, bit enable, bit function_mask);
+  sideband.set_function(func, enable, function_mask);
+  model.set_func_sideband(func, enable, function_mask);
 endfunction
 
 function automatic void check_target(nd_stat stat);
@@ -1515,6 +1519,7 @@ endtask
 `include "nd_tests_irq.svh"
 `include "nd_tests_sgl.svh"
 `include "nd_tests_wrr.svh"
+`include "nd_tests_sriov.svh"
 
 // ---------------------------------------------------------------------
 // dispatch

@@ -8,6 +8,9 @@ module tb;
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
+
+  localparam int VF_BITS = (NUM_VF > 0) ? NUM_VF : 1;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -27,6 +30,7 @@ module tb;
   logic bar_awvalid, bar_awready, bar_wvalid, bar_wready, bar_bvalid, bar_bready;
   logic bar_arvalid, bar_arready, bar_rvalid, bar_rready;
   logic [13:0] bar_awaddr, bar_araddr;
+  logic [5:0] bar_awuser, bar_aruser, host_awuser, host_aruser, be_cmd_func;
   logic [31:0] bar_wdata, bar_rdata;
   logic [3:0] bar_wstrb;
   logic [1:0] bar_bresp, bar_rresp;
@@ -38,8 +42,9 @@ module tb;
   logic [1:0] host_awburst, host_arburst, host_bresp, host_rresp;
   logic [255:0] host_wdata, host_rdata;
   logic [31:0] host_wstrb;
-  logic pcie_msix_enable = 1;
-  logic pcie_msix_func_mask = 0;
+  logic [NUM_VF:0] pcie_msix_enable;
+  logic [NUM_VF:0] pcie_msix_func_mask;
+  logic [VF_BITS-1:0] pcie_vf_flr_req, pcie_vf_flr_done;
   logic be_cmd_valid, be_cmd_ready, be_cmd_read, be_cmd_write, be_cmd_flush, be_cmd_fua;
   logic [ 9:0] be_cmd_tag;
   logic [31:0] be_cmd_nsid;
@@ -66,10 +71,26 @@ module tb;
   nd_top #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (NUM_RD)
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
   ) dut (
       .*
   );
+
+  nd_pcie_sb #(
+      .NUM_VF(NUM_VF)
+  ) sideband (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .msix_enable   (pcie_msix_enable),
+      .msix_func_mask(pcie_msix_func_mask),
+      .vf_flr_req    (pcie_vf_flr_req),
+      .vf_flr_done   (pcie_vf_flr_done)
+  );
+
+  // the function table of the testbench follows rst_n
+  initial forget_functions(NUM_IOQ, NUM_TAGS);
+  always @(negedge rst_n) forget_functions(NUM_IOQ, NUM_TAGS);
 
   nd_host_mem host_mem (
       .clk    (clk),
@@ -79,6 +100,7 @@ module tb;
       .awid   (host_awid),
       .awaddr (host_awaddr),
       .awlen  (host_awlen),
+      .awuser (host_awuser),
       .awsize (host_awsize),
       .awburst(host_awburst),
       .wvalid (host_wvalid),
@@ -95,6 +117,7 @@ module tb;
       .arid   (host_arid),
       .araddr (host_araddr),
       .arlen  (host_arlen),
+      .aruser (host_aruser),
       .arsize (host_arsize),
       .arburst(host_arburst),
       .rvalid (host_rvalid),
@@ -172,6 +195,7 @@ module tb;
       .awvalid(bar_awvalid),
       .awready(bar_awready),
       .awaddr (bar_awaddr),
+      .awuser (bar_awuser),
       .wvalid (bar_wvalid),
       .wready (bar_wready),
       .wdata  (bar_wdata),
@@ -182,6 +206,7 @@ module tb;
       .arvalid(bar_arvalid),
       .arready(bar_arready),
       .araddr (bar_araddr),
+      .aruser (bar_aruser),
       .rvalid (bar_rvalid),
       .rready (bar_rready),
       .rdata  (bar_rdata),
@@ -189,39 +214,56 @@ module tb;
   );
 
   nd_ref_model #(
-      .NUM_IOQ(NUM_IOQ)
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_VF  (NUM_VF)
   ) model (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .awvalid    (host_awvalid),
-      .awready    (host_awready),
-      .awid       (host_awid),
-      .awaddr     (host_awaddr),
-      .awlen      (host_awlen),
-      .wvalid     (host_wvalid),
-      .wready     (host_wready),
-      .wdata      (host_wdata),
-      .wstrb      (host_wstrb),
-      .bvalid     (host_bvalid),
-      .bready     (host_bready),
-      .bid        (host_bid),
-      .bresp      (host_bresp),
-      .arvalid    (host_arvalid),
-      .arready    (host_arready),
-      .arid       (host_arid),
-      .araddr     (host_araddr),
-      .arlen      (host_arlen),
-      .rvalid     (host_rvalid),
-      .rready     (host_rready),
-      .rid        (host_rid),
-      .rresp      (host_rresp),
-      .rlast      (host_rlast),
-      .bar_awvalid(bar_awvalid),
-      .bar_awready(bar_awready),
-      .bar_awaddr (bar_awaddr),
-      .bar_wvalid (bar_wvalid),
-      .bar_wready (bar_wready),
-      .bar_wdata  (bar_wdata)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .awvalid        (host_awvalid),
+      .awready        (host_awready),
+      .awid           (host_awid),
+      .awaddr         (host_awaddr),
+      .awlen          (host_awlen),
+      .awuser         (host_awuser),
+      .wvalid         (host_wvalid),
+      .wready         (host_wready),
+      .wdata          (host_wdata),
+      .wstrb          (host_wstrb),
+      .bvalid         (host_bvalid),
+      .bready         (host_bready),
+      .bid            (host_bid),
+      .bresp          (host_bresp),
+      .arvalid        (host_arvalid),
+      .arready        (host_arready),
+      .arid           (host_arid),
+      .araddr         (host_araddr),
+      .arlen          (host_arlen),
+      .aruser         (host_aruser),
+      .rvalid         (host_rvalid),
+      .rready         (host_rready),
+      .rid            (host_rid),
+      .rresp          (host_rresp),
+      .rlast          (host_rlast),
+      .bar_awvalid    (bar_awvalid),
+      .bar_awready    (bar_awready),
+      .bar_awaddr     (bar_awaddr),
+      .bar_awuser     (bar_awuser),
+      .bar_wvalid     (bar_wvalid),
+      .bar_wready     (bar_wready),
+      .bar_wdata      (bar_wdata),
+      .fw_awvalid     (fw_awvalid),
+      .fw_awready     (fw_awready),
+      .fw_awaddr      (fw_awaddr),
+      .fw_wvalid      (fw_wvalid),
+      .fw_wready      (fw_wready),
+      .fw_wdata       (fw_wdata),
+      .be_cmd_valid   (be_cmd_valid),
+      .be_cmd_slba    (be_cmd_slba),
+      .exp_ar_func    (),
+      .exp_aw_func    (),
+      .exp_aw_func_alt(),
+      .exp_be_func    ()
   );
 
   // ---------------------------------------------------------------------
@@ -296,7 +338,8 @@ module tb;
           $display("vector %0d: vector control %h", v, pending);
         end
       model.report();
-      total = errors + dut.u_inv_chk.faults + host.bar.bad_responses + firmware.bus.bad_responses;
+      total = errors + dut.u_inv_chk.faults + dut.u_func_chk.faults + host.bar.bad_responses +
+          firmware.bus.bad_responses + sideband.flr_done_seen;
       $display("checks: %0d CQEs, %0d MSI-X, %0d data bytes; %0d back end commands, %0d dones",
                model.cqes_checked, model.msix_checked, model.data_bytes_checked,
                backend.commands_seen, backend.dones_sent);
@@ -338,7 +381,8 @@ module tb;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     pattern_seed = $urandom();
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
-    $display("test %s, NUM_IOQ %0d NUM_TAGS %0d NUM_RD %0d", name, NUM_IOQ, NUM_TAGS, NUM_RD);
+    $display("test %s, NUM_IOQ %0d NUM_TAGS %0d NUM_RD %0d NUM_VF %0d", name, NUM_IOQ, NUM_TAGS,
+             NUM_RD, NUM_VF);
     tests.run_test(name);
     tests.finish_test();
   end
