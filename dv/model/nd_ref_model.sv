@@ -931,11 +931,12 @@ module nd_ref_model
   // function of each host transaction
   // ---------------------------------------------------------------------
   function automatic int data_owner(u64 addr);
+    nd_seg candidates[$];
     if (!page_segs.exists(addr / PAGE)) return -1;
-    foreach (page_segs[addr/PAGE][i]) begin
-      nd_seg seg = page_segs[addr/PAGE][i];
-      if (addr + 32 > seg.addr && addr < seg.addr + seg.len) return seg_owner[seg].func;
-    end
+    candidates = page_segs[addr/PAGE];
+    foreach (candidates[i])
+    if (addr + 32 > candidates[i].addr && addr < candidates[i].addr + candidates[i].len)
+      return seg_owner[candidates[i]].func;
     return -1;
   endfunction
 

@@ -64,7 +64,7 @@ endfunction
 
 // keep a queue at a given depth until told to stop
 task automatic keep_depth(int sqid, int depth, bit [7:0] opcode, int unsigned bytes,
-                          int unsigned max_count, bit random_shape = 0);
+                          int unsigned max_count, bit random_shape = 0, int func = 0);
   nd_cmd inflight[$];
   int unsigned issued = 0;
   while (!traffic_stop && issued < max_count) begin
@@ -79,7 +79,7 @@ task automatic keep_depth(int sqid, int depth, bit [7:0] opcode, int unsigned by
         size   = random_bytes(32);
         offset = random_offset();
       end
-      c = host.new_cmd(sqid, op);
+      c = host.new_cmd(sqid, op, func);
       if (random_shape && op != 8'h00 && $urandom_range(3, 0) == 0)
         build_random_sgl(c, random_lba(), size);
       else host.build_rw(c, random_lba(), size, offset);
@@ -1602,6 +1602,10 @@ task automatic run_test(string name);
     "wrr_drain_midround": test_wrr_drain_midround();
     "wrr_no_idle": test_wrr_no_idle();
     "wrr_latency": test_wrr_latency();
-    default: $fatal(1, "unknown test %s", name);
+    default: begin
+      bit found;
+      run_sriov_test(name, found);
+      if (!found) $fatal(1, "unknown test %s", name);
+    end
   endcase
 endtask

@@ -277,3 +277,50 @@ wrr_no_idle_SEEDS := 1
 
 TOP_TESTS += wrr_latency
 wrr_latency_SEEDS := 1
+
+# virtual functions
+TOP_TESTS += sriov_smoke
+sriov_smoke_SEEDS := 1
+sriov_smoke_PARAMS := - NUM_VF=0
+
+TOP_TESTS += sriov_mixed
+sriov_mixed_SEEDS := 1 2
+
+TOP_TESTS += sriov_db_drop
+sriov_db_drop_SEEDS := 1
+
+TOP_TESTS += sriov_latency
+sriov_latency_SEEDS := 1
+
+TOP_TESTS += sriov_msix
+sriov_msix_SEEDS := 1
+
+TOP_TESTS += sriov_vector_move
+sriov_vector_move_SEEDS := 1
+
+TOP_TESTS += sriov_shares
+sriov_shares_SEEDS := 1
+
+TOP_TESTS += sriov_cq_withheld
+sriov_cq_withheld_SEEDS := 1
+
+TOP_TESTS += sriov_ns_detach
+sriov_ns_detach_SEEDS := 1
+
+TOP_TESTS += sriov_table_write
+sriov_table_write_SEEDS := 1
+
+TOP_TESTS += sriov_range_guard
+sriov_range_guard_SEEDS := 1
+
+TOP_TESTS += sriov_vf_reload
+sriov_vf_reload_SEEDS := 1
+
+TOP_TESTS += sriov_vf_admin
+sriov_vf_admin_SEEDS := 1
+
+TOP_TESTS += sriov_urgent_quota
+sriov_urgent_quota_SEEDS := 1
+
+TOP_TESTS += sriov_host_err
+sriov_host_err_SEEDS := 1
