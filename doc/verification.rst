@@ -290,6 +290,98 @@ Error                                           on the first SGL list
 tail doorbell written past the queue size       ``db_past_size``
 =============================================== =========================
 
+Virtual functions
+~~~~~~~~~~~~~~~~~
+
+The top-level testbench drives every function through the same models. The
+BAR0 master puts the function on ``bar_awuser`` and ``bar_aruser``, and the
+host driver takes a function with every call: it keeps its queues by global
+pair, rings doorbells with the local QID of the function, reaps CQEs by the
+local SQID they carry and programs the MSI-X entries of the function, each with
+the address and data of its global vector. The firmware model places the
+queues of a function's admin commands at QBASE + QID with the vector at
+VBASE + vector, writes FW_QC_OWNER before a creation whenever the owner is a
+VF or follows one, and posts the I/O commands it gets with status 01h,
+counting those of namespaces not attached to the function. The host memory
+model counts the transactions of every function by source, and the sideband
+model ``nd_pcie_sb`` drives MSI-X Enable and Function Mask of each function and
+holds every FLR request low.
+
+The reference model keeps the function table from the firmware writes it sees,
+with the rules of the register map: it refuses the same writes as the block
+and counts them, moves vector owners on VBASE and VCOUNT writes (a moved vector
+is masked and loses its pending message), and predicts the enable of each
+function from its registers and table entry. It maps doorbells, MSI-X table
+writes and CQE SQIDs through the owner and local QID of every pair. At the
+falling edge of each cycle it names the function that the transaction on each
+host channel and on the back end command port must carry: the SQ owner for an
+SQE fetch, the command's function for a list fetch, a data transfer or a back
+end command, the CQ owner for a CQE and the vector owner for an MSI-X write (or
+the owner before a move, for a message that may already be in the write path).
+``nd_func_chk``, bound into nd_top, asserts ``host_aruser``, ``host_awuser``
+and ``be_cmd_func`` against these names as concurrent assertions. A list line
+that no command's walk reads, such as an SGL line read ahead past the
+transfer, has no name and is not checked. ``nd_top_inv_chk`` follows the
+admin CQ and head doorbells of every function through QBASE and the CQ owner.
+
+The tests use VF n with pairs and vectors 32 + 4 (n - 1) to 35 + 4 (n - 1) and
+NSIDs 1 to 4, while the PF keeps the pairs and vectors below 32. The quotas of
+the online functions share NUM_TAGS less both reserves equally. All run at the
+default build, and ``sriov_smoke`` also at NUM_VF = 0.
+
+======================== ===============================================
+Test                     Stimulus and what it checks beyond the model
+======================== ===============================================
+sriov_smoke              a Read and a Write on the PF and on VF 1 (the
+                         PF only at NUM_VF = 0), every transaction with
+                         its function, the CAP of a VF, and a function
+                         above NUM_VF that reads 0, drops its writes and
+                         posts no event
+sriov_mixed              the random mix on three I/O pairs of the PF and
+                         of 8 VFs under back-pressure, with Identify on
+                         every admin SQ, media errors, a data write
+                         SLVERR per function and Reads and Writes of
+                         unattached namespaces, which reach firmware
+sriov_db_drop            doorbells past QCOUNT, to a pair of the PF in
+                         the range of VF 1, past the queue size and of a
+                         disabled VF, each dropped with exactly one event
+                         naming the function and local QID, and none for
+                         a function above NUM_VF
+sriov_msix               MSI-X disabled for VF 1 and VF 2 masked, their
+                         PBA bits, no message until the release and
+                         exactly one after it, while the others signal
+sriov_vector_move        a pending vector of VF 1 given to VF 2, no
+                         message before and after VF 2 unmasks it
+sriov_shares             8 functions with full SQs and AB = 0, each
+                         1/8 of the SQEs within 5% over at least 1,000,
+                         the longest gap between SQE reads, and an admin
+                         SQE of a VF read ahead of its I/O SQEs
+sriov_latency            the idle latencies on a VF queue, and the PF's
+                         urgent SQ while every pair of three functions
+                         rings
+sriov_cq_withheld        VF 1 withholds the head of its 2-entry CQ
+                         through 200 commands of three SQs while the PF
+                         runs 4 KiB Reads as ``tput_rd4k`` does
+sriov_ns_detach          NSID 6 of VF 1 to firmware, then NSID 2
+                         detached with 24 commands in the back end and
+                         an AER held: the barrier sets only after the
+                         older commands and later ones go to firmware
+sriov_table_write        refused range, ONLINE and out-of-range writes
+                         with FW_FUNC_REJECT, and TAG_QUOTA and
+                         NS_ATTACH taken while the VF runs
+sriov_range_guard        a VF enabled on a PF pair gets CFS and leaves
+                         the pair alone, a vector range over a bound
+                         vector is refused, CFS clears with CC.EN = 0
+sriov_vf_reload          CC.EN of a VF written 1, 0, 1 with commands in
+                         flight, nothing loaded again
+sriov_vf_admin           opcodes 00h, 01h and 02h on a VF's admin SQ,
+                         all to firmware
+sriov_urgent_quota       the PF's urgent SQ within 24 cycles while its
+                         normal SQs hold it at its quota
+sriov_host_err           an SQE fetch of VF 1 and a CQE write of VF 2
+                         fail: CFS and events of those functions only
+======================== ===============================================
+
 Walker unit test
 ~~~~~~~~~~~~~~~~
 

@@ -997,6 +997,9 @@ module nd_ref_model
     if (user != 0) vf_transactions++;
   endfunction
 
+  bit be_seen;
+  u64 be_slba_seen;
+
   // Taken at the falling edge, when the channels hold what the rising edge
   // will hand over, for the bound function checker.
   always @(negedge clk) begin
@@ -1006,7 +1009,11 @@ module nd_ref_model
       exp_aw_func = -1;
       exp_aw_func_alt = -1;
     end
-    exp_be_func = be_cmd_valid ? be_func(be_cmd_slba) : -1;
+    // a command held by back-pressure keeps its answer
+    if (!be_cmd_valid) exp_be_func = -1;
+    else if (!be_seen || be_cmd_slba != be_slba_seen) exp_be_func = be_func(be_cmd_slba);
+    be_seen = be_cmd_valid;
+    be_slba_seen = be_cmd_slba;
   end
 
   // ---------------------------------------------------------------------

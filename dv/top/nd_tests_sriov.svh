@@ -51,16 +51,17 @@ endtask
 task automatic submit_to_firmware(nd_cmd c);
   host.submit(c, 0);
   c.to_firmware = 1;
-  c.exp_status = 15'h0001;
-  c.partial_ok = 1;
+  c.exp_status  = 15'h0001;
+  c.partial_ok  = 1;
   unindex(c);
   host.ring_sq(c.local_sqid, c.func);
 endtask
 
 function automatic int reads_of(int source, int func);
   if (!host_mem.reads_by_source_func.exists(source)) return 0;
-  return host_mem.reads_by_source_func[source].exists(func) ?
-      host_mem.reads_by_source_func[source][func] : 0;
+  return host_mem.reads_by_source_func[source].exists(
+      func
+  ) ? host_mem.reads_by_source_func[source][func] : 0;
 endfunction
 
 function automatic int writes_of(bit [7:0] id, int func);
@@ -82,8 +83,8 @@ task automatic expect_func_traffic(string name, int func, bit data = 1);
 endtask
 
 task automatic expect_func_checked(string name);
-  $display("%s: %0d host transactions checked for their function, %0d of VFs, %0d not known",
-           name, model.func_checked, model.vf_transactions, model.func_unknown);
+  $display("%s: %0d host transactions checked for their function, %0d of VFs, %0d not known", name,
+           model.func_checked, model.vf_transactions, model.func_unknown);
   expect_true(model.vf_transactions > 0, {name, ": no host transaction of a VF was checked"});
 endtask
 
@@ -111,15 +112,16 @@ task automatic test_sriov_smoke();
   end
   settle();
   foreach (c[i])
-  expect_true(c[i].got_status == 0, $sformatf(
-              "sriov_smoke: function %0d CID %0d status %h", c[i].func, c[i].cid, c[i].got_status));
+    expect_true(c[i].got_status == 0, $sformatf(
+                "sriov_smoke: function %0d CID %0d status %h", c[i].func, c[i].cid, c[i].got_status
+                ));
   expect_true(model.cqes_checked >= 4 * funcs, "sriov_smoke: CQEs missing");
   expect_true(backend.h2d_bytes == 4096 * funcs, "sriov_smoke: back end took a wrong H2D length");
   for (int f = 0; f < funcs; f++) expect_func_traffic("sriov_smoke", f);
   foreach (host_mem.reads_by_func[f])
-  expect_true(f < funcs, $sformatf("sriov_smoke: a host read carried function %0d", f));
+    expect_true(f < funcs, $sformatf("sriov_smoke: a host read carried function %0d", f));
   foreach (host_mem.writes_by_func[f])
-  expect_true(f < funcs, $sformatf("sriov_smoke: a host write carried function %0d", f));
+    expect_true(f < funcs, $sformatf("sriov_smoke: a host write carried function %0d", f));
   if (NUM_VF > 0) begin
     host.bar_read(BAR_CAP, value, 1);
     expect_true(value == 32'h1401_FFFF, $sformatf("sriov_smoke: CAP of VF 1 reads %h", value));
@@ -136,11 +138,10 @@ task automatic test_sriov_smoke();
   host.bar_read(BAR_CC, value, NUM_VF + 1);
   expect_true(value == 0, $sformatf("sriov_smoke: CC of function %0d reads %h", NUM_VF + 1, value));
   wait_events();
-  expect_true(firmware.events.size() == 0, $sformatf(
-              "sriov_smoke: %0d events after accesses to function %0d",
-              firmware.events.size(),
-              NUM_VF + 1
-              ));
+  expect_true(
+      firmware.events.size() == 0, $sformatf(
+      "sriov_smoke: %0d events after accesses to function %0d", firmware.events.size(), NUM_VF + 1
+      ));
   host.bar_read(BAR_CSTS, value);
   expect_true(value[CSTS_RDY_BIT] && !value[CSTS_CFS_BIT], $sformatf(
               "sriov_smoke: PF CSTS %h after accesses to function %0d", value, NUM_VF + 1));
@@ -210,25 +211,29 @@ task automatic test_sriov_mixed();
   set_backpressure(100);
   settle(400000);
   foreach (failing[i])
-  expect_true(failing[i].got_status == 15'h0004, $sformatf(
-              "sriov_mixed: function %0d Read on a failing page ended with %h",
-              failing[i].func,
-              failing[i].got_status
-              ));
+    expect_true(failing[i].got_status == 15'h0004, $sformatf(
+                "sriov_mixed: function %0d Read on a failing page ended with %h",
+                failing[i].func,
+                failing[i].got_status
+                ));
   for (int f = 0; f <= VFS; f++) begin
     expect_func_traffic("sriov_mixed", f);
     expect_true(firmware.admin_by_func.exists(f) && firmware.admin_by_func[f] >= 7, $sformatf(
                 "sriov_mixed: firmware took %0d admin commands of function %0d",
-                firmware.admin_by_func.exists(f) ? firmware.admin_by_func[f] : 0,
+                firmware.admin_by_func.exists(
+                    f
+                ) ? firmware.admin_by_func[f] : 0,
                 f
                 ));
   end
   for (int f = 1; f <= VFS; f++)
-  expect_true(firmware.ns_missed.exists(f) && firmware.ns_missed[f] == 2, $sformatf(
-              "sriov_mixed: VF %0d sent %0d commands of unattached namespaces to firmware, expected 2",
-              f,
-              firmware.ns_missed.exists(f) ? firmware.ns_missed[f] : 0
-              ));
+    expect_true(firmware.ns_missed.exists(f) && firmware.ns_missed[f] == 2, $sformatf(
+                "sriov_mixed: VF %0d sent %0d commands of unattached namespaces to firmware, expected 2",
+                f,
+                firmware.ns_missed.exists(
+                    f
+                ) ? firmware.ns_missed[f] : 0
+                ));
   expect_true(traffic_issued == (VFS + 1) * 3 * PER_QUEUE, $sformatf(
               "sriov_mixed: %0d commands issued", traffic_issued));
   expect_func_checked("sriov_mixed");
@@ -252,7 +257,8 @@ task automatic test_sriov_db_drop();
   host.create_sq(pf_pair, 16, pf_pair);
   firmware.set_function(2, vf_qbase(2), VF_PAIRS, vf_qbase(2), VF_PAIRS, vf_quota, VF_NAMESPACES,
                         1);
-  io_wait(1, 8'h02, 64'h4000, 4096, 0, c);
+  host.io(1, 8'h02, 64'h4000, 4096, 0, 1, c, 1);
+  host.wait_cmd(c);
   wait_events();
   firmware.events.delete();
 
@@ -283,9 +289,9 @@ task automatic test_sriov_db_drop();
   // reach it: an SQE fetch of a slot the host never wrote fails the model
   wait_events(3000);
   foreach (expected[i])
-  expect_true(count_db_events(expected[i]) == 1, $sformatf(
-              "sriov_db_drop: %0d events %h, expected one", count_db_events(expected[i]), expected[i]
-              ));
+    expect_true(
+        count_db_events(expected[i]) == 1, $sformatf(
+        "sriov_db_drop: %0d events %h, expected one", count_db_events(expected[i]), expected[i]));
   expect_true(firmware.events.size() == expected.size(), $sformatf(
               "sriov_db_drop: %0d events, expected %0d", firmware.events.size(), expected.size()));
   foreach (firmware.events[i]) $display("sriov_db_drop: event %h", firmware.events[i]);
@@ -329,9 +335,9 @@ task automatic test_sriov_msix();
     expect_true(pba[1] == 1, $sformatf(
                 "sriov_msix: PBA of function %0d reads %h, entry 1 not pending", held, pba));
     host.bar_read(BAR_PBA_BASE + 4 * ((vf_qbase(held) + 1) / 32), pba, 0);
-    expect_true(pba[(vf_qbase(held)+1)%32] == 0, $sformatf(
-                "sriov_msix: the PF's PBA shows vector %0d of function %0d", vf_qbase(held) + 1, held
-                ));
+    expect_true(
+        pba[(vf_qbase(held)+1)%32] == 0, $sformatf(
+        "sriov_msix: the PF's PBA shows vector %0d of function %0d", vf_qbase(held) + 1, held));
     set_func_msix_pins(held, 1, 0);
     repeat (100) @(posedge clk);
     expect_true(writes_of(WID_IRQ, held) == held_before + 1, $sformatf(
@@ -376,8 +382,8 @@ task automatic test_sriov_vector_move();
   host.wait_cmd(c);
   repeat (100) @(posedge clk);
   host.bar_read(BAR_PBA_BASE, value, 1);
-  expect_true(value[3] == 1, $sformatf("sriov_vector_move: PBA of VF 1 reads %h before the move",
-                                       value));
+  expect_true(value[3] == 1, $sformatf(
+              "sriov_vector_move: PBA of VF 1 reads %h before the move", value));
   host.delete_sq(3, status, 1);
   host.delete_cq(3, status, 1);
   irq_before = writes_of(WID_IRQ, 1) + writes_of(WID_IRQ, 2);
@@ -389,8 +395,8 @@ task automatic test_sriov_vector_move();
               "sriov_vector_move: the move was refused, FW_FUNC_REJECT %h", value));
   expect_true(owner_of_vector(vector) == 2, "sriov_vector_move: vector not given to VF 2");
   host.bar_read(BAR_PBA_BASE, value, 1);
-  expect_true(value[3] == 0, $sformatf("sriov_vector_move: PBA of VF 1 reads %h after the move",
-                                       value));
+  expect_true(value[3] == 0, $sformatf(
+              "sriov_vector_move: PBA of VF 1 reads %h after the move", value));
   host.bar_read(BAR_PBA_BASE, value, 2);
   expect_true(value == 0, $sformatf("sriov_vector_move: PBA of VF 2 reads %h after the move", value
               ));
@@ -470,9 +476,9 @@ task automatic test_sriov_shares();
   foreach (counts[q]) by_func[sq_table[q].func] = counts[q];
   expect_true(total >= 1000, $sformatf("sriov_shares: window of %0d SQEs only", total));
   for (int f = 0; f < FUNCS; f++)
-  check_share("sriov_shares", $sformatf("function %0d", f), by_func[f], total, 1.0 / FUNCS, 0.05);
+    check_share("sriov_shares", $sformatf("function %0d", f), by_func[f], total, 1.0 / FUNCS, 0.05);
   for (int i = 1; i < fetch_cycle.size() && i < total; i++)
-  if (fetch_cycle[i] - fetch_cycle[i-1] > max_gap) max_gap = fetch_cycle[i] - fetch_cycle[i-1];
+    if (fetch_cycle[i] - fetch_cycle[i-1] > max_gap) max_gap = fetch_cycle[i] - fetch_cycle[i-1];
   $display("FIGURE sriov_shares: longest gap between SQE reads %0d cycles over %0d reads", max_gap,
            total);
   expect_true(max_gap <= 16, $sformatf("sriov_shares: %0d cycles without an SQE read", max_gap));
@@ -485,12 +491,12 @@ task automatic test_sriov_shares();
   end
   expect_true(admin_pos >= 0, "sriov_shares: the admin SQ of VF 3 was never fetched");
   for (int i = 0; i < admin_pos; i++)
-  if (fetch_order[i] == host.global_sq(3, 1) && fetch_cycle[i] > ident.submit_cycle + 40)
-    fail($sformatf(
-         "sriov_shares: VF 3 I/O SQE read at %0d while its admin SQE waited from %0d",
-         fetch_cycle[i],
-         ident.submit_cycle
-         ));
+    if (fetch_order[i] == host.global_sq(3, 1) && fetch_cycle[i] > ident.submit_cycle + 40)
+      fail($sformatf(
+           "sriov_shares: VF 3 I/O SQE read at %0d while its admin SQE waited from %0d",
+           fetch_cycle[i],
+           ident.submit_cycle
+           ));
   settle(400000);
 endtask
 
@@ -626,8 +632,9 @@ task automatic test_sriov_cq_withheld();
   start_cqes = model.cqes_checked;
   while (model.cqes_checked - start_cqes < 1000) @(posedge clk);
   written = real'(model.data_write_bytes - start_written) * 0.48 / real'(cycle - start_cycle);
-  $display("FIGURE sriov_cq_withheld: PF 4 KiB reads %0.2f GB/s of host writes over %0d cycles while VF 1 withholds its CQ head (target 13.8)",
-           written, cycle - start_cycle);
+  $display(
+      "FIGURE sriov_cq_withheld: PF 4 KiB reads %0.2f GB/s of host writes over %0d cycles while VF 1 withholds its CQ head (target 13.8)",
+      written, cycle - start_cycle);
   if (written < 13.8) fail($sformatf("target missed: PF 4 KiB reads at %0.2f GB/s", written));
   begin
     int open = 0;
@@ -682,7 +689,8 @@ task automatic test_sriov_ns_detach();
     older.push_back(c);
   end
   // every older command fetched and decoded before the detach
-  foreach (older[i]) wait (sq_table[older[i].sqid].slot_state[older[i].sq_slot] != 1);
+  foreach (older[i])
+    while (sq_table[older[i].sqid].slot_state[older[i].sq_slot] == 1) @(posedge clk);
   repeat (50) @(posedge clk);
   missed = firmware.ns_missed[1];
   firmware.set_function_field(1, FW_FUNC_NS_ATTACH, VF_NAMESPACES & ~32'h2);
@@ -695,7 +703,8 @@ task automatic test_sriov_ns_detach();
     foreach (older[i]) if (!older[i].cqe_seen) open++;
     if (barrier[1] && open > 0)
       fail($sformatf(
-           "sriov_ns_detach: barrier of VF 1 set at %0d with %0d older commands open", cycle, open));
+           "sriov_ns_detach: barrier of VF 1 set at %0d with %0d older commands open", cycle, open
+           ));
   end while (!barrier[1] && cycle < max_cycles - 1000);
   expect_true(barrier[1], "sriov_ns_detach: barrier of VF 1 never set, the held AER kept it");
   expect_true(firmware.aer_held.size() == 1, "sriov_ns_detach: AER no longer held");
@@ -750,18 +759,21 @@ task automatic test_sriov_table_write();
     firmware.write(FW_FUNC_REJECT, 1 << FW_FUNC_REJ_BIT);
     firmware.set_function_field(writes[i].func, writes[i].offset, writes[i].data);
     firmware.read(FW_FUNC_REJECT, value);
-    expect_true(value[FW_FUNC_REJ_BIT] && value[13:8] == writes[i].func[5:0] &&
-                    value[23:16] == writes[i].offset[7:0], $sformatf(
-                "sriov_table_write: write %h of function %0d offset %h, FW_FUNC_REJECT %h",
-                writes[i].data,
-                writes[i].func,
-                writes[i].offset,
-                value
-                ));
+    expect_true(
+        value[FW_FUNC_REJ_BIT] && value[13:8] == writes[i].func[5:0] &&
+                    value[23:16] == writes[i].offset[7:0],
+        $sformatf(
+        "sriov_table_write: write %h of function %0d offset %h, FW_FUNC_REJECT %h",
+        writes[i].data,
+        writes[i].func,
+        writes[i].offset,
+        value
+        ));
     rejects++;
   end
   expect_true(model.func_rejects == rejects, $sformatf(
-              "sriov_table_write: the model refused %0d writes of %0d", model.func_rejects, rejects));
+              "sriov_table_write: the model refused %0d writes of %0d", model.func_rejects, rejects
+              ));
   firmware.write(FW_FUNC_REJECT, 1 << FW_FUNC_REJ_BIT);
   firmware.write(FW_FUNC_SEL, 1);
   firmware.read(FW_FUNC_QUEUES, value);
@@ -806,8 +818,9 @@ task automatic test_sriov_range_guard();
   host.bar_write(BAR_ASQ_HI, admin_base[63:32], 1);
   host.bar_write(BAR_ACQ_LO, admin_base[31:0] + 2048, 1);
   host.bar_write(BAR_ACQ_HI, admin_base[63:32], 1);
-  host.bar_write(BAR_CC, (1 << CC_EN_BIT) | (CC_IOSQES_VAL << CC_IOSQES_LSB) |
-                 (CC_IOCQES_VAL << CC_IOCQES_LSB), 1);
+  host.bar_write(
+      BAR_CC,
+      (1 << CC_EN_BIT) | (CC_IOSQES_VAL << CC_IOSQES_LSB) | (CC_IOCQES_VAL << CC_IOCQES_LSB), 1);
   repeat (200) @(posedge clk);
   host.bar_read(BAR_CSTS, value, 1);
   expect_true(!value[CSTS_RDY_BIT] && value[CSTS_CFS_BIT], $sformatf(
@@ -821,8 +834,8 @@ task automatic test_sriov_range_guard();
   firmware.set_function(2, vf_qbase(2), VF_PAIRS, pf_pair, VF_PAIRS, vf_quota, VF_NAMESPACES, 1);
   firmware.read(FW_FUNC_REJECT, value);
   expect_true(value[FW_FUNC_REJ_BIT] && value[13:8] == 2 && value[23:16] == FW_FUNC_VECTORS[7:0],
-              $sformatf("sriov_range_guard: vector range over a bound vector, FW_FUNC_REJECT %h",
-                        value));
+              $sformatf(
+              "sriov_range_guard: vector range over a bound vector, FW_FUNC_REJECT %h", value));
   expect_true(owner_of_vector(pf_pair) == 0, "sriov_range_guard: the model moved a bound vector");
 
   // CFS of VF 1 clears with CC.EN = 0, and a free range enables
@@ -939,11 +952,11 @@ task automatic test_sriov_urgent_quota();
   backend.min_latency = 20000;
   backend.max_latency = 20000;
   for (int q = 2; q <= 5; q++)
-  for (int i = 0; i < 40; i++) begin
-    c = host.new_cmd(q, 8'h02);
-    host.build_rw(c, random_lba(), 512, 0);
-    host.submit(c, 0);
-  end
+    for (int i = 0; i < 40; i++) begin
+      c = host.new_cmd(q, 8'h02);
+      host.build_rw(c, random_lba(), 512, 0);
+      host.submit(c, 0);
+    end
   for (int q = 2; q <= 5; q++) host.ring_sq(q);
   repeat (3000) @(posedge clk);
   model.watch_sq = 1;
@@ -990,7 +1003,7 @@ task automatic test_sriov_host_err();
   commands_open--;
 
   // VF 2: the CQE write of its next command fails
-  host_mem.fail_write_id = WID_CQ;
+  host_mem.fail_write_id  = WID_CQ;
   host_mem.fail_write_nth = host_mem.writes_seen_by_id[WID_CQ] + 1;
   host.io(1, 8'h01, 64'h3_1000, 512, 0, 1, c, 2);
   repeat (3000) @(posedge clk);
@@ -1009,12 +1022,12 @@ task automatic test_sriov_host_err();
   expect_true(has_event(EV_CQE_WR_ERR, 56'hFC00, 56'(2) << 10),
               "sriov_host_err: no CQE write error event of VF 2");
   foreach (firmware.events[i])
-  if (firmware.events[i][63:56] == EV_SQ_FETCH_ERR || firmware.events[i][63:56] == EV_CQE_WR_ERR)
-    expect_true(firmware.events[i][15:10] inside {1, 2}, $sformatf(
-                "sriov_host_err: error event %h names function %0d",
-                firmware.events[i],
-                firmware.events[i][15:10]
-                ));
+    if (firmware.events[i][63:56] == EV_SQ_FETCH_ERR || firmware.events[i][63:56] == EV_CQE_WR_ERR)
+      expect_true(firmware.events[i][15:10] inside {1, 2}, $sformatf(
+                  "sriov_host_err: error event %h names function %0d",
+                  firmware.events[i],
+                  firmware.events[i][15:10]
+                  ));
   err_ranges.delete();
   io_wait(1, 8'h02, 64'h3_2000, 4096, 0, c);
   host.io(1, 8'h01, 64'h3_3000, 4096, 0, 1, c, 3);
