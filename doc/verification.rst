@@ -31,7 +31,8 @@ host memory and every MSI-X write, and the checkers of ``dv/sva`` (with
 ``nd_top_inv_chk`` on the ports of nd_top) run alongside. A test passes only
 when the model has checked at least one CQE and nothing failed. The seeds and
 builds of each test are in ``dv/top/tests.mk``, where ``MIN_BUILD`` is
-NUM_IOQ = 1, NUM_TAGS = 64 and NUM_RD = 4.
+NUM_IOQ = 1, NUM_TAGS = 64, NUM_RD = 4 and NUM_VF = 1, the low-end build of
+the interface specification.
 
 The tests and their common steps are tasks of the class ``nd_tests``, which
 ``tb_top.sv`` declares around ``nd_tests.svh`` and the files it includes, and

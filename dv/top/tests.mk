@@ -1,6 +1,6 @@
 # Top-level tests of nd_top, run with +TEST=name
 
-MIN_BUILD := NUM_IOQ=1,NUM_TAGS=64,NUM_RD=4
+MIN_BUILD := NUM_IOQ=1,NUM_TAGS=64,NUM_RD=4,NUM_VF=1
 
 # main path
 TOP_TESTS += smoke
