@@ -386,6 +386,7 @@ task automatic test_sriov_vector_move();
               "sriov_vector_move: PBA of VF 1 reads %h before the move", value));
   host.delete_sq(3, status, 1);
   host.delete_cq(3, status, 1);
+  cq_table[vf_qbase(1)+3].active = 0;
   irq_before = writes_of(WID_IRQ, 1) + writes_of(WID_IRQ, 2);
 
   firmware.write(FW_FUNC_REJECT, 1 << FW_FUNC_REJ_BIT);
