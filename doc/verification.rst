@@ -355,8 +355,10 @@ sriov_vector_move        a pending vector of VF 1 given to VF 2, no
                          message before and after VF 2 unmasks it
 sriov_shares             8 functions with full SQs and AB = 0, each
                          1/8 of the SQEs within 5% over at least 1,000,
-                         the longest gap between SQE reads, and an admin
-                         SQE of a VF read ahead of its I/O SQEs
+                         no cycle without an SQE read while an SQ has
+                         been free of fetches for 12 cycles (seen at the
+                         host port), and an admin SQE of a VF read ahead
+                         of its I/O SQEs
 sriov_latency            the idle latencies on a VF queue, and the PF's
                          urgent SQ while every pair of three functions
                          rings

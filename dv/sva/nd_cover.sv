@@ -475,19 +475,19 @@ endmodule
 bind nd_ptrwalk nd_ptrwalk_refill_cover #(
     .NUM_TAGS(NUM_TAGS)
 ) u_nd_ptrwalk_refill_cover (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .retry_w4   (retry_done),
-    .fetch_w4   (u_pipe.fetch_w4),
-    .refused_w4 (refill_refused),
+    .clk(clk),
+    .rst_n(rst_n),
+    .retry_w4(retry_done),
+    .fetch_w4(u_pipe.fetch_w4),
+    .refused_w4(refill_refused),
     .abort_clear(|(u_refill.pending_q & tags_abort_vec)),
-    .pending    (u_refill.pending_q),
+    .pending(u_refill.pending_q),
     .write_valid(u_refill.write_valid_q),
-    .write_set  (u_refill.write_set_q),
-    .retry_full (u_refill.cand_valid_q),
+    .write_set(u_refill.write_set_q),
+    .retry_full(u_refill.cand_valid_q),
     .retry_busy (|(busy_valid & {u_pipe.type_w4 == OP_RETRY, u_pipe.type_w3 == OP_RETRY,
         u_pipe.type_w2 == OP_RETRY, u_pipe.type_w1 == OP_RETRY})),
-    .first_take (first_issue_take)
+    .first_take(first_issue_take)
 );
 
 // CQE write responses
@@ -583,6 +583,75 @@ bind nd_ctl nd_ctl_cover u_nd_ctl_cover (
     .shst        (ctl_csts_shst),
     .tags_idle   (tags_idle),
     .tags_hw_idle(tags_hw_idle)
+);
+
+// host transactions and commands of virtual functions, at the ports of nd_top
+module nd_top_func_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        bar_awvalid,
+    input logic        bar_awready,
+    input logic [13:0] bar_awaddr,
+    input logic [ 5:0] bar_awuser,
+    input logic        host_arvalid,
+    input logic        host_arready,
+    input logic [ 7:0] host_arid,
+    input logic [ 5:0] host_aruser,
+    input logic        host_awvalid,
+    input logic        host_awready,
+    input logic [ 7:0] host_awid,
+    input logic [ 5:0] host_awuser,
+    input logic        be_cmd_valid,
+    input logic        be_cmd_ready,
+    input logic [ 5:0] be_cmd_func
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a doorbell of a VF
+  c_top_vf_doorbell :
+  cover property (bar_awvalid && bar_awready && bar_awuser != 0 && bar_awaddr[13:12] == 2'd1);
+
+  // SQE fetch, list fetch and data read of a VF
+  c_top_vf_sqe_fetch :
+  cover property (host_arvalid && host_arready && host_aruser != 0 && host_arid[7:6] == 2'd0);
+  c_top_vf_list_fetch :
+  cover property (host_arvalid && host_arready && host_aruser != 0 && host_arid[7:6] == 2'd1);
+  c_top_vf_data_read :
+  cover property (host_arvalid && host_arready && host_aruser != 0 && host_arid[7:6] == 2'd2);
+
+  // MSI-X, CQE and data write of a VF
+  c_top_vf_msix :
+  cover property (host_awvalid && host_awready && host_awuser != 0 && host_awid == 8'h01);
+  c_top_vf_cqe :
+  cover property (host_awvalid && host_awready && host_awuser != 0 && host_awid == 8'h02);
+  c_top_vf_data_write :
+  cover property (host_awvalid && host_awready && host_awuser != 0 && host_awid == 8'h03);
+
+  // a back end command of a VF
+  c_top_vf_command :
+  cover property (be_cmd_valid && be_cmd_ready && be_cmd_func != 0);
+endmodule
+
+bind nd_top nd_top_func_cover u_nd_top_func_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .bar_awvalid (bar_awvalid),
+    .bar_awready (bar_awready),
+    .bar_awaddr  (bar_awaddr),
+    .bar_awuser  (bar_awuser),
+    .host_arvalid(host_arvalid),
+    .host_arready(host_arready),
+    .host_arid   (host_arid),
+    .host_aruser (host_aruser),
+    .host_awvalid(host_awvalid),
+    .host_awready(host_awready),
+    .host_awid   (host_awid),
+    .host_awuser (host_awuser),
+    .be_cmd_valid(be_cmd_valid),
+    .be_cmd_ready(be_cmd_ready),
+    .be_cmd_func (be_cmd_func)
 );
 
 `default_nettype wire

@@ -424,12 +424,53 @@ task automatic test_sriov_vector_move();
   expect_func_checked("sriov_vector_move");
 endtask
 
+// An SQ counts as ready for a fetch once the last beat of its previous fetch
+// is SHARE_LAG cycles old and entries are left. Seen at the host port only,
+// so the lag covers the fetch pipeline and the arbiter.
+localparam int SHARE_LAG = 12;
+int unsigned share_watched;
+int unsigned share_busy;
+int unsigned share_missed;
+bit share_stop;
+
+task automatic share_idle_watch(int left_of[int]);
+  int sq_of_id  [int];
+  u64 free_since[int];
+  foreach (left_of[q]) free_since[q] = cycle;
+  share_watched = 0;
+  share_busy = 0;
+  share_missed = 0;
+  while (!share_stop) begin
+    bit ready = 0;
+    @(posedge clk);
+    if (host_rvalid && host_rready && host_rlast && host_rid[7:6] == RID_SRC_SQFETCH &&
+        sq_of_id.exists(
+            host_rid
+        ))
+      free_since[sq_of_id[host_rid]] = cycle;
+    if (host_arvalid && host_arready && host_arid[7:6] == RID_SRC_SQFETCH) begin
+      int q = sq_of_fetch(host_araddr);
+      sq_of_id[host_arid] = q;
+      if (left_of.exists(q)) begin
+        left_of[q] -= (host_arlen + 1) / 2;
+        free_since[q] = '1;
+        if (left_of[q] <= 0) break;
+      end
+    end
+    foreach (left_of[q]) if (free_since[q] != '1 && cycle > free_since[q] + SHARE_LAG) ready = 1;
+    share_watched++;
+    if (ready) share_busy++;
+    if (ready && !host_arvalid) share_missed++;
+  end
+endtask
+
 // ---------------------------------------------------------------------
 // shares between functions
 // ---------------------------------------------------------------------
 // The PF and 7 VFs each fill one I/O SQ of 256 entries with Flushes, with
 // AB = 0. Over the window until the first SQ runs dry every function gets
-// 1/8 of the SQEs within 5%, and the gaps between SQE reads stay short. A VF
+// 1/8 of the SQEs within 5%, and no cycle passes without an SQE read while
+// an SQ is ready for a fetch. A VF
 // Identify submitted with the SQs full is fetched before the next I/O SQE of
 // that VF.
 task automatic test_sriov_shares();
@@ -439,9 +480,7 @@ task automatic test_sriov_shares();
   int counts[int];
   int by_func[int];
   int total;
-  int max_gap = 0;
   int admin_pos = -1;
-  int io_after = -1;
   nd_cmd ident;
   max_cycles = 2_000_000;
   sriov_boot(FUNCS - 1);
@@ -463,7 +502,11 @@ task automatic test_sriov_shares();
   end
   clear_fetch_log();
   fetch_watch = 1;
+  share_stop  = 0;
   for (int f = 0; f < FUNCS; f++) host.ring_sq(1, f);
+  fork
+    share_idle_watch(submitted);
+  join_none
   repeat (300) @(posedge clk);
   ident = host.new_cmd(0, 8'h06, 3);
   ident.cdw10 = 1;
@@ -472,23 +515,21 @@ task automatic test_sriov_shares();
   host.build_prp(ident, 0);
   host.submit(ident);
   while (commands_open != 0) @(posedge clk);
+  share_stop  = 1;
   fetch_watch = 0;
   window_counts(submitted, counts, total);
   foreach (counts[q]) by_func[sq_table[q].func] = counts[q];
   expect_true(total >= 1000, $sformatf("sriov_shares: window of %0d SQEs only", total));
   for (int f = 0; f < FUNCS; f++)
     check_share("sriov_shares", $sformatf("function %0d", f), by_func[f], total, 1.0 / FUNCS, 0.05);
-  for (int i = 1; i < fetch_cycle.size() && i < total; i++)
-    if (fetch_cycle[i] - fetch_cycle[i-1] > max_gap) max_gap = fetch_cycle[i] - fetch_cycle[i-1];
-  $display("FIGURE sriov_shares: longest gap between SQE reads %0d cycles over %0d reads", max_gap,
-           total);
-  expect_true(max_gap <= 16, $sformatf("sriov_shares: %0d cycles without an SQE read", max_gap));
+  $display(
+      "FIGURE sriov_shares: %0d cycles watched, %0d with an SQ free of fetches for %0d cycles, %0d of them without an SQE read address",
+      share_watched, share_busy, SHARE_LAG, share_missed);
+  expect_true(share_busy > 0, "sriov_shares: no cycle with an SQ ready for a fetch was seen");
+  expect_true(share_missed == 0, $sformatf(
+              "sriov_shares: %0d cycles without an SQE read while an SQ was ready", share_missed));
   foreach (fetch_order[i]) begin
     if (fetch_order[i] == host.global_sq(3, 0) && admin_pos < 0) admin_pos = i;
-    if (admin_pos >= 0 && i > admin_pos && fetch_order[i] == host.global_sq(3, 1)) begin
-      io_after = i;
-      break;
-    end
   end
   expect_true(admin_pos >= 0, "sriov_shares: the admin SQ of VF 3 was never fetched");
   for (int i = 0; i < admin_pos; i++)
