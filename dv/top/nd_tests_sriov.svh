@@ -157,7 +157,6 @@ endtask
 task automatic test_sriov_mixed();
   localparam int VFS = 8;
   localparam int PER_QUEUE = 16;
-  int missed[int];
   nd_cmd failing[$];
   max_cycles = 3_000_000;
   sriov_boot(VFS);
