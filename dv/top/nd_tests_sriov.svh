@@ -717,7 +717,7 @@ task automatic test_sriov_ns_detach();
   submit_to_firmware(c);
   host.wait_cmd(c);
   expect_true(firmware.ns_missed[1] == 1, "sriov_ns_detach: NSID 6 of VF 1 not sent to firmware");
-  wait (firmware.aer_held.size() == 1);
+  while (firmware.aer_held.size() != 1) @(posedge clk);
 
   // slow back end, so the detach meets commands in flight
   backend.min_latency = 2000;
