@@ -360,8 +360,8 @@ sriov_shares             8 functions with full SQs and AB = 0, each
                          host port), and an admin SQE of a VF read ahead
                          of its I/O SQEs
 sriov_latency            the idle latencies on a VF queue, and the PF's
-                         urgent SQ while every pair of three functions
-                         rings
+                         urgent SQ while every pair of the PF and of 32
+                         VFs with three pairs each rings
 sriov_cq_withheld        VF 1 withholds the head of its 2-entry CQ
                          through 200 commands of three SQs while the PF
                          runs 4 KiB Reads as ``tput_rd4k`` does

@@ -547,7 +547,8 @@ endtask
 task automatic test_sriov_latency();
   nd_cmd c;
   int vf_sq;
-  max_cycles = 1_500_000;
+  int vfs;
+  max_cycles = 3_000_000;
   sriov_boot(2);
   host.create_pair(1, 64, 64, 1, 1);
   vf_sq = host.global_sq(1, 1);
@@ -574,40 +575,46 @@ task automatic test_sriov_latency();
   check_target(model.stat_cqe_aw);
   check_target(model.stat_msix_aw);
 
-  // every pair of the PF and both VFs ringing, the PF's SQ 1 urgent
+  // Every function with three pairs from pair 32 on, so that every pair of
+  // the block rings, the PF's SQ 1 urgent. VF 1 and VF 2 are disabled first,
+  // because their ranges change.
   host.bar_write(BAR_CC, 0);
   repeat (2000) @(posedge clk);
   forget_all();
   host.forget();
   host.enable(32, 1, 0);
-  host.bar_write(BAR_CC, 0, 1);
-  host.bar_write(BAR_CC, 0, 2);
-  host.enable(16, 0, 0, 1);
-  host.enable(16, 0, 0, 2);
+  vfs = (NUM_IOQ + 1 - VF_FIRST_PAIR) / 3;
+  if (vfs > NUM_VF) vfs = NUM_VF;
+  firmware.set_function_field(0, FW_FUNC_TAG_QUOTA, NUM_TAGS - 2 * TAG_RESERVE - 24 * vfs);
+  for (int f = 1; f <= vfs; f++) begin
+    int base = VF_FIRST_PAIR + 3 * (f - 1);
+    if (f <= 2) host.bar_write(BAR_CC, 0, f);
+    firmware.set_function(f, base, 3, base, 3, 24, VF_NAMESPACES, 1);
+    host.enable(16, 0, 1, f);
+  end
   for (int q = 1; q < VF_FIRST_PAIR; q++) begin
     host.create_cq(q, 16, q, 1);
     host.create_sq(q, 16, q, (q == 1) ? QPRIO_URGENT : QPRIO_LOW);
   end
-  for (int f = 1; f <= 2; f++) for (int q = 1; q < VF_PAIRS; q++) host.create_pair(q, 16, 16, 1, f);
+  for (int f = 1; f <= vfs; f++) for (int q = 1; q < 3; q++) host.create_pair(q, 16, 16, 1, f);
   host_mem.read_latency = 480;
   model.watch_sq = 1;
   model.stat_sqe_ar.clear();
   model.stat_sqe_ar.target = 24;
   for (int round = 0; round < 4; round++) begin
-    for (int f = 0; f <= 2; f++)
-    for (int q = (f == 0) ? 2 : 1; q < ((f == 0) ? VF_FIRST_PAIR : VF_PAIRS); q++)
+    for (int f = 0; f <= vfs; f++)
+    for (int q = (f == 0) ? 2 : 1; q < ((f == 0) ? VF_FIRST_PAIR : 3); q++)
     for (int i = 0; i < 2; i++) begin
       c = host.new_cmd(q, 8'h02, f);
       host.build_rw(c, random_lba(), 512, 0);
       host.submit(c, 0);
     end
-    for (int f = 0; f <= 2; f++) begin
+    for (int f = 0; f <= vfs; f++) begin
       c = host.new_cmd(0, 8'h09, f);
       host.submit(c, 0);
     end
-    for (int f = 0; f <= 2; f++)
-    for (int q = (f == 0) ? 2 : 0; q < ((f == 0) ? VF_FIRST_PAIR : VF_PAIRS); q++)
-    host.ring_sq(q, f);
+    for (int f = 0; f <= vfs; f++)
+    for (int q = (f == 0) ? 2 : 0; q < ((f == 0) ? VF_FIRST_PAIR : 3); q++) host.ring_sq(q, f);
     host.ring_sq(0);
     repeat (20) @(posedge clk);
     host.io(1, 8'h02, random_lba(), 512, 0, 1, c);
