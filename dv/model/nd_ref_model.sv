@@ -955,7 +955,10 @@ module nd_ref_model
     endcase
   endfunction
 
-  // a message taken by the write path before its vector moved leaves with the old owner
+  // A message taken by the write path before its vector moved leaves with the
+  // old owner. MOVE_SLACK bounds its stay there, host back-pressure included.
+  localparam int MOVE_SLACK = 2000;
+
   function automatic void aw_func(bit [7:0] id, u64 addr, output int func, output int alt);
     nd_queue q;
     alt  = -1;
@@ -970,7 +973,8 @@ module nd_ref_model
       foreach (entry_log[v])
       if (entry_log[v].size() > 0 && entry_log[v][$].addr == addr) begin
         func = owner_of_vector(v);
-        if (vector_prev_owner.exists(v)) alt = vector_prev_owner[v];
+        if (vector_prev_owner.exists(v) && cycle < vector_moved_cycle[v] + MOVE_SLACK)
+          alt = vector_prev_owner[v];
       end
       default:  ;
     endcase
