@@ -85,6 +85,13 @@ tag counts per function     nd_tags     flops, 33 x 35 (count, count held
 function, epoch of a tag    nd_tags     +7 bits in the queue table
 function, local SQID        nd_tags     +14 bits in the record table
 function of a walk          nd_ptrwalk  +6 bits in the walk state RAM
+function of a job           nd_rdma     +6 bits in the job queue RAM
+                                        (1,028 entries)
+owner of a CQE write        nd_cq       +6 bits in each stage and in the
+                                        outstanding FIFO, 64 x 6
+function of a message,      nd_irq      +7 bits in the message queue, +6
+generation of a vector                  in the tracker (64 x 6), flops
+                                        129 x 2
 =========================== =========== ===================================
 
 The parameters and widths are given in `Parameters`_ under Unit
@@ -201,6 +208,26 @@ its release timing.
 The mailbox entry gains the function and local SQID (14 bits), and every
 event source adds its function into bits 15:10.
 
+A few timing details of nd_regs follow from where the state sits. A PF
+doorbell still checks the live CSTS.RDY in C, as before, and only a VF's RDY
+is the copy taken at the handshake, so the PF drops and commits exactly as a
+block without functions. A BAR0 read of a VF's AQA, ASQ or ACQ goes through
+the RAM and returns three cycles after AR, later while nd_ctl reads the RAM.
+A dword of that RAM that was never written reads 0, because a flop per dword
+and VF records the first write, which then also clears the bytes its strobes
+skip. An MSI-X table write takes one cycle for the owner check before it
+reaches the RAM or the mask flop, and every read in the MSI-X and PBA
+windows, vector control included, returns four cycles after AR. The mask
+flop of a moved vector is set at the same edge as its new owner, so it is
+set in both cycles of the clear pulse. A firmware transfer asks nd_tags for
+the function of its tag in state FUNC and takes ``tags_xfer_func_valid`` in
+the cycle of the handshake or any later one. A TAG_QUOTA or NS_ATTACH write
+holds the function's barrier bit low in the cycle the write fires and the
+two after it, and FW_IRQ_STATUS and FW_IRQ_ENABLE are 8 bits wide.
+
+The function table and the vector owners sit in ``nd_regs_func`` and the VF
+admin registers in ``nd_regs_vfcfg``.
+
 Queue context
 -------------
 
@@ -244,10 +271,14 @@ the SQ and of the CQ is added to the doorbell check RAM, the owner and local
 QID to the SQ static RAM that nd_sqfetch reads, and the owner to the CQ
 static RAM that nd_cq reads. The owner and an admin-class bit of every SQ
 are also kept in flops beside the class, for nd_sqarb. A firmware creation
-takes them from FW_QC_OWNER, and for the PF the local QID is the global one.
+takes them from FW_QC_OWNER, and for the PF the local QID is the global one,
+whatever FW_QC_OWNER holds, which nd_qctx applies itself.
 
 Every vector has a bound bit in flops. A CQ creation sets the bit of its
-vector, a CQ deletion clears it and ``ctl_clear`` clears them all. nd_regs
+vector, and the deletion of a CQ that exists clears the bit of the vector
+recorded at its creation, which nd_qctx keeps per CQ in flops (128 x 8).
+``ctl_clear`` clears them all, and the PF's admin load sets the bit of
+vector 0. nd_regs
 uses the bits to refuse a range write that would move a vector from under a
 live CQ. NVMe lets two CQs share a vector, and then the first deletion
 clears the bit although the other CQ still uses the vector. We accept that,
@@ -258,10 +289,14 @@ A VF's admin pair is loaded by nd_ctl with one pulse,
 ACQ. nd_qctx registers it and writes the SQ in the next cycle and the CQ in
 the cycle after, at global pair QBASE with the admin-class bit set, owner f
 and local QID 0, the SQ bound to the CQ of the same pair and the CQ to
-vector VBASE with IEN set. The two writes win over a firmware creation,
-which nd_qctx holds in a register of its own until they are done. The SQ
-exists from the cycle after its write and the CQ likewise, so the pair
-exists three cycles after the pulse.
+vector VBASE with IEN set. The SQ takes QPRIO urgent beside its admin bit,
+as the PF's admin SQ does. The two writes win over firmware creations,
+which wait oldest first in a hold of two entries in ``nd_qctx_create``. Two
+entries cover a creation in every cycle around one load, and the hold drains
+in any cycle without a load write, because nd_ctl loads the next VF at the
+earliest four cycles later. A bound checker assertion watches for an
+overflow. The SQ exists from the cycle after its write and the CQ likewise,
+so the pair exists three cycles after the pulse.
 
 Arbitration and credits
 -----------------------
@@ -387,22 +422,34 @@ normal, round robin   12 - 5 = 7       burst of up to 7
 
 With functions the groups of stage 1 become the admin group (pair 0 and
 every SQ with the admin-class bit), the PF's groups (plain round robin, or
-urgent, high, medium and low, restricted to SQs owned by the PF) and one VF
-group holding every other SQ owned by a VF. Membership comes from the owner
-and admin flops of nd_qctx and is registered as today. Stage 2 takes, in
+urgent, high, medium and low, restricted to I/O SQs owned by the PF), the VF
+group of every other I/O SQ, and the fallback, which holds the same SQs as
+the VF group. Membership comes from the owner and admin flops of nd_qctx and
+is registered as today. The admin group has a hold and a next search like the
+other groups, so the admin SQs of all functions take turns. Stage 2 takes, in
 order: the admin candidate, unless the admin group was granted in the cycle
-before and the PF's urgent group has a candidate; the PF's urgent candidate;
-and then the I/O turn of a function.
+before and the PF's urgent group can be granted; the PF's urgent candidate;
+and then the I/O turn of a function. Every SQ with the admin bit is granted
+with class ``CRD_ADMIN``, which nd_tags uses to decode its SQEs as admin
+commands, and ``sqarb_gnt_busy`` counts such a grant as an admin grant.
+
+An admin grant made while ``ctl_stop_io`` is high does not hold back the
+admin grant after it, because the urgent SQ cannot go then. The stop arrives
+too late to enter the pick, so in the one cycle in which it rises an admin
+SQ that yields to a waiting urgent SQ loses that cycle. Nothing else can
+leave a cycle idle while a grantable SQ has work.
 
 The turn between functions is kept as a served mask. ``pf_served_q`` is one
 flop, and every SQ has a served bit and a debt bit. The VF group's hold and
-next searches run on its eligible SQs with the served bits removed, and a
-third search, the fallback, runs without them and is registered as a
-candidate of its own. Stage 2 gives the I/O turn to the PF's mechanism if
+next searches run on its eligible SQs with the served bits removed. The
+fallback search runs without them and also leaves out the current VF
+candidate, so a fallback granted in the cycle after a VF grant is never the
+SQ just granted. Stage 2 gives the I/O turn to the PF's mechanism if
 ``pf_served_q`` is clear and the PF has a candidate, otherwise to the VF
 candidate. When neither exists, a round ends: stage 2 grants the PF if it
-has a candidate and the fallback otherwise, and the served bits are loaded
-from the debt bits, with the granted function's set. Each VF grant sets the
+has a candidate and the fallback otherwise, the served bits are loaded from
+the debt bits with the granted function's set, ``pf_served_q`` is set only
+if the PF was granted, and the debt bits are cleared. Each VF grant sets the
 served bit of every SQ whose owner equals the granted SQ's owner. The owner
 is read from the registered candidate by an AND-OR over its one-hot and
 compared with the 129 owners beside the grant decision, off the path to the
@@ -413,9 +460,32 @@ candidate registered in the grant cycle may be of the same function. Stage
 2 takes it, so no cycle is lost, and because its served bit is already set
 the grant sets the function's debt bits instead. A function with debt sits
 out the next round, so each function gets one grant per round on average.
-With 8 functions holding full SQs and AB = 0, a function leads or trails the
-others by at most two grants, which over 1,000 commands keeps each share
-within 5% of 125.
+
+A round end loads new served bits, which the VF search of that cycle cannot
+see yet. A fourth VF search, the renewal, therefore runs beside the others
+on the eligible SQs less those with debt (less nothing in a fresh round,
+below), and less the fallback candidate when the fallback is the one
+granted. At a round end the VF candidate register takes the renewal, so the
+first VF candidate of the new round is already right. Without it the stale
+candidate would end the round a second time in the next cycle and wipe the
+debt bits.
+
+A round can also end while every function that has work is in debt. Then
+loading the debt bits as served bits would leave only the functions without
+debt, which are the ones without work, and in a cycle model the PF got 175
+grants against 118 for a VF. So in that case the debt bits are not loaded,
+the fallback candidate is granted, only its own function is marked served,
+and ``pf_served_q`` is left clear, which gives the PF the first turn of the
+new round. The flag that every VF SQ with work is in debt is registered from
+the eligible SQs and the debt bits, including the debt that a grant of the
+same cycle adds. It reads clear in the cycle after a round end, because the
+debt bits are clear then.
+
+With 8 functions holding full SQs and AB = 0, every function got 122 to 126
+of 1,000 grants, with the SQs of each function together, interleaved, and
+interleaved with the PF in weighted round robin (``make unit-sqarb``, which
+checks every grant against a cycle model of the two stages and each share
+against 119 to 131).
 
 A function at its TAG_QUOTA is kept off the search in the work register.
 With R = max(1, NUM_TAGS / 128) nd_tags sends registered room flags:
@@ -434,31 +504,24 @@ quota written below the count, or below the reserve, shows no room instead
 of wrapping. The work register ANDs every SQ's work bit with the flag of
 its owner and class (admin flag for an SQ with the admin bit, the urgent
 flag for a PF SQ of the urgent class while CC.AMS = 1, the I/O flag
-otherwise), a multiplexer of NUM_FUNC inputs per SQ from registered inputs.
-The separate urgent flag keeps the PF's urgent SQ fetchable while its normal
-SQs fill the quota. The PF's normal limit stays at quota - 2R in round-robin
-mode too, so R of the PF's quota is left unused there. The flags follow a grant by six cycles (four to F2, one
-for the flag and one for the work register), so a grant can still be made
-for a function that has just filled its quota. nd_sqfetch then cuts the
-burst to the function's exact room, down to zero SQEs, and a zero burst is
-returned whole, as unused SQEs are today. The tag and slot credits of the
+otherwise), a multiplexer of NUM_FUNC inputs per SQ. The owner and the
+group membership it reads are the registered ones, so the multiplexer sits
+in front of the work register only. The separate urgent flag keeps the
+PF's urgent SQ fetchable while its normal SQs fill the quota. The PF's
+normal limit stays at quota - 2R in round-robin mode too, so R of the PF's
+quota is left unused there. The flags follow a grant by six cycles (four to
+F2, one for the flag and one for the work register), so a grant can still
+be made for a function that has just filled its quota. nd_sqfetch then cuts
+the burst to the function's exact room, down to zero SQEs, and a zero burst
+is returned whole, as unused SQEs are today. The tag and slot credits of the
 release are unchanged and apply to every function.
 
-A round can also end while every function that has work is in debt. Then
-loading the debt bits as served bits would leave only the functions without
-debt, which are the ones without work, and in a cycle model the PF got 175
-grants against 118 for a VF. So in that case no served bit is loaded, the
-fallback candidate is granted, and ``pf_served_q`` stays clear, which gives
-the PF the first turn of the new round. The debt bits are cleared in the
-same cycle.
-
 A work change still reaches the grant register in three cycles. The served
-bits add one AND term to the request of each search, as the in-flight mask
-does, and the fallback search sits in parallel. The weighted credits, CC.AMS
-and FW_ARB are the PF's, a VF's QPRIO is ignored, and the burst of every VF
-grant is 2^AB of the PF's FW_ARB like any other. Every SQ with the
-admin bit is granted with class ``CRD_ADMIN``, which nd_tags uses to decode
-its SQEs as admin commands.
+and debt bits add AND terms to the requests of the VF searches, as the
+in-flight mask does, and the fallback and renewal searches sit in parallel.
+The weighted credits, CC.AMS and FW_ARB are the PF's, a VF's QPRIO is
+ignored, and the burst of every VF grant is 2^AB of the PF's FW_ARB like any
+other.
 
 SQE fetch
 ---------
@@ -512,17 +575,29 @@ credits come back, CSTS.CFS is set and EV_SQ_FETCH_ERR is posted. Credit
 returns wait in per-class counters, because a refund, a dropped read and a
 retiring slot can fall in one cycle.
 
-With functions F0 also reads the SQ's owner and local QID, which go with the
-AR as ``host_aruser`` and into the fetch slot for nd_tags. In F1 nd_sqfetch
-registers the owner's tag count, including the rise of a fetch in F2 in
-that cycle, and its TAG_QUOTA (a multiplexer by owner from nd_tags and
-nd_regs). FS cuts the burst to the room they leave, less the burst of a
-fetch of the same function that is in F2 in the FS cycle and less the
-reserve of the grant's class: 0 for ``CRD_ADMIN``, R for a PF urgent grant
-and for every VF I/O grant, 2R for a PF normal grant. The room saturates at
-0, and a zero burst is returned whole. F2 adds the burst to the function's
-count together with the queue count and tags it with ``tags_func_epoch`` of
-the function, which the slot keeps.
+With functions the context answer in F1 also carries the SQ's owner and
+local QID. The owner goes with the AR as ``sqfetch_aruser`` and into the
+fetch slot, with the local QID, for nd_tags. In F1 nd_sqfetch registers the
+owner's tag count, including the rise of a fetch of the same function in F2
+in that cycle, and its TAG_QUOTA less the reserve of the grant's class: 0
+for ``CRD_ADMIN``, R for a PF urgent grant and for every VF I/O grant, 2R
+for a PF normal grant (both are multiplexers by owner, from nd_tags and
+nd_regs). FS takes the room they leave, less the burst of a fetch of the same
+function that is in F2 in the FS cycle, saturates it at 0 and cuts the burst
+to it, beside the ring and block limits. The tags freed in the meantime are
+not seen, so the room is never overstated. A zero burst issues no read and
+is returned whole with ``sqfetch_done_unused``, ``sqfetch_rfd`` and
+``sqfetch_slot_free``, as a grant on an empty SQ is. F2 raises the
+function's count together with the queue count (``sqfetch_cnt_inc_func``),
+and the slot keeps ``tags_func_epoch`` of the function as shown in that
+cycle. The slot hands its function, local QID and epoch to nd_tags with
+every SQE, and a dropped read lowers the count with the same function and
+epoch. Its CFS set names the owner (``sqfetch_cfs_func``), and the event
+carries it in bits 15:10.
+
+For example, take R = 8, a VF with TAG_QUOTA 20 that holds 9 tags and a
+burst of 4 SQEs of the same VF in F2 during FS. A grant of 8 on another SQ
+of that VF is cut to 20 - 8 - 9 - 4 = -1, so to zero, and is returned whole.
 
 Command table
 -------------
@@ -1177,9 +1252,12 @@ command's finish and error, and a command with no write at all still finishes.
 
 The walk state of every tag holds its function, so every list fetch carries
 it on ``host_aruser`` and every segment hands it to nd_rdma and nd_wdma.
-nd_rdma puts the function of its job on every data read, and nd_wdma puts
-the function of a burst's segment on its AW, so a burst never mixes
-functions because it never mixes tags.
+nd_rdma keeps the function of a job beside its tag in the job queue and
+hands it through the segment FIFO and the cutting stage to the AR slice, so
+every data read of the job carries it. nd_wdma keeps the function of each
+segment answer in its segment FIFO and its burst queue and puts it on the
+burst's AW. A burst ends at the end of its segment, so it never mixes tags
+and never mixes functions.
 
 Completion engine
 -----------------
@@ -1332,7 +1410,8 @@ CSTS.CFS and posts EV_MSIX_WR_ERR.
 
 With functions nd_irq takes the mask of every vector from nd_regs with the
 function term already ORed in, so its one AND-OR check as a message leaves
-is unchanged. The per-function MSI-X enable and function mask act from the
+is unchanged, and the PCIe MSI-X Enable and Function Mask no longer reach
+nd_irq. The per-function MSI-X enable and function mask act from the
 second cycle after they change at the port, which is far inside any
 configuration write. The table answer brings the vector's owner from the
 owner flops, the message carries it, and it leaves as ``host_awuser``. The
@@ -1342,8 +1421,17 @@ has moved since. nd_sqfetch likewise sets CFS of the SQ's owner on a failed
 SQE read.
 ``regs_vec_clear`` clears the pending bit, count and timer of a vector that
 changes owner and turns its coalescing off. It is held two cycles, so a
-queued message of that vector that meets the new mask is dropped rather
-than marked pending.
+message of that vector that meets the new mask in those cycles is dropped
+rather than marked pending. A message can also wait longer than that in the
+message queue, behind one of another vector that the host holds back. To
+cover it, every vector has a generation bit that flips in the first cycle of
+its clear, and every message carries the generation of its table read (the
+old one for a read in a clear cycle). A message of an older generation that
+meets the mask is dropped without setting the pending bit. Two owner changes
+of one vector while an old message still waits bring the bit back to its old
+value, and that message would then set the pending bit of the new owner, so
+the new owner could see one spurious message after its unmask. No message
+goes out under the wrong function in that case.
 
 Control
 -------
@@ -1414,9 +1502,36 @@ nd_regs, makes the checks of the release and also CC.AMS = 0, ONLINE,
 QCOUNT >= 1, VCOUNT >= 1, TAG_QUOTA > R and that global pair QBASE exists
 neither as an SQ nor as a CQ (``qctx_pair_valid``), and then either loads the
 admin pair through nd_qctx and raises the VF's RDY in the cycle the pair
-exists, three cycles after the load pulse, or sets the VF's CFS. CFS of a VF clears in any cycle in which its
-CC.EN and RDY are both 0. An enable
-takes about six cycles, and enables are not on a throughput path. A VF's
+exists, three cycles after the load pulse, or sets the VF's CFS. The checks
+also require 1 <= QBASE <= NUM_IOQ and VBASE <= NUM_IOQ, because nd_qctx
+ignores a load outside the I/O pairs and RDY would then rise on no pair. A
+served VF whose CC.EN has fallen again by the time of the register read is
+dropped, and a rise after that read is kept pending. A rise of the VF in
+service up to its register read is taken by that service, and a rise after
+its load is stored only, as a rise while RDY is 1 is, so a live pair is
+never checked or loaded again. CFS of a VF clears in any cycle in which its CC.EN and RDY are both
+0, and that clear wins over an error pulse of the same cycle.
+
+The enable runs as follows, one register stage each, with c0 the cycle in
+which the pending VF is picked:
+
+===== ==============================================================
+Cycle Work
+===== ==============================================================
+c0    round-robin pick of a pending VF, its pending bit cleared
+c1    ``ctl_vf_cfg_rd_valid``, the VF's table entry registered
+c2    the register answer checked with the entry and
+      ``qctx_pair_valid``
+c3    ``ctl_vf_load_valid``, or CFS of the VF set a cycle earlier
+c6    RDY of the VF
+===== ==============================================================
+
+A check that meets the start of the PF's drain loads nothing and sets the
+pending bit again, so the enable is served after the drain. When the drain
+ends, CFS is set for every VF whose CC.EN is 1 and whose enable is not
+pending. A load in flight at that point cannot outlive the drain, because
+the drain takes at least two cycles after its start and ``ctl_clear`` wins
+over the load's writes in nd_qctx. Enables are not on a throughput path. A VF's
 CC.EN falling and its CC.SHN are not acted on yet, and the FLR request is
 ignored, as :doc:`interface` states. The controller reset of the PF drains
 the whole block as before, and when it ends it also clears RDY of every VF
@@ -1553,14 +1668,18 @@ Each of the five meets 480 MHz alone by the estimate of synthesis, measured by
 ``synth-regs``, and their figures are in the synthesis notes (Results). Two
 netlists as written still miss before layout buffers them. In nd_sqarb it is
 the candidate search, from ``mask_q`` to ``cand_index_q`` and
-``cand_above_q``, and in nd_sqfetch the idle output behind nets of 146 and
-116 loads. Both layouts close.
+``cand_above_q``, and in nd_sqfetch the read of the AR queue to its
+outputs. The layouts of the release closed, and neither has been run on the
+RTL with functions.
 
 The candidate search of nd_sqarb stays in one cycle. Split over two, it would
 add a cycle to the idle doorbell latency, which is at its target of 10 cycles
 (``make top-latency``). With the two-level search the netlist misses by
-22.9 ps (``make synth-sqarb``), and most of that is in the final choice
-between the two searches, a net that is not yet buffered. The weighted
+122.5 ps (``make synth-sqarb``, -22.9 ps before the function groups), and
+much of that is in the final choice between the two searches, a net that
+is not yet buffered. The layout estimate meets the clock by 4.2 ps. The
+served and debt bits are AND terms on the requests of the VF searches, and
+the fallback and renewal searches run beside the others. The weighted
 credits stay off this path. The pick of the weighted class reads registered
 flags of a nonzero credit, and the credit update starts from registered
 weights and AB.
