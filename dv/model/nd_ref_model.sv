@@ -334,7 +334,6 @@ module nd_ref_model
     if (sqid < 0) begin
       foreach (sq_table[g])
       if (sq_table[g].func == q.func && sq_table[g].local_qid == cqe[CQE_SQID_LSB+:16]) sqid = g;
-      if (sqid < 0) sqid = cqe[CQE_SQID_LSB+:16];
     end
     cid = cqe[CQE_CID_LSB+:16];
     status = cqe[CQE_STATUS_LSB+:15];
@@ -346,6 +345,15 @@ module nd_ref_model
     q.tail = (slot + 1) % q.entries;
     if (q.tail == 0) q.phase = !q.phase;
     cqes_checked++;
+    if (sqid < 0) begin
+      fail($sformatf(
+           "model: CQE on CQ %0d of function %0d carries SQID %0d, no SQ of that function",
+           q.qid,
+           q.func,
+           cqe[CQE_SQID_LSB+:16]
+           ));
+      return;
+    end
     if (!commands.exists(cmd_key(sqid, cid))) begin
       fail($sformatf("model: CQE for SQ %0d CID %0d, which is not outstanding", sqid, cid));
       return;
