@@ -72,6 +72,7 @@ module nd_ref_model
     u64 accept;
     nd_cmd owners[$];
     nd_cmd cqe_cmd;
+    bit cq_known;
     int vector;
     bit ien;
   endclass
@@ -312,6 +313,10 @@ module nd_ref_model
       return;
     end
     slot = (burst.addr - q.base) / 16;
+    // the response still counts for the vector when the CQE itself is wrong
+    burst.cq_known = 1;
+    burst.vector = q.vector;
+    burst.ien = q.ien;
     if (burst.start > cqe_forbidden_after)
       fail($sformatf(
            "model: CQE to CQ %0d at cycle %0d after the controller was disabled", q.qid, burst.start
@@ -413,8 +418,6 @@ module nd_ref_model
                       ));
     check_sqhd(c, c.got_sqhd);
     burst.cqe_cmd = c;
-    burst.vector = q.vector;
-    burst.ien = q.ien;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -703,7 +706,7 @@ module nd_ref_model
       if (bresp != 0 && !c.partial_ok)
         fail($sformatf("model: unexpected write error on SQ %0d CID %0d", c.sqid, c.cid));
     end
-    if (burst.id == WID_CQ && burst.cqe_cmd != null) begin
+    if (burst.id == WID_CQ && burst.cq_known) begin
       if (bresp != 0) cqe_write_errors++;
       if (burst.ien) take_cqe_response(burst.vector, bresp == 0);
     end
