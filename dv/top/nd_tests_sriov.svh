@@ -983,6 +983,7 @@ endtask
 task automatic test_sriov_urgent_quota();
   localparam int QUOTA = 64;
   nd_cmd c;
+  int held;
   max_cycles = 1_000_000;
   boot();
   host.bar_write(BAR_CC, 0);
@@ -1007,6 +1008,14 @@ task automatic test_sriov_urgent_quota();
     end
   for (int q = 2; q <= 5; q++) host.ring_sq(q);
   repeat (3000) @(posedge clk);
+  held = backend.commands_seen - backend.dones_sent;
+  $display("sriov_urgent_quota: %0d normal commands held at the back end, room %0d", held,
+           QUOTA - 2 * TAG_RESERVE);
+  expect_true(held == QUOTA - 2 * TAG_RESERVE, $sformatf(
+              "sriov_urgent_quota: the PF holds %0d normal commands, its room is %0d",
+              held,
+              QUOTA - 2 * TAG_RESERVE
+              ));
   model.watch_sq = 1;
   model.stat_sqe_ar.clear();
   model.stat_sqe_ar.target = 24;
