@@ -984,6 +984,7 @@ task automatic test_sriov_urgent_quota();
   localparam int QUOTA = 64;
   nd_cmd c;
   int held;
+  bit [31:0] value;
   max_cycles = 1_000_000;
   boot();
   host.bar_write(BAR_CC, 0);
@@ -992,6 +993,9 @@ task automatic test_sriov_urgent_quota();
   host.forget();
   host.enable(32, 1, 0);
   firmware.set_function_field(0, FW_FUNC_TAG_QUOTA, QUOTA);
+  firmware.read(FW_FUNC_TAG_QUOTA, value);
+  expect_true(value == QUOTA, $sformatf("sriov_urgent_quota: TAG_QUOTA of the PF reads %0d", value
+              ));
   host.create_cq(1, 64, 1, 1);
   host.create_sq(1, 64, 1, QPRIO_URGENT);
   for (int q = 2; q <= 5; q++) begin
