@@ -379,8 +379,9 @@ sriov_vf_reload          CC.EN of a VF written 1, 0, 1 with commands in
                          flight, nothing loaded again
 sriov_vf_admin           opcodes 00h, 01h and 02h on a VF's admin SQ,
                          all to firmware
-sriov_urgent_quota       the PF's urgent SQ within 24 cycles while its
-                         normal SQs hold it at its quota
+sriov_urgent_quota       the PF's normal SQs stop at TAG_QUOTA - 2R
+                         commands behind a slow back end, and its
+                         urgent SQ is still fetched within 24 cycles
 sriov_host_err           an SQE fetch of VF 1 and a CQE write of VF 2
                          fail: CFS and events of those functions only
 ======================== ===============================================
