@@ -723,6 +723,75 @@ bind nd_ctl nd_ctl_cover u_nd_ctl_cover (
     .tags_hw_idle(tags_hw_idle)
 );
 
+// host transactions and commands of virtual functions, at the ports of nd_top
+module nd_top_func_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        bar_awvalid,
+    input logic        bar_awready,
+    input logic [13:0] bar_awaddr,
+    input logic [ 5:0] bar_awuser,
+    input logic        host_arvalid,
+    input logic        host_arready,
+    input logic [ 7:0] host_arid,
+    input logic [ 5:0] host_aruser,
+    input logic        host_awvalid,
+    input logic        host_awready,
+    input logic [ 7:0] host_awid,
+    input logic [ 5:0] host_awuser,
+    input logic        be_cmd_valid,
+    input logic        be_cmd_ready,
+    input logic [ 5:0] be_cmd_func
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a doorbell of a VF
+  c_top_vf_doorbell :
+  cover property (bar_awvalid && bar_awready && bar_awuser != 0 && bar_awaddr[13:12] == 2'd1);
+
+  // SQE fetch, list fetch and data read of a VF
+  c_top_vf_sqe_fetch :
+  cover property (host_arvalid && host_arready && host_aruser != 0 && host_arid[7:6] == 2'd0);
+  c_top_vf_list_fetch :
+  cover property (host_arvalid && host_arready && host_aruser != 0 && host_arid[7:6] == 2'd1);
+  c_top_vf_data_read :
+  cover property (host_arvalid && host_arready && host_aruser != 0 && host_arid[7:6] == 2'd2);
+
+  // MSI-X, CQE and data write of a VF
+  c_top_vf_msix :
+  cover property (host_awvalid && host_awready && host_awuser != 0 && host_awid == 8'h01);
+  c_top_vf_cqe :
+  cover property (host_awvalid && host_awready && host_awuser != 0 && host_awid == 8'h02);
+  c_top_vf_data_write :
+  cover property (host_awvalid && host_awready && host_awuser != 0 && host_awid == 8'h03);
+
+  // a back end command of a VF
+  c_top_vf_command :
+  cover property (be_cmd_valid && be_cmd_ready && be_cmd_func != 0);
+endmodule
+
+bind nd_top nd_top_func_cover u_nd_top_func_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .bar_awvalid (bar_awvalid),
+    .bar_awready (bar_awready),
+    .bar_awaddr  (bar_awaddr),
+    .bar_awuser  (bar_awuser),
+    .host_arvalid(host_arvalid),
+    .host_arready(host_arready),
+    .host_arid   (host_arid),
+    .host_aruser (host_aruser),
+    .host_awvalid(host_awvalid),
+    .host_awready(host_awready),
+    .host_awid   (host_awid),
+    .host_awuser (host_awuser),
+    .be_cmd_valid(be_cmd_valid),
+    .be_cmd_ready(be_cmd_ready),
+    .be_cmd_func (be_cmd_func)
+);
+
 // functions in nd_regs
 module nd_regs_func_cover (
     input logic clk,
