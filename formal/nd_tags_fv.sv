@@ -454,6 +454,10 @@ module nd_tags_fv (
     assign free_ram[i] = u_tags.u_alloc.u_free_fifo.u_ram.g_flops.mem[i];
   end
 
+  wire dispatch_run = u_tags.u_dispatch.tags_run_q;
+  wire [31:0] attach_ns = u_tags.u_dispatch.tags_attach_q;
+  wire [5:0] attach_func = u_tags.u_dispatch.tags_attach_func_q;
+
   wire s1_valid = u_tags.u_dispatch.tags_s1_valid_q;
   wire s1_written = u_tags.u_dispatch.tags_s1_written_q;
   wire s1_pwl_done = u_tags.u_dispatch.tags_s1_pwl_done_q;
@@ -598,6 +602,15 @@ module nd_tags_fv (
   always_comb begin
     if (rst_n) begin
       inv_alloc : assert (inv_alloc_ok);
+    end
+  end
+
+  // The NS_ATTACH word of the PF is loaded in the cycle that starts the
+  // dispatch, and no SQE of another function ever stalls it.
+  wire inv_attach_ok = attach_func == 6'd0 && (!dispatch_run || attach_ns == 32'hFFFF_FFFF);
+  always_comb begin
+    if (rst_n) begin
+      inv_attach : assert (inv_attach_ok);
     end
   end
 
