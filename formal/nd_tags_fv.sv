@@ -131,6 +131,12 @@ module nd_tags_fv (
   logic [TAG_W-1:0] tags_rec_tag;
   logic [15:0] tags_rec_cid;
   logic cq_rpl_ready;
+  logic [5:0] be_cmd_func;
+  logic [5:0] tags_pwl_func;
+  logic [5:0] tags_rjob_func;
+  logic [5:0] tags_mb_func;
+  logic [7:0] tags_mb_local_sqid;
+  logic [7:0] tags_rec_local_sqid;
 
   // environment registers
   logic post_valid;
@@ -229,17 +235,17 @@ module nd_tags_fv (
       .sqfetch_cnt_inc_func (6'd0),
       .sqfetch_cnt_dec_func (6'd0),
       .sqfetch_cnt_dec_epoch(1'b0),
-      .be_cmd_func          (),
-      .tags_pwl_func        (),
-      .tags_rjob_func       (),
-      .tags_mb_func         (),
-      .tags_mb_local_sqid   (),
+      .be_cmd_func          (be_cmd_func),
+      .tags_pwl_func        (tags_pwl_func),
+      .tags_rjob_func       (tags_rjob_func),
+      .tags_mb_func         (tags_mb_func),
+      .tags_mb_local_sqid   (tags_mb_local_sqid),
       .regs_xfer_func_rd_valid(1'b0),
       .regs_xfer_func_rd_ready(),
       .regs_xfer_func_rd_tag($clog2(NUM_TAGS)'(0)),
       .tags_xfer_func_valid (),
       .tags_xfer_func       (),
-      .tags_rec_local_sqid  (),
+      .tags_rec_local_sqid  (tags_rec_local_sqid),
       .sqfetch_sqe_valid    (sqe_valid),
       .sqfetch_sqe_ready    (sqfetch_sqe_ready),
       .sqfetch_sqe_qid      (8'd1),
@@ -459,6 +465,9 @@ module nd_tags_fv (
   wire [5:0] attach_func = u_tags.u_dispatch.tags_attach_func_q;
 
   wire s1_valid = u_tags.u_dispatch.tags_s1_valid_q;
+  wire s1_pf = u_tags.u_dispatch.tags_s1_func_q == 6'd0 &&
+      u_tags.u_dispatch.tags_s1_local_qid_q == 8'd1 && !u_tags.u_dispatch.tags_s1_epoch_q;
+  wire s2_pf = u_tags.u_dispatch.tags_s2_func_q == 6'd0;
   wire s1_written = u_tags.u_dispatch.tags_s1_written_q;
   wire s1_pwl_done = u_tags.u_dispatch.tags_s1_pwl_done_q;
   wire s1_hold = u_tags.u_dispatch.tags_s1_hold_q;
@@ -475,6 +484,7 @@ module nd_tags_fv (
   // A word of the held command RAM is NSID, SLBA, NLB and FUA, so the SLBA
   // starts above the nine NLB bits of MDTS and the FUA bit.
   localparam int HOLD_SLBA_LSB = 10;
+  localparam int HOLD_FUNC_LSB = 80;
   wire [NUM_TAGS-1:0] hold_held = u_tags.u_dispatch.u_hold.tags_hold_held_q;
   wire [NUM_TAGS-1:0] hold_reported = u_tags.u_dispatch.u_hold.tags_hold_reported_q;
   wire hold_first_valid = u_tags.u_dispatch.u_hold.tags_hold_first_valid_q;
@@ -486,9 +496,12 @@ module nd_tags_fv (
   wire back_valid = u_tags.u_dispatch.u_hold.tags_hold_back_valid_q;
   wire [TAG_W-1:0] back_tag = u_tags.u_dispatch.u_hold.tags_hold_back_tag_q;
   wire [7:0] back_cmd = u_tags.u_dispatch.u_hold.u_ram.g_flops.rd_data_q[HOLD_SLBA_LSB+:8];
+  wire [5:0] back_func = u_tags.u_dispatch.u_hold.u_ram.g_flops.rd_data_q[HOLD_FUNC_LSB+:6];
   logic [NUM_TAGS-1:0][7:0] hold_cmd;
+  logic [NUM_TAGS-1:0][5:0] hold_func;
   for (genvar i = 0; i < NUM_TAGS; i++) begin : g_hold
-    assign hold_cmd[i] = u_tags.u_dispatch.u_hold.u_ram.g_flops.mem[i][HOLD_SLBA_LSB+:8];
+    assign hold_cmd[i]  = u_tags.u_dispatch.u_hold.u_ram.g_flops.mem[i][HOLD_SLBA_LSB+:8];
+    assign hold_func[i] = u_tags.u_dispatch.u_hold.u_ram.g_flops.mem[i][HOLD_FUNC_LSB+:6];
   end
 
   wire ev_be_valid = u_tags.u_join.u_event.tags_ev_be_valid_q;
@@ -525,9 +538,12 @@ module nd_tags_fv (
   wire requeue_valid = u_tags.u_join.u_record.tags_requeue_valid_q;
   wire [TAG_W-1:0] requeue_tag = u_tags.u_join.u_record.tags_requeue_tag_q;
   wire [15:0] table_rd_cid = u_tags.u_join.u_record.u_table_a.u_ram.g_flops.rd_data_q[31:16];
+  wire [13:0] table_rd_func = u_tags.u_join.u_record.u_table_a.u_ram.g_flops.rd_data_q[45:32];
   logic [NUM_TAGS-1:0][15:0] table_cid;
+  logic [NUM_TAGS-1:0][13:0] table_func;
   for (genvar i = 0; i < NUM_TAGS; i++) begin : g_table
-    assign table_cid[i] = u_tags.u_join.u_record.u_table_a.u_ram.g_flops.mem[i][31:16];
+    assign table_cid[i]  = u_tags.u_join.u_record.u_table_a.u_ram.g_flops.mem[i][31:16];
+    assign table_func[i] = u_tags.u_join.u_record.u_table_a.u_ram.g_flops.mem[i][45:32];
   end
   // ---- end of RTL state ----
 
@@ -611,6 +627,29 @@ module nd_tags_fv (
   always_comb begin
     if (rst_n) begin
       inv_attach : assert (inv_attach_ok);
+    end
+  end
+
+  // Every command is the PF's: function 0 and local SQID 1 in stage 1, the
+  // function in stage 2, the held command RAM and the record table (local
+  // SQID above the function), and on every output that carries them.
+  localparam logic [13:0] TABLE_PF = {8'd1, 6'd0};
+  logic inv_func_ok;
+  always_comb begin
+    inv_func_ok = (!s1_valid || s1_pf) && (!s2_valid || s2_pf) &&
+        (!back_valid || back_func == 6'd0) && (!rec_reg_valid || table_rd_func == TABLE_PF) &&
+        (!be_cmd_valid || be_cmd_func == 6'd0) && (!tags_pwl_valid || tags_pwl_func == 6'd0) &&
+        (!tags_rjob_valid || tags_rjob_func == 6'd0) &&
+        (!tags_mb_valid || (tags_mb_func == 6'd0 && tags_mb_local_sqid == 8'd1)) &&
+        (!tags_rec_valid || tags_rec_local_sqid == 8'd1);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (hold_held[t] && hold_func[t] != 6'd0) inv_func_ok = 1'b0;
+      if (join_live[t] && table_func[t] != TABLE_PF) inv_func_ok = 1'b0;
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      inv_func : assert (inv_func_ok);
     end
   end
 
