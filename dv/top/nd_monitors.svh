@@ -245,7 +245,9 @@ function automatic void hold_take_command();
     hold_run = 0;
     return;
   end
+  // A held Read of a deleted SQ may end with 08h without reaching the back end.
   foreach (hold_waiting[i]) begin
+    if (hold_waiting[i].cqe_seen) continue;
     back = first_lines_back(hold_waiting[i]);
     if (back != '1 && back + HOLD_READY_SLACK <= cycle) ready_waiting = 1;
   end

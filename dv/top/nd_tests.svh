@@ -1514,6 +1514,7 @@ endtask
 
 `include "nd_tests_irq.svh"
 `include "nd_tests_sgl.svh"
+`include "nd_tests_hold.svh"
 `include "nd_tests_wrr.svh"
 
 // ---------------------------------------------------------------------
@@ -1590,6 +1591,9 @@ task automatic run_test(string name);
     "sgl_read_cc_disable": test_sgl_read_cc_disable();
     "sgl_hold_full": test_sgl_hold_full();
     "sgl_hold_dispatch": test_sgl_hold_dispatch();
+    "sgl_hold_all": test_sgl_hold_all();
+    "sgl_hold_ccen": test_sgl_hold_ccen();
+    "sgl_hold_sqdel": test_sgl_hold_sqdel();
     "sgl_write_cold": test_sgl_write_cold();
     "wrr_ab3_trickle": test_wrr_ab3_trickle();
     "wrr_ab0_weights": test_wrr_ab0_weights();

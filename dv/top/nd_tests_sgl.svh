@@ -515,7 +515,7 @@ endfunction
 
 // A Flush, a Write and a PRP Read on SQ 2 with one doorbell, and the cycles
 // from that doorbell to each of them at the back end
-task automatic plain_dispatch(ref u64 lba, output u64 took[3]);
+task automatic plain_dispatch(ref u64 lba, output u64 took[3], input int limit = 20000);
   bit [7:0] ops[3] = '{8'h00, 8'h01, 8'h02};
   nd_cmd plain[$];
   u64 rung;
@@ -530,7 +530,7 @@ task automatic plain_dispatch(ref u64 lba, output u64 took[3]);
   end
   rung = cycle;
   host.ring_sq(2);
-  while (plain_sent_at.size() < 3 && waited < 20000) begin
+  while (plain_sent_at.size() < 3 && waited < limit) begin
     @(posedge clk);
     waited++;
   end

@@ -259,6 +259,21 @@ sgl_hold_full_PARAMS := - NUM_TAGS=64
 TOP_TESTS += sgl_hold_dispatch
 sgl_hold_dispatch_SEEDS := 1
 
+# every I/O tag taken by held Reads, and a Flush, a Write and a PRP Read behind them
+TOP_TESTS += sgl_hold_all
+sgl_hold_all_SEEDS := 1 2
+sgl_hold_all_PARAMS := - NUM_TAGS=64
+
+# CC.EN cleared with many held Reads waiting for first lines, then enabled again
+TOP_TESTS += sgl_hold_ccen
+sgl_hold_ccen_SEEDS := 1
+sgl_hold_ccen_PARAMS := - NUM_TAGS=64
+
+# SQ deletion with many held Reads beside traffic on other SQs
+TOP_TESTS += sgl_hold_sqdel
+sgl_hold_sqdel_SEEDS := 1
+sgl_hold_sqdel_PARAMS := - NUM_TAGS=64
+
 # weighted round robin counted in commands
 TOP_TESTS += wrr_ab3_trickle
 wrr_ab3_trickle_SEEDS := 1
