@@ -159,6 +159,22 @@ sgl_hold_dispatch        a Flush, a Write and a PRP Read on a second SQ
                          held Read more, each asked to reach the back
                          end before any held Read has its lines (a
                          known failure in the second round)
+sgl_hold_all             held Reads for every tag open to I/O over 15
+                         SQs, all holding tags before the first list
+                         line, then a Flush, a Write and a PRP Read
+                         behind them within 32 cycles of their idle
+                         times, at the default build and NUM_TAGS = 64
+                         (a known failure)
+sgl_hold_ccen            CC.EN cleared with 96 held Reads (40 at
+                         NUM_TAGS = 64) waiting for first lines beside
+                         other traffic: the drain ends within its bound
+                         with nothing open, and a new enable runs traffic
+                         at once and gives I/O every tag again
+sgl_hold_sqdel           Delete I/O SQ with 96 held Reads (40) waiting
+                         on SQ 1 beside traffic on three SQs: fetched
+                         SQEs end with 0 or 08h in fetch order, those
+                         never fetched post nothing, a held Read sent
+                         after the deletion started writes no data
 sgl_write_cold           one 128 KiB Write after idle on eleven
                          Segments of three 4 KiB blocks, asking that no
                          segment request waits on a list line (a known
@@ -218,8 +234,10 @@ Segment or Last Segment descriptor must reach the back end command port after
 the lines of its first descriptor (two lines when it starts in the last qword
 of a line). Once such a Read has had its lines for 32 cycles, the back end may
 take at most two other commands before it, one that was ahead of it in
-dispatch and one for the turn. Lists can be given a read latency of their own
-in the host memory model, so that Reads wait on their first lines.
+dispatch and one for the turn. A held Read that has already completed, such as
+one of a deleted SQ that ended with 08h, no longer counts as waiting. Lists
+can be given a read latency of their own in the host memory model, so that
+Reads wait on their first lines.
 
 List waits are counted by ``nd_list_wait_mon`` at the ports of nd_ptrwalk. A
 segment request waits when the list line that holds the entry or descriptor
