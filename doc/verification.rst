@@ -151,20 +151,22 @@ sgl_read_list_slverr     SLVERR and DECERR on the first list fetch of
 sgl_read_cc_disable      CC.EN cleared while SGL Reads wait 6,000
                          cycles for their first list lines, then
                          enabled again
-sgl_hold_full            12 more held Reads than hold entries, two of
-                         them failing at load with 0Eh, at the default
+sgl_hold_full            44 held Reads on one SQ, two of them failing
+                         at load with 0Eh, with PRP Reads and Flushes
+                         behind them, then a controller reset that
+                         must find every tag free, at the default
                          build and NUM_TAGS = 64
 sgl_hold_dispatch        a Flush, a Write and a PRP Read on a second SQ
-                         behind every hold entry taken, and behind one
-                         held Read more, each asked to reach the back
-                         end before any held Read has its lines (a
-                         known failure in the second round)
+                         behind 32 and then 33 held Reads, each asked
+                         to reach the back end before any held Read
+                         has its lines, with its cycles from the
+                         doorbell printed beside those on an idle
+                         controller
 sgl_hold_all             held Reads for every tag open to I/O over 15
                          SQs, all holding tags before the first list
                          line, then a Flush, a Write and a PRP Read
                          behind them within 32 cycles of their idle
                          times, at the default build and NUM_TAGS = 64
-                         (a known failure)
 sgl_hold_ccen            CC.EN cleared with 96 held Reads (40 at
                          NUM_TAGS = 64) waiting for first lines beside
                          other traffic: the drain ends within its bound
@@ -346,10 +348,16 @@ therefore waits 32,768 cycles with every ID still held, until the stream is
 dropped for lack of a match. One freed ID must then read the refused line
 within the bound, with no request of the walk in between.
 
-The bound checker of the walker also asserts the bound of the design
-description on a held load's wait for its first-line read ID (Pointer
-walker, Refused refills). It watches one push into the first-line queue at a
-time, in every unit and top-level run.
+The bound checker of the walker also asserts the bounds of the design
+description on the first lines of held loads (Pointer walker, Refused
+refills), for every held load in every unit and top-level run. It counts the
+cycles with a free read ID and fewer than 16 first-line reads out, and the
+first lines issued, and checks the wait of each first line against the number
+of lines issued since its push, and the wait of a second line from the first.
+It also asserts that no tag's first-line bit is set while its last first lines
+still wait. At the end of a run it prints the number of held loads watched,
+the longest wait, the most lines ahead of one load and the longest second
+line.
 
 The refused refill scenarios run alone, as the registration
 ``ptrwalk_refill`` (testbench parameter ``REFILL`` = 1), and ``ptrwalk`` runs
@@ -366,6 +374,17 @@ Scenario                 Stimulus and what it checks
 ``held_on_full_ids``,    lines, with failed lines and loads, at most 16
 ``held_against_refill``  first-line reads out, and a paced Write whose segments
                          never wait on its list behind bursts of held loads
+``held_first_errors``    held loads at qword 7 with SLVERR on the line that
+                         returns first, in both orders, with and without a new
+                         held Read on the tag before the late line is in, each
+                         reported once
+``held_looked_at``       a look of the list prefetch at a held walk whose first
+                         line is out starts no stream, and the walk's stream
+                         starts after its report
+``held_below_pointer``   tags of group 0 fill the 16 first-line reads, and tag
+                         4, loaded again below the group's pointer, has its
+                         first line read after those of tags 28 and 30, which
+                         were pushed after it above the pointer
 ``refill_one_tag``       one Write refused while every ID is held, whose line
                          is read once a single ID frees, and two Reads whose
                          transfers end in the line whose refill was refused,
@@ -389,6 +408,13 @@ Scenario                 Stimulus and what it checks
                          once an abort mark frees a stream, its stream
                          started at the refused line and dropped, and the line
                          read on the next freed ID
+``refill_first_late``    a held load's first line against refused refills
+                         while a burst of loads keeps their retries from w0,
+                         IDs freed one at a time, and at least one line that
+                         takes its ID late, off its turn
+``refill_held_crowd``    64 held loads (and 1,024 at NUM_TAGS = 1024) against
+                         refused refills, every ID held and the host giving
+                         back one read at a time
 ``interleaved_lists``,   large transfers taking a page each in turn, and one
 ``paced_stream``         Read at the full data rate, with no segment waiting
                          more than 40 cycles on its list
@@ -400,6 +426,51 @@ Scenario                 Stimulus and what it checks
 ``reset_under_traffic``  reset in mid-traffic, and a load and request in the
                          first cycle after it
 ======================== ======================================================
+
+Command table unit test
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench of nd_tags in ``dv/unit/tags`` drives nd_tags through models
+of its neighbours and checks it against a reference model of the decode, the
+join and the status priority. It checks every pointer load, H2D job, back
+end command and mailbox entry against the SQE it came from, and every record
+against the events of its command. The walker model reports each load with
+``hold`` once, in the cycle of the load or some cycles later, and a held Read
+that reaches the back end before its report fails the test. The held Read
+phases run at NUM_TAGS = 64 and 1,024, after random traffic, aborts and a
+full table, and the run ends with ``ctl_clear`` followed by held Reads and
+with ``rst_n`` while Reads are held. Alongside, the checkers of nd_tags assert
+the held Read bound from the report, one report per hold load, that no park
+finds its held bit set, that no held Read goes ahead of a command that is not
+held at an idle, ready back end, and that ``ctl_clear`` finds the hold empty.
+
+========================= =====================================================
+Phase                     Stimulus and what it checks
+========================= =====================================================
+``all_held_phase``        a held Read on every tag with its report withheld,
+                          one of them failing at load and reported about five
+                          cycles after its load, which must pass the others
+``tags_free_phase``       Reads held on all tags but four while 40 Flushes,
+                          Writes and PRP Reads go through the free ones
+``group_phase``           ready Reads in several groups with S2 able to load only
+                          every second or third cycle, so takes are blocked in
+                          between: no two takes in a row from one group while
+                          another is ready, no group taken twice between two
+                          takes of another, and tags in rising order in each
+                          group with at most one wrap
+``slow_backend_phase``    a back end that takes a command in about four cycles,
+                          or in exactly four, with held Reads among fresh
+                          commands: a held Read waits for at most four other
+                          commands once it is ready
+``held_abort_phase``      a held Read marked by a firmware abort before its
+                          report, which ends with 07h
+``held_delete_phase``     held Reads on an SQ that is deleted before their
+                          reports, which are marked, not dispatched early, and
+                          end with 08h, and the SQ count returns to zero
+``reset_phase``           ``rst_n`` with six Reads held and their reports
+                          withheld: the held vector and the busy flag clear,
+                          and nothing reaches the back end
+========================= =====================================================
 
 Coverage
 --------
@@ -503,7 +574,13 @@ walker status codes            ``c_walk_data_xfer_err``,
 first list line of a held Read ``c_walk_first_on_error`` (reported on a failed
                                read), ``c_walk_first_qword7`` (held load at
                                qword 7), ``c_walk_first_ids_cap`` (first-line
-                               reads at their cap of 16 IDs)
+                               reads at their cap of 16 IDs),
+                               ``c_walk_first_many_pending`` (more than 32
+                               first-line bits set),
+                               ``c_walk_first_pick_wrap`` (a take at or below
+                               the last take of its group),
+                               ``c_walk_first_late`` (a late line takes an ID
+                               off its turn)
 refused list refill tried      ``c_walk_refill_retry_fetch`` (a retry starts
 again                          its fetch), ``c_walk_refill_retry_refused`` (a
                                retry finds no free ID again),
@@ -512,11 +589,14 @@ again                          its fetch), ``c_walk_refill_retry_refused`` (a
                                ``c_walk_refill_first_turn`` (a first line
                                takes an ID on its turn while refused refills
                                wait)
-held SGL Reads                 ``c_tags_hold_all_taken`` (every hold entry
-                               taken), ``c_tags_hold_report_at_park`` (report
-                               in the cycle of parking), ``c_tags_hold_turn``
-                               (S1 and a ready entry both wait),
-                               ``c_tags_hold_aborted`` (report of a Read
+held SGL Reads                 ``c_tags_hold_all_but_one`` (all tags but
+                               one or every tag held),
+                               ``c_tags_hold_report_at_park`` (report in the
+                               cycle of the park),
+                               ``c_tags_hold_pointer_wrap`` (a take below the
+                               last take of its group), ``c_tags_hold_turn``
+                               (S1 and a read-back held Read both wait for
+                               S2), ``c_tags_hold_aborted`` (report of a Read
                                aborted while held)
 tag pool empty with the admin  ``c_sqarb_pool_empty_reserves``
 and urgent reserves in use
