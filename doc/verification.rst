@@ -176,7 +176,9 @@ sgl_hold_sqdel           Delete I/O SQ with 96 held Reads (40) waiting
                          on SQ 1 beside traffic on three SQs: fetched
                          SQEs end with 0 or 08h in fetch order, those
                          never fetched post nothing, a held Read sent
-                         after the deletion started writes no data
+                         after the deletion started writes no data, and
+                         the deletion completes within the test's bound
+                         (a known failure)
 sgl_write_cold           one 128 KiB Write after idle on eleven
                          Segments of three 4 KiB blocks, asking that no
                          segment request waits on a list line (a known
