@@ -749,7 +749,7 @@ Test runs
 ~~~~~~~~~
 
 The CI entry point (``.ci/run``, the test command of the README) ran on a
-fresh clone of the design as it stands, with an empty HOME, on an 8-core
+fresh clone of the design before the per-tag hold, with an empty HOME, on an 8-core
 machine with no other work, and passed in 28 minutes. It ended with ``289
 passed, 0 failed``: the 266 unit and top-level runs of ``make test`` that
 passed and the 23 tasks of ``make formal`` (307 seconds). The two known
@@ -761,6 +761,11 @@ point just before had failed at its coverage step, because the cover point of
 the first-line turn included a walker header that the unit builds of the
 other units do not find. The fix compares the retry stages in the bind and
 touches only ``dv/sva/nd_cover.sv``.
+
+The entry point has not been run on the per-tag hold. On it, ``make
+top-sgl_hold_ccen`` passed at both builds and ``make top-sgl_hold_sqdel``
+failed at both, on the time of the deletion alone (dv/known_issues.rst, SQ
+deletion with many held Reads).
 
 Coverage
 ~~~~~~~~
