@@ -822,6 +822,17 @@ retry that starts its fetch), 1,791 (a retry refused again) and 1,417 (a
 first line on its turn while refills wait), the abort clear only in the unit
 runs of ``ptrwalk_refill`` (17 times).
 
+These figures are from the RTL before the per-tag hold. The per-tag hold has
+56 cover points: ``c_tags_hold_all_taken`` of the hold entries is gone, and
+``c_tags_hold_all_but_one``, ``c_tags_hold_pointer_wrap``,
+``c_walk_first_many_pending``, ``c_walk_first_pick_wrap`` and
+``c_walk_first_late`` are new. ``c_tags_hold_all_but_one`` and
+``c_tags_hold_report_at_park`` cannot be reached by the top-level runs of
+coverage and have ``unit`` rules. A run of ``make coverage JOBS=3`` on the
+per-tag hold, on a machine with a load average of 25 to 45, took 29 minutes
+for its top-level build alone and did not reach the end of its runs in the
+time it had, so the per-tag hold has no coverage figures yet.
+
 Mutants
 ~~~~~~~
 
