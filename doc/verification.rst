@@ -710,9 +710,10 @@ table gives the kind of each invariant's tasks and their time in a run of
 ``make formal JOBS=8`` (291 s for all 23 tasks on a quiet 8-core machine).
 In the CI run below the target took 263 s. Each task fails on its planted faults, which
 ``formal/planted_faults.py`` applies to a copy of the RTL. The nd_tags times
-are from the hold entries of the earlier design. On the per-tag hold, ``make
-formal FORMAL_PROOFS=nd_tags JOBS=2`` passed all eight tasks of nd_tags in
-737 s on a machine with a load average near 40.
+are from the hold entries of the earlier design. On the per-tag hold the
+proofs of the changed units passed every task, nd_tags in 737 s, nd_buffer in
+1,252 s and nd_ptrwalk in 137 s (``make formal FORMAL_PROOFS=NAME JOBS=2`` on
+a machine with a load average of 30 to 40, formal/README.rst).
 
 =========================== ==================================== =============== ========
 Invariant                   Task                                 Kind            Time (s)
