@@ -829,7 +829,9 @@ These figures are from the RTL before the per-tag hold. The per-tag hold has
 ``c_walk_first_many_pending``, ``c_walk_first_pick_wrap`` and
 ``c_walk_first_late`` are new. ``c_tags_hold_all_but_one`` and
 ``c_tags_hold_report_at_park`` cannot be reached by the top-level runs of
-coverage and have ``unit`` rules. A run of ``make coverage JOBS=3`` on the
+coverage and have ``unit`` rules, and so do ``c_walk_first_late`` and
+``c_walk_first_pick_wrap``, which the first three top-level runs did not
+hit. A run of ``make coverage JOBS=3`` on the
 per-tag hold, on a machine with a load average of 25 to 45, took 29 minutes
 for its top-level build alone and did not reach the end of its runs in the
 time it had, so the per-tag hold has no coverage figures yet.
