@@ -70,16 +70,21 @@ function automatic int writes_of(bit [7:0] id, int func);
 endfunction
 
 // every host transaction of a function that served it, seen at the host port
-task automatic expect_func_traffic(string name, int func, bit data = 1);
+// data is checked in each direction the function's commands moved it (NVM Reads write host
+// memory, NVM Writes read it)
+task automatic expect_func_traffic(string name, int func, bit nvm_reads = 1, bit nvm_writes = 1);
   expect_true(reads_of(RID_SRC_SQFETCH, func) > 0, $sformatf(
               "%s: no SQE fetch carried function %0d", name, func));
   expect_true(writes_of(WID_CQ, func) > 0, $sformatf(
               "%s: no CQE write carried function %0d", name, func));
   expect_true(writes_of(WID_IRQ, func) > 0, $sformatf(
               "%s: no MSI-X write carried function %0d", name, func));
-  if (data)
-    expect_true(writes_of(WID_WDMA, func) > 0 && reads_of(RID_SRC_RDMA, func) > 0, $sformatf(
-                "%s: no data transfer carried function %0d", name, func));
+  if (nvm_reads)
+    expect_true(writes_of(WID_WDMA, func) > 0, $sformatf(
+                "%s: no data write of a Read carried function %0d", name, func));
+  if (nvm_writes)
+    expect_true(reads_of(RID_SRC_RDMA, func) > 0, $sformatf(
+                "%s: no data read of a Write carried function %0d", name, func));
 endtask
 
 task automatic expect_func_checked(string name);
@@ -354,7 +359,7 @@ task automatic test_sriov_msix();
   host.bar_read(BAR_MSIX_BASE + 16 * (vf_qbase(1) + 1) + 8, pba, 0);
   expect_true(pba == 0, $sformatf("sriov_msix: the PF reads %h from a VF's entry", pba));
   settle();
-  for (int f = 0; f <= 2; f++) expect_func_traffic("sriov_msix", f);
+  for (int f = 0; f <= 2; f++) expect_func_traffic("sriov_msix", f, 1, 0);
   expect_func_checked("sriov_msix");
 endtask
 
@@ -419,7 +424,7 @@ task automatic test_sriov_vector_move();
   host.io(1, 8'h02, 64'h9100, 1024, 0, 1, c, 2);
   host.wait_cmd(c);
   settle();
-  expect_func_traffic("sriov_vector_move", 2);
+  expect_func_traffic("sriov_vector_move", 2, 1, 0);
   expect_func_checked("sriov_vector_move");
 endtask
 
@@ -841,7 +846,7 @@ task automatic test_sriov_table_write();
   host.io(1, 8'h02, 64'hE000, 4096, 0, 1, c, 1);
   host.wait_cmd(c);
   settle();
-  expect_func_traffic("sriov_table_write", 1);
+  expect_func_traffic("sriov_table_write", 1, 1, 0);
 endtask
 
 // ---------------------------------------------------------------------
@@ -897,7 +902,7 @@ task automatic test_sriov_range_guard();
   host.io(1, 8'h01, 64'hF100, 4096, 0, 1, c, 1);
   host.wait_cmd(c);
   settle();
-  expect_func_traffic("sriov_range_guard", 1);
+  expect_func_traffic("sriov_range_guard", 1, 0, 1);
 endtask
 
 // ---------------------------------------------------------------------
@@ -972,7 +977,7 @@ task automatic test_sriov_vf_admin();
   host.io(2, 8'h02, 64'h2_0000, 4096, 0, 1, c, 1);
   host.wait_cmd(c);
   settle();
-  expect_func_traffic("sriov_vf_admin", 1);
+  expect_func_traffic("sriov_vf_admin", 1, 1, 0);
 endtask
 
 // ---------------------------------------------------------------------
