@@ -391,6 +391,10 @@ task automatic test_sriov_vector_move();
   host.delete_sq(3, status, 1);
   host.delete_cq(3, status, 1);
   cq_table[vf_qbase(1)+3].active = 0;
+
+  // The reaper sees the CQE of the deletion in memory a few cycles ahead of its
+  // message on VF 1's admin vector, so we let that message land before counting.
+  repeat (100) @(posedge clk);
   irq_before = writes_of(WID_IRQ, 1) + writes_of(WID_IRQ, 2);
 
   firmware.write(FW_FUNC_REJECT, 1 << FW_FUNC_REJ_BIT);
