@@ -723,6 +723,7 @@ task automatic test_sriov_ns_detach();
   bit [31:0] barrier;
   int missed;
   sriov_boot(1);
+  host.create_pair(1, 16, 16, 1);
   host.create_pair(1, 64, 64, 1, 1);
   host.create_pair(2, 64, 64, 1, 1);
   aer = host.new_cmd(0, 8'h0C, 1);
