@@ -433,8 +433,10 @@ task automatic test_sriov_vector_move();
 endtask
 
 // An SQ counts as ready for a fetch once the last beat of its previous fetch
-// is SHARE_LAG cycles old and entries are left. Seen at the host port only,
-// so the lag covers the fetch pipeline and the arbiter.
+// is SHARE_LAG cycles old, entries are left and an I/O fetch slot is open.
+// Seen at the host port only, so the lag covers the fetch pipeline and the
+// arbiter. A slot is taken as held from its read address until SHARE_LAG
+// cycles after its last beat, and one slot stays reserved for admin.
 localparam int SHARE_LAG = 12;
 int unsigned share_watched;
 int unsigned share_busy;
@@ -444,6 +446,10 @@ bit share_stop;
 task automatic share_idle_watch(int left_of[int]);
   int sq_of_id  [int];
   u64 free_since[int];
+  u64 slot_release[$];
+  int io_slots = 0;
+  int admin_slots = 0;
+  bit slot_io[$];
   foreach (left_of[q]) free_since[q] = cycle;
   share_watched = 0;
   share_busy = 0;
@@ -451,21 +457,35 @@ task automatic share_idle_watch(int left_of[int]);
   while (!share_stop) begin
     bit ready = 0;
     @(posedge clk);
+
+    // fetch slots back after the lag
+    while (slot_release.size() > 0 && slot_release[0] + SHARE_LAG < cycle) begin
+      void'(slot_release.pop_front());
+      if (slot_io.pop_front()) io_slots--;
+      else admin_slots--;
+    end
+
     if (host_rvalid && host_rready && host_rlast && host_rid[7:6] == RID_SRC_SQFETCH &&
         sq_of_id.exists(
             host_rid
-        ))
+        )) begin
       free_since[sq_of_id[host_rid]] = cycle;
+      slot_release.push_back(cycle);
+      slot_io.push_back(left_of.exists(sq_of_id[host_rid]));
+    end
     if (host_arvalid && host_arready && host_arid[7:6] == RID_SRC_SQFETCH) begin
       int q = sq_of_fetch(host_araddr);
       sq_of_id[host_arid] = q;
+      if (left_of.exists(q)) io_slots++;
+      else admin_slots++;
       if (left_of.exists(q)) begin
         left_of[q] -= (host_arlen + 1) / 2;
         free_since[q] = '1;
         if (left_of[q] <= 0) break;
       end
     end
-    foreach (left_of[q]) if (free_since[q] != '1 && cycle > free_since[q] + SHARE_LAG) ready = 1;
+    if (io_slots + ((admin_slots > 0) ? admin_slots : 1) < FETCH_SLOTS)
+      foreach (left_of[q]) if (free_since[q] != '1 && cycle > free_since[q] + SHARE_LAG) ready = 1;
     share_watched++;
     if (ready) share_busy++;
     if (ready && !host_arvalid) share_missed++;
