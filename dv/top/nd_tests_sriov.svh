@@ -444,7 +444,7 @@ int unsigned share_missed;
 bit share_stop;
 
 task automatic share_idle_watch(int left_of[int]);
-  int sq_of_id  [int];
+  int sq_of_id[int];
   u64 free_since[int];
   u64 slot_release[$];
   int io_slots = 0;
