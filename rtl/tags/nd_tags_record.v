@@ -84,13 +84,13 @@ module nd_tags_record (
   localparam [RA_W-1:0] RA_STATIC_MASK = {{SC_W{1'b0}}, {(RA_SC_LSB) {1'b1}}};
   localparam [RA_W-1:0] RA_SC_MASK = {{SC_W{1'b1}}, {(RA_SC_LSB) {1'b0}}};
 
-  // Status table: back end or firmware status, DW0, DW1. A back end done
+  // Status and dword tables: back end or firmware status, DW0, DW1, read as
+  // one word. A back end done
   // writes DW0 and DW1 as zero, so the record needs no firmware flag.
   localparam RB_STATUS_LSB = 0;
   localparam RB_DW0_LSB = RB_STATUS_LSB + STATUS_W;
   localparam RB_DW1_LSB = RB_DW0_LSB + 32;
   localparam RB_W = RB_DW1_LSB + 32;
-  localparam [RB_W-1:0] RB_STATUS_MASK = {{64{1'b0}}, {STATUS_W{1'b1}}};
 
   input wire clk;
   input wire rst_n;
@@ -226,10 +226,9 @@ module nd_tags_record (
   wire tags_rb_event = tags_be_write || tags_post_write;
   wire tags_fix_write = (tags_fix_state_q == FIX_WRITE) && !tags_rb_event;
   wire tags_rb_wr_en = tags_rb_event || tags_fix_write;
-  wire [RB_W-1:0] tags_rb_wr_data = tags_be_write ? {64'd0, be_done_status} :
-      tags_post_write ? {regs_post_dw1, regs_post_dw0, regs_post_status} :
-      {64'd0, tags_fix_status_q};
-  wire [RB_W-1:0] tags_rb_wr_mask = tags_rb_event ? {RB_W{1'b1}} : RB_STATUS_MASK;
+  wire [STATUS_W-1:0] tags_rb_wr_status = tags_be_write ? be_done_status :
+      tags_post_write ? regs_post_status : tags_fix_status_q;
+  wire [63:0] tags_rb_wr_dw = tags_be_write ? 64'd0 : {regs_post_dw1, regs_post_dw0};
   wire [TAG_W-1:0] tags_rb_wr_addr = tags_be_write ? be_done_tag :
       tags_post_write ? regs_post_tag : tags_fix_tag_q;
   wire [RB_W-1:0] tags_rb_rd_data;
@@ -249,18 +248,36 @@ module nd_tags_record (
       .rd_data(tags_ra_rd_data)
   );
 
+  // The status and the two dwords sit in tables of their own, so that every
+  // write is a whole word and no mask net reaches the pins of all the tiles.
+  // One shared mask of the dwords fanned out to over 2,000 tile pins and
+  // could not be buffered across the die.
   nd_tags_table #(
-      .WIDTH(RB_W),
+      .WIDTH(STATUS_W),
       .DEPTH(NUM_TAGS)
   ) u_table_b (
       .clk    (clk),
       .wr_en  (tags_rb_wr_en),
       .wr_addr(tags_rb_wr_addr),
-      .wr_data(tags_rb_wr_data),
-      .wr_mask(tags_rb_wr_mask),
+      .wr_data(tags_rb_wr_status),
+      .wr_mask({STATUS_W{1'b1}}),
       .rd_en  (tags_read_en),
       .rd_addr(tags_read_tag),
-      .rd_data(tags_rb_rd_data)
+      .rd_data(tags_rb_rd_data[RB_STATUS_LSB+:STATUS_W])
+  );
+
+  nd_tags_table #(
+      .WIDTH(64),
+      .DEPTH(NUM_TAGS)
+  ) u_table_d (
+      .clk    (clk),
+      .wr_en  (tags_rb_event),
+      .wr_addr(tags_rb_wr_addr),
+      .wr_data(tags_rb_wr_dw),
+      .wr_mask({64{1'b1}}),
+      .rd_en  (tags_read_en),
+      .rd_addr(tags_read_tag),
+      .rd_data(tags_rb_rd_data[RB_DW0_LSB+:64])
   );
 
   nd_tags_table #(
