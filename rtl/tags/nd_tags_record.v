@@ -85,8 +85,8 @@ module nd_tags_record (
   localparam [RA_W-1:0] RA_SC_MASK = {{SC_W{1'b1}}, {(RA_SC_LSB) {1'b0}}};
 
   // Status and dword tables: back end or firmware status, DW0, DW1, read as
-  // one word. A back end done
-  // writes DW0 and DW1 as zero, so the record needs no firmware flag.
+  // one word. A back end done writes DW0 and DW1 as zero, so the record
+  // needs no firmware flag.
   localparam RB_STATUS_LSB = 0;
   localparam RB_DW0_LSB = RB_STATUS_LSB + STATUS_W;
   localparam RB_DW1_LSB = RB_DW0_LSB + 32;
