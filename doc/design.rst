@@ -576,23 +576,25 @@ the only finishing tag of the chosen group, the next cycle gives no pick.
 Record path
 ~~~~~~~~~~~
 
-The command table is three RAMs read together with one address. Table A holds
-SQID, CQID, CID and the error code of nd_rdma, table B the status with DW0
+The command table is four RAMs read together with one address. Table A holds
+SQID, CQID, CID and the error code of nd_rdma, table B the status, table D DW0
 and DW1, and table C the error code of nd_wdma. The status in table B is the
-final status of the record by the time the record is read, so the record
-ports are the RAM outputs with no bypass and no choice after them. Earlier the
-status was chosen behind the RAM from the three tables through a write
-bypass, and that path missed setup at the slow corner in layout
-(``make pnr-tags``).
+final status of the record by the time the record is read, so the record ports
+are the RAM outputs with no bypass and no choice after them. Earlier the
+status was chosen behind the RAM from the three tables through a write bypass,
+and that path missed setup at the slow corner in layout (``make pnr-tags``).
 
-A back end done writes its status into table B with DW0 and DW1 as zero, and a
-firmware post writes its status, DW0 and DW1. Both write in the cycle in which
-they are taken at the port, a cycle before the join sees them, so a tag whose
-last event is a done or a post can be read in J1. The error codes of nd_rdma
-and nd_wdma are written in J1, for the first error of a tag only. No tag is
-read in the cycle in which it is written, which a bound check asserts, so a
-tag with a transfer error in J1 does not take the read at once and goes
-through the pending vector.
+A back end done writes its status into table B and zero into table D, and a
+firmware post writes its status, DW0 and DW1. The status and the dwords have
+tables of their own because a fix writes the status alone. With one table the
+dwords needed a write mask, and that one net reached over 2,000 macro pins,
+which the layout could not buffer in time (``make pnr-tags``). Both write in
+the cycle in which they are taken at the port, a cycle before the join sees
+them, so a tag whose last event is a done or a post can be read in J1. The
+error codes of nd_rdma and nd_wdma are written in J1, for the first error of a
+tag only. No tag is read in the cycle in which it is written, which a bound
+check asserts, so a tag with a transfer error in J1 does not take the read at
+once and goes through the pending vector.
 
 The status of a record is a transfer error of the walker or a mover, else an
 abort (07h, or 08h for SQ deletion), else the back end or firmware status.
@@ -1399,7 +1401,8 @@ static CQ context       nd_qctx    128 x 77       base, size, vector, IEN
 queue sizes             nd_qctx    128 x 32       for the doorbell check
 record table            nd_tags    1024 x 40      SQID, CQID, CID, nd_rdma
                                                   error
-status table            nd_tags    1024 x 79      status, DW0, DW1
+status table            nd_tags    1024 x 15      status
+dword table             nd_tags    1024 x 64      DW0, DW1
 write error table       nd_tags    1024 x 8       nd_wdma error
 held commands           nd_tags    1024 x 80      NSID, SLBA, NLB, FUA of
                                                   held Reads
