@@ -39,9 +39,72 @@ nd_ctl      CSTS, enable, drain, shutdown,        two state machines
 
 Control state is reset and RAM contents are not. At the end of a controller
 reset ``ctl_clear`` puts the control state of every unit back to its reset
-value, except AQA, ASQ, ACQ, the MSI-X table and the firmware configuration.
+value, except AQA, ASQ, ACQ, the MSI-X table, the vector owners and the
+firmware configuration.
 Wherever two requests can meet on one resource the RTL fixes the winner, and
 :doc:`interface` lists the outcomes seen at the ports.
+
+Functions
+---------
+
+With SR-IOV the block is one physical function (PF, function 0) and NUM_VF
+virtual functions, each an NVMe controller with the registers, doorbells,
+admin pair and MSI-X table of its own (:doc:`interface`, section
+Functions). The units stay shared. We give every queue pair, vector and tag
+an owner function, carry it with every job, and put it on ``host_aruser``
+or ``host_awuser`` of every host transaction. Function numbers are
+``FUNC_W`` = 6 bits wide everywhere. A VF's admin pair is an ordinary global
+I/O pair with the admin class, so the queue tables keep their size.
+
+Firmware assigns the pairs and vectors through the function table in
+nd_regs. The table is bookkeeping only. A doorbell commits only to a pair
+whose recorded owner is the writing function, and the MSI-X table and PBA of
+a function show only vectors it owns, so a wrong range can misroute no host
+access between functions.
+
+The state added for functions is listed below with its size at the default
+build (NUM_IOQ = 128, NUM_TAGS = 1,024, NUM_VF = 32).
+
+=========================== =========== ===================================
+State                       Unit        Held in, default size
+=========================== =========== ===================================
+CC, CSTS of every function  nd_regs     flops, 33 x 25
+AQA, ASQ, ACQ of every VF   nd_regs     RAM, 32 x 152 (the PF's stay in
+                                        flops)
+function table              nd_regs     flops, 33 x 76
+vector owner                nd_regs     flops, 129 x 6
+owner, local QID of a pair  nd_qctx     RAMs: +12 bits in the doorbell
+                                        check RAM, +14 in the SQ static
+                                        RAM, +6 in the CQ static RAM
+owner, admin class of SQs   nd_qctx     flops, 129 x 7, read by nd_sqarb
+bound bit of a vector       nd_qctx     flops, 129 x 1, read by nd_regs
+served and debt bits        nd_sqarb    flops, 129 x 2
+tag counts per function     nd_tags     flops, 33 x 35 (count, count held
+                                        by firmware, count of the old
+                                        epoch, epoch, rearm)
+function, epoch of a tag    nd_tags     +8 bits in the queue table (with
+                                        the mailbox bit)
+function, local SQID        nd_tags     +14 bits in the record table
+function of a held Read     nd_tags     +6 bits in the held command RAM
+function of a walk          nd_ptrwalk  +6 bits in the walk state RAM
+                                        and in the first-line table
+function of a job           nd_rdma     +6 bits in the job queue RAM
+                                        (1,028 entries)
+owner of a CQE write        nd_cq       +6 bits in each stage and in the
+                                        outstanding FIFO, 64 x 6
+function of a message,      nd_irq      +7 bits in the message queue, +6
+generation of a vector                  in the tracker (64 x 6), flops
+                                        129 x 2
+=========================== =========== ===================================
+
+The parameters and widths are given in `Parameters`_ under Unit
+interfaces, and the signals added between the units in `Function signals`_ there.
+The new register offsets are in ``nd_regmap.vh``.
+
+The reset, shutdown and queue deletion of a single function are not built
+yet. The PF keeps the controller reset, shutdown and deletion of the
+release, which act on the whole block, and the VF cases are handled as
+:doc:`interface` lists (section Functions, What is not yet built).
 
 Registers and doorbells
 -----------------------
@@ -102,6 +165,72 @@ them, and firmware dword accesses take the cycles left over. The firmware
 slave sits in ``nd_regs_fw`` and its control, status and configuration
 registers with their read-back in ``nd_regs_fw_file``.
 
+Every BAR0 access carries its function in the AW or AR holding register.
+CC and CSTS of every function sit in flops, because nd_ctl and the doorbell
+check watch EN, SHN and RDY of all of them at once. AQA, ASQ and ACQ of the
+PF stay in flops for ``ctl_load_admin``, and those of the VFs sit in a small
+RAM that BAR0 reads and the VF enable of nd_ctl share. A VF's CAP differs
+from the PF's only in AMS. The function table (QBASE, QCOUNT, VBASE, VCOUNT,
+TAG_QUOTA, NS_ATTACH, ONLINE) is in flops in ``nd_regs_fw_file``, because
+the doorbell path, nd_tags and nd_sqfetch select from it by function in one
+cycle. A write of QBASE, QCOUNT, VBASE, VCOUNT or ONLINE is taken only while
+CC.EN and CSTS.RDY of the function are 0 and no controller reset is running,
+and otherwise sets the reject flag. For a VF, QBASE = 0 and VBASE = 0 are
+rejected too, so no VF can reach the PF's admin pair or vector 0. NS_ATTACH
+and TAG_QUOTA writes are always taken and pulse ``regs_func_barrier_valid``
+with the function to nd_tags.
+
+The doorbell keeps its three cycles. In the handshake cycle nd_regs selects
+the writing function's QBASE, QCOUNT and RDY from the table by the
+registered function and registers them with the doorbell. In L it forms the
+global QID as QBASE + y, an 8-bit add ahead of the lookup address, and
+checks y against QCOUNT and the global QID against NUM_IOQ. In C nd_qctx
+answers ``qctx_db_exists`` only if the pair's owner, read with its size,
+equals the function, a 6-bit compare made on its registered answer beside
+the value compares. So the path from the answer to the commit stays one gate
+deep. A dropped doorbell's event carries the function in bits 15:10 and the
+local QID y in bits 7:0.
+
+An MSI-X table or PBA access of function f adds VBASE to the entry number
+and checks the owner of the global vector in a cycle of its own before the
+RAM or PBA read, so these reads return four cycles after AR. The PBA read
+selects 32 pending bits from VBASE + 32k and clears those f does not own.
+The owner of every vector is kept in flops. A VBASE or VCOUNT write is
+registered, and in the next cycle every vector compares itself with the old
+and new range of the function. If any vector whose owner would change has
+its bound bit set (``qctx_vec_bound``, a CQ is created on it), the write is
+rejected in that cycle and nothing changes. Otherwise each vector whose
+owner changes gets the new
+owner, its mask flop set, and a clear pulse to nd_irq (``regs_vec_clear``),
+held two cycles, that clears its pending bit, count and timer and turns its
+coalescing off. Per vector nd_regs also registers the function term of the
+mask, ``!pcie_msix_enable[owner] || pcie_msix_func_mask[owner]``, from
+registered port bits, and ORs it with the vector control mask, which keeps
+its release timing.
+
+The mailbox entry gains the function and local SQID (14 bits), and every
+event source adds its function into bits 15:10.
+
+A few timing details of nd_regs follow from where the state sits. A PF
+doorbell still checks the live CSTS.RDY in C, as before, and only a VF's RDY
+is the copy taken at the handshake, so the PF drops and commits exactly as a
+block without functions. A BAR0 read of a VF's AQA, ASQ or ACQ goes through
+the RAM and returns three cycles after AR, later while nd_ctl reads the RAM.
+A dword of that RAM that was never written reads 0, because a flop per dword
+and VF records the first write, which then also clears the bytes its strobes
+skip. An MSI-X table write takes one cycle for the owner check before it
+reaches the RAM or the mask flop, and every read in the MSI-X and PBA
+windows, vector control included, returns four cycles after AR. The mask
+flop of a moved vector is set at the same edge as its new owner, so it is
+set in both cycles of the clear pulse. A firmware transfer asks nd_tags for
+the function of its tag in state FUNC and takes ``tags_xfer_func_valid`` in
+the cycle of the handshake or any later one. A TAG_QUOTA or NS_ATTACH write
+holds the function's barrier bit low in the cycle the write fires and the
+two after it, and FW_IRQ_STATUS and FW_IRQ_ENABLE are 8 bits wide.
+
+The function table and the vector owners sit in ``nd_regs_func`` and the VF
+admin registers in ``nd_regs_vfcfg``.
+
 Queue context
 -------------
 
@@ -138,6 +267,39 @@ reports the creation to the host only after that. The SQ work vector is register
 next-state tail and fetch head of every valid SQ. A creation wins over a
 same-cycle pointer write or disable of the same queue, and ``ctl_clear`` wins
 over everything.
+
+Each pair also records its owner function and local QID. The admin pair 0
+is the PF's, with local QID 0, as constants. For the I/O pairs the owner of
+the SQ and of the CQ is added to the doorbell check RAM, the owner and local
+QID to the SQ static RAM that nd_sqfetch reads, and the owner to the CQ
+static RAM that nd_cq reads. The owner and an admin-class bit of every SQ
+are also kept in flops beside the class, for nd_sqarb. A firmware creation
+takes them from FW_QC_OWNER, and for the PF the local QID is the global one,
+whatever FW_QC_OWNER holds, which nd_qctx applies itself.
+
+Every vector has a bound bit in flops. A CQ creation sets the bit of its
+vector, and the deletion of a CQ that exists clears the bit of the vector
+recorded at its creation, which nd_qctx keeps per CQ in flops (128 x 8).
+``ctl_clear`` clears them all, and the PF's admin load sets the bit of
+vector 0. nd_regs
+uses the bits to refuse a range write that would move a vector from under a
+live CQ. NVMe lets two CQs share a vector, and then the first deletion
+clears the bit although the other CQ still uses the vector. We accept that,
+because the bits only back up firmware's own range rule.
+
+A VF's admin pair is loaded by nd_ctl with one pulse,
+``ctl_vf_load_valid``, carrying the function, QBASE, VBASE, AQA, ASQ and
+ACQ. nd_qctx registers it and writes the SQ in the next cycle and the CQ in
+the cycle after, at global pair QBASE with the admin-class bit set, owner f
+and local QID 0, the SQ bound to the CQ of the same pair and the CQ to
+vector VBASE with IEN set. The SQ takes QPRIO urgent beside its admin bit,
+as the PF's admin SQ does. The two writes win over firmware creations,
+which wait oldest first in a hold of two entries in ``nd_qctx_create``. Two
+entries cover a creation in every cycle around one load, and the hold drains
+in any cycle without a load write, because nd_ctl loads the next VF at the
+earliest four cycles later. A bound checker assertion watches for an
+overflow. The SQ exists from the cycle after its write and the CQ likewise,
+so the pair exists three cycles after the pulse.
 
 Arbitration and credits
 -----------------------
@@ -261,6 +423,113 @@ admin                 12 - 8 = 4       burst of up to 4
 normal, round robin   12 - 5 = 7       burst of up to 7
 ===================== ================ =========================
 
+With functions the groups of stage 1 become the admin group (pair 0 and
+every SQ with the admin-class bit), the PF's groups (plain round robin, or
+urgent, high, medium and low, restricted to I/O SQs owned by the PF), the VF
+group of every other I/O SQ, and the fallback, which holds the same SQs as
+the VF group. Membership comes from the owner and admin flops of nd_qctx and
+is registered as today. The admin group has a hold and a next search like the
+other groups, so the admin SQs of all functions take turns. Stage 2 takes, in
+order: the admin candidate, unless the admin group was granted in the cycle
+before and the PF's urgent group can be granted; the PF's urgent candidate;
+and then the I/O turn of a function. Every SQ with the admin bit is granted
+with class ``CRD_ADMIN``, which nd_tags uses to decode its SQEs as admin
+commands, and ``sqarb_gnt_busy`` counts such a grant as an admin grant.
+
+An admin grant made while ``ctl_stop_io`` is high does not hold back the
+admin grant after it, because the urgent SQ cannot go then. The stop arrives
+too late to enter the pick, so in the one cycle in which it rises an admin
+SQ that yields to a waiting urgent SQ loses that cycle. Nothing else can
+leave a cycle idle while a grantable SQ has work.
+
+The turn between functions is kept as a served mask. ``pf_served_q`` is one
+flop, and every SQ has a served bit and a debt bit. The VF group's hold and
+next searches run on its eligible SQs with the served bits removed. The
+fallback search runs without them and also leaves out the current VF
+candidate, so a fallback granted in the cycle after a VF grant is never the
+SQ just granted. Stage 2 gives the I/O turn to the PF's mechanism if
+``pf_served_q`` is clear and the PF has a candidate, otherwise to the VF
+candidate. When neither exists, a round ends: stage 2 grants the PF if it
+has a candidate and the fallback otherwise, the served bits are loaded from
+the debt bits with the granted function's set, ``pf_served_q`` is set only
+if the PF was granted, and the debt bits are cleared. Each VF grant sets the
+served bit of every SQ whose owner equals the granted SQ's owner. The owner
+is read from the registered candidate by an AND-OR over its one-hot and
+compared with the 129 owners beside the grant decision, off the path to the
+grant register.
+
+The served bits reach the search one cycle after the grant, so the
+candidate registered in the grant cycle may be of the same function. Stage
+2 takes it, so no cycle is lost, and because its served bit is already set
+the grant sets the function's debt bits instead. A function with debt sits
+out the next round, so each function gets one grant per round on average.
+
+A round end loads new served bits, which the VF search of that cycle cannot
+see yet. A fourth VF search, the renewal, therefore runs beside the others
+on the eligible SQs less those with debt (less nothing in a fresh round,
+below), and less the fallback candidate when the fallback is the one
+granted. At a round end the VF candidate register takes the renewal, so the
+first VF candidate of the new round is already right. Without it the stale
+candidate would end the round a second time in the next cycle and wipe the
+debt bits.
+
+A round can also end while every function that has work is in debt. Then
+loading the debt bits as served bits would leave only the functions without
+debt, which are the ones without work, and in a cycle model the PF got 175
+grants against 118 for a VF. So in that case the debt bits are not loaded,
+the fallback candidate is granted, only its own function is marked served,
+and ``pf_served_q`` is left clear, which gives the PF the first turn of the
+new round. The flag that every VF SQ with work is in debt is registered from
+the eligible SQs and the debt bits, including the debt that a grant of the
+same cycle adds. It reads clear in the cycle after a round end, because the
+debt bits are clear then.
+
+With 8 functions holding full SQs and AB = 0, every function got 122 to 126
+of 1,000 grants, with the SQs of each function together, interleaved, and
+interleaved with the PF in weighted round robin (``make unit-sqarb``, which
+checks every grant against a cycle model of the two stages and each share
+against 119 to 131).
+
+A function at its TAG_QUOTA is kept off the search in the work register.
+With R = max(1, NUM_TAGS / 128) nd_tags sends registered room flags:
+
+========================== ======== ==============================
+Flag                       Width    Set while the count is below
+========================== ======== ==============================
+``tags_func_room_admin``   NUM_FUNC TAG_QUOTA
+``tags_func_room_io``      NUM_FUNC TAG_QUOTA - 2R for the PF,
+                                    TAG_QUOTA - R for a VF
+``tags_pf_room_urgent``    1        TAG_QUOTA - R of the PF
+========================== ======== ==============================
+
+Every compare is made as count + reserve < quota with one more bit, so a
+quota written below the count, or below the reserve, shows no room instead
+of wrapping. The work register ANDs every SQ's work bit with the flag of
+its owner and class (admin flag for an SQ with the admin bit, the urgent
+flag for a PF SQ of the urgent class while CC.AMS = 1 and for every PF I/O
+SQ while CC.AMS = 0, the I/O flag otherwise), a multiplexer of NUM_FUNC
+inputs per SQ. The owner and the
+group membership it reads are the registered ones, so the multiplexer sits
+in front of the work register only. The separate urgent flag keeps the
+PF's urgent SQ fetchable while its normal SQs fill the quota. In
+round-robin mode there is no urgent class, and the release lets I/O SQs
+use the urgent reserve of the shared pool, so the PF's I/O SQs take the
+urgent flag and its limit of quota - R. A build with NUM_VF = 0 then holds
+as many I/O tags as the release, which the tests that put every tag in
+flight need. The flags follow a grant by six cycles (four to
+F2, one for the flag and one for the work register), so a grant can still
+be made for a function that has just filled its quota. nd_sqfetch then cuts
+the burst to the function's exact room, down to zero SQEs, and a zero burst
+is returned whole, as unused SQEs are today. The tag and slot credits of the
+release are unchanged and apply to every function.
+
+A work change still reaches the grant register in three cycles. The served
+and debt bits add AND terms to the requests of the VF searches, as the
+in-flight mask does, and the fallback and renewal searches sit in parallel.
+The weighted credits, CC.AMS and FW_ARB are the PF's, a VF's QPRIO is
+ignored, and the burst of every VF grant is 2^AB of the PF's FW_ARB like any
+other.
+
 SQE fetch
 ---------
 
@@ -313,6 +582,31 @@ credits come back, CSTS.CFS is set and EV_SQ_FETCH_ERR is posted. Credit
 returns wait in per-class counters, because a refund, a dropped read and a
 retiring slot can fall in one cycle.
 
+With functions the context answer in F1 also carries the SQ's owner and
+local QID. The owner goes with the AR as ``sqfetch_aruser`` and into the
+fetch slot, with the local QID, for nd_tags. In F1 nd_sqfetch registers the
+owner's tag count, including the rise of a fetch of the same function in F2
+in that cycle, and its TAG_QUOTA less the reserve of the grant's class: 0
+for ``CRD_ADMIN``, R for a PF urgent grant and for every VF I/O grant, 2R
+for a PF normal grant while CC.AMS = 1 and R while CC.AMS = 0 (both are
+multiplexers by owner, from nd_tags and nd_regs, and nd_sqfetch takes
+``regs_cc`` for the mode). FS takes the room they leave, less the burst of a fetch of the same
+function that is in F2 in the FS cycle, saturates it at 0 and cuts the burst
+to it, beside the ring and block limits. The tags freed in the meantime are
+not seen, so the room is never overstated. A zero burst issues no read and
+is returned whole with ``sqfetch_done_unused``, ``sqfetch_rfd`` and
+``sqfetch_slot_free``, as a grant on an empty SQ is. F2 raises the
+function's count together with the queue count (``sqfetch_cnt_inc_func``),
+and the slot keeps ``tags_func_epoch`` of the function as shown in that
+cycle. The slot hands its function, local QID and epoch to nd_tags with
+every SQE, and a dropped read lowers the count with the same function and
+epoch. Its CFS set names the owner (``sqfetch_cfs_func``), and the event
+carries it in bits 15:10.
+
+For example, take R = 8, a VF with TAG_QUOTA 20 that holds 9 tags and a
+burst of 4 SQEs of the same VF in F2 during FS. A grant of 8 on another SQ
+of that VF is cut to 20 - 8 - 9 - 4 = -1, so to zero, and is returned whole.
+
 Command table
 -------------
 
@@ -339,6 +633,85 @@ H2D job of a Write is queued before the back end sees the command. Read, Write
 and Flush on an I/O queue with an active NSID (Flush also FFFFFFFFh), a length
 within MDTS, PSDT 00b, 01b or 10b and FUSE 00b go to the back end. Everything
 else goes to the mailbox unchanged.
+
+With functions each tag records its function and the epoch its SQE was
+counted in (queue table, 7 bits, beside a bit set when decode sends the
+tag to the mailbox) and its local SQID (record table, with the function).
+The slot of nd_sqfetch brings all three. ``be_cmd_func``, the pointer load
+of nd_ptrwalk, the H2D job of nd_rdma, the mailbox entry and
+the completion record all carry the function. A held Read keeps its function
+in its word of the held command RAM, so the back end command it sends later
+needs no table read. The command error event takes the function from the
+record table with the record.
+
+A firmware transfer gets the function of its tag from a read of the queue
+table, which nd_regs asks for before it loads the walker. The read port of
+the queue table serves a tag free first, then the function query, then the
+abort scan, so ``regs_xfer_func_rd_ready`` is low only in the cycle of a
+free. The answer (``tags_xfer_func_valid`` with ``tags_xfer_func``) comes
+in the cycle after the accepted request.
+
+Decode tells an admin SQE by the class of its fetch slot (``CRD_ADMIN``)
+and never by the global QID, because a VF's admin SQ is an I/O pair of the
+global table. Opcodes 00h to 02h on any admin SQ go to the mailbox.
+
+Decode checks the namespace against the function. Retire hands over an SQE
+in two cycles and the function is known in the first, so nd_tags registers
+the NS_ATTACH of that function then, and reloads the register in the cycle
+of an NS_ATTACH write. The register loads every cycle from the function on
+``sqfetch_sqe_func`` together with that function. If the function of an
+offered SQE differs from the registered one, ``sqfetch_sqe_ready`` stays low
+for that cycle, so an SQE is never decoded with the namespaces of another
+function. This costs a cycle only where retire shows the function no earlier
+than the handshake. A Read, Write or Flush goes to the back end only with
+an active and attached NSID, and a VF's Flush of FFFFFFFFh goes to the
+mailbox.
+
+Every function has a tag count, which rises at F2 by the burst and falls at
+every tag free and every dropped SQE, each fall carrying the function and
+epoch recorded at F2. So the count covers SQEs in the fetch buffer, as the
+queue counts do. A rise and two falls can meet in one cycle. The room flags
+for nd_sqarb are registered from the counts and quotas. The queue table
+gives the function, epoch and mailbox bit of a freed tag in the cycle after
+``cq_free``, and this event is registered once more before it meets the
+counts, so a free lowers ``tags_func_count`` three cycles after ``cq_free``.
+A rise and a dropped SQE act in their own cycle. Each room flag is
+registered from the count of the next cycle, so it follows the rise of F2 by
+one cycle.
+
+The barrier of a TAG_QUOTA or NS_ATTACH write needs no scan of the table.
+Every function has an epoch bit, a count of the old epoch and a count of
+the tags it holds in firmware, which rises when decode sends a tag to the
+mailbox and falls when such a tag is freed. At the write the epoch flips
+and the old count is loaded with the count less the firmware count. An
+old-epoch tag decrements the old count when decode sends it to the mailbox
+and when it is freed while not held by firmware, so each tag leaves the old
+count once. The barrier bit is set when the old count is 0. A write that
+comes while the old count is not 0 sets a rearm bit, and the flip is
+repeated when the count reaches 0, so one epoch bit per tag is enough. For
+example, with 40 tags of VF 3 held at a detach, one of them an Asynchronous
+Event Request in firmware, the barrier bit sets when the last of the other
+39 is freed or reaches the mailbox, whatever VF 3 fetched after the write.
+The AER never holds the barrier.
+
+nd_tags registers ``regs_func_barrier_valid`` and flips in the next cycle,
+the flip cycle. In that cycle the old count loads the next-state count
+less the next-state firmware count, that is with the cycle's falls and
+mailbox dispatches applied, but without the cycle's rise, and ``tags_func_epoch`` already shows
+the new epoch, so the fetch counted in that cycle carries the new epoch and
+stays out of the old count. A repeated flip of the rearm bit follows the same
+rule. The bound checker asserts that the old count always equals the number
+of tags of the function that carry the old epoch and are not held by
+firmware.
+
+The mailbox dispatch of the barrier is the table write of a tag that decode
+sends to the mailbox, which also sets the tag's mailbox bit in the queue
+table. It is registered like a free. The barrier bit is registered too. It
+is cleared in the flip cycle, and set in the cycle after the old count is
+seen at 0 with no rearm, so it reads 0 from the third cycle after the write
+fires and sets at the earliest in the fourth. A write of a function above
+NUM_VF changes nothing, and a controller reset clears every count, epoch
+and rearm bit and sets every barrier bit.
 
 Held Reads
 ~~~~~~~~~~
@@ -576,23 +949,25 @@ the only finishing tag of the chosen group, the next cycle gives no pick.
 Record path
 ~~~~~~~~~~~
 
-The command table is three RAMs read together with one address. Table A holds
-SQID, CQID, CID and the error code of nd_rdma, table B the status with DW0
+The command table is four RAMs read together with one address. Table A holds
+SQID, CQID, CID and the error code of nd_rdma, table B the status, table D DW0
 and DW1, and table C the error code of nd_wdma. The status in table B is the
-final status of the record by the time the record is read, so the record
-ports are the RAM outputs with no bypass and no choice after them. Earlier the
-status was chosen behind the RAM from the three tables through a write
-bypass, and that path missed setup at the slow corner in layout
-(``make pnr-tags``).
+final status of the record by the time the record is read, so the record ports
+are the RAM outputs with no bypass and no choice after them. Earlier the
+status was chosen behind the RAM from the three tables through a write bypass,
+and that path missed setup at the slow corner in layout (``make pnr-tags``).
 
-A back end done writes its status into table B with DW0 and DW1 as zero, and a
-firmware post writes its status, DW0 and DW1. Both write in the cycle in which
-they are taken at the port, a cycle before the join sees them, so a tag whose
-last event is a done or a post can be read in J1. The error codes of nd_rdma
-and nd_wdma are written in J1, for the first error of a tag only. No tag is
-read in the cycle in which it is written, which a bound check asserts, so a
-tag with a transfer error in J1 does not take the read at once and goes
-through the pending vector.
+A back end done writes its status into table B and zero into table D, and a
+firmware post writes its status, DW0 and DW1. The status and the dwords have
+tables of their own because a fix writes the status alone. With one table the
+dwords needed a write mask, and that one net reached over 2,000 macro pins,
+which the layout could not buffer in time (``make pnr-tags``). Both write in
+the cycle in which they are taken at the port, a cycle before the join sees
+them, so a tag whose last event is a done or a post can be read in J1. The
+error codes of nd_rdma and nd_wdma are written in J1, for the first error of a
+tag only. No tag is read in the cycle in which it is written, which a bound
+check asserts, so a tag with a transfer error in J1 does not take the read at
+once and goes through the pending vector.
 
 The status of a record is a transfer error of the walker or a mover, else an
 abort (07h, or 08h for SQ deletion), else the back end or firmware status.
@@ -649,6 +1024,15 @@ One five-stage pipeline (``nd_ptrwalk_pipe``) serves data pointer loads, the
 segment requests of both movers, returning list lines, the looks of the
 list prefetch and the retries of refused refills. Stage w2 sits in ``nd_ptrwalk_decide`` and stage w3 in
 ``nd_ptrwalk_size``.
+
+With functions the load writes its function (``tags_pwl_func`` or
+``regs_pwl_func``) into the walk state word, and every operation of the
+walk reads it back with the rest of the state. The segment answer carries
+it to ``wdma_seg_rsp_func``, and each list line request takes it along: a
+refill into its fetch entry, a first line into its word of the first-line
+table, and a prefetch stream into a register per stream. The read address
+register puts it on ``ptrwalk_aruser``. Answers to nd_rdma leave it out,
+because nd_rdma takes the function of its job.
 
 ===== ======================================================================
 Stage Work
@@ -1157,6 +1541,15 @@ the responses ahead of it have returned. B responses that arrive while such an
 entry is at the head wait in a queue. The in-order responses give each
 command's finish and error, and a command with no write at all still finishes.
 
+The walk state of every tag holds its function, so every list fetch carries
+it on ``host_aruser`` and every segment hands it to nd_rdma and nd_wdma.
+nd_rdma keeps the function of a job beside its tag in the job queue and
+hands it through the segment FIFO and the cutting stage to the AR slice, so
+every data read of the job carries it. nd_wdma keeps the function of each
+segment answer in its segment FIFO and its burst queue and puts it on the
+burst's AW. A burst ends at the end of its segment, so it never mixes tags
+and never mixes functions.
+
 Completion engine
 -----------------
 
@@ -1249,6 +1642,13 @@ cycle late. The request costs one cycle more than a search straight into the
 request register, and with nd_tags ready every cycle the drain issues two
 requests in three cycles.
 
+With functions C1 also reads the CQ's owner with the CQ context, and C3 puts
+it on ``host_awuser``. The outstanding FIFO keeps the owner beside the tag,
+so an error response sets CFS of the CQ's owner (``cq_cfs_func``) and its
+event carries that function. The record carries the local SQID of its command,
+which goes into the CQE's SQID field, while the global SQID still addresses
+the SQ head read in C1. No stage is added.
+
 Interrupts
 ----------
 
@@ -1298,6 +1698,31 @@ bits of masked vectors. A 64-entry tracker keeps the vector of every message
 until its B response. The vector enters the tracker a cycle after the address
 handshake, which the response cannot overtake, and an error response sets
 CSTS.CFS and posts EV_MSIX_WR_ERR.
+
+With functions nd_irq takes the mask of every vector from nd_regs with the
+function term already ORed in, so its one AND-OR check as a message leaves
+is unchanged, and the PCIe MSI-X Enable and Function Mask no longer reach
+nd_irq. The per-function MSI-X enable and function mask act from the
+second cycle after they change at the port, which is far inside any
+configuration write. The table answer brings the vector's owner from the
+owner flops, the message carries it, and it leaves as ``host_awuser``. The
+tracker keeps it with the vector, so an error response sets CFS of the
+function the message was sent for (``irq_cfs_func``), even if the vector
+has moved since. nd_sqfetch likewise sets CFS of the SQ's owner on a failed
+SQE read.
+``regs_vec_clear`` clears the pending bit, count and timer of a vector that
+changes owner and turns its coalescing off. It is held two cycles, so a
+message of that vector that meets the new mask in those cycles is dropped
+rather than marked pending. A message can also wait longer than that in the
+message queue, behind one of another vector that the host holds back. To
+cover it, every vector has a generation bit that flips in the first cycle of
+its clear, and every message carries the generation of its table read (the
+old one for a read in a clear cycle). A message of an older generation that
+meets the mask is dropped without setting the pending bit. Two owner changes
+of one vector while an old message still waits bring the bit back to its old
+value, and that message would then set the pending bit of the new owner, so
+the new owner could see one spurious message after its unmask. No message
+goes out under the wrong function in that case.
 
 Control
 -------
@@ -1357,6 +1782,52 @@ and shutdown when no I/O grant is in flight, every hardware tag is free and
 the movers are idle. A stop blocks the grant in the cycle it is raised, so
 nothing enters the arbiter's grant register after the drain begins.
 
+With functions nd_ctl also enables the VFs. nd_ctl registers the CC.EN bit
+of every function, and a VF's CC.EN rising while its RDY is 0 is kept as a
+pending bit. A rise while RDY is 1 is ignored, because the VF's reset is not
+built yet and a second load would overwrite a live admin pair. The pending
+VFs are served one at a time in round robin, and none is served while the
+PF's controller reset drain runs, so an enable that rises then waits for
+the drain to end. For each, nd_ctl reads the VF's CC, AQA, ASQ and ACQ from
+nd_regs, makes the checks of the release and also CC.AMS = 0, ONLINE,
+QCOUNT >= 1, VCOUNT >= 1, TAG_QUOTA > R and that global pair QBASE exists
+neither as an SQ nor as a CQ (``qctx_pair_valid``), and then either loads the
+admin pair through nd_qctx and raises the VF's RDY in the cycle the pair
+exists, three cycles after the load pulse, or sets the VF's CFS. The checks
+also require 1 <= QBASE <= NUM_IOQ and VBASE <= NUM_IOQ, because nd_qctx
+ignores a load outside the I/O pairs and RDY would then rise on no pair. A
+served VF whose CC.EN has fallen again by the time of the register read is
+dropped, and a rise after that read is kept pending. A rise of the VF in
+service up to its register read is taken by that service, and a rise after
+its load is stored only, as a rise while RDY is 1 is, so a live pair is
+never checked or loaded again. CFS of a VF clears in any cycle in which its CC.EN and RDY are both
+0, and that clear wins over an error pulse of the same cycle.
+
+The enable runs as follows, one register stage each, with c0 the cycle in
+which the pending VF is picked:
+
+===== ==============================================================
+Cycle Work
+===== ==============================================================
+c0    round-robin pick of a pending VF, its pending bit cleared
+c1    ``ctl_vf_cfg_rd_valid``, the VF's table entry registered
+c2    the register answer checked with the entry and
+      ``qctx_pair_valid``
+c3    ``ctl_vf_load_valid``, or CFS of the VF set a cycle earlier
+c6    RDY of the VF
+===== ==============================================================
+
+A check that meets the start of the PF's drain loads nothing and sets the
+pending bit again, so the enable is served after the drain. When the drain
+ends, CFS is set for every VF whose CC.EN is 1 and whose enable is not
+pending. A load in flight at that point cannot outlive the drain, because
+the drain takes at least two cycles after its start and ``ctl_clear`` wins
+over the load's writes in nd_qctx. Enables are not on a throughput path. A VF's
+CC.EN falling and its CC.SHN are not acted on yet, and the FLR request is
+ignored, as :doc:`interface` states. The controller reset of the PF drains
+the whole block as before, and when it ends it also clears RDY of every VF
+and sets CFS of those whose CC.EN is 1.
+
 Host bus
 --------
 
@@ -1371,6 +1842,10 @@ source may have a share of bursts whose AW has gone ahead of their last W beat
 single beat in a W queue apart from the address, so their next AW never waits
 for data bursts that the W channel still owes. B is steered by BID, and each
 source has one write ID, so its responses return in issue order.
+
+Both multiplexers pass ``aruser`` or ``awuser`` with the address through
+the same register slice, so the function of each transaction is chosen by
+its source and never by the multiplexer.
 
 Four rules keep the block free of deadlock.
 
@@ -1394,18 +1869,25 @@ flops, larger ones are tiled from the ASAP7 register-file macros.
 RAM                     Unit       Words x bits   Content
 ======================= ========== ============== ===========================
 fetch buffer            nd_sqfetch 256 x 256      16 slots of 512 B
-static SQ context       nd_qctx    128 x 76       base, size, CQID
-static CQ context       nd_qctx    128 x 77       base, size, vector, IEN
-queue sizes             nd_qctx    128 x 32       for the doorbell check
-record table            nd_tags    1024 x 40      SQID, CQID, CID, nd_rdma
-                                                  error
-status table            nd_tags    1024 x 79      status, DW0, DW1
+static SQ context       nd_qctx    128 x 90       base, size, CQID, owner,
+                                                  local QID
+static CQ context       nd_qctx    128 x 83       base, size, vector, IEN,
+                                                  owner
+queue sizes             nd_qctx    128 x 44       sizes and owners for the
+                                                  doorbell check
+record table            nd_tags    1024 x 54      SQID, CQID, CID, nd_rdma
+                                                  error, function, local
+                                                  SQID
+status table            nd_tags    1024 x 15      status
+dword table             nd_tags    1024 x 64      DW0, DW1
 write error table       nd_tags    1024 x 8       nd_wdma error
 held commands           nd_tags    1024 x 80      NSID, SLBA, NLB, FUA of
                                                   held Reads
-queue table             nd_tags    1024 x 26      SQID, CID, credit class
+queue table             nd_tags    1024 x 33      SQID, CID, credit class,
+                                                  function, epoch
 free tags               nd_tags    1024 x 10      FIFO
-walk state              nd_ptrwalk 1024 x 270     walk position per tag
+walk state              nd_ptrwalk 1024 x 276     walk position and
+                                                  function per tag
 line store, even words  nd_ptrwalk 2048 x 256     two 64 B lines per tag
 line store, odd words   nd_ptrwalk 2048 x 256
 prefetch queue          nd_ptrwalk 1024 x 10      SGL loads, oldest first
@@ -1418,7 +1900,9 @@ beat queue              nd_wdma    64 x 257       D2H beats and TLAST
 burst buffer            nd_wdma    64 x 256       2 KiB
 holding links           nd_cq      1024 x 10      next tag of each list
 MSI-X table             nd_regs    129 x 96       address, data
-mailbox                 nd_regs    32 x 530       SQE, tag, SQID
+mailbox                 nd_regs    32 x 544       SQE, tag, SQID, function,
+                                                  local SQID
+VF admin registers      nd_regs    32 x 152       AQA, ASQ, ACQ of each VF
 data buffer             nd_regs    128 x 256      4 KiB
 ======================= ========== ============== ===========================
 
@@ -1444,6 +1928,19 @@ CQE B to MSI-X AW        the vector register of nd_cq, the event register
                          passed by when empty), the write multiplexer slice
 ======================== ==================================================
 
+Functions add no register to these paths. On the doorbell path the
+function's QBASE, QCOUNT and RDY are selected in the handshake cycle from
+registered inputs, L gains an 8-bit add ahead of the lookup address, and C
+gains a 6-bit owner compare beside the value compares in nd_qctx, so the
+count stays at ten for a doorbell of every function. On the CQE path the
+owner is read in C1 with the CQ context, so the count stays at eight. On
+the MSI-X path the owner comes with the table answer and the function term
+of the mask is registered ahead, so the idle count stays at four. The
+urgent SQ of the PF waits behind at most one admin grant, as with one admin
+SQ, so its bound of 24 cycles holds with every queue of every function
+ringing. These counts are by design and are still to be measured by ``make
+top-latency`` on a VF queue once the RTL exists.
+
 Timing at the slow corner allows about one 32-bit add per stage. SQE and CQE
 addresses add at most 20 bits into bit 12 and up, data read addresses in
 nd_rdma are concatenations, and the walker adds the low 32-bit half of an
@@ -1467,14 +1964,18 @@ Each of the five meets 480 MHz alone by the estimate of synthesis, measured by
 ``synth-regs``, and their figures are in the synthesis notes (Results). Two
 netlists as written still miss before layout buffers them. In nd_sqarb it is
 the candidate search, from ``mask_q`` to ``cand_index_q`` and
-``cand_above_q``, and in nd_sqfetch the idle output behind nets of 146 and
-116 loads. Both layouts close.
+``cand_above_q``, and in nd_sqfetch the read of the AR queue to its
+outputs. The layouts of the release closed, and neither has been run on the
+RTL with functions.
 
 The candidate search of nd_sqarb stays in one cycle. Split over two, it would
 add a cycle to the idle doorbell latency, which is at its target of 10 cycles
 (``make top-latency``). With the two-level search the netlist misses by
-22.9 ps (``make synth-sqarb``), and most of that is in the final choice
-between the two searches, a net that is not yet buffered. The weighted
+122.5 ps (``make synth-sqarb``, -22.9 ps before the function groups), and
+much of that is in the final choice between the two searches, a net that
+is not yet buffered. The layout estimate meets the clock by 4.2 ps. The
+served and debt bits are AND terms on the requests of the VF searches, and
+the fallback and renewal searches run beside the others. The weighted
 credits stay off this path. The pick of the weighted class reads registered
 flags of a nonzero credit, and the credit update starts from registered
 weights and AB.
@@ -1488,6 +1989,33 @@ starts it, and its ready signal carries the same prefix even though the
 receiving unit drives it (``tags_rjob_ready`` is driven by nd_rdma). The
 wiring is in ``rtl/top/nd_top.v``. Widths come from ``rtl/include/nd_defs.vh``
 and ``rtl/include/nd_params.vh``.
+
+Parameters
+~~~~~~~~~~
+
+``nd_top`` and the top module of every unit take the build parameters of
+:doc:`interface` (section Build parameters), and pass them down by name.
+
+========== ======= =========================================================
+Parameter  Default Taken by
+========== ======= =========================================================
+NUM_IOQ    128     ``nd_top`` and every unit
+NUM_TAGS   1024    ``nd_top`` and every unit
+NUM_RD     48      ``nd_top`` and every unit
+NUM_VF     32      ``nd_top`` and every unit
+========== ======= =========================================================
+
+``nd_params.vh`` derives NUM_FUNC = NUM_VF + 1 beside NUM_Q, so every
+module that includes it declares NUM_VF. A submodule that takes no function
+port keeps the default, which it does not use. The fixed widths
+(``FUNC_W``, ``TAG_QUOTA_W``, ``NS_ATTACH_W``, ``AXI_USER_W``) come from
+``nd_defs.vh``. A port whose
+width is NUM_VF is max(1, NUM_VF) bits wide, so the NUM_VF = 0 build keeps
+one unused bit there.
+
+The builds are the default (NUM_VF = 32), NUM_VF = 0 for lint, elab and the
+top-level smoke test, and the NUM_IOQ = 1 build with NUM_VF = 1. The
+NUM_TAGS = 64 and NUM_RD = 4 builds keep the default NUM_VF.
 
 Conventions
 ~~~~~~~~~~~
@@ -1515,6 +2043,10 @@ Conventions
   EV_CQE_WR_ERR   ``[7:0]`` CQID, ``[25:16]`` tag
   EV_MSIX_WR_ERR  ``[7:0]`` vector
   =============== ========================================================
+
+  Every event also carries its function in ``[15:10]``, the function that
+  owns the queue, tag or vector. Queue IDs are global, except the QID of
+  the two doorbell events, which is the local QID that the host wrote.
 
 Controller state and sequencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1673,6 +2205,391 @@ Completion
 * ``regs_coal_wr`` sets one vector's aggregation threshold (0's based), time
   (100 µs units) and coalescing disable.
 
+Function signals
+~~~~~~~~~~~~~~~~
+
+The signals below are added for functions. Every existing name keeps its
+meaning, except that ``regs_db_lk_qid`` and ``regs_db_wr_qid`` carry the
+global QID (QBASE + y). A per-function bus holds function f in bits
+``[W*f +: W]`` and a per-queue or per-vector bus holds entry q in
+``[W*q +: W]``. NUM_Q = NUM_IOQ + 1 counts the pairs and also the vectors,
+and R = max(1, NUM_TAGS / 128) is ``TAG_RESERVE``. "Registered" means the
+signal leaves a flop of the driving unit. A payload named "with" a channel
+is valid exactly when that channel's valid is high, and holds with its
+payload.
+
+Function table and control, from nd_regs and nd_ctl:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 20 10 14 29
+
+   * - Signal
+     - Width
+     - From
+     - To
+     - Kind and timing
+   * - ``regs_func_qbase``
+     - NUM_FUNC x QID_W
+     - nd_regs
+     - nd_ctl
+     - level, registered (table flops)
+   * - ``regs_func_qcount``
+     - NUM_FUNC x QID_W
+     - nd_regs
+     - nd_ctl
+     - level, registered
+   * - ``regs_func_vbase``
+     - NUM_FUNC x VEC_W
+     - nd_regs
+     - nd_ctl
+     - level, registered
+   * - ``regs_func_vcount``
+     - NUM_FUNC x VEC_W
+     - nd_regs
+     - nd_ctl
+     - level, registered
+   * - ``regs_func_tag_quota``
+     - NUM_FUNC x TAG_QUOTA_W
+     - nd_regs
+     - nd_tags, nd_sqfetch, nd_ctl
+     - level, registered, new value from the cycle after the write fires
+   * - ``regs_func_ns_attach``
+     - NUM_FUNC x NS_ATTACH_W
+     - nd_regs
+     - nd_tags
+     - level, registered, as TAG_QUOTA
+   * - ``regs_func_online``
+     - NUM_FUNC
+     - nd_regs
+     - nd_ctl
+     - level, registered (bit 0 is 1)
+   * - ``regs_func_barrier_valid``, ``regs_func_barrier_func``
+     - 1, FUNC_W
+     - nd_regs
+     - nd_tags
+     - pulse with payload, registered, in the first cycle the new TAG_QUOTA
+       or NS_ATTACH shows; nd_tags flips in the cycle after
+   * - ``tags_func_barrier``
+     - NUM_FUNC
+     - nd_tags
+     - nd_regs
+     - level, registered, reflects a write from three cycles after it
+       fires; nd_regs masks bit f for those three cycles and sets
+       FW_IRQ_STATUS.BARRIER on a rise of the masked bit
+   * - ``regs_func_cc_en``
+     - NUM_FUNC
+     - nd_regs
+     - nd_ctl
+     - level, registered CC.EN of every function (bit 0 equals
+       ``regs_cc[0]``)
+   * - ``ctl_vf_cfg_rd_valid``, ``ctl_vf_cfg_rd_func``
+     - 1, FUNC_W
+     - nd_ctl
+     - nd_regs
+     - pulse with payload, never stalls; nd_ctl wins the RAM port over
+       BAR0
+   * - ``regs_vf_cfg_cc``, ``regs_vf_cfg_aqa``, ``regs_vf_cfg_asq``,
+       ``regs_vf_cfg_acq``
+     - REG_DATA_W, REG_DATA_W, ADDR_W, ADDR_W
+     - nd_regs
+     - nd_ctl
+     - answer in the cycle after the read (RAM output register, CC from
+       its flop registered beside it)
+   * - ``ctl_func_rdy``, ``ctl_func_cfs``
+     - NUM_FUNC each
+     - nd_ctl
+     - nd_regs
+     - level, registered; bit 0 equals ``ctl_csts_rdy`` and
+       ``ctl_csts_cfs``
+   * - ``ctl_func_shst``
+     - NUM_FUNC x 2
+     - nd_ctl
+     - nd_regs
+     - level, registered; VF fields stay 00b until the function reset
+       lands
+   * - ``ctl_drain_busy``
+     - 1
+     - nd_ctl
+     - nd_regs
+     - level, registered, from the PF's CC.EN clear to ``ctl_clear``;
+       table writes of QBASE to ONLINE are rejected while it is high
+   * - ``ctl_vf_load_valid``, ``ctl_vf_load_func``,
+       ``ctl_vf_load_qid``, ``ctl_vf_load_vec``, ``ctl_vf_load_aqa``,
+       ``ctl_vf_load_asq``, ``ctl_vf_load_acq``
+     - 1, FUNC_W, QID_W, VEC_W, REG_DATA_W, ADDR_W, ADDR_W
+     - nd_ctl
+     - nd_qctx
+     - pulse with payload, registered; SQ written at t + 1, CQ at t + 2,
+       pair seen by every read port from t + 3; nd_ctl raises RDY of the
+       VF at t + 3
+   * - ``sqfetch_cfs_func``, ``cq_cfs_func``, ``irq_cfs_func``
+     - FUNC_W each
+     - nd_sqfetch, nd_cq, nd_irq
+     - nd_ctl
+     - payload with the existing ``*_cfs_set`` pulse
+
+Queue context:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 20 10 14 29
+
+   * - Signal
+     - Width
+     - From
+     - To
+     - Kind and timing
+   * - ``regs_db_lk_func``
+     - FUNC_W
+     - nd_regs
+     - nd_qctx
+     - payload with ``regs_db_lk_valid``; ``qctx_db_exists`` in the next
+       cycle is 0 unless the pair's owner equals it
+   * - ``regs_qc_owner``, ``regs_qc_local_qid``
+     - FUNC_W, QID_W
+     - nd_regs
+     - nd_qctx
+     - payload with ``regs_qc_valid``, from FW_QC_OWNER
+   * - ``qctx_sq_owner``
+     - NUM_Q x FUNC_W
+     - nd_qctx
+     - nd_sqarb
+     - level, registered (flops beside the class), changes with the valid
+       bit one cycle after a creation is applied
+   * - ``qctx_sq_admin``
+     - NUM_Q
+     - nd_qctx
+     - nd_sqarb
+     - level, registered as ``qctx_sq_owner``; bit 0 is 1
+   * - ``qctx_sf_owner``, ``qctx_sf_local_qid``
+     - FUNC_W, QID_W
+     - nd_qctx
+     - nd_sqfetch
+     - with the answer to ``sqfetch_ctx_rd`` (F1)
+   * - ``qctx_cq_owner``
+     - FUNC_W
+     - nd_qctx
+     - nd_cq
+     - with the answer to ``cq_ctx_rd`` (C1)
+   * - ``qctx_vec_bound``
+     - NUM_Q
+     - nd_qctx
+     - nd_regs
+     - level, registered, set a cycle after a CQ creation on the vector,
+       cleared a cycle after a CQ deletion on it and by ``ctl_clear``
+   * - ``qctx_pair_valid``
+     - NUM_Q
+     - nd_qctx
+     - nd_ctl
+     - level, registered, SQ valid OR CQ valid of each pair
+
+Arbitration, fetch and tags:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 20 10 14 29
+
+   * - Signal
+     - Width
+     - From
+     - To
+     - Kind and timing
+   * - ``tags_func_room_io``
+     - NUM_FUNC
+     - nd_tags
+     - nd_sqarb
+     - level, registered; count + 2R < quota for the PF, count + R <
+       quota for a VF
+   * - ``tags_func_room_admin``
+     - NUM_FUNC
+     - nd_tags
+     - nd_sqarb
+     - level, registered; count < quota
+   * - ``tags_pf_room_urgent``
+     - 1
+     - nd_tags
+     - nd_sqarb
+     - level, registered; count + R < quota of the PF, used for the PF's
+       urgent SQs and, while CC.AMS = 0, for all its I/O SQs
+   * - ``regs_cc``
+     - REG_DATA_W
+     - nd_regs
+     - nd_sqfetch
+     - existing level, now also read by nd_sqfetch, which registers
+       CC.AMS and takes the PF's normal reserve from it
+   * - ``tags_func_count``
+     - NUM_FUNC x TAGCNT_W
+     - nd_tags
+     - nd_sqfetch
+     - level, registered count flops; nd_sqfetch adds its own F2 burst
+   * - ``tags_func_epoch``
+     - NUM_FUNC
+     - nd_tags
+     - nd_sqfetch
+     - level, not registered: the epoch flop XOR the flip of this cycle,
+       both flops of nd_tags; nd_sqfetch selects it by owner in F2
+   * - ``sqfetch_cnt_inc_func``
+     - FUNC_W
+     - nd_sqfetch
+     - nd_tags
+     - payload with ``sqfetch_cnt_inc_valid`` (F2); the rise takes the
+       epoch shown on ``tags_func_epoch`` in that cycle
+   * - ``sqfetch_cnt_dec_func``, ``sqfetch_cnt_dec_epoch``
+     - FUNC_W, 1
+     - nd_sqfetch
+     - nd_tags
+     - payload with ``sqfetch_cnt_dec_valid``, epoch kept in the slot
+   * - ``sqfetch_sqe_func``, ``sqfetch_sqe_local_qid``,
+       ``sqfetch_sqe_epoch``
+     - FUNC_W, QID_W, 1
+     - nd_sqfetch
+     - nd_tags
+     - payload of the ``sqfetch_sqe`` handshake, from the fetch slot
+       (the slot's function, local SQID and epoch)
+
+Dispatch, movers and firmware:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 20 10 14 29
+
+   * - Signal
+     - Width
+     - From
+     - To
+     - Kind and timing
+   * - ``tags_pwl_func``
+     - FUNC_W
+     - nd_tags
+     - nd_ptrwalk
+     - payload of the ``tags_pwl`` handshake; kept in the walk state
+   * - ``regs_pwl_func``
+     - FUNC_W
+     - nd_regs
+     - nd_ptrwalk
+     - payload of the ``regs_pwl`` handshake
+   * - ``wdma_seg_rsp_func``
+     - FUNC_W
+     - nd_ptrwalk
+     - nd_wdma
+     - payload of the ``wdma_seg_rsp`` handshake, the walk's function
+   * - ``tags_rjob_func``
+     - FUNC_W
+     - nd_tags
+     - nd_rdma
+     - payload of the ``tags_rjob`` handshake; nd_rdma puts it on the
+       job's reads
+   * - ``regs_rjob_func``
+     - FUNC_W
+     - nd_regs
+     - nd_rdma
+     - payload of the ``regs_rjob`` handshake
+   * - ``regs_xfer_func_rd_valid``, ``regs_xfer_func_rd_ready``,
+       ``regs_xfer_func_rd_tag``
+     - 1, 1, TAG_W
+     - nd_regs
+     - nd_tags
+     - handshake; nd_regs asks before it loads the walker for a firmware
+       transfer
+   * - ``tags_xfer_func_valid``, ``tags_xfer_func``
+     - 1, FUNC_W
+     - nd_tags
+     - nd_regs
+     - pulse with payload, one per request, from the queue table read
+   * - ``tags_mb_func``, ``tags_mb_local_sqid``
+     - FUNC_W, QID_W
+     - nd_tags
+     - nd_regs
+     - payload of the ``tags_mb`` handshake, into the mailbox entry
+   * - ``tags_rec_local_sqid``
+     - QID_W
+     - nd_tags
+     - nd_cq
+     - payload of the ``tags_rec`` handshake, written to the CQE
+   * - ``be_cmd_func``
+     - FUNC_W
+     - nd_tags
+     - back end port
+     - payload of ``be_cmd``
+   * - ``*_ev_data[15:10]``
+     - FUNC_W
+     - every event source
+     - nd_regs
+     - in the existing event word: the function of the queue, tag or
+       message (the writing function for doorbell events)
+
+Host bus and interrupts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 20 10 14 29
+
+   * - Signal
+     - Width
+     - From
+     - To
+     - Kind and timing
+   * - ``sqfetch_aruser``, ``ptrwalk_aruser``, ``rdma_aruser``
+     - AXI_USER_W each
+     - nd_sqfetch, nd_ptrwalk, nd_rdma
+     - read mux ``s0``, ``s1``, ``s2_aruser``
+     - payload of each AR; the SQ's owner, the walk's function, the job's
+       function
+   * - ``host_aruser``
+     - AXI_USER_W
+     - read mux ``m_aruser``
+     - ``nd_top`` port
+     - through the AR register slice with the address
+   * - ``irq_awuser``, ``cq_awuser``, ``wdma_awuser``
+     - AXI_USER_W each
+     - nd_irq, nd_cq, nd_wdma
+     - write mux ``s0``, ``s1``, ``s2_awuser``
+     - payload of each AW; the message's function, the CQ's owner, the
+       segment's function
+   * - ``host_awuser``
+     - AXI_USER_W
+     - write mux ``m_awuser``
+     - ``nd_top`` port
+     - through the AW register slice with the address
+   * - ``bar_awuser``, ``bar_aruser``
+     - AXI_USER_W each
+     - ``nd_top`` port
+     - nd_regs
+     - payload of BAR0 AW and AR, registered with the address
+   * - ``pcie_msix_enable``, ``pcie_msix_func_mask``
+     - NUM_FUNC each
+     - ``nd_top`` port
+     - nd_regs
+     - level, registered in nd_regs before use
+   * - ``pcie_vf_flr_req``, ``pcie_vf_flr_done``
+     - max(1, NUM_VF) each
+     - ``nd_top`` port
+     - ``nd_top``
+     - request not used and done tied low until the function reset lands
+   * - ``regs_msix_mask``
+     - NUM_Q
+     - nd_regs
+     - nd_irq
+     - existing level, now the vector control mask OR the registered
+       function term of the vector's owner
+   * - ``regs_tbl_rd_func``
+     - FUNC_W
+     - nd_regs
+     - nd_irq
+     - with ``regs_tbl_rd_addr`` and ``regs_tbl_rd_data``, the cycle
+       after ``irq_tbl_rd``, from the owner flops
+   * - ``regs_vec_clear``
+     - NUM_Q
+     - nd_regs
+     - nd_irq
+     - registered, held two cycles, starting the cycle after the range
+       compare of an accepted VBASE or VCOUNT write
+
+No other signal between units changes in this half. The record to nd_cq
+does not carry the function, because nd_cq takes the CQ's owner from C1,
+and the function reset adds what its per-function discard needs.
+
 Common library
 ~~~~~~~~~~~~~~
 
@@ -1731,7 +2648,9 @@ an index width written ``IW`` below is ``max(1, $clog2(N))``.
   ports used in ``nd_top``. RREADY and BREADY are high outside reset, so a
   read master must have room for every beat it asks for and a write master
   takes every B response. R beats are routed by RID[7:6] and B responses by
-  BID. The write mux grants AW in fixed priority (irq, cq, wdma), and W
+  BID. Each AR and AW source also has an ``aruser`` or ``awuser`` of
+  ``AXI_USER_W`` bits that leaves on ``m_aruser`` or ``m_awuser`` with its
+  address. The write mux grants AW in fixed priority (irq, cq, wdma), and W
   follows AW order one whole burst at a time. Each source may have up to
   ``S0_AHEAD``, ``S1_AHEAD`` or ``S2_AHEAD`` bursts (16, 8, 4) whose AW has
   gone ahead of their last W beat. A master presents AW only with its whole

@@ -31,7 +31,8 @@ host memory and every MSI-X write, and the checkers of ``dv/sva`` (with
 ``nd_top_inv_chk`` on the ports of nd_top) run alongside. A test passes only
 when the model has checked at least one CQE and nothing failed. The seeds and
 builds of each test are in ``dv/top/tests.mk``, where ``MIN_BUILD`` is
-NUM_IOQ = 1, NUM_TAGS = 64 and NUM_RD = 4.
+NUM_IOQ = 1, NUM_TAGS = 64, NUM_RD = 4 and NUM_VF = 1, the low-end build of
+the interface specification.
 
 The tests and their common steps are tasks of the class ``nd_tests``, which
 ``tb_top.sv`` declares around ``nd_tests.svh`` and the files it includes, and
@@ -312,6 +313,101 @@ Error                                           on the first SGL list
 tail doorbell written past the queue size       ``db_past_size``
 =============================================== =========================
 
+Virtual functions
+~~~~~~~~~~~~~~~~~
+
+The top-level testbench drives every function through the same models. The
+BAR0 master puts the function on ``bar_awuser`` and ``bar_aruser``, and the
+host driver takes a function with every call: it keeps its queues by global
+pair, rings doorbells with the local QID of the function, reaps CQEs by the
+local SQID they carry and programs the MSI-X entries of the function, each with
+the address and data of its global vector. The firmware model places the
+queues of a function's admin commands at QBASE + QID with the vector at
+VBASE + vector, writes FW_QC_OWNER before a creation whenever the owner is a
+VF or follows one, and posts the I/O commands it gets with status 01h,
+counting those of namespaces not attached to the function. The host memory
+model counts the transactions of every function by source, and the sideband
+model ``nd_pcie_sb`` drives MSI-X Enable and Function Mask of each function and
+holds every FLR request low.
+
+The reference model keeps the function table from the firmware writes it sees,
+with the rules of the register map: it refuses the same writes as the block
+and counts them, moves vector owners on VBASE and VCOUNT writes (a moved vector
+is masked and loses its pending message), and predicts the enable of each
+function from its registers and table entry. It maps doorbells, MSI-X table
+writes and CQE SQIDs through the owner and local QID of every pair. At the
+falling edge of each cycle it names the function that the transaction on each
+host channel and on the back end command port must carry: the SQ owner for an
+SQE fetch, the command's function for a list fetch, a data transfer or a back
+end command, the CQ owner for a CQE and the vector owner for an MSI-X write (or
+the owner before a move, for a message that may already be in the write path).
+``nd_func_chk``, bound into nd_top, asserts ``host_aruser``, ``host_awuser``
+and ``be_cmd_func`` against these names as concurrent assertions. A list line
+that no command's walk reads, such as an SGL line read ahead past the
+transfer, has no name and is not checked. ``nd_top_inv_chk`` follows the
+admin CQ and head doorbells of every function through QBASE and the CQ owner.
+
+The tests use VF n with pairs and vectors 32 + 4 (n - 1) to 35 + 4 (n - 1) and
+NSIDs 1 to 4, while the PF keeps the pairs and vectors below 32. The quotas of
+the online functions share NUM_TAGS less both reserves equally. All run at the
+default build, and ``sriov_smoke`` also at NUM_VF = 0.
+
+======================== ===============================================
+Test                     Stimulus and what it checks beyond the model
+======================== ===============================================
+sriov_smoke              a Read and a Write on the PF and on VF 1 (the
+                         PF only at NUM_VF = 0), every transaction with
+                         its function, the CAP of a VF, and a function
+                         above NUM_VF that reads 0, drops its writes and
+                         posts no event
+sriov_mixed              the random mix on three I/O pairs of the PF and
+                         of 8 VFs under back-pressure, with Identify on
+                         every admin SQ, media errors, a data write
+                         SLVERR per function and Reads and Writes of
+                         unattached namespaces, which reach firmware
+sriov_db_drop            doorbells past QCOUNT, to a pair of the PF in
+                         the range of VF 1, past the queue size and of a
+                         disabled VF, each dropped with exactly one event
+                         naming the function and local QID, and none for
+                         a function above NUM_VF
+sriov_msix               MSI-X disabled for VF 1 and VF 2 masked, their
+                         PBA bits, no message until the release and
+                         exactly one after it, while the others signal
+sriov_vector_move        a pending vector of VF 1 given to VF 2, no
+                         message before and after VF 2 unmasks it
+sriov_shares             8 functions with full SQs and AB = 0, each
+                         1/8 of the SQEs within 5% over at least 1,000,
+                         no cycle without an SQE read while an SQ has
+                         been free of fetches for 12 cycles (seen at the
+                         host port), and an admin SQE of a VF read ahead
+                         of its I/O SQEs
+sriov_latency            the idle latencies on a VF queue, and the PF's
+                         urgent SQ while every pair of the PF and of 32
+                         VFs with three pairs each rings
+sriov_cq_withheld        VF 1 withholds the head of its 2-entry CQ
+                         through 200 commands of three SQs while the PF
+                         runs 4 KiB Reads as ``tput_rd4k`` does
+sriov_ns_detach          NSID 6 of VF 1 to firmware, then NSID 2
+                         detached with 24 commands in the back end and
+                         an AER held: the barrier sets only after the
+                         older commands and later ones go to firmware
+sriov_table_write        refused range, ONLINE and out-of-range writes
+                         with FW_FUNC_REJECT, and TAG_QUOTA and
+                         NS_ATTACH taken while the VF runs
+sriov_range_guard        a VF enabled on a PF pair gets CFS and leaves
+                         the pair alone, a vector range over a bound
+                         vector is refused, CFS clears with CC.EN = 0
+sriov_vf_reload          CC.EN of a VF written 1, 0, 1 with commands in
+                         flight, nothing loaded again
+sriov_vf_admin           opcodes 00h, 01h and 02h on a VF's admin SQ,
+                         all to firmware
+sriov_urgent_quota       the PF's normal SQs stop at TAG_QUOTA - 2R
+                         commands behind a slow back end, and its
+                         urgent SQ is still fetched within 24 cycles
+sriov_host_err           an SQE fetch of VF 1 and a CQE write of VF 2
+                         fail: CFS and events of those functions only
+======================== ===============================================
+
 Walker unit test
 ~~~~~~~~~~~~~~~~
 
@@ -364,6 +460,48 @@ line.
 The refused refill scenarios run alone, as the registration
 ``ptrwalk_refill`` (testbench parameter ``REFILL`` = 1), and ``ptrwalk`` runs
 all the others.
+
+Every load of the walker test gets a random function. Each answer on the
+write side must carry the function of its command, and each list read must
+carry a function that some load was given. The bound checker
+``nd_ptrwalk_func_chk`` checks each walk read exactly, against the function
+its tag was loaded with.
+
+Functions in the tags unit test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench of nd_tags in ``dv/unit/tags`` gives each SQE on a pair other
+than 0 a random function, and some SQEs of a VF the admin class. Every VF
+attaches a random set of namespaces and has a random TAG_QUOTA, some below
+the reserves. The model decodes by the class and the attached set, and the
+testbench checks the function on the pointer load, the H2D job, the back end
+command, the mailbox entry and the error event, and the local SQID on the
+mailbox entry and the record. Random function queries of live tags are
+answered from the queue table in the next cycle.
+
+The model keeps the count of every function with the timing of the design
+description (Command table) and checks ``tags_func_count`` and the three room
+flags in every cycle. For the barrier it keeps the tags and dropped SQEs of
+each function that were held at the last write. The barrier bit must be
+clear from the second cycle after the write while a back end command held at
+the write is out, and must set within eight cycles once nothing held at the
+write is left (for a second write before the barrier set, once the function
+holds nothing). The directed cases are:
+
+* tags of a VF held at a write with an Asynchronous Event Request kept by
+  firmware, and tags fetched after the write: the barrier sets once the held
+  tags are freed, with the AER still held;
+* the same with a second write before the barrier sets;
+* a namespace detached from a VF, after which its commands to that namespace
+  go to the mailbox;
+* traffic with writes aimed at the cycle in which a free or a fetch of the
+  same function reaches the counts, each of which must occur at least once.
+
+The bound checker ``nd_tags_func_chk`` asserts in every run that each count,
+firmware count and old count equals a shadow kept from the events that
+nd_tags_func takes, the old count being the tags and SQEs of the function
+that carry the old epoch outside firmware. Parameter sets with NUM_VF = 0 run
+beside the default.
 
 ======================== ======================================================
 Scenario                 Stimulus and what it checks
@@ -428,6 +566,35 @@ Scenario                 Stimulus and what it checks
 ``reset_under_traffic``  reset in mid-traffic, and a load and request in the
                          first cycle after it
 ======================== ======================================================
+
+Arbiter and fetch unit tests with functions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench of nd_sqarb in ``dv/unit/sqarb`` predicts every grant from a
+cycle model of the two stages, written from Nanded-NVMe microarchitecture,
+section Arbitration and credits. The model keeps the served and debt bits,
+the PF's turn, the VF and fallback candidates and the flag of a round in
+which every VF with work is in debt, and it takes the quota room flags into
+the work it sees. Its phases with functions are the shares of 8 functions
+with full SQs at AB = 0, each of which must get 119 to 131 of 1,000 grants
+(SQs of each function together, interleaved, and interleaved under weighted
+round robin), the admin SQs of every function rung while every I/O SQ is
+full, the PF's urgent SQ against full admin SQs, a function and the PF's
+urgent SQ without quota room, and random traffic with random owners, admin
+SQs and room flags. A cycle in which an SQ could be granted and none is
+fails the test, except in the one case given in ``dv/known_issues.rst``.
+The sets NUM_VF = 0 and NUM_IOQ = 1 with NUM_VF = 1 run the same phases as
+far as their SQs and functions allow.
+
+The testbench of nd_sqfetch in ``dv/unit/sqfetch`` gives every SQ an owner
+and a local QID, models the tag count of every function as nd_tags keeps it,
+with frees some cycles after each SQE is taken, and sets quotas of NUM_TAGS or
+small ones, some below the reserve. It expects each burst cut to the quota
+less the reserve of its class, the count and every earlier fetch of the
+function not yet counted, and checks the owner on AR, the function, local
+QID and epoch of every SQE, the function of every count raise and fall, and
+the function of the CFS set and the event of a failed read. A zero burst must
+issue no read and return its slot and credits whole.
 
 Command table unit test
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -608,6 +775,20 @@ start while a class has a
 grant in flight
 refund of unused SQEs in the   ``c_sqarb_refund_at_grant``
 cycle of a grant to its class
+VF enable passed, failed, a    ``c_ctl_vf_load``, ``c_ctl_vf_fail``,
+rise while ready, and the PF   ``c_ctl_vf_rise_while_ready``,
+drain meeting an enable        ``c_ctl_vf_pending_at_drain_end``,
+                               ``c_ctl_vf_check_in_drain``
+doorbell of another function,  ``c_qctx_doorbell_other_owner``,
+VF admin pair load meeting     ``c_qctx_vf_load_meets_create``,
+firmware creations             ``c_qctx_create_hold_two``
+turns between functions        ``c_sqarb_round_end``, ``c_sqarb_fresh_round``
+                               (round end with every VF with work in debt),
+                               ``c_sqarb_vf_debt``
+admin SQ after an admin grant  ``c_sqarb_admin_yields_to_urgent``
+while the PF's urgent SQ waits
+SQE burst cut to the quota     ``c_sqfetch_room_cut``, ``c_sqfetch_room_zero``
+room of its function
 ============================== ================================================
 
 The target fails when a build or a run fails, when lines or branches are

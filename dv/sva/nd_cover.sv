@@ -48,7 +48,12 @@ module nd_sqarb_cover (
     input logic [2:0] candidates,
     input logic [2:0] in_flight,
     input logic [2:0] refund,
-    input logic [2:0] weighted_take
+    input logic [2:0] weighted_take,
+    input logic take,
+    input logic round_end,
+    input logic fresh_round,
+    input logic vf_debt_take,
+    input logic admin_yields
 );
   default clocking @(posedge clk);
   endclocking
@@ -62,6 +67,14 @@ module nd_sqarb_cover (
   cover property (round_start && |(in_flight & ~candidates));
   c_sqarb_refund_at_grant :
   cover property (|(refund & weighted_take));
+  c_sqarb_round_end :
+  cover property (take && round_end && !fresh_round);
+  c_sqarb_fresh_round :
+  cover property (take && round_end && fresh_round);
+  c_sqarb_vf_debt :
+  cover property (vf_debt_take);
+  c_sqarb_admin_yields_to_urgent :
+  cover property (take && admin_yields);
 endmodule
 
 bind nd_sqarb nd_sqarb_cover u_nd_sqarb_cover (
@@ -74,7 +87,36 @@ bind nd_sqarb nd_sqarb_cover u_nd_sqarb_cover (
     .candidates(wrr_cand),
     .in_flight(wrr_busy_q),
     .refund(wrr_refund_q),
-    .weighted_take(wrr_take)
+    .weighted_take(wrr_take),
+    .take(take),
+    .round_end(round_end),
+    .fresh_round(fresh_round),
+    .vf_debt_take(vf_debt_take),
+    .admin_yields(cand_valid_q[4] && credit_adm && admin_last_q && ok_urgent)
+);
+
+// fetch bursts cut to the quota room
+module nd_sqfetch_room_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic sized,
+    input logic [3:0] ring,
+    input logic [3:0] room
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_sqfetch_room_cut :
+  cover property (sized && room != 0 && room < ring);
+  c_sqfetch_room_zero :
+  cover property (sized && room == 0 && ring != 0);
+endmodule
+
+bind nd_sqfetch nd_sqfetch_room_cover u_nd_sqfetch_room_cover (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .sized(sz_valid_q),
+    .ring (sz_ring),
+    .room (sz_room_sat)
 );
 
 // write data responses
@@ -124,6 +166,42 @@ bind nd_tags nd_tags_cover u_nd_tags_cover (
     .abort_all(ctl_abort_all),
     .abort_one(regs_abort_valid)
 );
+
+// function counts and barriers
+module nd_tags_func_cover #(
+    parameter int NUM_VF = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_VF:0] tags_func_room_io,
+    input logic [NUM_VF:0] tags_func_room_admin,
+    input logic [NUM_VF:0] tags_func_barrier,
+    input logic tags_barrier_valid_q,
+    input logic [5:0] tags_barrier_func_q,
+    input logic tags_free_valid_q,
+    input logic [5:0] tags_free_func_q,
+    input logic tags_mb_valid_q,
+    input logic [5:0] tags_mb_func_q,
+    input logic sqfetch_cnt_inc_valid,
+    input logic [5:0] sqfetch_cnt_inc_func
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_tags_admin_room_only :
+  cover property (|(tags_func_room_admin & ~tags_func_room_io));
+  c_tags_write_meets_free :
+  cover property (tags_barrier_valid_q && tags_free_valid_q &&
+                  tags_free_func_q == tags_barrier_func_q);
+  c_tags_write_meets_mailbox :
+  cover property (tags_barrier_valid_q && tags_mb_valid_q && tags_mb_func_q == tags_barrier_func_q);
+  c_tags_write_meets_fetch :
+  cover property (tags_barrier_valid_q && sqfetch_cnt_inc_valid &&
+                  sqfetch_cnt_inc_func == tags_barrier_func_q);
+  c_tags_barrier_waits :
+  cover property (tags_barrier_valid_q ##3 !tags_func_barrier[tags_barrier_func_q] [* 20]);
+endmodule
+
+bind nd_tags_func nd_tags_func_cover #(.NUM_VF(NUM_VF)) u_nd_tags_func_cover (.*);
 
 // read data responses
 module nd_rdma_cover (
@@ -643,6 +721,167 @@ bind nd_ctl nd_ctl_cover u_nd_ctl_cover (
     .shst        (ctl_csts_shst),
     .tags_idle   (tags_idle),
     .tags_hw_idle(tags_hw_idle)
+);
+
+// host transactions and commands of virtual functions, at the ports of nd_top
+module nd_top_func_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        bar_awvalid,
+    input logic        bar_awready,
+    input logic [13:0] bar_awaddr,
+    input logic [ 5:0] bar_awuser,
+    input logic        host_arvalid,
+    input logic        host_arready,
+    input logic [ 7:0] host_arid,
+    input logic [ 5:0] host_aruser,
+    input logic        host_awvalid,
+    input logic        host_awready,
+    input logic [ 7:0] host_awid,
+    input logic [ 5:0] host_awuser,
+    input logic        be_cmd_valid,
+    input logic        be_cmd_ready,
+    input logic [ 5:0] be_cmd_func
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a doorbell of a VF
+  c_top_vf_doorbell :
+  cover property (bar_awvalid && bar_awready && bar_awuser != 0 && bar_awaddr[13:12] == 2'd1);
+
+  // SQE fetch, list fetch and data read of a VF
+  c_top_vf_sqe_fetch :
+  cover property (host_arvalid && host_arready && host_aruser != 0 && host_arid[7:6] == 2'd0);
+  c_top_vf_list_fetch :
+  cover property (host_arvalid && host_arready && host_aruser != 0 && host_arid[7:6] == 2'd1);
+  c_top_vf_data_read :
+  cover property (host_arvalid && host_arready && host_aruser != 0 && host_arid[7:6] == 2'd2);
+
+  // MSI-X, CQE and data write of a VF
+  c_top_vf_msix :
+  cover property (host_awvalid && host_awready && host_awuser != 0 && host_awid == 8'h01);
+  c_top_vf_cqe :
+  cover property (host_awvalid && host_awready && host_awuser != 0 && host_awid == 8'h02);
+  c_top_vf_data_write :
+  cover property (host_awvalid && host_awready && host_awuser != 0 && host_awid == 8'h03);
+
+  // a back end command of a VF
+  c_top_vf_command :
+  cover property (be_cmd_valid && be_cmd_ready && be_cmd_func != 0);
+endmodule
+
+bind nd_top nd_top_func_cover u_nd_top_func_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .bar_awvalid (bar_awvalid),
+    .bar_awready (bar_awready),
+    .bar_awaddr  (bar_awaddr),
+    .bar_awuser  (bar_awuser),
+    .host_arvalid(host_arvalid),
+    .host_arready(host_arready),
+    .host_arid   (host_arid),
+    .host_aruser (host_aruser),
+    .host_awvalid(host_awvalid),
+    .host_awready(host_awready),
+    .host_awid   (host_awid),
+    .host_awuser (host_awuser),
+    .be_cmd_valid(be_cmd_valid),
+    .be_cmd_ready(be_cmd_ready),
+    .be_cmd_func (be_cmd_func)
+);
+
+// functions in nd_regs
+module nd_regs_func_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic move,
+    input logic refused,
+    input logic barrier_rise,
+    input logic vf_commit
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_regs_vector_move :
+  cover property (move);
+  c_regs_move_refused_bound :
+  cover property (refused);
+  c_regs_barrier_rise :
+  cover property (barrier_rise);
+  c_regs_vf_doorbell_commit :
+  cover property (vf_commit);
+endmodule
+
+bind nd_regs nd_regs_func_cover u_nd_regs_func_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .move        (|u_func.func_vec_move),
+    .refused     (u_func.func_vw_valid_q && u_func.func_vw_bound),
+    .barrier_rise(u_func.func_bar_rise),
+    .vf_commit   ((regs_db_sq_wr || regs_db_cq_wr) && u_db.db_func_c != 0)
+);
+
+// VF enables
+module nd_ctl_vf_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic load,
+    input logic fail,
+    input logic abort,
+    input logic rise_ready,
+    input logic drain_end,
+    input logic pending
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_ctl_vf_load :
+  cover property (load);
+  c_ctl_vf_fail :
+  cover property (fail);
+  c_ctl_vf_rise_while_ready :
+  cover property (rise_ready);
+  c_ctl_vf_pending_at_drain_end :
+  cover property (drain_end && pending);
+  c_ctl_vf_check_in_drain :
+  cover property (abort);
+endmodule
+
+bind nd_ctl nd_ctl_vf_cover u_nd_ctl_vf_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .load      (vs_load),
+    .fail      (vs_fail),
+    .abort     (vs_abort),
+    .rise_ready(|(vf_rise & vf_rdy_q)),
+    .drain_end (ctl_drain_end),
+    .pending   (|vf_pend_q)
+);
+
+// queue owners and the VF admin pair load
+module nd_qctx_owner_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic lookup_other,
+    input logic load_meets_create,
+    input logic hold_full
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_qctx_doorbell_other_owner :
+  cover property (lookup_other);
+  c_qctx_vf_load_meets_create :
+  cover property (load_meets_create);
+  c_qctx_create_hold_two :
+  cover property (hold_full);
+endmodule
+
+bind nd_qctx nd_qctx_owner_cover u_nd_qctx_owner_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .lookup_other     (db_exists_q && db_owner != db_func_q),
+    .load_meets_create(u_create.vf_busy && u_create.stage_valid_q),
+    .hold_full        (u_create.hold_valid_q == 2'b11)
 );
 
 `default_nettype wire

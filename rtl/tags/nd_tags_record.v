@@ -12,6 +12,8 @@ module nd_tags_record (
     new_write,
     new_tag,
     new_sqid,
+    new_func,
+    new_local_sqid,
     new_cqid,
     new_cid,
     be_done_valid,
@@ -45,6 +47,7 @@ module nd_tags_record (
     tags_rec_replay,
     tags_rec_tag,
     tags_rec_sqid,
+    tags_rec_local_sqid,
     tags_rec_cqid,
     tags_rec_cid,
     tags_rec_status,
@@ -60,6 +63,7 @@ module nd_tags_record (
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
   parameter NUM_RD = 48;
+  parameter NUM_VF = 32;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
@@ -75,22 +79,24 @@ module nd_tags_record (
   localparam EVC_CID_LSB = 24;
   localparam EVC_STATUS_LSB = 40;
 
-  // record table: SQID, CQID, CID, rdma error code
+  // record table: SQID, CQID, CID, function, local SQID, rdma error code
   localparam RA_SQID_LSB = 0;
   localparam RA_CQID_LSB = RA_SQID_LSB + QID_W;
   localparam RA_CID_LSB = RA_CQID_LSB + QID_W;
-  localparam RA_SC_LSB = RA_CID_LSB + SQE_CID_W;
+  localparam RA_FUNC_LSB = RA_CID_LSB + SQE_CID_W;
+  localparam RA_LOCAL_LSB = RA_FUNC_LSB + FUNC_W;
+  localparam RA_SC_LSB = RA_LOCAL_LSB + QID_W;
   localparam RA_W = RA_SC_LSB + SC_W;
   localparam [RA_W-1:0] RA_STATIC_MASK = {{SC_W{1'b0}}, {(RA_SC_LSB) {1'b1}}};
   localparam [RA_W-1:0] RA_SC_MASK = {{SC_W{1'b1}}, {(RA_SC_LSB) {1'b0}}};
 
-  // Status table: back end or firmware status, DW0, DW1. A back end done
-  // writes DW0 and DW1 as zero, so the record needs no firmware flag.
+  // Status and dword tables: back end or firmware status, DW0, DW1, read as
+  // one word. A back end done writes DW0 and DW1 as zero, so the record
+  // needs no firmware flag.
   localparam RB_STATUS_LSB = 0;
   localparam RB_DW0_LSB = RB_STATUS_LSB + STATUS_W;
   localparam RB_DW1_LSB = RB_DW0_LSB + 32;
   localparam RB_W = RB_DW1_LSB + 32;
-  localparam [RB_W-1:0] RB_STATUS_MASK = {{64{1'b0}}, {STATUS_W{1'b1}}};
 
   input wire clk;
   input wire rst_n;
@@ -98,6 +104,8 @@ module nd_tags_record (
   input wire new_write;
   input wire [TAG_W-1:0] new_tag;
   input wire [QID_W-1:0] new_sqid;
+  input wire [FUNC_W-1:0] new_func;
+  input wire [QID_W-1:0] new_local_sqid;
   input wire [QID_W-1:0] new_cqid;
   input wire [SQE_CID_W-1:0] new_cid;
   input wire be_done_valid;
@@ -131,6 +139,7 @@ module nd_tags_record (
   output wire tags_rec_replay;
   output wire [TAG_W-1:0] tags_rec_tag;
   output wire [QID_W-1:0] tags_rec_sqid;
+  output wire [QID_W-1:0] tags_rec_local_sqid;
   output wire [QID_W-1:0] tags_rec_cqid;
   output wire [SQE_CID_W-1:0] tags_rec_cid;
   output wire [STATUS_W-1:0] tags_rec_status;
@@ -213,7 +222,9 @@ module nd_tags_record (
 
   // record tables
   wire tags_ra_wr_en = rdma_err_write || new_write;
-  wire [RA_W-1:0] tags_ra_wr_data = {ev_rdma_sc, new_cid, new_cqid, new_sqid};
+  wire [RA_W-1:0] tags_ra_wr_data = {
+    ev_rdma_sc, new_local_sqid, new_func, new_cid, new_cqid, new_sqid
+  };
   wire [RA_W-1:0] tags_ra_wr_mask = rdma_err_write ? RA_SC_MASK : RA_STATIC_MASK;
   wire [TAG_W-1:0] tags_ra_wr_addr = rdma_err_write ? ev_rdma_tag : new_tag;
   wire [RA_W-1:0] tags_ra_rd_data;
@@ -226,10 +237,9 @@ module nd_tags_record (
   wire tags_rb_event = tags_be_write || tags_post_write;
   wire tags_fix_write = (tags_fix_state_q == FIX_WRITE) && !tags_rb_event;
   wire tags_rb_wr_en = tags_rb_event || tags_fix_write;
-  wire [RB_W-1:0] tags_rb_wr_data = tags_be_write ? {64'd0, be_done_status} :
-      tags_post_write ? {regs_post_dw1, regs_post_dw0, regs_post_status} :
-      {64'd0, tags_fix_status_q};
-  wire [RB_W-1:0] tags_rb_wr_mask = tags_rb_event ? {RB_W{1'b1}} : RB_STATUS_MASK;
+  wire [STATUS_W-1:0] tags_rb_wr_status = tags_be_write ? be_done_status :
+      tags_post_write ? regs_post_status : tags_fix_status_q;
+  wire [63:0] tags_rb_wr_dw = tags_be_write ? 64'd0 : {regs_post_dw1, regs_post_dw0};
   wire [TAG_W-1:0] tags_rb_wr_addr = tags_be_write ? be_done_tag :
       tags_post_write ? regs_post_tag : tags_fix_tag_q;
   wire [RB_W-1:0] tags_rb_rd_data;
@@ -249,18 +259,36 @@ module nd_tags_record (
       .rd_data(tags_ra_rd_data)
   );
 
+  // The status and the two dwords sit in tables of their own, so that every
+  // write is a whole word and no mask net reaches the pins of all the tiles.
+  // One shared mask of the dwords fanned out to over 2,000 tile pins and
+  // could not be buffered across the die.
   nd_tags_table #(
-      .WIDTH(RB_W),
+      .WIDTH(STATUS_W),
       .DEPTH(NUM_TAGS)
   ) u_table_b (
       .clk    (clk),
       .wr_en  (tags_rb_wr_en),
       .wr_addr(tags_rb_wr_addr),
-      .wr_data(tags_rb_wr_data),
-      .wr_mask(tags_rb_wr_mask),
+      .wr_data(tags_rb_wr_status),
+      .wr_mask({STATUS_W{1'b1}}),
       .rd_en  (tags_read_en),
       .rd_addr(tags_read_tag),
-      .rd_data(tags_rb_rd_data)
+      .rd_data(tags_rb_rd_data[RB_STATUS_LSB+:STATUS_W])
+  );
+
+  nd_tags_table #(
+      .WIDTH(64),
+      .DEPTH(NUM_TAGS)
+  ) u_table_d (
+      .clk    (clk),
+      .wr_en  (tags_rb_event),
+      .wr_addr(tags_rb_wr_addr),
+      .wr_data(tags_rb_wr_dw),
+      .wr_mask({64{1'b1}}),
+      .rd_en  (tags_read_en),
+      .rd_addr(tags_read_tag),
+      .rd_data(tags_rb_rd_data[RB_DW0_LSB+:64])
   );
 
   nd_tags_table #(
@@ -387,6 +415,7 @@ module nd_tags_record (
   assign tags_rec_sqid = tags_ra_rd_data[RA_SQID_LSB+:QID_W];
   assign tags_rec_cqid = tags_ra_rd_data[RA_CQID_LSB+:QID_W];
   assign tags_rec_cid = tags_ra_rd_data[RA_CID_LSB+:SQE_CID_W];
+  assign tags_rec_local_sqid = tags_ra_rd_data[RA_LOCAL_LSB+:QID_W];
   assign tags_rec_status = tags_rb_rd_data[RB_STATUS_LSB+:STATUS_W];
   assign tags_rec_dw0 = tags_rb_rd_data[RB_DW0_LSB+:32];
   assign tags_rec_dw1 = tags_rb_rd_data[RB_DW1_LSB+:32];
@@ -401,6 +430,7 @@ module nd_tags_record (
     tags_err_ev_word = {EV_W{1'b0}};
     tags_err_ev_word[EV_CODE_LSB+:EV_CODE_W] = EV_CMD_ERR;
     tags_err_ev_word[TAG_W-1:0] = tags_rec_tag_q;
+    tags_err_ev_word[EV_FUNC_LSB+:FUNC_W] = tags_ra_rd_data[RA_FUNC_LSB+:FUNC_W];
     tags_err_ev_word[EVC_SQID_LSB+:QID_W] = tags_rec_sqid;
     tags_err_ev_word[EVC_CID_LSB+:SQE_CID_W] = tags_rec_cid;
     tags_err_ev_word[EVC_STATUS_LSB+:STATUS_W] = tags_rec_status;
