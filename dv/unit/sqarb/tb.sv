@@ -486,8 +486,8 @@ module tb;
   function automatic bit could_grant();
     bit out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
     bit io = candidate(VF_GROUP) >= 0 || candidate(FALLBACK_GROUP) >= 0;
-    if (!out_free || ctl_stop_all || ctl_clear) return 0;
     bit urgent_ok = wrr && candidate(QPRIO_URGENT) >= 0 && credit_ok(CRD_URGENT);
+    if (!out_free || ctl_stop_all || ctl_clear) return 0;
     // An admin SQ that yields to the urgent SQ loses the one cycle in which
     // ctl_stop_io rises, because the stop comes too late for the pick.
     if (candidate(

@@ -405,7 +405,7 @@ module tb;
     seg_t seg;
     int   pos = walk_pos[inst];
     int   left = cmd_len[inst] - pos;
-    seg = '{ready_at: 0, addr: '0, len: 0, last: 1'b0, bucket: 1'b0, err: 1'b0, sc: 8'h00};
+    seg = '{ready_at: 0, addr: '0, len: 0, last: 1'b0, bucket: 1'b0, err: 1'b0, sc: 8'h00, func: '0};
     if (walk_done[inst] || left <= 0) begin
       $error("segment request for tag %0d past the end of its transfer", cmd_tag[inst]);
       errors++;
