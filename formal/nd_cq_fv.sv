@@ -194,6 +194,22 @@ module nd_cq_fv #(
       .regs_qc_class         (2'd0),
       .regs_qc_vec           (8'd1),
       .regs_qc_ien           (1'b1),
+      .regs_qc_owner         (6'd0),
+      .regs_qc_local_qid     (8'd1),
+      .regs_db_lk_func       (6'd0),
+      .ctl_vf_load_valid     (1'b0),
+      .ctl_vf_load_func      (6'd0),
+      .ctl_vf_load_qid       (8'd0),
+      .ctl_vf_load_vec       (8'd0),
+      .ctl_vf_load_aqa       (32'd0),
+      .ctl_vf_load_asq       (64'd0),
+      .ctl_vf_load_acq       (64'd0),
+      .qctx_sq_owner         (),
+      .qctx_sq_admin         (),
+      .qctx_sf_owner         (),
+      .qctx_sf_local_qid     (),
+      .qctx_cq_owner         (),
+      .qctx_vec_bound        (),
       .regs_db_lk_valid      (1'b0),
       .regs_db_lk_cq         (1'b0),
       .regs_db_lk_qid        (8'd0),
@@ -530,7 +546,7 @@ module nd_cq_fv #(
   assign ptr_head[1] = u_qctx.u_cq_head.entry_q[1];
   assign ptr_tail[0] = u_qctx.u_cq_tail.entry_q[0];
   assign ptr_tail[1] = u_qctx.u_cq_tail.entry_q[1];
-  wire [76:0] cq_ram_entry = u_qctx.u_cq_ram.g_flops.mem[0];
+  wire [82:0] cq_ram_entry = u_qctx.u_cq_ram.g_flops.mem[0];
   wire [7:0] wq_count = u_cq.u_wq.count_q;
   wire [2:0] wq_rd_ptr = u_cq.u_wq.rd_ptr_q;
   wire [2:0] wq_wr_ptr = u_cq.u_wq.wr_ptr_q;
@@ -634,7 +650,7 @@ module nd_cq_fv #(
   assign tail_cur[1] = tail_wr_valid && tail_wr_q ? tail_wr_value : ptr_tail[1];
 
   wire inv_static_ok = !running || (adm_base == page[0] && adm_size == 16'd3 &&
-      cq_ram_entry[76:25] == page[1] && cq_ram_entry[24:9] == 16'd3);
+      cq_ram_entry[82:31] == page[1] && cq_ram_entry[30:15] == 16'd3);
   inv_static :
   assert property (@(posedge clk) inv_static_ok);
   wire inv_ptrs_ok = !running || (ptr_head[0] == {14'd0, head[0]} &&
@@ -642,6 +658,13 @@ module nd_cq_fv #(
       tail_cur[1] == ring_next[1]);
   inv_ptrs :
   assert property (@(posedge clk) inv_ptrs_ok);
+  // the creation stage, its hold and the VF admin load are quiet once the
+  // two CQs exist, so no creation lands on them while the proof runs
+  wire inv_create_ok = !running || (!u_qctx.u_create.stage_valid_q &&
+      u_qctx.u_create.hold_valid_q == 2'b00 && !u_qctx.u_create.vf_sq_q &&
+      !u_qctx.u_create.vf_cq_q);
+  inv_create :
+  assert property (@(posedge clk) inv_create_ok);
   wire inv_tail_wr_ok = !(running && tail_wr_valid) || (tail_wr_cqid[7:1] == '0 && c3_valid &&
       c3_q == tail_wr_q && ptr_tail[tail_wr_q] == ring_ptr(
       phase[tail_wr_q], tail[tail_wr_q]
