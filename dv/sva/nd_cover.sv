@@ -286,9 +286,10 @@ module nd_irq_cover #(
   endclocking
   default disable iff (!rst_n);
 
-  // a pending bit whose mask has just cleared, and a message soon after
+  // a pending bit whose mask has just cleared, and a message soon after. The
+  // pending output shows only masked vectors, so the bit is taken a cycle back.
   c_irq_pending_unmask :
-  cover property (|(pending & $past(mask) & ~mask) ##[1:16] message);
+  cover property (|($past(pending) & ~mask) ##[1:16] message);
 endmodule
 
 bind nd_irq nd_irq_cover #(
