@@ -397,7 +397,9 @@ COV_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_RUNTIME := verilated verilated_cov verilated_covergroup verilated_timing verilated_threads
 
 # A compile that runs past this many seconds fails its build, so that CI ends.
-COV_BUILD_TIMEOUT ?= 1800
+# The arbiter build with function turns took over 500 s on its own, and the
+# builds share the job slots, so the limit is an hour.
+COV_BUILD_TIMEOUT ?= 3600
 
 # COV_SKIP leaves tests out, with the reason given in COV_SKIP_WHY.
 COV_SKIP ?=
