@@ -394,8 +394,12 @@ module tb;
     @(posedge clk);
   endtask
 
+  // Back-pressure ends first: a message queue of 16 beats at a W acceptance
+  // of 20% and a B latency of 40 cycles outlasts a fixed 120-cycle wait.
   task automatic settle(string name);
-    repeat (120) @(posedge clk);
+    aw_pct = 100;
+    w_pct  = 100;
+    repeat (120 + b_lat_max) @(posedge clk);
     while (rd_vec_q.size() != 0) drop_front();
     if (!irq_idle) fail($sformatf("%s: not idle", name));
     for (int v = 0; v < NUM_Q; v++) begin
