@@ -101,10 +101,12 @@ The parameters and widths are given in `Parameters`_ under Unit
 interfaces, and the signals added between the units in `Function signals`_ there.
 The new register offsets are in ``nd_regmap.vh``.
 
-The reset, shutdown and queue deletion of a single function are not built
-yet. The PF keeps the controller reset, shutdown and deletion of the
-release, which act on the whole block, and the VF cases are handled as
-:doc:`interface` lists (section Functions, What is not yet built).
+A VF is reset on its own (CC.EN cleared, FLR, FW_FUNC_RESET) as
+`Function reset`_ under Control gives. Shutdown and queue deletion of a
+single function are not built yet: the PF keeps the controller reset,
+shutdown and deletion of the release, which act on the whole block, and
+the VF cases are handled as :doc:`interface` lists (section Functions, What
+is not yet built).
 
 Registers and doorbells
 -----------------------
@@ -1823,10 +1825,91 @@ ends, CFS is set for every VF whose CC.EN is 1 and whose enable is not
 pending. A load in flight at that point cannot outlive the drain, because
 the drain takes at least two cycles after its start and ``ctl_clear`` wins
 over the load's writes in nd_qctx. Enables are not on a throughput path. A VF's
-CC.EN falling and its CC.SHN are not acted on yet, and the FLR request is
-ignored, as :doc:`interface` states. The controller reset of the PF drains
-the whole block as before, and when it ends it also clears RDY of every VF
-and sets CFS of those whose CC.EN is 1.
+CC.SHN is not acted on yet, as :doc:`interface` states. The controller
+reset of the PF drains the whole block as before, and when it ends it also
+clears RDY of every VF and sets CFS of those whose CC.EN is 1.
+
+Function reset
+~~~~~~~~~~~~~~
+
+nd_ctl keeps, per VF, a reset flag, the causes merged into it (FLR,
+firmware), the FLR handshake state and the CSTS of the VF, all in flops. A
+reset is taken for every VF whose cause is seen in a cycle, in that cycle,
+and its bit of ``ctl_func_stop`` rises in the next. There is no other
+per-function state machine: the stop, the wait and the clear steps of all
+VFs are vectors of NUM_FUNC bits.
+
+The stop is not carried out by nd_ctl. Every unit that decides a host
+transaction, an SQ grant or a CQE write does so with the function that
+travels with the work, and treats a function whose stop bit is set as
+follows:
+
+=========== ===================================================================
+Unit        Work of a stopped function
+=========== ===================================================================
+nd_regs     doorbells dropped (no commit, no event)
+nd_sqarb    no SQ of the function is a candidate; a grant already registered
+            goes on to nd_sqfetch
+nd_sqfetch  a grant not yet on the AR channel is retired without a read, as a
+            zero-length fetch; the SQEs of a read already issued are dropped
+            when they return, as after a failed read but without CFS, and
+            their counts fall
+nd_ptrwalk  no list or first-line read; segments are bucket segments, and a
+            held Read's first-line report is given without the read
+nd_rdma     segments are consumed without a host read, as bucket segments
+nd_wdma     bytes are consumed without a host write
+nd_cq       no CQE write: records and parked entries of the function are
+            freed as under ``ctl_discard``
+nd_irq      no message: a message of the function is dropped as a masked one
+            is, and its pending bit is cleared by the clear step
+=========== ===================================================================
+
+Each unit registers the bit of the function it is deciding for (a
+NUM_FUNC-to-1 selection of a flop vector), so a transaction decided in the
+cycle the stop rises can still go out one cycle later, and none after
+that. nd_tags does not change: the commands of the function are dispatched
+and joined as before, their CQEs are discarded by nd_cq, and the tag count
+of the function falls as they are freed.
+
+Each VF in reset waits until, in two cycles running, it holds no tag
+(``tags_func_count`` of the function is 0, which covers SQEs in flight,
+walks, data moves and firmware-held commands), nd_sqarb has no SQ of it in
+its work, candidate or grant registers and no grant of it is in flight to
+nd_sqfetch (``sqarb_func_busy``), nd_cq has no record, parked entry or
+unanswered CQE write of it (``cq_func_busy``), nd_irq has no message of it
+between the table read and its B response (``irq_func_busy``), and the
+queue deletion machine is not working on a pair it owns. Each busy
+vector is registered in its unit and stays high through the hand-over to
+the next holder, so the conditions never all read idle while work of the
+function moves between units.
+
+A VF whose wait is over joins the clear vector. A round-robin pick takes
+one VF of it per clear step:
+
+===== ==============================================================
+Cycle Work
+===== ==============================================================
+c0    round-robin pick of a VF whose wait is over
+c1    ``ctl_func_clear_valid`` with the function, ``flr`` (FLR or
+      FW_FUNC_RESET merged) and ``regs`` (FLR merged)
+c2    nd_qctx has disabled every SQ and CQ of the function;
+      nd_regs raises ``regs_vec_clear`` for every vector the function
+      owns and, with ``flr``, sets their mask bits
+c5    nd_regs has written CC, AQA, ASQ and ACQ of the function to 0
+      (with ``regs``)
+c6    RDY of the VF 0, CFS cleared (FLR) or set (FW_FUNC_RESET with
+      CC.EN 1), the stop bit and RIP cleared, FLR done raised; the next
+      pick may be taken
+===== ==============================================================
+
+A cause that arrives for a VF already in reset is merged into it up to
+c1, and after c1 starts a new reset once the current one has ended. The
+VF enable machine serves no VF that is in reset, and a CC.EN rise during
+the reset stays pending. An enable in service when a reset of its VF is
+taken is finished, and its pair is disabled by the clear step, so RDY is 0
+at the end of every reset. The PF's drain and the VF resets run side by
+side, and each ends on its own conditions; a clear step that meets
+``ctl_clear`` leaves the same state behind.
 
 Host bus
 --------
@@ -2306,8 +2389,8 @@ Function table and control, from nd_regs and nd_ctl:
      - NUM_FUNC x 2
      - nd_ctl
      - nd_regs
-     - level, registered; VF fields stay 00b until the function reset
-       lands
+     - level, registered; VF fields stay 00b until the shutdown of a
+       function is built
    * - ``ctl_drain_busy``
      - 1
      - nd_ctl
@@ -2328,6 +2411,70 @@ Function table and control, from nd_regs and nd_ctl:
      - nd_sqfetch, nd_cq, nd_irq
      - nd_ctl
      - payload with the existing ``*_cfs_set`` pulse
+   * - ``pcie_vf_flr_req``, ``pcie_vf_flr_done``
+     - NUM_VF each (1 at NUM_VF = 0)
+     - port, nd_ctl
+     - nd_ctl, port
+     - levels; done registered in nd_ctl, bit n - 1 for VF n
+   * - ``regs_func_rst_valid``, ``regs_func_rst_func``
+     - 1, FUNC_W
+     - nd_regs
+     - nd_ctl
+     - pulse with payload, registered, for a FW_FUNC_RESET write with a
+       function from 1 to NUM_VF
+   * - ``ctl_func_stop``
+     - NUM_FUNC
+     - nd_ctl
+     - nd_regs, nd_sqarb, nd_sqfetch, nd_ptrwalk, nd_rdma, nd_wdma, nd_cq,
+       nd_irq
+     - level, registered; bit f from the cycle after the reset of VF f is
+       taken to the end of its clear step (c6); bit 0 is 0
+   * - ``ctl_func_rst_take``
+     - NUM_FUNC
+     - nd_ctl
+     - nd_regs
+     - pulse per bit, registered, in the cycle ``ctl_func_stop`` rises;
+       nd_regs sets the bit of FW_FUNC_RST
+   * - ``ctl_func_rip``
+     - NUM_FUNC
+     - nd_ctl
+     - nd_regs
+     - level, registered, FW_FUNC_CTL_STATUS.RIP; equals ``ctl_func_stop``
+   * - ``ctl_func_flr``
+     - NUM_FUNC
+     - nd_ctl
+     - nd_regs
+     - level, registered, from the cycle after an FLR is taken until done
+       falls; BAR0 writes of the function are dropped and its reads
+       return 0
+   * - ``sqarb_func_busy``
+     - NUM_FUNC
+     - nd_sqarb
+     - nd_ctl
+     - level, registered: an SQ of the function in the work, candidate or
+       grant registers, or its grant not yet retired by ``sqfetch_done``
+   * - ``cq_func_busy``
+     - NUM_FUNC
+     - nd_cq
+     - nd_ctl
+     - level, registered: a record, parked entry or unanswered CQE write
+       of a CQ the function owns
+   * - ``irq_func_busy``
+     - NUM_FUNC
+     - nd_irq
+     - nd_ctl
+     - level, registered: a message of the function between its table read
+       and its B response
+   * - ``ctl_func_clear_valid``, ``ctl_func_clear_func``,
+       ``ctl_func_clear_flr``, ``ctl_func_clear_regs``
+     - 1, FUNC_W, 1, 1
+     - nd_ctl
+     - nd_qctx, nd_regs
+     - pulse with payload, registered (c1); nd_qctx disables every SQ and
+       CQ whose pair the function owns in the next cycle; nd_regs raises
+       ``regs_vec_clear`` for the function's vectors in the next cycle,
+       sets their mask bits with ``flr``, and with ``regs`` writes CC,
+       AQA, ASQ and ACQ of the function to 0 within four cycles
 
 Queue context:
 
@@ -2565,8 +2712,9 @@ Host bus and interrupts:
    * - ``pcie_vf_flr_req``, ``pcie_vf_flr_done``
      - max(1, NUM_VF) each
      - ``nd_top`` port
-     - ``nd_top``
-     - request not used and done tied low until the function reset lands
+     - nd_ctl
+     - request registered in nd_ctl and taken on a rise, done from a flop
+       of nd_ctl (`Function reset`_ under Control)
    * - ``regs_msix_mask``
      - NUM_Q
      - nd_regs
@@ -2586,9 +2734,9 @@ Host bus and interrupts:
      - registered, held two cycles, starting the cycle after the range
        compare of an accepted VBASE or VCOUNT write
 
-No other signal between units changes in this half. The record to nd_cq
-does not carry the function, because nd_cq takes the CQ's owner from C1,
-and the function reset adds what its per-function discard needs.
+The record to nd_cq does not carry the function, because nd_cq takes the
+CQ's owner from C1, and its per-function discard selects the stop bit of
+that owner.
 
 Common library
 ~~~~~~~~~~~~~~

@@ -179,8 +179,8 @@ and holds it until done rises. The block raises done when the function reset
 has finished and holds it until the request falls, then lowers it. The
 request may rise again only after done has fallen. A PF FLR and a
 conventional reset reach the block as ``rst_n``. The function reset behind
-the handshake is not yet built (see `Functions`_), and until it is, done
-stays low.
+the handshake is given in `Function reset`_. With NUM_VF = 0 done stays
+low.
 
 Back end command
 ~~~~~~~~~~~~~~~~
@@ -521,18 +521,79 @@ PF's controller reset drain is held and served when the drain has ended.
 An admin SQ of a VF is an admin queue in every respect: its opcodes 00h to
 02h go to firmware as admin commands, never to the back end.
 
+Function reset
+~~~~~~~~~~~~~~
+
+A function reset of VF f starts on any of three causes:
+
+* the VF's CC.EN at 0 while its CSTS.RDY is 1, which a write of CC.EN
+  from 1 to 0 gives (a controller reset of the VF);
+* a rise of ``pcie_vf_flr_req`` for the VF (an FLR);
+* a firmware write of FW_FUNC_RESET with function f (firmware takes the VF
+  offline).
+
+It is taken in the cycle after its cause is seen (CC.EN at 0 with RDY at
+1, the request high after being low, or the firmware write fired),
+and from the cycle after that the VF is stopped:
+
+* its doorbells are dropped, no SQ of it is granted, and a grant of it
+  that has not reached the host yet is dropped;
+* no host transaction of it starts: SQE and list fetches, data reads and
+  writes, CQE writes and MSI-X messages of the VF are not issued. SQEs
+  that come back for it are dropped. Its commands run on as the aborted
+  commands of a controller reset do: they still reach the back end (a held
+  Read without its first-line read) and get their done, their data move
+  without host accesses, and they end without a CQE. Every CQE it still
+  has, parked ones included, is discarded;
+* firmware is asked to post every command of the VF that it holds: bit f
+  of FW_FUNC_RST is set (:doc:`regmap`, section Functions). Those posts are
+  discarded.
+
+Transactions that left before the stop finish normally. The reset then
+waits until the VF holds no tag, no SQE fetch of it is in flight and no
+CQE or MSI-X write of it waits for its response. Resets of several VFs run
+these waits at the same time, each on its own VF, so a VF's reset never
+waits on another function's host, CQ or reset. When the wait is over the
+VF's clear steps run, one VF at a time in turn, in a few cycles each:
+
+* every queue pair the VF owns is deleted (its admin pair too), as an SQ
+  and CQ deletion does, and the counts, timers, pending bits and
+  coalescing of every vector it owns are cleared, coalescing off;
+* after an FLR or FW_FUNC_RESET, the mask bit of every vector it owns is
+  also set in its MSI-X table;
+* after an FLR, CC, AQA, ASQ and ACQ of the VF return to 0 and its CFS
+  clears.
+
+Then the reset ends: CSTS.RDY of the VF goes to 0, an FLR raises
+``pcie_vf_flr_done``, and bit 4 of FW_FUNC_CTL_STATUS (the reset in
+progress) clears. A FW_FUNC_RESET that ends while the VF's CC.EN is 1 sets
+the VF's CFS, as the PF's controller reset does for a VF whose CC.EN is 1.
+The first access after the end is served as on an idle VF: a CC.EN rise in
+the cycle after RDY fell enables the VF again.
+
+Causes that meet one reset are merged into it: an FLR or FW_FUNC_RESET
+that arrives while a reset of the VF runs adds its clear steps to that
+reset, and an FLR raised in that time gets its done when the merged reset
+ends. From an FLR's request until its done falls, BAR0 writes to the VF
+are dropped and reads of its registers return 0. A CC.EN rise of the VF
+during its reset is kept and acted on once the reset has ended, as a rise
+during the PF's controller reset is. A FW_FUNC_RESET for function 0 or a
+function above NUM_VF is rejected (FW_FUNC_REJECT). The PF's controller
+reset may overlap the resets of VFs: each ends on its own conditions.
+
+What the block keeps over a function reset: the function table entry, the
+MSI-X table addresses and data, the owner of every pair and vector, and,
+for a controller reset or FW_FUNC_RESET, the VF's CC, AQA, ASQ and ACQ.
+
 What is not yet built
 ~~~~~~~~~~~~~~~~~~~~~
 
-The reset, shutdown and queue deletion of one function are not yet built,
-and their behaviour for a VF is not yet specified. The block does the
+Shutdown and queue deletion of one function are not yet built, and the
+PF's controller reset still acts on the whole block. The block does the
 following meanwhile, so that nothing is lost or corrupted.
 
-* A VF's CC.EN written from 1 to 0 is stored in CC and does nothing else.
-  CSTS.RDY of the VF stays 1 and its commands keep running.
 * A VF's CC.SHN is stored in CC and does nothing else. SHST of the VF stays
   00b.
-* ``pcie_vf_flr_req`` is ignored and ``pcie_vf_flr_done`` stays low.
 * The PF's controller reset is the sequence of the release and acts on the
   whole block: every command of every function is aborted, every pair and
   the holding lists are cleared, and at its end CSTS.RDY of every VF is
@@ -546,8 +607,9 @@ following meanwhile, so that nothing is lost or corrupted.
   admin pair.
 * ``rst_n`` resets every function.
 
-The function table of a VF can therefore be rewritten only after ``rst_n``
-or after a controller reset of the PF.
+The function table entry of a VF can be rewritten once a reset of the VF
+has ended with its CC.EN at 0, after ``rst_n`` or after a controller reset
+of the PF.
 
 Commands
 --------

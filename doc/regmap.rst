@@ -322,6 +322,9 @@ Bit  Name  Access Set when
 6    FUNC  W1C    a function table write was rejected (the same flop as
                   FW_FUNC_REJECT.REJ)
 7    BAR   W1C    a barrier bit of FW_FUNC_BARRIER has set
+8    FRST  RO     a bit of FW_FUNC_RST_LO or FW_FUNC_RST_HI is set: a VF is
+                  being reset and firmware must post every command of it
+                  that it holds (those completions are discarded)
 ==== ===== ====== ==============================================================
 
 FW_CTL_STATUS holds RDY in bit 0, CFS in bit 1, SHST in bits 3:2, CC.EN in
@@ -537,6 +540,11 @@ Offset           Name               Access Reset       Content
                                                        rejected write (RO)
 0x0820           FW_FUNC_BARRIER_LO RO     see below      bit f is the barrier bit of function f
 0x0824           FW_FUNC_BARRIER_HI RO     see below      bit f - 32 for functions 32 to 63
+0x0828           FW_FUNC_RESET      WO     --          bits 5:0 function; a write starts a
+                                                       function reset of that VF
+0x082C           FW_FUNC_RST_LO     W1C    0           bit f set when a reset of function f
+                                                       starts (bit 0 stays 0)
+0x0830           FW_FUNC_RST_HI     W1C    0           bit f - 32 for functions 32 to 63
 ================ ================== ====== =========== ==========================================
 
 After ``rst_n`` the PF's entry holds QBASE = 0, QCOUNT = NUM_IOQ + 1,
@@ -569,6 +577,15 @@ its I/O SQs are fetched only while the quota has room beyond that reserve,
 and an enable with a smaller quota fails. For isolation between functions
 the TAG_QUOTA of the online functions must sum to at most NUM_TAGS - 2 x
 max(1, NUM_TAGS / 128). The block does not check the sum.
+
+FW_FUNC_CTL_STATUS has the layout of FW_CTL_STATUS and also bit 4 RIP,
+set while a function reset of the function runs (:doc:`interface`, section
+Function reset). A VF's reset sets its bit of FW_FUNC_RST in the cycle it
+is taken; firmware then posts every command of the VF that it holds, in any
+order, and clears the bit. The reset waits for those posts, not for the
+clear. A FW_FUNC_RESET write for function 0 or a function above NUM_VF
+changes nothing and sets REJ with its function and offset, as a rejected
+table write does. A write for a VF whose reset runs is merged into it.
 
 A VBASE or VCOUNT write assigns every vector in the new range to the
 function, and returns every vector that leaves it to the PF. Every vector
