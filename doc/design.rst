@@ -228,7 +228,8 @@ set in both cycles of the clear pulse. A firmware transfer asks nd_tags for
 the function of its tag in state FUNC and takes ``tags_xfer_func_valid`` in
 the cycle of the handshake or any later one. A TAG_QUOTA or NS_ATTACH write
 holds the function's barrier bit low in the cycle the write fires and the
-two after it, and FW_IRQ_STATUS and FW_IRQ_ENABLE are 8 bits wide.
+two after it, and FW_IRQ_STATUS and FW_IRQ_ENABLE are 9 bits wide (FRST in
+bit 8 is the OR of FW_FUNC_RST, not a flop of its own).
 
 The function table and the vector owners sit in ``nd_regs_func`` and the VF
 admin registers in ``nd_regs_vfcfg``.
@@ -1786,8 +1787,9 @@ nothing enters the arbiter's grant register after the drain begins.
 
 With functions nd_ctl also enables the VFs. nd_ctl registers the CC.EN bit
 of every function, and a VF's CC.EN rising while its RDY is 0 is kept as a
-pending bit. A rise while RDY is 1 is ignored, because the VF's reset is not
-built yet and a second load would overwrite a live admin pair. The pending
+pending bit, and so is a rise while a reset of the VF runs. A rise while
+RDY is 1 and no reset runs is ignored, because a second load would
+overwrite a live admin pair. The pending
 VFs are served one at a time in round robin, and none is served while the
 PF's controller reset drain runs, so an enable that rises then waits for
 the drain to end. For each, nd_ctl reads the VF's CC, AQA, ASQ and ACQ from
@@ -1833,83 +1835,103 @@ Function reset
 ~~~~~~~~~~~~~~
 
 nd_ctl keeps, per VF, a reset flag, the causes merged into it (FLR,
-firmware), the FLR handshake state and the CSTS of the VF, all in flops. A
-reset is taken for every VF whose cause is seen in a cycle, in that cycle,
-and its bit of ``ctl_func_stop`` rises in the next. There is no other
-per-function state machine: the stop, the wait and the clear steps of all
-VFs are vectors of NUM_FUNC bits.
+firmware), the FLR handshake state and the CSTS of the VF, all in flops.
+Every VF whose cause is seen in cycle x is taken in x + 1 (its reset flag
+and ``ctl_func_rst_take`` bit), and its bit of ``ctl_func_stop`` rises in
+x + 2. There is no per-function state machine: the stop, the wait and the
+clear steps of all VFs are vectors of NUM_FUNC bits. With NUM_VF = 0 none
+of this is built and the FLR done port is 0. ``ctl_clear`` leaves the
+reset flags, causes and FLR state alone.
 
-The stop is not carried out by nd_ctl. Every unit that decides a host
-transaction, an SQ grant or a CQE write does so with the function that
-travels with the work, and treats a function whose stop bit is set as
-follows:
+The stop is carried out in the units. Every unit that decides a host
+transaction, an SQ grant, a dispatch or a CQE write does so with the
+function that travels with the work, and treats a function whose stop bit
+is set as follows:
 
 =========== ===================================================================
 Unit        Work of a stopped function
 =========== ===================================================================
-nd_regs     doorbells dropped (no commit, no event)
-nd_sqarb    no SQ of the function is a candidate; a grant already registered
-            goes on to nd_sqfetch
+nd_regs     doorbells dropped (no commit, no event); the function term of the
+            vector masks includes the stop bit, so messages and the pending
+            scan of nd_irq treat the function's vectors as masked
+nd_sqarb    the function's SQs leave the work register and are no candidates;
+            a grant already registered goes on to nd_sqfetch
 nd_sqfetch  a grant not yet on the AR channel is retired without a read, as a
             zero-length fetch; the SQEs of a read already issued are dropped
-            when they return, as after a failed read but without CFS, and
-            their counts fall
-nd_ptrwalk  no list or first-line read; segments are bucket segments, and a
-            held Read's first-line report is given without the read
-nd_rdma     segments are consumed without a host read, as bucket segments
-nd_wdma     bytes are consumed without a host write
-nd_cq       no CQE write: records and parked entries of the function are
-            freed as under ``ctl_discard``
-nd_irq      no message: a message of the function is dropped as a masked one
-            is, and its pending bit is cleared by the clear step
+            when they return, as after a failed read but without CFS or an
+            event, and their counts fall
+nd_tags     an SQE of the function not yet dispatched (to the back end, the
+            mailbox or the hold) is dropped at decode and its tag freed
+            without a record, as a dropped SQE is
+nd_ptrwalk  no list or first-line read; segments are bucket segments, as for
+            a tag with its abort mark, and a held Read's first-line report is
+            given without the read
+nd_rdma     a job of the function is treated as a job whose tag has its abort
+            mark: no host read, and its H2D packet ends with ``h2d_tuser``
+nd_wdma     bytes are consumed without a host write, as for an abort mark
+nd_cq       no CQE write: records of the function are freed as under
+            ``ctl_discard``, and every CQ whose owner is stopped and that has
+            parked tags is marked for replay, so its parked tags are freed the
+            same way
+nd_irq      nothing new: its messages are masked by nd_regs, and the pending
+            bits are cleared by the clear step
 =========== ===================================================================
 
 Each unit registers the bit of the function it is deciding for (a
-NUM_FUNC-to-1 selection of a flop vector), so a transaction decided in the
-cycle the stop rises can still go out one cycle later, and none after
-that. nd_tags does not change: the commands of the function are dispatched
-and joined as before, their CQEs are discarded by nd_cq, and the tag count
-of the function falls as they are freed.
+NUM_FUNC-to-1 selection of the flop vector), so a transaction decided in
+the cycle the stop rises can still leave the unit one cycle later, and
+none after that. The host multiplexers add their register slices, which is
+why the port rule is x + 6. nd_cq takes the owner of every CQ from owner
+flops of nd_qctx (``qctx_cq_owner_vec``), since its parked CQs are found by
+owner and not through a record.
 
 Each VF in reset waits until, in two cycles running, it holds no tag
 (``tags_func_count`` of the function is 0, which covers SQEs in flight,
 walks, data moves and firmware-held commands), nd_sqarb has no SQ of it in
 its work, candidate or grant registers and no grant of it is in flight to
-nd_sqfetch (``sqarb_func_busy``), nd_cq has no record, parked entry or
-unanswered CQE write of it (``cq_func_busy``), nd_irq has no message of it
-between the table read and its B response (``irq_func_busy``), and the
-queue deletion machine is not working on a pair it owns. Each busy
-vector is registered in its unit and stays high through the hand-over to
-the next holder, so the conditions never all read idle while work of the
-function moves between units.
+nd_sqfetch (``sqarb_func_busy``), nd_ptrwalk has no list, prefetch or
+first-line read of it outstanding (``ptrwalk_func_busy``), nd_cq has no
+record, parked entry or unanswered CQE write of it (``cq_func_busy``),
+nd_irq has no message of it between the table read and its B response
+(``irq_func_busy``), the queue deletion machine is not working on a pair
+it owns, and no enable of it is in service (from its pick to its RDY or
+CFS). Each busy vector is registered in its unit and stays high through
+the hand-over to the next holder. ``cq_func_busy`` falls the cycle after
+the B of the last CQE write, and the tag count and a table read of nd_irq
+for its message follow three cycles after that B, so the two cycles
+running cover that hand-over.
 
 A VF whose wait is over joins the clear vector. A round-robin pick takes
-one VF of it per clear step:
+one VF of it per clear step, and its payload is latched at the pick:
 
 ===== ==============================================================
 Cycle Work
 ===== ==============================================================
-c0    round-robin pick of a VF whose wait is over
-c1    ``ctl_func_clear_valid`` with the function, ``flr`` (FLR or
-      FW_FUNC_RESET merged) and ``regs`` (FLR merged)
-c2    nd_qctx has disabled every SQ and CQ of the function;
-      nd_regs raises ``regs_vec_clear`` for every vector the function
-      owns and, with ``flr``, sets their mask bits
+c0    round-robin pick of a VF whose wait is over, causes latched
+c1    ``ctl_func_clear_valid`` with the function, ``flr`` (an FLR or
+      FW_FUNC_RESET in the reset), ``regs`` (an FLR in the reset) and
+      ``offline`` (a FW_FUNC_RESET in the reset)
+c2    nd_qctx disables every SQ and every CQ the function owns, each
+      by its own owner flops; nd_regs raises ``regs_vec_clear`` for
+      every vector the function owns and, with ``flr``, sets their
+      mask bits; with ``offline`` it clears ONLINE of the function
 c5    nd_regs has written CC, AQA, ASQ and ACQ of the function to 0
       (with ``regs``)
-c6    RDY of the VF 0, CFS cleared (FLR) or set (FW_FUNC_RESET with
-      CC.EN 1), the stop bit and RIP cleared, FLR done raised; the next
-      pick may be taken
+c6    RDY of the VF 0, CFS cleared (FLR) or set (FW_FUNC_RESET without
+      FLR, CC.EN 1), the stop bit and RIP cleared, FLR done raised; the
+      next pick may be taken
 ===== ==============================================================
 
-A cause that arrives for a VF already in reset is merged into it up to
-c1, and after c1 starts a new reset once the current one has ended. The
-VF enable machine serves no VF that is in reset, and a CC.EN rise during
-the reset stays pending. An enable in service when a reset of its VF is
-taken is finished, and its pair is disabled by the clear step, so RDY is 0
-at the end of every reset. The PF's drain and the VF resets run side by
-side, and each ends on its own conditions; a clear step that meets
-``ctl_clear`` leaves the same state behind.
+A cause taken for a VF in reset before its pick (c0) is merged into it. A
+cause taken from c0 on is kept and starts a new reset in the cycle after
+c6. The level cause (CC.EN 0 with RDY 1) is not taken while the VF is in
+reset. The VF enable machine serves no VF that is in reset, and a CC.EN
+rise during the reset stays pending. An enable in service when a reset of
+its VF is taken holds the wait until its RDY or CFS, and its pair is then
+disabled by the clear step, so RDY is 0 at the end of every reset. The
+PF's drain and the VF resets run side by side, and each ends on its own
+conditions; a clear step that meets ``ctl_clear`` leaves the same state
+behind.
 
 Host bus
 --------
@@ -2415,7 +2437,9 @@ Function table and control, from nd_regs and nd_ctl:
      - NUM_VF each (1 at NUM_VF = 0)
      - port, nd_ctl
      - nd_ctl, port
-     - levels; done registered in nd_ctl, bit n - 1 for VF n
+     - levels, bit n - 1 for VF n; the request is registered in nd_ctl
+       and a rise of the registered copy is the cause; done leaves a flop
+       of nd_ctl
    * - ``regs_func_rst_valid``, ``regs_func_rst_func``
      - 1, FUNC_W
      - nd_regs
@@ -2425,16 +2449,18 @@ Function table and control, from nd_regs and nd_ctl:
    * - ``ctl_func_stop``
      - NUM_FUNC
      - nd_ctl
-     - nd_regs, nd_sqarb, nd_sqfetch, nd_ptrwalk, nd_rdma, nd_wdma, nd_cq,
-       nd_irq
+     - nd_regs, nd_sqarb, nd_sqfetch, nd_tags, nd_ptrwalk, nd_rdma,
+       nd_wdma, nd_cq
      - level, registered; bit f from the cycle after the reset of VF f is
-       taken to the end of its clear step (c6); bit 0 is 0
+       taken to the end of its clear step (c6); bit 0 is 0. nd_regs ORs
+       it into the function term of the vector masks
    * - ``ctl_func_rst_take``
      - NUM_FUNC
      - nd_ctl
      - nd_regs
-     - pulse per bit, registered, in the cycle ``ctl_func_stop`` rises;
-       nd_regs sets the bit of FW_FUNC_RST
+     - pulse per bit, registered, in the cycle before ``ctl_func_stop``
+       rises; nd_regs sets the bit of FW_FUNC_RST at the next edge, and a
+       set wins over a W1C clear of the same bit in that cycle
    * - ``ctl_func_rip``
      - NUM_FUNC
      - nd_ctl
@@ -2444,9 +2470,21 @@ Function table and control, from nd_regs and nd_ctl:
      - NUM_FUNC
      - nd_ctl
      - nd_regs
-     - level, registered, from the cycle after an FLR is taken until done
-       falls; BAR0 writes of the function are dropped and its reads
-       return 0
+     - level, registered, with ``ctl_func_stop`` for a reset taken on an
+       FLR, held until done falls; BAR0 writes of the function are
+       dropped from the cycle after it rises and its reads return 0
+   * - ``ptrwalk_func_busy``
+     - NUM_FUNC
+     - nd_ptrwalk
+     - nd_ctl
+     - level, registered: a list, prefetch or first-line read of the
+       function on the host, from its AR to its last R beat
+   * - ``qctx_cq_owner_vec``
+     - NUM_Q x FUNC_W
+     - nd_qctx
+     - nd_cq, nd_ctl
+     - level, registered: owner of every CQ, from owner flops written
+       when the CQ is created (a CQ without its SQ has its own owner)
    * - ``sqarb_func_busy``
      - NUM_FUNC
      - nd_sqarb
@@ -2466,15 +2504,17 @@ Function table and control, from nd_regs and nd_ctl:
      - level, registered: a message of the function between its table read
        and its B response
    * - ``ctl_func_clear_valid``, ``ctl_func_clear_func``,
-       ``ctl_func_clear_flr``, ``ctl_func_clear_regs``
-     - 1, FUNC_W, 1, 1
+       ``ctl_func_clear_flr``, ``ctl_func_clear_regs``,
+       ``ctl_func_clear_offline``
+     - 1, FUNC_W, 1, 1, 1
      - nd_ctl
      - nd_qctx, nd_regs
      - pulse with payload, registered (c1); nd_qctx disables every SQ and
-       CQ whose pair the function owns in the next cycle; nd_regs raises
-       ``regs_vec_clear`` for the function's vectors in the next cycle,
-       sets their mask bits with ``flr``, and with ``regs`` writes CC,
-       AQA, ASQ and ACQ of the function to 0 within four cycles
+       every CQ whose own owner is the function in the next cycle; nd_regs
+       raises ``regs_vec_clear`` for the function's vectors in the next
+       cycle, sets their mask bits with ``flr``, clears ONLINE with
+       ``offline``, and with ``regs`` writes CC, AQA, ASQ and ACQ of the
+       function to 0 within four cycles
 
 Queue context:
 
@@ -2713,8 +2753,7 @@ Host bus and interrupts:
      - max(1, NUM_VF) each
      - ``nd_top`` port
      - nd_ctl
-     - request registered in nd_ctl and taken on a rise, done from a flop
-       of nd_ctl (`Function reset`_ under Control)
+     - as in the table above
    * - ``regs_msix_mask``
      - NUM_Q
      - nd_regs

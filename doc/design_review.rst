@@ -28,6 +28,8 @@ bit per tag was reviewed the same way before its RTL was written, which gave
 R38 to R46. The plan for SR-IOV virtual functions was reviewed
 the same way before its specification was written, which gave S1 to S5,
 and a review of the SR-IOV specification before its RTL gave S6 to S18.
+The function reset of a VF was reviewed the same way before its RTL was
+written, which gave S19 to S31.
 Each row gives the failing case, its severity, the fix now in the design (or
 why there is none) and the test or run that covers it.
 
@@ -49,7 +51,8 @@ why there is none) and the test or run that covers it.
      - high
      - Each SQ keeps a consumed head that advances when a fetch slot
        retires. CQEs report it. The fetch head only sizes bursts.
-     - top-level ``sq_reuse`` (the host refills every released slot while fetches wait on 1 µs reads; the model checks every SQHD)
+     - top-level ``sq_reuse`` (the host refills every released slot while
+       fetches wait on 1 µs reads; the model checks every SQHD)
    * - R2
      - A head doorbell commits in the cycle in which C2 decides "full" from
        the head read in C1. The completion parks, no drain mark is set
@@ -59,14 +62,16 @@ why there is none) and the test or run that covers it.
        in that cycle, on every stalled cycle. A record that parks on a CQ
        that is not full by the live head marks the CQ for draining, and so
        does a doorbell on a CQ with parked tags or a replay in flight.
-     - Murphi pipeline model (``make model``); ``dv/unit/cq`` head doorbells at every cycle offset; top-level ``db_offsets``; ``make formal``
+     - Murphi pipeline model (``make model``); ``dv/unit/cq`` head doorbells at
+       every cycle offset; top-level ``db_offsets``; ``make formal``
    * - R3
      - SQE bursts were sized without alignment. Head 1 with tail 9 gives a
        burst over 0x040 to 0x23F, which crosses 512 bytes, and head 60 one
        that crosses a 4 KiB page.
      - high
      - The burst is capped at 8 - (head mod 8).
-     - ``dv/unit/sqfetch``; the 512-byte assertion in ``dv/sva/nd_top_inv_chk.sv`` on every top-level test
+     - ``dv/unit/sqfetch``; the 512-byte assertion in
+       ``dv/sva/nd_top_inv_chk.sv`` on every top-level test
    * - R4
      - Admin and urgent shared one reserved fetch slot and 8 tags, admin
        first, so an urgent fetch could wait about 32 cycles behind admin
@@ -85,7 +90,8 @@ why there is none) and the test or run that covers it.
      - A mover reports a command finished when its last byte is consumed.
        nd_wdma pushes a data-less last entry into its in-order tracker,
        which retires behind the responses ahead of it.
-     - ``dv/unit/wdma``; top-level ``sgl_bucket``, ``prp_list_slverr``, ``prp_misaligned``, ``data_slverr``
+     - ``dv/unit/wdma``; top-level ``sgl_bucket``, ``prp_list_slverr``,
+       ``prp_misaligned``, ``data_slverr``
    * - R6
      - The CQE latency was counted as 7 cycles but is 8 with stage C0, and
        more under traffic.
@@ -93,7 +99,8 @@ why there is none) and the test or run that covers it.
      - The command-table read starts in the join cycle, every context client
        has its own read port, and the write mux gives fixed priority to
        irq, cq, then wdma. The count is 7, or 8 behind one MSI-X write.
-     - top-level ``latency`` (idle) and ``latency_load``, ``tput_rd512`` (traffic)
+     - top-level ``latency`` (idle) and ``latency_load``, ``tput_rd512``
+       (traffic)
    * - R7
      - The MSI-X budget gave nd_irq no stage of its own, and a round-robin
        write mux could add two turns (7 against 6).
@@ -715,3 +722,126 @@ why there is none) and the test or run that covers it.
        VF's SQ bursts use the PF's Arbitration Burst, and the outcome in
        Requests that meet gives the right reason.
      - none, the change is to the text only
+   * - S19
+     - An FLR of a VF with rung but unfetched SQEs kept its SQ in the work
+       register of nd_sqarb, since the work bit falls only when the SQ is
+       disabled in the clear step, so ``sqarb_func_busy`` never fell and the
+       reset never ended.
+     - high
+     - The stop bit of the owner is ANDed into the work register, and
+       ``sqarb_func_busy`` is taken from the masked work.
+     - ``dv/unit/sqarb`` case; top-level: FLR with unfetched SQEs, at the quota
+       and below it
+   * - S20
+     - CQEs parked on a CQ whose host withholds the head were freed only by a
+       replay, which needs a head doorbell, and nd_cq had no CQ owner to find
+       them by function, so the FLR of that VF never ended.
+     - high
+     - nd_cq takes the CQ owners from owner flops of nd_qctx and marks every CQ
+       with parked tags whose owner is stopped, so the parked tags are freed as
+       under a discard.
+     - ``dv/unit/cq`` case; top-level: FLR of a VF holding 20 parked CQEs
+       behind a withheld head
+   * - S21
+     - An admin SQE of the VF still in the fetch buffer behind a full mailbox
+       reached firmware after it had posted what it held and cleared its
+       FW_FUNC_RST bit, and an Asynchronous Event Request kept there held a tag
+       of the VF for good.
+     - high
+     - nd_tags drops SQEs of a stopped function at decode, so none reaches the
+       mailbox or the back end after the stop; firmware also posts whatever of
+       the function reaches the mailbox while RIP is set.
+     - ``dv/unit/tags`` case; top-level: FLR with VF admin SQEs behind a full
+       mailbox, firmware model holding AERs
+   * - S22
+     - A 64 KiB Write of the VF that had read 8 KiB when the stop rose had its
+       other 56 KiB turned into bucket segments with no abort, so the H2D
+       packet ended at full length and the back end would commit filler data.
+     - high
+     - nd_rdma treats a job of a stopped function as one whose tag has its
+       abort mark, so its packet ends with ``h2d_tuser``; undispatched Writes
+       are dropped at decode (S21).
+     - ``dv/unit/rdma`` case; top-level: FLR under 128 KiB Writes, back end
+       model checks that no full packet of the VF arrives without ``h2d_tuser``
+       after the stop
+   * - S23
+     - A FW_FUNC_RESET taken in the cycle the VF's enable was picked let the
+       admin pair load land after the clear step's disable, so the pair stayed
+       with the VF and its next enable failed.
+     - medium
+     - No enable of the VF in service is one of the wait conditions, from its
+       pick to its RDY or CFS.
+     - ``dv/unit/ctl`` case sweeping the reset over the enable cycles
+   * - S24
+     - The design disabled the CQs of the pairs that the function owned by the
+       SQ owner flops, so a CQ created without its SQ survived the FLR and its
+       vector's bound bit blocked later range writes.
+     - medium
+     - nd_qctx keeps owner flops for CQs too and disables each SQ and CQ by its
+       own owner.
+     - ``dv/unit/qctx`` case; top-level: FLR of a VF with a CQ that has no SQ
+   * - S25
+     - Causes merged "up to c1" in the design but "while the reset runs" in the
+       interface, a cause taken in c0 or c1 missed its clear payload, and the
+       level cause CC.EN 0 with RDY 1 stayed true through the clear steps,
+       starting a second reset.
+     - medium
+     - The payload is latched at the pick (c0), a cause taken before it is
+       merged and a later one starts a new reset after c6, and the level cause
+       is not taken while the VF is in reset. CFS clears with an FLR in the
+       reset and is set for a FW_FUNC_RESET without FLR with CC.EN 1.
+     - ``dv/unit/ctl`` case sweeping a second cause over c0 to c6
+   * - S26
+     - A CC.EN rise during the VF's own reset, while RDY was still 1, was
+       "stored only" by the enable rules but "kept" by the reset rules.
+     - medium
+     - A rise while a reset of the VF runs is kept pending and served after the
+       reset. "Stored only" is for a rise while RDY is 1 and no reset runs.
+     - ``dv/unit/ctl`` case; top-level: CC.EN cleared and set again during the
+       reset
+   * - S27
+     - FW_FUNC_RESET could not take a VF offline: the reset ended with CFS, but
+       ONLINE stayed 1 and could not be written while the guest kept CC.EN at
+       1, so the guest could enable the VF again.
+     - medium
+     - A FW_FUNC_RESET clears ONLINE of the VF in its clear step.
+     - top-level: FW_FUNC_RESET with CC.EN 1, then a guest re-enable that fails
+       with CFS
+   * - S28
+     - The text claimed that a reset never waits on another function's host.
+       H2D packets go out in dispatch order and SQE fetch slots return in ring
+       order, so a VF's reset can wait behind the PF's slow host reads.
+     - medium
+     - The claim is narrowed to another function's CQ, doorbells and reset, and
+       the shared streams are named.
+     - none, the change is to the text only
+   * - S29
+     - A list read of the VF on the host when its walk finished on bucket
+       segments left the tag free and FLR done raised with the read still out,
+       so a completion dropped by the PCIe controller after the FLR would lose
+       the list read ID for good.
+     - medium
+     - ``ptrwalk_func_busy`` (list, prefetch and first-line reads outstanding)
+       is one of the wait conditions.
+     - ``dv/unit/ptrwalk`` case; top-level: FLR with list reads outstanding
+   * - S30
+     - FRST is bit 8, but the design said FW_IRQ_STATUS and FW_IRQ_ENABLE are 8
+       bits wide, so FRST could not be enabled and ``fw_irq`` would never
+       report a VF reset.
+     - high
+     - The two registers are 9 bits wide and FRST is the OR of FW_FUNC_RST.
+     - ``dv/unit/regs`` case; top-level: FLR with only FRST enabled, ``fw_irq``
+       expected
+   * - S31
+     - Text gaps: the cycle a reset is taken, when FW_FUNC_RST sets, when BAR0
+       writes start to drop, the stop rule at the host port, a W1C clear
+       meeting a set, events for dropped doorbells and SQE reads, two different
+       FLR port rows, NUM_VF = 0, ``ctl_clear`` and the reset state, and the
+       pending scan of nd_irq for a stopped vector.
+     - low
+     - Each is given once. A cause in x is taken in x + 1, the stop starts in x
+       + 2, no AR or AW of the VF is presented after x + 6, BAR0 writes drop
+       from x + 3, a set wins, no events, one FLR row, nothing is built at
+       NUM_VF = 0, ``ctl_clear`` leaves the reset state alone, and the stop bit
+       is part of the vector masks, so the pending scan skips a stopped vector.
+     - top-level checker of the port rule; ``dv/unit/regs`` case

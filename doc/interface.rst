@@ -515,8 +515,9 @@ set and RDY stays 0. A VF's CFS clears when the VF writes CC.EN = 0 while
 its RDY is 0. An enable whose CC.EN has fallen again by the time the block
 reads the VF's registers is dropped without a load or CFS.
 
-A rise of a VF's CC.EN while its RDY is 1 is stored in CC and does nothing
-else, so an admin pair in use is never loaded again. A rise during the
+A rise of a VF's CC.EN while its RDY is 1 and no reset of it runs is
+stored in CC and does nothing else, so an admin pair in use is never
+loaded again. A rise during the
 PF's controller reset drain is held and served when the drain has ended.
 An admin SQ of a VF is an admin queue in every respect: its opcodes 00h to
 02h go to firmware as admin commands, never to the back end.
@@ -526,64 +527,82 @@ Function reset
 
 A function reset of VF f starts on any of three causes:
 
-* the VF's CC.EN at 0 while its CSTS.RDY is 1, which a write of CC.EN
-  from 1 to 0 gives (a controller reset of the VF);
+* the VF's CC.EN at 0 while its CSTS.RDY is 1 and no reset of it runs,
+  which a write of CC.EN from 1 to 0 gives (a controller reset of the VF);
 * a rise of ``pcie_vf_flr_req`` for the VF (an FLR);
 * a firmware write of FW_FUNC_RESET with function f (firmware takes the VF
   offline).
 
-It is taken in the cycle after its cause is seen (CC.EN at 0 with RDY at
-1, the request high after being low, or the firmware write fired),
-and from the cycle after that the VF is stopped:
+A cause seen in cycle x (the CC.EN flop already at 0, the request high for
+the first time, the firmware write fired) takes the reset in x + 1. From
+x + 2 the VF is stopped:
 
-* its doorbells are dropped, no SQ of it is granted, and a grant of it
-  that has not reached the host yet is dropped;
+* its doorbells are dropped without an event, no SQ of it is granted, and
+  a grant of it that has not reached the host yet is retired without a
+  read;
 * no host transaction of it starts: SQE and list fetches, data reads and
   writes, CQE writes and MSI-X messages of the VF are not issued. SQEs
-  that come back for it are dropped. Its commands run on as the aborted
-  commands of a controller reset do: they still reach the back end (a held
-  Read without its first-line read) and get their done, their data move
-  without host accesses, and they end without a CQE. Every CQE it still
-  has, parked ones included, is discarded;
+  that come back for it are dropped without an event or CFS;
+* SQEs of the VF that have not been dispatched yet are dropped at decode,
+  so they reach neither the back end nor the mailbox, and free their
+  tags;
+* commands of the VF already with the back end run on as aborted
+  commands: their data move without host accesses, the H2D packet of a
+  Write is cut short with ``h2d_tuser`` as for an abort, they get their
+  back end done, and they end without a CQE. Every CQE the VF still has,
+  parked ones on a CQ whose head the host withholds included, is
+  discarded;
 * firmware is asked to post every command of the VF that it holds: bit f
-  of FW_FUNC_RST is set (:doc:`regmap`, section Functions). Those posts are
-  discarded.
+  of FW_FUNC_RST is set (:doc:`regmap`, section Functions), and must post
+  every command of the VF it holds or receives while the VF's
+  FW_FUNC_CTL_STATUS.RIP is set. Those posts are discarded.
 
-Transactions that left before the stop finish normally. The reset then
-waits until the VF holds no tag, no SQE fetch of it is in flight and no
-CQE or MSI-X write of it waits for its response. Resets of several VFs run
-these waits at the same time, each on its own VF, so a VF's reset never
-waits on another function's host, CQ or reset. When the wait is over the
-VF's clear steps run, one VF at a time in turn, in a few cycles each:
+An AR or AW of the VF that is on the host port by cycle x + 6 may still
+be accepted there, and no other AR or AW of the VF is presented after
+x + 6. Transactions that left before the stop finish normally. The reset
+then waits until the VF holds no tag, no SQE, list or first-line read of
+it is in flight and no CQE or MSI-X write of it waits for its response.
+Resets of several VFs run these waits at the same time, each on its own
+VF, so a reset never waits on another function's CQ, doorbells or reset.
+It can wait behind another function's host reads where the functions
+share a stream in order: the H2D packets of Writes go to the back end in
+dispatch order, and SQE fetch slots return in ring order. When the wait is
+over, the VF's clear steps run, one VF at a time in turn, in seven cycles
+each:
 
-* every queue pair the VF owns is deleted (its admin pair too), as an SQ
-  and CQ deletion does, and the counts, timers, pending bits and
-  coalescing of every vector it owns are cleared, coalescing off;
+* every SQ and every CQ the VF owns is deleted (its admin pair too), and
+  the counts, timers and pending bits of every vector it owns are
+  cleared, with coalescing off;
 * after an FLR or FW_FUNC_RESET, the mask bit of every vector it owns is
   also set in its MSI-X table;
-* after an FLR, CC, AQA, ASQ and ACQ of the VF return to 0 and its CFS
-  clears.
+* after an FLR, CC, AQA, ASQ and ACQ of the VF return to 0;
+* after a FW_FUNC_RESET, ONLINE of the VF clears in its function table.
 
 Then the reset ends: CSTS.RDY of the VF goes to 0, an FLR raises
-``pcie_vf_flr_done``, and bit 4 of FW_FUNC_CTL_STATUS (the reset in
-progress) clears. A FW_FUNC_RESET that ends while the VF's CC.EN is 1 sets
-the VF's CFS, as the PF's controller reset does for a VF whose CC.EN is 1.
-The first access after the end is served as on an idle VF: a CC.EN rise in
-the cycle after RDY fell enables the VF again.
+``pcie_vf_flr_done`` and RIP clears. CFS of the VF clears at the end of a
+reset with an FLR in it. A reset with a FW_FUNC_RESET and no FLR in it
+that ends while the VF's CC.EN is 1 sets the VF's CFS, as the PF's
+controller reset does for a VF whose CC.EN is 1. The first access after
+the end is served as on an idle VF: a CC.EN rise in the cycle after RDY
+fell enables the VF again, if it is online.
 
-Causes that meet one reset are merged into it: an FLR or FW_FUNC_RESET
-that arrives while a reset of the VF runs adds its clear steps to that
-reset, and an FLR raised in that time gets its done when the merged reset
-ends. From an FLR's request until its done falls, BAR0 writes to the VF
-are dropped and reads of its registers return 0. A CC.EN rise of the VF
-during its reset is kept and acted on once the reset has ended, as a rise
-during the PF's controller reset is. A FW_FUNC_RESET for function 0 or a
-function above NUM_VF is rejected (FW_FUNC_REJECT). The PF's controller
-reset may overlap the resets of VFs: each ends on its own conditions.
+A cause that is taken for a VF whose reset runs is merged into that reset
+if the reset has not yet reached its clear steps, and otherwise starts a
+new reset of the VF when the current one has ended. An FLR merged into a
+reset gets its done when the reset ends. The level cause is not taken
+again while a reset of the VF runs. From x + 3 after an FLR's request
+until its done falls, BAR0 writes to the VF are dropped and reads of its
+registers return 0. A CC.EN rise of the VF while a reset of it runs is
+kept, and acted on once the reset has ended, as a rise during the PF's
+controller reset is. A FW_FUNC_RESET for function 0 or a function above
+NUM_VF is rejected (FW_FUNC_REJECT). The PF's controller reset may overlap
+the resets of VFs: each ends on its own conditions, and the PF's does not
+touch the state of a VF's reset.
 
-What the block keeps over a function reset: the function table entry, the
-MSI-X table addresses and data, the owner of every pair and vector, and,
-for a controller reset or FW_FUNC_RESET, the VF's CC, AQA, ASQ and ACQ.
+What the block keeps over a function reset: the function table entry
+(except ONLINE after a FW_FUNC_RESET), the MSI-X table addresses and data,
+the owner of every pair and vector, and, for a controller reset or
+FW_FUNC_RESET, the VF's CC, AQA, ASQ and ACQ.
 
 What is not yet built
 ~~~~~~~~~~~~~~~~~~~~~
@@ -893,6 +912,11 @@ fetch of f in one cycle                     and does not hold the barrier;
 a VF's CC.EN rising during the PF's         the enable is held and served
 controller reset drain                      after the drain has ended
 a VF's CC.EN rising while its RDY is 1      stored only; nothing is loaded
+and no reset of it runs
+a VF's CC.EN rising while a reset of it     the enable is held and served
+runs                                        after the reset has ended
+a second reset cause of a VF during its     merged before the clear steps,
+reset                                       else a new reset after the end
 an MSI-X table or PBA access of f to a      reads return 0 and writes are
 vector that f does not own                  dropped
 ``pcie_msix_func_mask`` or                  as for a vector mask, acting

@@ -580,12 +580,17 @@ max(1, NUM_TAGS / 128). The block does not check the sum.
 
 FW_FUNC_CTL_STATUS has the layout of FW_CTL_STATUS and also bit 4 RIP,
 set while a function reset of the function runs (:doc:`interface`, section
-Function reset). A VF's reset sets its bit of FW_FUNC_RST in the cycle it
-is taken; firmware then posts every command of the VF that it holds, in any
-order, and clears the bit. The reset waits for those posts, not for the
-clear. A FW_FUNC_RESET write for function 0 or a function above NUM_VF
-changes nothing and sets REJ with its function and offset, as a rejected
-table write does. A write for a VF whose reset runs is merged into it.
+Function reset). A VF's reset sets its bit of FW_FUNC_RST in the cycle its
+stop begins, and a set wins over a clear of the same bit in that cycle.
+Firmware then posts every command of the VF that it holds or that reaches
+the mailbox while RIP is set, in any order, and clears the bit. The reset
+waits for those posts, not for the clear. A FW_FUNC_RESET write for
+function 0 or a function above NUM_VF changes nothing and sets REJ with
+its function and offset, as a rejected table write does. A write for a VF
+whose reset runs is merged into it, or starts a new reset after it once its
+clear steps have begun. A FW_FUNC_RESET clears ONLINE of the VF, so a
+CC.EN rise of the VF after it fails with CFS until firmware sets ONLINE
+again.
 
 A VBASE or VCOUNT write assigns every vector in the new range to the
 function, and returns every vector that leaves it to the PF. Every vector
