@@ -332,6 +332,22 @@ def remove(path, ident, reason):
     print(f"{ident} removed from {path}")
 
 
+def changed_lines(rev):
+    """Line numbers of every RTL file that differ from revision rev, by path."""
+    diff = subprocess.run(["git", "diff", "-U0", rev, "--", "rtl"], capture_output=True, text=True,
+                          check=True).stdout
+    found = {}
+    path = None
+    for text in diff.split("\n"):
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            start, _, count = re.match(r"@@ -\S+ \+(\d+)(,(\d+))? @@", text).groups()
+            count = 1 if count is None else int(count)
+            found.setdefault(path, set()).update(range(int(start), int(start) + count))
+    return found
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--control", type=int, default=15)
@@ -340,6 +356,8 @@ def main():
                         help="later draw: add rows for these units only")
     parser.add_argument("--remove", nargs=2, metavar=("ID", "REASON"),
                         help="take a row out whose line is gone or whose fault does not build")
+    parser.add_argument("--since", metavar="REV",
+                        help="with --add: draw only from lines added or changed since this revision")
     parser.add_argument("--table", default=TABLE)
     args = parser.parse_args()
 
@@ -353,6 +371,9 @@ def main():
             sys.exit(f"{args.table} exists: the draw is made once, later draws use --add")
         rows = [r for r in csv.DictReader(l for l in open(args.table) if not l.startswith("#"))]
     taken = {(r["file"], r["old"]) for r in rows}
+    if args.since and args.add is None:
+        sys.exit("--since goes with --add")
+    recent = changed_lines(args.since) if args.since else None
 
     # ids are never reused, also not those of rows that have left
     kept = len(rows)
@@ -382,6 +403,8 @@ def main():
             in_reset = reset_branches(lines)
             for number, line in enumerate(lines, 1):
                 if number in in_reset or (path, line.strip()) in taken:
+                    continue
+                if recent is not None and number not in recent.get(path, ()):
                     continue
                 if mutations(line, names):
                     pools.setdefault((unit, classify(line)), []).append(f"{path}:{number}")
