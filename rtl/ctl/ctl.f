@@ -1,1 +1,2 @@
 rtl/ctl/nd_ctl.v
+rtl/ctl/nd_ctl_func.v

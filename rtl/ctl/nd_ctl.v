@@ -6,6 +6,7 @@
 // in flight, and the per-queue command counts of nd_tags. A third machine
 // enables the VFs one at a time: it reads the VF's CC, AQA, ASQ and ACQ,
 // checks them with the VF's table entry, and loads the VF's admin pair.
+// The function reset of the VFs runs beside these in nd_ctl_func.
 
 module nd_ctl (
     clk,
@@ -82,7 +83,27 @@ module nd_ctl (
     ctl_sq_abort_clear,
     ctl_qdel_done_valid,
     ctl_qdel_done_cq,
-    ctl_qdel_done_qid
+    ctl_qdel_done_qid,
+    pcie_vf_flr_req,
+    pcie_vf_flr_done,
+    regs_func_rst_valid,
+    regs_func_rst_func,
+    tags_func_count,
+    sqarb_func_busy,
+    ptrwalk_func_busy,
+    cq_func_busy,
+    irq_func_busy,
+    qctx_sq_owner,
+    qctx_cq_owner_vec,
+    ctl_func_stop,
+    ctl_func_rst_take,
+    ctl_func_rip,
+    ctl_func_flr,
+    ctl_func_clear_valid,
+    ctl_func_clear_func,
+    ctl_func_clear_flr,
+    ctl_func_clear_regs,
+    ctl_func_clear_offline
 );
 
   parameter NUM_IOQ = 128;
@@ -115,6 +136,7 @@ module nd_ctl (
   localparam [1:0] VS_WAIT_CYCLES = 2'd2;
 
   localparam FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
+  localparam VF_PORT_W = (NUM_VF > 0) ? NUM_VF : 1;
   localparam [NUM_FUNC-1:0] PF_ONEHOT = 1;
   localparam [NUM_FUNC-1:0] VF_MASK = ~PF_ONEHOT;
   localparam [QID_W:0] QID_LIMIT = NUM_Q;
@@ -199,6 +221,26 @@ module nd_ctl (
   output wire ctl_qdel_done_valid;
   output wire ctl_qdel_done_cq;
   output wire [QID_W-1:0] ctl_qdel_done_qid;
+  input wire [VF_PORT_W-1:0] pcie_vf_flr_req;
+  output wire [VF_PORT_W-1:0] pcie_vf_flr_done;
+  input wire regs_func_rst_valid;
+  input wire [FUNC_W-1:0] regs_func_rst_func;
+  input wire [NUM_FUNC*TAGCNT_W-1:0] tags_func_count;
+  input wire [NUM_FUNC-1:0] sqarb_func_busy;
+  input wire [NUM_FUNC-1:0] ptrwalk_func_busy;
+  input wire [NUM_FUNC-1:0] cq_func_busy;
+  input wire [NUM_FUNC-1:0] irq_func_busy;
+  input wire [NUM_Q*FUNC_W-1:0] qctx_sq_owner;
+  input wire [NUM_Q*FUNC_W-1:0] qctx_cq_owner_vec;
+  output wire [NUM_FUNC-1:0] ctl_func_stop;
+  output wire [NUM_FUNC-1:0] ctl_func_rst_take;
+  output wire [NUM_FUNC-1:0] ctl_func_rip;
+  output wire [NUM_FUNC-1:0] ctl_func_flr;
+  output wire ctl_func_clear_valid;
+  output wire [FUNC_W-1:0] ctl_func_clear_func;
+  output wire ctl_func_clear_flr;
+  output wire ctl_func_clear_regs;
+  output wire ctl_func_clear_offline;
 
   reg [2:0] ctl_state_q;
   reg ctl_rdy_q;
@@ -366,6 +408,14 @@ module nd_ctl (
 
   wire vs_hold = (ctl_state_q == CS_DRAIN) || ctl_disable;
   wire [NUM_FUNC-1:0] vf_rise = regs_func_cc_en & ~vf_en_q & VF_MASK;
+
+  // from the function reset: VFs in reset or with one due, and the end step
+  wire [NUM_FUNC-1:0] fr_hold;
+  wire [NUM_FUNC-1:0] fr_end;
+  wire [NUM_FUNC-1:0] fr_cfs_clear;
+  wire [NUM_FUNC-1:0] fr_cfs_set;
+  // RDY of a VF in reset does not stop its enable from being kept
+  wire [NUM_FUNC-1:0] vf_live = vf_rdy_q & ~fr_hold;
   wire vs_found;
   wire [FUNC_IDX_W-1:0] vs_index;
 
@@ -374,7 +424,7 @@ module nd_ctl (
       nd_rr_pick #(
           .WIDTH(NUM_FUNC)
       ) u_vf_pick (
-          .req  (vf_pend_q),
+          .req  (vf_pend_q & ~fr_hold),
           .ptr  (vs_ptr_q),
           .found(vs_found),
           .index(vs_index)
@@ -463,9 +513,9 @@ module nd_ctl (
   // read that found CC.EN at 0 stays pending. An aborted check waits for the
   // drain to end.
   wire vs_busy = (vs_state_q == VS_READ) || (vs_state_q == VS_WAIT) || vs_load;
-  wire [NUM_FUNC-1:0] vf_pend_d = (((vf_pend_q | (vf_rise & ~vf_rdy_q)) &
+  wire [NUM_FUNC-1:0] vf_pend_d = (((vf_pend_q | (vf_rise & ~vf_live)) &
       ~(vs_func_dec & {NUM_FUNC{vs_busy}})) | (vs_func_dec & {NUM_FUNC{vs_abort}})) &
-      ~vs_start_dec & regs_func_cc_en & ~vf_rdy_q & VF_MASK;
+      ~vs_start_dec & regs_func_cc_en & ~vf_live & VF_MASK;
   // A VF's CFS clears while its CC.EN and RDY are both 0. The end of the
   // PF's drain clears every VF's RDY and fails those still enabled and not
   // waiting to be served.
@@ -486,15 +536,17 @@ module nd_ctl (
       vs_wait_q <= 2'd0;
       vs_load_q <= 1'b0;
     end else begin
-      vf_en_q   <= regs_func_cc_en;
+      vf_en_q <= regs_func_cc_en;
       vf_pend_q <= vf_pend_d;
-      vf_cfs_q  <= (vf_cfs_q | vf_cfs_set) & ~vf_disabled & VF_MASK;
-      vs_rd_q   <= vs_start;
+      vf_cfs_q <= (((vf_cfs_q | vf_cfs_set) & ~vf_disabled & ~fr_cfs_clear) | fr_cfs_set) & VF_MASK;
+      vs_rd_q <= vs_start;
       vs_load_q <= vs_load;
       if (ctl_drain_end) begin
         vf_rdy_q <= {NUM_FUNC{1'b0}};
       end else if (vs_ready) begin
-        vf_rdy_q <= vf_rdy_q | (vs_func_dec & VF_MASK);
+        vf_rdy_q <= (vf_rdy_q | (vs_func_dec & VF_MASK)) & ~fr_end;
+      end else begin
+        vf_rdy_q <= vf_rdy_q & ~fr_end;
       end
       case (vs_state_q)
         VS_IDLE: begin
@@ -553,6 +605,66 @@ module nd_ctl (
   assign ctl_func_rdy = (vf_rdy_q & VF_MASK) | (PF_ONEHOT & {NUM_FUNC{ctl_rdy_q}});
   assign ctl_func_cfs = (vf_cfs_q & VF_MASK) | (PF_ONEHOT & {NUM_FUNC{ctl_cfs_q}});
   assign ctl_func_shst = func_shst;
+
+  // function reset
+  generate
+    if (NUM_VF > 0) begin : g_func_rst
+      nd_ctl_func #(
+          .NUM_IOQ (NUM_IOQ),
+          .NUM_TAGS(NUM_TAGS),
+          .NUM_RD  (NUM_RD),
+          .NUM_VF  (NUM_VF)
+      ) u_func (
+          .clk                   (clk),
+          .rst_n                 (rst_n),
+          .regs_func_cc_en       (regs_func_cc_en),
+          .regs_func_rst_valid   (regs_func_rst_valid),
+          .regs_func_rst_func    (regs_func_rst_func),
+          .pcie_vf_flr_req       (pcie_vf_flr_req),
+          .pcie_vf_flr_done      (pcie_vf_flr_done),
+          .tags_func_count       (tags_func_count),
+          .sqarb_func_busy       (sqarb_func_busy),
+          .ptrwalk_func_busy     (ptrwalk_func_busy),
+          .cq_func_busy          (cq_func_busy),
+          .irq_func_busy         (irq_func_busy),
+          .qctx_sq_owner         (qctx_sq_owner),
+          .qctx_cq_owner_vec     (qctx_cq_owner_vec),
+          .fr_del_take           (regs_qdel_valid && regs_qdel_ready),
+          .fr_del_qid            (regs_qdel_qid),
+          .fr_del_busy           (del_state_q != DS_IDLE),
+          .fr_vf_rdy             (vf_rdy_q & VF_MASK),
+          .fr_en_busy            (vs_func_dec & {NUM_FUNC{vs_state_q != VS_IDLE}} & VF_MASK),
+          .fr_hold               (fr_hold),
+          .fr_end                (fr_end),
+          .fr_cfs_clear          (fr_cfs_clear),
+          .fr_cfs_set            (fr_cfs_set),
+          .ctl_func_stop         (ctl_func_stop),
+          .ctl_func_rst_take     (ctl_func_rst_take),
+          .ctl_func_rip          (ctl_func_rip),
+          .ctl_func_flr          (ctl_func_flr),
+          .ctl_func_clear_valid  (ctl_func_clear_valid),
+          .ctl_func_clear_func   (ctl_func_clear_func),
+          .ctl_func_clear_flr    (ctl_func_clear_flr),
+          .ctl_func_clear_regs   (ctl_func_clear_regs),
+          .ctl_func_clear_offline(ctl_func_clear_offline)
+      );
+    end else begin : g_no_func_rst
+      assign pcie_vf_flr_done = {VF_PORT_W{1'b0}};
+      assign fr_hold = {NUM_FUNC{1'b0}};
+      assign fr_end = {NUM_FUNC{1'b0}};
+      assign fr_cfs_clear = {NUM_FUNC{1'b0}};
+      assign fr_cfs_set = {NUM_FUNC{1'b0}};
+      assign ctl_func_stop = {NUM_FUNC{1'b0}};
+      assign ctl_func_rst_take = {NUM_FUNC{1'b0}};
+      assign ctl_func_rip = {NUM_FUNC{1'b0}};
+      assign ctl_func_flr = {NUM_FUNC{1'b0}};
+      assign ctl_func_clear_valid = 1'b0;
+      assign ctl_func_clear_func = FUNC_PF;
+      assign ctl_func_clear_flr = 1'b0;
+      assign ctl_func_clear_regs = 1'b0;
+      assign ctl_func_clear_offline = 1'b0;
+    end
+  endgenerate
 
   // State of the queue being deleted. The SQ is quiet once it has no work
   // bit, no candidate or grant in the arbiter and no command counted in
