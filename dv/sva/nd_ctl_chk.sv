@@ -1,6 +1,6 @@
 // Bound checks of nd_ctl: the order of enable, drain and shutdown steps, the
-// conditions each deletion must have seen before it reports done, and the
-// VF enables with their RDY and CFS rules
+// conditions each deletion must have seen before it reports done, the VF
+// enables with their RDY and CFS rules, and the function reset of the VFs
 
 module nd_ctl_chk #(
     parameter int NUM_IOQ  = 128,
@@ -50,8 +50,26 @@ module nd_ctl_chk #(
     input logic ctl_vf_cfg_rd_valid,
     input logic [5:0] ctl_vf_cfg_rd_func,
     input logic ctl_vf_load_valid,
-    input logic [5:0] ctl_vf_load_func
+    input logic [5:0] ctl_vf_load_func,
+    input logic [(NUM_VF > 0 ? NUM_VF : 1)-1:0] pcie_vf_flr_req,
+    input logic [(NUM_VF > 0 ? NUM_VF : 1)-1:0] pcie_vf_flr_done,
+    input logic [(NUM_VF+1)*($clog2(NUM_TAGS)+1)-1:0] tags_func_count,
+    input logic [NUM_VF:0] sqarb_func_busy,
+    input logic [NUM_VF:0] ptrwalk_func_busy,
+    input logic [NUM_VF:0] cq_func_busy,
+    input logic [NUM_VF:0] irq_func_busy,
+    input logic [NUM_VF:0] ctl_func_stop,
+    input logic [NUM_VF:0] ctl_func_rst_take,
+    input logic [NUM_VF:0] ctl_func_rip,
+    input logic [NUM_VF:0] ctl_func_flr,
+    input logic ctl_func_clear_valid,
+    input logic [5:0] ctl_func_clear_func,
+    input logic ctl_func_clear_flr,
+    input logic ctl_func_clear_regs,
+    input logic ctl_func_clear_offline
 );
+
+  localparam int TAGCNT_W = $clog2(NUM_TAGS) + 1;
 
   // state of the queue named by the done pulse
   wire [NUM_IOQ:0] qidle_shifted = tags_qidle >> ctl_qdel_done_qid;
@@ -211,8 +229,89 @@ module nd_ctl_chk #(
       else $error("%m: VF %0d loaded again while ready", f);
 
       vf_rdy_falls_at_clear :
-      assert property (@(posedge clk) disable iff (!rst_n) $fell(ctl_func_rdy[f]) |-> ctl_clear)
-      else $error("%m: RDY of VF %0d cleared outside the end of the PF drain", f);
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          ctl_func_rdy[f]
+      ) |-> ctl_clear || $past(
+          ctl_func_clear_valid && ctl_func_clear_func == f, 5
+      ))
+      else $error("%m: RDY of VF %0d cleared outside the end of the PF drain or its own reset", f);
+
+      // function reset of VF f
+      wire clear_of_f = ctl_func_clear_valid && ctl_func_clear_func == f;
+      wire idle_of_f = tags_func_count[f*TAGCNT_W+:TAGCNT_W] == '0 && !sqarb_func_busy[f] &&
+          !ptrwalk_func_busy[f] && !cq_func_busy[f] && !irq_func_busy[f];
+
+      fr_stop_after_take :
+      assert property (@(posedge clk) disable iff (!rst_n) ctl_func_rst_take[f] |=> ctl_func_stop[f])
+      else $error("%m: VF %0d reset taken without its stop in the next cycle", f);
+
+      fr_stop_rises_after_take :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          ctl_func_stop[f]
+      ) |-> $past(
+          ctl_func_rst_take[f]
+      ))
+      else $error("%m: stop of VF %0d rose without a take", f);
+
+      fr_rip_is_stop :
+      assert property (@(posedge clk) disable iff (!rst_n) ctl_func_rip[f] == ctl_func_stop[f])
+      else $error("%m: RIP of VF %0d differs from its stop", f);
+
+      // The stop holds until every busy input of f has read idle in two
+      // cycles running, the clear follows and the stop falls at c6.
+      fr_clear_when_idle :
+      assert property (@(posedge clk) disable iff (!rst_n) clear_of_f |-> $past(
+          idle_of_f && ctl_func_stop[f], 2
+      ) && $past(
+          idle_of_f && ctl_func_stop[f], 3
+      ) && ctl_func_stop[f])
+      else $error("%m: clear of VF %0d without two idle cycles while stopped", f);
+
+      fr_stop_falls_after_clear :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          ctl_func_stop[f]
+      ) |-> $past(
+          clear_of_f, 5
+      ))
+      else $error("%m: stop of VF %0d fell without its clear five cycles before", f);
+
+      fr_one_clear_per_reset :
+      assert property (@(posedge clk) disable iff (!rst_n) clear_of_f |=> !clear_of_f throughout
+          (ctl_func_stop[f] [*4]))
+      else $error("%m: VF %0d cleared twice in one reset", f);
+
+      fr_no_clear_between_resets :
+      assert property (@(posedge clk) disable iff (!rst_n) !ctl_func_stop[f] |-> !clear_of_f)
+      else $error("%m: VF %0d cleared while not stopped", f);
+
+      fr_done_after_clear :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          pcie_vf_flr_done[f-1]
+      ) |-> $past(
+          clear_of_f && ctl_func_clear_regs, 5
+      ))
+      else $error("%m: FLR done of VF %0d without a clear with an FLR", f);
+
+      fr_done_held :
+      assert property (@(posedge clk) disable iff (!rst_n) pcie_vf_flr_done[f-1] && $past(
+          pcie_vf_flr_req[f-1]
+      ) |=> pcie_vf_flr_done[f-1])
+      else $error("%m: FLR done of VF %0d fell with the request high", f);
+
+      fr_done_only_with_request :
+      assert property (@(posedge clk) disable iff (!rst_n) pcie_vf_flr_done[f-1] |-> $past(
+          pcie_vf_flr_req[f-1], 2
+      ))
+      else $error("%m: FLR done of VF %0d high two cycles after the request fell", f);
+
+      fr_flr_level_with_done :
+      assert property (@(posedge clk) disable iff (!rst_n) pcie_vf_flr_done[f-1] |-> ctl_func_flr[f])
+      else $error("%m: FLR level of VF %0d low while its done is high", f);
+
+      fr_no_load_after_clear :
+      assert property (@(posedge clk) disable iff (!rst_n) clear_of_f |->
+          !(ctl_vf_load_valid && ctl_vf_load_func == f) [*6])
+      else $error("%m: admin pair of VF %0d loaded during its clear steps", f);
 
       vf_cfs_clears :
       assert property (@(posedge clk) disable iff (!rst_n) !regs_func_cc_en[f] && !ctl_func_rdy[f]
@@ -220,6 +319,32 @@ module nd_ctl_chk #(
       else $error("%m: CFS of VF %0d kept with CC.EN and RDY 0", f);
     end
   endgenerate
+
+  // function reset, every VF
+  fr_pf_never :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctl_func_stop[0] && !ctl_func_rst_take[0] &&
+      !ctl_func_flr[0])
+  else $error("%m: function reset bits of the PF set");
+
+  fr_clears_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_func_clear_valid |=>
+      !ctl_func_clear_valid [*5])
+  else $error("%m: two clear steps within six cycles");
+
+  fr_clear_of_vf :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_func_clear_valid |->
+      ctl_func_clear_func != 0 && ctl_func_clear_func <= NUM_VF)
+  else $error("%m: clear step of a function that is no VF");
+
+  fr_clear_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_func_clear_valid |->
+      ctl_func_clear_flr == (ctl_func_clear_regs || ctl_func_clear_offline))
+  else $error("%m: clear payload flr is not FLR or FW_FUNC_RESET");
+
+  fr_none_without_vf :
+  assert property (@(posedge clk) disable iff (!rst_n) NUM_VF == 0 |-> !ctl_func_clear_valid &&
+      ctl_func_stop == '0 && pcie_vf_flr_done == '0)
+  else $error("%m: function reset output set in a build without VFs");
 
   nd_hs_chk #(
       .WIDTH(1)

@@ -2,7 +2,8 @@
 // enable written during it, shutdown with a command held by firmware or a
 // mover still busy, SQ and CQ deletion, every wait with a grant and a fetch
 // still on their way, and the VF enables with their checks, failures, CFS
-// rules and the PF's drain
+// rules and the PF's drain, and the function reset of the VFs against a
+// model of its causes, waits and clear steps
 
 module tb;
 
@@ -103,6 +104,29 @@ module tb;
   logic ctl_sq_abort_clear;
   logic ctl_qdel_done_valid, ctl_qdel_done_cq;
   logic [QID_W-1:0] ctl_qdel_done_qid;
+
+  // function reset
+  localparam int VF_BITS = (NUM_VF > 0) ? NUM_VF : 1;
+  logic [VF_BITS-1:0] pcie_vf_flr_req = '0;
+  logic [VF_BITS-1:0] pcie_vf_flr_done;
+  logic regs_func_rst_valid = 1'b0;
+  logic [FUNC_W-1:0] regs_func_rst_func = '0;
+  logic [NUM_FUNC*TAGCNT_W-1:0] tags_func_count = '0;
+  logic [NUM_FUNC-1:0] sqarb_func_busy = '0;
+  logic [NUM_FUNC-1:0] ptrwalk_func_busy = '0;
+  logic [NUM_FUNC-1:0] cq_func_busy = '0;
+  logic [NUM_FUNC-1:0] irq_func_busy = '0;
+  logic [NUM_Q*FUNC_W-1:0] qctx_sq_owner;
+  logic [NUM_Q*FUNC_W-1:0] qctx_cq_owner_vec;
+  logic [NUM_FUNC-1:0] ctl_func_stop;
+  logic [NUM_FUNC-1:0] ctl_func_rst_take;
+  logic [NUM_FUNC-1:0] ctl_func_rip;
+  logic [NUM_FUNC-1:0] ctl_func_flr;
+  logic ctl_func_clear_valid;
+  logic [FUNC_W-1:0] ctl_func_clear_func;
+  logic ctl_func_clear_flr;
+  logic ctl_func_clear_regs;
+  logic ctl_func_clear_offline;
 
   nd_ctl #(
       .NUM_IOQ (NUM_IOQ),
@@ -598,15 +622,51 @@ module tb;
   end
 
   // nd_qctx writes the SQ a cycle after the load and its valid bit shows a
-  // cycle later; a clear empties every pair
+  // cycle later; a clear empties every pair, and the clear step of a
+  // function reset every pair the function owns
   logic load_d1 = 1'b0;
   logic [QID_W-1:0] load_qid_d1;
+  int sq_owner[NUM_Q];
+  int cq_owner[NUM_Q];
   always @(posedge clk) begin
     load_d1 <= ctl_vf_load_valid;
     load_qid_d1 <= ctl_vf_load_qid;
+    if (ctl_vf_load_valid && ctl_vf_load_qid < NUM_Q) begin
+      sq_owner[ctl_vf_load_qid] = ctl_vf_load_func;
+      cq_owner[ctl_vf_load_qid] = ctl_vf_load_func;
+    end
     if (load_d1 && load_qid_d1 < NUM_Q) qctx_pair_valid[load_qid_d1] <= 1'b1;
     if (ctl_load_admin) qctx_pair_valid[0] <= 1'b1;
     if (ctl_clear) qctx_pair_valid <= '0;
+    if (ctl_func_clear_valid) begin
+      for (int q = 0; q < NUM_Q; q++) begin
+        if (sq_owner[q] == ctl_func_clear_func || cq_owner[q] == ctl_func_clear_func) begin
+          qctx_pair_valid[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      qctx_sq_owner[q*FUNC_W+:FUNC_W] = FUNC_W'(sq_owner[q]);
+      qctx_cq_owner_vec[q*FUNC_W+:FUNC_W] = FUNC_W'(cq_owner[q]);
+    end
+  end
+
+  // nd_regs: ONLINE cleared and CC, AQA, ASQ and ACQ written to 0 by the
+  // clear step
+  always @(posedge clk) begin
+    if (ctl_func_clear_valid && ctl_func_clear_func >= 1 && ctl_func_clear_func <= NUM_VF) begin
+      automatic int f = ctl_func_clear_func;
+      if (ctl_func_clear_offline) regs_func_online[f] = 1'b0;
+      if (ctl_func_clear_regs) begin
+        vf_cc[f]  = '0;
+        vf_aqa[f] = '0;
+        vf_asq[f] = '0;
+        vf_acq[f] = '0;
+      end
+    end
   end
 
   function automatic int entry_qbase(int f);
@@ -693,6 +753,17 @@ module tb;
       vf_load_at[f] = -100;
     end
     vf_load_order.delete();
+    for (int q = 0; q < NUM_Q; q++) begin
+      sq_owner[q] = 0;
+      cq_owner[q] = 0;
+    end
+    pcie_vf_flr_req = '0;
+    regs_func_rst_valid = 1'b0;
+    tags_func_count = '0;
+    sqarb_func_busy = '0;
+    ptrwalk_func_busy = '0;
+    cq_func_busy = '0;
+    irq_func_busy = '0;
     regs_func_qbase = '0;
     regs_func_qcount = '0;
     regs_func_vbase = '0;
@@ -747,16 +818,23 @@ module tb;
     end
     check(!ctl_csts_rdy && ctl_stop_all, "PF enabled by a VF enable");
 
-    // S7: EN written 0 and 1 again while RDY is 1 is stored only
+    // EN written 0 and 1 again while RDY is 1 is a controller reset of the
+    // VF, and the rise during it is kept and served once it has ended
     for (int f = 1; f <= n; f++) begin
       @(negedge clk);
       vf_cc[f][CC_EN_BIT] = 1'b0;
       wait_cycles($urandom_range(1, 4));
       vf_cc[f][CC_EN_BIT] = 1'b1;
     end
-    wait_cycles(6 * REACT);
+    wait_cycles(20 * n + 6 * REACT);
     for (int f = 1; f <= n; f++) begin
-      check(ctl_func_rdy[f] && vf_loads[f] == 1, $sformatf("VF %0d enabled again while ready", f));
+      check(ctl_func_rdy[f] && vf_loads[f] == 2 && fr_clears[f] == 1, $sformatf(
+            "VF %0d after CC.EN cleared and set while ready: RDY %0b, %0d loads, %0d clears",
+            f,
+            ctl_func_rdy[f],
+            vf_loads[f],
+            fr_clears[f]
+            ));
     end
 
     // the pointer moves on: VFs above the last served come first
@@ -822,24 +900,30 @@ module tb;
     end
 
     // EN cleared and raised again while the enable is served, at every
-    // step: the VF is loaded once and ends ready without CFS
+    // step: the VF ends ready without CFS. It is loaded once, or twice when
+    // RDY was already 1, since EN at 0 then resets the VF.
     for (int offset = 1; offset < 9; offset++) begin
+      automatic bit was_ready;
       do_reset();
       vf_setup(1);
       @(negedge clk);
       vf_cc[1][CC_EN_BIT] = 1'b1;
       wait_cycles(offset);
       vf_cc[1][CC_EN_BIT] = 1'b0;
+      was_ready = ctl_func_rdy[1];
       @(negedge clk);
       vf_cc[1][CC_EN_BIT] = 1'b1;
       wait_cycles(6 * REACT);
-      check(vf_loads[1] == 1 && ctl_func_rdy[1] && !ctl_func_cfs[1], $sformatf(
-            "EN cleared and set %0d cycles into the enable: %0d loads, RDY %0b, CFS %0b",
-            offset,
-            vf_loads[1],
-            ctl_func_rdy[1],
-            ctl_func_cfs[1]
-            ));
+      check(
+          vf_loads[1] == (was_ready ? 2 : 1) && ctl_func_rdy[1] && !ctl_func_cfs[1] &&
+                fr_clears[1] == (was_ready ? 1 : 0),
+          $sformatf(
+          "EN cleared and set %0d cycles into the enable: %0d loads, RDY %0b, CFS %0b",
+          offset,
+          vf_loads[1],
+          ctl_func_rdy[1],
+          ctl_func_cfs[1]
+          ));
     end
 
     // EN raised and cleared again before the VF is served loads nothing
@@ -1005,6 +1089,823 @@ module tb;
     end
   endtask
 
+  // ---------------------------------------------------------------------
+  // Function reset model. A cause seen in cycle x is taken in x + 1 and the
+  // stop holds from x + 2. A stopped VF whose busy inputs, deletion and
+  // enable read idle in two cycles running is picked in the next cycle (c0)
+  // in round robin when no clear runs, its clear pulse comes in c1 with the
+  // causes taken before c0, and the reset ends in c6. A cause taken from c0
+  // on starts a new reset in c7.
+
+  int m_t = 0;
+  int m_take[NUM_FUNC];
+  int m_pick[NUM_FUNC];
+  bit m_flr[NUM_FUNC];
+  bit m_fw[NUM_FUNC];
+  bit m_next_flr[NUM_FUNC];
+  bit m_next_fw[NUM_FUNC];
+  bit m_taken_flr[NUM_FUNC];
+  bit m_taken_fw[NUM_FUNC];
+  bit m_quiet1[NUM_FUNC];
+  bit m_quiet2[NUM_FUNC];
+  bit m_req[NUM_FUNC];
+  bit m_req_prev[NUM_FUNC];
+  bit m_flr_level[NUM_FUNC];
+  bit m_done[NUM_FUNC];
+  bit m_done_prev[NUM_FUNC];
+  bit m_pay_flr[NUM_FUNC];
+  bit m_pay_fw[NUM_FUNC];
+  bit m_cc_en_prev[NUM_FUNC];
+  bit m_in_reset_prev[NUM_FUNC];
+  int m_en_rd[NUM_FUNC];
+  int m_en_load[NUM_FUNC];
+  int m_last_pick;
+  int m_ptr;
+  bit m_del_active;
+  bit [NUM_FUNC-1:0] m_del_owners;
+  // per VF: clear pulses, ends, done rises, resets taken
+  int fr_clears[NUM_FUNC];
+  int fr_ends[NUM_FUNC];
+  int fr_takes[NUM_FUNC];
+  int fr_dones[NUM_FUNC];
+  int fr_first_clear[NUM_FUNC];
+  int fr_first_take[NUM_FUNC];
+  int fr_clear_order[$];
+  int fr_errors_at_start;
+
+  function automatic bit m_stop(int f, int t);
+    return m_take[f] >= 0 && t >= m_take[f] + 1 && (m_pick[f] < 0 || t < m_pick[f] + 6);
+  endfunction
+
+  function automatic bit m_in_reset(int f, int t);
+    return m_take[f] >= 0 && t >= m_take[f] && (m_pick[f] < 0 || t < m_pick[f] + 6);
+  endfunction
+
+  task automatic m_clear();
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      m_take[f] = -1;
+      m_pick[f] = -1;
+      {m_flr[f], m_fw[f], m_next_flr[f], m_next_fw[f], m_taken_flr[f], m_taken_fw[f]} = '0;
+      {m_quiet1[f], m_quiet2[f], m_req[f], m_req_prev[f], m_flr_level[f], m_done[f]} = '0;
+      m_done_prev[f] = 1'b0;
+      {m_pay_flr[f], m_pay_fw[f], m_cc_en_prev[f], m_in_reset_prev[f]} = '0;
+      m_en_rd[f] = -100;
+      m_en_load[f] = -100;
+      fr_clears[f] = 0;
+      fr_ends[f] = 0;
+      fr_takes[f] = 0;
+      fr_dones[f] = 0;
+      fr_first_clear[f] = -1;
+      fr_first_take[f] = -1;
+    end
+    fr_clear_order.delete();
+    m_last_pick = -100;
+    m_ptr = 0;
+    m_del_active = 1'b0;
+    m_del_owners = '0;
+  endtask
+
+  function automatic bit [NUM_FUNC-1:0] pair_owners(int q);
+    bit [NUM_FUNC-1:0] owners = '0;
+    if (sq_owner[q] < NUM_FUNC) owners[sq_owner[q]] = 1'b1;
+    if (cq_owner[q] < NUM_FUNC) owners[cq_owner[q]] = 1'b1;
+    return owners;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_clear();
+      m_t = 0;
+    end else begin
+      automatic int t = m_t;
+      automatic bit [NUM_FUNC-1:0] del_now;
+      automatic bit [NUM_FUNC-1:0] quiet_now = '0;
+      automatic bit [NUM_FUNC-1:0] in_reset_now = '0;
+      automatic int picked = -1;
+
+      // outputs of this cycle
+      check(!ctl_func_stop[0] && !ctl_func_rst_take[0] && !ctl_func_rip[0] && !ctl_func_flr[0],
+            "function reset bits of the PF set");
+      check(ctl_func_clear_valid === (m_last_pick == t - 1), $sformatf(
+            "clear pulse %0b at model cycle %0d, model picked at %0d",
+            ctl_func_clear_valid,
+            t,
+            m_last_pick
+            ));
+      if (ctl_func_clear_valid && m_last_pick == t - 1) begin
+        automatic int f = ctl_func_clear_func;
+        check(f >= 1 && f < NUM_FUNC && m_pick[f] == t - 1, $sformatf(
+              "clear of function %0d, the model picked another", f));
+        if (f >= 1 && f < NUM_FUNC) begin
+          check(
+              ctl_func_clear_flr == (m_pay_flr[f] || m_pay_fw[f]) &&
+                    ctl_func_clear_regs == m_pay_flr[f] && ctl_func_clear_offline == m_pay_fw[f],
+              $sformatf(
+              "clear payload of VF %0d: flr %0b regs %0b offline %0b, model FLR %0b FW %0b",
+              f,
+              ctl_func_clear_flr,
+              ctl_func_clear_regs,
+              ctl_func_clear_offline,
+              m_pay_flr[f],
+              m_pay_fw[f]
+              ));
+          fr_clears[f]++;
+          if (fr_first_clear[f] < 0) fr_first_clear[f] = t;
+          fr_clear_order.push_back(f);
+        end
+      end
+      for (int f = 1; f < NUM_FUNC; f++) begin
+        check(ctl_func_rst_take[f] === (m_take[f] == t), $sformatf(
+              "take of VF %0d is %0b at model cycle %0d, model %0d",
+              f,
+              ctl_func_rst_take[f],
+              t,
+              m_take[f]
+              ));
+        check(ctl_func_stop[f] === m_stop(f, t) && ctl_func_rip[f] === m_stop(f, t), $sformatf(
+              "stop of VF %0d is %0b at model cycle %0d, model taken %0d picked %0d",
+              f,
+              ctl_func_stop[f],
+              t,
+              m_take[f],
+              m_pick[f]
+              ));
+        check(ctl_func_flr[f] === m_flr_level[f], $sformatf(
+              "FLR level of VF %0d is %0b, model %0b", f, ctl_func_flr[f], m_flr_level[f]));
+        check(pcie_vf_flr_done[f-1] === m_done[f], $sformatf(
+              "FLR done of VF %0d is %0b, model %0b", f, pcie_vf_flr_done[f-1], m_done[f]));
+        if (ctl_func_rst_take[f]) begin
+          fr_takes[f]++;
+          if (fr_first_take[f] < 0) fr_first_take[f] = t;
+        end
+        if (pcie_vf_flr_done[f-1] && !m_done_prev[f]) fr_dones[f]++;
+        m_done_prev[f] = pcie_vf_flr_done[f-1];
+        if (m_pick[f] >= 0 && t == m_pick[f] + 6) begin
+          fr_ends[f]++;
+          check(!ctl_func_rdy[f], $sformatf("RDY of VF %0d not 0 at the end of its reset", f));
+          if (m_pay_flr[f]) begin
+            check(!ctl_func_cfs[f], $sformatf("CFS of VF %0d kept at the end of an FLR", f));
+          end else if (m_pay_fw[f] && m_cc_en_prev[f]) begin
+            check(ctl_func_cfs[f], $sformatf(
+                  "CFS of VF %0d not set at the end of a firmware reset with CC.EN 1", f));
+          end
+        end
+        if (ctl_vf_cfg_rd_valid && ctl_vf_cfg_rd_func == f) begin
+          check(!m_in_reset_prev[f], $sformatf("enable of VF %0d picked while in reset", f));
+        end
+      end
+
+      // deletions and enables in service
+      if (ctl_qdel_done_valid) m_del_active = 1'b0;
+      del_now = m_del_active ? m_del_owners : '0;
+      if (regs_qdel_valid && regs_qdel_ready) begin
+        m_del_owners = pair_owners(regs_qdel_qid);
+        m_del_active = 1'b1;
+        del_now = del_now | m_del_owners;
+      end
+      if (ctl_vf_cfg_rd_valid && ctl_vf_cfg_rd_func < NUM_FUNC) m_en_rd[ctl_vf_cfg_rd_func] = t;
+      if (ctl_vf_load_valid && ctl_vf_load_func < NUM_FUNC) m_en_load[ctl_vf_load_func] = t;
+
+      for (int f = 1; f < NUM_FUNC; f++) begin
+        automatic
+        bit
+        busy = tags_func_count[f*TAGCNT_W+:TAGCNT_W] != 0 || sqarb_func_busy[f] ||
+            ptrwalk_func_busy[f] || cq_func_busy[f] || irq_func_busy[f] || del_now[f] ||
+            (t - m_en_rd[f] <= 1) || (t - m_en_load[f] <= 2);
+        quiet_now[f] = m_stop(f, t) && !busy;
+        in_reset_now[f] = m_in_reset(f, t);
+      end
+
+      // clear pick
+      if (m_last_pick <= t - 6) begin
+        for (int i = 0; i < NUM_FUNC && picked < 0; i++) begin
+          automatic int f = (m_ptr + i) % NUM_FUNC;
+          if (f != 0 && m_stop(f, t) && m_pick[f] < 0 && m_quiet1[f] && m_quiet2[f]) picked = f;
+        end
+        if (picked > 0) begin
+          m_pick[picked] = t;
+          m_last_pick = t;
+          m_pay_flr[picked] = m_flr[picked];
+          m_pay_fw[picked] = m_fw[picked];
+          m_ptr = (picked + 1) % NUM_FUNC;
+        end
+      end
+
+      for (int f = 1; f < NUM_FUNC; f++) begin
+        automatic bit seen_flr = m_req[f] && !m_req_prev[f];
+        automatic bit seen_fw = regs_func_rst_valid && regs_func_rst_func == f;
+        automatic bit seen_level = !regs_func_cc_en[f] && ctl_func_rdy[f] && !in_reset_now[f];
+        automatic bit kept = m_next_flr[f] || m_next_fw[f];
+        automatic bit taken = m_taken_flr[f] || m_taken_fw[f];
+        automatic bit ends_next = m_pick[f] >= 0 && t == m_pick[f] + 5;
+
+        // causes taken in this cycle join the reset before its pick, and
+        // are kept from the pick on
+        if (taken && in_reset_now[f]) begin
+          if (m_pick[f] < 0) begin
+            m_flr[f] |= m_taken_flr[f];
+            m_fw[f] |= m_taken_fw[f];
+          end else begin
+            m_next_flr[f] |= m_taken_flr[f];
+            m_next_fw[f] |= m_taken_fw[f];
+          end
+        end
+
+        // FLR done at the end, held until the request falls
+        m_flr_level[f] = m_taken_flr[f] || (m_flr_level[f] && !(m_done[f] && !m_req[f]));
+        m_done[f] = (m_done[f] || (ends_next && m_pay_flr[f])) && m_req[f];
+
+        if (!in_reset_now[f] && (seen_flr || seen_fw || seen_level || kept || taken)) begin
+          m_take[f] = t + 1;
+          m_pick[f] = -1;
+          m_flr[f] = m_next_flr[f] || (taken && m_taken_flr[f]);
+          m_fw[f] = m_next_fw[f] || (taken && m_taken_fw[f]);
+          m_next_flr[f] = 1'b0;
+          m_next_fw[f] = 1'b0;
+        end
+        m_taken_flr[f] = seen_flr;
+        m_taken_fw[f] = seen_fw;
+        m_quiet2[f] = m_quiet1[f];
+        m_quiet1[f] = quiet_now[f];
+        m_req_prev[f] = m_req[f];
+        m_req[f] = pcie_vf_flr_req[f-1];
+        m_cc_en_prev[f] = regs_func_cc_en[f];
+        m_in_reset_prev[f] = in_reset_now[f];
+      end
+      m_t++;
+    end
+  end
+
+
+  // ---------------------------------------------------------------------
+  // function reset tests
+
+  localparam int FR_LEVEL = 0;
+  localparam int FR_FLR = 1;
+  localparam int FR_FW = 2;
+  localparam int FR_BUSY_SOURCES = 5;
+  string fr_cause_name[3] = '{"CC.EN", "FLR", "FW_FUNC_RESET"};
+
+  task automatic vf_up(int f);
+    vf_setup(f);
+    @(negedge clk);
+    vf_cc[f][CC_EN_BIT] = 1'b1;
+    vf_wait_served(f, 4 * REACT);
+    check(ctl_func_rdy[f], $sformatf("VF %0d not ready after its enable", f));
+  endtask
+
+  // Called at a negedge. The cause is seen in this cycle, an FLR request in
+  // the next one, when its registered copy rises.
+  task automatic fr_cause(int kind, int f);
+    case (kind)
+      FR_LEVEL: vf_cc[f][CC_EN_BIT] = 1'b0;
+      FR_FLR:   pcie_vf_flr_req[f-1] = 1'b1;
+      default: begin
+        regs_func_rst_valid = 1'b1;
+        regs_func_rst_func  = FUNC_W'(f);
+        @(negedge clk);
+        regs_func_rst_valid = 1'b0;
+        regs_func_rst_func  = FUNC_W'($urandom);
+      end
+    endcase
+  endtask
+
+  // busy inputs: tag count, arbiter, walker, completion, interrupt
+  task automatic fr_busy(int source, int f, bit value);
+    case (source)
+      0:
+      tags_func_count[f*TAGCNT_W+:TAGCNT_W] = value ? TAGCNT_W'($urandom_range(1, NUM_TAGS)) : '0;
+      1: sqarb_func_busy[f] = value;
+      2: ptrwalk_func_busy[f] = value;
+      3: cq_func_busy[f] = value;
+      default: irq_func_busy[f] = value;
+    endcase
+  endtask
+
+  task automatic fr_settle(input string what, input int limit = 600);
+    int quiet = 0;
+    int i = 0;
+    while (quiet < 12 && i < limit) begin
+      @(negedge clk);
+      quiet = (ctl_func_stop == '0 && ctl_func_rst_take == '0) ? quiet + 1 : 0;
+      i++;
+    end
+    check(quiet >= 12, $sformatf("%s: function resets still running after %0d cycles", what, i));
+  endtask
+
+  // done raised, held until the request falls, then lowered with the FLR level
+  task automatic flr_finish(int f, string what);
+    int i = 0;
+    while (!pcie_vf_flr_done[f-1] && i < 400) begin
+      @(negedge clk);
+      i++;
+    end
+    check(pcie_vf_flr_done[f-1], $sformatf("%s: no FLR done for VF %0d", what, f));
+    wait_cycles($urandom_range(0, 6));
+    check(pcie_vf_flr_done[f-1] && ctl_func_flr[f], $sformatf(
+          "%s: FLR done or level of VF %0d fell with the request high", what, f));
+    pcie_vf_flr_req[f-1] = 1'b0;
+    wait_cycles(3);
+    check(!pcie_vf_flr_done[f-1] && !ctl_func_flr[f], $sformatf(
+          "%s: FLR done of VF %0d kept after the request fell", what, f));
+  endtask
+
+  // state of a VF after one reset with the given causes
+  task automatic fr_check_end(int f, bit flr, bit fw, bit cc_en, string what);
+    check(fr_takes[f] == 1 && fr_clears[f] == 1 && fr_ends[f] == 1, $sformatf(
+          "%s: VF %0d had %0d takes, %0d clears, %0d ends",
+          what,
+          f,
+          fr_takes[f],
+          fr_clears[f],
+          fr_ends[f]
+          ));
+    check(!ctl_func_rdy[f], $sformatf("%s: VF %0d ready after its reset", what, f));
+    check(!qctx_pair_valid[entry_qbase(f)], $sformatf("%s: pair of VF %0d not disabled", what, f));
+    if (flr) check(!ctl_func_cfs[f], $sformatf("%s: CFS of VF %0d after an FLR", what, f));
+    else if (fw && cc_en) check(ctl_func_cfs[f], $sformatf("%s: CFS of VF %0d not set", what, f));
+    if (fw) check(!regs_func_online[f], $sformatf("%s: VF %0d still online", what, f));
+  endtask
+
+  // Each cause alone, against each busy input held and bouncing, a
+  // deletion of a pair the VF owns, and a deletion of a PF pair that must
+  // not hold the VF up.
+  task automatic test_fr_causes();
+    int f, q, x, r, hold;
+    string what;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int source = 0; source < FR_BUSY_SOURCES + 3; source++) begin
+        what = $sformatf("%s reset, busy source %0d", fr_cause_name[kind], source);
+        do_reset();
+        f = $urandom_range(1, VF_PAIRS);
+        vf_up(f);
+        q = entry_qbase(f);
+        if (kind == FR_FLR) pulse_cfs($urandom_range(2), f);
+        @(negedge clk);
+        if (source < FR_BUSY_SOURCES) begin
+          fr_busy(source, f, 1'b1);
+        end else if (source == FR_BUSY_SOURCES) begin
+          cq_busy[q] = 1'b1;
+          request_delete(1, q);
+        end else if (source == FR_BUSY_SOURCES + 1) begin
+          cq_busy[0] = 1'b1;
+          request_delete(1, 0);
+        end else begin
+          for (int s = 0; s < FR_BUSY_SOURCES; s++) fr_busy(s, f, 1'b1);
+        end
+        x = m_t;
+        fr_cause(kind, f);
+        hold = $urandom_range(4, 40);
+        for (int i = 0; i < hold; i++) begin
+          @(negedge clk);
+          if (source < FR_BUSY_SOURCES) fr_busy(source, f, (i % 5 != 3) || (i == hold - 1));
+          // the tag count stays up while the others bounce
+          if (source == FR_BUSY_SOURCES + 2) fr_busy($urandom_range(1, 4), f, 1'($urandom));
+          if (source != FR_BUSY_SOURCES + 1) begin
+            check(fr_clears[f] == 0, $sformatf("%s: cleared while busy", what));
+          end
+        end
+        // one busy cycle ahead of the release
+        if (source < FR_BUSY_SOURCES) fr_busy(source, f, 1'b1);
+        if (source == FR_BUSY_SOURCES + 2) begin
+          for (int s = 0; s < FR_BUSY_SOURCES; s++) fr_busy(s, f, 1'b1);
+        end
+        @(negedge clk);
+        for (int s = 0; s < FR_BUSY_SOURCES; s++) fr_busy(s, f, 1'b0);
+        cq_busy[q] = 1'b0;
+        r = m_t;
+        fr_settle(what);
+        check(fr_first_take[f] == x + ((kind == FR_FLR) ? 2 : 1), $sformatf(
+              "%s: taken %0d cycles after the cause", what, fr_first_take[f] - x));
+        if (source != FR_BUSY_SOURCES + 1) begin
+          check(fr_first_clear[f] >= r + 3, $sformatf(
+                "%s: clear %0d cycles after the busy inputs fell", what, fr_first_clear[f] - r));
+        end
+        fr_check_end(f, kind == FR_FLR, kind == FR_FW, 1'b1, what);
+        if (kind == FR_LEVEL) check(!ctl_func_cfs[f], $sformatf("%s: CFS set", what));
+        if (kind == FR_FLR) flr_finish(f, what);
+        cq_busy = '0;
+        wait_cycles(REACT);
+      end
+    end
+  endtask
+
+  // A first cause, then a second one swept from four cycles before the pick
+  // (c0) to after the end (c6). A second cause taken before c0 joins the
+  // reset, and one taken from c0 on starts a second reset.
+  task automatic test_fr_merge();
+    int f, n0, r, seen, taken, hold;
+    string what;
+    for (int first = 0; first < 3; first++) begin
+      for (int second = FR_FLR; second <= FR_FW; second++) begin
+        if (first == FR_FLR && second == FR_FLR) continue;
+        for (int k = 0; k < 13; k++) begin
+          what =
+              $sformatf("%s then %s at offset %0d", fr_cause_name[first], fr_cause_name[second], k);
+          do_reset();
+          f = $urandom_range(1, VF_PAIRS);
+          vf_up(f);
+          @(negedge clk);
+          fr_busy($urandom_range(FR_BUSY_SOURCES - 1), f, 1'b1);
+          fr_cause(first, f);
+          wait_cycles(3);
+          @(negedge clk);
+          n0 = m_t;
+          r = n0 + 5;
+          seen = n0 + 2 + k;
+          taken = seen + 1;
+          hold = 0;
+          for (int i = 0; i < 24; i++) begin
+            if (m_t == r) for (int s = 0; s < FR_BUSY_SOURCES; s++) fr_busy(s, f, 1'b0);
+            if (second == FR_FLR && m_t == seen - 1) pcie_vf_flr_req[f-1] = 1'b1;
+            if (second == FR_FW) begin
+              regs_func_rst_valid = (m_t == seen);
+              regs_func_rst_func  = (m_t == seen) ? FUNC_W'(f) : FUNC_W'($urandom);
+            end
+            @(negedge clk);
+          end
+          regs_func_rst_valid = 1'b0;
+          fr_settle(what);
+          // quiet in r and r + 1, picked in r + 2
+          check(fr_first_clear[f] == r + 3, $sformatf(
+                "%s: first clear %0d cycles after the busy input fell", what, fr_first_clear[f] - r
+                ));
+          check(fr_clears[f] == ((taken < r + 2) ? 1 : 2), $sformatf(
+                "%s: %0d clears for a cause taken %0d cycles after c0",
+                what,
+                fr_clears[f],
+                taken - (r + 2)
+                ));
+          check(!ctl_func_rdy[f] && !qctx_pair_valid[entry_qbase(f)], $sformatf(
+                "%s: VF ready or its pair left", what));
+          if (first == FR_FLR || second == FR_FLR) flr_finish(f, what);
+        end
+      end
+    end
+  endtask
+
+  // Several VFs reset at once: they wait side by side and their clears
+  // come one at a time in round robin.
+  task automatic test_fr_several();
+    int n = (VF_PAIRS < 6) ? VF_PAIRS : 6;
+    int source[NUM_FUNC];
+    int order[$];
+    int r;
+    for (int round = 0; round < 4; round++) begin
+      do_reset();
+      for (int f = 1; f <= n; f++) vf_up(f);
+      @(negedge clk);
+      for (int f = 1; f <= n; f++) begin
+        source[f] = $urandom_range(FR_BUSY_SOURCES - 1);
+        fr_busy(source[f], f, 1'b1);
+        if (f % 3 == 1) pcie_vf_flr_req[f-1] = 1'b1;
+        else if (f % 3 == 2) vf_cc[f][CC_EN_BIT] = 1'b0;
+      end
+      for (int f = 3; f <= n; f += 3) fr_cause(FR_FW, f);
+      wait_cycles(8);
+      case (round)
+        0: begin
+          // released together, cleared in VF order from the pointer
+          for (int f = 1; f <= n; f++) fr_busy(source[f], f, 1'b0);
+          r = m_t;
+        end
+        1: begin
+          // released apart in reverse order, cleared in that order
+          for (int f = n; f >= 1; f--) begin
+            fr_busy(source[f], f, 1'b0);
+            wait_cycles(8);
+          end
+        end
+        default: begin
+          for (int i = 0; i < 40; i++) begin
+            automatic int f = $urandom_range(1, n);
+            @(negedge clk);
+            fr_busy(source[f], f, (i < 30) ? 1'($urandom) : 1'b0);
+          end
+          for (int f = 1; f <= n; f++) fr_busy(source[f], f, 1'b0);
+        end
+      endcase
+      fr_settle($sformatf("%0d VFs, round %0d", n, round));
+      for (int f = 1; f <= n; f++) begin
+        fr_check_end(f, f % 3 == 1, f % 3 == 0, 1'b1, $sformatf(
+                     "VF %0d of %0d, round %0d", f, n, round));
+      end
+      order = fr_clear_order;
+      if (round == 0) begin
+        for (int i = 0; i < order.size(); i++) begin
+          check(order[i] == i + 1, $sformatf("clear %0d was of VF %0d", i, order[i]));
+        end
+        check(
+            order.size() == n && fr_first_clear[1] == r + 3 && fr_first_clear[n] == r + 3 + 6 *
+                  (n - 1),
+            "clears of VFs released together not one every 7 cycles");
+      end
+      if (round == 1) begin
+        for (int i = 0; i < order.size(); i++) begin
+          check(order[i] == n - i, $sformatf("clear %0d was of VF %0d", i, order[i]));
+        end
+      end
+      for (int f = 1; f <= n; f += 3) flr_finish(f, "several VFs");
+    end
+  endtask
+
+  // S23: an FLR or FW_FUNC_RESET taken at each cycle of the VF's enable,
+  // from its pick to after its RDY. The pair never outlives the reset, and
+  // the VF enables again on a free pair.
+  task automatic test_fr_enable_sweep();
+    int f, n0, seen;
+    string what;
+    for (int kind = FR_FLR; kind <= FR_FW; kind++) begin
+      for (int k = 0; k < 10; k++) begin
+        what = $sformatf("%s taken %0d cycles after the enable pick", fr_cause_name[kind], k);
+        do_reset();
+        f = $urandom_range(1, VF_PAIRS);
+        vf_setup(f);
+        @(negedge clk);
+        // the rise is seen now and the VF picked in the next cycle (e0)
+        vf_cc[f][CC_EN_BIT] = 1'b1;
+        n0 = m_t;
+        seen = n0 + k;
+        while (m_t < seen - ((kind == FR_FLR) ? 1 : 0)) @(negedge clk);
+        fr_cause(kind, f);
+        fr_settle(what);
+        fr_check_end(f, kind == FR_FLR, kind == FR_FW, 1'b1, what);
+        check(vf_loads[f] <= 1, $sformatf("%s: %0d loads", what, vf_loads[f]));
+        if (kind == FR_FLR) flr_finish(f, what);
+        // back online, CC.EN cleared and set: the enable finds its pair free
+        vf_setup(f);
+        @(negedge clk);
+        wait_cycles(3);
+        check(!ctl_func_cfs[f], $sformatf("%s: CFS kept with CC.EN 0", what));
+        vf_cc[f][CC_EN_BIT] = 1'b1;
+        vf_wait_served(f, 4 * REACT);
+        check(ctl_func_rdy[f] && !ctl_func_cfs[f], $sformatf("%s: no enable after the reset", what
+              ));
+      end
+    end
+  endtask
+
+  // CC.EN cleared and set again during the reset: the rise is kept and
+  // served after the end, and no second reset starts. During a firmware
+  // reset the VF is offline by then, so the kept enable fails.
+  task automatic test_fr_en_again();
+    int f, n0, source;
+    string what;
+    for (int kind = FR_LEVEL; kind <= FR_FW; kind += 2) begin
+      for (int k = 0; k < 16; k++) begin
+        what = $sformatf("%s reset, CC.EN set again %0d cycles in", fr_cause_name[kind], k);
+        do_reset();
+        f = $urandom_range(1, VF_PAIRS);
+        vf_up(f);
+        @(negedge clk);
+        source = $urandom_range(FR_BUSY_SOURCES - 1);
+        fr_busy(source, f, 1'b1);
+        n0 = m_t;
+        fr_cause(kind, f);
+        for (int i = 0; i < 24; i++) begin
+          if (m_t == n0 + 6) fr_busy(source, f, 1'b0);
+          if (kind == FR_FW && m_t == n0 + 1 + k / 2) vf_cc[f][CC_EN_BIT] = 1'b0;
+          if (m_t == n0 + 1 + k) vf_cc[f][CC_EN_BIT] = 1'b1;
+          @(negedge clk);
+        end
+        fr_settle(what);
+        wait_cycles(4 * REACT);
+        check(fr_takes[f] == 1 && fr_clears[f] == 1, $sformatf(
+              "%s: %0d takes and %0d clears", what, fr_takes[f], fr_clears[f]));
+        if (kind == FR_LEVEL) begin
+          check(ctl_func_rdy[f] && !ctl_func_cfs[f] && vf_loads[f] == 2, $sformatf(
+                "%s: RDY %0b CFS %0b after %0d loads",
+                what,
+                ctl_func_rdy[f],
+                ctl_func_cfs[f],
+                vf_loads[f]
+                ));
+        end else begin
+          check(!ctl_func_rdy[f] && ctl_func_cfs[f] && vf_loads[f] == 1, $sformatf(
+                "%s: RDY %0b CFS %0b after %0d loads",
+                what,
+                ctl_func_rdy[f],
+                ctl_func_cfs[f],
+                vf_loads[f]
+                ));
+        end
+      end
+    end
+  endtask
+
+  // An FLR whose request falls after done and rises again once done has
+  // fallen, and an FLR merged into a running controller reset of the VF.
+  task automatic test_fr_flr_again();
+    int f;
+    for (int round = 0; round < 4; round++) begin
+      do_reset();
+      f = $urandom_range(1, VF_PAIRS);
+      vf_up(f);
+      @(negedge clk);
+      fr_cause(FR_FLR, f);
+      fr_settle("first FLR");
+      flr_finish(f, "first FLR");
+      wait_cycles(round);
+      fr_cause(FR_FLR, f);
+      fr_settle("second FLR");
+      check(fr_takes[f] == 2 && fr_clears[f] == 2 && fr_dones[f] == 2, $sformatf(
+            "FLR twice: %0d takes, %0d clears, %0d dones", fr_takes[f], fr_clears[f], fr_dones[f]));
+      flr_finish(f, "second FLR");
+
+      do_reset();
+      f = $urandom_range(1, VF_PAIRS);
+      vf_up(f);
+      @(negedge clk);
+      fr_busy(round, f, 1'b1);
+      fr_cause(FR_LEVEL, f);
+      wait_cycles(3 + round);
+      fr_cause(FR_FLR, f);
+      wait_cycles(4);
+      fr_busy(round, f, 1'b0);
+      fr_settle("FLR in a controller reset");
+      fr_check_end(f, 1'b1, 1'b0, 1'b0, "FLR in a controller reset");
+      check(fr_dones[f] == 1, "FLR merged into a controller reset got no done");
+      flr_finish(f, "FLR in a controller reset");
+    end
+  endtask
+
+  // The PF's controller reset drain overlapping a VF's FLR, ending before,
+  // with or after it. Each ends on its own conditions.
+  task automatic test_fr_pf_drain();
+    int f, source;
+    for (int round = 0; round < 3; round++) begin
+      do_reset();
+      good_settings();
+      enable_ok();
+      f = $urandom_range(1, VF_PAIRS);
+      vf_up(f);
+      clear_counts();
+      @(negedge clk);
+      source = $urandom_range(FR_BUSY_SOURCES - 1);
+      fr_busy(source, f, 1'b1);
+      fr_cause(FR_FLR, f);
+      set_busy(1);
+      wait_cycles(2);
+      regs_cc[CC_EN_BIT] = 1'b0;
+      wait_cycles(10);
+      case (round)
+        0: begin
+          set_busy(0);
+          wait_rdy(1'b0, "PF drain did not end");
+          wait_cycles(10);
+          check(ctl_func_stop[f] && fr_clears[f] == 0, "VF reset ended by the PF drain");
+          fr_busy(source, f, 1'b0);
+        end
+        1: begin
+          fr_busy(source, f, 1'b0);
+          wait_cycles(20);
+          check(!ctl_func_stop[f] && fr_clears[f] == 1 && n_clear == 0,
+                "VF reset held up by the PF drain");
+          set_busy(0);
+        end
+        default: begin
+          fr_busy(source, f, 1'b0);
+          set_busy(0);
+        end
+      endcase
+      fr_settle("FLR beside the PF drain");
+      wait_cycles(REACT);
+      check(n_clear == 1 && !ctl_csts_rdy, "PF drain did not end");
+      fr_check_end(f, 1'b1, 1'b0, 1'b0, "FLR beside the PF drain");
+      flr_finish(f, "FLR beside the PF drain");
+    end
+  endtask
+
+  // Firmware resets of function 0 and of functions above NUM_VF take
+  // nothing. Then an FLR of every VF at once, which in a build without VFs
+  // must leave every function reset output at 0.
+  task automatic test_fr_other_functions();
+    do_reset();
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      regs_func_rst_valid = 1'b1;
+      regs_func_rst_func  = (i == 0) ? FUNC_PF : FUNC_W'(NUM_VF + i);
+      @(negedge clk);
+      regs_func_rst_valid = 1'b0;
+      wait_cycles(6);
+      check(ctl_func_stop == '0 && ctl_func_rst_take == '0 && ctl_func_flr == '0, $sformatf(
+            "firmware reset of function %0d taken", (i == 0) ? 0 : NUM_VF + i));
+    end
+    @(negedge clk);
+    pcie_vf_flr_req = '1;
+    if (NUM_VF == 0) begin
+      for (int i = 0; i < 30; i++) begin
+        @(negedge clk);
+        check(
+            ctl_func_stop == '0 && ctl_func_rst_take == '0 && ctl_func_rip == '0 &&
+                  ctl_func_flr == '0 && !ctl_func_clear_valid && pcie_vf_flr_done == '0,
+            "function reset output set in a build without VFs");
+      end
+    end else begin
+      fr_settle("FLR of every VF", 64 + 8 * NUM_FUNC);
+      for (int f = 1; f < NUM_FUNC; f++) begin
+        check(fr_takes[f] == 1 && fr_clears[f] == 1 && pcie_vf_flr_done[f-1], $sformatf(
+              "FLR of every VF: VF %0d had %0d takes and %0d clears", f, fr_takes[f], fr_clears[f]
+              ));
+      end
+    end
+    pcie_vf_flr_req = '0;
+    wait_cycles(3);
+    check(pcie_vf_flr_done == '0 && ctl_func_flr == '0, "FLR done kept after the requests fell");
+  endtask
+
+  // A deletion of a pair the VF owns, accepted in each cycle around the
+  // pick, holds the wait from its acceptance to its done. One accepted in
+  // the pick cycle itself is not seen.
+  task automatic test_fr_delete_sweep();
+    int f, q, n0, r, a;
+    string what;
+    for (int k = 0; k < 7; k++) begin
+      what = $sformatf("deletion accepted %0d cycles after the first idle cycle", k - 2);
+      do_reset();
+      f = $urandom_range(1, VF_PAIRS);
+      vf_up(f);
+      q = entry_qbase(f);
+      @(negedge clk);
+      fr_busy(0, f, 1'b1);
+      fr_cause(FR_FW, f);
+      wait_cycles(3);
+      n0 = m_t;
+      r = n0 + 4;
+      a = r - 2 + k;
+      cq_busy[q] = 1'b1;
+      for (int i = 0; i < 30; i++) begin
+        if (m_t == r) fr_busy(0, f, 1'b0);
+        regs_qdel_valid = (m_t == a);
+        regs_qdel_cq = 1'b1;
+        regs_qdel_qid = QID_W'(q);
+        if (m_t == a + 6) cq_busy[q] = 1'b0;
+        @(negedge clk);
+      end
+      regs_qdel_valid = 1'b0;
+      fr_settle(what);
+      check(fr_clears[f] == 1, $sformatf("%s: %0d clears", what, fr_clears[f]));
+      if (a <= r + 1) begin
+        check(fr_first_clear[f] > a + 6, $sformatf(
+              "%s: cleared %0d cycles after the deletion was accepted", what, fr_first_clear[f] - a
+              ));
+      end else begin
+        check(fr_first_clear[f] == r + 3, $sformatf(
+              "%s: cleared %0d cycles after the VF went idle", what, fr_first_clear[f] - r));
+      end
+    end
+  endtask
+
+  // VF 1 starts a second reset from a cause kept at its pick, and becomes
+  // ready again around the cycle VF 2 does. The turn goes on from VF 1, so
+  // VF 2 is cleared first when both are ready.
+  task automatic test_fr_rr_kept();
+    int n0, r1, r2;
+    for (int k = 0; k < 6; k++) begin
+      do_reset();
+      vf_up(1);
+      vf_up(2);
+      @(negedge clk);
+      fr_busy(1, 1, 1'b1);
+      fr_busy(2, 2, 1'b1);
+      vf_cc[1][CC_EN_BIT] = 1'b0;
+      vf_cc[2][CC_EN_BIT] = 1'b0;
+      wait_cycles(4);
+      n0 = m_t;
+      r1 = n0 + 2;
+      r2 = r1 + 7 + k;
+      for (int i = 0; i < 30; i++) begin
+        if (m_t == r1) fr_busy(1, 1, 1'b0);
+        if (m_t == r2) fr_busy(2, 2, 1'b0);
+        regs_func_rst_valid = (m_t == r1 + 2);
+        regs_func_rst_func  = 6'd1;
+        @(negedge clk);
+      end
+      regs_func_rst_valid = 1'b0;
+      fr_settle("kept reset beside a waiting VF");
+      check(fr_clears[1] == 2 && fr_clears[2] == 1, $sformatf(
+            "kept reset beside a waiting VF: %0d and %0d clears", fr_clears[1], fr_clears[2]));
+      if (r2 + 2 == r1 + 12) begin
+        check(fr_clear_order.size() == 3 && fr_clear_order[1] == 2, "VF 1 cleared twice in a row");
+      end
+    end
+  endtask
+
+  task automatic test_fr_all();
+    test_fr_other_functions();
+    if (VF_PAIRS > 0) begin
+      test_fr_causes();
+      test_fr_merge();
+      test_fr_several();
+      test_fr_delete_sweep();
+      if (VF_PAIRS >= 2) test_fr_rr_kept();
+      test_fr_enable_sweep();
+      test_fr_en_again();
+      test_fr_flr_again();
+      test_fr_pf_drain();
+    end
+  endtask
+
   initial begin
     wait_cycles(2);
     rst_n = 1'b1;
@@ -1021,6 +1922,7 @@ module tb;
     end
     test_vf_drain_all();
     test_vf_cfs();
+    test_fr_all();
     wait_cycles(5);
     $display("ctl: %0d VF register reads", vf_reads);
     if (errors == 0) $display("TEST PASSED");
