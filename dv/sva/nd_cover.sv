@@ -859,6 +859,64 @@ bind nd_ctl nd_ctl_vf_cover u_nd_ctl_vf_cover (
     .pending   (|vf_pend_q)
 );
 
+// function reset of the VFs
+module nd_ctl_func_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic level,
+    input logic flr,
+    input logic firmware,
+    input logic merge,
+    input logic keep,
+    input logic kept_start,
+    input logic waiting_several,
+    input logic pick_of_several,
+    input logic enable_held,
+    input logic delete_held,
+    input logic cfs_set
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_ctl_fr_level :
+  cover property (level);
+  c_ctl_fr_flr :
+  cover property (flr);
+  c_ctl_fr_firmware :
+  cover property (firmware);
+  c_ctl_fr_merge :
+  cover property (merge);
+  c_ctl_fr_keep :
+  cover property (keep);
+  c_ctl_fr_kept_start :
+  cover property (kept_start);
+  c_ctl_fr_waiting_several :
+  cover property (waiting_several);
+  c_ctl_fr_pick_of_several :
+  cover property (pick_of_several);
+  c_ctl_fr_enable_held :
+  cover property (enable_held);
+  c_ctl_fr_delete_held :
+  cover property (delete_held);
+  c_ctl_fr_cfs_set :
+  cover property (cfs_set);
+endmodule
+
+bind nd_ctl_func nd_ctl_func_cover u_nd_ctl_func_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .level          (|seen_level),
+    .flr            (|seen_flr),
+    .firmware       (|seen_fw),
+    .merge          (|(fr_merge & fr_taken)),
+    .keep           (|(fr_keep & fr_taken)),
+    .kept_start     (|(fr_start & fr_kept)),
+    .waiting_several($countones(fr_stop_q & ~fr_ready_q) > 1),
+    .pick_of_several(pick_found && $countones(pick_req) > 1),
+    .enable_held    (|(fr_en_busy & fr_stop_q)),
+    .delete_held    (|(del_func & fr_stop_q)),
+    .cfs_set        (|fr_cfs_set)
+);
+
 // queue owners and the VF admin pair load
 module nd_qctx_owner_cover (
     input logic clk,
