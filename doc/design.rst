@@ -33,8 +33,9 @@ nd_wdma     device-to-host data                   beat queue, burst buffer,
                                                   write tracker
 nd_cq       CQE posting, holding lists, drain     link RAM, outstanding writes
 nd_irq      coalescing, MSI-X writes, pending     per-vector counts and timers
-nd_ctl      CSTS, enable, drain, shutdown,        two state machines
-            queue deletion
+nd_ctl      CSTS, enable, drain, shutdown,        two state machines, per-VF
+            queue deletion, VF enable and         reset vectors
+            function reset
 =========== ===================================== ==============================
 
 Control state is reset and RAM contents are not. At the end of a controller
@@ -1901,6 +1902,16 @@ the B of the last CQE write, and the tag count and a table read of nd_irq
 for its message follow three cycles after that B, so the two cycles
 running cover that hand-over.
 
+nd_ctl counts the idle cycles only while the stop bit is high, and the wait
+of a VF is over in the cycle after its second idle cycle. A VF with nothing
+in flight is therefore picked at x + 4 at the earliest, its clear pulse
+comes at x + 5 and its reset ends at x + 10. The deletion machine holds the
+wait of the owners of both the SQ and the CQ of the pair it works on, taken
+from ``qctx_sq_owner`` and ``qctx_cq_owner_vec`` when the deletion is
+accepted, from that cycle until its done. A deletion accepted in the pick
+cycle itself is not seen. It can only be on a pair that is idle, so it ends
+a few cycles later, before the VF can be enabled again.
+
 A VF whose wait is over joins the clear vector. A round-robin pick takes
 one VF of it per clear step, and its payload is latched at the pick:
 
@@ -1925,8 +1936,10 @@ c6    RDY of the VF 0, CFS cleared (FLR) or set (FW_FUNC_RESET without
 A cause taken for a VF in reset before its pick (c0) is merged into it. A
 cause taken from c0 on is kept and starts a new reset in the cycle after
 c6. The level cause (CC.EN 0 with RDY 1) is not taken while the VF is in
-reset. The VF enable machine serves no VF that is in reset, and a CC.EN
-rise during the reset stays pending. An enable in service when a reset of
+reset. The VF enable machine serves no VF that is in reset or has a reset
+due (a cause kept from c0 on, or taken in c6), and a CC.EN rise during the
+reset stays pending. If the FLR request falls before done has risen, done
+is not raised and ``ctl_func_flr`` falls once the reset has ended. An enable in service when a reset of
 its VF is taken holds the wait until its RDY or CFS, and its pair is then
 disabled by the clear step, so RDY is 0 at the end of every reset. The
 PF's drain and the VF resets run side by side, and each ends on its own
@@ -2541,7 +2554,7 @@ Queue context:
    * - ``qctx_sq_owner``
      - NUM_Q x FUNC_W
      - nd_qctx
-     - nd_sqarb
+     - nd_sqarb, nd_ctl
      - level, registered (flops beside the class), changes with the valid
        bit one cycle after a creation is applied
    * - ``qctx_sq_admin``

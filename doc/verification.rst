@@ -779,6 +779,13 @@ VF enable passed, failed, a    ``c_ctl_vf_load``, ``c_ctl_vf_fail``,
 rise while ready, and the PF   ``c_ctl_vf_rise_while_ready``,
 drain meeting an enable        ``c_ctl_vf_pending_at_drain_end``,
                                ``c_ctl_vf_check_in_drain``
+function reset of a VF by each ``c_ctl_fr_level``, ``c_ctl_fr_flr``,
+cause, a second cause merged   ``c_ctl_fr_firmware``, ``c_ctl_fr_merge``,
+or kept for a new reset,       ``c_ctl_fr_keep``, ``c_ctl_fr_kept_start``,
+several VFs waiting and ready  ``c_ctl_fr_waiting_several``,
+at once, a wait held by an     ``c_ctl_fr_pick_of_several``,
+enable or a deletion, and CFS  ``c_ctl_fr_enable_held``,
+set at the end                 ``c_ctl_fr_delete_held``, ``c_ctl_fr_cfs_set``
 doorbell of another function,  ``c_qctx_doorbell_other_owner``,
 VF admin pair load meeting     ``c_qctx_vf_load_meets_create``,
 firmware creations             ``c_qctx_create_hold_two``
