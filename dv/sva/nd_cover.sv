@@ -203,24 +203,45 @@ endmodule
 
 bind nd_tags_func nd_tags_func_cover #(.NUM_VF(NUM_VF)) u_nd_tags_func_cover (.*);
 
-// read data responses
+// read data responses and function stops
 module nd_rdma_cover (
     input logic clk,
     input logic rst_n,
     input logic rvalid,
-    input logic [1:0] rresp
+    input logic [1:0] rresp,
+    input logic [63:0] stop,
+    input logic fire_read,
+    input logic fire_stop,
+    input logic [5:0] func,
+    input logic h2d_cut
 );
+  logic [63:0] stop_q;
+  always_ff @(posedge clk) stop_q <= stop;
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n); c_rdma_slverr :
   cover property (rvalid && rresp == 2'b10);
+  c_rdma_stop_with_read :
+  cover property (fire_read && stop[func] && !stop_q[func]);
+  c_rdma_stop_ends_job :
+  cover property (fire_stop && stop_q[func]);
+  c_rdma_stops_together :
+  cover property ($countones(stop & ~stop_q) > 1);
+  c_rdma_stop_cut :
+  cover property (h2d_cut && stop != 0);
 endmodule
 
 bind nd_rdma nd_rdma_cover u_nd_rdma_cover (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .rvalid(rdma_rvalid),
-    .rresp (rd_rresp)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rvalid   (rdma_rvalid),
+    .rresp    (rd_rresp),
+    .stop     (64'(ctl_func_stop)),
+    .fire_read(u_issue.fire_read),
+    .fire_stop(u_issue.fire_stop),
+    .func     (u_issue.sg_func_q),
+    .h2d_cut  (h2d_tvalid && h2d_tready && h2d_tuser)
 );
 
 // segments the walker hands to the movers

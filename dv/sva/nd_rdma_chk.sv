@@ -4,6 +4,8 @@ module nd_rdma_chk #(
     parameter int NUM_TAGS = 1024,
     parameter int NUM_RD = 48,
     parameter int FW_JOBS = 4,
+    parameter int NUM_VF = 32,
+    localparam int NUM_FUNC = NUM_VF + 1,
     localparam int TAG_W = $clog2(NUM_TAGS),
     localparam int SLOT_W = (NUM_RD > 1) ? $clog2(NUM_RD) : 1,
     localparam int SLOT_CNT_W = $clog2(NUM_RD + 1)
@@ -48,6 +50,9 @@ module nd_rdma_chk #(
     input logic [7:0] rdma_fin_sc,
     input logic rdma_idle,
     input logic [NUM_TAGS-1:0] tags_abort_vec,
+    input logic [NUM_FUNC-1:0] ctl_func_stop,
+    input logic [5:0] sg_func_q,
+    input logic ar_spare_valid,
     input logic run_q,
     input logic [$clog2(FW_JOBS+1)-1:0] job_fw_count_q,
     input logic fire_read,
@@ -149,6 +154,40 @@ module nd_rdma_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) fire_read |-> !abort_seen_q[sg_tag_q])
   else $error("%m: read issued for tag %0d after its abort mark", sg_tag_q);
 
+  // No read is decided for a function whose stop was high in the cycle
+  // before. At the port, a read address shown for the first time with a
+  // function stopped two cycles back can only be one decided earlier that
+  // waited in the spare entry of the AR slice.
+  logic [63:0] stop_seen_q;
+  logic [63:0] stop_seen2_q;
+  logic ar_held_q;
+  logic ar_spare_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_seen_q  <= '0;
+      stop_seen2_q <= '0;
+      ar_held_q    <= 1'b0;
+      ar_spare_q   <= 1'b0;
+    end else begin
+      stop_seen_q  <= 64'(ctl_func_stop);
+      stop_seen2_q <= stop_seen_q;
+      ar_held_q    <= rdma_arvalid && !rdma_arready;
+      ar_spare_q   <= ar_spare_valid;
+    end
+  end
+
+  no_read_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) fire_read |-> !stop_seen_q[sg_func_q])
+  else $error("%m: read issued for function %0d after its stop", sg_func_q);
+
+  wire ar_new = rdma_arvalid && !ar_held_q;
+
+  no_ar_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_new && stop_seen2_q[rdma_aruser] |-> ar_spare_q)
+  else $error("%m: read address of function %0d shown after its stop", rdma_aruser);
+
   // reads
   ar_id :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -234,9 +273,12 @@ endmodule
 bind nd_rdma nd_rdma_chk #(
     .NUM_TAGS(NUM_TAGS),
     .NUM_RD  (NUM_RD),
-    .FW_JOBS (FW_JOBS)
+    .FW_JOBS (FW_JOBS),
+    .NUM_VF  (NUM_VF)
 ) u_nd_rdma_chk (
     .*,
+    .sg_func_q     (u_issue.sg_func_q),
+    .ar_spare_valid(u_issue.u_ar_slice.spare_valid_q),
     .run_q         (u_req.run_q),
     .job_fw_count_q(u_req.job_fw_count_q),
     .sg_tag_q      (u_issue.sg_tag_q),

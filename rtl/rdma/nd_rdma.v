@@ -20,6 +20,7 @@ module nd_rdma (
     regs_rjob_off,
     regs_rjob_func,
     tags_abort_vec,
+    ctl_func_stop,
     rdma_seg_req_valid,
     rdma_seg_req_ready,
     rdma_seg_req_tag,
@@ -96,6 +97,7 @@ module nd_rdma (
   input wire [FWB_OFF_W-1:0] regs_rjob_off;
   input wire [FUNC_W-1:0] regs_rjob_func;
   input wire [NUM_TAGS-1:0] tags_abort_vec;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
   output wire rdma_seg_req_valid;
   input wire rdma_seg_req_ready;
   output wire [TAG_W-1:0] rdma_seg_req_tag;
@@ -159,6 +161,7 @@ module nd_rdma (
 
   nd_rdma_req #(
       .NUM_TAGS (NUM_TAGS),
+      .NUM_VF   (NUM_VF),
       .FW_JOBS  (FW_JOBS),
       .SEG_DEPTH(SEG_DEPTH),
       .SEQ_W    (SEQ_W)
@@ -177,6 +180,7 @@ module nd_rdma (
       .regs_rjob_off      (regs_rjob_off),
       .regs_rjob_func     (regs_rjob_func),
       .tags_abort_vec     (tags_abort_vec),
+      .ctl_func_stop      (ctl_func_stop),
       .rdma_seg_req_valid (rdma_seg_req_valid),
       .rdma_seg_req_ready (rdma_seg_req_ready),
       .rdma_seg_req_tag   (rdma_seg_req_tag),
@@ -232,11 +236,13 @@ module nd_rdma (
   nd_rdma_issue #(
       .NUM_TAGS(NUM_TAGS),
       .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF),
       .SEQ_W   (SEQ_W)
   ) u_issue (
       .clk           (clk),
       .rst_n         (rst_n),
       .tags_abort_vec(tags_abort_vec),
+      .ctl_func_stop (ctl_func_stop),
       .seg_valid     (seg_valid),
       .seg_pop       (seg_pop),
       .seg_addr      (seg_addr),

@@ -8,6 +8,7 @@ module nd_rdma_issue (
     clk,
     rst_n,
     tags_abort_vec,
+    ctl_func_stop,
     seg_valid,
     seg_pop,
     seg_addr,
@@ -63,10 +64,12 @@ module nd_rdma_issue (
   localparam SLOT_BEATS_W = 4;
   localparam SLOT_W = (RD_W > 0) ? RD_W : 1;
   localparam BLOCK_IDX_W = PAGE_SHIFT + 1 - BLOCK_SHIFT;
+  localparam FUNC_SEL_W = 1 << FUNC_W;
 
   input wire clk;
   input wire rst_n;
   input wire [NUM_TAGS-1:0] tags_abort_vec;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
   input wire seg_valid;
   output wire seg_pop;
   input wire [ADDR_W-1:0] seg_addr;
@@ -143,7 +146,18 @@ module nd_rdma_issue (
   // Abort marks of the segment being cut and of the one behind it, both
   // registered. The load decision depends on rdma_arready, so it cannot
   // steer the select; the mark of the loaded tag is taken from the head copy
-  // in the cycle after a load instead.
+  // in the cycle after a load instead. The stop bit of the segment's
+  // function joins each mark before its register.
+  reg [FUNC_SEL_W-1:0] stop_all;
+  integer func;
+
+  always @(*) begin
+    stop_all = {FUNC_SEL_W{1'b0}};
+    for (func = 0; func < NUM_FUNC; func = func + 1) begin
+      stop_all[func] = ctl_func_stop[func];
+    end
+  end
+
   reg sg_abort_cur_q;
   reg sg_abort_head_q;
   reg sg_loaded_q;
@@ -172,8 +186,8 @@ module nd_rdma_issue (
       sg_abort_head_q <= 1'b0;
       sg_loaded_q     <= 1'b0;
     end else begin
-      sg_abort_cur_q  <= tags_abort_vec[sg_tag_q];
-      sg_abort_head_q <= tags_abort_vec[seg_tag];
+      sg_abort_cur_q  <= tags_abort_vec[sg_tag_q] || stop_all[sg_func_q];
+      sg_abort_head_q <= tags_abort_vec[seg_tag] || stop_all[seg_func];
       sg_loaded_q     <= sg_load;
     end
   end

@@ -18,6 +18,7 @@ module nd_rdma_req (
     regs_rjob_off,
     regs_rjob_func,
     tags_abort_vec,
+    ctl_func_stop,
     rdma_seg_req_valid,
     rdma_seg_req_ready,
     rdma_seg_req_tag,
@@ -54,16 +55,17 @@ module nd_rdma_req (
   parameter FW_JOBS = 4;
   parameter SEG_DEPTH = 4;
   parameter SEQ_W = 7;
+  parameter NUM_VF = 32;
 
   localparam NUM_IOQ = 128;
   localparam NUM_RD = 48;
-  localparam NUM_VF = 0;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
 
   localparam BEAT_SHIFT = 5;
   localparam FW_CNT_W = $clog2(FW_JOBS + 1);
+  localparam FUNC_SEL_W = 1 << FUNC_W;
   localparam JOB_W = FUNC_W + TAG_W + LEN_W + 1 + FWB_ADDR_W;
   localparam SEG_FIFO_W = ADDR_W + SEG_W + 1 + 1 + SC_W + 1 + TAG_W + 1 + FWB_ADDR_W + SEQ_W + FUNC_W;
   localparam [LEN_W-1:0] SEG_MAX = 19'd4096;
@@ -83,6 +85,7 @@ module nd_rdma_req (
   input wire [FWB_OFF_W-1:0] regs_rjob_off;
   input wire [FUNC_W-1:0] regs_rjob_func;
   input wire [NUM_TAGS-1:0] tags_abort_vec;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
   output wire rdma_seg_req_valid;
   input wire rdma_seg_req_ready;
   output wire [TAG_W-1:0] rdma_seg_req_tag;
@@ -217,16 +220,28 @@ module nd_rdma_req (
 
   // The abort mark of the job's tag is selected from the next tag and
   // registered, so the 1,024-way select from the port ends in a flop. The
-  // mark is thus seen one cycle after it rises.
+  // mark is thus seen one cycle after it rises. The stop bit of the job's
+  // function is taken the same way and acts as the mark does.
   reg rq_abort_q;
+  reg [FUNC_SEL_W-1:0] stop_all;
+  integer func;
   wire [TAG_W-1:0] job_tag = job_data[FWB_ADDR_W+1+LEN_W+:TAG_W];
+  wire [FUNC_W-1:0] job_func = job_data[JOB_W-1-:FUNC_W];
   wire [TAG_W-1:0] rq_tag_next = job_pop ? job_tag : rq_tag_q;
+  wire [FUNC_W-1:0] rq_func_next = job_pop ? job_func : rq_func_q;
+
+  always @(*) begin
+    stop_all = {FUNC_SEL_W{1'b0}};
+    for (func = 0; func < NUM_FUNC; func = func + 1) begin
+      stop_all[func] = ctl_func_stop[func];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rq_abort_q <= 1'b0;
     end else begin
-      rq_abort_q <= tags_abort_vec[rq_tag_next];
+      rq_abort_q <= tags_abort_vec[rq_tag_next] || stop_all[rq_func_next];
     end
   end
 

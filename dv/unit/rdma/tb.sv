@@ -16,7 +16,9 @@ module tb;
   localparam int BIG_JOB = NUM_JOBS;
   localparam int FILL_FIRST = BIG_JOB + 1;
   localparam int PERF_FIRST = FILL_FIRST + NUM_TAGS;
-  localparam int ALL_JOBS = PERF_FIRST + PERF_JOBS - 1;
+  localparam int STOP_FIRST = PERF_FIRST + PERF_JOBS - 1;
+  localparam int STOP_BATCH = 40;
+  localparam int ALL_JOBS = STOP_FIRST + 2 * STOP_BATCH + 1;
   localparam int MAX_ACTIVE = 12;
   localparam int REGION_SHIFT = 24;
   localparam int WATCHDOG = 400000;
@@ -38,6 +40,7 @@ module tb;
   logic [FWB_OFF_W-1:0] regs_rjob_off = '0;
   logic [FUNC_W-1:0] regs_rjob_func = '0;
   logic [NUM_TAGS-1:0] abort_vec = '0;
+  logic [NUM_FUNC-1:0] func_stop = '0;
   logic seg_req_valid;
   logic seg_req_ready = 1'b0;
   logic [TAG_W-1:0] seg_req_tag;
@@ -100,6 +103,7 @@ module tb;
       .regs_rjob_off      (regs_rjob_off),
       .regs_rjob_func     (regs_rjob_func),
       .tags_abort_vec     (abort_vec),
+      .ctl_func_stop      (func_stop),
       .rdma_seg_req_valid (seg_req_valid),
       .rdma_seg_req_ready (seg_req_ready),
       .rdma_seg_req_tag   (seg_req_tag),
@@ -176,6 +180,9 @@ module tb;
   int pkt_bytes[ALL_JOBS];
   bit pkt_user[ALL_JOBS];
   bit fin_seen[ALL_JOBS];
+  bit stop_hit[ALL_JOBS];
+  longint stop_hit_at[ALL_JOBS];
+  int reads_of[ALL_JOBS];
 
   int tag_owner[NUM_TAGS];
   int accept_order[$];
@@ -192,6 +199,8 @@ module tb;
   bit fw_busy = 1'b0;
   int issued = 0;
   int dropped = 0;
+  int func_lo = 0;
+  int func_hi = NUM_VF;
 
   // test knobs
   int ar_stall_pct = 20;
@@ -235,6 +244,13 @@ module tb;
     longint region = (addr >> REGION_SHIFT) - 1;
     if (region < 0 || region >= ALL_JOBS) return -1;
     return int'(region);
+  endfunction
+
+  // a function in the range of the test phase whose stop is low
+  function automatic logic [FUNC_W-1:0] pick_func();
+    int func;
+    do func = $urandom_range(func_hi, func_lo); while (func_stop[func]);
+    return FUNC_W'(func);
   endfunction
 
   task automatic gen_job(int job, bit fw, bit aligned);
@@ -312,6 +328,8 @@ module tb;
     pkt_bytes[job] = 0;
     pkt_user[job] = 1'b0;
     fin_seen[job] = 1'b0;
+    stop_hit[job] = 1'b0;
+    reads_of[job] = 0;
     job_start[job] = cycle;
   endtask
 
@@ -332,7 +350,7 @@ module tb;
       do tag = $urandom_range(0, NUM_TAGS - 1); while (tag_owner[tag] >= 0);
       tag_owner[tag] = job;
       job_tag[job]   = tag;
-      job_func[job]  = FUNC_W'($urandom_range(NUM_VF, 0));
+      job_func[job]  = pick_func();
       gen_job(job, fw, aligned);
       active_jobs++;
       issued++;
@@ -438,7 +456,7 @@ module tb;
       seg.sc = job_err_sc[job];
       seg.len = min2(max, left);
       walk_err_given[job] = 1'b1;
-    end else if (abort_vec[job_tag[job]]) begin
+    end else if (abort_vec[job_tag[job]] || func_stop[job_func[job]]) begin
       seg.bucket = 1'b1;
       seg.len = min2(max, left);
     end else begin
@@ -558,6 +576,12 @@ module tb;
             $error("read for job %0d issued after its abort mark", rd.job);
             errors++;
           end
+          if (stop_hit[rd.job] && ar_shown_at > stop_hit_at[rd.job] + 1) begin
+            $error("read for job %0d shown %0d cycles after its function %0d stopped", rd.job,
+                   ar_shown_at - stop_hit_at[rd.job], job_func[rd.job]);
+            errors++;
+          end
+          reads_of[rd.job]++;
           if (rerr_off[rd.job] >= 0 && ar_shown_at > rerr_at[rd.job] + 4) begin
             $error("read for job %0d issued after a read error", rd.job);
             errors++;
@@ -720,6 +744,8 @@ module tb;
   int count_rerr = 0;
   int count_abort = 0;
   int count_cut = 0;
+  int count_stopped = 0;
+  int count_stop_cut = 0;
 
   task automatic check_fin(int job);
     bit exp_err;
@@ -736,7 +762,10 @@ module tb;
       exp_err = 1'b0;
       exp_sc  = SC_SUCCESS;
     end
-    clean = !exp_err && !aborted[job];
+    clean = !exp_err && !aborted[job] && !stop_hit[job];
+    // A stopped job drops its later segments unread, an error segment
+    // among them, so its finish may report no error.
+    if (stop_hit[job] && !fin_err) exp_err = 1'b0;
     if (fin_tag !== TAG_W'(job_tag[job]) || fin_fw !== job_fw[job] || fin_err !== exp_err ||
         (exp_err && fin_sc !== exp_sc)) begin
       $error("finish tag %0d fw %b err %b sc %h, expected job %0d tag %0d fw %b err %b sc %h",
@@ -786,6 +815,8 @@ module tb;
     count_walk_err += walk_err_given[job];
     count_rerr += (rerr_off[job] >= 0);
     count_abort += aborted[job];
+    count_stopped += stop_hit[job];
+    count_stop_cut += stop_hit[job] && !job_fw[job] && pkt_user[job];
   endtask
 
   always @(posedge clk) begin
@@ -823,6 +854,63 @@ module tb;
       abort_vec <= '0;
     end
   end
+
+  // Function stops. Every job of a stopped function that has not finished,
+  // including jobs still offered, runs on as an aborted one: no read shown
+  // later than the cycle after the stop, and its packet either whole or cut
+  // with TUSER.
+  int stop_same_cycle = 0;
+
+  task automatic stop_funcs(logic [63:0] mask);
+    for (int func = 0; func < NUM_FUNC; func++) if (mask[func]) func_stop[func] = 1'b1;
+    foreach (tag_owner[tag]) begin
+      automatic int job = tag_owner[tag];
+      if (job >= 0 && mask[job_func[job]] && !stop_hit[job]) begin
+        stop_hit[job] = 1'b1;
+        stop_hit_at[job] = cycle;
+      end
+    end
+  endtask
+
+  // raise the stops in a cycle in which a read of func is decided
+  task automatic stop_at_read(int func, logic [63:0] mask);
+    int waited = 0;
+    @(negedge clk);
+    while (!(dut.u_issue.fire_read && dut.u_issue.sg_func_q == FUNC_W'(func)) && waited < 200000)
+    begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited < 200000) stop_same_cycle++;
+    stop_funcs(mask);
+  endtask
+
+  task automatic release_stops(logic [63:0] mask);
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      foreach (tag_owner[tag]) begin
+        if (tag_owner[tag] >= 0 && mask[job_func[tag_owner[tag]]]) busy = 1'b1;
+      end
+    end while (busy);
+    @(negedge clk);
+    for (int func = 0; func < NUM_FUNC; func++) if (mask[func]) func_stop[func] = 1'b0;
+  endtask
+
+  task automatic stop_batch(int first, int func, logic [63:0] mask);
+    func_lo = 0;
+    func_hi = 4;
+    fork
+      issue_jobs(first, STOP_BATCH, 1'b0);
+      begin
+        repeat (150) @(posedge clk);
+        stop_at_read(func, mask);
+      end
+    join
+    while (fins + dropped < first + STOP_BATCH) @(posedge clk);
+    release_stops(mask);
+  endtask
 
   // Reset in mid-traffic: every job in flight is dropped, and no job may be
   // taken while the reset is on or in the cycle after it.
@@ -922,7 +1010,7 @@ module tb;
     // full rate: 4 KiB page-aligned Writes, 1 us reads in order
     perf = 1'b1;
     issue_jobs(PERF_FIRST, PERF_JOBS - 1, 1'b1);
-    while (fins + dropped < ALL_JOBS) @(posedge clk);
+    while (fins + dropped < STOP_FIRST) @(posedge clk);
     repeat (50) @(posedge clk);
     perf_cycles = perf_last_h2d - perf_first_h2d + 1;
     $display("full rate: %0d H2D beats in %0d cycles (%0d%%)", perf_h2d_beats, perf_cycles,
@@ -931,6 +1019,48 @@ module tb;
     if (NUM_RD >= 48 && perf_h2d_beats * 1000 < 846 * perf_cycles) begin
       $error("H2D below 13.0 GB/s");
       errors++;
+    end
+    perf = 1'b0;
+
+    // Stops, with every read address taken at once so that the cycle a
+    // read is shown is the cycle after it was decided: function 2 alone
+    // while 0, 1, 3 and 4 run, then 1, 3 and 4 together in one cycle.
+    if (NUM_VF >= 4) begin
+      ar_stall_pct = 0;
+      stop_batch(STOP_FIRST, 2, 64'h04);
+      stop_batch(STOP_FIRST + STOP_BATCH, 1, 64'h1a);
+
+      // A 64 KiB Write of function 1 whose reads fill every slot behind a
+      // held back end is stopped, so its packet is the data of those reads
+      // cut with TUSER.
+      begin
+        automatic int job = STOP_FIRST + 2 * STOP_BATCH;
+        func_lo  = 1;
+        func_hi  = 1;
+        hold_h2d = 1'b1;
+        big_job  = 1'b1;
+        issue_jobs(job, 1, 1'b1);
+        big_job = 1'b0;
+        repeat (1500) @(posedge clk);
+        @(negedge clk);
+        stop_funcs(64'h02);
+        hold_h2d = 1'b0;
+        while (fins + dropped < ALL_JOBS) @(posedge clk);
+        if (!pkt_user[job] || reads_of[job] != NUM_RD || pkt_bytes[job] != 512 * NUM_RD) begin
+          $error(
+              "stopped 64 KiB Write: %0d reads, packet of %0d bytes with TUSER %b, expected %0d reads, %0d bytes with TUSER",
+              reads_of[job], pkt_bytes[job], pkt_user[job], NUM_RD, 512 * NUM_RD);
+          errors++;
+        end
+        release_stops(64'h02);
+      end
+      repeat (50) @(posedge clk);
+      $display("stops: %0d jobs of stopped functions, %0d packets cut, %0d stops in a read cycle",
+               count_stopped, count_stop_cut, stop_same_cycle);
+      if (stop_same_cycle != 2 || count_stop_cut < 2) begin
+        $error("stop cases not reached");
+        errors++;
+      end
     end
     if (!idle) begin
       $error("rdma_idle low at the end");
