@@ -729,6 +729,7 @@ module nd_buffer_fv #(
           .regs_fws_tlast     (1'b0),
           .regs_fws_tid       ('0),
           .tags_abort_vec     ('0),
+          .ctl_func_stop      ('0),
           .wdma_seg_req_valid (req_valid),
           .wdma_seg_req_ready (req_ready),
           .wdma_seg_req_tag   (req_tag),

@@ -70,6 +70,7 @@ module nd_wdma_fv (
       .regs_fws_tlast     (1'b0),
       .regs_fws_tid       ('0),
       .tags_abort_vec     ('0),
+      .ctl_func_stop      ('0),
       .wdma_seg_req_valid (seg_req_valid),
       .wdma_seg_req_ready (seg_req_ready),
       .wdma_seg_req_tag   (seg_req_tag),

@@ -119,24 +119,47 @@ bind nd_sqfetch nd_sqfetch_room_cover u_nd_sqfetch_room_cover (
     .room (sz_room_sat)
 );
 
-// write data responses
+// write data responses and function stops
 module nd_wdma_cover (
     input logic clk,
     input logic rst_n,
     input logic bvalid,
-    input logic [1:0] bresp
+    input logic [1:0] bresp,
+    input logic [63:0] stop,
+    input logic go_write,
+    input logic go_drop,
+    input logic cut_close,
+    input logic cut_done,
+    input logic [5:0] func
 );
+  logic [63:0] stop_q;
+  always_ff @(posedge clk) stop_q <= stop;
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n); c_wdma_slverr :
   cover property (bvalid && bresp == 2'b10);
+  c_wdma_stop_with_write :
+  cover property (go_write && stop[func] && !stop_q[func]);
+  c_wdma_stop_drops :
+  cover property (go_drop && stop[func]);
+  c_wdma_stop_closes_burst :
+  cover property (cut_close && cut_done && stop[func]);
+  c_wdma_stops_together :
+  cover property ($countones(stop & ~stop_q) > 1);
 endmodule
 
 bind nd_wdma nd_wdma_cover u_nd_wdma_cover (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .bvalid(wdma_bvalid),
-    .bresp (wdma_bresp)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .bvalid   (wdma_bvalid),
+    .bresp    (wdma_bresp),
+    .stop     (64'(ctl_func_stop)),
+    .go_write (u_pack.go_write),
+    .go_drop  (u_pack.go_drop),
+    .cut_close(u_pack.cut_close),
+    .cut_done (u_pack.cut_done),
+    .func     (u_pack.sg_func_q)
 );
 
 // aborts

@@ -199,16 +199,23 @@ module nd_wdma_chk #(
 
 endmodule
 
-// Packing: bytes of a command that is aborted or failed stop being buffered
+// Packing: bytes of a command that is aborted, failed or of a stopped
+// function stop being buffered
 module nd_wdma_pack_chk #(
     parameter int NUM_TAGS = 1024,
+    parameter int NUM_VF = 32,
     parameter int BB_DEPTH = 64,
+    localparam int NUM_FUNC = NUM_VF + 1,
     localparam int TAG_W = $clog2(NUM_TAGS)
 ) (
     input logic clk,
     input logic rst_n,
     input logic go_write,
+    input logic push_burst,
+    input logic cut_close,
     input logic [TAG_W-1:0] sg_tag_q,
+    input logic [5:0] sg_func_q,
+    input logic [NUM_FUNC-1:0] func_stop,
     input logic [NUM_TAGS-1:0] abort_vec,
     input logic [NUM_TAGS-1:0] wr_err_vec,
     input logic [$clog2(BB_DEPTH+1)-1:0] bb_used_q,
@@ -227,6 +234,20 @@ module nd_wdma_pack_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     stop_seen_q && (tag_seen_q == sg_tag_q) |-> !go_write)
   else $error("%m: beat buffered for stopped tag %0d", sg_tag_q);
+
+  // No beat is buffered, and so no burst queued for its AW, for a function
+  // whose stop was high in the cycle before. Only the close of a burst
+  // holding beats buffered before the stop may still be queued.
+  logic [63:0] func_stop_seen_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) func_stop_seen_q <= '0;
+    else func_stop_seen_q <= 64'(func_stop);
+  end
+
+  no_write_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    func_stop_seen_q[sg_func_q] |-> !go_write && !(push_burst && !cut_close))
+  else $error("%m: beat buffered for function %0d after its stop", sg_func_q);
 
   buffer_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -273,6 +294,7 @@ bind nd_wdma nd_wdma_chk #(
 
 bind nd_wdma_pack nd_wdma_pack_chk #(
     .NUM_TAGS(NUM_TAGS),
+    .NUM_VF  (NUM_VF),
     .BB_DEPTH(BB_DEPTH)
 ) u_nd_wdma_pack_chk (.*);
 

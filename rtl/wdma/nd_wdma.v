@@ -19,6 +19,7 @@ module nd_wdma (
     regs_fws_tlast,
     regs_fws_tid,
     tags_abort_vec,
+    ctl_func_stop,
     wdma_seg_req_valid,
     wdma_seg_req_ready,
     wdma_seg_req_tag,
@@ -90,6 +91,7 @@ module nd_wdma (
   input wire regs_fws_tlast;
   input wire [TAG_W-1:0] regs_fws_tid;
   input wire [NUM_TAGS-1:0] tags_abort_vec;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
   output wire wdma_seg_req_valid;
   input wire wdma_seg_req_ready;
   output wire [TAG_W-1:0] wdma_seg_req_tag;
@@ -397,10 +399,12 @@ module nd_wdma (
 
   nd_wdma_pack #(
       .NUM_TAGS(NUM_TAGS),
+      .NUM_VF  (NUM_VF),
       .BB_DEPTH(BB_DEPTH)
   ) u_pack (
       .clk       (clk),
       .rst_n     (rst_n),
+      .func_stop (ctl_func_stop),
       .seg_valid (seg_valid),
       .seg_ready (seg_ready),
       .seg_data  (seg_data),

@@ -7,6 +7,7 @@
 module nd_wdma_pack (
     clk,
     rst_n,
+    func_stop,
     seg_valid,
     seg_ready,
     seg_data,
@@ -29,17 +30,18 @@ module nd_wdma_pack (
 );
 
   parameter NUM_TAGS = 1024;
+  parameter NUM_VF = 32;
   parameter BB_DEPTH = 64;
 
   localparam NUM_IOQ = 128;
   localparam NUM_RD = 48;
-  localparam NUM_VF = 0;
 
   `include "nd_defs.vh"
   `include "nd_params.vh"
 
   localparam BEAT_SHIFT = 5;
   localparam BEAT_BYTES = 32;
+  localparam FUNC_SEL_W = 1 << FUNC_W;
   localparam BB_AW = $clog2(BB_DEPTH);
   localparam BB_CNT_W = $clog2(BB_DEPTH + 1);
   localparam BURST_BEATS_W = 4;
@@ -53,6 +55,7 @@ module nd_wdma_pack (
 
   input wire clk;
   input wire rst_n;
+  input wire [NUM_FUNC-1:0] func_stop;
   input wire seg_valid;
   output wire seg_ready;
   input wire [SEG_FIFO_W-1:0] seg_data;
@@ -154,10 +157,21 @@ module nd_wdma_pack (
 
   assign dat_ready = !cur_valid_q || cur_pop;
 
+  // A stopped function counts as an abort mark on each of its tags.
+  reg [FUNC_SEL_W-1:0] stop_all;
+  integer func;
+
+  always @(*) begin
+    stop_all = {FUNC_SEL_W{1'b0}};
+    for (func = 0; func < NUM_FUNC; func = func + 1) begin
+      stop_all[func] = func_stop[func];
+    end
+  end
+
   // next segment
   wire sg_load = seg_valid && (!sg_valid_q || sg_finish);
   wire seg_drop = seg_bucket || seg_err || abort_vec[seg_tag] || wr_err_vec[seg_tag] ||
-      (seg_len == {SEG_W{1'b0}});
+      stop_all[seg_func] || (seg_len == {SEG_W{1'b0}});
 
   assign seg_ready = sg_load;
 
@@ -196,7 +210,7 @@ module nd_wdma_pack (
     if (!rst_n) begin
       sg_stop_q <= 1'b0;
     end else begin
-      sg_stop_q <= !sg_load && (abort_vec[sg_tag_q] || wr_err_vec[sg_tag_q]);
+      sg_stop_q <= !sg_load && (abort_vec[sg_tag_q] || wr_err_vec[sg_tag_q] || stop_all[sg_func_q]);
     end
   end
 

@@ -13,6 +13,9 @@ module tb;
   `include "nd_defs.vh"
   `include "nd_params.vh"
 
+  localparam int STOP_BATCH = 40;
+  localparam int STOP_FIRST = NUM_CMDS + PERF_CMDS;
+  localparam int ALL_CMDS = STOP_FIRST + 2 * STOP_BATCH;
   localparam int MAX_ACTIVE = 16;
   localparam int REGION_SHIFT = 24;
   localparam int WATCHDOG = 400000;
@@ -33,6 +36,7 @@ module tb;
   logic fws_tlast = 1'b0;
   logic [TAG_W-1:0] fws_tid = '0;
   logic [NUM_TAGS-1:0] abort_vec = '0;
+  logic [NUM_FUNC-1:0] func_stop = '0;
   logic seg_req_valid;
   logic seg_req_ready = 1'b0;
   logic [TAG_W-1:0] seg_req_tag;
@@ -85,6 +89,7 @@ module tb;
       .regs_fws_tlast     (fws_tlast),
       .regs_fws_tid       (fws_tid),
       .tags_abort_vec     (abort_vec),
+      .ctl_func_stop      (func_stop),
       .wdma_seg_req_valid (seg_req_valid),
       .wdma_seg_req_ready (seg_req_ready),
       .wdma_seg_req_tag   (seg_req_tag),
@@ -129,32 +134,34 @@ module tb;
     bit bucket;
   } piece_t;
 
-  piece_t pieces[NUM_CMDS+PERF_CMDS][$];
-  int cmd_tag[NUM_CMDS+PERF_CMDS];
-  logic [FUNC_W-1:0] cmd_func[NUM_CMDS+PERF_CMDS];
-  int cmd_len[NUM_CMDS+PERF_CMDS];
-  bit cmd_fw[NUM_CMDS+PERF_CMDS];
-  int cmd_err_at[NUM_CMDS+PERF_CMDS];
-  logic [7:0] cmd_err_sc[NUM_CMDS+PERF_CMDS];
-  bit cmd_abort[NUM_CMDS+PERF_CMDS];
-  int cmd_abort_delay[NUM_CMDS+PERF_CMDS];
-  bit cmd_slverr_ok[NUM_CMDS+PERF_CMDS];
-  int cmd_sent[NUM_CMDS+PERF_CMDS];
-  int cmd_epoch[NUM_CMDS+PERF_CMDS];
-  longint cmd_start[NUM_CMDS+PERF_CMDS];
+  piece_t pieces[ALL_CMDS][$];
+  int cmd_tag[ALL_CMDS];
+  logic [FUNC_W-1:0] cmd_func[ALL_CMDS];
+  int cmd_len[ALL_CMDS];
+  bit cmd_fw[ALL_CMDS];
+  int cmd_err_at[ALL_CMDS];
+  logic [7:0] cmd_err_sc[ALL_CMDS];
+  bit cmd_abort[ALL_CMDS];
+  int cmd_abort_delay[ALL_CMDS];
+  bit cmd_slverr_ok[ALL_CMDS];
+  int cmd_sent[ALL_CMDS];
+  int cmd_epoch[ALL_CMDS];
+  longint cmd_start[ALL_CMDS];
 
-  int walk_pos[NUM_CMDS+PERF_CMDS];
-  bit walk_err_given[NUM_CMDS+PERF_CMDS];
-  bit walk_done[NUM_CMDS+PERF_CMDS];
-  bit aborted[NUM_CMDS+PERF_CMDS];
-  bit slverr_hit[NUM_CMDS+PERF_CMDS];
-  bit fin_seen[NUM_CMDS+PERF_CMDS];
-  int bursts_open[NUM_CMDS+PERF_CMDS];
-  longint aw_mark[NUM_CMDS+PERF_CMDS];
-  byte unsigned wr_count[NUM_CMDS+PERF_CMDS][];
-  longint beat_at[NUM_CMDS+PERF_CMDS][];
-  longint abort_at[NUM_CMDS+PERF_CMDS];
-  longint slverr_at[NUM_CMDS+PERF_CMDS];
+  int walk_pos[ALL_CMDS];
+  bit walk_err_given[ALL_CMDS];
+  bit walk_done[ALL_CMDS];
+  bit aborted[ALL_CMDS];
+  bit slverr_hit[ALL_CMDS];
+  bit fin_seen[ALL_CMDS];
+  int bursts_open[ALL_CMDS];
+  longint aw_mark[ALL_CMDS];
+  byte unsigned wr_count[ALL_CMDS][];
+  longint beat_at[ALL_CMDS][];
+  longint abort_at[ALL_CMDS];
+  longint slverr_at[ALL_CMDS];
+  bit stop_hit[ALL_CMDS];
+  longint stop_hit_at[ALL_CMDS];
 
   int tag_owner[NUM_TAGS];
   int active_cmds = 0;
@@ -179,6 +186,8 @@ module tb;
   int walk_stall_pct = 20;
   int walk_lat_max = 6;
   int slverr_pct = 30;
+  int func_lo = 0;
+  int func_hi = NUM_VF;
 
   function automatic logic [7:0] pattern(int inst, int off);
     return 8'((inst * 37) ^ (off * 7) ^ (off >> 8) ^ 8'h5a);
@@ -263,6 +272,7 @@ module tb;
     aborted[inst] = 1'b0;
     slverr_hit[inst] = 1'b0;
     fin_seen[inst] = 1'b0;
+    stop_hit[inst] = 1'b0;
     bursts_open[inst] = 0;
     aw_mark[inst] = -1;
     cmd_sent[inst] = 0;
@@ -285,12 +295,19 @@ module tb;
 
   function automatic int owner_of(longint addr);
     longint region = (addr >> REGION_SHIFT) - 1;
-    if (region < 0 || region >= NUM_CMDS + PERF_CMDS) return -1;
+    if (region < 0 || region >= ALL_CMDS) return -1;
     return int'(region);
   endfunction
 
   // ---------------------------------------------------------------------
   // command issue
+
+  // a function in the range of the test phase whose stop is low
+  function automatic logic [FUNC_W-1:0] pick_func();
+    int func;
+    do func = $urandom_range(func_hi, func_lo); while (func_stop[func]);
+    return FUNC_W'(func);
+  endfunction
 
   task automatic issue_cmds(int first, int count, bit aligned);
     int tag;
@@ -300,7 +317,7 @@ module tb;
       do tag = $urandom_range(0, NUM_TAGS - 1); while (tag_owner[tag] >= 0);
       tag_owner[tag] = inst;
       cmd_tag[inst]  = tag;
-      cmd_func[inst] = FUNC_W'($urandom_range(NUM_VF, 0));
+      cmd_func[inst] = pick_func();
       gen_cmd(inst, ($urandom_range(99) < fw_pct), aligned);
       active_cmds++;
       issued++;
@@ -405,7 +422,16 @@ module tb;
     seg_t seg;
     int   pos = walk_pos[inst];
     int   left = cmd_len[inst] - pos;
-    seg = '{ready_at: 0, addr: '0, len: 0, last: 1'b0, bucket: 1'b0, err: 1'b0, sc: 8'h00, func: '0};
+    seg = '{
+        ready_at: 0,
+        addr: '0,
+        len: 0,
+        last: 1'b0,
+        bucket: 1'b0,
+        err: 1'b0,
+        sc: 8'h00,
+        func: '0
+    };
     if (walk_done[inst] || left <= 0) begin
       $error("segment request for tag %0d past the end of its transfer", cmd_tag[inst]);
       errors++;
@@ -420,7 +446,7 @@ module tb;
       seg.sc = cmd_err_sc[inst];
       seg.len = min2(max, left);
       walk_err_given[inst] = 1'b1;
-    end else if (abort_vec[cmd_tag[inst]]) begin
+    end else if (abort_vec[cmd_tag[inst]] || func_stop[cmd_func[inst]]) begin
       seg.bucket = 1'b1;
       seg.len = min2(max, left);
     end else begin
@@ -576,6 +602,12 @@ module tb;
                          off, inst);
                   errors++;
                 end
+                if (stop_hit[inst] && beat_at[inst][off/32] > stop_hit_at[inst] + 1) begin
+                  $error(
+                      "byte %0d of command %0d arrived after its function stopped and was written",
+                      off, inst);
+                  errors++;
+                end
                 if (slverr_hit[inst] && beat_at[inst][off/32] > slverr_at[inst] + 4) begin
                   $error("byte %0d of command %0d arrived after a write error and was written",
                          off, inst);
@@ -649,11 +681,15 @@ module tb;
   int count_wr_err = 0;
   int count_abort = 0;
   int count_bucket_end = 0;
+  int count_stopped = 0;
+  int count_stop_short = 0;
 
   task automatic check_fin(int inst);
     bit exp_err;
     logic [7:0] exp_sc;
     int limit;
+    int data_bytes = 0;
+    int bytes_written = 0;
 
     if (slverr_hit[inst]) begin
       exp_err = 1'b1;
@@ -688,6 +724,7 @@ module tb;
     count_walk_err += walk_err_given[inst];
     count_wr_err += slverr_hit[inst];
     count_abort += aborted[inst];
+    count_stopped += stop_hit[inst];
     count_bucket_end += pieces[inst][pieces[inst].size()-1].bucket;
 
     // a clean command writes each data byte once, an error stops at its byte
@@ -697,10 +734,14 @@ module tb;
           int off = pieces[inst][i].off; off < pieces[inst][i].off + pieces[inst][i].len; off++
       ) begin
         automatic int count = wr_count[inst][off];
+        if (!pieces[inst][i].bucket && off < limit) begin
+          data_bytes++;
+          bytes_written += count;
+        end
         if (count > 1) begin
           $error("byte %0d of command %0d written %0d times", off, inst, count);
           errors++;
-        end else if (!aborted[inst] && !slverr_hit[inst]) begin
+        end else if (!aborted[inst] && !slverr_hit[inst] && !stop_hit[inst]) begin
           if (!pieces[inst][i].bucket && off < limit && count != 1) begin
             $error("byte %0d of command %0d never written", off, inst);
             errors++;
@@ -712,6 +753,7 @@ module tb;
         if (errors > 20) $fatal(1, "too many errors");
       end
     end
+    count_stop_short += stop_hit[inst] && (bytes_written < data_bytes);
   endtask
 
   // finishes, and abort marks held until the tag's finish
@@ -745,6 +787,63 @@ module tb;
       abort_vec <= '0;
     end
   end
+
+  // Function stops. Every command of a stopped function that has not
+  // finished, including one still queued at the back end, runs on as an
+  // aborted one: its packet is taken whole, no byte of it that arrives after
+  // the stop is written, it still finishes, and the commands of the other
+  // functions write every byte as before.
+  int stop_same_cycle = 0;
+
+  task automatic stop_funcs(logic [63:0] mask);
+    for (int func = 0; func < NUM_FUNC; func++) if (mask[func]) func_stop[func] = 1'b1;
+    foreach (tag_owner[tag]) begin
+      automatic int inst = tag_owner[tag];
+      if (inst >= 0 && mask[cmd_func[inst]] && !stop_hit[inst]) begin
+        stop_hit[inst] = 1'b1;
+        stop_hit_at[inst] = cycle;
+      end
+    end
+  endtask
+
+  // raise the stops in a cycle in which a beat of func is buffered for a write
+  task automatic stop_at_write(int func, logic [63:0] mask);
+    int waited = 0;
+    @(negedge clk);
+    while (!(dut.u_pack.go_write && dut.u_pack.sg_func_q == FUNC_W'(func)) && waited < 200000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited < 200000) stop_same_cycle++;
+    stop_funcs(mask);
+  endtask
+
+  task automatic release_stops(logic [63:0] mask);
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      foreach (tag_owner[tag]) begin
+        if (tag_owner[tag] >= 0 && mask[cmd_func[tag_owner[tag]]]) busy = 1'b1;
+      end
+    end while (busy);
+    @(negedge clk);
+    for (int func = 0; func < NUM_FUNC; func++) if (mask[func]) func_stop[func] = 1'b0;
+  endtask
+
+  task automatic stop_batch(int first, int func, logic [63:0] mask);
+    func_lo = 0;
+    func_hi = 4;
+    fork
+      issue_cmds(first, STOP_BATCH, 1'b0);
+      begin
+        repeat (150) @(posedge clk);
+        stop_at_write(func, mask);
+      end
+    join
+    while (fins + dropped < first + STOP_BATCH) @(posedge clk);
+    release_stops(mask);
+  endtask
 
   // Reset in mid-traffic: every command in flight is dropped, and no input
   // may be taken while the reset is on or in the cycle after it.
@@ -815,6 +914,22 @@ module tb;
     if (perf_w_beats * 100 < 90 * perf_cycles) begin
       $error("W carries data in fewer than 90%% of cycles");
       errors++;
+    end
+    perf = 1'b0;
+
+    // stops: function 2 alone while 0, 1, 3 and 4 run, then 1, 3 and 4
+    // together in one cycle
+    if (NUM_VF >= 4) begin
+      stop_batch(STOP_FIRST, 2, 64'h04);
+      stop_batch(STOP_FIRST + STOP_BATCH, 1, 64'h1a);
+      repeat (50) @(posedge clk);
+      $display(
+          "stops: %0d commands of stopped functions, %0d with bytes left unwritten, %0d stops in a write cycle",
+          count_stopped, count_stop_short, stop_same_cycle);
+      if (stop_same_cycle != 2 || count_stop_short < 2) begin
+        $error("stop cases not reached");
+        errors++;
+      end
     end
     if (!idle) begin
       $error("wdma_idle low at the end");
