@@ -1510,6 +1510,22 @@ still goes out. In the same way read addresses leave through a two-entry
 register slice, so ``rdma_arready`` ends in the slice and not in the issue
 decision with the slot table writes behind it.
 
+The stop of a function acts through the same registers. Beside each of the
+three mark selects we select the ``ctl_func_stop`` bit of the function that
+the job carries for ``rdma_aruser`` and OR it into the mark before its flop,
+so a job of a stopped function is handled exactly as an aborted one. The
+request stage asks the walker for nothing more, the issue stage takes a slot
+without a read, and the realigner ends the H2D packet with TLAST and
+``h2d_tuser``. A read decided in the cycle the stop rises still goes out,
+and no read of the function is decided after that. The select is 64 to 1
+on six bits, much smaller than the mark's, so it adds no stage. Note that a
+read decided before the stop can wait in the spare entry of the AR slice
+while ``rdma_arready`` is low and is presented when the main entry leaves,
+so under back-pressure it reaches the read multiplexer later than a cycle
+after the stop, as it does after an abort mark. The finish of a stopped job
+may carry no error where the walk failed behind its early end, because the
+segments after the early end are dropped unread.
+
 The stages sit in modules of their own under ``nd_rdma``. ``nd_rdma_req``
 holds the job queue, the request stage and the segment FIFO,
 ``nd_rdma_issue`` cuts the segments into reads and keeps the abort marks, the
@@ -1536,6 +1552,18 @@ two bursts wait for their W beats, so data AWs never fill the write
 multiplexer's order queue and a CQE or MSI-X address behind them is taken at
 once. Dropped segments (bucket, error, abort, or a tag whose earlier write
 failed) are consumed at one beat per cycle.
+
+The stop of a function counts as an abort mark on every tag of that
+function. The ``ctl_func_stop`` bit of the segment's function is ORed into
+the mark at both places where the mark acts: at the load of a segment,
+which is then dropped whole, and in the flop that stops the active segment
+part way. A beat of a stopped function is thus never put in the burst
+buffer later than one cycle after the stop rises, and an open burst is
+closed with the beats it already holds. Bursts already in the AW queue are
+written and finish normally, because their W beats may have left ahead of
+the AW. While W or the write multiplexer holds them back, the eight bursts
+of that queue and the closed one can present their AW after the stop, as
+they do after an abort mark.
 
 Every AW enters a 64-entry in-order tracker with its tag and a flag for the
 command's last burst. When a command's last byte is consumed without a write
@@ -1867,8 +1895,10 @@ nd_ptrwalk  no list or first-line read; segments are bucket segments, as for
             a tag with its abort mark, and a held Read's first-line report is
             given without the read
 nd_rdma     a job of the function is treated as a job whose tag has its abort
-            mark: no host read, and its H2D packet ends with ``h2d_tuser``
-nd_wdma     bytes are consumed without a host write, as for an abort mark
+            mark: no host read, and its H2D packet ends with ``h2d_tuser``;
+            a read already in the AR slice still goes out
+nd_wdma     bytes are consumed without a host write, as for an abort mark; a
+            burst already in the AW queue is written
 nd_cq       no CQE write: records of the function are freed as under
             ``ctl_discard``, and every CQ whose owner is stopped and that has
             parked tags is marked for replay, so its parked tags are freed the
@@ -1881,7 +1911,9 @@ Each unit registers the bit of the function it is deciding for (a
 NUM_FUNC-to-1 selection of the flop vector), so a transaction decided in
 the cycle the stop rises can still leave the unit one cycle later, and
 none after that. The host multiplexers add their register slices, which is
-why the port rule is x + 6. nd_cq takes the owner of every CQ from owner
+why the port rule is x + 6. The movers decide a read or a burst ahead of its
+address, and what they decided before the stop can still wait behind
+back-pressure, as the sections on the two movers describe. nd_cq takes the owner of every CQ from owner
 flops of nd_qctx (``qctx_cq_owner_vec``), since its parked CQs are found by
 owner and not through a record.
 
