@@ -28,8 +28,31 @@ module nd_qctx_chk #(
     input logic [NUM_IOQ:0] qctx_sq_admin,
     input logic [6*NUM_IOQ+5:0] qctx_sq_owner,
     input logic [NUM_IOQ:0] qctx_vec_bound,
-    input logic [NUM_IOQ:0] qctx_pair_valid
+    input logic [NUM_IOQ:0] qctx_pair_valid,
+    input logic ctl_func_clear_valid,
+    input logic [5:0] ctl_func_clear_func,
+    input logic [6*NUM_IOQ+5:0] qctx_cq_owner_vec,
+    input logic [NUM_IOQ:0] sq_init_vec,
+    input logic [NUM_IOQ:0] cq_init_vec
 );
+
+  // A function clear step leaves no I/O pair of the function, neither by its
+  // SQ's owner nor by its CQ's own, unless a creation wrote it in that cycle.
+  for (genvar q = 1; q <= NUM_IOQ; q++) begin : g_func_clear
+    func_clear_deletes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctl_func_clear_valid && !sq_init_vec[q] && !cq_init_vec[q] &&
+        qctx_sq_owner[6*q+:6] == ctl_func_clear_func &&
+        qctx_cq_owner_vec[6*q+:6] == ctl_func_clear_func |=> !qctx_pair_valid[q])
+    else $error("%m: pair %0d of the cleared function still exists", q);
+
+    func_clear_lone_cq :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctl_func_clear_valid && !sq_init_vec[q] && !cq_init_vec[q] &&
+        qctx_cq_owner_vec[6*q+:6] == ctl_func_clear_func && !sq_valid_q[q] |=>
+        !qctx_pair_valid[q])
+    else $error("%m: CQ %0d of the cleared function survives without its SQ", q);
+  end
 
   work_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(qctx_sq_work))

@@ -82,7 +82,13 @@ module nd_qctx (
     qctx_sq_owner,
     qctx_sq_admin,
     qctx_vec_bound,
-    qctx_pair_valid
+    qctx_pair_valid,
+    ctl_func_clear_valid,
+    ctl_func_clear_func,
+    ctl_func_clear_flr,
+    ctl_func_clear_regs,
+    ctl_func_clear_offline,
+    qctx_cq_owner_vec
 );
 
   parameter NUM_IOQ = 128;
@@ -181,6 +187,15 @@ module nd_qctx (
   output wire [NUM_Q-1:0] qctx_sq_admin;
   output reg [NUM_Q-1:0] qctx_vec_bound;
   output wire [NUM_Q-1:0] qctx_pair_valid;
+  input wire ctl_func_clear_valid;
+  input wire [FUNC_W-1:0] ctl_func_clear_func;
+  // The register and ONLINE parts of a clear step are carried out in nd_regs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire ctl_func_clear_flr;
+  input wire ctl_func_clear_regs;
+  input wire ctl_func_clear_offline;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [FUNC_W*NUM_Q-1:0] qctx_cq_owner_vec;
 
   integer q;
 
@@ -306,14 +321,29 @@ module nd_qctx (
   reg [FUNC_W-1:0] sq_owner_q[1:NUM_Q-1];
   reg [NUM_Q-1:1] sq_admin_q;
   reg [VEC_W-1:0] cq_vec_q[1:NUM_Q-1];
+  reg [FUNC_W-1:0] cq_owner_q[1:NUM_Q-1];
+
+  // Function clear step: every SQ and CQ compares its own owner flops with
+  // the function, so a CQ created without its SQ goes too.
+  reg [NUM_Q-1:0] sq_func_hit;
+  reg [NUM_Q-1:0] cq_func_hit;
+
+  always @(*) begin
+    sq_func_hit = {NUM_Q{1'b0}};
+    cq_func_hit = {NUM_Q{1'b0}};
+    for (q = 1; q < NUM_Q; q = q + 1) begin
+      sq_func_hit[q] = ctl_func_clear_valid && (sq_owner_q[q] == ctl_func_clear_func);
+      cq_func_hit[q] = ctl_func_clear_valid && (cq_owner_q[q] == ctl_func_clear_func);
+    end
+  end
 
   always @(*) begin
     if (ctl_clear) begin
       sq_valid_d = {NUM_Q{1'b0}};
       cq_valid_d = {NUM_Q{1'b0}};
     end else begin
-      sq_valid_d = (sq_valid_q & ~(qdis_dec &{NUM_Q{!ctl_qdis_cq}})) | sq_init_vec;
-      cq_valid_d = (cq_valid_q & ~(qdis_dec &{NUM_Q{ctl_qdis_cq}})) | cq_init_vec;
+      sq_valid_d = (sq_valid_q & ~(qdis_dec &{NUM_Q{!ctl_qdis_cq}}) & ~sq_func_hit) | sq_init_vec;
+      cq_valid_d = (cq_valid_q & ~(qdis_dec &{NUM_Q{ctl_qdis_cq}}) & ~cq_func_hit) | cq_init_vec;
     end
   end
 
@@ -326,6 +356,7 @@ module nd_qctx (
         sq_class_q[q] <= {CLS_W{1'b0}};
         sq_owner_q[q] <= FUNC_PF;
         cq_vec_q[q]   <= {VEC_W{1'b0}};
+        cq_owner_q[q] <= FUNC_PF;
       end
     end else begin
       sq_valid_q <= sq_valid_d;
@@ -337,7 +368,8 @@ module nd_qctx (
           sq_admin_q[q] <= create_admin;
         end
         if (cq_init_vec[q]) begin
-          cq_vec_q[q] <= create_vec;
+          cq_vec_q[q]   <= create_vec;
+          cq_owner_q[q] <= create_owner;
         end
       end
     end
@@ -345,20 +377,25 @@ module nd_qctx (
 
   generate
     for (g = 1; g < NUM_Q; g = g + 1) begin : g_class
-      assign qctx_sq_class[g*CLS_W+:CLS_W]   = sq_class_q[g];
+      assign qctx_sq_class[g*CLS_W+:CLS_W] = sq_class_q[g];
       assign qctx_sq_owner[g*FUNC_W+:FUNC_W] = sq_owner_q[g];
+      assign qctx_cq_owner_vec[g*FUNC_W+:FUNC_W] = cq_owner_q[g];
     end
   endgenerate
   assign qctx_sq_class[CLS_W-1:0] = QPRIO_URGENT;
   assign qctx_sq_owner[FUNC_W-1:0] = FUNC_PF;
+  assign qctx_cq_owner_vec[FUNC_W-1:0] = FUNC_PF;
   assign qctx_sq_admin = {sq_admin_q, 1'b1};
   assign qctx_pair_valid = sq_valid_q | cq_valid_q;
 
   // Bound bit of every vector. A creation sets the bit of its vector and the
   // deletion of a valid CQ clears the bit of the vector it was created on.
   // With two CQs on one vector the first deletion clears it, which the
-  // firmware's own range rule covers.
+  // firmware's own range rule covers. Each vector also keeps the owner of the
+  // CQ that set its bit last, and a function clear step clears the bits its
+  // CQs set, which saves comparing every CQ's vector with every vector.
   reg [VEC_W-1:0] qdis_vec;
+  reg [FUNC_W-1:0] bound_owner_q[0:NUM_Q-1];
   reg [NUM_Q-1:0] bound_set;
   reg [NUM_Q-1:0] bound_clr;
   wire qdis_cq_io = ctl_qdis_valid && ctl_qdis_cq && (ctl_qdis_qid != 0) &&
@@ -371,7 +408,23 @@ module nd_qctx (
     end
     for (q = 0; q < NUM_Q; q = q + 1) begin
       bound_set[q] = (create_cq_io && (create_vec == q[VEC_W-1:0])) || (ctl_load_admin && q == 0);
-      bound_clr[q] = qdis_cq_io && (qdis_vec == q[VEC_W-1:0]);
+      bound_clr[q] = (qdis_cq_io && (qdis_vec == q[VEC_W-1:0])) ||
+          (ctl_func_clear_valid && (bound_owner_q[q] == ctl_func_clear_func));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < NUM_Q; q = q + 1) begin
+        bound_owner_q[q] <= FUNC_PF;
+      end
+    end else begin
+      for (q = 0; q < NUM_Q; q = q + 1) begin
+        if (bound_set[q]) begin
+          bound_owner_q[q] <= (create_cq_io && (create_vec == q[VEC_W-1:0])) ? create_owner :
+              FUNC_PF;
+        end
+      end
     end
   end
 

@@ -72,6 +72,8 @@ module tb;
   logic [QID_W-1:0] cq_tail_wr_cqid;
   logic [QPTR_W-1:0] cq_tail_wr_tail;
   logic cq_tail_wr_phase;
+  logic ctl_func_clear_valid;
+  logic [FUNC_W-1:0] ctl_func_clear_func;
 
   // answers
   wire qctx_db_exists;
@@ -99,6 +101,7 @@ module tb;
   wire [QPTR_W-1:0] qctx_cq_sq_chead;
   wire [NUM_Q-1:0] qctx_sq_work;
   wire [CLS_W*NUM_Q-1:0] qctx_sq_class;
+  wire [FUNC_W*NUM_Q-1:0] qctx_cq_owner_vec;
 
   nd_qctx #(
       .NUM_IOQ (NUM_IOQ),
@@ -182,7 +185,13 @@ module tb;
       .qctx_sq_owner         (qctx_sq_owner),
       .qctx_sq_admin         (qctx_sq_admin),
       .qctx_vec_bound        (qctx_vec_bound),
-      .qctx_pair_valid       (qctx_pair_valid)
+      .qctx_pair_valid       (qctx_pair_valid),
+      .ctl_func_clear_valid  (ctl_func_clear_valid),
+      .ctl_func_clear_func   (ctl_func_clear_func),
+      .ctl_func_clear_flr    (1'b1),
+      .ctl_func_clear_regs   (1'b0),
+      .ctl_func_clear_offline(1'b0),
+      .qctx_cq_owner_vec     (qctx_cq_owner_vec)
   );
 
   // context model
@@ -255,7 +264,10 @@ module tb;
   logic [NUM_Q-1:0] exp_admin;
   logic [NUM_Q-1:0] exp_bound;
   logic [NUM_Q-1:0] exp_pair;
+  logic [FUNC_W*NUM_Q-1:0] exp_cq_owner;
   int owner_drops = 0;
+  int func_clears = 0;
+  int lone_cq_clears = 0;
 
   // the lookup type is needed to decide which answers are meaningful
   logic regs_db_lk_cq_q;
@@ -286,6 +298,8 @@ module tb;
   create_t vf_sq_req;
   create_t vf_cq_req;
   logic [NUM_Q-1:0] bound = '0;
+  // owner of the CQ that bound each vector last
+  logic [FUNC_W-1:0] bound_owner[NUM_Q];
   int vf_meets = 0;
   int fw_waits = 0;
 
@@ -307,7 +321,10 @@ module tb;
       cq[c.qid].tail  = 0;
       cq[c.qid].phase = 1;
       cq[c.qid].owner = c.owner;
-      if (c.vec < NUM_Q) bound[c.vec] = 1;
+      if (c.vec < NUM_Q) begin
+        bound[c.vec] = 1;
+        bound_owner[c.vec] = c.owner;
+      end
     end else begin
       sq[c.qid].valid = 1;
       sq[c.qid].known = 1;
@@ -350,6 +367,20 @@ module tb;
       end else sq[ctl_qdis_qid].valid = 0;
     end
 
+    // A function clear step deletes every I/O SQ and CQ whose own owner is
+    // the function, and unbinds the vectors its CQs bound.
+    if (ctl_func_clear_valid) begin
+      func_clears++;
+      for (int q = 1; q < NUM_Q; q++) begin
+        if (cq[q].valid && cq[q].owner == ctl_func_clear_func && !sq[q].valid) lone_cq_clears++;
+        if (sq[q].owner == ctl_func_clear_func) sq[q].valid = 0;
+        if (cq[q].owner == ctl_func_clear_func) cq[q].valid = 0;
+      end
+      for (int v = 0; v < NUM_Q; v++) begin
+        if (bound_owner[v] == ctl_func_clear_func) bound[v] = 0;
+      end
+    end
+
     // the creation write of this cycle
     if (vf_sq_due) begin
       now = vf_sq_req;
@@ -387,6 +418,7 @@ module tb;
       cq[0].tail = 0;
       cq[0].phase = 1;
       bound[0] = 1;
+      bound_owner[0] = FUNC_PF;
     end
     if (ctl_clear) begin
       for (int q = 0; q < NUM_Q; q++) begin
@@ -476,6 +508,7 @@ module tb;
       exp_owner[q*FUNC_W+:FUNC_W] = owner_of(0, QID_W'(q));
       exp_admin[q] = (q == 0) || sq[q].admin;
       exp_pair[q] = sq[q].valid || cq[q].valid;
+      exp_cq_owner[q*FUNC_W+:FUNC_W] = (q == 0) ? FUNC_PF : cq[q].owner;
     end
   endtask
 
@@ -568,6 +601,10 @@ module tb;
       $error("cycle %0t: pair valid bits %h, expected %h", $time, qctx_pair_valid, exp_pair);
       errors++;
     end
+    if (qctx_cq_owner_vec !== exp_cq_owner) begin
+      $error("cycle %0t: CQ owners %h, expected %h", $time, qctx_cq_owner_vec, exp_cq_owner);
+      errors++;
+    end
   endtask
 
   // queue picks: mostly a hot set, so that clients collide, sometimes any
@@ -620,6 +657,8 @@ module tb;
     sqfetch_chead_wr_valid = 0;
     cq_ctx_rd_valid = 0;
     cq_tail_wr_valid = 0;
+    ctl_func_clear_valid = 0;
+    ctl_func_clear_func = FUNC_PF;
   endtask
 
   // lookup values near the size, head and tail of the queue asked about
@@ -699,6 +738,10 @@ module tb;
     regs_asq = {$urandom(), $urandom()};
     regs_acq = {$urandom(), $urandom()};
     ctl_clear = $urandom_range(999) < clear_permille;
+    if (NUM_VF > 0 && $urandom_range(999) < 4) begin
+      ctl_func_clear_valid = 1;
+      ctl_func_clear_func  = FUNC_W'($urandom_range(NUM_VF, 1));
+    end
 
     if ((regs_db_sq_wr || regs_db_cq_wr) && (regs_db_wr_qid == sqfetch_ctx_rd_qid ||
         regs_db_wr_qid == regs_db_lk_qid || regs_db_wr_qid == cq_ctx_rd_cqid)) begin
@@ -722,6 +765,7 @@ module tb;
     vf_cq_due = 0;
     bound = '0;
     for (int q = 0; q < NUM_Q; q++) begin
+      bound_owner[q] = FUNC_PF;
       sq[q] = '{
           valid: 0,
           known: 0,
@@ -759,6 +803,57 @@ module tb;
     exp_admin = 1;
     exp_bound = '0;
     exp_pair = '0;
+    exp_cq_owner = '0;
+  endtask
+
+  // A VF's CQ without its SQ and one of another VF beside it, on vectors of
+  // their own, and then the clear step of the first VF while the second
+  // keeps its CQ. The clear meets a creation for the other VF in the same
+  // cycle.
+  task automatic directed_lone_cq(int rounds);
+    logic [ QID_W-1:0] lone;
+    logic [ QID_W-1:0] other;
+    logic [FUNC_W-1:0] func;
+    logic [FUNC_W-1:0] other_func;
+    for (int r = 0; r < rounds; r++) begin
+      lone = QID_W'($urandom_range(NUM_IOQ, 1));
+      other = (lone == NUM_IOQ) ? 1 : lone + 1;
+      func = FUNC_W'($urandom_range(NUM_VF, 1));
+      other_func = (func == NUM_VF) ? FUNC_W'(1) : func + 1;
+      for (int c = 0; c < 10; c++) begin
+        @(negedge clk);
+        now_cycle++;
+        check_answers();
+        drive_idle();
+        case (c)
+          0: begin
+            ctl_qdis_valid = 1;
+            ctl_qdis_cq = 0;
+            ctl_qdis_qid = lone;
+          end
+          1, 6: begin
+            regs_qc_valid = 1;
+            regs_qc_cq = 1;
+            regs_qc_qid = (c == 1) ? lone : other;
+            regs_qc_base = {$urandom(), $urandom()};
+            regs_qc_size = QPTR_W'($urandom());
+            regs_qc_cqid = 0;
+            regs_qc_class = 0;
+            regs_qc_vec = VEC_W'((c == 1) ? lone : other);
+            regs_qc_ien = 1;
+            regs_qc_owner = (c == 1 || lone == other) ? func : other_func;
+            regs_qc_local_qid = QID_W'($urandom());
+            if (c == 6) begin
+              ctl_func_clear_valid = 1;
+              ctl_func_clear_func  = func;
+            end
+          end
+          default: ;
+        endcase
+        model_commit();
+        model_answers();
+      end
+    end
   endtask
 
   // A VF admin pair load meets firmware creations in the cycle of the load
@@ -856,6 +951,7 @@ module tb;
     model_answers();
 
     if (NUM_VF > 0) directed_vf_meet(12);
+    if (NUM_VF > 0) directed_lone_cq(6);
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       if (cycle == CYCLES / 2) reset_in_traffic();
       else step(cycle < CYCLES / 2 ? 2 : 10, cycle < CYCLES / 2 ? 0 : 2);
@@ -874,6 +970,12 @@ module tb;
     if (owner_drops < CYCLES / 100 || (NUM_VF > 0 && (vf_meets < 4 || fw_waits < 4))) begin
       $error("too few function cases: %0d owner drops, %0d meets, %0d waits", owner_drops,
              vf_meets, fw_waits);
+      errors++;
+    end
+    $display("qctx: %0d function clear steps, %0d CQs cleared without their SQ", func_clears,
+             lone_cq_clears);
+    if (NUM_VF > 0 && (func_clears < 20 || lone_cq_clears < 6)) begin
+      $error("too few clear steps: %0d, %0d CQs without an SQ", func_clears, lone_cq_clears);
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");
