@@ -251,7 +251,9 @@ SQ base, size, CQID      RAM of nd_sqfetch                creation
 CQ base, size, vector,   RAM of nd_cq                     creation
 IEN
 SQ class                 flops                            creation
+SQ and CQ owner          flops                            creation
 valid bits               flops                            creation, deletion,
+                                                          function clear,
                                                           controller reset
 SQ tail                  flops                            doorbell
 SQ fetch head            flops                            nd_sqfetch
@@ -289,6 +291,22 @@ uses the bits to refuse a range write that would move a vector from under a
 live CQ. NVMe lets two CQs share a vector, and then the first deletion
 clears the bit although the other CQ still uses the vector. We accept that,
 because the bits only back up firmware's own range rule.
+
+The owner of every CQ is also kept in flops, written when the CQ is
+created, so a CQ created without its SQ has an owner of its own. They leave
+the unit as ``qctx_cq_owner_vec`` for nd_cq and nd_ctl. The clear step of a
+function reset (``ctl_func_clear_valid`` with ``ctl_func_clear_func``)
+compares the owner flops of every SQ and every CQ with the function, and
+each one that matches is disabled at the next edge, as a deletion disables
+it, with a creation of the same cycle winning as it does over a deletion.
+So a pair exists no longer from the cycle after the pulse (c2). The clear
+also unbinds the vectors of the function's CQs. Rather than compare the
+vector of every CQ with every vector, each vector keeps in flops the owner
+of the CQ that set its bound bit last, and the clear step clears every bound
+bit whose owner is the function. A CQ of another function on the same
+vector (which firmware's range rule does not allow) would lose its bound bit
+too, as with two CQs on one vector at a deletion. The ``flr``, ``regs``
+and ``offline`` flags of the clear are used only by nd_regs.
 
 A VF's admin pair is loaded by nd_ctl with one pulse,
 ``ctl_vf_load_valid``, carrying the function, QBASE, VBASE, AQA, ASQ and
