@@ -5,7 +5,8 @@ module nd_irq_chk #(
     parameter int NUM_IOQ  = 128,
     parameter int NUM_TAGS = 1024,
     parameter int NUM_RD   = 48,
-    parameter int PRESCALE = 48000
+    parameter int PRESCALE = 48000,
+    parameter int NUM_VF   = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,7 +31,14 @@ module nd_irq_chk #(
     input logic irq_msg_drop,
     input logic irq_msg_in_ready,
     input logic irq_trk_valid,
-    input logic irq_sweep_act
+    input logic irq_sweep_act,
+    input logic [5:0] regs_tbl_rd_func,
+    input logic irq_msg_valid,
+    input logic [5:0] irq_msg_func,
+    input logic [5:0] irq_trk_func,
+    input logic irq_trk_push_q,
+    input logic [5:0] irq_trk_push_func_q,
+    input logic [NUM_VF:0] irq_func_busy
 );
 
   localparam int NUM_Q = NUM_IOQ + 1;
@@ -147,11 +155,36 @@ module nd_irq_chk #(
     end
   end
 
+  // A message keeps its function busy from the cycle after its table answer:
+  // in the message queue, on its way into the tracker and in the tracker.
+  busy_after_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_rd_pend && int'(regs_tbl_rd_func) <= NUM_VF |=> irq_func_busy[$past(
+      regs_tbl_rd_func
+  )])
+  else $error("%m: table answer of function %0d, function not busy", $past(regs_tbl_rd_func));
+
+  busy_while_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_msg_valid && int'(irq_msg_func) <= NUM_VF |-> irq_func_busy[irq_msg_func])
+  else $error("%m: queued message of function %0d, function not busy", irq_msg_func);
+
+  busy_while_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_trk_valid && int'(irq_trk_func) <= NUM_VF |-> irq_func_busy[irq_trk_func])
+  else $error("%m: message of function %0d waits for B, function not busy", irq_trk_func);
+
+  busy_on_tracker_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_trk_push_q && int'(irq_trk_push_func_q) <= NUM_VF |-> irq_func_busy[irq_trk_push_func_q])
+  else $error("%m: message of function %0d after AW, function not busy", irq_trk_push_func_q);
+
 endmodule
 
 bind nd_irq nd_irq_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
     .NUM_RD  (NUM_RD),
-    .PRESCALE(PRESCALE)
+    .PRESCALE(PRESCALE),
+    .NUM_VF  (NUM_VF)
 ) u_nd_irq_chk (.*);

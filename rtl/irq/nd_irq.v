@@ -41,7 +41,8 @@ module nd_irq (
     irq_cfs_func,
     irq_ev_valid,
     irq_ev_data,
-    irq_idle
+    irq_idle,
+    irq_func_busy
 );
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
@@ -72,6 +73,8 @@ module nd_irq (
   localparam LANE_SHIFT = 2;
   localparam LANE_W = $clog2(STRB_W) - LANE_SHIFT;
   localparam LANES = DATA_W / 32;
+  // messages of one function from the table answer to the B response
+  localparam FCNT_W = $clog2(MSG_DEPTH + TRK_DEPTH + 2);
 
   input wire clk;
   input wire rst_n;
@@ -108,6 +111,7 @@ module nd_irq (
   output reg irq_ev_valid;
   output reg [EV_W-1:0] irq_ev_data;
   output wire irq_idle;
+  output reg [NUM_FUNC-1:0] irq_func_busy;
 
   // coalescing configuration
   reg [COAL_W-1:0] irq_thr[0:NUM_Q-1];
@@ -154,6 +158,7 @@ module nd_irq (
   wire [WQ_CNT_W-1:0] irq_wq_count;
 
   integer q;
+  integer f;
 
   function [NUM_Q-1:0] q_onehot;
     input [Q_IDX_W-1:0] qid;
@@ -531,6 +536,38 @@ module nd_irq (
       irq_ev_data[EV_CODE_LSB+:EV_CODE_W] <= EV_MSIX_WR_ERR;
       irq_ev_data[VEC_W-1:0] <= irq_trk_vec;
       irq_ev_data[EV_FUNC_LSB+:FUNC_W] <= irq_trk_func;
+    end
+  end
+
+  // Messages of every function, counted from the table answer, which brings
+  // the function, until the B response or the drop of a masked message. An
+  // answer dropped at once makes its function busy for one cycle.
+  reg [FCNT_W-1:0] irq_func_cnt[0:NUM_FUNC-1];
+  reg [FCNT_W-1:0] irq_func_cnt_d[0:NUM_FUNC-1];
+  wire irq_answer_kept = irq_rd_pend && !(irq_msg_drop && !irq_msg_valid);
+  wire irq_queue_drop = irq_msg_drop && irq_msg_valid;
+
+  always @(*) begin
+    for (f = 0; f < NUM_FUNC; f = f + 1) begin
+      irq_func_cnt_d[f] = irq_func_cnt[f]
+          + {{(FCNT_W - 1) {1'b0}}, irq_answer_kept && (regs_tbl_rd_func == f[FUNC_W-1:0])}
+          - {{(FCNT_W - 1) {1'b0}}, irq_queue_drop && (irq_msg_func == f[FUNC_W-1:0])}
+          - {{(FCNT_W - 1) {1'b0}}, irq_bvalid && (irq_trk_func == f[FUNC_W-1:0])};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_func_busy <= {NUM_FUNC{1'b0}};
+      for (f = 0; f < NUM_FUNC; f = f + 1) begin
+        irq_func_cnt[f] <= {FCNT_W{1'b0}};
+      end
+    end else begin
+      for (f = 0; f < NUM_FUNC; f = f + 1) begin
+        irq_func_cnt[f] <= irq_func_cnt_d[f];
+        irq_func_busy[f] <= (irq_func_cnt_d[f] != {FCNT_W{1'b0}}) ||
+            (irq_rd_pend && (regs_tbl_rd_func == f[FUNC_W-1:0]));
+      end
     end
   end
 

@@ -55,6 +55,7 @@ module tb;
   logic irq_ev_valid;
   logic [EV_W-1:0] irq_ev_data;
   logic irq_idle;
+  logic [NUM_FUNC-1:0] irq_func_busy;
 
   nd_irq #(
       .NUM_IOQ (NUM_IOQ),
@@ -110,6 +111,19 @@ module tb;
   int rd_vec_q[$];
   int rd_at_q[$];
   logic [31:0] rd_word_q[$];
+  // a read whose vector has not been masked since, so its message cannot
+  // have been dropped
+  logic rd_live_q[$];
+  // functions with such a message, or one waiting for its B response, that
+  // was already there in the cycle before
+  logic [NUM_FUNC-1:0] work_d1;
+  int busy_checks;
+  int answers_dropped = 0;
+  int busy_two = 0;
+  always @(posedge clk) begin
+    if (u_dut.irq_rd_pend && u_dut.irq_msg_drop && !u_dut.irq_msg_valid) answers_dropped++;
+    if ($countones(irq_func_busy) >= 2) busy_two++;
+  end
   logic [31:0] last_word[NUM_Q];
   logic aw_alternate;
 
@@ -150,6 +164,7 @@ module tb;
     if (exact && read_cycle[v][$] <= rd_at_q[0]) owed[v] = 1'b1;
     void'(rd_at_q.pop_front());
     void'(rd_word_q.pop_front());
+    void'(rd_live_q.pop_front());
     reads[v]--;
   endtask
 
@@ -202,6 +217,7 @@ module tb;
           rd_vec_q.push_back(v);
           rd_at_q.push_back(cycle);
           rd_word_q.push_back(tbl_data[v]);
+          rd_live_q.push_back(1'b1);
           last_read_cycle = cycle;
         end
         regs_tbl_rd_addr <= tbl_addr[v];
@@ -259,6 +275,7 @@ module tb;
             repeat (idx) drop_front();
             void'(rd_vec_q.pop_front());
             void'(rd_word_q.pop_front());
+            void'(rd_live_q.pop_front());
             rd_at = rd_at_q.pop_front();
             while (wait_event[v].size() > 0 && wait_event[v][0] < rd_at) begin
               int wait_cycles;
@@ -297,6 +314,30 @@ module tb;
             int'(irq_ev_data[EV_FUNC_LSB+:FUNC_W]) != f)
           fail($sformatf("expected CFS and an event for the failed message of vector %0d", v));
       end else if (irq_cfs_set || irq_ev_valid) fail("CFS or event without a failed message");
+
+      // A function with a message from its table read to its B response is
+      // busy from the second cycle after the read. A message that has left
+      // the read queue waits for its B response, and it was read at least a
+      // cycle before.
+      begin
+        logic [NUM_FUNC-1:0] work;
+        for (int f = 0; f < NUM_FUNC; f++) begin
+          if (work_d1[f]) begin
+            busy_checks++;
+            if (!irq_func_busy[f]) fail($sformatf("function %0d has a message but is not busy", f));
+          end
+        end
+        work = '0;
+        foreach (rd_vec_q[i]) begin
+          if (masked(rd_vec_q[i])) rd_live_q[i] = 1'b0;
+          if (rd_live_q[i] && rd_at_q[i] < cycle && int'(tbl_func[rd_vec_q[i]]) < NUM_FUNC)
+            work[tbl_func[rd_vec_q[i]]] = 1'b1;
+        end
+        foreach (b_vec_q[i]) begin
+          if (int'(tbl_func[b_vec_q[i]]) < NUM_FUNC) work[tbl_func[b_vec_q[i]]] = 1'b1;
+        end
+        work_d1 = work;
+      end
     end
   end
 
@@ -368,6 +409,8 @@ module tb;
     rd_vec_q.delete();
     rd_at_q.delete();
     rd_word_q.delete();
+    rd_live_q.delete();
+    work_d1 = '0;
     aw_alternate = 1'b0;
     worst_wait = 0;
     worst_wait_vec = -1;
@@ -401,7 +444,7 @@ module tb;
     w_pct  = 100;
     repeat (120 + b_lat_max) @(posedge clk);
     while (rd_vec_q.size() != 0) drop_front();
-    if (!irq_idle) fail($sformatf("%s: not idle", name));
+    if (!irq_idle || irq_func_busy != 0) fail($sformatf("%s: not idle", name));
     for (int v = 0; v < NUM_Q; v++) begin
       if (msgs[v] != reads[v])
         fail($sformatf("%s: vector %0d read %0d, wrote %0d", name, v, reads[v], msgs[v]));
@@ -817,8 +860,65 @@ module tb;
     settle("random");
   endtask
 
+  // Vectors belong to functions 0 to 3 in turn. Under traffic on every
+  // vector, nd_regs masks the vectors of a stopped function: first one, then
+  // two more at once. Each stopped function's busy bit must fall once its
+  // last message has its response, while the others keep sending.
+  task automatic phase_func_stop();
+    int stop_func[3] = '{1, 2, 3};
+    int msgs_before;
+    int msgs_after;
+    setup();
+    for (int v = 0; v < NUM_Q; v++) tbl_func[v] = FUNC_W'(v % 4);
+    aw_pct = $urandom_range(100, 30);
+    w_pct = $urandom_range(100, 30);
+    b_lat_max = $urandom_range(30, 1);
+    for (int step = 0; step < 3; step++) begin
+      for (int i = 0; i < 300; i++) begin
+        @(negedge clk);
+        cq_irq_valid = chance(50);
+        cq_irq_vec   = VEC_W'($urandom_range(NUM_Q - 1));
+        if (i == 150) begin
+          for (int v = 0; v < NUM_Q; v++) begin
+            if (step == 0 && v % 4 == stop_func[0]) regs_msix_mask[v] = 1'b1;
+            if (step == 1 && (v % 4 == stop_func[1] || v % 4 == stop_func[2]))
+              regs_msix_mask[v] = 1'b1;
+          end
+        end
+      end
+      msgs_before = 0;
+      for (int v = 0; v < NUM_Q; v++) if (v % 4 == 0) msgs_before += msgs[v];
+      // the stopped functions go idle within the B latency and the queues
+      for (int i = 0; i < 100 + b_lat_max * 20; i++) begin
+        @(negedge clk);
+        cq_irq_valid = chance(50);
+        cq_irq_vec   = VEC_W'($urandom_range(NUM_Q - 1));
+      end
+      for (int k = 0; k <= step && k < 3; k++) begin
+        int f;
+        f = (k == 0) ? stop_func[0] : stop_func[k];
+        if (step >= 1 || k == 0) begin
+          if (irq_func_busy[f]) fail($sformatf("func stop: function %0d still busy", f));
+        end
+      end
+      msgs_after = 0;
+      for (int v = 0; v < NUM_Q; v++) if (v % 4 == 0) msgs_after += msgs[v];
+      if (msgs_after == msgs_before) fail("func stop: the PF's messages stopped too");
+    end
+    @(negedge clk);
+    cq_irq_valid   = 1'b0;
+    regs_msix_mask = '0;
+    for (int i = 0; i < 200 + 30 * NUM_Q; i++) begin
+      @(posedge clk);
+      if (!(|owed_vec())) break;
+    end
+    settle("func stop");
+    $display("func stop: %0d busy checks", busy_checks);
+  endtask
+
   initial begin
     errors = 0;
+    busy_checks = 0;
     phase_latency();
     phase_w_stall();
     phase_masks();
@@ -832,6 +932,10 @@ module tb;
     phase_burst("full burst", 1, 64, 2 * ((NUM_Q > 17 ? 16 : NUM_Q - 1) + 3) + 1);
     phase_random(3000);
     phase_random(3000);
+    if (NUM_VF >= 3 && NUM_Q >= 4) phase_func_stop();
+    $display("busy: %0d function busy checks, %0d cycles with two busy, %0d answers dropped",
+             busy_checks, busy_two, answers_dropped);
+    if (busy_checks == 0) fail("no function busy check ran");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
