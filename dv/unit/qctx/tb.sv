@@ -268,6 +268,8 @@ module tb;
   int owner_drops = 0;
   int func_clears = 0;
   int lone_cq_clears = 0;
+  int clear_meets_create = 0;
+  always @(posedge clk) if (ctl_func_clear_valid && dut.create_valid) clear_meets_create++;
 
   // the lookup type is needed to decide which answers are meaningful
   logic regs_db_lk_cq_q;
@@ -808,8 +810,8 @@ module tb;
 
   // A VF's CQ without its SQ and one of another VF beside it, on vectors of
   // their own, and then the clear step of the first VF while the second
-  // keeps its CQ. The clear meets a creation for the other VF in the same
-  // cycle.
+  // keeps its CQ. The creation for the other VF is written in the cycle of
+  // the clear.
   task automatic directed_lone_cq(int rounds);
     logic [ QID_W-1:0] lone;
     logic [ QID_W-1:0] other;
@@ -831,7 +833,7 @@ module tb;
             ctl_qdis_cq = 0;
             ctl_qdis_qid = lone;
           end
-          1, 6: begin
+          1, 5: begin
             regs_qc_valid = 1;
             regs_qc_cq = 1;
             regs_qc_qid = (c == 1) ? lone : other;
@@ -843,10 +845,10 @@ module tb;
             regs_qc_ien = 1;
             regs_qc_owner = (c == 1 || lone == other) ? func : other_func;
             regs_qc_local_qid = QID_W'($urandom());
-            if (c == 6) begin
-              ctl_func_clear_valid = 1;
-              ctl_func_clear_func  = func;
-            end
+          end
+          6: begin
+            ctl_func_clear_valid = 1;
+            ctl_func_clear_func  = func;
           end
           default: ;
         endcase
@@ -972,9 +974,9 @@ module tb;
              vf_meets, fw_waits);
       errors++;
     end
-    $display("qctx: %0d function clear steps, %0d CQs cleared without their SQ", func_clears,
-             lone_cq_clears);
-    if (NUM_VF > 0 && (func_clears < 20 || lone_cq_clears < 6)) begin
+    $display("qctx: %0d function clear steps, %0d CQs cleared without their SQ, %0d met a creation",
+             func_clears, lone_cq_clears, clear_meets_create);
+    if (NUM_VF > 0 && (func_clears < 20 || lone_cq_clears < 6 || clear_meets_create < 6)) begin
       $error("too few clear steps: %0d, %0d CQs without an SQ", func_clears, lone_cq_clears);
       errors++;
     end
