@@ -23,9 +23,9 @@ prep -top nd_cq_fv
 ring: delete nd_cq_fv/t:$check nd_cq_fv/cqe_in_ring nd_cq_fv/cqe_at_tail nd_cq_fv/cqe_not_over_unreleased nd_cq_fv/cqe_phase nd_cq_fv/*inv_* %u %u %u %u %d
 # The two ownership tasks each prove part of the invariants and take the
 # other part as proved in the cycle before (the before_* assumptions).
-owned: delete nd_cq_fv/t:$check nd_cq_fv/cqe_of_queued_record nd_cq_fv/free_after_response nd_cq_fv/replay_of_parked nd_cq_fv/own_places nd_cq_fv/own_setup nd_cq_fv/*inv_fifo nd_cq_fv/before_records nd_cq_fv/before_lists nd_cq_fv/before_wq %u %u %u %u %u %u %u %u %d
-lists: delete nd_cq_fv/t:$check nd_cq_fv/own_records nd_cq_fv/own_lists nd_cq_fv/inv_wq nd_cq_fv/inv_aw_count nd_cq_fv/*inv_fifo nd_cq_fv/before_places %u %u %u %u %u %d
-ordered: delete nd_cq_fv/t:$check nd_cq_fv/cqe_in_arrival_order nd_cq_fv/arrival_order_kept nd_cq_fv/own_* nd_cq_fv/inv_wq nd_cq_fv/inv_aw_count nd_cq_fv/*inv_fifo %u %u %u %u %u %d
+owned: delete nd_cq_fv/t:$check nd_cq_fv/cqe_of_queued_record nd_cq_fv/free_after_response nd_cq_fv/replay_of_parked nd_cq_fv/own_places nd_cq_fv/own_setup nd_cq_fv/*inv_fifo nd_cq_fv/inv_stop_idle nd_cq_fv/before_records nd_cq_fv/before_lists nd_cq_fv/before_wq %u %u %u %u %u %u %u %u %u %d
+lists: delete nd_cq_fv/t:$check nd_cq_fv/own_records nd_cq_fv/own_lists nd_cq_fv/inv_wq nd_cq_fv/inv_aw_count nd_cq_fv/*inv_fifo nd_cq_fv/inv_stop_idle nd_cq_fv/before_places %u %u %u %u %u %u %d
+ordered: delete nd_cq_fv/t:$check nd_cq_fv/cqe_in_arrival_order nd_cq_fv/arrival_order_kept nd_cq_fv/own_* nd_cq_fv/inv_wq nd_cq_fv/inv_aw_count nd_cq_fv/*inv_fifo nd_cq_fv/inv_stop_idle %u %u %u %u %u %u %d
 # The order proof takes the ownership invariants as proved by tag_ownership
 # and tag_lists.
 ordered: chformal -assert2assume nd_cq_fv/own_* nd_cq_fv/inv_wq nd_cq_fv/inv_aw_count nd_cq_fv/*inv_fifo %u %u %u

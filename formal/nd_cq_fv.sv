@@ -165,7 +165,10 @@ module nd_cq_fv #(
       .cq_ev_valid        (),
       .cq_ev_data         (),
       .cq_busy            (),
-      .cq_idle            ()
+      .cq_idle            (),
+      .ctl_func_stop      ('0),
+      .qctx_cq_owner_vec  ('0),
+      .cq_func_busy       ()
   );
 
   // Both CQs get four entries (size 3). The admin pair loads from AQA and ACQ
@@ -250,7 +253,13 @@ module nd_cq_fv #(
       .cq_tail_wr_tail       (cq_tail_wr_tail),
       .cq_tail_wr_phase      (cq_tail_wr_phase),
       .qctx_sq_work          (),
-      .qctx_sq_class         ()
+      .qctx_sq_class         (),
+      .ctl_func_clear_valid  (1'b0),
+      .ctl_func_clear_func   (6'd0),
+      .ctl_func_clear_flr    (1'b0),
+      .ctl_func_clear_regs   (1'b0),
+      .ctl_func_clear_offline(1'b0),
+      .qctx_cq_owner_vec     ()
   );
 
   // reference state of tags, rings and the write port
@@ -510,6 +519,11 @@ module nd_cq_fv #(
   wire inv_aw_count_ok = !rst_n || aw_count <= 3'd4;
   always_comb begin
     inv_aw_count : assert (inv_aw_count_ok);
+  end
+  // The function stop is tied low here, so the stop flops of nd_cq stay low.
+  wire inv_stop_idle_ok = !u_cq.cq_stop_c2 && !u_cq.cq_stop_c3 && u_cq.cq_owner_stop == '0;
+  always_comb begin
+    inv_stop_idle : assert (inv_stop_idle_ok);
   end
   generate
     for (genvar q = 0; q < 2; q++) begin : g_ref

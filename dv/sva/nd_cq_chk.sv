@@ -5,7 +5,8 @@
 module nd_cq_chk #(
     parameter int NUM_IOQ  = 128,
     parameter int NUM_TAGS = 1024,
-    parameter int NUM_RD   = 48
+    parameter int NUM_RD   = 48,
+    parameter int NUM_VF   = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,7 +64,12 @@ module nd_cq_chk #(
     input logic cq_phase_next_c2,
     input logic [15:0] cq_live_head_c2,
     input logic cq_full_c2,
-    input logic [6:0] cq_out_count
+    input logic [6:0] cq_out_count,
+    input logic [NUM_VF:0] ctl_func_stop,
+    input logic [6*(NUM_IOQ+1)-1:0] qctx_cq_owner_vec,
+    input logic [NUM_VF:0] cq_func_busy,
+    input logic [NUM_IOQ:0] cq_busy,
+    input logic cq_drop_c3
 );
 
   localparam int NUM_Q = NUM_IOQ + 1;
@@ -178,6 +184,7 @@ module nd_cq_chk #(
         else $error("%m: CQE address carries function %0d, not the CQ's owner", cq_awuser);
         if (owner_aw.size() > 0) owner_b.push_back(owner_aw.pop_front());
       end
+      if (cq_drop_c3 && owner_aw.size() > 0) void'(owner_aw.pop_front());
       if (cq_post_c2 && cq_cqid_c2 < NUM_Q) owner_aw.push_back(owner_read[cq_cqid_c2]);
       err_due <= cq_bvalid && cq_bresp[1];
       if (cq_bvalid && owner_b.size() > 0) owner_err <= owner_b.pop_front();
@@ -192,6 +199,52 @@ module nd_cq_chk #(
           );
       end
     end
+  end
+
+  // Function stop. The stop bit of a CQ's owner is taken from the owner flops
+  // of nd_qctx. A CQE address that shows up newly on the port is never of a
+  // function whose stop bit was high two cycles before, and a CQ with work
+  // (a record, a parked tag or a CQE write without its response) keeps its
+  // owner busy from the next cycle.
+  logic [NUM_Q-1:0] stop_cq;
+  logic [NUM_Q-1:0] stop_cq_d1;
+  logic [NUM_Q-1:0] stop_cq_d2;
+  logic [ NUM_VF:0] stop_d1;
+  logic [ NUM_VF:0] stop_d2;
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      stop_cq[q] = int'(qctx_cq_owner_vec[6*q+:6]) <= NUM_VF &&
+          ctl_func_stop[qctx_cq_owner_vec[6*q+:6]];
+    end
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_cq_d1 <= '0;
+      stop_cq_d2 <= '0;
+      stop_d1 <= '0;
+      stop_d2 <= '0;
+    end else begin
+      stop_cq_d1 <= stop_cq;
+      stop_cq_d2 <= stop_cq_d1;
+      stop_d1 <= ctl_func_stop;
+      stop_d2 <= stop_d1;
+    end
+  end
+
+  no_cqe_aw_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_awvalid && !$past(
+      cq_awvalid && !cq_awready
+  ) && int'(cq_awuser) <= NUM_VF |-> !stop_d2[cq_awuser])
+  else $error("%m: CQE address of function %0d two cycles into its stop", cq_awuser);
+
+  for (genvar q = 0; q < NUM_Q; q++) begin : g_func_busy
+    busy_with_work :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cq_busy[q] && int'(qctx_cq_owner_vec[6*q+:6]) <= NUM_VF |=>
+        cq_func_busy[$past(
+        qctx_cq_owner_vec[6*q+:6]
+    )])
+    else $error("%m: CQ %0d has work and its owner is not busy", q);
   end
 
   idle_means_empty :
@@ -319,7 +372,7 @@ module nd_cq_chk #(
         assert (in_engine[cq_free_tag])
         else $error("%m: free of tag %0d, which holds no record", cq_free_tag);
         in_engine[cq_free_tag] = 1'b0;
-        if (ctl_discard) begin
+        if (ctl_discard || stop_cq_d2[tag_cq[cq_free_tag]]) begin
           for (int i = 0; i < arrival[tag_cq[cq_free_tag]].size(); i++) begin
             if (arrival[tag_cq[cq_free_tag]][i] == int'(cq_free_tag)) begin
               arrival[tag_cq[cq_free_tag]].delete(i);
@@ -339,7 +392,8 @@ endmodule
 bind nd_cq nd_cq_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
-    .NUM_RD  (NUM_RD)
+    .NUM_RD  (NUM_RD),
+    .NUM_VF  (NUM_VF)
 ) u_nd_cq_chk (
     .*,
     .regs_qc_valid (nd_top.regs_qc_valid),
@@ -353,7 +407,8 @@ bind nd_cq nd_cq_chk #(
 bind nd_cq nd_cq_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
-    .NUM_RD  (NUM_RD)
+    .NUM_RD  (NUM_RD),
+    .NUM_VF  (NUM_VF)
 ) u_nd_cq_chk (
     .*,
     .regs_qc_valid (1'b0),

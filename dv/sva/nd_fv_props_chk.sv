@@ -4,6 +4,7 @@
 module nd_fv_cq_chk #(
     parameter int NUM_IOQ  = 128,
     parameter int NUM_TAGS = 1024,
+    parameter int NUM_VF   = 32,
     parameter int WAIT_MAX = 256
 ) (
     input logic clk,
@@ -51,10 +52,33 @@ module nd_fv_cq_chk #(
     input logic cq_wready,
     input logic [255:0] cq_wdata,
     input logic [31:0] cq_wstrb,
-    input logic cq_bvalid
+    input logic cq_bvalid,
+    input logic [NUM_VF:0] ctl_func_stop,
+    input logic [6*(NUM_IOQ+1)-1:0] qctx_cq_owner_vec
 );
 
   localparam int NUM_Q = NUM_IOQ + 1;
+
+  // A CQ whose owner was stopped two cycles ago may free its records
+  // without a CQE and leaves the progress bound.
+  logic [NUM_Q-1:0] stop_cq;
+  logic [NUM_Q-1:0] stop_cq_d1;
+  logic [NUM_Q-1:0] stop_cq_d2;
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      stop_cq[q] = int'(qctx_cq_owner_vec[6*q+:6]) <= NUM_VF &&
+          ctl_func_stop[qctx_cq_owner_vec[6*q+:6]];
+    end
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_cq_d1 <= '0;
+      stop_cq_d2 <= '0;
+    end else begin
+      stop_cq_d1 <= stop_cq;
+      stop_cq_d2 <= stop_cq_d1;
+    end
+  end
 
   typedef enum logic [1:0] {
     T_FREE,
@@ -162,7 +186,7 @@ module nd_fv_cq_chk #(
       for (int q = 0; q < NUM_Q; q++) wait_post[q] <= 0;
     end else begin
       for (int q = 0; q < NUM_Q; q++) begin
-        if (!known[q] || arrival[q].size() == 0 || (aw_checked && aw_ring == q) ||
+        if (!known[q] || arrival[q].size() == 0 || (aw_checked && aw_ring == q) || stop_cq[q] ||
             (tail[q] == size[q] ? 16'd0 : tail[q] + 1'b1) == head[q])
           wait_post[q] <= 0;
         else if (!(cq_awvalid && !cq_awready)) wait_post[q] <= wait_post[q] + 1;
@@ -304,7 +328,8 @@ module nd_fv_cq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
       cq_free_valid && !ctl_discard && !$past(
       ctl_discard
-  ) |-> state[cq_free_tag] == T_ACKED)
+  ) && !(state[cq_free_tag] == T_QUEUED && stop_cq_d2[rec_cq[cq_free_tag]]) |->
+      state[cq_free_tag] == T_ACKED)
   else $error("%m: tag %0d freed before its CQE response", cq_free_tag);
 
   replay_of_parked :
@@ -797,6 +822,7 @@ endmodule
 bind nd_cq nd_fv_cq_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
+    .NUM_VF  (NUM_VF),
     .WAIT_MAX(`ND_FV_CQ_WAIT_MAX)
 ) u_nd_fv_cq_chk (
     .*,
@@ -813,6 +839,7 @@ bind nd_cq nd_fv_cq_chk #(
 bind nd_cq nd_fv_cq_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
+    .NUM_VF  (NUM_VF),
     .WAIT_MAX(`ND_FV_CQ_WAIT_MAX)
 ) u_nd_fv_cq_chk (
     .*,

@@ -3,7 +3,10 @@
 // C2 decides full against the live head and takes slot tail or parks the
 // tag, and C3 issues the CQE write address and queues its one beat for W. The
 // B response frees the tag and passes the vector to nd_irq, and parked tags
-// come back as replays when nd_cq_hold drains their CQ.
+// come back as replays when nd_cq_hold drains their CQ. Records of a CQ
+// whose owner function is stopped are freed without a CQE, as under a
+// discard, and the parked tags of its CQs are replayed to be freed the same
+// way.
 module nd_cq (
     clk,
     rst_n,
@@ -63,7 +66,10 @@ module nd_cq (
     cq_ev_valid,
     cq_ev_data,
     cq_busy,
-    cq_idle
+    cq_idle,
+    ctl_func_stop,
+    qctx_cq_owner_vec,
+    cq_func_busy
 );
   parameter NUM_IOQ = 128;
   parameter NUM_TAGS = 1024;
@@ -167,6 +173,9 @@ module nd_cq (
   output reg [EV_W-1:0] cq_ev_data;
   output wire [NUM_Q-1:0] cq_busy;
   output wire cq_idle;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
+  input wire [FUNC_W*NUM_Q-1:0] qctx_cq_owner_vec;
+  output reg [NUM_FUNC-1:0] cq_func_busy;
 
   // skid buffer ahead of C0
   reg cq_skid_valid;
@@ -217,6 +226,12 @@ module nd_cq (
   reg [OUT_W-1:0] cq_out_c3;
   reg [FUNC_W-1:0] cq_owner_c3;
 
+  // stop bits of the owners of the records in C2 and C3, and whether the C3
+  // address is already on the port
+  reg cq_stop_c2;
+  reg cq_stop_c3;
+  reg cq_shown_c3;
+
   // per-CQ CQE writes from the slot decision to the B response
   reg [INFL_W-1:0] cq_infl[0:NUM_Q-1];
   reg [NUM_Q-1:0] cq_infl_busy;
@@ -238,6 +253,15 @@ module nd_cq (
   wire [WQ_CNT_W-1:0] cq_wq_count;
 
   integer q;
+  integer f;
+
+  // stop bits of every function number, the ones above NUM_VF at 0
+  reg [(1<<FUNC_W)-1:0] cq_stop_all;
+
+  always @(*) begin
+    cq_stop_all = {(1 << FUNC_W) {1'b0}};
+    cq_stop_all[NUM_FUNC-1:0] = ctl_func_stop;
+  end
 
   function [NUM_Q-1:0] q_onehot;
     input [Q_IDX_W-1:0] qid;
@@ -260,9 +284,14 @@ module nd_cq (
   wire [31:0] cq_dw1_c2 = cq_rec_c2[REC_DW1_LSB+:32];
   wire [Q_IDX_W-1:0] cq_qidx_c2 = cq_cqid_c2[Q_IDX_W-1:0];
 
-  // C3 retires on AW, and its beat waits in the W queue for its turn
+  // C3 retires on AW, and its beat waits in the W queue for its turn. A
+  // record whose owner was stopped before its address showed is freed
+  // instead, and its slot stays unwritten, since the clear step deletes the
+  // CQ. The free channel serves B responses first.
   wire cq_done_c3 = cq_awvalid && cq_awready;
   wire cq_free_c3 = !cq_valid_c3 || cq_done_c3;
+  wire cq_kill_c3 = cq_valid_c3 && cq_stop_c3 && !cq_shown_c3;
+  wire cq_drop_c3 = cq_kill_c3 && !cq_bvalid;
 
   // B response
   wire cq_b_err = cq_bresp[1];
@@ -271,6 +300,8 @@ module nd_cq (
   wire [VEC_W-1:0] cq_b_vec = cq_out_data[OUT_VEC_LSB+:VEC_W];
   wire cq_b_ien = cq_out_data[OUT_IEN_BIT];
   wire [FUNC_W-1:0] cq_b_func = cq_out_data[OUT_FUNC_LSB+:FUNC_W];
+  wire [TAG_W-1:0] cq_tag_c3 = cq_out_c3[OUT_TAG_LSB+:TAG_W];
+  wire [Q_IDX_W-1:0] cq_qidx_c3 = cq_out_c3[OUT_CQID_LSB+:Q_IDX_W];
 
   // C2 decision against the live head. The compare with the registered head
   // is kept in a flop, and the one with the doorbell value runs beside the
@@ -280,10 +311,11 @@ module nd_cq (
   wire cq_full_db_c2 = (cq_tail_next_c2 == regs_db_wr_value);
   wire cq_full_c2 = cq_db_hit_c2 ? cq_full_db_c2 : cq_full_head_c2;
   wire cq_held_c2 = |(cq_hold_busy & q_onehot(cq_qidx_c2));
-  wire cq_park_c2 = cq_valid_c2 && !ctl_discard && (cq_full_c2 || (!cq_replay_c2 && cq_held_c2));
-  wire cq_post_c2 = cq_valid_c2 && !ctl_discard && !cq_park_c2 && cq_free_c3;
-  // the free channel belongs to B responses first
-  wire cq_drop_c2 = cq_valid_c2 && ctl_discard && !cq_bvalid;
+  wire cq_kill_c2 = ctl_discard || cq_stop_c2;
+  wire cq_park_c2 = cq_valid_c2 && !cq_kill_c2 && (cq_full_c2 || (!cq_replay_c2 && cq_held_c2));
+  wire cq_post_c2 = cq_valid_c2 && !cq_kill_c2 && !cq_park_c2 && cq_free_c3;
+  // the free channel belongs to B responses first, then to C3
+  wire cq_drop_c2 = cq_valid_c2 && cq_kill_c2 && !cq_bvalid && !cq_kill_c3;
   wire cq_leave_c2 = cq_park_c2 || cq_post_c2 || cq_drop_c2;
 
   // CQE address: base is page aligned, so only the bits above the page add.
@@ -443,9 +475,27 @@ module nd_cq (
 
       if (cq_post_c2) begin
         cq_valid_c3 <= 1'b1;
-      end else if (cq_done_c3) begin
+      end else if (cq_done_c3 || cq_drop_c3) begin
         cq_valid_c3 <= 1'b0;
       end
+    end
+  end
+
+  // Stop bits are selected by the owner of the record that each stage holds
+  // in the next cycle, both candidates ahead of the late stage handshakes.
+  wire cq_stop_sel_c1 = cq_stop_all[cq_owner_eff_c1];
+  wire cq_stop_sel_c2 = cq_stop_all[cq_owner_c2];
+  wire cq_stop_sel_c3 = cq_stop_all[cq_owner_c3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_stop_c2  <= 1'b0;
+      cq_stop_c3  <= 1'b0;
+      cq_shown_c3 <= 1'b0;
+    end else begin
+      cq_stop_c2  <= cq_leave_c1 ? cq_stop_sel_c1 : cq_stop_sel_c2;
+      cq_stop_c3  <= cq_post_c2 ? cq_stop_sel_c2 : cq_stop_sel_c3;
+      cq_shown_c3 <= cq_awvalid && !cq_awready;
     end
   end
 
@@ -541,7 +591,8 @@ module nd_cq (
   // CQE write: 16 bytes in one half of a 32-byte beat
   localparam HALF_W = DATA_W / 2;
   localparam HALF_STRB = STRB_W / 2;
-  assign cq_awvalid = cq_valid_c3 && cq_out_in_ready && cq_wq_in_ready;
+  assign cq_awvalid = cq_valid_c3 && !(cq_stop_c3 && !cq_shown_c3) && cq_out_in_ready &&
+      cq_wq_in_ready;
   assign cq_awaddr = cq_addr_c3;
   assign cq_awlen = {AXI_LEN_W{1'b0}};
   assign cq_awuser = cq_owner_c3;
@@ -578,8 +629,8 @@ module nd_cq (
       cq_ev_valid <= 1'b0;
       cq_ev_data <= {EV_W{1'b0}};
     end else begin
-      cq_free_valid <= cq_bvalid || cq_drop_c2;
-      cq_free_tag <= cq_bvalid ? cq_b_tag : cq_tag_c2;
+      cq_free_valid <= cq_bvalid || cq_drop_c3 || cq_drop_c2;
+      cq_free_tag <= cq_bvalid ? cq_b_tag : (cq_drop_c3 ? cq_tag_c3 : cq_tag_c2);
       cq_irq_valid <= cq_bvalid && cq_b_ien && !cq_b_err;
       cq_irq_vec <= cq_b_vec;
       cq_cfs_set <= cq_bvalid && cq_b_err;
@@ -593,6 +644,20 @@ module nd_cq (
     end
   end
 
+  // Stop bit of every CQ's owner, so the drain replays the parked tags of a
+  // stopped function to be freed.
+  reg [NUM_Q-1:0] cq_owner_stop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_owner_stop <= {NUM_Q{1'b0}};
+    end else begin
+      for (q = 0; q < NUM_Q; q = q + 1) begin
+        cq_owner_stop[q] <= cq_stop_all[qctx_cq_owner_vec[q*FUNC_W+:FUNC_W]];
+      end
+    end
+  end
+
   // holding lists and drain
   nd_cq_hold #(
       .NUM_IOQ (NUM_IOQ),
@@ -603,6 +668,7 @@ module nd_cq (
       .rst_n         (rst_n),
       .ctl_clear     (ctl_clear),
       .ctl_discard   (ctl_discard),
+      .stop_vec      (cq_owner_stop),
       .park_valid    (cq_park_c2),
       .park_cqid     (cq_qidx_c2),
       .park_tag      (cq_tag_c2),
@@ -621,8 +687,10 @@ module nd_cq (
   );
 
   // per-CQ CQE writes in flight, for queue deletion
-  wire [NUM_Q-1:0] cq_post_dec = cq_post_c2 ? q_onehot(cq_cqid_c2[Q_IDX_W-1:0]) : {NUM_Q{1'b0}};
-  wire [NUM_Q-1:0] cq_b_dec = cq_bvalid ? q_onehot(cq_b_cqid[Q_IDX_W-1:0]) : {NUM_Q{1'b0}};
+  wire [  NUM_Q-1:0] cq_post_dec = cq_post_c2 ? q_onehot(cq_cqid_c2[Q_IDX_W-1:0]) : {NUM_Q{1'b0}};
+  // A C3 drop never meets a B response, so both leave by the same decrement.
+  wire [Q_IDX_W-1:0] cq_leave_qidx = cq_bvalid ? cq_b_cqid[Q_IDX_W-1:0] : cq_qidx_c3;
+  wire [  NUM_Q-1:0] cq_b_dec = (cq_bvalid || cq_drop_c3) ? q_onehot(cq_leave_qidx) : {NUM_Q{1'b0}};
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
@@ -664,6 +732,33 @@ module nd_cq (
   end
 
   assign cq_busy = cq_hold_busy | cq_infl_busy | cq_stage_busy;
+
+  // Busy of every function, from the CQs it owns. The flop ahead of the
+  // output keeps a function busy through the second cycle after its last B
+  // response, until the tag count and the message of nd_irq have taken over.
+  reg [NUM_FUNC-1:0] cq_func_now;
+  reg [NUM_FUNC-1:0] cq_func_now_q;
+
+  always @(*) begin
+    for (f = 0; f < NUM_FUNC; f = f + 1) begin
+      cq_func_now[f] = 1'b0;
+      for (q = 0; q < NUM_Q; q = q + 1) begin
+        cq_func_now[f] = cq_func_now[f] ||
+            (cq_busy[q] && (qctx_cq_owner_vec[q*FUNC_W+:FUNC_W] == f[FUNC_W-1:0]));
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_func_now_q <= {NUM_FUNC{1'b0}};
+      cq_func_busy  <= {NUM_FUNC{1'b0}};
+    end else begin
+      cq_func_now_q <= cq_func_now;
+      cq_func_busy  <= cq_func_now | cq_func_now_q;
+    end
+  end
+
   assign cq_idle = !cq_skid_valid && !cq_valid_c0 && !cq_valid_c1 && !cq_valid_c2 && !cq_valid_c3 &&
       (cq_out_count == {OUT_CNT_W{1'b0}}) && (cq_wq_count == {WQ_CNT_W{1'b0}}) && cq_hold_idle;
 

@@ -2,12 +2,14 @@
 // its CQ's linked list (head, tail and count in flops, links in a RAM). The
 // drain engine replays the list head of a marked CQ through nd_tags, at most
 // one replay in flight per CQ, and a replay that still finds its CQ full is
-// pushed back on the front, so parked tags post in arrival order.
+// pushed back on the front, so parked tags post in arrival order. A discard,
+// or the stop of the CQ's owner, makes every list eligible without a mark.
 module nd_cq_hold (
     clk,
     rst_n,
     ctl_clear,
     ctl_discard,
+    stop_vec,
     park_valid,
     park_cqid,
     park_tag,
@@ -36,6 +38,7 @@ module nd_cq_hold (
   input wire rst_n;
   input wire ctl_clear;
   input wire ctl_discard;
+  input wire [NUM_Q-1:0] stop_vec;
   input wire park_valid;
   input wire [Q_IDX_W-1:0] park_cqid;
   input wire [TAG_W-1:0] park_tag;
@@ -261,7 +264,7 @@ module nd_cq_hold (
   always @(*) begin
     for (q = 0; q < NUM_Q; q = q + 1) begin
       hold_eligible[q] = hold_nonempty[q] && !hold_rpl_busy[q] &&
-          (hold_mark[q] || hold_discard_q) && !hold_rq_excl[q] && !hold_pk_excl[q];
+          (hold_mark[q] || hold_discard_q || stop_vec[q]) && !hold_rq_excl[q] && !hold_pk_excl[q];
     end
   end
 

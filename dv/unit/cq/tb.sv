@@ -87,6 +87,9 @@ module tb;
   logic [EV_W-1:0] cq_ev_data;
   logic [NUM_Q-1:0] cq_busy;
   logic cq_idle;
+  logic [NUM_FUNC-1:0] ctl_func_stop;
+  logic [FUNC_W*NUM_Q-1:0] qctx_cq_owner_vec;
+  logic [NUM_FUNC-1:0] cq_func_busy;
 
   nd_cq #(
       .NUM_IOQ (NUM_IOQ),
@@ -108,6 +111,11 @@ module tb;
   logic cfg_ien[NUM_Q];
   logic [VEC_W-1:0] cfg_vec[NUM_Q];
   logic [FUNC_W-1:0] cfg_owner[NUM_Q];
+
+  // owner flops of nd_qctx
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) qctx_cq_owner_vec[q*FUNC_W+:FUNC_W] = cfg_owner[q];
+  end
   int sq_cq[NSQ];
   logic [QPTR_W-1:0] sq_chead[NSQ];
 
@@ -195,6 +203,21 @@ module tb;
   logic withhold[NUM_Q];
   logic check_latency;
 
+  // Function stop: the stop bits of the last three cycles, whether the CQE
+  // address was waiting on the port in the last cycle, and the work of each
+  // function that the model sees in the engine in the last three cycles.
+  logic [NUM_FUNC-1:0] stop_d1;
+  logic [NUM_FUNC-1:0] stop_d2;
+  logic aw_waiting;
+  logic [NUM_FUNC-1:0] work_d1;
+  logic [NUM_FUNC-1:0] work_d2;
+  logic [NUM_FUNC-1:0] work_d3;
+  int stop_freed;
+  int stop_decisions;
+  int stop_c3_drops;
+  int stop_aw_shown;
+  int busy_checks;
+
   // doorbell requested by a directed step
   logic db_req;
   int db_req_q;
@@ -202,6 +225,10 @@ module tb;
 
   function automatic bit chance(int pct);
     return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic int owner_of_tag(int tag);
+    return int'(cfg_owner[t_cqid[tag]]);
   endfunction
 
   function automatic int inc_slot(int slot, int q);
@@ -396,6 +423,21 @@ module tb;
         qctx_cq_owner <= FUNC_W'($urandom);
       end
 
+      // No CQE address of a stopped function shows up later than the cycle
+      // after the stop, except one already waiting on the port.
+      if (cq_awvalid && !aw_waiting) begin
+        for (int i = 0; i < NUM_Q; i++) begin
+          if (cq_awaddr >= cq_base(
+                  i
+              ) && cq_awaddr < cq_base(
+                  i
+              ) + (1 << PAGE_SHIFT) && int'(cfg_owner[i]) < NUM_FUNC && stop_d2[cfg_owner[i]])
+            fail($sformatf(
+                 "CQ %0d: CQE AW of function %0d two cycles into its stop", i, cfg_owner[i]));
+        end
+      end
+      aw_waiting = cq_awvalid && !cq_awready;
+
       // host write channel
       if (cq_awvalid && cq_awready) begin
         aw_q.push_back(cq_awaddr);
@@ -462,7 +504,16 @@ module tb;
           completed++;
         end
       end else if (cq_free_valid) begin
-        if (!ctl_discard || t_state[cq_free_tag] != T_IN)
+        int owner;
+        owner = owner_of_tag(int'(cq_free_tag));
+        if (t_state[cq_free_tag] == T_IN && owner < NUM_FUNC && stop_d2[owner]) begin
+          // freed without a CQE under the stop of its CQ's owner
+          t_state[cq_free_tag]  = T_FREE;
+          t_reaped[cq_free_tag] = 1'b1;
+          void'(remove_arrival(int'(cq_free_tag)));
+          stop_freed++;
+          completed++;
+        end else if (!ctl_discard || t_state[cq_free_tag] != T_IN)
           fail($sformatf("free of tag %0d without a B response or discard", cq_free_tag));
         else begin
           t_state[cq_free_tag] = T_FREE;
@@ -490,6 +541,39 @@ module tb;
             cq_ev_data[EV_FUNC_LSB+:FUNC_W] !== cfg_owner[t_cqid[tag]])
           fail($sformatf("expected CFS and an event for the failed CQE of tag %0d", tag));
       end else if (cq_cfs_set || cq_ev_valid) fail("CFS or event without a failed CQE write");
+
+      // A function with a record, parked tag or unanswered CQE write in each
+      // of the last three cycles is busy.
+      begin
+        logic [NUM_FUNC-1:0] work;
+        work = '0;
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if ((t_state[t] == T_IN || t_state[t] == T_RPL || t_state[t] == T_POSTED ||
+               t_state[t] == T_BDONE) && owner_of_tag(
+                  t
+              ) < NUM_FUNC)
+            work[owner_of_tag(t)] = 1'b1;
+        end
+        for (int f = 0; f < NUM_FUNC; f++) begin
+          if (work_d1[f] && work_d2[f] && work_d3[f]) begin
+            busy_checks++;
+            if (!cq_func_busy[f]) fail($sformatf("function %0d has CQ work but is not busy", f));
+          end
+        end
+        work_d3 = work_d2;
+        work_d2 = work_d1;
+        work_d1 = work;
+      end
+
+      // coverage of the stop cases
+      if (u_dut.cq_drop_c3) stop_c3_drops++;
+      if (u_dut.cq_awvalid && u_dut.cq_stop_c3 && u_dut.cq_shown_c3) stop_aw_shown++;
+      if ((u_dut.cq_post_c2 || u_dut.cq_park_c2) &&
+          int'(cfg_owner[u_dut.cq_cqid_c2]) < NUM_FUNC &&
+          ctl_func_stop[cfg_owner[u_dut.cq_cqid_c2]] && !stop_d1[cfg_owner[u_dut.cq_cqid_c2]])
+        stop_decisions++;
+      stop_d2 = stop_d1;
+      stop_d1 = ctl_func_stop;
     end
   end
 
@@ -623,6 +707,13 @@ module tb;
     rst_n = 1'b0;
     ctl_clear = 1'b0;
     ctl_discard = 1'b0;
+    ctl_func_stop = '0;
+    stop_d1 = '0;
+    stop_d2 = '0;
+    aw_waiting = 1'b0;
+    work_d1 = '0;
+    work_d2 = '0;
+    work_d3 = '0;
     tags_rec_valid = 1'b0;
     cq_rpl_ready = 1'b0;
     cq_awready = 1'b0;
@@ -721,7 +812,8 @@ module tb;
       end
     end
     repeat (4) @(posedge clk);
-    if (!cq_idle || cq_busy != 0) fail($sformatf("%s: not idle at the end", name));
+    if (!cq_idle || cq_busy != 0 || cq_func_busy != 0)
+      fail($sformatf("%s: not idle at the end", name));
     $display("%s: %0d records, %0d posted, %0d discarded, %0d replays, %0d parked at most", name,
              generated, posted, discarded, replays, max_parked);
   endtask
@@ -956,8 +1048,124 @@ module tb;
     if (!cq_idle || cq_busy != 0) fail("discard: not idle after the clear");
   endtask
 
+  // Owners for the stop phases: CQ 0 is the PF's, the I/O CQs go to VFs 1,
+  // 2 and 3 in turn, so VF 1 owns two CQs when there are four.
+  task automatic stop_owners();
+    for (int q = 1; q < NUM_Q; q++) cfg_owner[q] = FUNC_W'((q - 1) % 3 + 1);
+  endtask
+
+  function automatic bit func_clear(int f);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (t_state[t] != T_FREE && t_state[t] != T_WAIT && owner_of_tag(t) == f) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Random traffic on every CQ while the host withholds the heads of the
+  // stopped functions' CQs, so their tags park. The functions in stop_at
+  // are stopped at their cycles, the others run on and must complete
+  // normally. The withheld heads are never released, so only the stop can
+  // free those tags.
+  task automatic phase_stop(string name, int stop_func[$], int stop_at[$], int count);
+    int sizes[NUM_Q];
+    int start;
+    int freed_before;
+    for (int q = 0; q < NUM_Q; q++) sizes[q] = $urandom_range(4, 2);
+    setup(sizes);
+    stop_owners();
+    for (int sq = 0; sq < NSQ; sq++) begin
+      sq_cq[sq] = sq % NUM_Q;
+      gen_sqs.push_back(sq);
+    end
+    gen_on = 1'b1;
+    gen_budget = count;
+    gen_pct = $urandom_range(90, 40);
+    present_pct = $urandom_range(100, 50);
+    reap_pct = 70;
+    db_pct = 50;
+    rpl_pct = $urandom_range(100, 40);
+    aw_pct = $urandom_range(100, 30);
+    w_pct = $urandom_range(100, 40);
+    b_lat_max = $urandom_range(30, 2);
+    for (int q = 1; q < NUM_Q; q++) begin
+      foreach (stop_func[i]) if (int'(cfg_owner[q]) == stop_func[i]) withhold[q] = 1'b1;
+    end
+    freed_before = stop_freed;
+    start = cycle;
+    foreach (stop_func[i]) begin
+      while (cycle - start < stop_at[i]) @(negedge clk);
+      ctl_func_stop[stop_func[i]] = 1'b1;
+    end
+    wait_done(name, 20000);
+    foreach (stop_func[i]) begin
+      if (!func_clear(stop_func[i]))
+        fail($sformatf("%s: function %0d keeps work", name, stop_func[i]));
+    end
+    if (stop_freed == freed_before) fail($sformatf("%s: no record freed by the stop", name));
+  endtask
+
+  // Parked CQEs of a function behind a head the host never releases, on a
+  // 2-entry CQ, and then its stop. Every parked tag must come back as a
+  // replay and be freed without a CQE.
+  task automatic phase_stop_parked();
+    int sizes[NUM_Q];
+    int replays_before;
+    int freed_before;
+    foreach (sizes[q]) sizes[q] = 2;
+    setup(sizes);
+    stop_owners();
+    withhold[1] = 1'b1;
+    reap_pct = 100;
+    for (int i = 0; i < 20 && i < NUM_TAGS - 4; i++) begin
+      @(negedge clk);
+      new_record(1);
+    end
+    repeat (200) @(posedge clk);
+    if (arrival[1].size() < 10)
+      fail($sformatf("stop parked: only %0d CQEs parked on CQ 1", arrival[1].size()));
+    replays_before = replays;
+    freed_before   = stop_freed;
+    @(negedge clk);
+    ctl_func_stop[cfg_owner[1]] = 1'b1;
+    wait_done("stop parked", 2000);
+    if (stop_freed - freed_before < 19 || replays - replays_before < 19)
+      fail($sformatf(
+           "stop parked: %0d freed by the stop, %0d replays",
+           stop_freed - freed_before,
+           replays - replays_before
+           ));
+  endtask
+
+  // One record of a VF at a time, its stop raised at each offset from the
+  // record, so that it meets the record in every stage and in the cycle of
+  // its decision. With a slow AW channel the record also waits in C3.
+  task automatic phase_stop_offsets();
+    int sizes[NUM_Q];
+    foreach (sizes[q]) sizes[q] = 8;
+    for (int slow = 0; slow < 2; slow++) begin
+      for (int offset = 0; offset <= 10; offset++) begin
+        setup(sizes);
+        stop_owners();
+        reap_pct = 100;
+        db_pct   = 100;
+        aw_pct   = slow ? 20 : 100;
+        @(negedge clk);
+        new_record(1);
+        new_record(2);
+        repeat (offset) @(negedge clk);
+        ctl_func_stop[cfg_owner[1]] = 1'b1;
+        wait_done($sformatf("stop offset %0d%s", offset, slow ? " slow AW" : ""), 300);
+      end
+    end
+  endtask
+
   initial begin
     errors = 0;
+    stop_freed = 0;
+    stop_decisions = 0;
+    stop_c3_drops = 0;
+    stop_aw_shown = 0;
+    busy_checks = 0;
     phase_latency();
     phase_w_stall();
     phase_burst();
@@ -970,6 +1178,21 @@ module tb;
     phase_random(400, 0, 150);
     phase_latency();
     phase_discard();
+    if (NUM_VF >= 3) begin
+      phase_stop_offsets();
+      phase_stop_parked();
+      phase_stop("stop one", '{1}, '{300}, 600);
+      phase_stop("stop two at once", '{1, 2}, '{250, 250}, 600);
+      phase_stop("stop three", '{2, 3, 1}, '{100, 180, 181}, 600);
+      $display(
+          "stop: %0d records freed by a stop, %0d decisions in the cycle of a stop, %0d C3 drops",
+          stop_freed, stop_decisions, stop_c3_drops);
+      $display("stop: %0d CQE addresses shown before the stop and taken after it", stop_aw_shown);
+      if (stop_decisions == 0 || stop_c3_drops == 0)
+        fail("stop: no decision met the stop, or no CQE address was withdrawn in C3");
+    end
+    $display("busy: %0d function busy checks", busy_checks);
+    phase_latency();
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
