@@ -885,4 +885,88 @@ bind nd_qctx nd_qctx_owner_cover u_nd_qctx_owner_cover (
     .hold_full        (u_create.hold_valid_q == 2'b11)
 );
 
+// function reset: completion engine, interrupts and queue context
+module nd_cq_stop_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic drop_c2,
+    input logic stop_c2,
+    input logic discard,
+    input logic drop_c3,
+    input logic aw_shown_stopped,
+    input logic stop_replay,
+    input logic busy_two
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_cq_stop_free_c2 :
+  cover property (drop_c2 && stop_c2 && !discard);
+  c_cq_stop_free_c3 :
+  cover property (drop_c3);
+  c_cq_stop_aw_shown :
+  cover property (aw_shown_stopped);
+  c_cq_stop_replay :
+  cover property (stop_replay);
+  c_cq_func_busy_two :
+  cover property (busy_two);
+endmodule
+
+bind nd_cq nd_cq_stop_cover u_nd_cq_stop_cover (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .drop_c2         (cq_drop_c2),
+    .stop_c2         (cq_stop_c2),
+    .discard         (ctl_discard),
+    .drop_c3         (cq_drop_c3),
+    .aw_shown_stopped(cq_awvalid && cq_stop_c3 && cq_shown_c3),
+    .stop_replay     (cq_rpl_valid && cq_rpl_ready && |(u_hold.hold_rq_excl & cq_owner_stop)),
+    .busy_two        ($countones(cq_func_busy) >= 2)
+);
+
+module nd_irq_func_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic answer_dropped,
+    input logic busy_two
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_irq_func_answer_dropped :
+  cover property (answer_dropped);
+  c_irq_func_busy_two :
+  cover property (busy_two);
+endmodule
+
+bind nd_irq nd_irq_func_cover u_nd_irq_func_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .answer_dropped(irq_rd_pend && irq_msg_drop && !irq_msg_valid),
+    .busy_two      ($countones(irq_func_busy) >= 2)
+);
+
+module nd_qctx_clear_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic lone_cq,
+    input logic meets_create,
+    input logic unbind
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_qctx_clear_lone_cq :
+  cover property (lone_cq);
+  c_qctx_clear_meets_create :
+  cover property (meets_create);
+  c_qctx_clear_unbind :
+  cover property (unbind);
+endmodule
+
+bind nd_qctx nd_qctx_clear_cover u_nd_qctx_clear_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .lone_cq     (|(cq_func_hit & cq_valid_q & ~sq_valid_q)),
+    .meets_create(ctl_func_clear_valid && create_valid),
+    .unbind      (ctl_func_clear_valid && |(bound_clr & qctx_vec_bound))
+);
+
 `default_nettype wire
