@@ -1670,6 +1670,36 @@ event carries that function. The record carries the local SQID of its command,
 which goes into the CQE's SQID field, while the global SQID still addresses
 the SQ head read in C1. No stage is added.
 
+A function reset stops the CQE writes of its function (``ctl_func_stop``).
+C2 and C3 each keep a flop with the stop bit of the owner of the record
+they will hold in the next cycle, selected from ``ctl_func_stop`` by the
+owner that C1 read (or that the stage already holds). A record in C2 whose
+flop is set is freed without a CQE, as under ``ctl_discard``, and neither
+parks nor posts. A record in C3 whose flop is set before its address has
+shown on the port is freed too, and its slot stays unwritten, since the
+tail write has already left and the clear step deletes the CQ anyway. An
+address that has shown stays until it is taken, as AXI requires. So an
+address decided in the cycle the stop rises never shows, and no new CQE
+address of the function shows from the cycle after the stop. The free
+channel serves B responses first, then C3, then C2. The stop flops only
+gate the existing decisions, so the CQE latency is unchanged.
+
+Parked tags of a stopped function would wait for a head doorbell that the
+host never writes. nd_cq therefore keeps the stop bit of every CQ's owner
+in flops, selected by the owner flops of nd_qctx (``qctx_cq_owner_vec``),
+and the drain treats every CQ whose flop is set as marked. Each parked tag
+is replayed through nd_tags and freed in C2 like any other record of the
+function.
+
+``cq_func_busy`` tells nd_ctl which functions still have work here. A CQ
+is busy with a record in the skid buffer or C0 to C2, a parked tag or a
+replay in flight, or a CQE write from its post to its B response (the same
+per-CQ busy that a queue deletion waits on). Each function ORs the busy bits
+of the CQs it owns, by the owner flops, and the output is the OR of that
+term in the last two cycles, registered. It is high from the second cycle
+after a record arrives and falls in the third cycle after the B response
+of the function's last CQE write.
+
 Interrupts
 ----------
 
@@ -1744,6 +1774,15 @@ of one vector while an old message still waits bring the bit back to its old
 value, and that message would then set the pending bit of the new owner, so
 the new owner could see one spurious message after its unmask. No message
 goes out under the wrong function in that case.
+
+``irq_func_busy`` tells nd_ctl which functions have a message on its way.
+The function of a message is known only from the table answer, so nd_irq
+counts the messages of every function from the answer until the B response
+or the drop of a masked message, and registers a busy bit from the next
+count. A function is busy from the second cycle after the table read. An
+answer dropped at once under a mask still makes its function busy for one
+cycle. The stop of a function reaches nd_irq only through the vector masks
+from nd_regs.
 
 Control
 -------
@@ -1910,14 +1949,14 @@ its work, candidate or grant registers and no grant of it is in flight to
 nd_sqfetch (``sqarb_func_busy``), nd_ptrwalk has no list, prefetch or
 first-line read of it outstanding (``ptrwalk_func_busy``), nd_cq has no
 record, parked entry or unanswered CQE write of it (``cq_func_busy``),
-nd_irq has no message of it between the table read and its B response
+nd_irq has no message of it between the table answer and its B response
 (``irq_func_busy``), the queue deletion machine is not working on a pair
 it owns, and no enable of it is in service (from its pick to its RDY or
-CFS). Each busy vector is registered in its unit and stays high through
-the hand-over to the next holder. ``cq_func_busy`` falls the cycle after
-the B of the last CQE write, and the tag count and a table read of nd_irq
-for its message follow three cycles after that B, so the two cycles
-running cover that hand-over.
+CFS). Each busy vector is registered in its unit. ``cq_func_busy`` falls
+in the third cycle after the B of the last CQE write. The message of that
+CQE is read from the MSI-X table in the second cycle after the B and makes
+``irq_func_busy`` rise in the fourth, so at most one cycle between them has
+neither bit high, and the two cycles running cover that hand-over.
 
 A VF whose wait is over joins the clear vector. A round-robin pick takes
 one VF of it per clear step, and its payload is latched at the pick:
@@ -2514,13 +2553,14 @@ Function table and control, from nd_regs and nd_ctl:
      - nd_cq
      - nd_ctl
      - level, registered: a record, parked entry or unanswered CQE write
-       of a CQ the function owns
+       of a CQ the function owns, from the second cycle after the record
+       arrives to the second cycle after the B response
    * - ``irq_func_busy``
      - NUM_FUNC
      - nd_irq
      - nd_ctl
-     - level, registered: a message of the function between its table read
-       and its B response
+     - level, registered: a message of the function, from the cycle after
+       its table answer to its B response or its drop
    * - ``ctl_func_clear_valid``, ``ctl_func_clear_func``,
        ``ctl_func_clear_flr``, ``ctl_func_clear_regs``,
        ``ctl_func_clear_offline``
