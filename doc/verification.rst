@@ -789,6 +789,15 @@ admin SQ after an admin grant  ``c_sqarb_admin_yields_to_urgent``
 while the PF's urgent SQ waits
 SQE burst cut to the quota     ``c_sqfetch_room_cut``, ``c_sqfetch_room_zero``
 room of its function
+stop of a function in the      ``c_cq_stop_free_c2``, ``c_cq_stop_free_c3``
+completion engine, its parked  (address withdrawn before it showed),
+CQEs freed, and an address     ``c_cq_stop_aw_shown``, ``c_cq_stop_replay``,
+shown before the stop          ``c_cq_func_busy_two``
+message answer dropped under   ``c_irq_func_answer_dropped``,
+a mask, busy functions         ``c_irq_func_busy_two``
+clear step of a function: CQ   ``c_qctx_clear_lone_cq``,
+without its SQ, a creation in  ``c_qctx_clear_meets_create``,
+the same cycle, bound vectors  ``c_qctx_clear_unbind``
 ============================== ================================================
 
 The target fails when a build or a run fails, when lines or branches are
