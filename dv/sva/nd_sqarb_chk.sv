@@ -3,7 +3,8 @@
 module nd_sqarb_chk #(
     parameter int NUM_IOQ  = 128,
     parameter int NUM_TAGS = 1024,
-    parameter int NUM_RD   = 48
+    parameter int NUM_RD   = 48,
+    parameter int NUM_VF   = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,7 +49,10 @@ module nd_sqarb_chk #(
     input logic [8:0] full_high,
     input logic [8:0] full_medium,
     input logic [8:0] full_low,
-    input logic [2:0] wrr_has_credit_q
+    input logic [2:0] wrr_has_credit_q,
+    input logic [6*(NUM_IOQ+1)-1:0] qctx_sq_owner,
+    input logic [NUM_VF:0] ctl_func_stop,
+    input logic [NUM_VF:0] sqarb_func_busy
 );
 
   localparam int SLOTS = 16;
@@ -132,6 +136,42 @@ module nd_sqarb_chk #(
         slot_used_normal
     );
 
+  // Function stop. The owners are registered as the arbiter registers
+  // them, and the stop bits are kept for two cycles.
+  logic [5:0] owner_q[NUM_IOQ+1];
+  logic [63:0] stop_d1;
+  logic [63:0] stop_d2;
+  logic gnt_held;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q <= NUM_IOQ; q++) owner_q[q] <= qctx_sq_owner[q*6+:6];
+    stop_d1  <= 64'(ctl_func_stop);
+    stop_d2  <= stop_d1;
+    gnt_held <= sqarb_gnt_valid && !sqarb_gnt_ready;
+  end
+
+  // A grant decided in the cycle the stop rises may still be registered,
+  // so a new grant may not be of a function stopped two cycles before.
+  no_grant_of_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) sqarb_gnt_valid && !gnt_held |->
+      !stop_d2[owner_q[sqarb_gnt_qid]])
+  else $error("%m: grant of SQ %0d of stopped function %0d", sqarb_gnt_qid, owner_q[sqarb_gnt_qid]);
+
+  // nd_ctl ends the wait of a function reset on the busy bit, so no grant
+  // of the function may be in flight while it is low
+  logic [NUM_VF:0] func_in_flight;
+
+  always_comb begin
+    func_in_flight = '0;
+    for (int q = 0; q <= NUM_IOQ; q++) begin
+      if (mask_q[q] && owner_q[q] <= NUM_VF) func_in_flight[owner_q[q]] = 1'b1;
+    end
+  end
+
+  func_busy_covers_grants :
+  assert property (@(posedge clk) disable iff (!rst_n) (func_in_flight & ~sqarb_func_busy) == '0)
+  else $error("%m: grants in flight of functions %h, busy %h", func_in_flight, sqarb_func_busy);
+
   // weighted round robin credits, in commands
   wire [10:0] credit_picked = wrr_pick == 2'd0 ? credit_high :
       wrr_pick == 2'd1 ? credit_medium : credit_low;
@@ -199,7 +239,8 @@ endmodule
 bind nd_sqarb nd_sqarb_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
-    .NUM_RD  (NUM_RD)
+    .NUM_RD  (NUM_RD),
+    .NUM_VF  (NUM_VF)
 ) u_sqarb_chk (
     .tag_used_admin  (tag_used_q[0]),
     .tag_used_urgent (tag_used_q[1]),

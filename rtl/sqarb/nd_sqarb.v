@@ -4,7 +4,9 @@
 // served in this round, and a fallback over every VF SQ) from the registered
 // work vector, and stage 2 picks a group, checks the tag and slot credits of
 // its class and registers the grant. Stage 1 also finds the candidate that
-// follows the one being granted, so a group can win every cycle.
+// follows the one being granted, so a group can win every cycle. The SQs of
+// a stopped function leave the work register, and a candidate of it that
+// was registered as the stop rose is passed over in stage 2.
 
 module nd_sqarb (
     clk,
@@ -12,6 +14,7 @@ module nd_sqarb (
     ctl_clear,
     ctl_stop_all,
     ctl_stop_io,
+    ctl_func_stop,
     regs_cc,
     regs_arb_ab,
     regs_arb_hpw,
@@ -40,7 +43,8 @@ module nd_sqarb (
     tags_free_valid,
     tags_free_cls,
     sqarb_sq_busy,
-    sqarb_gnt_busy
+    sqarb_gnt_busy,
+    sqarb_func_busy
 );
 
   parameter NUM_IOQ = 128;
@@ -88,6 +92,7 @@ module nd_sqarb (
   input wire ctl_clear;
   input wire ctl_stop_all;
   input wire ctl_stop_io;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
   input wire [31:0] regs_cc;
   input wire [2:0] regs_arb_ab;
   input wire [WEIGHT_W-1:0] regs_arb_hpw;
@@ -117,6 +122,7 @@ module nd_sqarb (
   input wire [CREDIT_CLS_W-1:0] tags_free_cls;
   output wire [NUM_Q-1:0] sqarb_sq_busy;
   output wire [1:0] sqarb_gnt_busy;
+  output reg [NUM_FUNC-1:0] sqarb_func_busy;
 
   integer k;
   genvar g;
@@ -159,23 +165,29 @@ module nd_sqarb (
   // Round robin lets the PF's I/O SQs use the urgent reserve, as a build
   // without functions does, so they get the PF's urgent limit there. The
   // flags and the owners are flops, so this is a multiplexer in front of the
-  // work register only.
+  // work register only. A stopped function has no room, so its SQs leave
+  // the work register in the cycle after its stop bit rises.
   reg [ROOM_W-1:0] room_io_all;
   reg [ROOM_W-1:0] room_admin_all;
+  reg [ROOM_W-1:0] stop_all;
   reg [ NUM_Q-1:0] room;
+  reg [ NUM_Q-1:0] stop_sq;
 
   always @(*) begin
     room_io_all = {ROOM_W{1'b0}};
     room_admin_all = {ROOM_W{1'b0}};
+    stop_all = {ROOM_W{1'b0}};
     for (k = 0; k < NUM_FUNC; k = k + 1) begin
-      room_io_all[k] = tags_func_room_io[k];
-      room_admin_all[k] = tags_func_room_admin[k];
+      room_io_all[k] = tags_func_room_io[k] && !ctl_func_stop[k];
+      room_admin_all[k] = tags_func_room_admin[k] && !ctl_func_stop[k];
+      stop_all[k] = ctl_func_stop[k];
     end
     for (k = 0; k < NUM_Q; k = k + 1) begin
+      stop_sq[k] = stop_all[owner_q[k]];
       if (member[ADMIN_GROUP][k]) begin
         room[k] = room_admin_all[owner_q[k]];
       end else if (member[URGENT_GROUP][k] || (member[RR_GROUP][k] && !wrr_mode)) begin
-        room[k] = tags_pf_room_urgent;
+        room[k] = tags_pf_room_urgent && !ctl_func_stop[FUNC_PF];
       end else begin
         room[k] = room_io_all[owner_q[k]];
       end
@@ -186,11 +198,13 @@ module nd_sqarb (
   // from a flop of this unit. The mask clears one cycle after the new fetch
   // head reaches nd_qctx, which is when the registered copy shows it.
   reg [NUM_Q-1:0] work_q;
+  reg [NUM_Q-1:0] stop_sq_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wrr_mode <= 1'b0;
-      work_q   <= {NUM_Q{1'b0}};
+      work_q <= {NUM_Q{1'b0}};
+      stop_sq_q <= {NUM_Q{1'b0}};
       for (k = 0; k < NUM_GROUPS; k = k + 1) begin
         member[k] <= {NUM_Q{1'b0}};
       end
@@ -199,7 +213,8 @@ module nd_sqarb (
       end
     end else begin
       wrr_mode <= wrr_mode_d;
-      work_q   <= qctx_sq_work & room;
+      work_q <= qctx_sq_work & room;
+      stop_sq_q <= stop_sq;
       for (k = 0; k < NUM_GROUPS; k = k + 1) begin
         member[k] <= member_d[k];
       end
@@ -378,6 +393,40 @@ module nd_sqarb (
   end
 
   assign sqarb_sq_busy = work_q | cand_any | mask_q;
+
+  // A candidate registered in the cycle a stop rose may still be of the
+  // stopped function, so stage 2 drops a candidate whose SQ has its stop
+  // registered. Only the admin, VF and fallback groups hold SQs of a VF.
+  wire admin_live = |(cand_onehot[ADMIN_GROUP] & ~stop_sq_q);
+  wire vf_live = |(cand_onehot[VF_GROUP] & ~stop_sq_q);
+  wire fallback_live = |(cand_onehot[FALLBACK_GROUP] & ~stop_sq_q);
+
+  // Busy of every function, from the work, candidate and mask registers of
+  // its SQs. The mask holds a grant until its done, and the done comes after
+  // the count raise of its fetch in nd_tags, so the busy bit falls only once
+  // the tag count has taken over.
+  integer f;
+  reg [NUM_FUNC-1:0] func_busy_d;
+
+  always @(*) begin
+    for (f = 0; f < NUM_FUNC; f = f + 1) begin
+      func_busy_d[f] = 1'b0;
+      for (k = 0; k < NUM_Q; k = k + 1) begin
+        if (sqarb_sq_busy[k] && owner_q[k] == f[FUNC_W-1:0]) begin
+          func_busy_d[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sqarb_func_busy <= {NUM_FUNC{1'b0}};
+    end else begin
+      sqarb_func_busy <= func_busy_d;
+    end
+  end
+
   // The busy outputs leave from flops, formed from the mask before the
   // grant and done of the cycle are added, because the OR over every queue
   // would otherwise sit in front of the output budget.
@@ -443,7 +492,7 @@ module nd_sqarb (
   // admin grant at most.
   reg admin_last_q;
   wire ok_urgent = wrr_mode && cand_valid_q[URGENT_GROUP] && credit_urg;
-  wire ok_admin = cand_valid_q[ADMIN_GROUP] && credit_adm && !(admin_last_q && ok_urgent);
+  wire ok_admin = admin_live && credit_adm && !(admin_last_q && ok_urgent);
 
   // I/O turn of a function. The PF takes it while it has not been served in
   // this round, a VF SQ whose function has not been served otherwise. With
@@ -451,10 +500,9 @@ module nd_sqarb (
   assign pf_cand = wrr_mode ? (|{cand_valid_q[LOW_GROUP], cand_valid_q[MEDIUM_GROUP],
       cand_valid_q[HIGH_GROUP]}) : cand_valid_q[RR_GROUP];
   wire pf_turn = !pf_served_q && pf_cand;
-  wire vf_turn = !pf_turn && cand_valid_q[VF_GROUP];
+  wire vf_turn = !pf_turn && vf_live;
   wire io_front = !ok_admin && !ok_urgent && credit_io;
-  assign round_end = io_front && !pf_turn && !cand_valid_q[VF_GROUP] &&
-      (pf_cand || cand_valid_q[FALLBACK_GROUP]);
+  assign round_end = io_front && !pf_turn && !vf_live && (pf_cand || fallback_live);
   wire grant_pf = io_front && pf_cand && (pf_turn || round_end);
   wire ok_rr = !wrr_mode && grant_pf;
 

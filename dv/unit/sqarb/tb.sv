@@ -27,6 +27,7 @@ module tb;
   logic ctl_clear;
   logic ctl_stop_all;
   logic ctl_stop_io;
+  logic [NUM_FUNC-1:0] ctl_func_stop;
   logic [31:0] regs_cc;
   logic [2:0] regs_arb_ab;
   logic [7:0] regs_arb_hpw;
@@ -56,6 +57,7 @@ module tb;
   logic [CREDIT_CLS_W-1:0] tags_free_cls;
   wire [NUM_Q-1:0] sqarb_sq_busy;
   wire [1:0] sqarb_gnt_busy;
+  wire [NUM_FUNC-1:0] sqarb_func_busy;
 
   nd_sqarb #(
       .NUM_IOQ (NUM_IOQ),
@@ -68,6 +70,7 @@ module tb;
       .ctl_clear              (ctl_clear),
       .ctl_stop_all           (ctl_stop_all),
       .ctl_stop_io            (ctl_stop_io),
+      .ctl_func_stop          (ctl_func_stop),
       .regs_cc                (regs_cc),
       .regs_arb_ab            (regs_arb_ab),
       .regs_arb_hpw           (regs_arb_hpw),
@@ -96,7 +99,8 @@ module tb;
       .tags_free_valid        (tags_free_valid),
       .tags_free_cls          (tags_free_cls),
       .sqarb_sq_busy          (sqarb_sq_busy),
-      .sqarb_gnt_busy         (sqarb_gnt_busy)
+      .sqarb_gnt_busy         (sqarb_gnt_busy),
+      .sqarb_func_busy        (sqarb_func_busy)
   );
 
   // environment: queues, fetches in flight and credit returns
@@ -204,6 +208,18 @@ module tb;
   int owner[NUM_Q];
   bit admin[NUM_Q];
 
+  // Function stop: the stop bits of the last cycle, which stage 2 checks
+  // against its candidates, and the busy bits expected in the next cycle
+  // from the work, candidates and grants in flight of this one.
+  bit [NUM_FUNC-1:0] stop_prev;
+  bit [NUM_FUNC-1:0] busy_next;
+  bit busy_armed = 0;
+  int stop_episodes = 0;
+  int multi_stops = 0;
+  int stopped_cands = 0;
+  int rise_with_grant = 0;
+  int busy_fell = 0;
+
   function automatic bit admin_member(int q);
     return q == 0 || admin[q];
   endfunction
@@ -283,6 +299,13 @@ module tb;
       end
     end
     return -1;
+  endfunction
+
+  // A candidate registered as the stop of its function rose is passed over
+  function automatic int live_candidate(int group);
+    int q = candidate(group);
+    if (q >= 0 && stop_prev[owner[q]]) return -1;
+    return q;
   endfunction
 
   // Turns between functions. The VF and fallback candidates depend on the
@@ -404,7 +427,10 @@ module tb;
     int cap = burst_cap;
     bit ok_urgent;
     bit pf_turn;
-    for (int g = 0; g < NUM_GROUPS; g++) cand[g] = candidate(g);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      cand[g] = live_candidate(g);
+      if (candidate(g) >= 0 && cand[g] < 0) stopped_cands++;
+    end
 
     // credit state of this cycle, whatever the decision
     foreach (in_flight[g]) in_flight[g] = 0;
@@ -485,21 +511,21 @@ module tb;
   // gives every class credit.
   function automatic bit could_grant();
     bit out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
-    bit io = candidate(VF_GROUP) >= 0 || candidate(FALLBACK_GROUP) >= 0;
-    bit urgent_ok = wrr && candidate(QPRIO_URGENT) >= 0 && credit_ok(CRD_URGENT);
+    bit io = live_candidate(VF_GROUP) >= 0 || live_candidate(FALLBACK_GROUP) >= 0;
+    bit urgent_ok = wrr && live_candidate(QPRIO_URGENT) >= 0 && credit_ok(CRD_URGENT);
     if (!out_free || ctl_stop_all || ctl_clear) return 0;
     // An admin SQ that yields to the urgent SQ loses the one cycle in which
     // ctl_stop_io rises, because the stop comes too late for the pick.
-    if (candidate(
+    if (live_candidate(
             ADMIN_GROUP
         ) >= 0 && credit_ok(
             CRD_ADMIN
         ) && !(admin_last && urgent_ok && ctl_stop_io))
       return 1;
     if (ctl_stop_io) return 0;
-    if (!wrr) return (io || candidate(QPRIO_HIGH) >= 0) && credit_ok(CRD_NORMAL);
-    if (candidate(QPRIO_URGENT) >= 0 && credit_ok(CRD_URGENT)) return 1;
-    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) if (candidate(g) >= 0) io = 1;
+    if (!wrr) return (io || live_candidate(QPRIO_HIGH) >= 0) && credit_ok(CRD_NORMAL);
+    if (live_candidate(QPRIO_URGENT) >= 0 && credit_ok(CRD_URGENT)) return 1;
+    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) if (live_candidate(g) >= 0) io = 1;
     return io && credit_ok(CRD_NORMAL);
   endfunction
 
@@ -658,6 +684,12 @@ module tb;
       end
     end
 
+    // busy of every function, from the last cycle's state
+    if (busy_armed && sqarb_func_busy != busy_next) begin
+      $error("t=%0d: function busy %h, expected %h", now, sqarb_func_busy, busy_next);
+      errors++;
+    end
+
     // grants in flight, per class
     begin
       bit [1:0] busy_exp = 0;
@@ -706,13 +738,18 @@ module tb;
     could_last = could_grant();
     predict();
     if (exp_start) round_starts++;
+    if (exp_valid && ctl_func_stop[owner[exp_qid]] && !stop_prev[owner[exp_qid]]) rise_with_grant++;
+    busy_expect();
     // the arbiter registers the work vector and the weights
     for (int q = 0; q < NUM_Q; q++) elig_prev[q] = work_prev[q] && !mask[q];
     turns_update();
     foreach (class_work_prev[g]) class_work_prev[g] = 0;
     for (int q = 1; q < NUM_Q; q++) if (work_raw_prev[q]) class_work_prev[group_of(q)] = 1;
     work_raw_prev = qctx_sq_work;
-    for (int q = 0; q < NUM_Q; q++) work_prev[q] = qctx_sq_work[q] && room_of(q);
+    for (int q = 0; q < NUM_Q; q++) begin
+      work_prev[q] = qctx_sq_work[q] && room_of(q) && !ctl_func_stop[owner[q]];
+    end
+    stop_prev = ctl_func_stop;
     full[QPRIO_HIGH] = regs_arb_hpw + 1;
     full[QPRIO_MEDIUM] = regs_arb_mpw + 1;
     full[QPRIO_LOW] = regs_arb_lpw + 1;
@@ -723,6 +760,20 @@ module tb;
       if (exp_valid) busy_grants++;
     end
     @(negedge clk);
+  endtask
+
+  // Busy of every function in the next cycle: an SQ of it in the work
+  // register, a candidate register or the mask, as they stand in this one.
+  task automatic busy_expect();
+    bit state[NUM_Q];
+    for (int q = 0; q < NUM_Q; q++) state[q] = work_prev[q] || mask[q];
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      int q = (g == VF_GROUP || g == FALLBACK_GROUP) ? turn_cand[g] : candidate(g);
+      if (q >= 0) state[q] = 1;
+    end
+    busy_next = '0;
+    for (int q = 0; q < NUM_Q; q++) if (state[q]) busy_next[owner[q]] = 1;
+    busy_armed = 1;
   endtask
 
   // first due entry of a return list, at most one per channel and cycle
@@ -1454,9 +1505,104 @@ module tb;
         set_phase($urandom_range(5, 90), $urandom_range(30, 100), $urandom_range(20, 400), 0, 0, 0,
                   NUM_Q - 1);
       end
+      stop_tick();
       cycle();
     end
     ctl_stop_io = 0;
+    ctl_func_stop = '0;
+    stop_end = 0;
+  endtask
+
+  // Stop episodes of one VF or several at once, as function resets make
+  // them, often of the function whose VF candidate may be granted now. A
+  // stop that has lasted 60 cycles has taken every SQ of its functions out
+  // of the arbiter, even with SQEs still rung in them.
+  int stop_end = 0;
+  int stop_start = 0;
+
+  task automatic stop_tick();
+    if (stop_end != 0 && now >= stop_end) begin
+      for (int f = 1; f < NUM_FUNC; f++) begin
+        if (ctl_func_stop[f] && now - stop_start >= 60) begin
+          if (sqarb_func_busy[f]) begin
+            $error("t=%0d: function %0d still busy %0d cycles after its stop", now, f,
+                   now - stop_start);
+            errors++;
+          end else begin
+            busy_fell++;
+          end
+        end
+      end
+      ctl_func_stop = '0;
+      stop_end = 0;
+    end else if (stop_end == 0 && $urandom_range(99) < 2) begin
+      int funcs = $urandom_range(3) == 0 ? 3 : 1;
+      for (int i = 0; i < funcs; i++) begin
+        int f = $urandom_range(1, NUM_FUNC - 1);
+        if ($urandom_range(1) && turn_cand[VF_GROUP] >= 0) f = owner[turn_cand[VF_GROUP]];
+        if (f != 0) ctl_func_stop[f] = 1;
+      end
+      if (ctl_func_stop != 0) begin
+        stop_episodes++;
+        if ($countones(ctl_func_stop) > 1) multi_stops++;
+        stop_start = now;
+        stop_end   = now + $urandom_range(2, 200);
+      end
+    end
+  endtask
+
+  // Two VFs stopped at once while their SQs hold rung SQEs and every other
+  // function keeps running: their SQs leave the arbiter, their busy bits
+  // fall, the others are still granted, and after the stop they are
+  // granted again.
+  task automatic func_stop_rung();
+    int funcs = func_count();
+    int stopped[2];
+    int bad = 0;
+    int others = 0;
+    int again = 0;
+    func_setup(0, funcs, 1, 1);
+    regs_arb_ab = 3'd0;
+    set_phase(0, 100, 10, 0, 0, 1, 1);
+    cycle();
+    fill(1, NUM_Q - 1, 1000000);
+    repeat (100) cycle();
+    stopped[0] = funcs - 1;
+    stopped[1] = funcs > 2 ? funcs - 2 : funcs - 1;
+    foreach (stopped[i]) ctl_func_stop[stopped[i]] = 1;
+    cycle();
+    // a grant decided as the stop rises may still be registered
+    repeat (2) cycle();
+    grant_log.delete();
+    repeat (100) cycle();
+    foreach (grant_log[i]) begin
+      if (ctl_func_stop[owner[grant_log[i]]]) bad++;
+      else others++;
+    end
+    foreach (stopped[i]) begin
+      bit rung = 0;
+      for (int q = 1; q < NUM_Q; q++) if (owner[q] == stopped[i] && qctx_sq_work[q]) rung = 1;
+      if (!rung || sqarb_func_busy[stopped[i]]) begin
+        $error("stopped function %0d: rung SQEs %0d, busy %0d", stopped[i], rung,
+               sqarb_func_busy[stopped[i]]);
+        errors++;
+      end
+    end
+    $display(
+        "sqarb: functions %0d and %0d stopped with rung SQs: %0d grants to them, %0d to the others",
+        stopped[0], stopped[1], bad, others);
+    if (bad != 0 || others == 0) begin
+      $error("stop: %0d grants of stopped functions, %0d of the others", bad, others);
+      errors++;
+    end
+    ctl_func_stop = '0;
+    grant_log.delete();
+    repeat (100) cycle();
+    foreach (grant_log[i]) if (owner[grant_log[i]] == stopped[0]) again++;
+    if (again == 0) begin
+      $error("stop: function %0d not granted after its stop fell", stopped[0]);
+      errors++;
+    end
   endtask
 
   task automatic func_tests();
@@ -1474,6 +1620,7 @@ module tb;
       func_admin_first();
       func_urgent();
       func_quota();
+      func_stop_rung();
       func_traffic(CYCLES / 3);
     end
     func_release();
@@ -1509,6 +1656,7 @@ module tb;
     ctl_clear = 0;
     ctl_stop_all = 0;
     ctl_stop_io = 0;
+    ctl_func_stop = '0;
     regs_cc = '0;
     regs_arb_ab = 3'd3;
     regs_arb_hpw = 0;
@@ -1575,6 +1723,14 @@ module tb;
              missed_grants);
     $display("sqarb: %0d round ends, %0d fresh rounds, %0d grants into debt, %0d admin yields",
              round_ends, fresh_rounds, debt_grants, admin_yields);
+    $display(
+        "sqarb: %0d stops (%0d of several functions), %0d with a grant of theirs, %0d candidates passed over, %0d busy bits fallen",
+        stop_episodes, multi_stops, rise_with_grant, stopped_cands, busy_fell);
+    if (NUM_FUNC >= 2 && NUM_IOQ >= 4 && (multi_stops == 0 || rise_with_grant == 0 ||
+        stopped_cands == 0 || busy_fell == 0)) begin
+      $error("the stops missed a case");
+      errors++;
+    end
     if (decisions < CYCLES / 10) begin
       $error("only %0d decisions", decisions);
       errors++;
