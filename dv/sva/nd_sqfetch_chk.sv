@@ -3,7 +3,8 @@
 module nd_sqfetch_chk #(
     parameter int NUM_IOQ  = 128,
     parameter int NUM_TAGS = 1024,
-    parameter int NUM_RD   = 48
+    parameter int NUM_RD   = 48,
+    parameter int NUM_VF   = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,7 +47,9 @@ module nd_sqfetch_chk #(
     input logic [63:0] sqfetch_ev_data,
     input logic sz_valid_q,
     input logic [3:0] sz_fetch,
-    input logic [3:0] sz_room_sat
+    input logic [3:0] sz_room_sat,
+    input logic [NUM_VF:0] ctl_func_stop,
+    input logic [5:0] sqfetch_cnt_inc_func
 );
 
   nd_hs_chk #(
@@ -116,10 +119,41 @@ module nd_sqfetch_chk #(
   ))
   else $error("%m: consumed head write not paired with an SQE taken");
 
+  // a read dropped for a stopped function lowers the count without CFS
   drop_together :
-  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_cnt_dec_valid == sqfetch_cfs_set &&
-      sqfetch_cfs_set == sqfetch_ev_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_cfs_set == sqfetch_ev_valid &&
+      (!sqfetch_cfs_set || sqfetch_cnt_dec_valid))
   else $error("%m: count, CFS and event of a dropped read are apart");
+
+  // Function stop. An AR decided in the cycle the stop rises may still be
+  // shown in the next, and one shown before the stop is held until taken.
+  // The stop may fall again at the end of a reset, when the function can
+  // be fetched at once.
+  logic [63:0] stop_d1;
+  logic [63:0] stop_d2;
+  logic ar_held;
+
+  always_ff @(posedge clk) begin
+    stop_d1 <= 64'(ctl_func_stop);
+    stop_d2 <= stop_d1;
+    ar_held <= sqfetch_arvalid && !sqfetch_arready;
+  end
+
+  no_ar_of_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_arvalid && !ar_held |->
+      !(stop_d2[sqfetch_aruser] && stop_d1[sqfetch_aruser]))
+  else $error("%m: AR %h of stopped function %0d", sqfetch_araddr, sqfetch_aruser);
+
+  // F2 takes the stop registered in FS
+  no_count_of_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_cnt_inc_valid |->
+      !stop_d1[sqfetch_cnt_inc_func])
+  else $error("%m: SQEs of stopped function %0d counted", sqfetch_cnt_inc_func);
+
+  no_cfs_of_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) sqfetch_cfs_set |->
+      !stop_d2[sqfetch_cfs_func])
+  else $error("%m: CFS of stopped function %0d", sqfetch_cfs_func);
 
   idle_means_empty :
   assert property (@(posedge clk) disable iff (!rst_n) sqfetch_idle |->
@@ -162,5 +196,6 @@ endmodule
 bind nd_sqfetch nd_sqfetch_chk #(
     .NUM_IOQ (NUM_IOQ),
     .NUM_TAGS(NUM_TAGS),
-    .NUM_RD  (NUM_RD)
+    .NUM_RD  (NUM_RD),
+    .NUM_VF  (NUM_VF)
 ) u_sqfetch_chk (.*);

@@ -4,11 +4,15 @@
 // in the fetch buffer in any order, and slots retire in ring order, one SQE
 // per two cycles, so every queue's SQEs reach nd_tags in order. The consumed
 // head moves with each SQE taken, never past a read that has not returned.
+// The work of a stopped function reads nothing more: a grant in F2 and a
+// queued AR not yet shown are dropped, and its returned reads are dropped
+// at retire like failed ones, without CFS.
 
 module nd_sqfetch (
     clk,
     rst_n,
     ctl_clear,
+    ctl_func_stop,
     regs_cc,
     sqarb_gnt_valid,
     sqarb_gnt_ready,
@@ -114,6 +118,7 @@ module nd_sqfetch (
   input wire clk;
   input wire rst_n;
   input wire ctl_clear;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
   input wire [31:0] regs_cc;
   input wire sqarb_gnt_valid;
   output wire sqarb_gnt_ready;
@@ -254,15 +259,18 @@ module nd_sqfetch (
   reg [TAGCNT_W*FUNC_SEL_W-1:0] count_all;
   reg [TAG_QUOTA_W*FUNC_SEL_W-1:0] quota_all;
   reg [FUNC_SEL_W-1:0] epoch_all;
+  reg [FUNC_SEL_W-1:0] stop_all;
 
   always @(*) begin
     count_all = {(TAGCNT_W * FUNC_SEL_W) {1'b0}};
     quota_all = {(TAG_QUOTA_W * FUNC_SEL_W) {1'b0}};
     epoch_all = {FUNC_SEL_W{1'b0}};
+    stop_all  = {FUNC_SEL_W{1'b0}};
     for (k = 0; k < NUM_FUNC; k = k + 1) begin
       count_all[k*TAGCNT_W+:TAGCNT_W] = tags_func_count[k*TAGCNT_W+:TAGCNT_W];
       quota_all[k*TAG_QUOTA_W+:TAG_QUOTA_W] = regs_func_tag_quota[k*TAG_QUOTA_W+:TAG_QUOTA_W];
       epoch_all[k] = tags_func_epoch[k];
+      stop_all[k] = ctl_func_stop[k];
     end
   end
 
@@ -350,12 +358,19 @@ module nd_sqfetch (
   reg [PAGE_OFS_W:0] f2_page_lo_q;
   reg [PAGE_HI_W-1:0] f2_page_hi_q;
   reg [PAGE_HI_W-1:0] f2_page_hi_inc_q;
+  reg f2_stop_q;
 
+  // The stop bit of the owner is selected here and registered, so a grant
+  // whose function stopped by its FS cycle reads nothing in F2.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f2_valid_q <= 1'b0;
+      f2_stop_q  <= 1'b0;
     end else begin
       f2_valid_q <= sz_valid_q;
+      if (sz_valid_q) begin
+        f2_stop_q <= stop_all[sz_func_q];
+      end
     end
   end
 
@@ -377,15 +392,17 @@ module nd_sqfetch (
     end
   end
 
-  // F2: count, slot and AR
-  assign f2_fetching = f2_valid_q && (f2_fetch_q != 0);
+  // F2: count, slot and AR. A stopped grant is retired as a zero-length
+  // fetch: no count, no slot, no head write, and its whole burst refunded.
+  assign f2_fetching = f2_valid_q && (f2_fetch_q != 0) && !f2_stop_q;
   assign f2_func = f2_func_q;
   assign f2_fetch = f2_fetch_q;
   wire f2_epoch = epoch_all[f2_func_q];
   wire [QPTR_W-1:0] f2_head_sum = f2_fhead_q + {{(QPTR_W - BURST_W) {1'b0}}, f2_fetch_q};
   wire f2_wrap = f2_wrap_near_q && (f2_fetch_q == f2_to_wrap_q);
   wire [QPTR_W-1:0] f2_new_head = f2_wrap ? {QPTR_W{1'b0}} : f2_head_sum;
-  wire [BURST_W-1:0] f2_refund = f2_burst_q - f2_fetch_q;
+  wire [BURST_W-1:0] f2_fetched = f2_stop_q ? {BURST_W{1'b0}} : f2_fetch_q;
+  wire [BURST_W-1:0] f2_refund = f2_burst_q - f2_fetched;
   reg [SLOT_W-1:0] alloc_ptr_q;
 
   assign sqfetch_cnt_inc_valid = f2_fetching;
@@ -442,9 +459,19 @@ module nd_sqfetch (
   wire [AR_W-1:0] f2_ar = {f2_func_q, f2_arid, f2_addr, f2_arlen};
   wire ar_queue_valid;
   wire [AR_W-1:0] ar_queue_data;
+
+  // A queued AR whose function has stopped is popped without being shown,
+  // and its slot completes with no beats, so retire drops it. An AR that is
+  // already shown stays until it is taken. The queue head is always the
+  // slot at ar_ptr_q, since ARs leave in slot order.
+  reg ar_shown_q;
+  reg head_stop_q;
+  reg [SLOT_W-1:0] ar_ptr_q;
+  wire ar_hide = head_stop_q && !ar_shown_q;
   wire ar_direct = f2_fetching && !ar_queue_valid && sqfetch_arready;
   wire ar_push = f2_fetching && !ar_direct;
-  wire ar_pop = ar_queue_valid && sqfetch_arready;
+  wire ar_pop = ar_queue_valid && (sqfetch_arready || ar_hide);
+  wire ar_leave = ar_direct || ar_pop;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The queue always has room, because grants are taken only against it.
@@ -464,7 +491,7 @@ module nd_sqfetch (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign sqfetch_arvalid = ar_queue_valid || f2_fetching;
+  assign sqfetch_arvalid = ar_queue_valid ? !ar_hide : f2_fetching;
   assign {sqfetch_aruser, sqfetch_arid, sqfetch_araddr, sqfetch_arlen} = ar_queue_valid ?
       ar_queue_data : f2_ar;
 
@@ -483,6 +510,39 @@ module nd_sqfetch (
   reg [BURST_W-1:0] slot_cnt_q[0:FETCH_SLOTS-1];
   reg [QPTR_W-1:0] slot_fhead_q[0:FETCH_SLOTS-1];
   reg [FETCH_SLOTS-1:0] slot_wrap_q;
+  reg [FETCH_SLOTS-1:0] slot_stop_q;
+  reg [FETCH_SLOTS-1:0] slot_stop_d;
+  wire [SLOT_W-1:0] ar_ptr_inc = ar_ptr_q + 1'b1;
+
+  // Stop of every slot, set once the stop bit of its function has been
+  // seen since its F2 cycle, and kept for the life of the slot.
+  always @(*) begin
+    for (k = 0; k < FETCH_SLOTS; k = k + 1) begin
+      if (f2_fetching && alloc_ptr_q == k[SLOT_W-1:0]) begin
+        slot_stop_d[k] = stop_all[f2_func_q];
+      end else begin
+        slot_stop_d[k] = slot_used_q[k] && (slot_stop_q[k] || stop_all[slot_func_q[k]]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_stop_q <= {FETCH_SLOTS{1'b0}};
+      head_stop_q <= 1'b0;
+      ar_shown_q  <= 1'b0;
+      ar_ptr_q    <= {SLOT_W{1'b0}};
+    end else begin
+      slot_stop_q <= slot_stop_d;
+      head_stop_q <= ar_leave ? slot_stop_d[ar_ptr_inc] : slot_stop_d[ar_ptr_q];
+      ar_shown_q  <= sqfetch_arvalid && !sqfetch_arready;
+      if (ctl_clear) begin
+        ar_ptr_q <= {SLOT_W{1'b0}};
+      end else if (ar_leave) begin
+        ar_ptr_q <= ar_ptr_inc;
+      end
+    end
+  end
 
   wire [SLOT_W-1:0] r_slot = rd_rid[SLOT_W-1:0];
   wire r_err = rd_rresp[1];
@@ -496,9 +556,13 @@ module nd_sqfetch (
   reg [QPTR_W-1:0] out_chead_q;
   wire head_ready = slot_used_q[ret_ptr_q] && slot_complete_q[ret_ptr_q];
   // A failed read is dropped only once the slot before it has fully
-  // retired, so its side effects keep ring order.
-  wire head_err = head_ready && slot_err_q[ret_ptr_q] && !lo_rd_q && !sqfetch_sqe_valid;
-  wire head_sqes = head_ready && !slot_err_q[ret_ptr_q];
+  // retired, so its side effects keep ring order. A read of a stopped
+  // function is dropped the same way, unless some of its SQEs have already
+  // gone to nd_tags, which then drops the rest at decode.
+  wire head_stopped = slot_stop_q[ret_ptr_q];
+  wire head_to_drop = slot_err_q[ret_ptr_q] || (head_stopped && ret_idx_q == {SQE_IDX_W{1'b0}});
+  wire head_err = head_ready && head_to_drop && !lo_rd_q && !sqfetch_sqe_valid;
+  wire head_sqes = head_ready && !head_to_drop;
   wire sqe_take = sqfetch_sqe_valid && sqfetch_sqe_ready;
   wire lo_issue = head_sqes && !lo_rd_q && (!sqfetch_sqe_valid || sqfetch_sqe_ready);
   wire head_last = ret_idx_q == slot_cnt_q[ret_ptr_q][SQE_IDX_W-1:0] - 1'b1;
@@ -536,6 +600,11 @@ module nd_sqfetch (
         if (rd_rlast) begin
           slot_complete_q[r_slot] <= 1'b1;
         end
+      end
+
+      // a hidden AR has no beats to wait for
+      if (ar_queue_valid && ar_hide) begin
+        slot_complete_q[ar_ptr_q] <= 1'b1;
       end
 
       // allocation in ring order, one slot per read
@@ -670,8 +739,8 @@ module nd_sqfetch (
         sqfetch_chead_wr_value <= out_chead_q;
       end
       sqfetch_cnt_dec_valid <= head_err && !ctl_clear;
-      sqfetch_cfs_set <= head_err && !ctl_clear;
-      sqfetch_ev_valid <= head_err && !ctl_clear;
+      sqfetch_cfs_set <= head_err && !head_stopped && !ctl_clear;
+      sqfetch_ev_valid <= head_err && !head_stopped && !ctl_clear;
       if (head_err) begin
         sqfetch_cnt_dec_qid <= slot_qid_q[ret_ptr_q];
         sqfetch_cnt_dec_cnt <= slot_cnt_q[ret_ptr_q];

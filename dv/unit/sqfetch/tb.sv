@@ -22,6 +22,7 @@ module tb;
   always #1 clk = ~clk;
 
   logic ctl_clear;
+  logic [NUM_FUNC-1:0] ctl_func_stop;
   // arbitration mode, drawn once per run
   bit wrr_mode = 1'($urandom_range(1));
   wire [31:0] regs_cc = {18'd0, wrr_mode ? CC_AMS_WRR : CC_AMS_RR, 11'd0};
@@ -101,6 +102,7 @@ module tb;
       .clk                    (clk),
       .rst_n                  (rst_n),
       .ctl_clear              (ctl_clear),
+      .ctl_func_stop          (ctl_func_stop),
       .regs_cc                (regs_cc),
       .sqarb_gnt_valid        (sqarb_gnt_valid),
       .sqarb_gnt_ready        (sqarb_gnt_ready),
@@ -206,6 +208,7 @@ module tb;
     int grant_time;
     int func;
     int local_qid;
+    bit hidden;
   } read_t;
 
   typedef struct {
@@ -262,7 +265,35 @@ module tb;
   int zero_room_grants = 0;
   int free_delay_max = 100;
 
+  // Function stop, as nd_ctl drives it: the stop bits of every cycle, and
+  // the stops now running. The PF is never stopped.
+  bit [63:0] stop_hist[int];
+  bit [63:0] stop_vec = '0;
+  int stop_end = 0;
+  int stop_episodes = 0;
+  int multi_stops = 0;
+  int f2_stopped = 0;
+  int hidden_reads = 0;
+  int stopped_drops = 0;
+  int rise_at_grant = 0;
+  int rise_at_fs = 0;
+  int rise_at_f2 = 0;
+
+  function automatic bit stopped_between(int func, int first, int last);
+    for (int c = first; c <= last; c++) begin
+      if (stop_hist.exists(c) && stop_hist[c][func]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit rose_at(int func, int cycle);
+    return stop_hist.exists(cycle) && stop_hist[cycle][func] &&
+        !(stop_hist.exists(cycle - 1) && stop_hist[cycle-1][func]);
+  endfunction
+
   // knobs
+  int stop_pct = 0;
+  int stop_len_max = 300;
   int grant_pct = 60;
   int ring_pct = 30;
   int arready_pct = 80;
@@ -313,6 +344,11 @@ module tb;
   int ctx_cls;
   int ctx_time;
   bit gnt_taken;
+  bit ar_expect;
+  int ar_shown_grant = -1;
+  bit sqe_valid_last = 0;
+  bit sqe_taken_last = 0;
+  int sqe_shown = 0;
   read_t head_list[$];
   read_t inc_list[$];
   done_t done_list[$];
@@ -330,6 +366,7 @@ module tb;
     ctx_pending = 0;
     gnt_taken   = sqarb_gnt_valid && sqarb_gnt_ready;
     if (sqarb_gnt_valid && sqarb_gnt_ready) begin
+      if (rose_at(sq[sqarb_gnt_qid].func, now)) rise_at_grant++;
       if (!sqfetch_ctx_rd_valid || sqfetch_ctx_rd_qid != sqarb_gnt_qid)
         error("no context read for a grant");
       ctx_pending = 1;
@@ -350,7 +387,7 @@ module tb;
       end
       func_count[rd.func] += rd.cnt;
       read_epoch[rd.grant_time] = tags_func_epoch[rd.func];
-      if (!sqfetch_arvalid) error("no AR three cycles after the grant");
+      if (rose_at(rd.func, now)) rise_at_f2++;
     end else if (sqfetch_cnt_inc_valid) begin
       error("unexpected count raise");
     end
@@ -400,11 +437,33 @@ module tb;
       if (slots_out < 0) error("more slots returned than granted");
     end
 
-    // AR: address, length and the 512-byte rule
-    if (sqfetch_arvalid && sqfetch_arready) begin
-      if (issue_list.size() == 0) begin
-        error("AR without a read");
+    // AR: the oldest read past its F2 cycle is shown. One that waits in the
+    // queue unshown after its function stopped is dropped instead, and one
+    // shown before stays until it is taken.
+    ar_expect = 0;
+    if (issue_list.size() != 0 && issue_list[0].grant_time + 3 <= now) begin
+      read_t rd = issue_list[0];
+      if (ar_shown_grant != rd.grant_time && rd.grant_time + 3 < now && stopped_between(
+              rd.func, rd.grant_time + 3, now - 1
+          )) begin
+        void'(issue_list.pop_front());
+        rd.hidden = 1;
+        rd.err = 0;
+        retire_list.push_back(rd);
+        hidden_reads++;
       end else begin
+        ar_expect = 1;
+      end
+    end
+    if (sqfetch_arvalid != ar_expect) begin
+      error($sformatf("AR valid %0d, expected %0d", sqfetch_arvalid, ar_expect));
+    end
+    ar_shown_grant = -1;
+    if (sqfetch_arvalid && !sqfetch_arready && ar_expect) ar_shown_grant = issue_list[0].grant_time;
+
+    // AR: address, length and the 512-byte rule
+    if (sqfetch_arvalid && sqfetch_arready && ar_expect) begin
+      begin
         read_t rd = issue_list.pop_front();
         int beats = sqfetch_arlen + 1;
         if (sqfetch_araddr != rd.addr || beats != 2 * rd.cnt) begin
@@ -441,7 +500,11 @@ module tb;
       end
     end
 
-    // SQEs leave in allocation order
+    // SQEs leave in allocation order. A new SQE shows two cycles after
+    // retire decided to read it.
+    if (sqfetch_sqe_valid && (!sqe_valid_last || sqe_taken_last)) sqe_shown = now;
+    sqe_valid_last = sqfetch_sqe_valid;
+    sqe_taken_last = sqfetch_sqe_valid && sqfetch_sqe_ready;
     if (sqfetch_sqe_valid && sqfetch_sqe_ready) check_sqe();
     if (sqfetch_chead_wr_valid) check_chead();
     if (sqfetch_cnt_dec_valid || sqfetch_cfs_set || sqfetch_ev_valid) check_drop();
@@ -460,9 +523,13 @@ module tb;
       return;
     end
     rd = retire_list[0];
-    if (rd.err) begin
-      error($sformatf("SQE of a failed read of SQ %0d delivered", rd.qid));
+    if (rd.err || rd.hidden) begin
+      error($sformatf("SQE of a failed or unissued read of SQ %0d delivered", rd.qid));
       return;
+    end
+    // a read whose function stopped before retire reached it is dropped
+    if (sqe_index == 0 && stopped_between(rd.func, rd.grant_time + 3, sqe_shown - 3)) begin
+      error($sformatf("SQE of SQ %0d of stopped function %0d delivered", rd.qid, rd.func));
     end
     // the head written for the last SQE has to be in before this one leaves
     if (chead_due) error("SQE taken before the consumed head of the one before it");
@@ -526,20 +593,39 @@ module tb;
     chead_due = 0;
   endtask
 
+  // A failed read is dropped with CFS and an event. A read of a function
+  // that stopped before retire decided on it is dropped without them,
+  // whether it failed or not, and so is a read that never went out.
   task automatic check_drop();
     read_t rd;
-    if (!(sqfetch_cnt_dec_valid && sqfetch_cfs_set && sqfetch_ev_valid)) begin
+    bit stopped;
+    if (!sqfetch_cnt_dec_valid || sqfetch_cfs_set != sqfetch_ev_valid) begin
       error("count, CFS and event of a dropped read are not together");
+      return;
     end
-    if (retire_list.size() == 0 || !retire_list[0].err || sqe_index != 0) begin
+    if (retire_list.size() == 0 || sqe_index != 0) begin
       error("read dropped out of order");
       return;
     end
-    rd = retire_list.pop_front();
-    dropped_reads++;
+    rd = retire_list[0];
+    stopped = stopped_between(rd.func, rd.grant_time + 3, now - 2);
+    if (!rd.err && !stopped) begin
+      error($sformatf("read of SQ %0d dropped, neither failed nor stopped", rd.qid));
+      return;
+    end
+    void'(retire_list.pop_front());
     if (sqfetch_cnt_dec_qid != rd.qid || sqfetch_cnt_dec_cnt != rd.cnt ||
         sqfetch_cnt_dec_func != rd.func || sqfetch_cnt_dec_epoch != read_epoch[rd.grant_time])
       error("count lowered wrongly");
+    func_count[rd.func] -= rd.cnt;
+    refund_expected[rd.cls] += rd.cnt;
+    if (stopped) begin
+      stopped_drops++;
+      if (sqfetch_cfs_set) error($sformatf("CFS for stopped function %0d", rd.func));
+      return;
+    end
+    dropped_reads++;
+    if (!sqfetch_cfs_set) error($sformatf("no CFS for a failed read of SQ %0d", rd.qid));
     if (sqfetch_cfs_func != rd.func || sqfetch_ev_data[15:10] != rd.func)
       error($sformatf(
             "CFS of function %0d, event function %0d, expected %0d",
@@ -547,12 +633,10 @@ module tb;
             sqfetch_ev_data[15:10],
             rd.func
             ));
-    func_count[rd.func] -= rd.cnt;
     if (sqfetch_ev_data[63:56] != EV_SQ_FETCH_ERR || sqfetch_ev_data[7:0] != rd.qid ||
         sqfetch_ev_data[9:8] != rd.err_resp) begin
       error($sformatf("event %h for SQ %0d resp %0d", sqfetch_ev_data, rd.qid, rd.err_resp));
     end
-    refund_expected[rd.cls] += rd.cnt;
   endtask
 
   // driving at the falling edge
@@ -565,6 +649,8 @@ module tb;
         free_list.delete(i);
       end
     end
+
+    drive_stop();
 
     // context answer
     if (ctx_pending) begin
@@ -621,11 +707,16 @@ module tb;
       tags_func_epoch[f] = func_epoch[f];
     end
 
-    // grants: one slot each, never to a queue still in flight
+    // grants: one slot each, never to a queue still in flight, and often
+    // to a function whose stop rises now
     if (!sqarb_gnt_valid || gnt_taken) begin
       sqarb_gnt_valid = 0;
       if ($urandom_range(99) < grant_pct && slots_out < SLOTS) begin
         int q = qids[$urandom_range(QUEUES-1)];
+        foreach (qids[i]) begin
+          if (rose_at(sq[qids[i]].func, now) && !inflight[qids[i]] && $urandom_range(1))
+            q = qids[i];
+        end
         if (!inflight[q]) begin
           sqarb_gnt_valid = 1;
           sqarb_gnt_qid = QID_W'(q);
@@ -679,6 +770,64 @@ module tb;
   endtask
 
 
+  // Stops of this cycle. An episode stops one VF or several at once for a
+  // while, as a function reset does from its stop to its clear step. The
+  // function is often one whose grant is being taken or is in the fetch
+  // pipeline, so the stop meets the grant and the AR decision.
+  task automatic drive_stop();
+    if (stop_end != 0 && now >= stop_end) begin
+      stop_vec = '0;
+      stop_end = 0;
+    end else if (stop_end == 0 && stop_pct > 0 && $urandom_range(999) < stop_pct) begin
+      int funcs = $urandom_range(3) == 0 ? $urandom_range(2, NUM_VF < 4 ? NUM_VF : 4) : 1;
+      for (int i = 0; i < funcs; i++) begin
+        int f = $urandom_range(1, NUM_VF);
+        case ($urandom_range(
+            3
+        ))
+          0: if (inc_list.size() != 0) f = inc_list[$urandom_range(inc_list.size()-1)].func;
+          1: if (issue_list.size() != 0) f = issue_list[issue_list.size()-1].func;
+          default: ;
+        endcase
+        if (f != 0) stop_vec[f] = 1;
+      end
+      if (stop_vec != 0) begin
+        stop_episodes++;
+        if ($countones(stop_vec) > 1) multi_stops++;
+        stop_end = now + $urandom_range(4, stop_len_max);
+      end
+    end
+    stop_hist[now] = stop_vec;
+    ctl_func_stop  = stop_vec[NUM_FUNC-1:0];
+
+    // A grant whose FS cycle is now reads nothing in F2 if its function is
+    // stopped now: no count, no AR, no head write, and its burst comes back
+    // whole with the done.
+    for (int i = inc_list.size() - 1; i >= 0; i--) begin
+      read_t rd = inc_list[i];
+      if (rd.grant_time + 2 != now || !stop_vec[rd.func]) continue;
+      if (rose_at(rd.func, now)) rise_at_fs++;
+      f2_stopped++;
+      inc_list.delete(i);
+      foreach (issue_list[j]) begin
+        if (issue_list[j].grant_time == rd.grant_time) begin
+          issue_list.delete(j);
+          break;
+        end
+      end
+      foreach (head_list[j]) begin
+        if (head_list[j].grant_time == rd.grant_time) begin
+          head_list.delete(j);
+          break;
+        end
+      end
+      foreach (done_list[j]) begin
+        if (done_list[j].due == rd.grant_time + 5) done_list[j].unused += rd.cnt;
+      end
+      refund_expected[rd.cls] += rd.cnt;
+    end
+  endtask
+
   // Quotas: every function at NUM_TAGS, or small quotas that cut bursts,
   // some below the reserve or the count
   task automatic set_quotas(bit tight);
@@ -696,6 +845,7 @@ module tb;
         sqe_ready_pct = $urandom_range(20, 100);
         latency_max = $urandom_range(3, 300);
         set_quotas($urandom_range(1));
+        stop_pct = NUM_VF == 0 ? 0 : $urandom_range(0, 20);
       end
       if ($urandom_range(199) == 0) begin
         int f = $urandom_range(NUM_FUNC - 1);
@@ -707,7 +857,26 @@ module tb;
     end
   endtask
 
+  // Stops under a slow AR channel, so that ARs wait in the queue when the
+  // stop of their function rises
+  task automatic stop_traffic(int cycles);
+    grant_pct = 100;
+    ring_pct = 60;
+    arready_pct = 15;
+    sqe_ready_pct = 80;
+    latency_max = 40;
+    set_quotas(0);
+    stop_pct = NUM_VF == 0 ? 0 : 200;
+    stop_len_max = 30;
+    repeat (cycles) begin
+      @(negedge clk);
+      now++;
+      drive();
+    end
+  endtask
+
   task automatic drain();
+    stop_pct = 0;
     grant_pct = 0;
     ring_pct = 0;
     arready_pct = 100;
@@ -727,6 +896,12 @@ module tb;
     rst_n = 1'b0;
     sqarb_gnt_valid = 0;
     sqfetch_rvalid = 0;
+    stop_vec = '0;
+    stop_end = 0;
+    ctl_func_stop = '0;
+    ar_shown_grant = -1;
+    sqe_valid_last = 0;
+    sqe_taken_last = 0;
     issue_list.delete();
     retire_list.delete();
     host_list.delete();
@@ -783,6 +958,7 @@ module tb;
 
   initial begin
     ctl_clear = 0;
+    ctl_func_stop = '0;
     sqarb_gnt_valid = 0;
     sqfetch_rvalid = 0;
     sqfetch_arready = 0;
@@ -824,6 +1000,7 @@ module tb;
     traffic(CYCLES / 2);
     reset_in_traffic();
     traffic(CYCLES / 2);
+    stop_traffic(CYCLES / 10);
     drain();
 
     // a controller-reset clear while idle, then traffic again
@@ -844,6 +1021,12 @@ module tb;
              ooo_beats);
     $display("sqfetch: %0d bursts cut to the quota room, %0d of them to zero, CC.AMS %0d",
              cut_grants, zero_room_grants, regs_cc[CC_AMS_LSB+:CC_AMS_W]);
+    $display(
+        "sqfetch: %0d stops (%0d of several functions), %0d grants retired in F2, %0d queued ARs dropped, %0d reads dropped at retire",
+        stop_episodes, multi_stops, f2_stopped, hidden_reads, stopped_drops);
+    $display(
+        "sqfetch: stops rising with a grant %0d, with an FS cycle %0d, with an AR decision %0d",
+        rise_at_grant, rise_at_fs, rise_at_f2);
     foreach (func_count[f]) begin
       if (func_count[f] != 0)
         error($sformatf("function %0d still counts %0d tags", f, func_count[f]));
@@ -865,6 +1048,10 @@ module tb;
         max_outstanding < 8 || (ERR_PCT > 0 && dropped_reads == 0) || cut_grants == 0 ||
         zero_room_grants == 0) begin
       error("the traffic missed a case");
+    end
+    if (NUM_VF > 0 && (multi_stops == 0 || f2_stopped == 0 || hidden_reads == 0 ||
+        stopped_drops == 0 || rise_at_grant == 0 || rise_at_fs == 0 || rise_at_f2 == 0)) begin
+      error("the stops missed a case");
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
