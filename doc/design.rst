@@ -533,6 +533,38 @@ The weighted credits, CC.AMS and FW_ARB are the PF's, a VF's QPRIO is
 ignored, and the burst of every VF grant is 2^AB of the PF's FW_ARB like any
 other.
 
+A function reset stops the SQs of its VF in the arbiter. The stop bit of
+every function is ANDed into its room flags, so the multiplexer of NUM_FUNC
+inputs that already selects the room of each SQ by its owner also takes the
+stop, and the SQs of a stopped function leave the work register in the
+cycle after ``ctl_func_stop`` rises, whatever work nd_qctx still shows for
+them. Their candidates are gone one cycle later. A candidate registered in
+the cycle the stop rose can still belong to the stopped function, so the
+stop bit of every SQ's owner is also registered beside the work register,
+and stage 2 passes over an admin, VF or fallback candidate whose SQ has it
+set. Only these three groups can hold an SQ of a VF. A grant decided in the
+cycle the stop rises is registered and goes on to nd_sqfetch, which retires
+it, and no grant of the function is decided after that cycle.
+
+``sqarb_func_busy`` is registered from the SQs of each function in the
+work register (with the stop mask), the candidate registers and the grant
+mask, which holds a grant from its grant register to its ``sqfetch_done``.
+The done comes two cycles after the count raise of its fetch, so the tag
+count of nd_tags already holds the SQEs when the busy bit falls a cycle
+after the mask has cleared. For example, take a VF whose SQs hold rung SQEs
+and whose stop rises in cycle s. Its SQs leave the work register in s + 1
+and the candidates in s + 2, so with no grant of it in flight its busy bit
+is low from s + 3. If a grant of it was decided in s, the busy bit stays
+high until the cycle after the done has cleared the mask.
+
+The stop adds no register to the doorbell path, so the idle latency of 10
+cycles and the urgent bound of 24 cycles are unchanged. It adds an AND term
+to the room multiplexer in front of the work register, an AND-OR of the
+registered stop bits with the candidate of each of the three groups ahead of
+stage 2, which runs beside the credit compares, and the busy reduction, an
+owner compare per SQ and function into a register. These have not yet been
+through ``make synth-sqarb``.
+
 SQE fetch
 ---------
 
@@ -609,6 +641,43 @@ carries it in bits 15:10.
 For example, take R = 8, a VF with TAG_QUOTA 20 that holds 9 tags and a
 burst of 4 SQEs of the same VF in F2 during FS. A grant of 8 on another SQ
 of that VF is cut to 20 - 8 - 9 - 4 = -1, so to zero, and is returned whole.
+
+The stop of a function is checked where the read is decided and again
+before the AR is shown. In FS nd_sqfetch selects the stop bit of the
+grant's owner and registers it beside the burst. A grant whose function is
+stopped in its FS cycle is retired in F2 as a zero-length fetch: no count
+raise, no slot, no AR and no fetch head write, and the whole burst comes
+back with ``sqfetch_done_unused``, ``sqfetch_rfd`` and ``sqfetch_slot_free``
+as for a grant on an empty SQ. A grant that goes ahead in F2 in the cycle
+its stop rises may show its AR in that cycle, and no AR of the function is
+shown for the first time after it.
+
+Every fetch slot keeps a stop flag, which is set from its F2 cycle on in
+any cycle in which the stop bit of its function is high (a selection per
+slot, registered). An AR waiting in the AR queue that has not yet been
+shown is popped without a handshake once its slot's flag is set, and the
+slot is marked complete with no beats. The flag of the slot at the head of
+the AR queue is registered a cycle ahead, so the AR valid is one gate
+deeper than before. An AR that has been shown is held until it is taken,
+as the handshake requires.
+
+When a slot with its flag set reaches the front of the ring before any of
+its SQEs has gone to nd_tags, it is dropped as a failed read is, in ring
+order and once all its beats are in: its SQEs leave the queue and function
+counts with the slot's epoch, and its credits and slot come back, but CSTS.CFS
+is not set and no event is posted, also when the read failed. A slot whose
+first SQE has already been handed over retires in full, and nd_tags drops
+the rest at decode. For example, take a VF whose stop rises in cycle s
+while a read of 4 SQEs of it is on the host and another waits unshown in
+the AR queue behind an AR of the PF. The queued one is dropped when it
+reaches the head of the queue, with no AR, and the one on the host is
+dropped when its last beat is in and the slots before it have retired. The
+VF's count falls by 4 at each drop.
+
+The port rule of a function reset (no AR of the VF after x + 6) assumes
+that the host takes ARs. An AR that nd_sqfetch showed before the stop and
+that waits for a stalled read multiplexer, or that waits in the register
+slice of the multiplexer, is still sent when the host takes it.
 
 Command table
 -------------

@@ -596,6 +596,22 @@ QID and epoch of every SQE, the function of every count raise and fall, and
 the function of the CFS set and the event of a failed read. A zero burst must
 issue no read and return its slot and credits whole.
 
+Both testbenches drive ``ctl_func_stop`` in stop episodes of one VF or of
+several at once, while the other functions keep running, and the stop is
+often raised for the function being granted or in the fetch pipeline. The
+arbiter model takes a stopped function's SQs out of the work it sees, passes
+over a candidate whose function was stopped in the cycle before, and predicts
+``sqarb_func_busy`` of every function in every cycle from its work,
+candidates and grants in flight. A directed phase stops two VFs whose SQs
+still hold rung SQEs: no grant of them may follow, their busy bits must fall
+within 100 cycles, the other functions must still be granted, and after the
+stop the first VF must be granted again. In the fetch model a grant whose
+function is stopped in its FS cycle reads nothing and returns its whole
+burst, a queued AR not yet shown is dropped once its function has been
+stopped, and a read whose function stopped before retire reached it is
+dropped with a count fall and no CFS or event. A phase with AR acceptance
+at 15% and short stops fills the AR queue. NUM_VF = 0 runs without stops.
+
 Command table unit test
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -789,6 +805,13 @@ admin SQ after an admin grant  ``c_sqarb_admin_yields_to_urgent``
 while the PF's urgent SQ waits
 SQE burst cut to the quota     ``c_sqfetch_room_cut``, ``c_sqfetch_room_zero``
 room of its function
+function stop in the arbiter   ``c_sqarb_stop_rung_sq`` (rung SQ of a stopped
+                               function), ``c_sqarb_stop_candidate_passed``
+                               (candidate registered as its stop rose),
+                               ``c_sqarb_stop_busy_fall``
+function stop in the fetch     ``c_sqfetch_stop_f2`` (grant retired in F2),
+                               ``c_sqfetch_stop_queued_ar`` (queued AR
+                               dropped), ``c_sqfetch_stop_read_dropped``
 ============================== ================================================
 
 The target fails when a build or a run fails, when lines or branches are

@@ -427,6 +427,57 @@ bind nd_sqfetch nd_sqfetch_cover u_nd_sqfetch_cover (
     .rresp (rd_rresp)
 );
 
+// function stop in the arbiter and the fetch
+module nd_sqarb_stop_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic stopped_work,
+    input logic stopped_candidate,
+    input logic busy_fall
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_sqarb_stop_rung_sq :
+  cover property (stopped_work);
+  c_sqarb_stop_candidate_passed :
+  cover property (stopped_candidate);
+  c_sqarb_stop_busy_fall :
+  cover property (busy_fall);
+endmodule
+
+bind nd_sqarb nd_sqarb_stop_cover u_nd_sqarb_stop_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stopped_work(|(qctx_sq_work & stop_sq_q)),
+    .stopped_candidate(|((cand_onehot[4] | cand_onehot[5] | cand_onehot[6]) & stop_sq_q)),
+    .busy_fall(|(sqarb_func_busy & ~func_busy_d & ctl_func_stop))
+);
+
+module nd_sqfetch_stop_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic f2_retired,
+    input logic ar_dropped,
+    input logic read_dropped
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_sqfetch_stop_f2 :
+  cover property (f2_retired);
+  c_sqfetch_stop_queued_ar :
+  cover property (ar_dropped);
+  c_sqfetch_stop_read_dropped :
+  cover property (read_dropped);
+endmodule
+
+bind nd_sqfetch nd_sqfetch_stop_cover u_nd_sqfetch_stop_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .f2_retired  (f2_valid_q && f2_stop_q && f2_fetch_q != 4'd0),
+    .ar_dropped  (ar_queue_valid && ar_hide),
+    .read_dropped(head_err && head_stopped)
+);
+
 // tag credits
 module nd_sqarb_credit_cover (
     input logic clk,
