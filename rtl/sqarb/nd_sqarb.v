@@ -187,7 +187,7 @@ module nd_sqarb (
       if (member[ADMIN_GROUP][k]) begin
         room[k] = room_admin_all[owner_q[k]];
       end else if (member[URGENT_GROUP][k] || (member[RR_GROUP][k] && !wrr_mode)) begin
-        room[k] = tags_pf_room_urgent && !ctl_func_stop[FUNC_PF];
+        room[k] = tags_pf_room_urgent && !stop_all[FUNC_PF];
       end else begin
         room[k] = room_io_all[owner_q[k]];
       end
