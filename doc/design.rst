@@ -668,11 +668,12 @@ counts with the slot's epoch, and its credits and slot come back, but CSTS.CFS
 is not set and no event is posted, also when the read failed. A slot whose
 first SQE has already been handed over retires in full, and nd_tags drops
 the rest at decode. For example, take a VF whose stop rises in cycle s
-while a read of 4 SQEs of it is on the host and another waits unshown in
-the AR queue behind an AR of the PF. The queued one is dropped when it
-reaches the head of the queue, with no AR, and the one on the host is
-dropped when its last beat is in and the slots before it have retired. The
-VF's count falls by 4 at each drop.
+while one read of 4 SQEs of it is on the host and another of 4 waits
+unshown in the AR queue behind an AR of the PF. The queued one leaves the
+queue without an AR when it reaches the head. The first is dropped at
+retire once its last beat is in and the slots before it have retired, and
+the second once the PF's read ahead of it has retired, each lowering the
+VF's count by 4.
 
 The port rule of a function reset (no AR of the VF after x + 6) assumes
 that the host takes ARs. An AR that nd_sqfetch showed before the stop and
@@ -1925,10 +1926,11 @@ nd_regs     doorbells dropped (no commit, no event); the function term of the
             scan of nd_irq treat the function's vectors as masked
 nd_sqarb    the function's SQs leave the work register and are no candidates;
             a grant already registered goes on to nd_sqfetch
-nd_sqfetch  a grant not yet on the AR channel is retired without a read, as a
-            zero-length fetch; the SQEs of a read already issued are dropped
-            when they return, as after a failed read but without CFS or an
-            event, and their counts fall
+nd_sqfetch  a grant not yet at its AR decision (F2) is retired without a
+            read, as a zero-length fetch, and a queued AR not yet shown is
+            dropped; the SQEs of a read already issued or dropped from the
+            queue are dropped at retire, as after a failed read but without
+            CFS or an event, and their counts fall
 nd_tags     an SQE of the function not yet dispatched (to the back end, the
             mailbox or the hold) is dropped at decode and its tag freed
             without a record, as a dropped SQE is
