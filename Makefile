@@ -325,9 +325,12 @@ SBY ?= sby
 FORMAL := $(abspath $(BUILD))/formal
 FORMAL_TIMEOUT ?= 900
 # longest tasks first, so that they do not start last
-FORMAL_PROOFS := nd_buffer nd_cq nd_wdma nd_tags nd_ptrwalk
+FORMAL_PROOFS := nd_buffer nd_cq nd_wdma nd_tags nd_irq nd_ptrwalk nd_sqfetch nd_cq_func
 nd_cq_FORMAL_LISTS := $(STUB_FILES) rtl/cq/cq.f rtl/qctx/qctx.f
 nd_tags_FORMAL_LISTS := $(STUB_FILES) rtl/tags/tags.f
+nd_irq_FORMAL_LISTS := rtl/irq/irq.f
+nd_cq_func_FORMAL_LISTS := $(STUB_FILES) rtl/cq/cq.f rtl/qctx/qctx.f
+nd_sqfetch_FORMAL_LISTS := $(STUB_FILES) rtl/sqfetch/sqfetch.f rtl/qctx/qctx.f
 # the line store of nd_ptrwalk and the burst buffer of nd_wdma are built from
 # register-file macros
 nd_ptrwalk_FORMAL_LISTS := $(SIM_MODELS) rtl/ptrwalk/ptrwalk.f
