@@ -23,6 +23,9 @@ LISTS = {
     "nd_ptrwalk": ["dv/sim/sim.f", "rtl/ptrwalk/ptrwalk.f"],
     "nd_wdma": ["dv/sim/sim.f", "rtl/wdma/wdma.f"],
     "nd_buffer": ["dv/sim/sim.f", "rtl/ptrwalk/ptrwalk.f", "rtl/wdma/wdma.f"],
+    "nd_irq": ["rtl/irq/irq.f"],
+    "nd_sqfetch": ["dv/sim/stubs.f", "rtl/sqfetch/sqfetch.f", "rtl/qctx/qctx.f"],
+    "nd_cq_func": ["dv/sim/stubs.f", "rtl/cq/cq.f", "rtl/qctx/qctx.f"],
 }
 
 CQ = "rtl/cq/nd_cq.v"
@@ -36,6 +39,8 @@ DECIDE = "rtl/ptrwalk/nd_ptrwalk_decide.v"
 SIZE = "rtl/ptrwalk/nd_ptrwalk_size.v"
 PACK = "rtl/wdma/nd_wdma_pack.v"
 WR = "rtl/wdma/nd_wdma_wr.v"
+IRQ = "rtl/irq/nd_irq.v"
+SQFETCH = "rtl/sqfetch/nd_sqfetch.v"
 
 # name, file, old text, new text, proof, task, property, and a depth that
 # replaces the task's own where a row needs a deeper run
@@ -180,6 +185,30 @@ FAULTS = [
      "wire [UP_W:0] page_next_w3 = page_same_w3 + 1'b1;",
      "wire [UP_W:0] page_next_w3 = page_same_w3 + 2'd2;",
      "nd_buffer", "lists_in_buffer", "segment_in_buffer"),
+    ("irq_func_of_answer", IRQ,
+     "assign irq_awuser  = irq_msg_func;",
+     "assign irq_awuser  = regs_tbl_rd_func;",
+     "nd_irq", "message_func", "message_func"),
+    ("fetch_func_of_answer", SQFETCH,
+     "      f2_func_q   <= sz_func_q;",
+     "      f2_func_q   <= qctx_sf_owner;",
+     "nd_sqfetch", "fetch_func", "fetch_func"),
+    ("fetch_page_carry", SQFETCH,
+     "wire [PAGE_HI_W-1:0] f2_page_hi = f2_page_lo_q[PAGE_OFS_W] ? f2_page_hi_inc_q : f2_page_hi_q;",
+     "wire [PAGE_HI_W-1:0] f2_page_hi = f2_page_hi_inc_q;",
+     "nd_sqfetch", "fetch_in_ring", "fetch_in_ring"),
+    ("irq_masked_leaves", IRQ,
+     "assign irq_awvalid = irq_head_valid && !irq_msg_masked && irq_trk_room && irq_wq_in_ready;",
+     "assign irq_awvalid = irq_head_valid && irq_trk_room && irq_wq_in_ready;",
+     "nd_irq", "message_func", "message_of_answer"),
+    ("cqe_page_func", CQ,
+     "{1'b0, cq_tail_c2[QPTR_W-1:SLOT_LO_W]};",
+     "{1'b0, cq_tail_c2[QPTR_W-1:SLOT_LO_W]} + 1'b1;",
+     "nd_cq_func", "cqe_addr_in_ring", "cqe_addr_in_ring"),
+    ("cqe_func_of_answer", CQ,
+     "      cq_owner_c2 <= cq_owner_eff_c1;",
+     "      cq_owner_c2 <= qctx_cq_owner;",
+     "nd_cq_func", "cqe_func", "cqe_func"),
 ]
 
 # An induction gives no counterexample step, so the property of an induction
