@@ -13,7 +13,8 @@ module nd_wdma_fv (
     input logic [12:0] any_offset,
     input logic any_awready,
     input logic any_wready,
-    input logic any_bvalid
+    input logic any_bvalid,
+    input logic any_func
 );
 
   localparam int NUM_IOQ = 1;
@@ -40,9 +41,11 @@ module nd_wdma_fv (
   logic [63:0] seg_rsp_addr;
   logic [12:0] seg_rsp_len;
   logic seg_rsp_last;
+  logic [5:0] seg_rsp_func;
   logic awvalid;
   logic awready;
   logic [63:0] awaddr;
+  logic [5:0] awuser;
   logic [7:0] awlen;
   logic wvalid;
   logic wready;
@@ -82,12 +85,12 @@ module nd_wdma_fv (
       .wdma_seg_rsp_bucket(1'b0),
       .wdma_seg_rsp_err   (1'b0),
       .wdma_seg_rsp_sc    ('0),
-      .wdma_seg_rsp_func  (6'd0),
+      .wdma_seg_rsp_func  (seg_rsp_func),
       .wdma_awvalid       (awvalid),
       .wdma_awready       (awready),
       .wdma_awaddr        (awaddr),
       .wdma_awlen         (awlen),
-      .wdma_awuser        (),
+      .wdma_awuser        (awuser),
       .wdma_wvalid        (wvalid),
       .wdma_wready        (wready),
       .wdma_wdata         (),
@@ -112,6 +115,8 @@ module nd_wdma_fv (
   logic [NUM_TAGS-1:0][1:0] state;
   logic [NUM_TAGS-1:0][7:0] bytes_left;
   logic [NUM_TAGS-1:0][3:0] outstanding;
+  // function of each command, PF or VF 1, fixed while its tag is busy
+  logic [NUM_TAGS-1:0] func_of_tag;
 
   // back end: one packet at a time, beats as the stream takes them
   logic pkt_active;
@@ -137,6 +142,7 @@ module nd_wdma_fv (
   assign seg_rsp_len   = rsp_len_pick < rsp_fit ? rsp_len_pick : rsp_fit;
   assign seg_rsp_last  = seg_rsp_len == {5'd0, rsp_left};
   assign seg_rsp_addr  = {16'd0, rsp_tag, 32'd0, any_offset};
+  assign seg_rsp_func  = {5'd0, func_of_tag[rsp_tag]};
   wire rsp_fire = seg_rsp_valid && seg_rsp_ready;
 
   // host memory: W behind its AW, B in order
@@ -155,6 +161,7 @@ module nd_wdma_fv (
     if (!rst_n) begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         state[t] <= T_IDLE;
+        func_of_tag[t] <= 1'b0;
         bytes_left[t] <= '0;
         outstanding[t] <= '0;
       end
@@ -166,6 +173,7 @@ module nd_wdma_fv (
       if (pkt_start) begin
         pkt_active <= 1'b1;
         pkt_tag <= any_tag;
+        func_of_tag[any_tag] <= any_func;
         pkt_beats_left <= any_beats;
         state[any_tag] <= T_SENDING;
         bytes_left[any_tag] <= {1'b0, any_beats, 5'd0} + 8'd32;
@@ -242,6 +250,7 @@ module nd_wdma_fv (
   wire sg_plain = !u_wdma.u_pack.sg_drop_q && !u_wdma.u_pack.sg_err_q && !u_wdma.u_pack.sg_stop_q;
   wire sg_last = u_wdma.u_pack.sg_last_q;
   wire [TAG_W-1:0] sg_tag = u_wdma.u_pack.sg_tag_q;
+  wire [5:0] sg_func = u_wdma.u_pack.sg_func_q;
   wire bo_open = u_wdma.u_pack.bo_q;
   wire [63:0] bo_addr = u_wdma.u_pack.bo_addr_q;
   wire [3:0] aq_count = u_wdma.u_wr.u_aw_queue.count_q;
@@ -466,6 +475,28 @@ module nd_wdma_fv (
     end
   end
 
+  // Every queued segment, the active segment and every queued AW carry the
+  // function of their tag.
+  logic func_kept_ok;
+  always_comb begin
+    func_kept_ok = !sg_valid || sg_func == {5'd0, func_of_tag[sg_tag]};
+    for (int i = 0; i < 8; i++) begin
+      logic [88:0] aw;
+      aw = aq_mem[3'(aq_rd_ptr+i)];
+      if (i < aq_count && aw[82+:6] != {5'd0, func_of_tag[aw[11+:TAG_W]]}) func_kept_ok = 1'b0;
+    end
+    for (int i = 0; i < 4; i++) begin
+      logic [98:0] seg;
+      seg = seg_mem[2'(seg_rd_ptr+i)];
+      if (i < seg_count && seg[92+:6] != {5'd0, func_of_tag[seg[88+:TAG_W]]}) func_kept_ok = 1'b0;
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      func_kept : assert (func_kept_ok);
+    end
+  end
+
   // A finish comes after the walk of its tag has ended, and no earlier than
   // the B response of every write of that tag. nd_wdma retires the last
   // write and presents the finish in the cycle its B arrives, so that B may
@@ -479,6 +510,8 @@ module nd_wdma_fv (
   assert property (@(posedge clk) !(rst_n && fin_valid) || fin_ok);
   write_of_open_command :
   assert property (@(posedge clk) !(rst_n && aw_fire) || aw_ok);
+  write_func :
+  assert property (@(posedge clk) !(rst_n && aw_fire) || awuser == {5'd0, func_of_tag[aw_tag]});
 
   // a command written and finished
   finish_seen :
