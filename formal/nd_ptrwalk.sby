@@ -1,6 +1,7 @@
 [tasks]
 segment_within_req_max
 segment_within_page
+segment_func
 
 [options]
 mode bmc
@@ -15,3 +16,4 @@ prep -top nd_ptrwalk_fv
 setundef -anyseq
 segment_within_req_max: delete nd_ptrwalk_fv/t:$check nd_ptrwalk_fv/*segment_within_req_max %d
 segment_within_page: delete nd_ptrwalk_fv/t:$check nd_ptrwalk_fv/*segment_within_page %d
+segment_func: delete nd_ptrwalk_fv/t:$check nd_ptrwalk_fv/segment_func %d

@@ -15,7 +15,8 @@ module nd_ptrwalk_fv (
     input logic any_arready,
     input logic any_rvalid,
     input logic [255:0] any_rdata,
-    input logic any_rerr
+    input logic any_rerr,
+    input logic any_func
 );
 
   localparam int NUM_IOQ = 1;
@@ -31,6 +32,8 @@ module nd_ptrwalk_fv (
   logic [NUM_TAGS-1:0] loaded;
   logic [NUM_TAGS-1:0] asking;
   logic [NUM_TAGS-1:0] finished;
+  // function of each walk, PF or VF 1, fixed from its load to its reload
+  logic [NUM_TAGS-1:0] func_of_tag;
 
   // requests in flight per mover (0 = rdma, 1 = wdma), oldest first; tag t
   // belongs to the mover given by its bit 0
@@ -49,6 +52,8 @@ module nd_ptrwalk_fv (
   logic pwl_sgl;
   logic [18:0] pwl_len;
   logic pwl_ready;
+  logic [5:0] pwl_func;
+  logic [5:0] wdma_rsp_func;
   logic [1:0] req_valid;
   logic [1:0][TAG_W-1:0] req_tag;
   logic [1:0][12:0] req_max;
@@ -85,7 +90,7 @@ module nd_ptrwalk_fv (
       .tags_pwl_sgl       (pwl_sgl),
       .tags_pwl_len       (pwl_len),
       .tags_pwl_hold      (1'b0),
-      .tags_pwl_func      (6'd0),
+      .tags_pwl_func      (pwl_func),
       .ptrwalk_first_valid(),
       .ptrwalk_first_tag  (),
       .regs_pwl_valid     (1'b0),
@@ -120,7 +125,7 @@ module nd_ptrwalk_fv (
       .wdma_seg_rsp_bucket(rsp_bucket[1]),
       .wdma_seg_rsp_err   (rsp_err[1]),
       .wdma_seg_rsp_sc    (),
-      .wdma_seg_rsp_func  (),
+      .wdma_seg_rsp_func  (wdma_rsp_func),
       .ptrwalk_arvalid    (arvalid),
       .ptrwalk_arready    (arready),
       .ptrwalk_arid       (arid),
@@ -155,6 +160,7 @@ module nd_ptrwalk_fv (
       pwl_valid <= 1'b0;
       req_valid <= '0;
       loaded <= '0;
+      func_of_tag <= '0;
       asking <= '0;
       finished <= '0;
       req_count <= '0;
@@ -169,6 +175,7 @@ module nd_ptrwalk_fv (
         pwl_sgl <= any_sgl;
         pwl_len <= {any_blocks + 10'd1, 9'd0};
         loaded[any_load_tag] <= 1'b1;
+        func_of_tag[any_load_tag] <= any_func;
         finished[any_load_tag] <= 1'b0;
       end
 
@@ -204,6 +211,13 @@ module nd_ptrwalk_fv (
       ar_count <= ar_count + (ar_fire ? 3'd1 : 3'd0) - ((rvalid && rlast) ? 3'd1 : 3'd0);
     end
   end
+
+  assign pwl_func = {5'd0, func_of_tag[pwl_tag]};
+
+  // A segment for nd_wdma carries the function of its walk.
+  segment_func :
+  assert property (@(posedge clk) !(rst_n && rsp_valid[1]) ||
+      wdma_rsp_func == {5'd0, func_of_tag[req_tag_q[1][0]]});
 
   // A segment never exceeds the request's req_max, and one with a host
   // address stays inside one 4 KiB page.
