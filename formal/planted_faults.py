@@ -35,6 +35,7 @@ FINISH = "rtl/tags/nd_tags_finish.v"
 HELD = "rtl/tags/nd_tags_hold.v"
 RECORD = "rtl/tags/nd_tags_record.v"
 PIPE = "rtl/ptrwalk/nd_ptrwalk_pipe.v"
+WALKER = "rtl/ptrwalk/nd_ptrwalk.v"
 DECIDE = "rtl/ptrwalk/nd_ptrwalk_decide.v"
 SIZE = "rtl/ptrwalk/nd_ptrwalk_size.v"
 PACK = "rtl/wdma/nd_wdma_pack.v"
@@ -137,6 +138,10 @@ FAULTS = [
      "lim_w3        <= (max_w2 < rem_sat_w2) ? max_w2 : rem_sat_w2;",
      "lim_w3        <= rem_sat_w2;",
      "nd_ptrwalk", "segment_within_req_max", "segment_within_req_max"),
+    ("walk_func_from_regs", WALKER,
+     "wire [FUNC_W-1:0] op_func_w0 = tags_ok_w0 ? tags_load_func : regs_load_func;",
+     "wire [FUNC_W-1:0] op_func_w0 = regs_load_func;",
+     "nd_ptrwalk", "segment_func", "segment_func"),
     ("whole_page_room", SIZE,
      "wire [SEG_W-1:0] room_w3 = PAGE_BYTES - {1'b0, off_w3};",
      "wire [SEG_W-1:0] room_w3 = PAGE_BYTES;",
