@@ -107,10 +107,12 @@
 #define ND_FW_IRQ_RST (1u << 5)
 #define ND_FW_IRQ_FUNC (1u << 6)
 #define ND_FW_IRQ_BARRIER (1u << 7)
+#define ND_FW_IRQ_FRST (1u << 8)
 #define ND_FW_CTL_RDY (1u << 0)
 #define ND_FW_CTL_CFS (1u << 1)
 #define ND_FW_CTL_SHST_SHIFT 2
 #define ND_FW_CTL_SHST_MASK (0x3u << ND_FW_CTL_SHST_SHIFT)
+#define ND_FW_CTL_RIP (1u << 4)
 #define ND_FW_CTL_EN (1u << 8)
 #define ND_FW_CTL_SHN_SHIFT 9
 #define ND_FW_CTL_SHN_MASK (0x3u << ND_FW_CTL_SHN_SHIFT)
@@ -234,6 +236,9 @@
 #define ND_FW_FUNC_REJECT 0x081Cu
 #define ND_FW_FUNC_BARRIER_LO 0x0820u
 #define ND_FW_FUNC_BARRIER_HI 0x0824u
+#define ND_FW_FUNC_RESET 0x0828u
+#define ND_FW_FUNC_RST_LO 0x082Cu
+#define ND_FW_FUNC_RST_HI 0x0830u
 #define ND_FW_FUNC_RANGE_VAL(base, count) \
   (((uint32_t)(base) & 0xFFu) | (((uint32_t)(count) & 0xFFu) << 8))
 #define ND_FW_FUNC_BASE(r) ((r) & 0xFFu)
@@ -243,6 +248,7 @@
 #define ND_FW_FUNC_REJ (1u << 0)
 #define ND_FW_FUNC_REJ_FUNC(r) (((r) >> 8) & 0x3Fu)
 #define ND_FW_FUNC_REJ_REG(r) (((r) >> 16) & 0xFFu)
+#define ND_FW_FUNC_RESET_VAL(f) ((uint32_t)(f) & 0x3Fu)
 
 /* data buffer */
 #define ND_FW_BUF_BASE 0x8000u

@@ -122,14 +122,16 @@ localparam FW_IRQ_XFER_BIT = 2;
 localparam FW_IRQ_QDEL_BIT = 3;
 localparam FW_IRQ_SHN_BIT = 4;
 localparam FW_IRQ_RST_BIT = 5;
-localparam FW_IRQ_W = 8;
+localparam FW_IRQ_W = 9;
 localparam FW_IRQ_FUNC_BIT = 6;
 localparam FW_IRQ_BARRIER_BIT = 7;
+localparam FW_IRQ_FRST_BIT = 8;
 
 // FW_CTL_STATUS fields
 localparam FW_CTL_RDY_BIT = 0;
 localparam FW_CTL_CFS_BIT = 1;
 localparam FW_CTL_SHST_LSB = 2;
+localparam FW_CTL_RIP_BIT = 4;
 localparam FW_CTL_EN_BIT = 8;
 localparam FW_CTL_SHN_LSB = 9;
 
@@ -249,6 +251,9 @@ localparam FW_FUNC_CTL_STATUS = 16'h0818;
 localparam FW_FUNC_REJECT = 16'h081C;
 localparam FW_FUNC_BARRIER_LO = 16'h0820;
 localparam FW_FUNC_BARRIER_HI = 16'h0824;
+localparam FW_FUNC_RESET = 16'h0828;
+localparam FW_FUNC_RST_LO = 16'h082C;
+localparam FW_FUNC_RST_HI = 16'h0830;
 localparam FW_FUNC_SEL_LSB = 0;
 localparam FW_FUNC_BASE_LSB = 0;
 localparam FW_FUNC_COUNT_LSB = 8;
@@ -258,6 +263,7 @@ localparam FW_FUNC_REJ_BIT = 0;
 localparam FW_FUNC_REJ_FUNC_LSB = 8;
 localparam FW_FUNC_REJ_REG_LSB = 16;
 localparam FW_FUNC_REJ_REG_W = 8;
+localparam FW_FUNC_RESET_LSB = 0;
 
 // data buffer window, 4 KiB
 localparam FW_BUF_BASE = 16'h8000;

@@ -57,6 +57,17 @@ module nd_regs (
     ctl_func_cfs,
     ctl_func_shst,
     ctl_drain_busy,
+    ctl_func_stop,
+    ctl_func_rst_take,
+    ctl_func_rip,
+    ctl_func_flr,
+    ctl_func_clear_valid,
+    ctl_func_clear_func,
+    ctl_func_clear_flr,
+    ctl_func_clear_regs,
+    ctl_func_clear_offline,
+    regs_func_rst_valid,
+    regs_func_rst_func,
     ctl_vf_cfg_rd_valid,
     ctl_vf_cfg_rd_func,
     regs_vf_cfg_cc,
@@ -256,6 +267,17 @@ module nd_regs (
   input wire [NUM_FUNC-1:0] ctl_func_cfs;
   input wire [NUM_FUNC*2-1:0] ctl_func_shst;
   input wire ctl_drain_busy;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
+  input wire [NUM_FUNC-1:0] ctl_func_rst_take;
+  input wire [NUM_FUNC-1:0] ctl_func_rip;
+  input wire [NUM_FUNC-1:0] ctl_func_flr;
+  input wire ctl_func_clear_valid;
+  input wire [FUNC_W-1:0] ctl_func_clear_func;
+  input wire ctl_func_clear_flr;
+  input wire ctl_func_clear_regs;
+  input wire ctl_func_clear_offline;
+  output wire regs_func_rst_valid;
+  output wire [FUNC_W-1:0] regs_func_rst_func;
   input wire ctl_vf_cfg_rd_valid;
   input wire [FUNC_W-1:0] ctl_vf_cfg_rd_func;
   output wire [REG_DATA_W-1:0] regs_vf_cfg_cc;
@@ -418,6 +440,7 @@ module nd_regs (
   wire [NUM_Q-1:0] func_vec_move;
   wire func_rej;
   wire func_bar_irq;
+  wire func_rst_irq;
   wire fw_func_wr_valid;
   wire [FW_ADDR_W-1:0] fw_func_wr_reg;
   wire [REG_DATA_W-1:0] fw_func_wr_data;
@@ -437,71 +460,81 @@ module nd_regs (
     func_shst[1:0] = ctl_csts_shst;
   end
 
+  // The PF is never stopped, so bit 0 of the reset inputs is ignored.
+  localparam [NUM_FUNC-1:0] VF_BITS = ~{{(NUM_FUNC - 1) {1'b0}}, 1'b1};
+  wire [NUM_FUNC-1:0] func_stop = ctl_func_stop & VF_BITS;
+  wire [NUM_FUNC-1:0] func_flr = ctl_func_flr & VF_BITS;
+  wire [NUM_FUNC-1:0] func_rip = ctl_func_rip & VF_BITS;
+
   nd_regs_bar #(
       .NUM_IOQ (NUM_IOQ),
       .NUM_TAGS(NUM_TAGS),
       .NUM_RD  (NUM_RD),
       .NUM_VF  (NUM_VF)
   ) u_bar (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .bar_awvalid        (bar_awvalid),
-      .bar_awready        (bar_awready),
-      .bar_awaddr         (bar_awaddr),
-      .bar_awuser         (bar_awuser),
-      .bar_wvalid         (bar_wvalid),
-      .bar_wready         (bar_wready),
-      .bar_wdata          (bar_wdata),
-      .bar_wstrb          (bar_wstrb),
-      .bar_bvalid         (bar_bvalid),
-      .bar_bready         (bar_bready),
-      .bar_bresp          (bar_bresp),
-      .bar_arvalid        (bar_arvalid),
-      .bar_arready        (bar_arready),
-      .bar_araddr         (bar_araddr),
-      .bar_aruser         (bar_aruser),
-      .bar_rvalid         (bar_rvalid),
-      .bar_rready         (bar_rready),
-      .bar_rdata          (bar_rdata),
-      .bar_rresp          (bar_rresp),
-      .regs_cc            (regs_cc),
-      .regs_aqa           (regs_aqa),
-      .regs_asq           (regs_asq),
-      .regs_acq           (regs_acq),
-      .ctl_csts_rdy       (ctl_csts_rdy),
-      .ctl_csts_cfs       (ctl_csts_cfs),
-      .ctl_csts_shst      (ctl_csts_shst),
-      .ctl_func_rdy       (ctl_func_rdy),
-      .ctl_func_cfs       (ctl_func_cfs),
-      .ctl_func_shst      (ctl_func_shst),
-      .regs_func_cc_en    (regs_func_cc_en),
-      .bar_func_shn       (bar_func_shn),
-      .regs_func_vbase    (regs_func_vbase),
-      .regs_func_vcount   (regs_func_vcount),
-      .func_vec_owner     (func_vec_owner),
-      .ctl_vf_cfg_rd_valid(ctl_vf_cfg_rd_valid),
-      .ctl_vf_cfg_rd_func (ctl_vf_cfg_rd_func),
-      .regs_vf_cfg_cc     (regs_vf_cfg_cc),
-      .regs_vf_cfg_aqa    (regs_vf_cfg_aqa),
-      .regs_vf_cfg_asq    (regs_vf_cfg_asq),
-      .regs_vf_cfg_acq    (regs_vf_cfg_acq),
-      .irq_pba            (irq_pba),
-      .bar_db_valid       (bar_db_valid),
-      .bar_db_func        (bar_db_func),
-      .bar_db_cq          (bar_db_cq),
-      .bar_db_qid         (bar_db_qid),
-      .bar_db_value       (bar_db_value),
-      .bar_msix_wr_valid  (bar_msix_wr_valid),
-      .bar_msix_wr_vec    (bar_msix_wr_vec),
-      .bar_msix_wr_dw     (bar_msix_wr_dw),
-      .bar_msix_wr_data   (bar_msix_wr_data),
-      .bar_msix_wr_strb   (bar_msix_wr_strb),
-      .bar_msix_rd_valid  (bar_msix_rd_valid),
-      .bar_msix_rd_ready  (bar_msix_rd_ready),
-      .bar_msix_rd_vec    (bar_msix_rd_vec),
-      .bar_msix_rd_dw     (bar_msix_rd_dw),
-      .msix_bar_rd_data   (msix_bar_rd_data),
-      .msix_bar_mask      (msix_bar_mask)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bar_awvalid         (bar_awvalid),
+      .bar_awready         (bar_awready),
+      .bar_awaddr          (bar_awaddr),
+      .bar_awuser          (bar_awuser),
+      .bar_wvalid          (bar_wvalid),
+      .bar_wready          (bar_wready),
+      .bar_wdata           (bar_wdata),
+      .bar_wstrb           (bar_wstrb),
+      .bar_bvalid          (bar_bvalid),
+      .bar_bready          (bar_bready),
+      .bar_bresp           (bar_bresp),
+      .bar_arvalid         (bar_arvalid),
+      .bar_arready         (bar_arready),
+      .bar_araddr          (bar_araddr),
+      .bar_aruser          (bar_aruser),
+      .bar_rvalid          (bar_rvalid),
+      .bar_rready          (bar_rready),
+      .bar_rdata           (bar_rdata),
+      .bar_rresp           (bar_rresp),
+      .regs_cc             (regs_cc),
+      .regs_aqa            (regs_aqa),
+      .regs_asq            (regs_asq),
+      .regs_acq            (regs_acq),
+      .ctl_csts_rdy        (ctl_csts_rdy),
+      .ctl_csts_cfs        (ctl_csts_cfs),
+      .ctl_csts_shst       (ctl_csts_shst),
+      .ctl_func_rdy        (ctl_func_rdy),
+      .ctl_func_cfs        (ctl_func_cfs),
+      .ctl_func_shst       (ctl_func_shst),
+      .ctl_func_flr        (func_flr),
+      .ctl_func_clear_valid(ctl_func_clear_valid),
+      .ctl_func_clear_func (ctl_func_clear_func),
+      .ctl_func_clear_regs (ctl_func_clear_regs),
+      .regs_func_cc_en     (regs_func_cc_en),
+      .bar_func_shn        (bar_func_shn),
+      .regs_func_vbase     (regs_func_vbase),
+      .regs_func_vcount    (regs_func_vcount),
+      .func_vec_owner      (func_vec_owner),
+      .ctl_vf_cfg_rd_valid (ctl_vf_cfg_rd_valid),
+      .ctl_vf_cfg_rd_func  (ctl_vf_cfg_rd_func),
+      .regs_vf_cfg_cc      (regs_vf_cfg_cc),
+      .regs_vf_cfg_aqa     (regs_vf_cfg_aqa),
+      .regs_vf_cfg_asq     (regs_vf_cfg_asq),
+      .regs_vf_cfg_acq     (regs_vf_cfg_acq),
+      .irq_pba             (irq_pba),
+      .bar_db_valid        (bar_db_valid),
+      .bar_db_func         (bar_db_func),
+      .bar_db_cq           (bar_db_cq),
+      .bar_db_qid          (bar_db_qid),
+      .bar_db_value        (bar_db_value),
+      .bar_msix_wr_valid   (bar_msix_wr_valid),
+      .bar_msix_wr_vec     (bar_msix_wr_vec),
+      .bar_msix_wr_dw      (bar_msix_wr_dw),
+      .bar_msix_wr_data    (bar_msix_wr_data),
+      .bar_msix_wr_strb    (bar_msix_wr_strb),
+      .bar_msix_rd_valid   (bar_msix_rd_valid),
+      .bar_msix_rd_ready   (bar_msix_rd_ready),
+      .bar_msix_rd_vec     (bar_msix_rd_vec),
+      .bar_msix_rd_dw      (bar_msix_rd_dw),
+      .msix_bar_rd_data    (msix_bar_rd_data),
+      .msix_bar_mask       (msix_bar_mask)
   );
 
   nd_regs_db #(
@@ -519,6 +552,7 @@ module nd_regs (
       .bar_db_value    (bar_db_value),
       .ctl_csts_rdy    (ctl_csts_rdy),
       .func_rdy        (func_rdy),
+      .ctl_func_stop   (func_stop),
       .regs_func_qbase (regs_func_qbase),
       .regs_func_qcount(regs_func_qcount),
       .regs_db_lk_valid(regs_db_lk_valid),
@@ -564,7 +598,8 @@ module nd_regs (
       .func_vec_owner     (func_vec_owner),
       .func_vec_move      (func_vec_move),
       .pcie_msix_enable   (pcie_msix_enable),
-      .pcie_msix_func_mask(pcie_msix_func_mask)
+      .pcie_msix_func_mask(pcie_msix_func_mask),
+      .ctl_func_stop      (func_stop)
   );
 
   nd_regs_fw #(
@@ -600,6 +635,7 @@ module nd_regs (
       .fw_func_rdata          (fw_func_rdata),
       .func_rej               (func_rej),
       .func_bar_irq           (func_bar_irq),
+      .func_rst_irq           (func_rst_irq),
       .regs_cc                (regs_cc),
       .regs_shn_ack           (regs_shn_ack),
       .ctl_csts_rdy           (ctl_csts_rdy),
@@ -722,6 +758,14 @@ module nd_regs (
       .ctl_func_cfs           (func_cfs),
       .ctl_func_shst          (func_shst),
       .ctl_drain_busy         (ctl_drain_busy),
+      .ctl_func_rip           (func_rip),
+      .ctl_func_rst_take      (ctl_func_rst_take),
+      .ctl_func_clear_valid   (ctl_func_clear_valid),
+      .ctl_func_clear_func    (ctl_func_clear_func),
+      .ctl_func_clear_flr     (ctl_func_clear_flr),
+      .ctl_func_clear_offline (ctl_func_clear_offline),
+      .regs_func_rst_valid    (regs_func_rst_valid),
+      .regs_func_rst_func     (regs_func_rst_func),
       .qctx_vec_bound         (qctx_vec_bound),
       .tags_func_barrier      (tags_func_barrier),
       .regs_qc_qid            (regs_qc_qid),
@@ -738,6 +782,7 @@ module nd_regs (
       .regs_func_barrier_func (regs_func_barrier_func),
       .func_rej               (func_rej),
       .func_bar_irq           (func_bar_irq),
+      .func_rst_irq           (func_rst_irq),
       .func_vec_owner         (func_vec_owner),
       .func_vec_move          (func_vec_move),
       .regs_vec_clear         (regs_vec_clear)

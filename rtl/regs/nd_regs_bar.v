@@ -2,7 +2,8 @@
 // register, so both are ready outside reset whatever the other channel does,
 // and a write fires as soon as both halves are present and the B register is
 // free. Reads run one at a time. An MSI-X table or PBA access is first mapped
-// through the function's VBASE and checked against the vector owner.
+// through the function's VBASE and checked against the vector owner. While a
+// VF is under FLR its writes are dropped and its reads return 0.
 
 module nd_regs_bar (
     clk,
@@ -36,6 +37,10 @@ module nd_regs_bar (
     ctl_func_rdy,
     ctl_func_cfs,
     ctl_func_shst,
+    ctl_func_flr,
+    ctl_func_clear_valid,
+    ctl_func_clear_func,
+    ctl_func_clear_regs,
     regs_func_cc_en,
     bar_func_shn,
     regs_func_vbase,
@@ -119,6 +124,10 @@ module nd_regs_bar (
   input wire [NUM_FUNC-1:0] ctl_func_rdy;
   input wire [NUM_FUNC-1:0] ctl_func_cfs;
   input wire [NUM_FUNC*2-1:0] ctl_func_shst;
+  input wire [NUM_FUNC-1:0] ctl_func_flr;
+  input wire ctl_func_clear_valid;
+  input wire [FUNC_W-1:0] ctl_func_clear_func;
+  input wire ctl_func_clear_regs;
   output wire [NUM_FUNC-1:0] regs_func_cc_en;
   output wire [NUM_FUNC*CC_SHN_W-1:0] bar_func_shn;
   input wire [NUM_FUNC*VEC_W-1:0] regs_func_vbase;
@@ -190,6 +199,9 @@ module nd_regs_bar (
   reg bar_rvalid_q;
   reg [REG_DATA_W-1:0] bar_rdata_q;
 
+  // FLR seen a cycle ago, so the drop starts the cycle after the rise
+  reg [NUM_FUNC-1:0] bar_flr_q;
+
   wire bar_vf_rd_ready;
   wire [REG_DATA_W-1:0] bar_vf_rd_data;
   integer f;
@@ -228,10 +240,27 @@ module nd_regs_bar (
     {8{bar_wr_strb[3]}}, {8{bar_wr_strb[2]}}, {8{bar_wr_strb[1]}}, {8{bar_wr_strb[0]}}
   };
 
-  // write decode, nothing for a function past NUM_VF
+  // FLR drop of every function, selected by the writer and by the reader
+  wire [NUM_FUNC-1:0] bar_flr_drop = ctl_func_flr & bar_flr_q;
+  reg bar_wr_flr;
+  reg bar_rd_flr;
+  always @(*) begin
+    bar_wr_flr = 1'b0;
+    bar_rd_flr = 1'b0;
+    for (f = 0; f < NUM_FUNC; f = f + 1) begin
+      if (bar_wr_func == f[FUNC_W-1:0]) begin
+        bar_wr_flr = bar_flr_drop[f];
+      end
+      if (bar_ar_func_q == f[FUNC_W-1:0]) begin
+        bar_rd_flr = bar_flr_drop[f];
+      end
+    end
+  end
+
+  // write decode, nothing for a function past NUM_VF or under FLR
   wire bar_wr_func_ok = {1'b0, bar_wr_func} < FUNC_LIMIT;
   wire bar_wr_pf = bar_wr_func == FUNC_PF;
-  wire bar_wr_go = bar_wr_fire && bar_wr_func_ok;
+  wire bar_wr_go = bar_wr_fire && bar_wr_func_ok && !bar_wr_flr;
   wire [BAR_WIN_W-1:0] bar_wr_win = bar_wr_addr[BAR_WIN_LSB+:BAR_WIN_W];
   wire [REG_ADDR_W-1:0] bar_wr_reg = {bar_wr_addr[REG_ADDR_W-1:2], 2'b00};
   wire [MSIX_VEC_W-1:0] bar_wr_entry = bar_wr_addr[MSIX_ENTRY_SHIFT+:MSIX_VEC_W];
@@ -270,11 +299,13 @@ module nd_regs_bar (
   // write channel state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bar_flr_q      <= {NUM_FUNC{1'b0}};
       bar_aw_held_q  <= 1'b0;
       bar_w_held_q   <= 1'b0;
       bar_bvalid_q   <= 1'b0;
       bar_mw_valid_q <= 1'b0;
     end else begin
+      bar_flr_q      <= ctl_func_flr;
       bar_aw_held_q  <= bar_aw_avail && !bar_wr_fire;
       bar_w_held_q   <= bar_w_avail && !bar_wr_fire;
       bar_bvalid_q   <= bar_wr_fire || (bar_bvalid_q && !bar_bready);
@@ -318,6 +349,10 @@ module nd_regs_bar (
   assign bar_msix_wr_data = bar_mw_data_q;
   assign bar_msix_wr_strb = bar_mw_strb_q;
 
+  // The clear step of an FLR returns CC of the VF to 0, over any write.
+  wire bar_clear_regs = ctl_func_clear_valid && ctl_func_clear_regs &&
+      (ctl_func_clear_func != FUNC_PF) && ({1'b0, ctl_func_clear_func} < FUNC_LIMIT);
+
   // controller register writes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,7 +365,9 @@ module nd_regs_bar (
       bar_ivm_q <= 32'd0;
     end else begin
       for (f = 0; f < NUM_FUNC; f = f + 1) begin
-        if (bar_wr_ctrl && (bar_wr_reg == BAR_CC) && (bar_wr_func == f[FUNC_W-1:0])) begin
+        if (bar_clear_regs && (ctl_func_clear_func == f[FUNC_W-1:0])) begin
+          bar_cc_q[f] <= 32'd0;
+        end else if (bar_wr_ctrl && (bar_wr_reg == BAR_CC) && (bar_wr_func == f[FUNC_W-1:0])) begin
           bar_cc_q[f] <= ((bar_cc_q[f] & ~bar_wr_bits) | (bar_wr_data & bar_wr_bits)) & CC_WR_MASK;
         end
       end
@@ -527,7 +564,9 @@ module nd_regs_bar (
       bar_late_sel_q  <= bar_vf_rd_go ? RD_LATE_VF : bar_map_ram ? RD_LATE_MSIX : RD_LATE_DATA;
       bar_late_data_q <= bar_map_rdata;
     end
-    if (bar_late_q) begin
+    if ((bar_late_q || (bar_ar_held_q && bar_rd_now)) && bar_rd_flr) begin
+      bar_rdata_q <= {REG_DATA_W{1'b0}};
+    end else if (bar_late_q) begin
       case (bar_late_sel_q)
         RD_LATE_MSIX: bar_rdata_q <= msix_bar_rd_data;
         RD_LATE_VF: bar_rdata_q <= bar_vf_rd_data;
@@ -552,6 +591,8 @@ module nd_regs_bar (
       .vf_wr_reg          (bar_wr_reg),
       .vf_wr_data         (bar_wr_data),
       .vf_wr_strb         (bar_wr_strb),
+      .vf_clr_valid       (bar_clear_regs),
+      .vf_clr_func        (ctl_func_clear_func),
       .vf_rd_valid        (bar_ar_held_q && bar_rd_vf_cfg),
       .vf_rd_ready        (bar_vf_rd_ready),
       .vf_rd_func         (bar_ar_func_q),

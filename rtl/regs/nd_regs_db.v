@@ -15,6 +15,7 @@ module nd_regs_db (
     bar_db_value,
     ctl_csts_rdy,
     func_rdy,
+    ctl_func_stop,
     regs_func_qbase,
     regs_func_qcount,
     regs_db_lk_valid,
@@ -53,6 +54,7 @@ module nd_regs_db (
   input wire [QPTR_W-1:0] bar_db_value;
   input wire ctl_csts_rdy;
   input wire [NUM_FUNC-1:0] func_rdy;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
   input wire [NUM_FUNC*QID_W-1:0] regs_func_qbase;
   input wire [NUM_FUNC*QID_W-1:0] regs_func_qcount;
   output wire regs_db_lk_valid;
@@ -74,15 +76,18 @@ module nd_regs_db (
   reg [QID_W-1:0] db_qbase_sel;
   reg [QID_W-1:0] db_qcount_sel;
   reg db_rdy_sel;
+  reg db_stop_sel;
   always @(*) begin
     db_qbase_sel  = {QID_W{1'b0}};
     db_qcount_sel = {QID_W{1'b0}};
     db_rdy_sel    = 1'b0;
+    db_stop_sel   = 1'b0;
     for (f = 0; f < NUM_FUNC; f = f + 1) begin
       if (bar_db_func == f[FUNC_W-1:0]) begin
         db_qbase_sel  = regs_func_qbase[QID_W*f+:QID_W];
         db_qcount_sel = regs_func_qcount[QID_W*f+:QID_W];
         db_rdy_sel    = func_rdy[f];
+        db_stop_sel   = ctl_func_stop[f];
       end
     end
   end
@@ -94,6 +99,7 @@ module nd_regs_db (
   reg [QID_W-1:0] db_qbase_l;
   reg [QID_W-1:0] db_qcount_l;
   reg db_rdy_l;
+  reg db_stop_l;
   reg [BAR_DB_QID_W-1:0] db_qid_l;
   reg [QPTR_W-1:0] db_value_l;
 
@@ -102,6 +108,7 @@ module nd_regs_db (
   reg db_cq_c;
   reg db_in_range_c;
   reg db_rdy_c;
+  reg db_stop_c;
   reg db_pf_c;
   reg [FUNC_W-1:0] db_func_c;
   reg [QID_W-1:0] db_local_c;
@@ -111,6 +118,17 @@ module nd_regs_db (
   // event register
   reg db_ev_valid_q;
   reg [EV_W-1:0] db_ev_data_q;
+
+  // stop bit of the function in the lookup cycle
+  reg db_stop_now_l;
+  always @(*) begin
+    db_stop_now_l = 1'b0;
+    for (f = 0; f < NUM_FUNC; f = f + 1) begin
+      if (db_func_l == f[FUNC_W-1:0]) begin
+        db_stop_now_l = ctl_func_stop[f];
+      end
+    end
+  end
 
   wire [BAR_DB_QID_W:0] db_gqid_l = {{(BAR_DB_QID_W + 1 - QID_W) {1'b0}}, db_qbase_l} +
       {1'b0, db_qid_l};
@@ -135,6 +153,7 @@ module nd_regs_db (
       db_qbase_l <= db_qbase_sel;
       db_qcount_l <= db_qcount_sel;
       db_rdy_l <= db_rdy_sel;
+      db_stop_l <= db_stop_sel;
       db_qid_l <= bar_db_qid;
       db_value_l <= bar_db_value;
     end
@@ -142,6 +161,7 @@ module nd_regs_db (
       db_cq_c <= db_cq_l;
       db_in_range_c <= db_in_range_l;
       db_rdy_c <= db_rdy_l;
+      db_stop_c <= db_stop_l || db_stop_now_l;
       db_pf_c <= db_func_l == FUNC_PF;
       db_func_c <= db_func_l;
       db_local_c <= db_qid_l[QID_W-1:0];
@@ -163,8 +183,10 @@ module nd_regs_db (
   wire db_rdy_now = db_pf_c ? ctl_csts_rdy : db_rdy_c;
   wire db_bad_reg = !db_rdy_now || !db_in_range_c || !qctx_db_exists;
   wire db_bad_value = !qctx_db_value_ok;
-  wire db_commit = db_valid_c && !db_bad_reg && !db_bad_value;
-  wire db_drop = db_valid_c && !db_commit;
+  // A doorbell of a function whose stop bit was set in its handshake or
+  // lookup cycle is dropped without an event.
+  wire db_commit = db_valid_c && !db_stop_c && !db_bad_reg && !db_bad_value;
+  wire db_drop = db_valid_c && !db_stop_c && !db_commit;
 
   assign regs_db_sq_wr = db_commit && !db_cq_c;
   assign regs_db_cq_wr = db_commit && db_cq_c;

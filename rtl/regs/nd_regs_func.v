@@ -18,6 +18,14 @@ module nd_regs_func (
     ctl_func_cfs,
     ctl_func_shst,
     ctl_drain_busy,
+    ctl_func_rip,
+    ctl_func_rst_take,
+    ctl_func_clear_valid,
+    ctl_func_clear_func,
+    ctl_func_clear_flr,
+    ctl_func_clear_offline,
+    regs_func_rst_valid,
+    regs_func_rst_func,
     qctx_vec_bound,
     tags_func_barrier,
     regs_qc_qid,
@@ -34,6 +42,7 @@ module nd_regs_func (
     regs_func_barrier_func,
     func_rej,
     func_bar_irq,
+    func_rst_irq,
     func_vec_owner,
     func_vec_move,
     regs_vec_clear
@@ -66,6 +75,14 @@ module nd_regs_func (
   input wire [NUM_FUNC-1:0] ctl_func_cfs;
   input wire [NUM_FUNC*2-1:0] ctl_func_shst;
   input wire ctl_drain_busy;
+  input wire [NUM_FUNC-1:0] ctl_func_rip;
+  input wire [NUM_FUNC-1:0] ctl_func_rst_take;
+  input wire ctl_func_clear_valid;
+  input wire [FUNC_W-1:0] ctl_func_clear_func;
+  input wire ctl_func_clear_flr;
+  input wire ctl_func_clear_offline;
+  output wire regs_func_rst_valid;
+  output wire [FUNC_W-1:0] regs_func_rst_func;
   input wire [NUM_Q-1:0] qctx_vec_bound;
   input wire [NUM_FUNC-1:0] tags_func_barrier;
   input wire [QID_W-1:0] regs_qc_qid;
@@ -82,6 +99,7 @@ module nd_regs_func (
   output wire [FUNC_W-1:0] regs_func_barrier_func;
   output wire func_rej;
   output wire func_bar_irq;
+  output wire func_rst_irq;
   output wire [NUM_Q*FUNC_W-1:0] func_vec_owner;
   output wire [NUM_Q-1:0] func_vec_move;
   output wire [NUM_Q-1:0] regs_vec_clear;
@@ -116,6 +134,11 @@ module nd_regs_func (
   reg [NUM_Q-1:0] func_move_q1;
   reg [NUM_Q-1:0] func_move_q2;
 
+  // function reset requests and FW_FUNC_RST
+  reg func_rst_valid_q;
+  reg [FUNC_W-1:0] func_rst_func_q;
+  reg [NUM_FUNC-1:0] func_rst_q;
+
   reg [FUNC_W-1:0] func_qc_owner_q;
   reg [QID_W-1:0] func_qc_local_q;
 
@@ -137,6 +160,7 @@ module nd_regs_func (
   reg [TAG_QUOTA_W-1:0] func_sel_quota;
   reg [NS_ATTACH_W-1:0] func_sel_ns;
   reg func_sel_online;
+  reg func_sel_rip;
   always @(*) begin
     func_sel_en = 1'b0;
     func_sel_rdy = 1'b0;
@@ -150,6 +174,7 @@ module nd_regs_func (
     func_sel_quota = {TAG_QUOTA_W{1'b0}};
     func_sel_ns = {NS_ATTACH_W{1'b0}};
     func_sel_online = 1'b0;
+    func_sel_rip = 1'b0;
     for (f = 0; f < NUM_FUNC; f = f + 1) begin
       if (func_sel_q == f[FUNC_W-1:0]) begin
         func_sel_en = regs_func_cc_en[f];
@@ -164,6 +189,7 @@ module nd_regs_func (
         func_sel_quota = func_quota_q[f];
         func_sel_ns = func_ns_q[f];
         func_sel_online = func_online_q[f];
+        func_sel_rip = ctl_func_rip[f];
       end
     end
   end
@@ -184,6 +210,22 @@ module nd_regs_func (
       (!func_sel_ok || (func_wr_range && (!func_disabled || func_zero_base)));
   wire func_take_range = func_wr_range && !func_wr_bad;
   wire func_take_barrier = (func_wr_quota || func_wr_ns) && !func_wr_bad;
+
+  // function reset request, for a VF only
+  wire func_wr_reset = func_wr_valid && (func_wr_reg == FW_FUNC_RESET);
+  wire [FUNC_W-1:0] func_wr_reset_func = func_wr_data[FW_FUNC_RESET_LSB+:FUNC_W];
+  wire func_reset_vf = (func_wr_reset_func != FUNC_PF) && ({1'b0, func_wr_reset_func} < FUNC_LIMIT);
+  wire func_reset_bad = func_wr_reset && !func_reset_vf;
+
+  // clear step of a VF reset
+  wire func_clear = ctl_func_clear_valid && (ctl_func_clear_func != FUNC_PF) &&
+      ({1'b0, ctl_func_clear_func} < FUNC_LIMIT);
+  reg [NUM_Q-1:0] func_clear_vec;
+  always @(*) begin
+    for (v = 0; v < NUM_Q; v = v + 1) begin
+      func_clear_vec[v] = func_clear && (func_owner_q[v] == ctl_func_clear_func);
+    end
+  end
 
   // vector range compare, one cycle after the write
   reg [FUNC_W-1:0] func_new_owner[0:NUM_Q-1];
@@ -206,7 +248,7 @@ module nd_regs_func (
   wire func_vw_take = func_vw_valid_q && !func_vw_bound;
 
   // reject flag
-  wire func_rej_set = func_wr_bad || (func_vw_valid_q && func_vw_bound);
+  wire func_rej_set = func_wr_bad || func_reset_bad || (func_vw_valid_q && func_vw_bound);
   wire func_rej_clr = func_wr_valid &&
       (((func_wr_reg == FW_FUNC_REJECT) && func_wr_data[FW_FUNC_REJ_BIT]) ||
        ((func_wr_reg == FW_IRQ_STATUS) && func_wr_data[FW_IRQ_FUNC_BIT]));
@@ -225,6 +267,9 @@ module nd_regs_func (
       if (func_wr_bad) begin
         func_rej_func_q <= func_sel_q;
         func_rej_reg_q  <= func_wr_reg[7:0];
+      end else if (func_reset_bad) begin
+        func_rej_func_q <= func_wr_reset_func;
+        func_rej_reg_q  <= FW_FUNC_RESET[7:0];
       end else if (func_vw_valid_q && func_vw_bound) begin
         func_rej_func_q <= func_vw_func_q;
         func_rej_reg_q  <= FW_FUNC_VECTORS[7:0];
@@ -287,7 +332,37 @@ module nd_regs_func (
           func_vbase_q[f]  <= func_vw_base_q;
           func_vcount_q[f] <= func_vw_count_q;
         end
+        // the clear step of a FW_FUNC_RESET wins over an ONLINE write
+        if (func_clear && ctl_func_clear_offline && (ctl_func_clear_func == f[FUNC_W-1:0])) begin
+          func_online_q[f] <= 1'b0;
+        end
       end
+    end
+  end
+
+  // Reset requests and FW_FUNC_RST. A bit set by nd_ctl wins over a W1C
+  // clear of the same cycle, so firmware never misses a reset.
+  wire func_rst_wr_lo = func_wr_valid && (func_wr_reg == FW_FUNC_RST_LO);
+  wire func_rst_wr_hi = func_wr_valid && (func_wr_reg == FW_FUNC_RST_HI);
+  reg [NUM_FUNC-1:0] func_rst_clr;
+  always @(*) begin
+    for (f = 0; f < NUM_FUNC; f = f + 1) begin
+      func_rst_clr[f] = func_wr_data[f%REG_DATA_W] &&
+          ((f < REG_DATA_W) ? func_rst_wr_lo : func_rst_wr_hi);
+    end
+  end
+  wire [NUM_FUNC-1:0] func_rst_take = ctl_func_rst_take & ~{{(NUM_FUNC - 1) {1'b0}}, 1'b1};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_rst_valid_q <= 1'b0;
+      func_rst_func_q <= FUNC_PF;
+      func_rst_q <= {NUM_FUNC{1'b0}};
+    end else begin
+      func_rst_valid_q <= func_wr_reset && func_reset_vf;
+      if (func_wr_reset) begin
+        func_rst_func_q <= func_wr_reset_func;
+      end
+      func_rst_q <= func_rst_take | (func_rst_q & ~func_rst_clr);
     end
   end
 
@@ -300,7 +375,7 @@ module nd_regs_func (
         func_owner_q[v] <= FUNC_PF;
       end
     end else begin
-      func_move_q1 <= func_vw_take ? func_change : {NUM_Q{1'b0}};
+      func_move_q1 <= (func_vw_take ? func_change : {NUM_Q{1'b0}}) | func_clear_vec;
       func_move_q2 <= func_move_q1;
       if (func_vw_take) begin
         for (v = 0; v < NUM_Q; v = v + 1) begin
@@ -349,6 +424,7 @@ module nd_regs_func (
 
   // read-back
   wire [2*REG_DATA_W-1:0] func_bar_wide = {{(2 * REG_DATA_W - NUM_FUNC) {1'b0}}, func_bar_status};
+  wire [2*REG_DATA_W-1:0] func_rst_wide = {{(2 * REG_DATA_W - NUM_FUNC) {1'b0}}, func_rst_q};
   always @(*) begin
     func_rdata = {REG_DATA_W{1'b0}};
     case (func_rd_reg)
@@ -368,6 +444,7 @@ module nd_regs_func (
         func_rdata[FW_CTL_RDY_BIT] = func_sel_rdy;
         func_rdata[FW_CTL_CFS_BIT] = func_sel_cfs;
         func_rdata[FW_CTL_SHST_LSB+:2] = func_sel_shst;
+        func_rdata[FW_CTL_RIP_BIT] = func_sel_rip;
         func_rdata[FW_CTL_EN_BIT] = func_sel_en;
         func_rdata[FW_CTL_SHN_LSB+:CC_SHN_W] = func_sel_shn;
       end
@@ -378,6 +455,8 @@ module nd_regs_func (
       end
       FW_FUNC_BARRIER_LO: func_rdata = func_bar_wide[0+:REG_DATA_W];
       FW_FUNC_BARRIER_HI: func_rdata = func_bar_wide[REG_DATA_W+:REG_DATA_W];
+      FW_FUNC_RST_LO: func_rdata = func_rst_wide[0+:REG_DATA_W];
+      FW_FUNC_RST_HI: func_rdata = func_rst_wide[REG_DATA_W+:REG_DATA_W];
       FW_QC_OWNER: begin
         func_rdata[FW_QC_OWNER_FUNC_LSB+:FUNC_W] = func_qc_owner_q;
         func_rdata[FW_QC_OWNER_LOCAL_LSB+:QID_W] = func_qc_local_q;
@@ -409,7 +488,11 @@ module nd_regs_func (
   assign regs_qc_local_qid = (func_qc_owner_q == FUNC_PF) ? regs_qc_qid : func_qc_local_q;
   assign func_rej = func_rej_q;
   assign func_bar_irq = func_bar_irq_q;
-  assign func_vec_move = func_vw_take ? func_change : {NUM_Q{1'b0}};
+  assign func_rst_irq = |func_rst_q;
+  assign regs_func_rst_valid = func_rst_valid_q;
+  assign regs_func_rst_func = func_rst_func_q;
+  assign func_vec_move = (func_vw_take ? func_change : {NUM_Q{1'b0}}) |
+      (ctl_func_clear_flr ? func_clear_vec : {NUM_Q{1'b0}});
   assign regs_vec_clear = func_move_q1 | func_move_q2;
 
 endmodule

@@ -32,6 +32,7 @@ module nd_regs_fw (
     fw_func_rdata,
     func_rej,
     func_bar_irq,
+    func_rst_irq,
     regs_cc,
     regs_shn_ack,
     ctl_csts_rdy,
@@ -177,6 +178,7 @@ module nd_regs_fw (
   input wire [REG_DATA_W-1:0] fw_func_rdata;
   input wire func_rej;
   input wire func_bar_irq;
+  input wire func_rst_irq;
   input wire [31:0] regs_cc;
   output wire regs_shn_ack;
   input wire ctl_csts_rdy;
@@ -483,6 +485,7 @@ module nd_regs_fw (
       .fw_mb_data         (fw_mb_data),
       .func_rej           (func_rej),
       .func_bar_irq       (func_bar_irq),
+      .func_rst_irq       (func_rst_irq),
       .fw_mb_count        (fw_mb_count),
       .fw_ev_count        (fw_ev_count),
       .fw_ev_head         (fw_ev_head),

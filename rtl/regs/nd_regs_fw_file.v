@@ -77,6 +77,7 @@ module nd_regs_fw_file (
     fw_mb_data,
     func_rej,
     func_bar_irq,
+    func_rst_irq,
     fw_mb_count,
     fw_ev_count,
     fw_ev_head,
@@ -173,6 +174,7 @@ module nd_regs_fw_file (
   input wire [MB_W-1:0] fw_mb_data;
   input wire func_rej;
   input wire func_bar_irq;
+  input wire func_rst_irq;
   input wire [MB_CNT_W-1:0] fw_mb_count;
   input wire [EV_CNT_W-1:0] fw_ev_count;
   input wire [EV_W-1:0] fw_ev_head;
@@ -259,6 +261,7 @@ module nd_regs_fw_file (
   // register writes and sticky status
   // interrupt status
   wire [FW_IRQ_W-1:0] fw_irq_status = {
+    func_rst_irq,
     func_bar_irq,
     func_rej,
     fw_rst_req_q,

@@ -1,7 +1,8 @@
 // MSI-X table: address and data of every vector in one RAM, the mask bits in
 // flops. nd_irq owns the read port whenever it asks, and BAR0 reads take the
 // cycles it leaves free. The mask seen by nd_irq also holds the function
-// term of the vector's owner, from registered copies of the port bits.
+// term of the vector's owner, from registered copies of the port bits and
+// the stop bit of a function in reset.
 
 module nd_regs_msix (
     clk,
@@ -26,7 +27,8 @@ module nd_regs_msix (
     func_vec_owner,
     func_vec_move,
     pcie_msix_enable,
-    pcie_msix_func_mask
+    pcie_msix_func_mask,
+    ctl_func_stop
 );
 
   parameter NUM_IOQ = 128;
@@ -65,6 +67,7 @@ module nd_regs_msix (
   input wire [NUM_Q-1:0] func_vec_move;
   input wire [NUM_FUNC-1:0] pcie_msix_enable;
   input wire [NUM_FUNC-1:0] pcie_msix_func_mask;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
 
   reg [NUM_Q-1:0] msix_mask_q;
   reg [1:0] msix_rd_dw_q;
@@ -126,11 +129,13 @@ module nd_regs_msix (
     end
   end
 
-  // function term of every vector
+  // Function term of every vector. The stop bit leaves a flop of nd_ctl, so
+  // it skips the port register and masks the vector a cycle after it rises.
   reg [NUM_FUNC-1:0] msix_func_off_q;
   reg [NUM_Q-1:0] msix_vec_off_q;
   reg [FUNC_W-1:0] msix_tbl_func_q;
   integer f;
+  wire [NUM_FUNC-1:0] msix_func_off = msix_func_off_q | ctl_func_stop;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msix_func_off_q <= {NUM_FUNC{1'b0}};
@@ -141,7 +146,7 @@ module nd_regs_msix (
         msix_vec_off_q[vec] <= 1'b0;
         for (f = 0; f < NUM_FUNC; f = f + 1) begin
           if (func_vec_owner[FUNC_W*vec+:FUNC_W] == f[FUNC_W-1:0]) begin
-            msix_vec_off_q[vec] <= msix_func_off_q[f];
+            msix_vec_off_q[vec] <= msix_func_off[f];
           end
         end
       end

@@ -2,6 +2,8 @@
 // nd_ctl reads an entry when it enables the VF and wins the read port, and
 // BAR0 reads take the cycles it leaves. A dword that was never written reads
 // 0, so the first write of a dword also clears the bytes its strobes skip.
+// The clear step of an FLR returns an entry to 0 by clearing those flags, so
+// it needs no RAM write and nothing waits for the port.
 
 module nd_regs_vfcfg (
     clk,
@@ -11,6 +13,8 @@ module nd_regs_vfcfg (
     vf_wr_reg,
     vf_wr_data,
     vf_wr_strb,
+    vf_clr_valid,
+    vf_clr_func,
     vf_rd_valid,
     vf_rd_ready,
     vf_rd_func,
@@ -47,6 +51,8 @@ module nd_regs_vfcfg (
   input wire [REG_ADDR_W-1:0] vf_wr_reg;
   input wire [REG_DATA_W-1:0] vf_wr_data;
   input wire [3:0] vf_wr_strb;
+  input wire vf_clr_valid;
+  input wire [FUNC_W-1:0] vf_clr_func;
   input wire vf_rd_valid;
   output wire vf_rd_ready;
   input wire [FUNC_W-1:0] vf_rd_func;
@@ -111,15 +117,20 @@ module nd_regs_vfcfg (
     vf_aqa_bits & {QS2_W{vf_wr_dword[0]}}
   };
   wire vf_wr_en = vf_wr_valid && (vf_wr_dword != {DWORDS{1'b0}});
+  wire [FUNC_W-1:0] vf_clr_index = vf_clr_func - 6'd1;
+  wire [ENTRY_AW-1:0] vf_clr_addr = vf_clr_index[ENTRY_AW-1:0];
 
+  // a clear wins over a write of the same entry in its cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (vf = 0; vf < DEPTH; vf = vf + 1) begin
         vf_written_q[vf] <= {DWORDS{1'b0}};
       end
-    end else if (vf_wr_en) begin
+    end else begin
       for (vf = 0; vf < DEPTH; vf = vf + 1) begin
-        if (vf_wr_addr == vf[ENTRY_AW-1:0]) begin
+        if (vf_clr_valid && (vf_clr_addr == vf[ENTRY_AW-1:0])) begin
+          vf_written_q[vf] <= {DWORDS{1'b0}};
+        end else if (vf_wr_en && (vf_wr_addr == vf[ENTRY_AW-1:0])) begin
           vf_written_q[vf] <= vf_written_q[vf] | vf_wr_dword;
         end
       end
