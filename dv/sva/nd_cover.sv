@@ -885,4 +885,54 @@ bind nd_qctx nd_qctx_owner_cover u_nd_qctx_owner_cover (
     .hold_full        (u_create.hold_valid_q == 2'b11)
 );
 
+// function reset in the register unit
+module nd_regs_reset_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic db_stop_drop,
+    input logic db_commit_stop_rise,
+    input logic take_meets_clear,
+    input logic reset_rejected,
+    input logic reset_request,
+    input logic flr_write_drop,
+    input logic clear_flr,
+    input logic clear_regs,
+    input logic clear_offline
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_regs_db_stopped :
+  cover property (db_stop_drop);
+  c_regs_db_commit_at_stop :
+  cover property (db_commit_stop_rise);
+  c_regs_rst_take_meets_clear :
+  cover property (take_meets_clear);
+  c_regs_func_reset_rejected :
+  cover property (reset_rejected);
+  c_regs_func_reset_request :
+  cover property (reset_request);
+  c_regs_flr_write_dropped :
+  cover property (flr_write_drop);
+  c_regs_clear_flr :
+  cover property (clear_flr);
+  c_regs_clear_regs :
+  cover property (clear_regs);
+  c_regs_clear_offline :
+  cover property (clear_offline);
+endmodule
+
+bind nd_regs nd_regs_reset_cover u_nd_regs_reset_cover (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .db_stop_drop       (u_db.db_valid_c && u_db.db_stop_c),
+    .db_commit_stop_rise((regs_db_sq_wr || regs_db_cq_wr) && func_stop[u_db.db_func_c]),
+    .take_meets_clear   (|(u_func.func_rst_take & u_func.func_rst_clr)),
+    .reset_rejected     (u_func.func_reset_bad),
+    .reset_request      (regs_func_rst_valid),
+    .flr_write_drop     (u_bar.bar_wr_fire && u_bar.bar_wr_flr),
+    .clear_flr          (ctl_func_clear_valid && ctl_func_clear_flr && |u_func.func_clear_vec),
+    .clear_regs         (u_bar.bar_clear_regs),
+    .clear_offline      (ctl_func_clear_valid && ctl_func_clear_offline && |u_func.func_clear_vec)
+);
+
 `default_nettype wire

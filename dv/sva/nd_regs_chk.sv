@@ -1,6 +1,6 @@
 // Bound checks of nd_regs: register port handshakes and reset, the doorbell
-// lookup and commit order, the function table rules, and every valid/ready
-// channel to the units
+// lookup and commit order, the function table rules, the function reset
+// rules, and every valid/ready channel to the units
 
 module nd_regs_chk #(
     parameter int NUM_IOQ  = 128,
@@ -33,6 +33,15 @@ module nd_regs_chk #(
     input logic ctl_csts_rdy,
     input logic [NUM_VF:0] ctl_func_rdy,
     input logic ctl_drain_busy,
+    input logic [NUM_VF:0] ctl_func_stop,
+    input logic ctl_func_clear_valid,
+    input logic [5:0] ctl_func_clear_func,
+    input logic ctl_func_clear_flr,
+    input logic ctl_func_clear_offline,
+    input logic regs_func_rst_valid,
+    input logic [5:0] regs_func_rst_func,
+    input logic [(NUM_IOQ+1)*6-1:0] func_vec_owner,
+    input logic [NUM_IOQ:0] msix_table_mask,
     input logic [5:0] regs_db_lk_func,
     input logic [(NUM_VF+1)*8-1:0] regs_func_qbase,
     input logic [(NUM_VF+1)*8-1:0] regs_func_qcount,
@@ -147,16 +156,34 @@ module nd_regs_chk #(
       regs_func_barrier_func <= NUM_VF)
   else $error("%m: barrier pulse of a function past NUM_VF");
 
+  // the clear step of a reset of VF f, one cycle back
+  logic [NUM_VF:0] clear_vf;
+  always_comb begin
+    clear_vf = '0;
+    for (int f = 1; f <= NUM_VF; f++)
+    clear_vf[f] = ctl_func_clear_valid && ctl_func_clear_func == f;
+  end
+
   for (genvar f = 1; f <= NUM_VF; f++) begin : g_func
+    // the clear step of a FW_FUNC_RESET may take ONLINE away at any time
     range_disabled :
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         {regs_func_qbase[8*f+:8], regs_func_qcount[8*f+:8], regs_func_online[f]}
-    ) |-> $past(
+    ) |-> ($past(
         !regs_func_cc_en[f] && !func_rdy[f] && !ctl_drain_busy
-    ) && ($stable(
+    ) || $past(
+        clear_vf[f] && ctl_func_clear_offline
+    ) && $stable(
+        {regs_func_qbase[8*f+:8], regs_func_qcount[8*f+:8]}
+    ) && !regs_func_online[f]) && ($stable(
         regs_func_qbase[8*f+:8]
     ) || regs_func_qbase[8*f+:8] != 0))
     else $error("%m: pair range or ONLINE of function %0d changed while enabled", f);
+
+    offline_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clear_vf[f] && ctl_func_clear_offline |=> !regs_func_online[f])
+    else $error("%m: ONLINE of function %0d kept by an offline clear", f);
 
     vectors_disabled :
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
@@ -170,13 +197,61 @@ module nd_regs_chk #(
   end
 
   // a moved vector is masked from the first cycle of its clear, held two
+  // stop bit of the owner of every vector and of the doorbell looked up
+  logic [NUM_VF:0] stop_vf;
+  logic [NUM_IOQ:0] vec_stopped;
+  logic lookup_stopped;
+  always_comb begin
+    stop_vf = ctl_func_stop;
+    stop_vf[0] = 1'b0;
+    vec_stopped = '0;
+    lookup_stopped = 1'b0;
+    for (int f = 1; f <= NUM_VF; f++) begin
+      for (int v = 0; v <= NUM_IOQ; v++) begin
+        if (func_vec_owner[6*v+:6] == f && stop_vf[f]) vec_stopped[v] = 1'b1;
+      end
+      if (regs_db_lk_func == f && stop_vf[f]) lookup_stopped = 1'b1;
+    end
+  end
+
   for (genvar v = 0; v <= NUM_IOQ; v++) begin : g_vec
     clear_masked :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         regs_vec_clear[v]
     ) |-> regs_msix_mask[v] ##1 regs_vec_clear[v])
     else $error("%m: vector %0d cleared unmasked or for one cycle", v);
+
+    // the stop of the owner masks the vector from the next cycle
+    stop_masks :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        vec_stopped[v]
+    ) && $stable(
+        func_vec_owner[6*v+:6]
+    ) |-> regs_msix_mask[v])
+    else $error("%m: vector %0d of a stopped function unmasked", v);
+
+    // the clear step clears every vector of the VF, and masks it with flr
+    clear_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctl_func_clear_valid && ctl_func_clear_func != 0 && ctl_func_clear_func <= NUM_VF &&
+        func_vec_owner[6*v+:6] == ctl_func_clear_func |=>
+        regs_vec_clear[v] && (!$past(
+        ctl_func_clear_flr
+    ) || msix_table_mask[v]) ##1 regs_vec_clear[v])
+    else $error("%m: vector %0d missed by the clear step of its owner", v);
   end
+
+  // no doorbell of a function stopped in its lookup cycle commits
+  db_commit_not_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_db_sq_wr || regs_db_cq_wr |-> !$past(
+      lookup_stopped
+  ))
+  else $error("%m: doorbell of a stopped function committed");
+
+  rst_request_vf :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_func_rst_valid |->
+      regs_func_rst_func != 0 && regs_func_rst_func <= NUM_VF)
+  else $error("%m: reset request of the PF or of a function past NUM_VF");
 
   db_lookup_range :
   assert property (@(posedge clk) disable iff (!rst_n) regs_db_lk_valid |->
@@ -284,4 +359,7 @@ bind nd_regs nd_regs_chk #(
     .NUM_TAGS(NUM_TAGS),
     .NUM_RD  (NUM_RD),
     .NUM_VF  (NUM_VF)
-) u_regs_chk (.*);
+) u_regs_chk (
+    .*,
+    .msix_table_mask(u_msix.msix_mask_q)
+);

@@ -167,6 +167,18 @@ module tb;
   logic [31:0] regs_tbl_rd_data;
   logic [NUM_Q-1:0] regs_msix_mask;
   logic [NUM_Q-1:0] irq_pba = '0;
+  // function reset ports
+  logic [NUM_FUNC-1:0] ctl_func_stop = '0;
+  logic [NUM_FUNC-1:0] ctl_func_rst_take;
+  logic [NUM_FUNC-1:0] ctl_func_rip = '0;
+  logic [NUM_FUNC-1:0] ctl_func_flr = '0;
+  logic ctl_func_clear_valid = 1'b0;
+  logic [FUNC_W-1:0] ctl_func_clear_func = '0;
+  logic ctl_func_clear_flr = 1'b0;
+  logic ctl_func_clear_regs = 1'b0;
+  logic ctl_func_clear_offline = 1'b0;
+  logic regs_func_rst_valid;
+  logic [FUNC_W-1:0] regs_func_rst_func;
   logic sqfetch_ev_valid = 1'b0;
   logic tags_ev_valid = 1'b0;
   logic cq_ev_valid = 1'b0;
@@ -931,7 +943,7 @@ module tb;
         FW_FUNC_SEL
     };
     mask = '{
-        32'hFF,
+        32'h1FF,
         tag_mask,
         32'hFFFF_FFFF,
         32'hFFFF_FFFF,
@@ -1820,8 +1832,8 @@ module tb;
       ev = db_event(EV_DB_VALUE, y, cq, value);
     end
     ev[15:10] = 6'(f);
-    if (!live) begin
-      // nothing at all for a function past NUM_VF
+    if (!live || ctl_func_stop[live?f : 0]) begin
+      // nothing at all for a function past NUM_VF or a stopped one
     end else if (ok) begin
       exp_commits.push_back('{cq, g, value});
       if (cq) ref_cq_head[g] = 16'(value);
@@ -2017,6 +2029,599 @@ module tb;
     m_rej = 0;
   endtask
 
+
+  // ---------------------------------------------------------------------
+  // function reset: a model of FW_FUNC_RESET, FW_FUNC_RST, RIP, the stop,
+  // the FLR drop and the clear step, written from the register map
+  logic [NUM_FUNC-1:0] take_drive = '0;
+  logic [NUM_FUNC-1:0] take_on_clear = '0;
+  logic [63:0] m_rst = '0;
+  int rst_pulses[$];
+  int take_meets_clear = 0;
+
+  // a take can be made to land in the cycle of a W1C write of FW_FUNC_RST
+  wire rst_clear_fires = dut.fw_func_wr_valid &&
+      (dut.fw_func_wr_reg == FW_FUNC_RST_LO || dut.fw_func_wr_reg == FW_FUNC_RST_HI);
+  assign ctl_func_rst_take = take_drive | (rst_clear_fires ? take_on_clear : '0);
+
+  always @(posedge clk) begin
+    if (rst_n && regs_func_rst_valid) rst_pulses.push_back(int'(regs_func_rst_func));
+    if (rst_n && rst_clear_fires && (take_on_clear != 0)) take_meets_clear++;
+  end
+
+  task automatic take(input logic [NUM_FUNC-1:0] bits);
+    @(negedge clk);
+    take_drive = bits;
+    @(negedge clk);
+    take_drive = '0;
+    for (int f = 1; f < NUM_FUNC; f++) if (bits[f]) m_rst[f] = 1'b1;
+  endtask
+
+  task automatic rst_expect(input string what);
+    logic [31:0] data;
+    fw.read(FW_FUNC_RST_LO, data);
+    check(data == m_rst[31:0], $sformatf(
+          "%s: FW_FUNC_RST_LO 0x%08h, expected 0x%08h", what, data, m_rst[31:0]));
+    fw.read(FW_FUNC_RST_HI, data);
+    check(data == m_rst[63:32], $sformatf(
+          "%s: FW_FUNC_RST_HI 0x%08h, expected 0x%08h", what, data, m_rst[63:32]));
+    fw.read(FW_IRQ_STATUS, data);
+    check(data[FW_IRQ_FRST_BIT] == (m_rst != 0), $sformatf("%s: FW_IRQ_STATUS.FRST", what));
+  endtask
+
+  function automatic logic [31:0] func_ctl_status(input int f);
+    logic [31:0] word = '0;
+    if (f > NUM_VF) return 0;
+    word[FW_CTL_RDY_BIT] = func_rdy(f);
+    word[FW_CTL_CFS_BIT] = (f == 0) ? ctl_csts_cfs : ctl_func_cfs[f];
+    word[FW_CTL_SHST_LSB+:2] = (f == 0) ? ctl_csts_shst : ctl_func_shst[2*f+:2];
+    word[FW_CTL_RIP_BIT] = (f == 0) ? 1'b0 : ctl_func_rip[f];
+    word[FW_CTL_EN_BIT] = m_cc[f][0];
+    word[FW_CTL_SHN_LSB+:2] = m_cc[f][15:14];
+    return word;
+  endfunction
+
+  // FW_FUNC_RESET, FW_FUNC_RST, FRST and RIP
+  task automatic test_func_reset_regs();
+    logic [31:0] data;
+    int f;
+    m_rst = '0;
+    fw.write_wait(FW_IRQ_ENABLE, 32'h0);
+    rst_expect("after reset");
+    fw_expect(FW_FUNC_RESET, 32'h0);
+
+    // a reset request of every kind of function, bits 31:6 ignored
+    for (int n = 0; n < 16; n++) begin
+      f = (n == 0) ? 0 : (n == 1) ? NUM_VF_MAX : (n == 2) ? LAST_SEL : $urandom_range(NUM_VF_MAX);
+      rst_pulses.delete();
+      fw.write_wait(FW_FUNC_RESET, {26'($urandom), 6'(f)});
+      wait_cycles(3);
+      if (f >= 1 && f <= NUM_VF) begin
+        check(rst_pulses.size() == 1 && rst_pulses[0] == f, $sformatf(
+              "FW_FUNC_RESET of function %0d: requests %p", f, rst_pulses));
+      end else begin
+        check(rst_pulses.size() == 0, $sformatf(
+              "FW_FUNC_RESET of function %0d passed on: %p", f, rst_pulses));
+        m_rej = 1;
+        m_rej_func = f;
+        m_rej_reg = FW_FUNC_RESET[7:0];
+      end
+      fw_expect(FW_FUNC_REJECT, {8'd0, 8'(m_rej_reg), 2'd0, 6'(m_rej_func), 7'd0, m_rej});
+      fw.read(FW_IRQ_STATUS, data);
+      check(data[FW_IRQ_FUNC_BIT] == m_rej, "FW_IRQ_STATUS.FUNC after FW_FUNC_RESET");
+      if (m_rej && $urandom_range(1)) begin
+        fw.write_wait(FW_FUNC_REJECT, 32'h1);
+        m_rej = 0;
+      end
+    end
+    // two requests back to back give two pulses
+    if (NUM_VF > 0) begin
+      rst_pulses.delete();
+      fw.write(FW_FUNC_RESET, 32'(NUM_VF));
+      fw.write_wait(FW_FUNC_RESET, 32'd1);
+      wait_cycles(3);
+      check(rst_pulses.size() == 2 && rst_pulses[0] == NUM_VF && rst_pulses[1] == 1, $sformatf(
+            "two FW_FUNC_RESET writes: requests %p", rst_pulses));
+    end
+    check_func_table("after FW_FUNC_RESET writes");
+
+    // taken resets set FW_FUNC_RST, bit 0 never, and W1C clears them
+    take(1);
+    rst_expect("take of the PF");
+    for (int n = 0; n < (NUM_VF > 0 ? 10 : 0); n++) begin
+      logic [NUM_FUNC-1:0] bits = '0;
+      logic [31:0] low = $urandom;
+      logic [31:0] high = $urandom;
+      for (int k = 0; k < 1 + $urandom_range(3); k++) bits[$urandom_range(NUM_VF)] = 1'b1;
+      take(bits);
+      rst_expect($sformatf("take %0d", n));
+      fw.write_wait(FW_FUNC_RST_LO, low);
+      m_rst[31:0] &= ~low;
+      fw.write_wait(FW_FUNC_RST_HI, high);
+      m_rst[63:32] &= ~high;
+      rst_expect($sformatf("clear %0d", n));
+    end
+
+    // a take wins over a W1C clear of its bit in the same cycle
+    if (NUM_VF > 0) begin
+      f = $urandom_range(1, NUM_VF);
+      take_meets_clear = 0;
+      take_on_clear = '0;
+      take_on_clear[f] = 1'b1;
+      fw.write_wait(f < 32 ? FW_FUNC_RST_LO : FW_FUNC_RST_HI, 32'hFFFF_FFFF);
+      take_on_clear = '0;
+      check(take_meets_clear == 1, $sformatf("%0d takes met the clear", take_meets_clear));
+      if (f < 32) m_rst[31:0] = '0;
+      else m_rst[63:32] = '0;
+      m_rst[f] = 1'b1;
+      rst_expect("take meeting a clear");
+    end
+
+    // FRST alone raises fw_irq and is read only in FW_IRQ_STATUS
+    fw.write_wait(FW_IRQ_ENABLE, 32'h100);
+    fw_expect(FW_IRQ_ENABLE, 32'h100);
+    wait_cycles(2);
+    check(fw_irq == (m_rst != 0), "fw_irq with FRST enabled");
+    fw.write_wait(FW_FUNC_RST_LO, 32'hFFFF_FFFF);
+    fw.write_wait(FW_FUNC_RST_HI, 32'hFFFF_FFFF);
+    m_rst = '0;
+    wait_cycles(2);
+    check(!fw_irq, "fw_irq with FW_FUNC_RST clear");
+    if (NUM_VF > 0) begin
+      f = $urandom_range(1, NUM_VF);
+      @(negedge clk);
+      take_drive[f] = 1'b1;
+      @(negedge clk);
+      take_drive = '0;
+      m_rst[f]   = 1'b1;
+      check(!fw_irq, "fw_irq in the cycle FW_FUNC_RST sets");
+      @(negedge clk);
+      check(fw_irq, "fw_irq a cycle after FW_FUNC_RST set");
+      fw.write_wait(FW_IRQ_STATUS, 32'h1FF);
+      m_rej = 0;
+      rst_expect("W1C of FW_IRQ_STATUS");
+      check(fw_irq, "fw_irq after a write of FW_IRQ_STATUS");
+      fw.write_wait(FW_IRQ_ENABLE, 32'h0FF);
+      wait_cycles(2);
+      check(!fw_irq, "fw_irq with FRST disabled");
+      fw.write_wait(f < 32 ? FW_FUNC_RST_LO : FW_FUNC_RST_HI, 32'd1 << (f % 32));
+      m_rst[f] = 1'b0;
+      rst_expect("last bit cleared");
+    end
+    fw.write_wait(FW_IRQ_ENABLE, 32'h0);
+    if (m_rej) begin
+      fw.write_wait(FW_FUNC_REJECT, 32'h1);
+      m_rej = 0;
+    end
+
+    // RIP of the selected function only
+    for (int n = 0; n < 6; n++) begin
+      ctl_func_rip = '0;
+      for (int k = 1; k <= NUM_VF; k++) ctl_func_rip[k] = $urandom_range(2) == 0;
+      f = (n == 0) ? 0 : (n == 5) ? LAST_SEL : $urandom_range(NUM_VF);
+      fw.write_wait(FW_FUNC_SEL, f);
+      fw_expect(FW_FUNC_CTL_STATUS, func_ctl_status(f));
+      fw.read(FW_CTL_STATUS, data);
+      check(!data[FW_CTL_RIP_BIT], "RIP in FW_CTL_STATUS");
+    end
+    ctl_func_rip = '0;
+  endtask
+
+  // doorbells while some functions are stopped, each batch with its own set
+  task automatic test_stop_doorbells();
+    bar.gap_pct = 10;
+    for (int batch = 0; batch < 12; batch++) begin
+      ctl_csts_rdy  = 1'b1;
+      ctl_func_stop = '0;
+      for (int f = 1; f <= NUM_VF; f++) begin
+        ctl_func_rdy[f]  = $urandom_range(7) != 0;
+        ctl_func_stop[f] = $urandom_range(2) == 0;
+      end
+      wait_cycles(2);
+      for (int i = 0; i < 24; i++) begin
+        int f = $urandom_range(NUM_VF);
+        int y = $urandom_range(m_qcount[f]);
+        ring_f(f, y, $urandom_range(1), $urandom_range(70));
+      end
+      bar.flush();
+      wait_cycles(4);
+      drain_events($sformatf("doorbells with stops %0d", batch));
+      check_commits($sformatf("doorbells with stops %0d", batch));
+    end
+    ctl_func_stop = '0;
+    ctl_func_rdy  = '0;
+    ctl_csts_rdy  = 1'b0;
+    bar.gap_pct   = 0;
+  endtask
+
+  // A stop that meets a doorbell: the doorbell is dropped if the stop is high
+  // in its handshake or lookup cycle, and commits two cycles after the
+  // handshake otherwise.
+  time db_fire_time;
+  time db_commit_time;
+  always @(posedge clk) begin
+    if (dut.bar_db_valid) db_fire_time = $time;
+    if (regs_db_sq_wr || regs_db_cq_wr) db_commit_time = $time;
+  end
+
+  task automatic test_stop_meets_doorbell();
+    int f, g, value;
+    time period;
+    if (NUM_VF == 0) return;
+    f = $urandom_range(1, NUM_VF);
+    if (m_qcount[f] == 0) f = 1;
+    g = m_qbase[f];
+    pair_owner[g] = f;
+    sq_exists[g] = 1'b1;
+    sq_size[g] = 16'd63;
+    ctl_func_rdy[f] = 1'b1;
+    bar.gap_pct = 0;
+    bar.bready_pct = 100;
+    @(posedge clk);
+    period = $time;
+    @(posedge clk);
+    period = $time - period;
+    // the stop rises k cycles after the handshake cycle (-1: before it), or
+    // falls in the lookup (-2) or check (-3) cycle
+    for (int k = -3; k <= 3; k++) begin
+      bit dropped = (k <= 0);
+      value = $urandom_range(63);
+      ctl_func_stop[f] = (k < 0);
+      wait_cycles(2);
+      fork
+        begin
+          bar_write_f(f, 14'(BAR_DB_BASE + 0), 32'(value));
+          bar.flush();
+        end
+        begin
+          do @(posedge clk); while (!(dut.bar_db_valid && dut.bar_db_func == FUNC_W'(f)));
+          if (k >= 0) begin
+            repeat (k) @(posedge clk);
+            @(negedge clk);
+            ctl_func_stop[f] = 1'b1;
+          end else if (k == -2) begin
+            @(negedge clk);
+            ctl_func_stop[f] = 1'b0;
+          end else if (k == -3) begin
+            @(posedge clk);
+            @(negedge clk);
+            ctl_func_stop[f] = 1'b0;
+          end
+        end
+      join
+      if (!dropped) exp_commits.push_back('{0, g, value});
+      wait_cycles(4);
+      if (!dropped) begin
+        check(db_commit_time - db_fire_time == 2 * period, $sformatf(
+              "doorbell with the stop %0d cycles after it committed %0t after its handshake",
+              k,
+              db_commit_time - db_fire_time
+              ));
+      end
+      drain_events($sformatf("stop at %0d", k));
+      check_commits($sformatf("stop at %0d", k));
+      ctl_func_stop = '0;
+    end
+    ctl_func_rdy = '0;
+  endtask
+
+  // the stop bit of the owner masks every vector of a stopped function
+  task automatic test_stop_mask();
+    int f, g, base, count;
+    logic [NUM_Q-1:0] old_mask;
+    logic [NUM_Q-1:0] owned;
+    if (NUM_VF == 0) begin
+      @(negedge clk);
+      old_mask = regs_msix_mask;
+      ctl_func_stop = '1;
+      wait_cycles(3);
+      check(regs_msix_mask == old_mask, "stop bit 0 changed the PF's masks");
+      ctl_func_stop = '0;
+      return;
+    end
+    f = $urandom_range(1, NUM_VF);
+    g = (NUM_VF > 1) ? ((f % NUM_VF) + 1) : 0;
+    base = $urandom_range(1, NUM_IOQ);
+    count = $urandom_range(1, NUM_Q - base);
+    func_write(f, FW_FUNC_VECTORS, {16'd0, 8'(count), 8'(base)});
+    for (int i = 0; i < count; i++) bar_write_f(f, 14'(BAR_MSIX_BASE + 16 * i + 12), 32'h0);
+    for (int v = 0; v < NUM_Q; v++) begin
+      if (m_owner[v] == 0 && v >= m_vbase[0] && v < m_vbase[0] + m_vcount[0] && $urandom_range(
+              1
+          )) begin
+        bar_write_f(0, 14'(BAR_MSIX_BASE + 16 * (v - m_vbase[0]) + 12), 32'h0);
+      end
+    end
+    bar.flush();
+    wait_cycles(3);
+    for (int v = 0; v < NUM_Q; v++) owned[v] = m_owner[v] == f;
+    check((regs_msix_mask & owned) == 0, "vectors of the VF masked before its stop");
+    for (int n = 0; n < 3; n++) begin
+      @(negedge clk);
+      old_mask = regs_msix_mask;
+      ctl_func_stop[f] = 1'b1;
+      if (n == 2 && g != 0) ctl_func_stop[g] = 1'b1;
+      #0 check(regs_msix_mask == old_mask, "mask changed in the cycle the stop rose");
+      @(negedge clk);
+      for (int v = 0; v < NUM_Q; v++) begin
+        bit expect_mask = old_mask[v] || owned[v] || (ctl_func_stop[g] && g != 0 && m_owner[v] == g);
+        check(regs_msix_mask[v] == expect_mask, $sformatf(
+              "vector %0d mask %0d a cycle after the stop, expected %0d",
+              v,
+              regs_msix_mask[v],
+              expect_mask
+              ));
+      end
+      // vector control keeps the table's mask bit
+      bar_expect_f(f, BAR_MSIX_BASE + 12, 32'h0);
+      @(negedge clk);
+      ctl_func_stop = '0;
+      @(negedge clk);
+      check(regs_msix_mask == old_mask, "masks after the stop fell");
+    end
+  endtask
+
+  // BAR0 under FLR: writes of the function dropped from the cycle after the
+  // rise until the fall, reads of it 0, other functions served
+  int flr_fires[$];
+  int flr_watch = -1;
+  bit flr_prev = 0;
+  always @(posedge clk) begin
+    if (rst_n && flr_watch >= 0 && dut.u_bar.bar_wr_fire &&
+        dut.u_bar.bar_wr_func == FUNC_W'(flr_watch)) begin
+      flr_fires.push_back(!(ctl_func_flr[flr_watch] && flr_prev));
+    end
+    flr_prev = (flr_watch >= 0) ? ctl_func_flr[flr_watch] : 1'b0;
+  end
+
+  function automatic logic [31:0] vf_reg_model(input int f, input logic [REG_ADDR_W-1:0] r);
+    case (r)
+      BAR_CC: return m_cc[f];
+      BAR_AQA: return m_vf_aqa[f];
+      BAR_ASQ_LO: return m_vf_asq[f][31:0];
+      BAR_ASQ_HI: return m_vf_asq[f][63:32];
+      BAR_ACQ_LO: return m_vf_acq[f][31:0];
+      default: return m_vf_acq[f][63:32];
+    endcase
+  endfunction
+
+  task automatic vf_reg_set(input int f, input logic [REG_ADDR_W-1:0] r, input logic [31:0] data);
+    case (r)
+      BAR_CC: m_cc[f] = data & CC_WR_MASK;
+      BAR_AQA: m_vf_aqa[f] = data & AQA_WR_MASK;
+      BAR_ASQ_LO: m_vf_asq[f][31:0] = data;
+      BAR_ASQ_HI: m_vf_asq[f][63:32] = data;
+      BAR_ACQ_LO: m_vf_acq[f][31:0] = data;
+      default: m_vf_acq[f][63:32] = data;
+    endcase
+  endtask
+
+  task automatic test_flr_bar();
+    logic [REG_ADDR_W-1:0] regs[] = '{
+        BAR_CC,
+        BAR_AQA,
+        BAR_ASQ_LO,
+        BAR_ASQ_HI,
+        BAR_ACQ_LO,
+        BAR_ACQ_HI
+    };
+    logic [31:0] values[6];
+    logic [31:0] data;
+    int f, g;
+    if (NUM_VF == 0) return;
+    f = $urandom_range(1, NUM_VF);
+    g = (NUM_VF > 1) ? ((f % NUM_VF) + 1) : 0;
+    bar.gap_pct = 0;
+    bar.bready_pct = 100;
+    foreach (regs[i]) begin
+      data = $urandom & ((regs[i] == BAR_CC) ? 32'h00FF_FFF0 : 32'hFFFF_FFFF);
+      bar_write_f(f, regs[i], data);
+      vf_reg_set(f, regs[i], data);
+    end
+    bar.flush();
+
+    // the rise and the fall meet a stream of writes, one per cycle
+    for (int n = 0; n < 6; n++) begin
+      int rise = $urandom_range(6);
+      int len = 1 + $urandom_range(4);
+      flr_fires.delete();
+      flr_watch = f;
+      fork
+        begin
+          foreach (regs[i]) begin
+            values[i] = $urandom & ((regs[i] == BAR_CC) ? 32'h00FF_FFF0 : 32'hFFFF_FFFF);
+            bar_write_f(f, regs[i], values[i]);
+          end
+          bar.flush();
+        end
+        begin
+          repeat (rise) @(negedge clk);
+          ctl_func_flr[f] = 1'b1;
+          repeat (len) @(negedge clk);
+          ctl_func_flr[f] = 1'b0;
+        end
+      join
+      flr_watch = -1;
+      check(flr_fires.size() == regs.size(), $sformatf("%0d writes seen", flr_fires.size()));
+      foreach (regs[i]) if (i < flr_fires.size() && flr_fires[i]) vf_reg_set(f, regs[i], values[i]);
+      ctl_func_flr = '0;
+      foreach (regs[i]) bar_expect_f(f, regs[i], vf_reg_model(f, regs[i]));
+      check(regs_func_cc_en[f] == m_cc[f][0], "CC.EN output after writes under FLR");
+    end
+
+    // held FLR: every write dropped, every read 0, the other function served
+    @(negedge clk);
+    ctl_func_flr[f] = 1'b1;
+    ctl_func_rdy[f] = 1'b1;
+    wait_cycles(2);
+    foreach (regs[i]) bar_write_f(f, regs[i], $urandom);
+    bar_write_f(f, BAR_MSIX_BASE + 12, 32'h1);
+    bar_write_f(f, BAR_DB_BASE, 32'h1);
+    data = $urandom & 32'h00FF_FFF0;
+    bar_write_f(g, BAR_CC, data);
+    bar.flush();
+    m_cc[g] = data;
+    wait_cycles(4);
+    check(seen_commits.size() == 0, "doorbell committed under FLR");
+    drain_events("doorbell under FLR");
+    foreach (regs[i]) bar_expect_f(f, regs[i], 32'h0);
+    bar_expect_f(f, BAR_CAP_LO, 32'h0);
+    bar_expect_f(f, BAR_VS, 32'h0);
+    bar_expect_f(f, BAR_CSTS, 32'h0);
+    bar_expect_f(f, BAR_MSIX_BASE + 8, 32'h0);
+    bar_expect_f(f, BAR_PBA_BASE, 32'h0);
+    bar_expect_f(g, BAR_CC, m_cc[g]);
+    bar_expect_f(g, BAR_VS, 32'h0001_0400);
+    check(regs_func_cc_en[f] == m_cc[f][0], "CC.EN output under FLR");
+    @(negedge clk);
+    ctl_func_flr[f] = 1'b0;
+    ctl_func_rdy[f] = 1'b0;
+    foreach (regs[i]) bar_expect_f(f, regs[i], vf_reg_model(f, regs[i]));
+    bar_expect_f(f, BAR_CSTS, 32'h0);
+    bar_expect_f(f, BAR_VS, 32'h0001_0400);
+    // restore a disabled VF for the tests after this one
+    bar_write_f(f, BAR_CC, 32'h0);
+    bar_write_f(g, BAR_CC, 32'h0);
+    bar.flush();
+    m_cc[f] = 0;
+    m_cc[g] = 0;
+  endtask
+
+  // clear steps with every combination of flags
+  task automatic clear_step(input int f, input bit flr, input bit regs, input bit offline);
+    @(negedge clk);
+    ctl_func_clear_valid = 1'b1;
+    ctl_func_clear_func = FUNC_W'(f);
+    ctl_func_clear_flr = flr;
+    ctl_func_clear_regs = regs;
+    ctl_func_clear_offline = offline;
+    @(negedge clk);
+    ctl_func_clear_valid = 1'b0;
+    ctl_func_clear_func = FUNC_W'($urandom);
+    ctl_func_clear_flr = $urandom_range(1);
+    ctl_func_clear_regs = $urandom_range(1);
+    ctl_func_clear_offline = $urandom_range(1);
+  endtask
+
+  task automatic test_clear_step();
+    logic [REG_ADDR_W-1:0] regs[] = '{
+        BAR_CC,
+        BAR_AQA,
+        BAR_ASQ_LO,
+        BAR_ASQ_HI,
+        BAR_ACQ_LO,
+        BAR_ACQ_HI
+    };
+    logic [NUM_Q-1:0] masks;
+    int f, g, base, count;
+    logic [31:0] data;
+    if (NUM_VF == 0) begin
+      // a clear of the PF does nothing
+      masks = regs_msix_mask;
+      for (int v = 0; v < NUM_Q; v++) clear_cycles[v] = 0;
+      clear_step(0, 1, 1, 1);
+      wait_cycles(6);
+      for (int v = 0; v < NUM_Q; v++) check(clear_cycles[v] == 0, "vector cleared by a PF clear");
+      check(regs_msix_mask == masks && regs_func_online[0], "PF clear changed the PF");
+      bar_expect_f(0, BAR_CC, m_cc[0]);
+      return;
+    end
+    for (int combo = 0; combo < 16; combo++) begin
+      bit flr = combo[0];
+      bit regs_flag = combo[1];
+      bit offline = combo[2];
+      f = $urandom_range(1, NUM_VF);
+      g = (NUM_VF > 1) ? ((f % NUM_VF) + 1) : 0;
+      ctl_func_rdy = '0;
+      base = $urandom_range(1, NUM_IOQ);
+      count = $urandom_range(combo[3], NUM_Q - base);
+      func_write(f, FW_FUNC_VECTORS, {16'd0, 8'(count), 8'(base)});
+      func_write(f, FW_FUNC_ONLINE, 32'h1);
+      // live registers and unmasked vectors of the VF and of its neighbour
+      foreach (regs[i]) begin
+        data = $urandom & ((regs[i] == BAR_CC) ? 32'h00FF_FFF1 : 32'hFFFF_FFFF);
+        bar_write_f(f, regs[i], data);
+        vf_reg_set(f, regs[i], data);
+        if (g != 0) begin
+          data = $urandom & ((regs[i] == BAR_CC) ? 32'h00FF_FFF0 : 32'hFFFF_FFFF);
+          bar_write_f(g, regs[i], data);
+          vf_reg_set(g, regs[i], data);
+        end
+      end
+      for (int i = 0; i < count; i++) bar_write_f(f, 14'(BAR_MSIX_BASE + 16 * i + 12), 32'h0);
+      bar.flush();
+      wait_cycles(2);
+      masks = regs_msix_mask;
+
+      // the reset as nd_ctl runs it: stopped, RDY still 1, then the clear
+      @(negedge clk);
+      ctl_func_stop[f] = 1'b1;
+      ctl_func_rdy[f]  = 1'b1;
+      wait_cycles(3);
+      for (int v = 0; v < NUM_Q; v++) clear_cycles[v] = 0;
+      clear_step(f, flr, regs_flag, offline);
+      // nd_ctl reads the entry at once, which must already be 0
+      ctl_vf_cfg_rd_valid = 1'b1;
+      ctl_vf_cfg_rd_func  = FUNC_W'(f);
+      check(regs_func_online[f] == !offline, "ONLINE in the cycle after the clear");
+      @(negedge clk);
+      ctl_vf_cfg_rd_valid = 1'b0;
+      if (!regs_flag) begin
+        check(
+            regs_vf_cfg_cc == m_cc[f] && regs_vf_cfg_aqa == m_vf_aqa[f] &&
+                  regs_vf_cfg_asq == m_vf_asq[f] && regs_vf_cfg_acq == m_vf_acq[f],
+            "nd_ctl read of a VF after a clear without regs");
+      end else begin
+        check(
+            regs_vf_cfg_cc == 0 && regs_vf_cfg_aqa == 0 && regs_vf_cfg_asq == 0 &&
+                  regs_vf_cfg_acq == 0,
+            "nd_ctl read of a VF after its registers were cleared");
+      end
+      wait_cycles(4);
+      for (int v = 0; v < NUM_Q; v++) begin
+        check(clear_cycles[v] == ((m_owner[v] == f) ? 2 : 0), $sformatf(
+              "clear of VF %0d held vector %0d for %0d cycles", f, v, clear_cycles[v]));
+        clear_cycles[v] = 0;
+      end
+      @(negedge clk);
+      ctl_func_stop = '0;
+      ctl_func_rdy  = '0;
+      @(negedge clk);
+
+      // what the flags cleared, and nothing of the neighbour
+      if (regs_flag) begin
+        m_cc[f] = 0;
+        m_vf_aqa[f] = 0;
+        m_vf_asq[f] = 0;
+        m_vf_acq[f] = 0;
+      end
+      if (offline) m_online[f] = 0;
+      for (int v = 0; v < NUM_Q; v++) begin
+        bit expect_mask = masks[v] || (flr && m_owner[v] == f);
+        check(regs_msix_mask[v] == expect_mask, $sformatf(
+              "vector %0d mask %0d after a clear with flr %0d", v, regs_msix_mask[v], flr));
+      end
+      for (int i = 0; i < count; i++) bar_expect_f(f, 14'(BAR_MSIX_BASE + 16 * i + 12), 32'(flr));
+      foreach (regs[i]) begin
+        bar_expect_f(f, regs[i], vf_reg_model(f, regs[i]));
+        if (g != 0) bar_expect_f(g, regs[i], vf_reg_model(g, regs[i]));
+      end
+      check(regs_func_cc_en[f] == m_cc[f][0], "CC.EN output after a clear");
+      check_func_table($sformatf("after clear %0d", combo));
+
+      // a cleared dword starts again as after reset, strobes and all
+      if (regs_flag) begin
+        bar_write_f(f, BAR_ASQ_LO, 32'hA5A5_5A5A, 4'b0100);
+        bar.flush();
+        m_vf_asq[f][31:0] = 32'h00A5_0000;
+        bar_expect_f(f, BAR_ASQ_LO, m_vf_asq[f][31:0]);
+      end
+      bar_write_f(f, BAR_CC, 32'h0);
+      bar.flush();
+      m_cc[f] = 0;
+    end
+  endtask
+
   // ---------------------------------------------------------------------
   initial begin
     for (int b = 0; b < FW_BUF_BYTES; b++) buf_model[b] = 8'h00;
@@ -2049,6 +2654,12 @@ module tb;
     test_func_bar();
     test_func_doorbells();
     test_func_msix();
+    test_func_reset_regs();
+    test_stop_doorbells();
+    test_stop_meets_doorbell();
+    test_stop_mask();
+    test_flr_bar();
+    test_clear_step();
     wait_cycles(10);
     errors += bar.errors + fw.errors;
     if (errors == 0) $display("TEST PASSED");
