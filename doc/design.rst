@@ -234,6 +234,49 @@ bit 8 is the OR of FW_FUNC_RST, not a flop of its own).
 The function table and the vector owners sit in ``nd_regs_func`` and the VF
 admin registers in ``nd_regs_vfcfg``.
 
+For the function reset of a VF, nd_regs does the following. Bit 0 of
+``ctl_func_stop``, ``ctl_func_flr`` and ``ctl_func_rip`` is ignored, so the
+PF is never stopped and a build with NUM_VF = 0 behaves as before whatever
+these inputs hold.
+
+* A doorbell takes the stop bit of its function in the handshake cycle,
+  next to RDY, and ORs in the stop bit of the lookup cycle on its way into
+  C. A doorbell whose function was stopped in either cycle is dropped in C
+  without a commit or an event. The commit still comes in C, so the
+  doorbell keeps its three cycles, and a doorbell checked in the cycle the
+  stop rises commits, one cycle before nothing of the VF may leave.
+* The function term of each vector mask ORs in the stop bit of the owner.
+  ``ctl_func_stop`` leaves a flop of nd_ctl, so it skips the register that
+  the PCIe port bits go through, and ``regs_msix_mask`` is set in the cycle
+  after the stop rises and clears in the cycle after it falls. Vector
+  Control reads still show the table's own mask bit.
+* A FW_FUNC_RESET write with a function from 1 to NUM_VF gives a
+  ``regs_func_rst_valid`` pulse in the cycle after it fires. Any other
+  function sets the reject flag with that function and offset 0x28.
+* FW_FUNC_RST is NUM_FUNC flops in ``nd_regs_func``. A bit of
+  ``ctl_func_rst_take`` sets its flop at the next edge, and a W1C write of
+  FW_FUNC_RST_LO or FW_FUNC_RST_HI clears the bits written as 1 except those
+  set in the same cycle. FRST in FW_IRQ_STATUS is the OR of the flops, and
+  ``fw_irq`` follows it one cycle later, as for every cause. RIP in
+  FW_FUNC_CTL_STATUS is ``ctl_func_rip`` of the selected function.
+* The BAR0 slave registers ``ctl_func_flr``. A write fires as before, with
+  its B response, but acts on nothing while the FLR bit of its function is
+  high in both the flop and the input, which is from the cycle after the
+  rise until the fall. A read whose data is formed in such a cycle returns
+  0.
+* In the clear step (``ctl_func_clear_valid`` in c1) every vector whose
+  owner is the function is compared in c1 and joins the vector-clear path
+  of an owner change, so ``regs_vec_clear`` is high in c2 and c3. With
+  ``flr`` the mask flops of those vectors are set at the same edge as the
+  clear starts. With ``offline`` ONLINE of the function clears at that edge,
+  over a firmware write in the same cycle. With ``regs`` CC of the function
+  clears at that edge, over a BAR0 write, and the written flags of its five
+  dwords in ``nd_regs_vfcfg`` clear too. A dword whose flag is clear reads
+  0 and its next write clears the bytes its strobes skip, exactly as after
+  ``rst_n``, so AQA, ASQ and ACQ are 0 from c2 without a RAM write, and
+  neither nd_ctl nor BAR0 waits for the RAM port. A clear of function 0 or
+  a function above NUM_VF does nothing.
+
 Queue context
 -------------
 

@@ -188,12 +188,18 @@ with the admin CQ on vector VBASE. An enable that fails them sets the VF's
 CFS, which clears when the VF writes CC.EN = 0 while its RDY is 0. An
 enable whose CC.EN is already 0 again when nd_ctl reads the VF's registers
 does nothing. A VF's CC.EN written from 0 to 1 while its
-RDY is still 1, a VF's CC.EN written from 1 to 0 and a VF's CC.SHN are
-stored in CC and not yet acted on, and a
+RDY is still 1 and a VF's CC.SHN are stored in CC and not yet acted on, and a
 controller reset of the PF clears CSTS.RDY of every VF at its end (and sets
 CFS of each VF whose CC.EN is then 1, except a VF whose enable rose during
 the drain and waits to be served), as :doc:`interface` describes in
-section Functions.
+section Functions. A VF's CC.EN written from 1 to 0 while its RDY is 1
+starts a function reset of the VF (:doc:`interface`, section Function
+reset).
+
+While a VF is under FLR, from the cycle after nd_ctl reports the FLR
+(``ctl_func_flr``) until that report falls, its BAR0 writes are dropped with
+an OKAY response and its reads return 0, whatever the offset. A write that
+fires in the cycle the report rises is still taken.
 
 Doorbells
 ~~~~~~~~~
@@ -228,6 +234,12 @@ along the ring, both ends included. A new head h is accepted if it can be
 reached from the current head without passing the tail. For example, with 8
 entries, head 6 and tail 2, the accepted values are 6, 7, 0, 1 and 2. A
 head equal to the current head is accepted and changes nothing.
+
+A doorbell of a VF whose reset has stopped it is dropped before these
+checks, without an event. The stop bit of the VF counts if it is set in the
+cycle of the doorbell's handshake or in the next one (the lookup), so a
+doorbell whose check and commit fall in the cycle the stop rises still
+commits.
 
 The event payload holds the local QID in bits 7:0 (y modulo 256 for
 y > 255), bit 8 set for a CQ head doorbell, the function in bits 15:10, and
@@ -584,9 +596,13 @@ Function reset). A VF's reset sets its bit of FW_FUNC_RST in the cycle its
 stop begins, and a set wins over a clear of the same bit in that cycle.
 Firmware then posts every command of the VF that it holds or that reaches
 the mailbox while RIP is set, in any order, and clears the bit. The reset
-waits for those posts, not for the clear. A FW_FUNC_RESET write for
+waits for those posts, not for the clear. A FW_FUNC_RESET write reaches
+nd_ctl in the cycle after it fires on the port, and bits 31:6 of the data
+are ignored. A FW_FUNC_RESET write for
 function 0 or a function above NUM_VF changes nothing and sets REJ with
-its function and offset, as a rejected table write does. A write for a VF
+the function written in bits 5:0 and offset 0x28, as a rejected table write
+does. FW_FUNC_RESET is taken whatever the enable state of the VF and
+during the controller reset of the PF. A write for a VF
 whose reset runs is merged into it, or starts a new reset after it once its
 clear steps have begun. A FW_FUNC_RESET clears ONLINE of the VF, so a
 CC.EN rise of the VF after it fails with CFS until firmware sets ONLINE

@@ -641,6 +641,51 @@ Phase                     Stimulus and what it checks
                           and nothing reaches the back end
 ========================= =====================================================
 
+Function reset in the register unit test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench of nd_regs in ``dv/unit/regs`` drives the reset inputs as
+nd_ctl would and predicts every outcome from a model written from the
+register map and the function reset rules. Each phase runs in every
+parameter set, and with NUM_VF = 0 it checks that nothing changes.
+
+============================= =================================================
+Phase                         Stimulus and what it checks
+============================= =================================================
+``test_func_reset_regs``      FW_FUNC_RESET of the PF, of every VF and of
+                              functions past NUM_VF, with random bits 31:6:
+                              one request with its function for a VF, REJ with
+                              function and offset 0x28 otherwise. Takes set
+                              FW_FUNC_RST (never bit 0), W1C clears, a take in
+                              the cycle of a clear of its bit, FRST alone
+                              raising ``fw_irq`` a cycle after the set, FRST
+                              untouched by a W1C of FW_IRQ_STATUS, and RIP of
+                              the selected function only
+``test_stop_doorbells``       random doorbells of every function while a random
+                              set of VFs is stopped: a stopped function's
+                              doorbells give no commit and no event, the others
+                              are checked as before
+``test_stop_meets_doorbell``  the stop rising before, in and after the
+                              handshake, lookup and check cycles of one
+                              doorbell, and falling in its lookup or check
+                              cycle; a commit comes two cycles after the
+                              handshake
+``test_stop_mask``            the stop of one and of two VFs masks their
+                              vectors a cycle after it rises and releases them
+                              a cycle after it falls, other vectors and Vector
+                              Control unchanged
+``test_flr_bar``              FLR rising and falling in a stream of one write
+                              per cycle (the write in the rise cycle is taken,
+                              later ones dropped), then a held FLR: every write
+                              dropped, every read 0, another function served
+``test_clear_step``           the clear step with each of the eight flag sets,
+                              with the VF stopped and RDY 1, twice: vectors
+                              cleared for two cycles, masks, ONLINE, CC, AQA,
+                              ASQ and ACQ, the nd_ctl read in the next cycle, a
+                              neighbouring VF untouched, and a strobed write
+                              after the clear
+============================= =================================================
+
 Coverage
 --------
 
@@ -789,6 +834,15 @@ admin SQ after an admin grant  ``c_sqarb_admin_yields_to_urgent``
 while the PF's urgent SQ waits
 SQE burst cut to the quota     ``c_sqfetch_room_cut``, ``c_sqfetch_room_zero``
 room of its function
+function reset in nd_regs      ``c_regs_db_stopped``,
+                               ``c_regs_db_commit_at_stop`` (a commit in the
+                               cycle its function's stop rises),
+                               ``c_regs_rst_take_meets_clear``,
+                               ``c_regs_func_reset_request``,
+                               ``c_regs_func_reset_rejected``,
+                               ``c_regs_flr_write_dropped``,
+                               ``c_regs_clear_flr``, ``c_regs_clear_regs``,
+                               ``c_regs_clear_offline``
 ============================== ================================================
 
 The target fails when a build or a run fails, when lines or branches are
