@@ -264,8 +264,11 @@ module nd_regs_bar (
   wire [BAR_WIN_W-1:0] bar_wr_win = bar_wr_addr[BAR_WIN_LSB+:BAR_WIN_W];
   wire [REG_ADDR_W-1:0] bar_wr_reg = {bar_wr_addr[REG_ADDR_W-1:2], 2'b00};
   wire [MSIX_VEC_W-1:0] bar_wr_entry = bar_wr_addr[MSIX_ENTRY_SHIFT+:MSIX_VEC_W];
-  wire bar_wr_ctrl = bar_wr_go && (bar_wr_win == BAR_WIN_CTRL);
-  wire bar_wr_pf_ctrl = bar_wr_ctrl && bar_wr_pf;
+  // The flop writes of CC and the PF's registers check the FLR bit of their
+  // own function, which keeps the selection by the writer off their path.
+  wire bar_wr_ctrl_any = bar_wr_fire && bar_wr_func_ok && (bar_wr_win == BAR_WIN_CTRL);
+  wire bar_wr_ctrl = bar_wr_ctrl_any && !bar_wr_flr;
+  wire bar_wr_pf_ctrl = bar_wr_ctrl_any && bar_wr_pf && !bar_flr_drop[0];
   wire [ADDR_W-1:0] bar_wr_bits64 = {bar_wr_bits, bar_wr_bits};
   wire [ADDR_W-1:0] bar_wr_data64 = {bar_wr_data, bar_wr_data};
   wire [ADDR_W-1:0] bar_lo_bits = {{REG_DATA_W{1'b0}}, {REG_DATA_W{1'b1}}};
@@ -367,7 +370,8 @@ module nd_regs_bar (
       for (f = 0; f < NUM_FUNC; f = f + 1) begin
         if (bar_clear_regs && (ctl_func_clear_func == f[FUNC_W-1:0])) begin
           bar_cc_q[f] <= 32'd0;
-        end else if (bar_wr_ctrl && (bar_wr_reg == BAR_CC) && (bar_wr_func == f[FUNC_W-1:0])) begin
+        end else if (bar_wr_ctrl_any && !bar_flr_drop[f] && (bar_wr_reg == BAR_CC) &&
+                     (bar_wr_func == f[FUNC_W-1:0])) begin
           bar_cc_q[f] <= ((bar_cc_q[f] & ~bar_wr_bits) | (bar_wr_data & bar_wr_bits)) & CC_WR_MASK;
         end
       end
