@@ -1462,7 +1462,10 @@ module tb;
       m_online[f] = (f == 0);
       m_cc[f] = 0;
     end
-    for (int v = 0; v < NUM_Q; v++) m_owner[v] = 0;
+    for (int v = 0; v < NUM_Q; v++) begin
+      m_owner[v] = 0;
+      clear_cycles[v] = 0;
+    end
   endtask
 
   task automatic bar_write_f(input int f, input logic [REG_ADDR_W-1:0] addr,
