@@ -214,6 +214,7 @@ module nd_tags_fv (
       .clk                  (clk),
       .rst_n                (rst_n),
       .ctl_clear            (1'b0),
+      .ctl_func_stop        (1'b0),
       .ctl_abort_all        (1'b0),
       .ctl_sq_abort_valid   (1'b0),
       .ctl_sq_abort_qid     (8'd0),
@@ -627,6 +628,15 @@ module nd_tags_fv (
   always_comb begin
     if (rst_n) begin
       inv_attach : assert (inv_attach_ok);
+    end
+  end
+
+  // The PF is never stopped, so no stop bit is registered and stage 1 holds
+  // no dropped SQE.
+  wire inv_stop_ok = !u_tags.u_dispatch.tags_stop_q && !u_tags.u_dispatch.tags_s1_drop_q;
+  always_comb begin
+    if (rst_n) begin
+      inv_stop : assert (inv_stop_ok);
     end
   end
 

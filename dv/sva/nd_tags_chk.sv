@@ -3,14 +3,17 @@
 
 module nd_tags_chk #(
     parameter int NUM_IOQ  = 128,
-    parameter int NUM_TAGS = 1024
+    parameter int NUM_TAGS = 1024,
+    parameter int NUM_VF   = 32
 ) (
     input logic clk,
     input logic rst_n,
     input logic ctl_clear,
+    input logic [NUM_VF:0] ctl_func_stop,
     input logic sqfetch_sqe_valid,
     input logic sqfetch_sqe_ready,
     input logic [7:0] sqfetch_sqe_qid,
+    input logic [5:0] sqfetch_sqe_func,
     input logic sqfetch_cnt_inc_valid,
     input logic [7:0] sqfetch_cnt_inc_qid,
     input logic [3:0] sqfetch_cnt_inc_cnt,
@@ -61,6 +64,8 @@ module nd_tags_chk #(
     input logic [$clog2(NUM_TAGS)-1:0] cq_rpl_tag,
     input logic cq_free_valid,
     input logic [$clog2(NUM_TAGS)-1:0] cq_free_tag,
+    input logic drop_free_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] drop_free_tag,
     input logic tags_free_valid,
     input logic tags_idle,
     input logic [NUM_IOQ:0] tags_qidle
@@ -188,7 +193,32 @@ module nd_tags_chk #(
   logic [NUM_TAGS-1:0] with_firmware;
   logic [NUM_TAGS-1:0] held;
   logic [NUM_TAGS-1:0] first_seen;
+  logic [NUM_TAGS-1:0] stopped;
+  logic [NUM_VF:0] stop_before;
   int unsigned queue_count[NUM_Q];
+
+  // An SQE taken a cycle after the stop bit of its function was high is
+  // dropped: it reaches neither the mailbox, the walker nor the back end,
+  // and its tag is freed without a record.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stop_before <= '0;
+    else stop_before <= ctl_func_stop;
+  end
+
+  wire take_stopped = int'(sqfetch_sqe_func) <= NUM_VF && stop_before[sqfetch_sqe_func];
+
+  drop_never_dispatched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tags_mb_valid && tags_mb_ready && stopped[tags_mb_tag]) &&
+      !(tags_pwl_valid && tags_pwl_ready && stopped[tags_pwl_tag]) &&
+      !(be_cmd_valid && be_cmd_ready && stopped[be_cmd_tag[$clog2(
+      NUM_TAGS
+  )-1:0]]))
+  else $error("%m: SQE of a stopped function dispatched");
+
+  drop_free_never_meets_cq_free :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_free_valid |-> !cq_free_valid)
+  else $error("%m: drop free in the cycle of a free from nd_cq");
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,14 +230,24 @@ module nd_tags_chk #(
       with_firmware <= '0;
       held <= '0;
       first_seen <= '0;
+      stopped <= '0;
     end else if (ctl_clear) begin
+      stopped <= '0;
       assert (in_use == '0)
       else $error("%m: clear with tags in use");
     end else begin
       if (alloc_take) begin
         assert (!in_use[alloc_tag])
         else $error("%m: tag %0d allocated twice", alloc_tag);
-        in_use[alloc_tag] <= 1'b1;
+        in_use[alloc_tag]  <= 1'b1;
+        stopped[alloc_tag] <= take_stopped;
+      end
+      if (drop_free_valid) begin
+        assert (in_use[drop_free_tag] && stopped[drop_free_tag] && !record_taken[drop_free_tag] &&
+                !at_back_end[drop_free_tag] && !with_firmware[drop_free_tag])
+        else $error("%m: drop free of tag %0d, whose SQE was not dropped", drop_free_tag);
+        in_use[drop_free_tag]  <= 1'b0;
+        stopped[drop_free_tag] <= 1'b0;
       end
       if (tags_pwl_valid && tags_pwl_ready) begin
         assert (in_use[tags_pwl_tag])
@@ -308,8 +348,8 @@ module nd_tags_chk #(
       inc_late   <= 1'b0;
       dec_late   <= 1'b0;
     end else begin
-      free_late <= cq_free_valid && !ctl_clear;
-      free_late_qid <= tag_sqid[cq_free_tag];
+      free_late <= (cq_free_valid || drop_free_valid) && !ctl_clear;
+      free_late_qid <= tag_sqid[cq_free_valid?cq_free_tag : drop_free_tag];
       free_later <= free_late && !ctl_clear;
       free_later_qid <= free_late_qid;
       inc_late <= sqfetch_cnt_inc_valid && !ctl_clear;
@@ -348,14 +388,17 @@ endmodule
 
 bind nd_tags nd_tags_chk #(
     .NUM_IOQ (NUM_IOQ),
-    .NUM_TAGS(NUM_TAGS)
+    .NUM_TAGS(NUM_TAGS),
+    .NUM_VF  (NUM_VF)
 ) u_nd_tags_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .ctl_clear            (ctl_clear),
+    .ctl_func_stop        (ctl_func_stop),
     .sqfetch_sqe_valid    (sqfetch_sqe_valid),
     .sqfetch_sqe_ready    (sqfetch_sqe_ready),
     .sqfetch_sqe_qid      (sqfetch_sqe_qid),
+    .sqfetch_sqe_func     (sqfetch_sqe_func),
     .sqfetch_cnt_inc_valid(sqfetch_cnt_inc_valid),
     .sqfetch_cnt_inc_qid  (sqfetch_cnt_inc_qid),
     .sqfetch_cnt_inc_cnt  (sqfetch_cnt_inc_cnt),
@@ -406,6 +449,8 @@ bind nd_tags nd_tags_chk #(
     .cq_rpl_tag           (cq_rpl_tag),
     .cq_free_valid        (cq_free_valid),
     .cq_free_tag          (cq_free_tag),
+    .drop_free_valid      (tags_drop_free_valid),
+    .drop_free_tag        (tags_drop_free_tag),
     .tags_free_valid      (tags_free_valid),
     .tags_idle            (tags_idle),
     .tags_qidle           (tags_qidle)

@@ -7,6 +7,7 @@ module nd_tags (
     clk,
     rst_n,
     ctl_clear,
+    ctl_func_stop,
     ctl_abort_all,
     ctl_sq_abort_valid,
     ctl_sq_abort_qid,
@@ -144,6 +145,7 @@ module nd_tags (
   input wire clk;
   input wire rst_n;
   input wire ctl_clear;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
   input wire ctl_abort_all;
   input wire ctl_sq_abort_valid;
   input wire [QID_W-1:0] ctl_sq_abort_qid;
@@ -300,6 +302,8 @@ module nd_tags (
   wire [FUNC_W-1:0] tags_free_done_func;
   wire tags_free_done_epoch;
   wire tags_free_done_mb;
+  wire tags_drop_free_valid;
+  wire [TAG_W-1:0] tags_drop_free_tag;
 
   // Back end tags above TAG_W never occur: the back end returns the tags it was given.
   wire [TAG_W-1:0] tags_be_done_tag = be_done_tag[TAG_W-1:0];
@@ -307,6 +311,10 @@ module nd_tags (
   // A controller reset marks every new table entry too.
   wire tags_new_mark = tags_new_scan_mark || ctl_abort_all;
   wire tags_new_mark_del = tags_new_scan_del || ctl_abort_all;
+
+  // Tag frees of nd_cq and of SQEs dropped at decode, which never meet.
+  wire tags_free_in_valid = cq_free_valid || tags_drop_free_valid;
+  wire [TAG_W-1:0] tags_free_in_tag = cq_free_valid ? cq_free_tag : tags_drop_free_tag;
 
   nd_tags_alloc #(
       .NUM_IOQ (NUM_IOQ),
@@ -320,8 +328,8 @@ module nd_tags (
       .alloc_avail(tags_alloc_avail),
       .alloc_take (tags_alloc_take),
       .alloc_tag  (tags_alloc_tag),
-      .free_valid (cq_free_valid),
-      .free_tag   (cq_free_tag)
+      .free_valid (tags_free_in_valid),
+      .free_tag   (tags_free_in_tag)
   );
 
   nd_tags_dispatch #(
@@ -333,6 +341,7 @@ module nd_tags (
       .clk                  (clk),
       .rst_n                (rst_n),
       .ctl_clear            (ctl_clear),
+      .ctl_func_stop        (ctl_func_stop),
       .regs_ns_active       (regs_ns_active),
       .regs_func_ns_attach  (regs_func_ns_attach),
       .sqfetch_sqe_valid    (sqfetch_sqe_valid),
@@ -361,6 +370,9 @@ module nd_tags (
       .new_be               (tags_new_be),
       .new_mover            (tags_new_mover),
       .s1_busy              (tags_s1_busy),
+      .cq_free_valid        (cq_free_valid),
+      .drop_free_valid      (tags_drop_free_valid),
+      .drop_free_tag        (tags_drop_free_tag),
       .tags_pwl_valid       (tags_pwl_valid),
       .tags_pwl_ready       (tags_pwl_ready),
       .tags_pwl_tag         (tags_pwl_tag),
@@ -447,8 +459,8 @@ module nd_tags (
       .mark_valid           (tags_mark_valid),
       .mark_tag             (tags_mark_tag),
       .mark_del             (tags_mark_del),
-      .free_valid           (cq_free_valid),
-      .free_tag             (cq_free_tag),
+      .free_valid           (tags_free_in_valid),
+      .free_tag             (tags_free_in_tag),
       .tags_rec_valid       (tags_rec_valid),
       .tags_rec_ready       (tags_rec_ready),
       .tags_rec_replay      (tags_rec_replay),
@@ -499,8 +511,8 @@ module nd_tags (
       .new_mark               (tags_new_scan_mark),
       .new_mark_del           (tags_new_scan_del),
       .active_vec             (tags_active_vec),
-      .free_valid             (cq_free_valid),
-      .free_tag               (cq_free_tag),
+      .free_valid             (tags_free_in_valid),
+      .free_tag               (tags_free_in_tag),
       .free_done_valid        (tags_free_done_valid),
       .free_done_sqid         (tags_free_done_sqid),
       .free_done_cls          (tags_free_cls),

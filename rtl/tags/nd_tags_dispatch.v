@@ -9,6 +9,7 @@ module nd_tags_dispatch (
     clk,
     rst_n,
     ctl_clear,
+    ctl_func_stop,
     regs_ns_active,
     regs_func_ns_attach,
     sqfetch_sqe_valid,
@@ -37,6 +38,9 @@ module nd_tags_dispatch (
     new_be,
     new_mover,
     s1_busy,
+    cq_free_valid,
+    drop_free_valid,
+    drop_free_tag,
     tags_pwl_valid,
     tags_pwl_ready,
     tags_pwl_tag,
@@ -85,6 +89,7 @@ module nd_tags_dispatch (
   input wire clk;
   input wire rst_n;
   input wire ctl_clear;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
   input wire [NS_MAX-1:0] regs_ns_active;
   input wire [NUM_FUNC*NS_ATTACH_W-1:0] regs_func_ns_attach;
   input wire sqfetch_sqe_valid;
@@ -113,6 +118,9 @@ module nd_tags_dispatch (
   output wire new_be;
   output wire new_mover;
   output wire s1_busy;
+  input wire cq_free_valid;
+  output wire drop_free_valid;
+  output wire [TAG_W-1:0] drop_free_tag;
   output wire tags_pwl_valid;
   input wire tags_pwl_ready;
   output wire [TAG_W-1:0] tags_pwl_tag;
@@ -171,11 +179,18 @@ module nd_tags_dispatch (
   reg [NS_ATTACH_W-1:0] tags_attach_sel;
   integer func_index;
 
+  // The stop bit of the same function is registered beside it, so an SQE
+  // decoded in the cycle a stop rises still goes on, and none after that.
+  reg tags_stop_q;
+  reg tags_stop_sel;
+
   always @(*) begin
     tags_attach_sel = {NS_ATTACH_W{1'b0}};
+    tags_stop_sel   = 1'b0;
     for (func_index = 0; func_index < NUM_FUNC; func_index = func_index + 1) begin
       if (sqfetch_sqe_func == func_index[FUNC_W-1:0]) begin
         tags_attach_sel = regs_func_ns_attach[func_index*NS_ATTACH_W+:NS_ATTACH_W];
+        tags_stop_sel   = ctl_func_stop[func_index];
       end
     end
   end
@@ -184,9 +199,11 @@ module nd_tags_dispatch (
     if (!rst_n) begin
       tags_attach_q      <= {NS_ATTACH_W{1'b0}};
       tags_attach_func_q <= FUNC_PF;
+      tags_stop_q        <= 1'b0;
     end else begin
       tags_attach_q      <= tags_attach_sel;
       tags_attach_func_q <= sqfetch_sqe_func;
+      tags_stop_q        <= tags_stop_sel;
     end
   end
 
@@ -242,6 +259,7 @@ module nd_tags_dispatch (
   reg [QID_W-1:0] tags_s1_local_qid_q;
   reg tags_s1_epoch_q;
   reg tags_s1_hold_q;
+  reg tags_s1_drop_q;
 
   // The route drives the join's 1,024-bit vectors, so the valids of the
   // mailbox and the pointer load take their route bits from copies.
@@ -287,8 +305,12 @@ module nd_tags_dispatch (
   wire tags_rjob_fire = tags_rjob_valid && tags_rjob_ready;
   wire tags_be_fire = be_cmd_valid && be_cmd_ready;
   wire tags_s2_free = !tags_s2_valid_q || tags_be_fire;
-  wire tags_s1_done = tags_s1_valid_q && !tags_s1_mb && tags_s1_written &&
+  wire tags_s1_done = tags_s1_valid_q && !tags_s1_drop_q && !tags_s1_mb && tags_s1_written &&
       (!tags_s1_mover || tags_s1_pwl_done_q || tags_pwl_fire);
+
+  // An SQE of a stopped function frees its tag once the table entry is in,
+  // in a cycle without a free from nd_cq.
+  wire tags_drop_free = tags_s1_valid_q && tags_s1_drop_q && tags_s1_written_q && !cq_free_valid;
   wire tags_s1_park = tags_s1_done && tags_s1_hold_q;
   wire tags_s1_ready = tags_s1_done && !tags_s1_hold_q;
 
@@ -299,7 +321,7 @@ module nd_tags_dispatch (
   wire tags_hold_to_s2 = tags_hold_wins && tags_s2_free;
   wire tags_contest = tags_s1_ready && tags_hold_out_valid && tags_s2_free;
   wire tags_hold_lost = tags_contest && !tags_turn_hold_q;
-  wire tags_s1_leave = tags_mb_fire || tags_s1_to_s2 || tags_s1_park;
+  wire tags_s1_leave = tags_mb_fire || tags_s1_to_s2 || tags_s1_park || tags_drop_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,16 +338,19 @@ module nd_tags_dispatch (
       tags_s1_written_q  <= 1'b0;
       tags_s1_pwl_done_q <= 1'b0;
       tags_s1_hold_q     <= 1'b0;
+      tags_s1_drop_q     <= 1'b0;
     end else if (ctl_clear) begin
       tags_s1_valid_q    <= 1'b0;
       tags_s1_written_q  <= 1'b0;
       tags_s1_pwl_done_q <= 1'b0;
       tags_s1_hold_q     <= 1'b0;
+      tags_s1_drop_q     <= 1'b0;
     end else if (tags_sqe_take) begin
       tags_s1_valid_q    <= 1'b1;
       tags_s1_written_q  <= 1'b0;
       tags_s1_pwl_done_q <= 1'b0;
-      tags_s1_hold_q     <= (tags_dec_route == ROUTE_READ) && tags_dec_hold;
+      tags_s1_hold_q     <= (tags_dec_route == ROUTE_READ) && tags_dec_hold && !tags_stop_q;
+      tags_s1_drop_q     <= tags_stop_q;
     end else if (tags_s1_leave) begin
       tags_s1_valid_q <= 1'b0;
     end else begin
@@ -337,14 +362,15 @@ module nd_tags_dispatch (
   always @(posedge clk) begin
     if (tags_sqe_take) begin
       tags_s1_route_q <= tags_dec_route;
-      tags_s1_mb_q    <= (tags_dec_route == ROUTE_MB);
-      tags_s1_mover_q <= (tags_dec_route == ROUTE_READ) || (tags_dec_route == ROUTE_WRITE);
-      tags_s1_tag_q   <= alloc_tag;
-      tags_s1_qid_q   <= sqfetch_sqe_qid;
-      tags_s1_cqid_q  <= sqfetch_sqe_cqid;
-      tags_s1_cls_q   <= sqfetch_sqe_cls;
-      tags_s1_sqe_q   <= sqfetch_sqe_data;
-      tags_s1_func_q  <= sqfetch_sqe_func;
+      tags_s1_mb_q <= (tags_dec_route == ROUTE_MB) && !tags_stop_q;
+      tags_s1_mover_q <= ((tags_dec_route == ROUTE_READ) || (tags_dec_route == ROUTE_WRITE)) &&
+          !tags_stop_q;
+      tags_s1_tag_q <= alloc_tag;
+      tags_s1_qid_q <= sqfetch_sqe_qid;
+      tags_s1_cqid_q <= sqfetch_sqe_cqid;
+      tags_s1_cls_q <= sqfetch_sqe_cls;
+      tags_s1_sqe_q <= sqfetch_sqe_data;
+      tags_s1_func_q <= sqfetch_sqe_func;
       tags_s1_local_qid_q <= sqfetch_sqe_local_qid;
       tags_s1_epoch_q <= sqfetch_sqe_epoch;
     end
@@ -449,10 +475,16 @@ module nd_tags_dispatch (
   assign new_func = tags_s1_func_q;
   assign new_local_sqid = tags_s1_local_qid_q;
   assign new_epoch = tags_s1_epoch_q;
-  assign new_mb = (tags_s1_route_q == ROUTE_MB);
-  assign new_be = (tags_s1_route_q != ROUTE_MB);
-  assign new_mover = (tags_s1_route_q == ROUTE_READ) || (tags_s1_route_q == ROUTE_WRITE);
+  // a dropped SQE waits for nothing, so its tag never finishes
+  assign new_mb = (tags_s1_route_q == ROUTE_MB) && !tags_s1_drop_q;
+  assign new_be = (tags_s1_route_q != ROUTE_MB) && !tags_s1_drop_q;
+  assign new_mover = ((tags_s1_route_q == ROUTE_READ) || (tags_s1_route_q == ROUTE_WRITE)) &&
+      !tags_s1_drop_q;
   assign s1_busy = tags_s1_valid_q;
+
+  // tag free of a dropped SQE
+  assign drop_free_valid = tags_drop_free;
+  assign drop_free_tag = tags_s1_tag_q;
 
   // mailbox
   assign tags_mb_valid = tags_s1_valid_q && tags_s1_mb && tags_s1_written;

@@ -50,6 +50,7 @@ module tb;
 
   // ports
   logic ctl_clear;
+  logic [NUM_FUNC-1:0] ctl_func_stop;
   logic ctl_abort_all;
   logic ctl_sq_abort_valid;
   logic [QID_W-1:0] ctl_sq_abort_qid;
@@ -184,6 +185,7 @@ module tb;
       .clk                    (clk),
       .rst_n                  (rst_n),
       .ctl_clear              (ctl_clear),
+      .ctl_func_stop          (ctl_func_stop),
       .ctl_abort_all          (ctl_abort_all),
       .ctl_sq_abort_valid     (ctl_sq_abort_valid),
       .ctl_sq_abort_qid       (ctl_sq_abort_qid),
@@ -343,6 +345,7 @@ module tb;
     bit evented;
     bit freed;
     bit hold;
+    bit dropped;
     bit held;
     bit first_fast;
     bit first_at_park;
@@ -514,6 +517,19 @@ module tb;
   int attach_checks = 0;
   int below_quota_checks = 0;
 
+  // Stop of a function: an SQE taken in a cycle after the stop bit of its
+  // function was high is dropped and its tag freed without a record.
+  logic [NUM_FUNC-1:0] stop_before = '0;
+  bit stop_random = 1'b0;
+  int stop_hold_func = -1;
+  int drop_wait[$];
+  longint drop_taken[$];
+  int drops = 0;
+  int stop_meets = 0;
+  int stop_passes = 0;
+  int stop_most = 0;
+  int drop_tag_id = -1;
+
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
       regs_func_ns_attach[f*NS_ATTACH_W+:NS_ATTACH_W] = attach[f];
@@ -615,8 +631,10 @@ module tb;
     foreach (quota[f2]) quota_seen[f2] = quota[f2];
     if (free_delay2 >= 0) func_count[free_delay2]--;
     free_delay2 = free_delay1;
-    free_delay1 = cq_free_valid ? cmds[tag_cmd[cq_free_tag]].func : -1;
+    free_delay1 = cq_free_valid ? cmds[tag_cmd[cq_free_tag]].func :
+        (drop_tag_id >= 0) ? cmds[drop_tag_id].func : -1;
     if (cq_free_valid) func_leave(tag_cmd[cq_free_tag]);
+    if (drop_tag_id >= 0) func_leave(drop_tag_id);
     if (sqfetch_cnt_inc_valid) begin
       f = int'(sqfetch_cnt_inc_func);
       func_count[f] += int'(sqfetch_cnt_inc_cnt);
@@ -1197,7 +1215,38 @@ module tb;
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
     if (rst_n && !model_off) begin
       touched.delete();
+
+      // the tag free of a dropped SQE, seen inside the unit since it has no port
+      drop_tag_id = -1;
+      if (dut.tags_drop_free_valid) begin
+        if (drop_wait.size() == 0) fail("tag freed for a drop with no SQE dropped");
+        else begin
+          automatic int tag = int'(dut.tags_drop_free_tag);
+          drop_tag_id = drop_wait.pop_front();
+          void'(drop_taken.pop_front());
+          if (tag_cmd[tag] >= 0)
+            fail($sformatf("drop frees tag %0d of command %0d", tag, tag_cmd[tag]));
+          if (cmds[drop_tag_id].alloc_index < NUM_TAGS && tag != cmds[drop_tag_id].alloc_index)
+            fail($sformatf(
+                 "dropped SQE on fresh tag %0d for allocation %0d",
+                 tag,
+                 cmds[drop_tag_id].alloc_index
+                 ));
+          if (cq_free_valid) fail("drop free in the cycle of a free from nd_cq");
+        end
+      end
+      if (drop_taken.size() != 0 && cycle > drop_taken[0] + 12 + NUM_TAGS)
+        fail("dropped SQE not freed");
       func_model_edge();
+      if (drop_tag_id >= 0) begin
+        cmds[drop_tag_id].freed = 1'b1;
+        cmds[drop_tag_id].recorded = 1'b1;
+        in_use_count--;
+        untagged_count--;
+        exp_free_cls.push_back(cmds[drop_tag_id].cls);
+        queue_count[cmds[drop_tag_id].sqid]--;
+        drops++;
+      end
 
       // idle outputs against the model state of the previous cycle
       if (tags_idle && in_use_count != 0) fail("tags_idle with tags in use");
@@ -1240,6 +1289,16 @@ module tb;
         untagged_count++;
         cmds[id].accepted = 1'b1;
         cmds[id].alloc_index = alloc_count++;
+        if (stop_before[cmds[id].func]) begin
+          cmds[id].dropped = 1'b1;
+          cmds[id].route   = -1;
+          drop_wait.push_back(id);
+          drop_taken.push_back(cycle);
+        end else if (ctl_func_stop[cmds[id].func]) begin
+          stop_meets++;
+        end else if (|ctl_func_stop) begin
+          stop_passes++;
+        end
         foreach (windows[w]) begin
           if (cycle <= windows[w].start + SCAN_WAIT && window_match(windows[w], id))
             cmds[id].abort_maybe = 1'b1;
@@ -1260,13 +1319,16 @@ module tb;
             exp_rjob.push_back(id);
             exp_be.push_back(id);
           end
+          -1: begin
+            cmds[id].need = 0;
+          end
           default: begin
             cmds[id].need = NEED_BE | NEED_MOVER;
             exp_pwl.push_back(id);
             if (!cmds[id].held) exp_be.push_back(id);
           end
         endcase
-        if (cmds[id].route != ROUTE_MB) begin
+        if (cmds[id].route != ROUTE_MB && !cmds[id].dropped) begin
           if (cmds[id].held) cmds[id].prev_plain = last_plain;
           else last_plain = id;
         end
@@ -1389,6 +1451,8 @@ module tb;
         credits_used--;
       end
       if (sqfetch_cnt_inc_valid) queue_count[sqfetch_cnt_inc_qid] += sqfetch_cnt_inc_cnt;
+      stop_before = ctl_func_stop;
+      if ($countones(ctl_func_stop) > stop_most) stop_most = $countones(ctl_func_stop);
       // a lowered count shows one cycle after its event, a raised one at once
       if (dec_late_valid) queue_count[dec_late_qid] -= dec_late_cnt;
       dec_late_valid = sqfetch_cnt_dec_valid;
@@ -1452,6 +1516,21 @@ module tb;
       fake_dec_qid = -1;
     end
     sqfetch_sqe_valid <= sqe_pending;
+
+    // stop bits of the VFs, rising and falling at random or one held high
+    if (rst_n && NUM_VF > 0) begin
+      logic [NUM_FUNC-1:0] stop_next = ctl_func_stop;
+      if (stop_random && chance(4)) stop_next[rand_range(1, NUM_VF)] ^= 1'b1;
+      if (!stop_random && stop_hold_func < 0) stop_next = '0;
+      if (stop_hold_func > 0) begin
+        stop_next = '0;
+        stop_next[stop_hold_func] = 1'b1;
+      end
+      // a stop rising in the cycle the next SQE may be taken
+      if (stop_random && sqe_pending && cmds[send_list[0]].func != 0 && chance(10))
+        stop_next[cmds[send_list[0]].func] = 1'b1;
+      ctl_func_stop <= stop_next;
+    end
 
     // barrier writes, quota changes and function queries during traffic
     regs_func_barrier_valid <= 1'b0;
@@ -2092,6 +2171,33 @@ module tb;
     wait_quiet();
   endtask
 
+  // Stop of functions under traffic of every function: first one VF stopped
+  // throughout while the others run, then stop bits that rise and fall at
+  // random, several at once, some in the cycle an SQE of theirs is decoded.
+  task automatic stop_phase();
+    int saved = vf_pct;
+    int drops_at_start = drops;
+    vf_pct = 70;
+    stop_hold_func = rand_range(1, NUM_VF);
+    for (int i = 0; i < COMMANDS / 2; i++) void'(new_command(-1, 1'b0));
+    wait_quiet();
+    if (drops == drops_at_start) fail("no SQE of the stopped function was dropped");
+    stop_hold_func = -1;
+    stop_random = 1'b1;
+    for (int i = 0; i < COMMANDS; i++) void'(new_command(-1, 1'b0));
+    for (int i = 0; i < 40; i++) void'(held_read(rand_range(1, IO_QUEUES), chance(50)));
+    wait_quiet();
+    stop_random = 1'b0;
+    wait_cycles(4);
+    wait_quiet();
+    vf_pct = saved;
+    $display(
+        "stop: %0d SQEs dropped, %0d decoded in the cycle their stop rose, %0d beside a stop of another function, %0d functions stopped at once at most",
+        drops, stop_meets, stop_passes, stop_most);
+    if (stop_meets == 0) fail("no stop rose in the cycle of a decode of its function");
+    if (stop_most < 2) fail("never two functions stopped at once");
+  endtask
+
   // Writes aimed at the cycles of frees and fetches of their function.
   task automatic meet_traffic();
     barrier_meet = 1'b1;
@@ -2113,6 +2219,7 @@ module tb;
     foreach (hold_sq[i]) hold_sq[i] = 1'b0;
     regs_ns_active = $urandom | 32'h0000_0001;
     ctl_clear = 1'b0;
+    ctl_func_stop = '0;
     ctl_abort_all = 1'b0;
     ctl_sq_abort_valid = 1'b0;
     ctl_sq_abort_qid = '0;
@@ -2276,6 +2383,7 @@ module tb;
     barrier_phase(0, 1'b0);
     attach_phase(NUM_VF > 0 ? rand_range(1, NUM_VF) : 0);
     meet_traffic();
+    if (NUM_VF > 0) stop_phase();
     check_idle("after the function phases");
     $display(
         "functions: %0d count and %0d room checks, %0d function queries, %0d writes, %0d barrier sets, %0d set past a firmware-held tag, %0d writes meeting a free, %0d a fetch, %0d a mailbox dispatch, %0d detached decodes",
