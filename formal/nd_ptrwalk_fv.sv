@@ -78,6 +78,7 @@ module nd_ptrwalk_fv (
       .clk                (clk),
       .rst_n              (rst_n),
       .ctl_clear          (1'b0),
+      .ctl_func_stop      ('0),
       .tags_pwl_valid     (pwl_valid),
       .tags_pwl_ready     (pwl_ready),
       .tags_pwl_tag       (pwl_tag),
@@ -132,7 +133,8 @@ module nd_ptrwalk_fv (
       .rd_rdata           (any_rdata),
       .rd_rresp           ({any_rerr, 1'b0}),
       .rd_rlast           (rlast),
-      .ptrwalk_idle       ()
+      .ptrwalk_idle       (),
+      .ptrwalk_func_busy  ()
   );
 
   // A tag is loaded once per allocation and reloaded only when its walk has

@@ -866,3 +866,76 @@ bind nd_ptrwalk nd_ptrwalk_func_chk #(
     .aruser        (ptrwalk_aruser),
     .read_tag      (u_fetch.tag_q[ptrwalk_arid[4:0]])
 );
+
+// Stop of a function: no list, prefetch or first-line read of a function is
+// presented on AR when its stop bit was high two cycles before, and the busy
+// bit of a function is set while a read of it waits on AR or is outstanding.
+module nd_ptrwalk_stop_chk #(
+    parameter  int NUM_VF   = 32,
+    localparam int NUM_FUNC = NUM_VF + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_clear,
+    input logic [NUM_FUNC-1:0] ctl_func_stop,
+    input logic ptrwalk_arvalid,
+    input logic ptrwalk_arready,
+    input logic [7:0] ptrwalk_arid,
+    input logic [5:0] ptrwalk_aruser,
+    input logic ptrwalk_rvalid,
+    input logic [7:0] rd_rid,
+    input logic rd_rlast,
+    input logic [NUM_FUNC-1:0] ptrwalk_func_busy
+);
+
+  logic [NUM_FUNC-1:0] stop_one;
+  logic [NUM_FUNC-1:0] stop_two;
+  logic ar_waiting;
+  logic [63:0] out;
+  logic [5:0] out_func[64];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_one <= '0;
+      stop_two <= '0;
+      ar_waiting <= 1'b0;
+      out <= '0;
+    end else begin
+      stop_one   <= ctl_func_stop;
+      stop_two   <= stop_one;
+      ar_waiting <= ptrwalk_arvalid && !ptrwalk_arready;
+      if (ptrwalk_rvalid && rd_rlast) out[rd_rid[5:0]] <= 1'b0;
+      if (ptrwalk_arvalid && ptrwalk_arready) begin
+        out[ptrwalk_arid[5:0]] <= 1'b1;
+        out_func[ptrwalk_arid[5:0]] <= ptrwalk_aruser;
+      end
+    end
+  end
+
+  wire ar_new = ptrwalk_arvalid && !ar_waiting;
+
+  no_read_of_stopped_function :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_new && int'(ptrwalk_aruser) < NUM_FUNC |-> !stop_two[ptrwalk_aruser])
+  else $error("%m: list read of function %0d two cycles after its stop", ptrwalk_aruser);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ptrwalk_arvalid && int'(ptrwalk_aruser) < NUM_FUNC && !ptrwalk_func_busy[ptrwalk_aruser])
+        $error("%m: list read of function %0d on AR without its busy bit", ptrwalk_aruser);
+      for (int id = 0; id < 64; id++) begin
+        if (out[id] && int'(out_func[id]) < NUM_FUNC && !ptrwalk_func_busy[out_func[id]])
+          $error(
+              "%m: list read %0d of function %0d outstanding without its busy bit", id, out_func[id]
+          );
+      end
+    end
+  end
+
+  busy_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |=> ptrwalk_func_busy == '0)
+  else $error("%m: function busy after a clear");
+
+endmodule
+
+bind nd_ptrwalk nd_ptrwalk_stop_chk #(.NUM_VF(NUM_VF)) u_ptrwalk_stop_chk (.*);

@@ -10,6 +10,7 @@ module nd_ptrwalk (
     clk,
     rst_n,
     ctl_clear,
+    ctl_func_stop,
     tags_pwl_valid,
     tags_pwl_ready,
     tags_pwl_tag,
@@ -64,7 +65,8 @@ module nd_ptrwalk (
     rd_rdata,
     rd_rresp,
     rd_rlast,
-    ptrwalk_idle
+    ptrwalk_idle,
+    ptrwalk_func_busy
 );
 
   parameter NUM_IOQ = 128;
@@ -91,6 +93,7 @@ module nd_ptrwalk (
   input wire clk;
   input wire rst_n;
   input wire ctl_clear;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
   input wire tags_pwl_valid;
   output wire tags_pwl_ready;
   input wire [TAG_W-1:0] tags_pwl_tag;
@@ -146,6 +149,7 @@ module nd_ptrwalk (
   input wire [1:0] rd_rresp;
   input wire rd_rlast;
   output wire ptrwalk_idle;
+  output wire [NUM_FUNC-1:0] ptrwalk_func_busy;
 
   // ports
   wire rdma_send_valid;
@@ -439,7 +443,8 @@ module nd_ptrwalk (
   wire [FUNC_W-1:0] op_func_w0 = tags_ok_w0 ? tags_load_func : regs_load_func;
 
   nd_ptrwalk_pipe #(
-      .NUM_TAGS(NUM_TAGS)
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_FUNC(NUM_FUNC)
   ) u_pipe (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -459,6 +464,7 @@ module nd_ptrwalk (
       .busy_valid           (busy_valid),
       .busy_tags            (busy_tags),
       .abort_vec            (tags_abort_vec),
+      .ctl_func_stop        (ctl_func_stop),
       .line_rd_en           (line_rd_en),
       .line_rd_even_addr    (line_rd_even_addr),
       .line_rd_odd_addr     (line_rd_odd_addr),
@@ -540,11 +546,14 @@ module nd_ptrwalk (
       .NUM_IDS(NUM_IDS),
       .AHEAD_W(AHEAD_W),
       .FIRST_IDS(FIRST_IDS),
-      .FIRST_LATE(FIRST_LATE)
+      .FIRST_LATE(FIRST_LATE),
+      .NUM_FUNC(NUM_FUNC)
   ) u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
       .clear          (ctl_clear),
+      .ctl_func_stop  (ctl_func_stop),
+      .func_busy      (ptrwalk_func_busy),
       .alloc_valid    (alloc_valid),
       .alloc_ready    (alloc_ready),
       .alloc_tag      (alloc_tag),
@@ -606,7 +615,8 @@ module nd_ptrwalk (
       .NUM_TAGS(NUM_TAGS),
       .NUM_IDS (NUM_IDS),
       .STREAMS (AHEAD_STREAMS),
-      .DEPTH   (AHEAD_DEPTH)
+      .DEPTH   (AHEAD_DEPTH),
+      .NUM_FUNC(NUM_FUNC)
   ) u_ahead (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -615,6 +625,7 @@ module nd_ptrwalk (
       .load_tag       (tags_load_take ? tags_load_tag : regs_load_tag),
       .load_sgl       (tags_load_take && tags_load_sgl),
       .abort_vec      (tags_abort_vec),
+      .ctl_func_stop  (ctl_func_stop),
       .req_valid      (ahead_req_valid),
       .req_take       (ahead_req_take),
       .req_tag        (ahead_req_tag),

@@ -14,6 +14,7 @@ module nd_ptrwalk_ahead (
     load_tag,
     load_sgl,
     abort_vec,
+    ctl_func_stop,
     req_valid,
     req_take,
     req_tag,
@@ -58,6 +59,7 @@ module nd_ptrwalk_ahead (
   parameter NUM_IDS = 32;
   parameter STREAMS = 2;
   parameter DEPTH = 16;
+  parameter NUM_FUNC = 33;
 
   `include "nd_defs.vh"
   `include "nd_ptrwalk_defs.vh"
@@ -86,6 +88,7 @@ module nd_ptrwalk_ahead (
   input wire [TAG_W-1:0] load_tag;
   input wire load_sgl;
   input wire [NUM_TAGS-1:0] abort_vec;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
   output wire req_valid;
   input wire req_take;
   output wire [TAG_W-1:0] req_tag;
@@ -229,6 +232,19 @@ module nd_ptrwalk_ahead (
   reg copy_rd_beat_q;
 
   integer s;
+
+  // stop bit of a stream's function
+  function stop_of;
+    input [NUM_FUNC-1:0] stop;
+    input [FUNC_W-1:0] func;
+    integer index;
+    begin
+      stop_of = 1'b0;
+      for (index = 0; index < NUM_FUNC; index = index + 1) begin
+        if (func == index[FUNC_W-1:0]) stop_of = stop[index];
+      end
+    end
+  endfunction
 
 
   // ---------------------------------------------------------------------
@@ -525,7 +541,7 @@ module nd_ptrwalk_ahead (
       for (s = 0; s < STREAMS; s = s + 1) begin
         // The abort mark is looked up a cycle late, because it comes from
         // another unit and is indexed by the stream's tag.
-        stream_abort_q[s] <= abort_vec[tag_q[s]];
+        stream_abort_q[s] <= abort_vec[tag_q[s]] || stop_of(ctl_func_stop, func_q[s]);
 
         // start from the walk's position
         if (start_now && free_stream == s[STREAM_W-1:0]) begin
@@ -536,7 +552,7 @@ module nd_ptrwalk_ahead (
           wait_ptr_q[s] <= 1'b0;
           parse_q[s] <= 1'b0;
           ptr_out_q[s] <= 1'b0;
-          stream_abort_q[s] <= abort_vec[cand_tag_q];
+          stream_abort_q[s] <= abort_vec[cand_tag_q] || stop_of(ctl_func_stop, start_func_q);
           timer_q[s] <= {TIMER_W{1'b0}};
           tail_q[s] <= {SLOT_W{1'b0}};
           match_q[s] <= {SLOT_W{1'b0}};

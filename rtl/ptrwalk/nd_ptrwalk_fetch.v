@@ -8,11 +8,15 @@
 // First lines of held loads come from a head register of their own. They take
 // an ID that no refill takes, while refills also wait they take turns with
 // them, and a line that has waited FIRST_LATE cycles with a free ID takes one.
+// A read of a stopped function is never put on the bus: a walk read ends as
+// a failed read and a prefetch read gets one failed beat instead.
 
 module nd_ptrwalk_fetch (
     clk,
     rst_n,
     clear,
+    ctl_func_stop,
+    func_busy,
     alloc_valid,
     alloc_ready,
     alloc_tag,
@@ -75,6 +79,7 @@ module nd_ptrwalk_fetch (
   parameter AHEAD_W = 5;
   parameter FIRST_IDS = 16;
   parameter FIRST_LATE = 10;
+  parameter NUM_FUNC = 33;
 
   `include "nd_defs.vh"
   `include "nd_ptrwalk_defs.vh"
@@ -89,10 +94,13 @@ module nd_ptrwalk_fetch (
   localparam [LATE_W-1:0] LATE_MAX = FIRST_LATE[LATE_W-1:0];
   localparam FREE_W = $clog2(NUM_IDS + 1);
   localparam [FREE_W-1:0] FREE_ALL = NUM_IDS[FREE_W-1:0];
+  localparam AHEAD_ENTRIES = 1 << AHEAD_W;
 
   input wire clk;
   input wire rst_n;
   input wire clear;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
+  output wire [NUM_FUNC-1:0] func_busy;
   input wire alloc_valid;
   output wire alloc_ready;
   input wire [TAG_W-1:0] alloc_tag;
@@ -191,10 +199,39 @@ module nd_ptrwalk_fetch (
       .index (free_id)
   );
 
+  // stop bit of a function, selected from the flop vector of nd_ctl
+  function stop_of;
+    input [NUM_FUNC-1:0] stop;
+    input [FUNC_W-1:0] func;
+    integer index;
+    begin
+      stop_of = 1'b0;
+      for (index = 0; index < NUM_FUNC; index = index + 1) begin
+        if (func == index[FUNC_W-1:0]) stop_of = stop[index];
+      end
+    end
+  endfunction
+
+  // The stop bit of each entry's function is registered, so a read decided
+  // in the cycle a stop rises still goes out a cycle later and none after.
+  // Queued entries of a stopped function leave the pick and end one per
+  // cycle as failed reads, without a read on the bus.
+  reg [NUM_IDS-1:0] stop_q;
+  wire drop_found;
+  wire [ID_W-1:0] drop_id;
+
+  nd_ffs #(
+      .WIDTH(NUM_IDS)
+  ) u_drop (
+      .in_vec(queued_q & stop_q),
+      .found (drop_found),
+      .index (drop_id)
+  );
+
   nd_rr_pick #(
       .WIDTH(NUM_IDS)
   ) u_pick (
-      .req  (queued_q),
+      .req  (queued_q & ~stop_q),
       .ptr  (ar_ptr_q),
       .found(pick_found),
       .index(pick_id)
@@ -272,10 +309,14 @@ module nd_ptrwalk_fetch (
   reg [AHEAD_W-1:0] ahead_held_index_q;
   reg [LINE_ADDR_W-1:0] ahead_held_line_q;
   reg [FUNC_W-1:0] ahead_held_func_q;
+  reg ahead_held_stop_q;
 
+  // A held prefetch read of a stopped function is answered with one failed
+  // last beat in a cycle without read data, which ends its pool line.
   wire ar_open = !ar_valid_q || ptrwalk_arready;
   wire ar_load = pick_found && ar_open;
-  wire ar_ahead = !pick_found && ahead_held_q && ar_open;
+  wire ar_ahead = !pick_found && ahead_held_q && !ahead_held_stop_q && ar_open;
+  wire ahead_drop = ahead_held_q && ahead_held_stop_q && !ptrwalk_rvalid;
   assign ahead_ar_take = ahead_ar_valid && !ahead_held_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -285,8 +326,34 @@ module nd_ptrwalk_fetch (
       ahead_held_q <= 1'b0;
     end else if (ahead_ar_take) begin
       ahead_held_q <= 1'b1;
-    end else if (ar_ahead) begin
+    end else if (ar_ahead || ahead_drop) begin
       ahead_held_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_held_stop_q <= 1'b0;
+    end else if (ahead_ar_take) begin
+      ahead_held_stop_q <= stop_of(ctl_func_stop, ahead_ar_func);
+    end else begin
+      ahead_held_stop_q <= stop_of(ctl_func_stop, ahead_held_func_q);
+    end
+  end
+
+  integer id_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_q <= {NUM_IDS{1'b0}};
+    end else begin
+      for (id_index = 0; id_index < NUM_IDS; id_index = id_index + 1) begin
+        if (new_valid && free_id == id_index[ID_W-1:0]) begin
+          stop_q[id_index] <= stop_of(ctl_func_stop, new_func);
+        end else begin
+          stop_q[id_index] <= stop_of(ctl_func_stop, func_q[id_index]);
+        end
+      end
     end
   end
 
@@ -329,6 +396,10 @@ module nd_ptrwalk_fetch (
       if (ar_load) begin
         queued_q[pick_id] <= 1'b0;
       end
+      if (drop_found) begin
+        queued_q[drop_id] <= 1'b0;
+        done_q[drop_id]   <= 1'b1;
+      end
       if (r_write && r_last_q) begin
         done_q[r_walk_id] <= 1'b1;
       end
@@ -358,6 +429,9 @@ module nd_ptrwalk_fetch (
     end
     if (copy_done) begin
       err_q[copy_id] <= copy_err;
+    end
+    if (drop_found) begin
+      err_q[drop_id] <= 1'b1;
     end
   end
 
@@ -406,7 +480,7 @@ module nd_ptrwalk_fetch (
     end else if (clear) begin
       r_valid_q <= 1'b0;
     end else begin
-      r_valid_q <= ptrwalk_rvalid;
+      r_valid_q <= ptrwalk_rvalid || ahead_drop;
     end
   end
 
@@ -416,8 +490,80 @@ module nd_ptrwalk_fetch (
       r_data_q <= rd_rdata;
       r_err_q  <= rd_rresp[1];
       r_last_q <= rd_rlast;
+    end else if (ahead_drop) begin
+      r_id_q   <= {1'b1, {(RID_SLOT_W - 1 - AHEAD_W) {1'b0}}, ahead_held_index_q};
+      r_err_q  <= 1'b1;
+      r_last_q <= 1'b1;
     end
   end
+
+  // Reads of each function on the bus, from the AR register to the last
+  // beat, taken from the next state so the busy flop rises with the AR.
+  reg [NUM_IDS-1:0] host_q;
+  reg [AHEAD_ENTRIES-1:0] ahead_host_q;
+  reg [FUNC_W-1:0] ahead_func_q[0:AHEAD_ENTRIES-1];
+  reg [NUM_IDS-1:0] host_next;
+  reg [AHEAD_ENTRIES-1:0] ahead_host_next;
+  reg [NUM_FUNC-1:0] busy_next;
+  reg [NUM_FUNC-1:0] busy_q;
+  reg [FUNC_W-1:0] ahead_func_next;
+  integer busy_index;
+  integer busy_func;
+
+  wire r_ahead_last = r_valid_q && r_ahead && r_last_q;
+  wire [AHEAD_W-1:0] r_ahead_index = r_id_q[AHEAD_W-1:0];
+
+  always @(*) begin
+    for (busy_index = 0; busy_index < NUM_IDS; busy_index = busy_index + 1) begin
+      host_next[busy_index] = (host_q[busy_index] &&
+          !(r_write && r_last_q && r_walk_id == busy_index[ID_W-1:0])) ||
+          (ar_load && pick_id == busy_index[ID_W-1:0]);
+    end
+    for (busy_index = 0; busy_index < AHEAD_ENTRIES; busy_index = busy_index + 1) begin
+      ahead_host_next[busy_index] = (ahead_host_q[busy_index] &&
+          !(r_ahead_last && r_ahead_index == busy_index[AHEAD_W-1:0])) ||
+          (ar_ahead && ahead_held_index_q == busy_index[AHEAD_W-1:0]);
+    end
+    busy_next = {NUM_FUNC{1'b0}};
+    for (busy_func = 0; busy_func < NUM_FUNC; busy_func = busy_func + 1) begin
+      for (busy_index = 0; busy_index < NUM_IDS; busy_index = busy_index + 1) begin
+        if (host_next[busy_index] && func_q[busy_index] == busy_func[FUNC_W-1:0]) begin
+          busy_next[busy_func] = 1'b1;
+        end
+      end
+      for (busy_index = 0; busy_index < AHEAD_ENTRIES; busy_index = busy_index + 1) begin
+        ahead_func_next = (ar_ahead && ahead_held_index_q == busy_index[AHEAD_W-1:0]) ?
+            ahead_held_func_q : ahead_func_q[busy_index];
+        if (ahead_host_next[busy_index] && ahead_func_next == busy_func[FUNC_W-1:0]) begin
+          busy_next[busy_func] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_q       <= {NUM_IDS{1'b0}};
+      ahead_host_q <= {AHEAD_ENTRIES{1'b0}};
+      busy_q       <= {NUM_FUNC{1'b0}};
+    end else if (clear) begin
+      host_q       <= {NUM_IDS{1'b0}};
+      ahead_host_q <= {AHEAD_ENTRIES{1'b0}};
+      busy_q       <= {NUM_FUNC{1'b0}};
+    end else begin
+      host_q       <= host_next;
+      ahead_host_q <= ahead_host_next;
+      busy_q       <= busy_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_ahead) begin
+      ahead_func_q[ahead_held_index_q] <= ahead_held_func_q;
+    end
+  end
+
+  assign func_busy = busy_q;
 
   // A copy writes only in a cycle that the list beats leave free.
   assign ahead_port_free = !(ptrwalk_rvalid && !rd_rid[RID_SLOT_W-1]);

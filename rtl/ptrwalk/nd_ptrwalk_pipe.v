@@ -26,6 +26,7 @@ module nd_ptrwalk_pipe (
     busy_valid,
     busy_tags,
     abort_vec,
+    ctl_func_stop,
     line_rd_en,
     line_rd_even_addr,
     line_rd_odd_addr,
@@ -72,6 +73,7 @@ module nd_ptrwalk_pipe (
 );
 
   parameter NUM_TAGS = 1024;
+  parameter NUM_FUNC = 33;
 
   `include "nd_defs.vh"
   `include "nd_ptrwalk_defs.vh"
@@ -98,6 +100,7 @@ module nd_ptrwalk_pipe (
   output wire [STAGES-1:0] busy_valid;
   output wire [STAGES*TAG_W-1:0] busy_tags;
   input wire [NUM_TAGS-1:0] abort_vec;
+  input wire [NUM_FUNC-1:0] ctl_func_stop;
   output wire line_rd_en;
   output wire [BANK_AW-1:0] line_rd_even_addr;
   output wire [BANK_AW-1:0] line_rd_odd_addr;
@@ -318,6 +321,19 @@ module nd_ptrwalk_pipe (
   assign line_rd_even_addr = {tag_w1, rslot_w1};
   assign line_rd_odd_addr = {tag_w1, rslot_w1 ^ back_w1};
 
+  // A walk of a stopped function is treated as one with its abort mark. The
+  // function is the load's own or the one in the walk state.
+  wire [FUNC_W-1:0] walk_func_w1 = (type_w1 == OP_LOAD) ? func_w1 : st_rd_data[WS_FUNC_LSB+:FUNC_W];
+  reg stop_w1;
+  integer func_index;
+
+  always @(*) begin
+    stop_w1 = 1'b0;
+    for (func_index = 0; func_index < NUM_FUNC; func_index = func_index + 1) begin
+      if (walk_func_w1 == func_index[FUNC_W-1:0]) stop_w1 = ctl_func_stop[func_index];
+    end
+  end
+
   always @(posedge clk) begin
     type_w2  <= type_w1;
     tag_w2   <= tag_w1;
@@ -334,7 +350,7 @@ module nd_ptrwalk_pipe (
     ridx_w2  <= ridx_w1;
     qsel_w2  <= qsel_w1;
     held_w2  <= held_w1;
-    abort_w2 <= abort_vec[tag_w1];
+    abort_w2 <= abort_vec[tag_w1] || stop_w1;
     span_w2  <= len_w1 + {{(LEN_W - PAGE_SHIFT) {1'b0}}, dptr_w1[PAGE_SHIFT-1:0]};
   end
 

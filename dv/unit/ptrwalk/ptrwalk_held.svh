@@ -152,7 +152,10 @@ function automatic void check_report(int tag);
     return;
   end
   c = held[tag];
-  if (c.at_once) begin
+  if (c.fstop_load || c.race) begin
+    // the first lines of a stopped function need not be read
+    stopped_reports++;
+  end else if (c.at_once) begin
     reports_at_once++;
     if (cycle - c.load_at > REPORT_LATE)
       fail($sformatf(

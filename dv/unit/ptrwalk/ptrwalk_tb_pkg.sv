@@ -307,6 +307,14 @@ package ptrwalk_tb_pkg;
     int item_line[$];
     int item_seg0;
 
+    // stop of the command's own function: from segment fstop_seg on, raised
+    // before the load with fstop_load, or by the first list read with race
+    bit func_fixed;
+    int fstop_seg = -1;
+    bit fstop_load;
+    bit race;
+    bit race_ahead;
+
     // the driver requests no segment at or past stop_at
     int stop_at = -1;
     bit stopped;

@@ -6,6 +6,7 @@ module tb;
   parameter int NUM_TAGS = 1024;
   // 1 runs the refused refill scenarios alone
   parameter bit REFILL = 0;
+  parameter int NUM_VF = 32;
   localparam int TAG_W = $clog2(NUM_TAGS);
   localparam int WATCHDOG = 4_000_000;
 
@@ -36,6 +37,24 @@ module tb;
   int func_loads[64];
   int func_checks;
   logic [NUM_TAGS-1:0] tags_abort_vec = '0;
+  logic [NUM_VF:0] func_stop = '0;
+  logic [NUM_VF:0] func_busy;
+
+  // stop of functions: model state and counts
+  bit funcs_high;
+  int stop_pool[$];
+  bit race_armed[64];
+  bit race_ahead_armed[64];
+  int race_ahead_hits;
+  int race_hits;
+  int race_misses;
+  int stop_most;
+  int stopped_reports;
+  int drops_walk;
+  int drops_ahead;
+  logic [NUM_VF:0] stop_one = '0;
+  logic [NUM_VF:0] stop_two = '0;
+  bit ar_waiting;
 
   // segment ports, index 0 rdma and 1 wdma
   logic req_valid[2];
@@ -68,11 +87,13 @@ module tb;
   nd_ptrwalk #(
       .NUM_IOQ (1),
       .NUM_TAGS(NUM_TAGS),
-      .NUM_RD  (4)
+      .NUM_RD  (4),
+      .NUM_VF  (NUM_VF)
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .ctl_clear          (ctl_clear),
+      .ctl_func_stop      (func_stop),
       .tags_pwl_valid     (tags_pwl_valid),
       .tags_pwl_ready     (tags_pwl_ready),
       .tags_pwl_tag       (tags_pwl_tag),
@@ -127,7 +148,8 @@ module tb;
       .rd_rdata           (rdata),
       .rd_rresp           (rresp),
       .rd_rlast           (rlast),
-      .ptrwalk_idle       (idle)
+      .ptrwalk_idle       (idle),
+      .ptrwalk_func_busy  (func_busy)
   );
 
   always @(posedge clk) begin
@@ -244,8 +266,18 @@ module tb;
       c.tag = free_tags[0];
       free_tags.delete(0);
       c.model = new(c.sgl, c.dptr, c.len);
-      c.func  = 6'($urandom);
+      if (!c.func_fixed) begin
+        c.func = 6'($urandom);
+        // while functions are stopped, other commands keep to functions
+        // that are never stopped
+        if (funcs_high) c.func = (c.func <= NUM_VF) ? 6'd0 : c.func;
+      end
       func_loads[c.func]++;
+      if (c.fstop_load) begin
+        c.fstop_seg = 0;
+        func_stop[c.func] <= 1'b1;
+        @(posedge clk);
+      end
       if (!regs_side) begin
         if (c.abort_load) tags_abort_vec[c.tag] = 1;
         tags_pwl_tag   <= c.tag[TAG_W-1:0];
@@ -312,8 +344,16 @@ module tb;
       end
       if (c.pace != 0) while (cycle < c.last_req + c.pace) @(posedge clk);
       if (c.abort_at == c.segs) tags_abort_vec[c.tag] = 1;
-      max  = pick_max(c);
-      want = c.model.next_seg(max, p == 0, c.abort_at >= 0 && c.segs >= c.abort_at);
+      if (c.fstop_seg == c.segs && !c.race && !c.fstop_load) begin
+        func_stop[c.func] <= 1'b1;
+        @(posedge clk);
+      end
+      max = pick_max(c);
+      want = c.model.next_seg(
+          max,
+          p == 0,
+          (c.abort_at >= 0 && c.segs >= c.abort_at) || (c.fstop_seg >= 0 && c.segs >= c.fstop_seg)
+      );
       repeat ($urandom_range(0, 1)) @(posedge clk);
       req_tag[p]   <= c.tag[TAG_W-1:0];
       req_max[p]   <= max[12:0];
@@ -419,6 +459,10 @@ module tb;
              ));
     end
     if (!keep_marks) tags_abort_vec[c.tag] = 0;
+    if (c.func_fixed) begin
+      func_stop[c.func] <= 1'b0;
+      stop_pool.push_back(c.func);
+    end
     c.finished = 1;
     if (c.ended_at == 0) c.ended_at = cycle;
     if ($urandom_range(0, 99) < reuse_pct) free_tags.push_front(c.tag);
@@ -709,6 +753,7 @@ module tb;
     rsp_ready[0] <= 0;
     rsp_ready[1] <= 0;
     tags_abort_vec <= '0;
+    func_stop <= '0;
     pending[0].delete();
     pending[1].delete();
     active[0].delete();
@@ -747,6 +792,95 @@ module tb;
     $display("%0d 512-byte commands in %0d cycles", count, cycle - t0);
     if (cycle - t0 > 48 * count)
       fail($sformatf("%0d 512-byte commands took %0d cycles", count, cycle - t0));
+  endtask
+
+  // ---------------------------------------------------------------------
+  // stop of functions
+
+
+  task automatic race_follow(cmd_t c);
+    u64 t0 = cycle;
+    while (!c.stopped && !c.finished) @(posedge clk);
+    while ((race_armed[c.func] || race_ahead_armed[c.func]) && cycle < t0 + 3000) @(posedge clk);
+    if (race_armed[c.func] || race_ahead_armed[c.func]) begin
+      race_armed[c.func] = 0;
+      race_ahead_armed[c.func] = 0;
+      race_misses++;
+      func_stop[c.func] <= 1'b1;
+      repeat (2) @(posedge clk);
+    end
+    c.fstop_seg = 0;
+    resume(c, -1);
+  endtask
+
+  // Commands of stopped functions among commands of functions that run on:
+  // stops raised before a segment, before the load (held Reads too) and in
+  // the cycle of a list read decision, with several functions stopped at once.
+  task automatic stop_phase();
+    stop_pool.delete();
+    for (int f = 1; f <= NUM_VF; f++) stop_pool.push_back(f);
+    stop_pool.shuffle();
+    funcs_high = 1;
+    fork
+      random_submit(150);
+    join_none
+    for (int i = 0; i < 48; i++) begin
+      cmd_t c;
+      bit   h2d = $urandom_range(0, 1);
+      case (i % 4)
+        0: begin
+          int unsigned bytes = 4096 * $urandom_range(4, 64);
+          c = make_prp(bytes, 4 * $urandom_range(0, 1023), $urandom_range(0, 511), PF_NONE);
+          c.fstop_seg = $urandom_range(1, 6);
+        end
+        1: begin
+          c = make_sgl(4096 * $urandom_range(2, 32), h2d, 15, 1024, $urandom_range(0, 3), SF_NONE);
+          c.fstop_seg = $urandom_range(0, 4);
+        end
+        2: begin
+          h2d = 0;
+          c = make_held(4096 * $urandom_range(1, 16), 10, 2048, (i % 8 == 2) ? 7 : -1, SF_NONE);
+          c.fstop_load = 1;
+        end
+        default: begin
+          if (i % 8 == 3) begin
+            h2d = 0;
+            c   = make_held(4096 * $urandom_range(1, 16), 10, 2048, -1, SF_NONE);
+          end else if (i % 16 == 7) begin
+            // a list of short segments, whose stream the prefetch reads
+            c = make_sgl(8192 + 2048 * $urandom_range(0, 8), h2d, 0, 1024, 0, SF_NONE);
+            c.race_ahead = 1;
+          end else begin
+            c = make_prp(4096 * $urandom_range(4, 64), 0, $urandom_range(0, 511), PF_NONE);
+          end
+          c.race = 1;
+          c.stop_at = 0;
+        end
+      endcase
+      while (stop_pool.size() == 0) @(posedge clk);
+      c.func = 6'(stop_pool.pop_front());
+      c.func_fixed = 1;
+      if (c.race && c.race_ahead) race_ahead_armed[c.func] = 1;
+      else if (c.race) race_armed[c.func] = 1;
+      submit(c, "stopped function", h2d);
+      if (c.race) begin
+        fork
+          automatic cmd_t rc = c;
+          race_follow(rc);
+        join_none
+      end
+      repeat ($urandom_range(0, 30)) @(posedge clk);
+    end
+    drain("stopped functions");
+    funcs_high = 0;
+    $display(
+        "stop: %0d races in the cycle of a list read decision, %0d missed, %0d functions stopped at once at most, %0d walk reads and %0d prefetch reads ended without the bus, %0d held reports of stopped functions",
+        race_hits, race_misses, stop_most, drops_walk, drops_ahead, stopped_reports);
+    $display("stop: %0d stops raised in the cycle a prefetch read was taken", race_ahead_hits);
+    if (race_hits == 0) fail("no stop rose in the cycle of a list read decision");
+    if (stop_most < 2) fail("never two functions stopped at once");
+    if (drops_walk == 0) fail("no read of a stopped function was ended without the bus");
+    if (stopped_reports == 0) fail("no held Read of a stopped function was reported");
   endtask
 
   initial begin
@@ -818,6 +952,7 @@ module tb;
       hold_pct = 40;
       random_mix(300);
       hold_pct = 0;
+      if (NUM_VF > 0) stop_phase();
       reset_under_traffic(1500 + $urandom_range(0, 1000));
       wait_idle();
     end
@@ -830,6 +965,46 @@ module tb;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
+  end
+
+  // No list read of a function is presented later than a cycle after its
+  // stop bit rose, and every read out is covered by the function's busy bit.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_waiting = 0;
+    end else begin
+      if (arvalid && !ar_waiting && aruser <= NUM_VF && stop_two[aruser])
+        fail($sformatf("list read %h of function %0d after its stop", araddr, aruser));
+      if (arvalid && aruser <= NUM_VF && !func_busy[aruser])
+        fail($sformatf("list read of function %0d on AR while it is not busy", aruser));
+      ar_waiting = arvalid && !arready;
+      if ($countones(func_stop) > stop_most) stop_most = $countones(func_stop);
+      if (dut.u_fetch.drop_found) drops_walk++;
+      if (dut.u_fetch.ahead_drop) drops_ahead++;
+    end
+    stop_two = stop_one;
+    stop_one = func_stop;
+  end
+
+  // A race command has its stop raised in the cycle its first list read is
+  // decided.
+  always @(negedge clk) begin
+    if (rst_n && dut.u_fetch.ahead_ar_take) begin
+      automatic int f = int'(dut.u_fetch.ahead_ar_func);
+      if (f <= NUM_VF && race_ahead_armed[f]) begin
+        race_ahead_armed[f] = 0;
+        func_stop[f] = 1'b1;
+        race_ahead_hits++;
+      end
+    end
+    if (rst_n && dut.u_fetch.ar_load) begin
+      automatic int f = int'(dut.u_fetch.func_q[dut.u_fetch.pick_id]);
+      if (f <= NUM_VF && race_armed[f]) begin
+        race_armed[f] = 0;
+        func_stop[f]  = 1'b1;
+        race_hits++;
+      end
+    end
   end
 
 endmodule
