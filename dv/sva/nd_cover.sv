@@ -203,6 +203,29 @@ endmodule
 
 bind nd_tags_func nd_tags_func_cover #(.NUM_VF(NUM_VF)) u_nd_tags_func_cover (.*);
 
+// SQEs of stopped functions dropped at decode
+module nd_tags_stop_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic tags_sqe_take,
+    input logic tags_stop_q,
+    input logic tags_s1_valid_q,
+    input logic tags_s1_drop_q,
+    input logic tags_s1_written_q,
+    input logic cq_free_valid
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_tags_stop_drop :
+  cover property (tags_sqe_take && tags_stop_q);
+  c_tags_stop_drop_waits :
+  cover property (tags_s1_valid_q && tags_s1_drop_q && tags_s1_written_q && cq_free_valid);
+  c_tags_stop_rise_at_take :
+  cover property (tags_sqe_take && !tags_stop_q ##1 tags_stop_q);
+endmodule
+
+bind nd_tags_dispatch nd_tags_stop_cover u_nd_tags_stop_cover (.*);
+
 // read data responses
 module nd_rdma_cover (
     input logic clk,
@@ -222,6 +245,32 @@ bind nd_rdma nd_rdma_cover u_nd_rdma_cover (
     .rvalid(rdma_rvalid),
     .rresp (rd_rresp)
 );
+
+// reads of stopped functions ended without the bus
+module nd_ptrwalk_stop_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic drop_found,
+    input logic ahead_drop,
+    input logic ar_load,
+    input logic [31:0] stop_q,
+    input logic [4:0] pick_id,
+    input logic [31:0] first_q,
+    input logic [4:0] drop_id
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_walk_stop_read_ended :
+  cover property (drop_found);
+  c_walk_stop_first_line :
+  cover property (drop_found && first_q[drop_id]);
+  c_walk_stop_prefetch_read :
+  cover property (ahead_drop);
+  c_walk_stop_read_at_rise :
+  cover property (ar_load ##1 stop_q[$past(pick_id)]);
+endmodule
+
+bind nd_ptrwalk_fetch nd_ptrwalk_stop_cover u_nd_ptrwalk_stop_cover (.*);
 
 // segments the walker hands to the movers
 module nd_ptrwalk_cover (
