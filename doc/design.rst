@@ -647,6 +647,21 @@ in its word of the held command RAM, so the back end command it sends later
 needs no table read. The command error event takes the function from the
 record table with the record.
 
+Decode also drops the SQEs of a stopped function (Function reset under
+Control). The NS_ATTACH register loads the stop bit of the offered
+function beside the namespaces, so an SQE taken in cycle t is dropped when
+the stop bit of its function was high in t - 1, and dispatch keeps its
+latency. A dropped SQE still takes its tag and writes its table entry,
+with no route and nothing to wait for, so the join never finishes it. In
+the cycle after the write, or later if nd_cq frees a tag in that cycle, S1
+frees the tag through the free port that ``cq_free`` uses, and the tag
+comes back to the FIFO, its queue and function counts fall and its credit
+returns on ``tags_free`` exactly as after a completion, but without a
+record. The two frees never meet, because S1 waits for a cycle without
+``cq_free``. An SQE that has passed decode when the stop rises is left
+alone, so a mailbox entry of a stopped function that waits behind a full
+mailbox still reaches firmware, which posts it while RIP is set.
+
 A firmware transfer gets the function of its tag from a read of the queue
 table, which nd_regs asks for before it loads the walker. The read port of
 the queue table serves a tag free first, then the function query, then the
@@ -1105,6 +1120,26 @@ fill, and the slot until the walk has left the line. Once a walk has failed (a
 bad offset, a bad descriptor, a short SGL or an error on a list read) every
 later segment of the tag is an error segment with the code, and a tag with its
 abort mark set gets bucket segments, so a mover always reaches the last byte.
+
+A walk of a stopped function (Function reset under Control) is treated as
+one with its abort mark. w1 selects the stop bit of the walk's function, the
+load's own for a load, and ORs it into the registered abort mark, so its
+segments are bucket segments, it wants no refill, and the prefetch starts
+no stream for it and drops its stream. The list fetch makes sure no read of
+a stopped function reaches the bus later than a cycle after the stop bit
+rises. Each read ID registers the stop bit of its function every cycle
+(the new function in the cycle it is taken), the AR pick skips IDs whose
+bit is set, and one such queued ID per cycle ends as a failed read without
+a bus access. Its fill goes down the pipeline as for an SLVERR, which the
+stopped walk never reaches, and a first line of a held load that ends this
+way gives the report at once, so the Read dispatches and finishes. A
+prefetch read of a stopped function in the holding register is answered
+with one failed last beat in a cycle without read data. ``ptrwalk_func_busy``
+is registered from the next state of one bit per read ID and pool line, set
+when the AR register loads the read and cleared by its last beat, so it
+rises with ``ptrwalk_arvalid`` and falls the cycle after the last beat has
+passed the read data register. A refused refill of a stopped walk keeps its
+pending bit until its retry, which finds the mark at w4 and clears it.
 
 Refused refills
 ~~~~~~~~~~~~~~~

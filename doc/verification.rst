@@ -467,6 +467,21 @@ carry a function that some load was given. The bound checker
 ``nd_ptrwalk_func_chk`` checks each walk read exactly, against the function
 its tag was loaded with.
 
+The stop of a function runs in ``stop_phase``, with every other command on a
+function that is never stopped. Each stopped command has a VF of its own,
+whose stop bit rises before a given segment, before the load (PRP and SGL
+walks, held Reads), in the cycle in which a list read of the walk is
+decided, or in the cycle in which a prefetch read of its stream is taken,
+and falls when the command has ended. The reference walker gives bucket
+segments from the stop on, as for an abort mark. Every list read must leave
+the AR channel no later than a cycle after the stop bit of its function
+rose, and the function's bit of ``ptrwalk_func_busy`` must be set while the
+read is on AR. A held Read of a stopped function must be reported once,
+whether or not its first lines were read. The bound checker
+``nd_ptrwalk_stop_chk`` asserts the same two rules in every run, and the
+busy bit for every read until its last beat. The parameter set with
+NUM_VF = 0 runs beside the default ones.
+
 Functions in the tags unit test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -502,6 +517,18 @@ firmware count and old count equals a shadow kept from the events that
 nd_tags_func takes, the old count being the tags and SQEs of the function
 that carry the old epoch outside firmware. Parameter sets with NUM_VF = 0 run
 beside the default.
+
+In ``stop_phase`` the testbench first keeps one VF stopped while every
+function sends commands, and then raises and lowers the stop bits of random
+VFs, so that several are stopped at once, and raises the bit of the next
+SQE's function in the cycle it may be decoded. The model drops an SQE taken
+in a cycle after the stop bit of its function was high: it must reach
+neither the mailbox, the walker nor the back end, and its tag must be freed
+without a record, a fresh tag in allocation order, with its class on
+``tags_free`` and its queue and function counts lowered with the timing of
+a free. An SQE decoded in the cycle its stop bit rose must be dispatched.
+The bound checker ``nd_tags_chk`` asserts that no dropped SQE is
+dispatched and that the drop free never meets a free of nd_cq.
 
 ======================== ======================================================
 Scenario                 Stimulus and what it checks
@@ -789,6 +816,16 @@ admin SQ after an admin grant  ``c_sqarb_admin_yields_to_urgent``
 while the PF's urgent SQ waits
 SQE burst cut to the quota     ``c_sqfetch_room_cut``, ``c_sqfetch_room_zero``
 room of its function
+SQE of a stopped function      ``c_tags_stop_drop``, ``c_tags_stop_drop_waits``
+dropped at decode              (its free waits for a free of nd_cq),
+                               ``c_tags_stop_rise_at_take`` (stop rising in
+                               the cycle of a decode)
+read of a stopped function     ``c_walk_stop_read_ended`` (a list read ended
+ended without the bus          without the bus), ``c_walk_stop_first_line``
+                               (a first line), ``c_walk_stop_prefetch_read``
+                               (a prefetch read),
+                               ``c_walk_stop_read_at_rise`` (a read decided
+                               in the cycle its stop rose)
 ============================== ================================================
 
 The target fails when a build or a run fails, when lines or branches are
