@@ -676,12 +676,23 @@ module nd_top (
   wire [FUNC_W-1:0] regs_tbl_rd_func;
   wire [NUM_Q-1:0] regs_vec_clear;
 
-  // The function reset of a VF is not built, so its FLR request has no
-  // reader yet and its done stays low.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [VF_PORT_W-1:0] top_vf_flr_req_unused = pcie_vf_flr_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign pcie_vf_flr_done = {VF_PORT_W{1'b0}};
+  // function reset of a VF
+  wire [NUM_FUNC-1:0] ctl_func_stop;
+  wire [NUM_FUNC-1:0] ctl_func_rst_take;
+  wire [NUM_FUNC-1:0] ctl_func_rip;
+  wire [NUM_FUNC-1:0] ctl_func_flr;
+  wire ctl_func_clear_valid;
+  wire [FUNC_W-1:0] ctl_func_clear_func;
+  wire ctl_func_clear_flr;
+  wire ctl_func_clear_regs;
+  wire ctl_func_clear_offline;
+  wire regs_func_rst_valid;
+  wire [FUNC_W-1:0] regs_func_rst_func;
+  wire [NUM_FUNC-1:0] sqarb_func_busy;
+  wire [NUM_FUNC-1:0] ptrwalk_func_busy;
+  wire [NUM_FUNC-1:0] cq_func_busy;
+  wire [NUM_FUNC-1:0] irq_func_busy;
+  wire [FUNC_W*NUM_Q-1:0] qctx_cq_owner_vec;
 
   nd_rst_sync u_rst_sync (
       .clk       (clk),
@@ -880,7 +891,18 @@ module nd_top (
       .cq_ev_valid            (cq_ev_valid),
       .cq_ev_data             (cq_ev_data),
       .irq_ev_valid           (irq_ev_valid),
-      .irq_ev_data            (irq_ev_data)
+      .irq_ev_data            (irq_ev_data),
+      .ctl_func_stop          (ctl_func_stop),
+      .ctl_func_rst_take      (ctl_func_rst_take),
+      .ctl_func_rip           (ctl_func_rip),
+      .ctl_func_flr           (ctl_func_flr),
+      .ctl_func_clear_valid   (ctl_func_clear_valid),
+      .ctl_func_clear_func    (ctl_func_clear_func),
+      .ctl_func_clear_flr     (ctl_func_clear_flr),
+      .ctl_func_clear_regs    (ctl_func_clear_regs),
+      .ctl_func_clear_offline (ctl_func_clear_offline),
+      .regs_func_rst_valid    (regs_func_rst_valid),
+      .regs_func_rst_func     (regs_func_rst_func)
   );
 
   nd_ctl #(
@@ -889,81 +911,101 @@ module nd_top (
       .NUM_RD  (NUM_RD),
       .NUM_VF  (NUM_VF)
   ) u_ctl (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .regs_cc            (regs_cc),
-      .regs_aqa           (regs_aqa),
-      .regs_asq           (regs_asq),
-      .regs_acq           (regs_acq),
-      .regs_func_qbase    (regs_func_qbase),
-      .regs_func_qcount   (regs_func_qcount),
-      .regs_func_vbase    (regs_func_vbase),
-      .regs_func_vcount   (regs_func_vcount),
-      .regs_func_tag_quota(regs_func_tag_quota),
-      .regs_func_online   (regs_func_online),
-      .regs_func_cc_en    (regs_func_cc_en),
-      .ctl_vf_cfg_rd_valid(ctl_vf_cfg_rd_valid),
-      .ctl_vf_cfg_rd_func (ctl_vf_cfg_rd_func),
-      .regs_vf_cfg_cc     (regs_vf_cfg_cc),
-      .regs_vf_cfg_aqa    (regs_vf_cfg_aqa),
-      .regs_vf_cfg_asq    (regs_vf_cfg_asq),
-      .regs_vf_cfg_acq    (regs_vf_cfg_acq),
-      .qctx_pair_valid    (qctx_pair_valid),
-      .sqfetch_cfs_func   (sqfetch_cfs_func),
-      .cq_cfs_func        (cq_cfs_func),
-      .irq_cfs_func       (irq_cfs_func),
-      .ctl_func_rdy       (ctl_func_rdy),
-      .ctl_func_cfs       (ctl_func_cfs),
-      .ctl_func_shst      (ctl_func_shst),
-      .ctl_drain_busy     (ctl_drain_busy),
-      .ctl_vf_load_valid  (ctl_vf_load_valid),
-      .ctl_vf_load_func   (ctl_vf_load_func),
-      .ctl_vf_load_qid    (ctl_vf_load_qid),
-      .ctl_vf_load_vec    (ctl_vf_load_vec),
-      .ctl_vf_load_aqa    (ctl_vf_load_aqa),
-      .ctl_vf_load_asq    (ctl_vf_load_asq),
-      .ctl_vf_load_acq    (ctl_vf_load_acq),
-      .regs_shn_ack       (regs_shn_ack),
-      .regs_qdel_valid    (regs_qdel_valid),
-      .regs_qdel_ready    (regs_qdel_ready),
-      .regs_qdel_cq       (regs_qdel_cq),
-      .regs_qdel_qid      (regs_qdel_qid),
-      .sqfetch_cfs_set    (sqfetch_cfs_set),
-      .cq_cfs_set         (cq_cfs_set),
-      .irq_cfs_set        (irq_cfs_set),
-      .sqfetch_idle       (sqfetch_idle),
-      .ptrwalk_idle       (ptrwalk_idle),
-      .rdma_idle          (rdma_idle),
-      .wdma_idle          (wdma_idle),
-      .cq_idle            (cq_idle),
-      .irq_idle           (irq_idle),
-      .tags_idle          (tags_idle),
-      .tags_hw_idle       (tags_hw_idle),
-      .tags_qidle         (tags_qidle),
-      .cq_busy            (cq_busy),
-      .qctx_sq_work       (qctx_sq_work),
-      .sqarb_sq_busy      (sqarb_sq_busy),
-      .sqarb_gnt_busy     (sqarb_gnt_busy),
-      .ctl_csts_rdy       (ctl_csts_rdy),
-      .ctl_csts_cfs       (ctl_csts_cfs),
-      .ctl_csts_shst      (ctl_csts_shst),
-      .ctl_fw_shn_req     (ctl_fw_shn_req),
-      .ctl_fw_rst_req     (ctl_fw_rst_req),
-      .ctl_stop_all       (ctl_stop_all),
-      .ctl_stop_io        (ctl_stop_io),
-      .ctl_abort_all      (ctl_abort_all),
-      .ctl_discard        (ctl_discard),
-      .ctl_clear          (ctl_clear),
-      .ctl_load_admin     (ctl_load_admin),
-      .ctl_qdis_valid     (ctl_qdis_valid),
-      .ctl_qdis_cq        (ctl_qdis_cq),
-      .ctl_qdis_qid       (ctl_qdis_qid),
-      .ctl_sq_abort_valid (ctl_sq_abort_valid),
-      .ctl_sq_abort_qid   (ctl_sq_abort_qid),
-      .ctl_sq_abort_clear (ctl_sq_abort_clear),
-      .ctl_qdel_done_valid(ctl_qdel_done_valid),
-      .ctl_qdel_done_cq   (ctl_qdel_done_cq),
-      .ctl_qdel_done_qid  (ctl_qdel_done_qid)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_cc               (regs_cc),
+      .regs_aqa              (regs_aqa),
+      .regs_asq              (regs_asq),
+      .regs_acq              (regs_acq),
+      .regs_func_qbase       (regs_func_qbase),
+      .regs_func_qcount      (regs_func_qcount),
+      .regs_func_vbase       (regs_func_vbase),
+      .regs_func_vcount      (regs_func_vcount),
+      .regs_func_tag_quota   (regs_func_tag_quota),
+      .regs_func_online      (regs_func_online),
+      .regs_func_cc_en       (regs_func_cc_en),
+      .ctl_vf_cfg_rd_valid   (ctl_vf_cfg_rd_valid),
+      .ctl_vf_cfg_rd_func    (ctl_vf_cfg_rd_func),
+      .regs_vf_cfg_cc        (regs_vf_cfg_cc),
+      .regs_vf_cfg_aqa       (regs_vf_cfg_aqa),
+      .regs_vf_cfg_asq       (regs_vf_cfg_asq),
+      .regs_vf_cfg_acq       (regs_vf_cfg_acq),
+      .qctx_pair_valid       (qctx_pair_valid),
+      .sqfetch_cfs_func      (sqfetch_cfs_func),
+      .cq_cfs_func           (cq_cfs_func),
+      .irq_cfs_func          (irq_cfs_func),
+      .ctl_func_rdy          (ctl_func_rdy),
+      .ctl_func_cfs          (ctl_func_cfs),
+      .ctl_func_shst         (ctl_func_shst),
+      .ctl_drain_busy        (ctl_drain_busy),
+      .ctl_vf_load_valid     (ctl_vf_load_valid),
+      .ctl_vf_load_func      (ctl_vf_load_func),
+      .ctl_vf_load_qid       (ctl_vf_load_qid),
+      .ctl_vf_load_vec       (ctl_vf_load_vec),
+      .ctl_vf_load_aqa       (ctl_vf_load_aqa),
+      .ctl_vf_load_asq       (ctl_vf_load_asq),
+      .ctl_vf_load_acq       (ctl_vf_load_acq),
+      .regs_shn_ack          (regs_shn_ack),
+      .regs_qdel_valid       (regs_qdel_valid),
+      .regs_qdel_ready       (regs_qdel_ready),
+      .regs_qdel_cq          (regs_qdel_cq),
+      .regs_qdel_qid         (regs_qdel_qid),
+      .sqfetch_cfs_set       (sqfetch_cfs_set),
+      .cq_cfs_set            (cq_cfs_set),
+      .irq_cfs_set           (irq_cfs_set),
+      .sqfetch_idle          (sqfetch_idle),
+      .ptrwalk_idle          (ptrwalk_idle),
+      .rdma_idle             (rdma_idle),
+      .wdma_idle             (wdma_idle),
+      .cq_idle               (cq_idle),
+      .irq_idle              (irq_idle),
+      .tags_idle             (tags_idle),
+      .tags_hw_idle          (tags_hw_idle),
+      .tags_qidle            (tags_qidle),
+      .cq_busy               (cq_busy),
+      .qctx_sq_work          (qctx_sq_work),
+      .sqarb_sq_busy         (sqarb_sq_busy),
+      .sqarb_gnt_busy        (sqarb_gnt_busy),
+      .ctl_csts_rdy          (ctl_csts_rdy),
+      .ctl_csts_cfs          (ctl_csts_cfs),
+      .ctl_csts_shst         (ctl_csts_shst),
+      .ctl_fw_shn_req        (ctl_fw_shn_req),
+      .ctl_fw_rst_req        (ctl_fw_rst_req),
+      .ctl_stop_all          (ctl_stop_all),
+      .ctl_stop_io           (ctl_stop_io),
+      .ctl_abort_all         (ctl_abort_all),
+      .ctl_discard           (ctl_discard),
+      .ctl_clear             (ctl_clear),
+      .ctl_load_admin        (ctl_load_admin),
+      .ctl_qdis_valid        (ctl_qdis_valid),
+      .ctl_qdis_cq           (ctl_qdis_cq),
+      .ctl_qdis_qid          (ctl_qdis_qid),
+      .ctl_sq_abort_valid    (ctl_sq_abort_valid),
+      .ctl_sq_abort_qid      (ctl_sq_abort_qid),
+      .ctl_sq_abort_clear    (ctl_sq_abort_clear),
+      .ctl_qdel_done_valid   (ctl_qdel_done_valid),
+      .ctl_qdel_done_cq      (ctl_qdel_done_cq),
+      .ctl_qdel_done_qid     (ctl_qdel_done_qid),
+      .pcie_vf_flr_req       (pcie_vf_flr_req),
+      .pcie_vf_flr_done      (pcie_vf_flr_done),
+      .regs_func_rst_valid   (regs_func_rst_valid),
+      .regs_func_rst_func    (regs_func_rst_func),
+      .sqarb_func_busy       (sqarb_func_busy),
+      .ptrwalk_func_busy     (ptrwalk_func_busy),
+      .cq_func_busy          (cq_func_busy),
+      .irq_func_busy         (irq_func_busy),
+      .qctx_cq_owner_vec     (qctx_cq_owner_vec),
+      .ctl_func_stop         (ctl_func_stop),
+      .ctl_func_rst_take     (ctl_func_rst_take),
+      .ctl_func_rip          (ctl_func_rip),
+      .ctl_func_flr          (ctl_func_flr),
+      .ctl_func_clear_valid  (ctl_func_clear_valid),
+      .ctl_func_clear_func   (ctl_func_clear_func),
+      .ctl_func_clear_flr    (ctl_func_clear_flr),
+      .ctl_func_clear_regs   (ctl_func_clear_regs),
+      .ctl_func_clear_offline(ctl_func_clear_offline),
+      .tags_func_count       (tags_func_count),
+      .qctx_sq_owner         (qctx_sq_owner)
   );
 
   nd_qctx #(
@@ -1048,7 +1090,13 @@ module nd_top (
       .qctx_sq_owner         (qctx_sq_owner),
       .qctx_sq_admin         (qctx_sq_admin),
       .qctx_vec_bound        (qctx_vec_bound),
-      .qctx_pair_valid       (qctx_pair_valid)
+      .qctx_pair_valid       (qctx_pair_valid),
+      .ctl_func_clear_valid  (ctl_func_clear_valid),
+      .ctl_func_clear_func   (ctl_func_clear_func),
+      .ctl_func_clear_flr    (ctl_func_clear_flr),
+      .ctl_func_clear_regs   (ctl_func_clear_regs),
+      .ctl_func_clear_offline(ctl_func_clear_offline),
+      .qctx_cq_owner_vec     (qctx_cq_owner_vec)
   );
 
   nd_sqarb #(
@@ -1090,7 +1138,9 @@ module nd_top (
       .tags_free_valid        (tags_free_valid),
       .tags_free_cls          (tags_free_cls),
       .sqarb_sq_busy          (sqarb_sq_busy),
-      .sqarb_gnt_busy         (sqarb_gnt_busy)
+      .sqarb_gnt_busy         (sqarb_gnt_busy),
+      .ctl_func_stop          (ctl_func_stop),
+      .sqarb_func_busy        (sqarb_func_busy)
   );
 
   nd_sqfetch #(
@@ -1168,7 +1218,8 @@ module nd_top (
       .sqfetch_cfs_func       (sqfetch_cfs_func),
       .sqfetch_ev_valid       (sqfetch_ev_valid),
       .sqfetch_ev_data        (sqfetch_ev_data),
-      .sqfetch_idle           (sqfetch_idle)
+      .sqfetch_idle           (sqfetch_idle),
+      .ctl_func_stop          (ctl_func_stop)
   );
 
   nd_tags #(
@@ -1303,7 +1354,8 @@ module nd_top (
       .tags_hw_idle           (tags_hw_idle),
       .tags_qidle             (tags_qidle),
       .tags_ev_valid          (tags_ev_valid),
-      .tags_ev_data           (tags_ev_data)
+      .tags_ev_data           (tags_ev_data),
+      .ctl_func_stop          (ctl_func_stop)
   );
 
   nd_ptrwalk #(
@@ -1369,7 +1421,9 @@ module nd_top (
       .rd_rdata           (rd_rdata),
       .rd_rresp           (rd_rresp),
       .rd_rlast           (rd_rlast),
-      .ptrwalk_idle       (ptrwalk_idle)
+      .ptrwalk_idle       (ptrwalk_idle),
+      .ctl_func_stop      (ctl_func_stop),
+      .ptrwalk_func_busy  (ptrwalk_func_busy)
   );
 
   nd_rdma #(
@@ -1432,7 +1486,8 @@ module nd_top (
       .rdma_fin_fw        (rdma_fin_fw),
       .rdma_fin_err       (rdma_fin_err),
       .rdma_fin_sc        (rdma_fin_sc),
-      .rdma_idle          (rdma_idle)
+      .rdma_idle          (rdma_idle),
+      .ctl_func_stop      (ctl_func_stop)
   );
 
   nd_wdma #(
@@ -1485,7 +1540,8 @@ module nd_top (
       .wdma_fin_fw        (wdma_fin_fw),
       .wdma_fin_err       (wdma_fin_err),
       .wdma_fin_sc        (wdma_fin_sc),
-      .wdma_idle          (wdma_idle)
+      .wdma_idle          (wdma_idle),
+      .ctl_func_stop      (ctl_func_stop)
   );
 
   nd_cq #(
@@ -1552,7 +1608,10 @@ module nd_top (
       .cq_ev_valid        (cq_ev_valid),
       .cq_ev_data         (cq_ev_data),
       .cq_busy            (cq_busy),
-      .cq_idle            (cq_idle)
+      .cq_idle            (cq_idle),
+      .ctl_func_stop      (ctl_func_stop),
+      .qctx_cq_owner_vec  (qctx_cq_owner_vec),
+      .cq_func_busy       (cq_func_busy)
   );
 
   nd_irq #(
@@ -1595,7 +1654,8 @@ module nd_top (
       .irq_cfs_func      (irq_cfs_func),
       .irq_ev_valid      (irq_ev_valid),
       .irq_ev_data       (irq_ev_data),
-      .irq_idle          (irq_idle)
+      .irq_idle          (irq_idle),
+      .irq_func_busy     (irq_func_busy)
   );
 
   // host read multiplexer: sqfetch, ptrwalk, rdma in fixed priority
