@@ -557,9 +557,15 @@ x + 2 the VF is stopped:
   every command of the VF it holds or receives while the VF's
   FW_FUNC_CTL_STATUS.RIP is set. Those posts are discarded.
 
-An AR or AW of the VF that is on the host port by cycle x + 6 may still
-be accepted there, and no other AR or AW of the VF is presented after
-x + 6. Transactions that left before the stop finish normally. The reset
+From x + 3 on the units decide no host transaction of the VF. What they
+decided before is presented and accepted as the host allows: an AR or AW
+already presented stays until the host takes it, as AXI requires, and so
+do the ones queued behind it in the register slices of the host port and
+the AW queue of the data writes, whose W beats may already have left. So
+a host that takes every address at once sees no AR or AW of the VF after
+x + 6, and a host that holds the address channels back sees at most
+those queued ones later. Transactions that left before the stop finish
+normally. The reset
 then waits until the VF holds no tag, no SQE, list or first-line read of
 it is in flight and no CQE or MSI-X write of it waits for its response.
 Resets of several VFs run these waits at the same time, each on its own
