@@ -1426,7 +1426,7 @@ module tb;
   int m_rej_func = 0;
   int m_rej_reg = 0;
   int bar_wr_func[int];
-  int clear_cycles[NUM_Q];
+  int clear_cycles[NUM_Q] = '{default: 0};
   int barrier_pulses[$];
 
   // the master drives AW at the falling edge, and the function goes with it
@@ -1435,7 +1435,8 @@ module tb;
   end
 
   always @(posedge clk) begin
-    for (int v = 0; v < NUM_Q; v++) if (regs_vec_clear[v]) clear_cycles[v]++;
+    // the flops hold their start values until the first edge in reset
+    if (rst_n) for (int v = 0; v < NUM_Q; v++) if (regs_vec_clear[v]) clear_cycles[v]++;
     if (regs_func_barrier_valid) barrier_pulses.push_back(int'(regs_func_barrier_func));
   end
 
