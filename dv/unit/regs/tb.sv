@@ -1897,7 +1897,8 @@ module tb;
   // table dword d of entry i of function f, 0 for an entry it does not own
   function automatic logic [31:0] entry_model(input int f, input int i, input int d);
     int g = m_vbase[f] + i;
-    if (i >= m_vcount[f] || g >= NUM_Q || m_owner[g] != f) return 0;
+    // below entry 0 the address falls in the doorbell window, which reads 0
+    if (i < 0 || i >= m_vcount[f] || g >= NUM_Q || m_owner[g] != f) return 0;
     return table_model[g][32*d+:32];
   endfunction
 
