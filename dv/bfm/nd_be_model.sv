@@ -10,6 +10,7 @@ module nd_be_model
     input  logic         cmd_valid,
     output logic         cmd_ready,
     input  logic [  9:0] cmd_tag,
+    input  logic [  5:0] cmd_func,
     input  logic         cmd_read,
     input  logic         cmd_write,
     input  logic         cmd_flush,
@@ -46,6 +47,11 @@ module nd_be_model
   int unsigned d2h_window = 8;
   bit hold = 0;  // hold every D2H packet and done until released
 
+  // Data read before a stop can fill the 24 KiB reorder buffer of nd_rdma and a
+  // beat or two behind it, so a Write of a stopped function with more than this
+  // left at its x + 6 cannot end in full without host reads after the stop.
+  localparam int unsigned STOP_BUFFER_BYTES = 24 * 1024 + 64;
+
   class nd_be_cmd;
     int tag;
     bit read;
@@ -62,6 +68,9 @@ module nd_be_model
     u64 start;
     bit data_done;
     bit h2d_cut;
+    int func;
+    bit stop_seen;
+    int unsigned got_at_stop;
   endclass
 
   class nd_done;
@@ -81,6 +90,9 @@ module nd_be_model
   int unsigned flushes_seen;
   int unsigned dones_sent;
   int unsigned h2d_cut_count;
+  int unsigned h2d_cut_by_func[int];
+  int unsigned full_after_stop;
+  u64 last_done_by_func[int];
   u64 h2d_bytes;
   u64 d2h_bytes;
 
@@ -114,6 +126,7 @@ module nd_be_model
     c.nlb   = cmd_nlb;
     c.fua   = cmd_fua;
     c.bytes = cmd_bytes;
+    c.func  = cmd_func;
     c.start = cycle + $urandom_range(max_latency, min_latency);
     commands_seen++;
     if (cmd_tag >= NUM_TAGS) fail($sformatf("back end: tag %0d out of range", cmd_tag));
@@ -188,8 +201,19 @@ module nd_be_model
       if (h2d_tuser) begin
         c.h2d_cut = 1;
         h2d_cut_count++;
+        h2d_cut_by_func[c.func]++;
       end else if (c.got != c.bytes) begin
         fail($sformatf("back end: tag %0d TLAST after %0d of %0d bytes", c.tag, c.got, c.bytes));
+      end else if (c.stop_seen && c.bytes - c.got_at_stop > STOP_BUFFER_BYTES) begin
+        full_after_stop++;
+        fail($sformatf(
+             "back end: tag %0d of stopped function %0d ended in full without TUSER at %0d, %0d of %0d bytes had come at its stop",
+             c.tag,
+             c.func,
+             cycle,
+             c.got_at_stop,
+             c.bytes
+             ));
       end
       void'(h2d_expected.pop_front());
       c.data_done = 1;
@@ -247,6 +271,16 @@ module nd_be_model
       done_valid <= 0;
     end else begin
       if (cmd_valid && cmd_ready) take_command();
+
+      // the H2D bytes of each Write of a stopped function at its x + 6
+      if (func_stop_at.num() > 0)
+        foreach (h2d_expected[i])
+        if (!h2d_expected[i].stop_seen && func_stop_at.exists(
+                h2d_expected[i].func
+            ) && cycle >= func_stop_at[h2d_expected[i].func] + STOP_PORT_LAG) begin
+          h2d_expected[i].stop_seen   = 1;
+          h2d_expected[i].got_at_stop = h2d_expected[i].got;
+        end
       if (h2d_tvalid && h2d_tready) take_h2d();
 
       // D2H, one packet at a time
@@ -290,7 +324,10 @@ module nd_be_model
       if (done_valid && done_ready) begin
         if (!in_flight.exists(done_tag))
           fail($sformatf("back end: second done for tag %0d", done_tag));
-        else be_done_cycle_by_lba[in_flight[done_tag].slba] = cycle;
+        else begin
+          be_done_cycle_by_lba[in_flight[done_tag].slba] = cycle;
+          last_done_by_func[in_flight[done_tag].func] = cycle;
+        end
         in_flight.delete(done_tag);
         dones_sent++;
       end

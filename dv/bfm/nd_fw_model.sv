@@ -81,11 +81,20 @@ nd_axil_master #(
   int unsigned io_by_func[int];  // I/O commands posted back, by function
   int unsigned ns_missed[int];  // I/O of a namespace not attached, by function
   bit owner_written;  // FW_QC_OWNER holds a VF's owner
+  // function resets: owner of each held AER, VFs with RIP set as last seen, and
+  // what was posted for them
+  int aer_owner[int];
+  bit resetting[int];
+  int unsigned frst_seen[int];
+  int unsigned reset_posts[int];
+  u64 reset_posted_at[int];
 
   class nd_deletion;
     int tag;
     int qid;
     bit cq;
+    int func;
+    bit posted;  // posted at a reset of its function while the deletion ran
   endclass
   nd_deletion deletions[$];
   bit deletion_running;
@@ -114,7 +123,7 @@ nd_axil_master #(
   task automatic configure();
     logic [15:0] addrs[$];
     logic [31:0] datas[$];
-    write(FW_IRQ_ENABLE, 32'h3F);
+    write(FW_IRQ_ENABLE, 32'h3F | (32'h1 << FW_IRQ_FRST_POS));
     write(FW_NS_ACTIVE, 32'hFFFF_FFFF);
     write(FW_COAL_CFG, 32'h0);
     for (int v = 1; v <= NUM_IOQ; v++) begin
@@ -195,6 +204,15 @@ nd_axil_master #(
     nd_func range = func_entry(func);
     int qid = range.qbase + sqe[10][15:0];
     mailbox_seen++;
+    if (resetting.exists(func) && resetting[func]) begin
+      bit [31:0] status;
+      func_ctl_status(func, status);
+      if (status[FW_FUNC_RIP_POS]) begin
+        post_for_reset(tag, func);
+        return;
+      end
+      resetting[func] = 0;
+    end
     if (!admin_sq) begin
       // I/O commands the hardware does not execute
       if (opcode <= 8'h02 && (sqe[1] == 0 || sqe[1] > 32 || !range.ns_attach[5'(sqe[1]-1)]))
@@ -239,9 +257,10 @@ nd_axil_master #(
       end
       ADM_DELETE_SQ, ADM_DELETE_CQ: begin
         nd_deletion d = new();
-        d.tag = tag;
-        d.qid = qid;
-        d.cq  = (opcode == ADM_DELETE_CQ);
+        d.tag  = tag;
+        d.qid  = qid;
+        d.cq   = (opcode == ADM_DELETE_CQ);
+        d.func = func;
         deletions.push_back(d);
       end
       ADM_IDENTIFY: begin
@@ -252,8 +271,10 @@ nd_axil_master #(
         // one that arrives during a controller reset is released at once
         bit [31:0] ctl;
         read(FW_CTL_STATUS, ctl);
-        if (ctl[FW_CTL_EN_BIT]) aer_held.push_back(tag);
-        else post(tag, 15'h0007);
+        if (ctl[FW_CTL_EN_BIT]) begin
+          aer_held.push_back(tag);
+          aer_owner[tag] = func;
+        end else post(tag, 15'h0007);
       end
       ADM_SET_FEATURES: begin
         set_features(sqe[10][7:0], sqe[11]);
@@ -367,7 +388,7 @@ nd_axil_master #(
       write(FW_QDEL_STATUS, 1 << FW_QDEL_DONE_BIT);
       deletion_running = 0;
       deletions_done++;
-      post(d.tag, 15'h0000);
+      if (!d.posted) post(d.tag, 15'h0000);
     end
   endtask
 
@@ -386,11 +407,15 @@ nd_axil_master #(
       write(FW_IRQ_STATUS, 1 << FW_IRQ_RST_BIT);
     end
     if (status[FW_IRQ_XFER_BIT]) write(FW_IRQ_STATUS, 1 << FW_IRQ_XFER_BIT);
+    if (status[FW_IRQ_FRST_POS]) take_func_resets();
     if (status[FW_IRQ_MB_BIT]) drain_mailbox();
     if (status[FW_IRQ_RST_BIT]) begin
       // release every command held, the completions are discarded
       while (aer_held.size() > 0) post(aer_held.pop_front(), 15'h0007);
-      while (deletions.size() > 0) post(deletions.pop_front().tag, 15'h0007);
+      while (deletions.size() > 0) begin
+        nd_deletion d = deletions.pop_front();
+        if (!d.posted) post(d.tag, 15'h0007);
+      end
       deletion_running = 0;
     end
     if (status[FW_IRQ_EV_BIT] && drain_events_enabled) drain_events();
@@ -429,7 +454,61 @@ nd_axil_master #(
     bus.write_burst(addrs, datas);
   endtask
 
+  // CSTS and CC of one function, with RIP in bit 4
+  task automatic func_ctl_status(input int func, output bit [31:0] value);
+    logic [31:0] data;
+    bus.acquire();
+    @(posedge clk);
+    bus.write_raw(FW_FUNC_SEL, func, 4'hF);
+    bus.read_raw(FW_FUNC_CTL_STATUS, data);
+    bus.release_bus();
+    value = data;
+  endtask
+
+  // the completion of a command of a VF in reset, which the block discards
+  task automatic post_for_reset(int tag, int func);
+    post(tag, 15'h0007);
+    reset_posts[func]++;
+    reset_posted_at[func] = cycle;
+  endtask
+
+  // Every command of the VF that firmware holds is posted, then its bit cleared.
+  task automatic release_function(int func);
+    int unsigned keep[$];
+    foreach (aer_held[i])
+      if (aer_owner.exists(aer_held[i]) && aer_owner[aer_held[i]] == func)
+        post_for_reset(aer_held[i], func);
+      else keep.push_back(aer_held[i]);
+    aer_held = keep;
+    for (int i = deletions.size() - 1; i >= 0; i--) begin
+      if (deletions[i].func != func || deletions[i].posted) continue;
+      post_for_reset(deletions[i].tag, func);
+      // the running deletion is left to finish in the block
+      if (i == 0 && deletion_running) deletions[i].posted = 1;
+      else deletions.delete(i);
+    end
+  endtask
+
+  task automatic take_func_resets();
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [63:0] bits;
+    read(FW_FUNC_RST_LO_ADDR, low);
+    read(FW_FUNC_RST_HI_ADDR, high);
+    bits = {high, low};
+    for (int f = 1; f < 64; f++)
+      if (bits[f]) begin
+        resetting[f] = 1;
+        frst_seen[f]++;
+        release_function(f);
+      end
+    if (low != 0) write(FW_FUNC_RST_LO_ADDR, low);
+    if (high != 0) write(FW_FUNC_RST_HI_ADDR, high);
+  endtask
+
   function automatic void forget();
+    aer_owner.delete();
+    resetting.delete();
     coal_cd.delete();
     owner_written = 0;
     aer_held.delete();

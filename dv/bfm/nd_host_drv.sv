@@ -82,6 +82,10 @@ nd_axil_master #(
   bit [31:0] cc_value;
   bit [31:0] cc_values[int];  // by function
   bit [31:0] csts_seen;
+  // admin rings of each function's last enable
+  u64 admin_sq_base[int];
+  u64 admin_cq_base[int];
+  int admin_size[int];
 
   // ---------------------------------------------------------------------
   // register access
@@ -192,28 +196,10 @@ nd_axil_master #(
                         input bit expect_ready = 1);
     u64 asq = alloc_queue_memory(admin_entries * 64);
     u64 acq = alloc_queue_memory(admin_entries * 16);
-    int admin_pair = func_qbase(func);
     bit [31:0] csts;
     int polls = 0;
-    nd_queue q;
     if (program_table) program_msix(func);
-    scrub_cq(acq, admin_entries);
-    q = new_queue(1, admin_pair, acq, admin_entries, admin_pair, func_entry(func).vbase, 1);
-    q.func = func;
-    q.local_qid = 0;
-    q = new_queue(0, admin_pair, asq, admin_entries, admin_pair, 0, 0);
-    q.func = func;
-    q.local_qid = 0;
-    sq_tail[admin_pair] = 0;
-    sq_head[admin_pair] = 0;
-    sq_entries[admin_pair] = admin_entries;
-    cq_head[admin_pair] = 0;
-    cq_phase[admin_pair] = 1;
-    cq_entries[admin_pair] = admin_entries;
-    cq_withhold[admin_pair] = 0;
-    cq_rung[admin_pair] = 0;
-    if (func == 0) active_cqs = '{0};
-    else active_cqs.push_back(admin_pair);
+    track_admin(func, asq, acq, admin_entries);
     bar_write(BAR_AQA, (admin_entries - 1) | ((admin_entries - 1) << AQA_ACQS_LSB), func);
     bar_write(BAR_ASQ_LO, asq[31:0], func);
     bar_write(BAR_ASQ_HI, asq[63:32], func);
@@ -232,6 +218,48 @@ nd_axil_master #(
     if (expect_ready && !csts[CSTS_RDY_BIT])
       fail($sformatf("host: CSTS.RDY of function %0d not set after enable, CSTS %h", func, csts));
   endtask
+
+  // the host's view of a fresh admin pair of the function in the given rings
+  function automatic void track_admin(int func, u64 asq, u64 acq, int admin_entries);
+    int admin_pair = func_qbase(func);
+    nd_queue q;
+    admin_sq_base[func] = asq;
+    admin_cq_base[func] = acq;
+    admin_size[func] = admin_entries;
+    scrub_cq(acq, admin_entries);
+    q = new_queue(1, admin_pair, acq, admin_entries, admin_pair, func_entry(func).vbase, 1);
+    q.func = func;
+    q.local_qid = 0;
+    q = new_queue(0, admin_pair, asq, admin_entries, admin_pair, 0, 0);
+    q.func = func;
+    q.local_qid = 0;
+    sq_tail[admin_pair] = 0;
+    sq_head[admin_pair] = 0;
+    sq_entries[admin_pair] = admin_entries;
+    cq_head[admin_pair] = 0;
+    cq_phase[admin_pair] = 1;
+    cq_entries[admin_pair] = admin_entries;
+    cq_withhold[admin_pair] = 0;
+    cq_rung[admin_pair] = 0;
+    if (func == 0) active_cqs = '{0};
+    else begin
+      foreach (active_cqs[i])
+      if (active_cqs[i] == admin_pair) begin
+        active_cqs.delete(i);
+        break;
+      end
+      active_cqs.push_back(admin_pair);
+    end
+  endfunction
+
+  // the queues of a function after its reset: none is left
+  function automatic void forget_function(int func);
+    for (int i = active_cqs.size() - 1; i >= 0; i--)
+    if (!cq_table.exists(active_cqs[i]) || cq_table[active_cqs[i]].func == func) begin
+      cq_withhold[active_cqs[i]] = 0;
+      active_cqs.delete(i);
+    end
+  endfunction
 
   // ---------------------------------------------------------------------
   // commands
@@ -361,6 +389,7 @@ nd_axil_master #(
     nd_queue q = sq_table[sqid];
     while ((sq_tail[sqid] + 1) % sq_entries[sqid] == sq_head[sqid]) @(posedge clk);
     if (!c.admin && c.opcode <= 8'h02 && !c.to_firmware) c.to_firmware = 0;
+    if (func_stopped(c.func)) c.reset_ok = 1;
     c.sq_slot = sq_tail[sqid];
     slot_addr = q.base + 64 * c.sq_slot;
     sqe_writer::place(c, slot_addr);

@@ -7,58 +7,65 @@ module nd_ref_model
     parameter int NUM_TAGS = 1024,
     parameter int NUM_VF   = 32
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // host write channels
-    input  logic         awvalid,
-    input  logic         awready,
-    input  logic [  7:0] awid,
-    input  logic [ 63:0] awaddr,
-    input  logic [  7:0] awlen,
-    input  logic [  5:0] awuser,
-    input  logic         wvalid,
-    input  logic         wready,
-    input  logic [255:0] wdata,
-    input  logic [ 31:0] wstrb,
-    input  logic         bvalid,
-    input  logic         bready,
-    input  logic [  7:0] bid,
-    input  logic [  1:0] bresp,
+    input  logic                                   awvalid,
+    input  logic                                   awready,
+    input  logic [                            7:0] awid,
+    input  logic [                           63:0] awaddr,
+    input  logic [                            7:0] awlen,
+    input  logic [                            5:0] awuser,
+    input  logic                                   wvalid,
+    input  logic                                   wready,
+    input  logic [                          255:0] wdata,
+    input  logic [                           31:0] wstrb,
+    input  logic                                   bvalid,
+    input  logic                                   bready,
+    input  logic [                            7:0] bid,
+    input  logic [                            1:0] bresp,
     // host read channels
-    input  logic         arvalid,
-    input  logic         arready,
-    input  logic [  7:0] arid,
-    input  logic [ 63:0] araddr,
-    input  logic [  7:0] arlen,
-    input  logic [  5:0] aruser,
-    input  logic         rvalid,
-    input  logic         rready,
-    input  logic [  7:0] rid,
-    input  logic [  1:0] rresp,
-    input  logic         rlast,
+    input  logic                                   arvalid,
+    input  logic                                   arready,
+    input  logic [                            7:0] arid,
+    input  logic [                           63:0] araddr,
+    input  logic [                            7:0] arlen,
+    input  logic [                            5:0] aruser,
+    input  logic                                   rvalid,
+    input  logic                                   rready,
+    input  logic [                            7:0] rid,
+    input  logic [                            1:0] rresp,
+    input  logic                                   rlast,
     // BAR0 writes
-    input  logic         bar_awvalid,
-    input  logic         bar_awready,
-    input  logic [ 13:0] bar_awaddr,
-    input  logic [  5:0] bar_awuser,
-    input  logic         bar_wvalid,
-    input  logic         bar_wready,
-    input  logic [ 31:0] bar_wdata,
+    input  logic                                   bar_awvalid,
+    input  logic                                   bar_awready,
+    input  logic [                           13:0] bar_awaddr,
+    input  logic [                            5:0] bar_awuser,
+    input  logic                                   bar_wvalid,
+    input  logic                                   bar_wready,
+    input  logic [                           31:0] bar_wdata,
     // firmware writes
-    input  logic         fw_awvalid,
-    input  logic         fw_awready,
-    input  logic [ 15:0] fw_awaddr,
-    input  logic         fw_wvalid,
-    input  logic         fw_wready,
-    input  logic [ 31:0] fw_wdata,
+    input  logic                                   fw_awvalid,
+    input  logic                                   fw_awready,
+    input  logic [                           15:0] fw_awaddr,
+    input  logic                                   fw_wvalid,
+    input  logic                                   fw_wready,
+    input  logic [                           31:0] fw_wdata,
     // back end commands
-    input  logic         be_cmd_valid,
-    input  logic [ 63:0] be_cmd_slba,
+    input  logic                                   be_cmd_valid,
+    input  logic [                           63:0] be_cmd_slba,
+    // write responses of both register ports, and the FLR requests
+    input  logic                                   bar_bvalid,
+    input  logic                                   bar_bready,
+    input  logic                                   fw_bvalid,
+    input  logic                                   fw_bready,
+    input  logic [((NUM_VF > 0) ? NUM_VF : 1)-1:0] vf_flr_req,
+    input  logic [((NUM_VF > 0) ? NUM_VF : 1)-1:0] vf_flr_done,
     // function each channel must carry, -1 where the model cannot tell
-    output int           exp_ar_func,
-    output int           exp_aw_func,
-    output int           exp_aw_func_alt,
-    output int           exp_be_func
+    output int                                     exp_ar_func,
+    output int                                     exp_aw_func,
+    output int                                     exp_aw_func_alt,
+    output int                                     exp_be_func
 );
 
   `include "nd_defs.vh"
@@ -168,6 +175,20 @@ module nd_ref_model
   u64 data_read_bytes;
   bit check_data = 1;
   int watch_sq = -1;  // doorbell figure of one SQ only
+  // function resets: the causes merged into each, enables kept for their end, and the
+  // VF whose cause each register write carries (-1 for none) until its B shows
+  int reset_causes[int];
+  bit enable_kept[int];
+  int bar_b_cause[$];
+  int fw_b_cause[$];
+  bit bar_b_shown;
+  bit fw_b_shown;
+  int cause_func;
+  logic [((NUM_VF > 0) ? NUM_VF : 1)-1:0] flr_req_q;
+  logic [((NUM_VF > 0) ? NUM_VF : 1)-1:0] flr_done_q;
+  u64 flr_open_at[int];  // request rise of each VF until its done falls
+  int unsigned stop_faults;
+  int unsigned resets_taken;
   u64 cqe_forbidden_after = '1;  // completions discarded after a disable
 
   function automatic void clear_state();
@@ -199,6 +220,15 @@ module nd_ref_model
     msix_enable.delete();
     function_mask.delete();
     func_sel = 0;
+    reset_causes.delete();
+    enable_kept.delete();
+    bar_b_cause.delete();
+    fw_b_cause.delete();
+    bar_b_shown = 0;
+    fw_b_shown  = 0;
+    flr_req_q   = '0;
+    flr_done_q  = '0;
+    flr_open_at.delete();
   endfunction
 
   function automatic nd_queue find_queue(nd_queue table_[int], u64 addr, int unit);
@@ -234,6 +264,19 @@ module nd_ref_model
         return;
       end
       c = seg_owner[hit];
+      if (late_for_stop(
+              c.func, burst.start
+          ) && (burst.owners.size() == 0 || burst.owners[$] != c)) begin
+        stop_faults++;
+        fail($sformatf(
+             "model: data write of SQ %0d CID %0d (function %0d) at %0d, its reset cause at %0d",
+             c.sqid,
+             c.cid,
+             c.func,
+             burst.start,
+             func_stop_at[c.func]
+             ));
+      end
       if (c.cqe_seen)
         fail($sformatf("model: SQ %0d CID %0d data written after its CQE", c.sqid, c.cid));
       if (check_data && data[8*b+:8] !== expected_byte(c, hit.offset + (a - hit.addr))) begin
@@ -317,6 +360,16 @@ module nd_ref_model
     burst.cq_known = 1;
     burst.vector = q.vector;
     burst.ien = q.ien;
+    if (late_for_stop(q.func, burst.start)) begin
+      stop_faults++;
+      fail($sformatf(
+           "model: CQE to CQ %0d of function %0d at %0d, its reset cause at %0d",
+           q.qid,
+           q.func,
+           burst.start,
+           func_stop_at[q.func]
+           ));
+    end
     if (burst.start > cqe_forbidden_after)
       fail($sformatf(
            "model: CQE to CQ %0d at cycle %0d after the controller was disabled", q.qid, burst.start
@@ -429,8 +482,8 @@ module nd_ref_model
   endfunction
 
   function automatic bit is_masked(int vector);
-    return func_masked(owner_of_vector(vector)) || !vector_masked.exists(vector) ||
-        vector_masked[vector];
+    return func_masked(owner_of_vector(vector)) || func_stopped(owner_of_vector(vector)) ||
+        !vector_masked.exists(vector) || vector_masked[vector];
   endfunction
 
   function automatic void sync_credit(int vector);
@@ -584,6 +637,20 @@ module nd_ref_model
       msix_unexpected++;
       return;
     end
+    if (late_for_stop(owner_of_vector(vector), burst.start)) begin
+      stop_faults++;
+      fail($sformatf(
+           "model: MSI-X of vector %0d (function %0d) at %0d, its reset cause at %0d",
+           vector,
+           owner_of_vector(
+               vector
+           ),
+           burst.start,
+           func_stop_at[owner_of_vector(
+               vector
+           )]
+           ));
+    end
     if (!data_ok)
       fail($sformatf(
            "model: MSI-X of vector %0d carries %h, the table entry holds %h",
@@ -723,6 +790,20 @@ module nd_ref_model
     burst.len = arlen;
     burst.start = ar_start;
     ar_wait[arid].push_back(burst);
+    begin
+      int owner = ar_func(arid, araddr);
+      if (owner >= 0 && late_for_stop(owner, ar_start)) begin
+        stop_faults++;
+        fail($sformatf(
+             "model: read 0x%0h of ID %h (function %0d) at %0d, its reset cause at %0d",
+             araddr,
+             arid,
+             owner,
+             ar_start,
+             func_stop_at[owner]
+             ));
+      end
+    end
     if (arid[7:6] == RID_SRC_SQFETCH) begin
       fetch_reads++;
       q = find_queue(sq_table, araddr, 64);
@@ -785,6 +866,8 @@ module nd_ref_model
   function automatic void take_doorbell(bit [13:0] addr, bit [31:0] data, int func);
     int qid;
     if (func > NUM_VF) return;
+    // BAR0 writes to a VF are dropped from x + 3 of its FLR until done falls
+    if (flr_open_at.exists(func) && cycle + 1 >= flr_open_at[func] + 3) return;
     if (addr[13:12] == BAR_WIN_CTRL) take_control_write(addr, data, func);
     if (addr[13:12] == BAR_WIN_MSIX) take_table_write(addr, data, func);
     if (addr[13:12] != BAR_WIN_DB) return;
@@ -847,6 +930,11 @@ module nd_ref_model
       BAR_CC: begin
         func_cc[func] = data;
         if (!was_enabled && data[CC_EN_BIT]) begin
+          // a rise during the VF's own reset is served when the reset has ended
+          if (func != 0 && func_stopped(func)) begin
+            enable_kept[func] = 1;
+            return;
+          end
           if (func != 0 && func_ready.exists(func) && func_ready[func]) return;
           func_ready[func] = enable_allowed(func);
           func_cfs[func]   = !func_ready[func];
@@ -857,6 +945,11 @@ module nd_ref_model
             func_cfs[f]   = func_cc.exists(f) && func_cc[f][CC_EN_BIT];
             func_ready[f] = 0;
           end
+        end else if (was_enabled && !data[CC_EN_BIT] && func != 0 && func_ready.exists(
+                func
+            ) && func_ready[func]) begin
+          // the controller reset of the VF, taken once the write's B shows
+          if (!func_stopped(func)) cause_func = func;
         end else if (!data[CC_EN_BIT] && func != 0 && !(func_ready.exists(
                 func
             ) && func_ready[func]))
@@ -893,6 +986,11 @@ module nd_ref_model
     int moved[$];
     if (addr == FW_FUNC_SEL) begin
       func_sel = data[5:0];
+      return;
+    end
+    if (addr == FW_FUNC_RESET_ADDR) begin
+      if (data[5:0] == 0 || data[5:0] > NUM_VF) reject(data[5:0], addr);
+      else cause_func = data[5:0];
       return;
     end
     if (addr < FW_FUNC_QUEUES || addr > FW_FUNC_ONLINE) return;
@@ -936,6 +1034,72 @@ module nd_ref_model
       end
       default: ;
     endcase
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // function reset of a VF
+  // ---------------------------------------------------------------------
+  // Every command of the VF still open may end without a CQE, and its vectors
+  // act as masked from the stop on.
+  function automatic void take_cause(int func, u64 at, int cause);
+    if (func < 1 || func > NUM_VF) return;
+    if (!func_stop_at.exists(func) || at < func_stop_at[func]) func_stop_at[func] = at;
+    if (!reset_causes.exists(func)) begin
+      reset_causes[func] = 0;
+      resets_taken++;
+    end
+    reset_causes[func] |= cause;
+    foreach (commands[k])
+    if (commands[k].func == func && !commands[k].cqe_seen) commands[k].reset_ok = 1;
+    for (int v = 0; v <= NUM_IOQ; v++) if (owner_of_vector(v) == func) apply_mask(v);
+  endfunction
+
+  // The clear steps and the end of the reset, once the test has seen it end
+  // (FLR done, or RIP and RDY of the VF at 0).
+  function automatic void end_reset(int func);
+    int causes = reset_causes.exists(func) ? reset_causes[func] : 0;
+    int doomed[$];
+    for (int v = 0; v <= NUM_IOQ; v++)
+    if (owner_of_vector(v) == func) begin
+      if (causes & (CAUSE_FLR | CAUSE_FW)) vector_masked[v] = 1;
+      if (irq_held.exists(v)) irq_held[v].delete();
+      if (irq_due.exists(v)) irq_due[v].delete();
+      if (irq_reasons.exists(v)) irq_reasons[v].delete();
+      coal_turn_off(v);
+    end
+    func_stop_at.delete(func);
+    reset_causes.delete(func);
+    for (int v = 0; v <= NUM_IOQ; v++) if (owner_of_vector(v) == func) apply_mask(v);
+    if (causes & CAUSE_FLR) begin
+      func_cc[func]  = 0;
+      func_aqa[func] = 0;
+      func_asq[func] = 0;
+      func_acq[func] = 0;
+      func_cfs[func] = 0;
+    end else if ((causes & CAUSE_FW) && func_cc.exists(func) && func_cc[func][CC_EN_BIT])
+      func_cfs[func] = 1;
+    if (causes & CAUSE_FW) begin
+      nd_func entry = func_entry(func);
+      entry.online = 0;
+    end
+    func_ready[func] = 0;
+
+    // every pair of the function is deleted
+    foreach (sq_table[g]) if (sq_table[g].func == func) doomed.push_back(g);
+    foreach (doomed[i]) sq_table.delete(doomed[i]);
+    doomed.delete();
+    foreach (cq_table[g]) if (cq_table[g].func == func) doomed.push_back(g);
+    foreach (doomed[i]) cq_table.delete(doomed[i]);
+
+    if (enable_kept.exists(func) && func_cc.exists(func) && func_cc[func][CC_EN_BIT]) begin
+      func_ready[func] = enable_allowed(func);
+      func_cfs[func]   = !func_ready[func];
+    end
+    enable_kept.delete(func);
+  endfunction
+
+  function automatic bit reset_running(int func);
+    return reset_causes.exists(func);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -1043,12 +1207,49 @@ module nd_ref_model
         bar_aw_func.push_back(bar_awuser);
       end
       if (bar_wvalid && bar_wready) bar_w_data.push_back(bar_wdata);
-      while (bar_aw_addr.size() > 0 && bar_w_data.size() > 0)
-      take_doorbell(bar_aw_addr.pop_front(), bar_w_data.pop_front(), bar_aw_func.pop_front());
+
+      // A VF's CC.EN flop is 0 from the cycle its B shows, and a firmware
+      // write fires in the cycle before its B shows.
+      if (bar_bvalid && !bar_b_shown && bar_b_cause.size() > 0) begin
+        if (bar_b_cause[0] >= 0) take_cause(bar_b_cause[0], cycle, CAUSE_CC);
+        bar_b_shown = 1;
+      end
+      if (bar_bvalid && bar_bready) begin
+        if (bar_b_cause.size() > 0) void'(bar_b_cause.pop_front());
+        bar_b_shown = 0;
+      end
+      if (fw_bvalid && !fw_b_shown && fw_b_cause.size() > 0) begin
+        if (fw_b_cause[0] >= 0) take_cause(fw_b_cause[0], cycle - 1, CAUSE_FW);
+        fw_b_shown = 1;
+      end
+      if (fw_bvalid && fw_bready) begin
+        if (fw_b_cause.size() > 0) void'(fw_b_cause.pop_front());
+        fw_b_shown = 0;
+      end
+      // an FLR ends its reset when done rises
+      for (int vf = 1; vf <= NUM_VF; vf++) begin
+        if (vf_flr_req[vf-1] && !flr_req_q[vf-1]) begin
+          take_cause(vf, cycle, CAUSE_FLR);
+          flr_open_at[vf] = cycle;
+        end
+        if (vf_flr_done[vf-1] === 1'b1 && !flr_done_q[vf-1] && reset_running(vf)) end_reset(vf);
+        if (vf_flr_done[vf-1] === 1'b0 && flr_done_q[vf-1]) flr_open_at.delete(vf);
+      end
+      flr_req_q  = vf_flr_req;
+      flr_done_q = vf_flr_done;
+
+      while (bar_aw_addr.size() > 0 && bar_w_data.size() > 0) begin
+        cause_func = -1;
+        take_doorbell(bar_aw_addr.pop_front(), bar_w_data.pop_front(), bar_aw_func.pop_front());
+        bar_b_cause.push_back(cause_func);
+      end
       if (fw_awvalid && fw_awready) fw_aw_addr.push_back(fw_awaddr);
       if (fw_wvalid && fw_wready) fw_w_data.push_back(fw_wdata);
-      while (fw_aw_addr.size() > 0 && fw_w_data.size() > 0)
-      take_fw_write(fw_aw_addr.pop_front(), fw_w_data.pop_front());
+      while (fw_aw_addr.size() > 0 && fw_w_data.size() > 0) begin
+        cause_func = -1;
+        take_fw_write(fw_aw_addr.pop_front(), fw_w_data.pop_front());
+        fw_b_cause.push_back(cause_func);
+      end
       if (arvalid && arready) count_func(aruser, exp_ar_func, -1);
       if (awvalid && awready) count_func(awuser, exp_aw_func, exp_aw_func_alt);
 
@@ -1397,7 +1598,7 @@ module nd_ref_model
   function automatic void final_check(bit expect_msix = 1);
     $display("model: checked at cycle %0d", cycle);
     foreach (commands[k])
-    if (!commands[k].lost)
+    if (!commands[k].lost && !commands[k].reset_ok)
       fail($sformatf(
            "model: SQ %0d CID %0d (opcode %h) never completed",
            commands[k].sqid,
@@ -1448,6 +1649,12 @@ module nd_ref_model
     if (stat_coal_thr.count > 0) stat_coal_thr.report();
     if (stat_coal_time.count > 0) stat_coal_time.report();
     $display("model: %0d CQE responses merged into an earlier message", msix_merged);
+    if (resets_taken > 0)
+      $display(
+          "model: %0d function resets, %0d transactions of a stopped function too late",
+          resets_taken,
+          stop_faults
+      );
   endfunction
 
 endmodule

@@ -164,6 +164,7 @@ package nd_tb_pkg;
     bit [31:0] exp_dw1;
     bit partial_ok;  // a transfer error may cut the data short
     bit lost;  // SQE dropped by a failed fetch
+    bit reset_ok;  // open when a reset of its function began, may end without a CQE
     bit abort_ok;  // 07h or 08h accepted in place of exp_status
     int sq_slot;
     bit slot_released;  // an SQHD has covered its slot
@@ -396,10 +397,39 @@ package nd_tb_pkg;
       end
   endfunction
 
+  // ---------------------------------------------------------------------
+  // function reset of a VF
+  // ---------------------------------------------------------------------
+  localparam bit [15:0] FW_FUNC_RESET_ADDR = 16'h0828;
+  localparam bit [15:0] FW_FUNC_RST_LO_ADDR = 16'h082C;
+  localparam bit [15:0] FW_FUNC_RST_HI_ADDR = 16'h0830;
+  localparam int FW_IRQ_FRST_POS = 8;
+  localparam int FW_FUNC_RIP_POS = 4;
+
+  // no AR or AW of a stopped function is presented later than this after its cause
+  localparam int STOP_PORT_LAG = 6;
+
+  localparam int CAUSE_CC = 1;
+  localparam int CAUSE_FLR = 2;
+  localparam int CAUSE_FW = 4;
+
+  // first cycle of the cause of each VF whose reset runs, as the reference model saw it
+  u64 func_stop_at[int];
+
+  function automatic bit func_stopped(int func);
+    return func_stop_at.exists(func);
+  endfunction
+
+  // a transaction of the function presented in this cycle breaks the port rule
+  function automatic bit late_for_stop(int func, u64 at);
+    return func_stop_at.exists(func) && at > func_stop_at[func] + STOP_PORT_LAG;
+  endfunction
+
   // the table after rst_n: the PF owns every pair and vector
   function automatic void forget_functions(int num_ioq, int num_tags);
     nd_func pf;
     func_table.delete();
+    func_stop_at.delete();
     vector_owner.delete();
     vector_prev_owner.delete();
     vector_moved_cycle.delete();

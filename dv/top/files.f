@@ -29,5 +29,6 @@ dv/sva/nd_irq_chk.sv
 dv/sva/nd_fv_props_chk.sv
 dv/sva/nd_top_inv_chk.sv
 dv/sva/nd_func_chk.sv
+dv/sva/nd_flr_chk.sv
 dv/top/nd_list_wait_mon.sv
 dv/top/tb_top.sv

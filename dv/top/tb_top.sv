@@ -136,6 +136,7 @@ module tb;
       .cmd_valid  (be_cmd_valid),
       .cmd_ready  (be_cmd_ready),
       .cmd_tag    (be_cmd_tag),
+      .cmd_func   (be_cmd_func),
       .cmd_read   (be_cmd_read),
       .cmd_write  (be_cmd_write),
       .cmd_flush  (be_cmd_flush),
@@ -260,6 +261,12 @@ module tb;
       .fw_wdata       (fw_wdata),
       .be_cmd_valid   (be_cmd_valid),
       .be_cmd_slba    (be_cmd_slba),
+      .bar_bvalid     (bar_bvalid),
+      .bar_bready     (bar_bready),
+      .fw_bvalid      (fw_bvalid),
+      .fw_bready      (fw_bready),
+      .vf_flr_req     (pcie_vf_flr_req),
+      .vf_flr_done    (pcie_vf_flr_done),
       .exp_ar_func    (),
       .exp_aw_func    (),
       .exp_aw_func_alt(),
@@ -338,8 +345,8 @@ module tb;
           $display("vector %0d: vector control %h", v, pending);
         end
       model.report();
-      total = errors + dut.u_inv_chk.faults + dut.u_func_chk.faults + host.bar.bad_responses +
-          firmware.bus.bad_responses + sideband.flr_done_seen;
+      total = errors + dut.u_inv_chk.faults + dut.u_func_chk.faults + dut.u_flr_chk.faults +
+          host.bar.bad_responses + firmware.bus.bad_responses;
       $display("checks: %0d CQEs, %0d MSI-X, %0d data bytes; %0d back end commands, %0d dones",
                model.cqes_checked, model.msix_checked, model.data_bytes_checked,
                backend.commands_seen, backend.dones_sent);
