@@ -328,7 +328,7 @@ VF or follows one, and posts the I/O commands it gets with status 01h,
 counting those of namespaces not attached to the function. The host memory
 model counts the transactions of every function by source, and the sideband
 model ``nd_pcie_sb`` drives MSI-X Enable and Function Mask of each function and
-holds every FLR request low.
+the FLR request of each VF.
 
 The reference model keeps the function table from the firmware writes it sees,
 with the rules of the register map: it refuses the same writes as the block
@@ -406,6 +406,79 @@ sriov_urgent_quota       the PF's normal SQs stop at TAG_QUOTA - 2R
                          urgent SQ is still fetched within 24 cycles
 sriov_host_err           an SQE fetch of VF 1 and a CQE write of VF 2
                          fail: CFS and events of those functions only
+======================== ===============================================
+
+Function reset
+~~~~~~~~~~~~~~
+
+The reference model takes a function reset of VF f from any of its three
+causes: the rise of the FLR request, a VF's CC.EN written to 0 while the model
+has the VF ready (cycle x is the first cycle of that write's B, when the CC.EN
+flop reads 0), and a FW_FUNC_RESET write (x is the cycle before its B, when the
+write fires). From then on every command of the VF that is still open may end
+without a CQE, and its vectors count as masked. Any SQE, list or data read, data
+write, CQE or MSI-X write that belongs to the VF (by SQ, list line, buffer, CQ
+or vector owner) and is first presented after x + 6 fails the run, as does a
+CQE of the VF after x + 6. The reset ends for the model when FLR done rises, or
+when the test has seen RIP of the VF clear. The model then deletes every pair
+of the VF, clears the vector state (and sets the masks after an FLR or
+FW_FUNC_RESET), clears CC, AQA, ASQ and ACQ after an FLR and ONLINE after a
+FW_FUNC_RESET, sets CFS as the interface gives, and serves an enable that rose
+during the reset. BAR0 writes to a VF are dropped from x + 3 of its FLR until
+done falls.
+
+``nd_flr_chk``, bound into nd_top, checks the same port rule by the
+function on ``host_aruser`` and ``host_awuser``. It takes x of an FLR from the
+request port itself and x of the other causes from the model. It also checks
+the handshake (done rises only with the request high, holds until it falls and
+then falls within 16 cycles, and stays 0 at NUM_VF = 0), and that no read or
+write of the VF is still open at the host port when done rises.
+
+The firmware model enables FRST. When it sees a bit of FW_FUNC_RST it posts
+every AER and deletion of that VF that it holds, clears the bit, and posts at
+once every command of the VF that reaches the mailbox while RIP of the VF
+reads 1. The back end model records the function of every command and fails a
+Write of a stopped VF whose H2D packet ends in full without ``h2d_tuser`` when
+more than the 24 KiB of the reorder buffer was still to come at x + 6.
+
+======================== ===============================================
+Test                     Stimulus and what it checks beyond the model
+======================== ===============================================
+flr_mid_traffic          FLR of VF 1 while the PF, VF 1 and VF 2 run the
+                         random mix under back-pressure: the registers
+                         of VF 1 read 0 and drop writes until done
+                         falls, a write in the first cycle after the
+                         fall is taken, CC, AQA, ASQ and ACQ read 0,
+                         every vector is masked, and VF 1 runs commands
+                         when enabled again
+flr_all_vfs              every FLR request rises in one cycle while the
+                         PF and 8 VFs run the random mix: each done
+                         comes within the slowest drain (the last host
+                         response, back end done or firmware post of a
+                         VF after x, plus 12 cycles) and 7 cycles per
+                         VF of clear steps
+vf_ccen_clear            CC.EN of VF 1 cleared in mid-traffic: RDY
+                         falls, AQA, ASQ, ACQ and the vector masks are
+                         kept, VF 1 is enabled again; then CC.EN
+                         cleared and set while the reset waits on a
+                         slow back end, and the kept enable loads the
+                         admin pair afresh once the reset has ended
+fw_func_reset            FW_FUNC_RESET with a vector pending: PBA 0, all
+                         masked, no message after the vector goes to VF
+                         2 until it completes a command; CFS and ONLINE
+                         0 after a reset with CC.EN 1, a guest enable
+                         that fails until ONLINE is set; ``fw_irq`` with
+                         only FRST enabled; a reset of the PF refused
+flr_parked               an FLR of VF 1 with 24 Reads parked behind a
+                         withheld CQ head, with SQEs left unfetched at
+                         its quota and with the host AR held, with 4
+                         AERs held and admin SQEs behind a full mailbox
+                         (done only after firmware posts), under 128
+                         KiB Writes (a packet cut with ``h2d_tuser``),
+                         with SGL list reads on the host and during the
+                         deletion of its SQ; a FW_FUNC_RESET while
+                         firmware holds AERs and an Identify; and
+                         ``rst_n`` in mid-traffic with an FLR under way
 ======================== ===============================================
 
 Walker unit test

@@ -1521,6 +1521,7 @@ endtask
 `include "nd_tests_hold.svh"
 `include "nd_tests_wrr.svh"
 `include "nd_tests_sriov.svh"
+`include "nd_tests_flr.svh"
 
 // ---------------------------------------------------------------------
 // dispatch
@@ -1609,6 +1610,7 @@ task automatic run_test(string name);
     default: begin
       bit found;
       run_sriov_test(name, found);
+      if (!found) run_flr_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

@@ -339,3 +339,19 @@ sriov_urgent_quota_SEEDS := 1
 
 TOP_TESTS += sriov_host_err
 sriov_host_err_SEEDS := 1
+
+# function reset of a VF
+TOP_TESTS += flr_mid_traffic
+flr_mid_traffic_SEEDS := 1 2
+
+TOP_TESTS += flr_all_vfs
+flr_all_vfs_SEEDS := 1
+
+TOP_TESTS += vf_ccen_clear
+vf_ccen_clear_SEEDS := 1
+
+TOP_TESTS += fw_func_reset
+fw_func_reset_SEEDS := 1
+
+TOP_TESTS += flr_parked
+flr_parked_SEEDS := 1
