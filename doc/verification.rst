@@ -449,8 +449,9 @@ flr_mid_traffic          FLR of VF 1 while the PF, VF 1 and VF 2 run the
                          of VF 1 read 0 and drop writes until done
                          falls, a write in the first cycle after the
                          fall is taken, CC, AQA, ASQ and ACQ read 0,
-                         every vector is masked, and VF 1 runs commands
-                         when enabled again
+                         every vector is masked, the vector of a CQ
+                         without an SQ can leave the range, and VF 1
+                         runs commands when enabled again
 flr_all_vfs              every FLR request rises in one cycle while the
                          PF and 8 VFs run the random mix: each done
                          comes within the slowest drain (the last host
@@ -461,8 +462,10 @@ vf_ccen_clear            CC.EN of VF 1 cleared in mid-traffic: RDY
                          falls, AQA, ASQ, ACQ and the vector masks are
                          kept, VF 1 is enabled again; then CC.EN
                          cleared and set while the reset waits on a
-                         slow back end, and the kept enable loads the
-                         admin pair afresh once the reset has ended
+                         slow back end, a doorbell rung meanwhile is
+                         dropped without an event, and the kept enable
+                         loads the admin pair afresh once the reset has
+                         ended
 fw_func_reset            FW_FUNC_RESET with a vector pending: PBA 0, all
                          masked, no message after the vector goes to VF
                          2 until it completes a command; CFS and ONLINE

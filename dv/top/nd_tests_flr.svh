@@ -236,6 +236,8 @@ task automatic test_flr_mid_traffic();
   max_cycles = 2_000_000;
   sriov_boot(2);
   flr_pairs(2);
+  // a CQ without an SQ, whose vector must be free again after the FLR (S24)
+  host.create_cq(3, 16, 3, 1, 1);
   set_backpressure(80);
   traffic_stop = 0;
   flr_halt.delete();
@@ -255,6 +257,15 @@ task automatic test_flr_mid_traffic();
   expect_csts(1, 0, 0, NAME);
   expect_vectors(1, 1, NAME);
   void'(drop_function(1, NAME));
+  firmware.write(FW_FUNC_REJECT, 1 << FW_FUNC_REJ_BIT);
+  firmware.set_function_field(1, FW_FUNC_VECTORS, vf_qbase(1) | (3 << FW_FUNC_COUNT_LSB));
+  firmware.set_function_field(1, FW_FUNC_VECTORS, vf_qbase(1) | (VF_PAIRS << FW_FUNC_COUNT_LSB));
+  firmware.read(FW_FUNC_REJECT, value);
+  expect_true(value[FW_FUNC_REJ_BIT] == 0, $sformatf(
+              "%s: vector range of VF 1 refused after the FLR, its CQ 3 still bound, FW_FUNC_REJECT %h",
+              NAME,
+              value
+              ));
 
   // VF 1 again beside the others, whose traffic runs on
   set_backpressure(100);
@@ -386,11 +397,23 @@ task automatic test_vf_ccen_clear();
   end
   repeat (400) @(posedge clk);
   host.bar_write(BAR_CC, host.cc_values[1] & ~32'h1, 1);
-  repeat (20) @(posedge clk);
+
+  // doorbells of the stopped VF are dropped without an event, so the SQE is never read
+  wait_events(200);
+  firmware.events.delete();
+  host.io(1, 8'h02, 64'h8_0800, 1024, 0, 1, c, 1);
+  host.bar_write(host.cq_doorbell(1), 0, 1);
   host.bar_write(BAR_CC, host.cc_values[1], 1);
   func_status(1, status);
   expect_true(status[FW_FUNC_RIP_POS] && status[FW_CTL_RDY_BIT], $sformatf(
               "%s: VF 1 status %h with its reset waiting on the back end", NAME, status));
+  wait_events(200);
+  foreach (firmware.events[i])
+    expect_true(
+        !(firmware.events[i][63:56] inside {EV_DB_REG, EV_DB_VALUE} &&
+                firmware.events[i][15:10] == 1),
+        $sformatf("%s: event %h for a doorbell of VF 1 during its reset", NAME, firmware.events[i]
+        ));
   wait_reset_end(1, NAME, ended);
   void'(drop_function(1, NAME));
   host.track_admin(1, host.admin_sq_base[1], host.admin_cq_base[1], host.admin_size[1]);
