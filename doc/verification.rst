@@ -472,16 +472,29 @@ fw_func_reset            FW_FUNC_RESET with a vector pending: PBA 0, all
                          0 after a reset with CC.EN 1, a guest enable
                          that fails until ONLINE is set; ``fw_irq`` with
                          only FRST enabled; a reset of the PF refused
-flr_parked               an FLR of VF 1 with 24 Reads parked behind a
-                         withheld CQ head, with SQEs left unfetched at
-                         its quota and with the host AR held, with 4
-                         AERs held and admin SQEs behind a full mailbox
-                         (done only after firmware posts), under 128
-                         KiB Writes (a packet cut with ``h2d_tuser``),
-                         with SGL list reads on the host and during the
-                         deletion of its SQ; a FW_FUNC_RESET while
-                         firmware holds AERs and an Identify; and
-                         ``rst_n`` in mid-traffic with an FLR under way
+flr_parked               an FLR of VF 1 with 23 of 24 Reads parked
+                         behind its 2-entry CQ whose head the host
+                         withholds
+flr_unfetched            an FLR with SQEs of VF 1 rung but not fetched,
+                         at its quota behind a slow back end (done after
+                         the last back end done of VF 1), then below it
+                         with the host holding AR
+flr_mailbox              an FLR with 4 AERs of VF 1 held by firmware and
+                         40 admin SQEs behind a full mailbox, firmware
+                         asleep: done only after firmware posts them
+flr_writes               an FLR under 128 KiB Writes of VF 1 with the
+                         host at 1 us, an H2D packet cut with
+                         ``h2d_tuser``
+flr_lists                an FLR with SGL list reads of VF 1 held 3,000
+                         cycles by the host
+flr_qdel                 an FLR while firmware runs the deletion of an
+                         SQ of VF 1 with slow Reads on it
+flr_fw_held              a FW_FUNC_RESET while firmware holds 3 AERs and
+                         runs an Identify of VF 1: the reset ends only
+                         after the posts
+flr_rst_n                ``rst_n`` in mid-traffic of the PF and 2 VFs
+                         with an FLR under way, a BAR0 write in the first
+                         cycle after the release, and traffic again
 ======================== ===============================================
 
 Walker unit test

@@ -273,7 +273,6 @@ task automatic test_flr_mid_traffic();
   wait fork;
   settle(400000);
   for (int f = 0; f <= 2; f++) expect_func_traffic(NAME, f, 1, 1);
-  expect_func_checked(NAME);
 endtask
 
 // ---------------------------------------------------------------------
@@ -349,7 +348,6 @@ task automatic test_flr_all_vfs();
   wait fork;
   settle(400000);
   expect_func_traffic(NAME, 0, 1, 1);
-  expect_func_checked(NAME);
 endtask
 
 // ---------------------------------------------------------------------
@@ -437,7 +435,6 @@ task automatic test_vf_ccen_clear();
   wait fork;
   settle(400000);
   expect_func_traffic(NAME, 2, 1, 1);
-  expect_func_checked(NAME);
 endtask
 
 // ---------------------------------------------------------------------
@@ -551,7 +548,6 @@ task automatic test_fw_func_reset();
   firmware.write(FW_IRQ_ENABLE, 32'h3F | (32'h1 << FW_IRQ_FRST_POS));
   firmware.enabled = 1;
   settle();
-  expect_func_checked(NAME);
 endtask
 
 // the admin pair the host set up for an enable that failed
@@ -568,9 +564,9 @@ endfunction
 // ---------------------------------------------------------------------
 // FLR with work parked, held or outstanding
 // ---------------------------------------------------------------------
-// Each case boots afresh, runs PF traffic beside VF 1 and ends with an FLR
-// or FW_FUNC_RESET of VF 1 that must end, and with every PF command
-// completed as predicted.
+// Each case runs PF traffic beside VF 1 and ends with an FLR or
+// FW_FUNC_RESET of VF 1 that must end, with every PF command completed as
+// predicted, and with VF 1 enabled again.
 task automatic flr_case_start(int quota = 0, int admin_entries = 16);
   boot();
   vf_quota = (quota > 0) ? quota : (NUM_TAGS - 2 * TAG_RESERVE) / 2;
@@ -600,7 +596,7 @@ endtask
 
 // S20: 24 Reads behind a CQ of 2 entries whose head the host withholds
 task automatic flr_case_parked();
-  localparam string NAME = "flr_parked (parked CQEs)";
+  localparam string NAME = "flr_parked";
   u64 x;
   u64 done;
   int open = 0;
@@ -627,7 +623,7 @@ endtask
 // S19: SQEs rung but not fetched, with VF 1 at its quota behind a slow back
 // end, then below it with the host holding AR
 task automatic flr_case_unfetched();
-  localparam string NAME = "flr_parked (unfetched SQEs)";
+  localparam string NAME = "flr_unfetched";
   u64 x;
   u64 done;
   flr_case_start(TAG_RESERVE + 8);
@@ -678,7 +674,7 @@ endfunction
 
 // S21: AERs held by firmware and admin SQEs behind a full mailbox
 task automatic flr_case_mailbox();
-  localparam string NAME = "flr_parked (full mailbox)";
+  localparam string NAME = "flr_mailbox";
   u64 x;
   u64 done;
   bit seen;
@@ -723,7 +719,7 @@ endtask
 
 // S22: 128 KiB Writes of VF 1 with the host at 1 us
 task automatic flr_case_writes();
-  localparam string NAME = "flr_parked (128 KiB Writes)";
+  localparam string NAME = "flr_writes";
   u64 x;
   u64 done;
   int cut_before;
@@ -749,7 +745,7 @@ endtask
 
 // S29: SGL Reads of VF 1 whose list reads are still on the host
 task automatic flr_case_lists();
-  localparam string NAME = "flr_parked (SGL list reads)";
+  localparam string NAME = "flr_lists";
   u64 x;
   u64 done;
   int waited = 0;
@@ -779,7 +775,7 @@ endtask
 
 // an FLR while firmware runs the deletion of an SQ of VF 1
 task automatic flr_case_deletion();
-  localparam string NAME = "flr_parked (queue deletion)";
+  localparam string NAME = "flr_qdel";
   u64 x;
   u64 done;
   nd_cmd del;
@@ -813,7 +809,7 @@ endtask
 
 // FW_FUNC_RESET of VF 1 while firmware holds AERs and a transfer runs
 task automatic flr_case_held();
-  localparam string NAME = "flr_parked (firmware holds commands)";
+  localparam string NAME = "flr_fw_held";
   u64 ended;
   nd_cmd ident;
   flr_case_start();
@@ -842,7 +838,7 @@ endtask
 
 // rst_n in mid-traffic with VFs running and an FLR under way
 task automatic flr_case_rst_n();
-  localparam string NAME = "flr_parked (rst_n)";
+  localparam string NAME = "flr_rst_n";
   bit [31:0] value;
   sriov_boot(2);
   flr_pairs(2, 32);
@@ -882,27 +878,25 @@ task automatic flr_case_rst_n();
   settle(400000);
 endtask
 
-task automatic test_flr_parked();
-  max_cycles = 4_000_000;
-  flr_case_parked();
-  flr_case_unfetched();
-  flr_case_mailbox();
-  flr_case_writes();
-  flr_case_lists();
-  flr_case_deletion();
-  flr_case_held();
-  flr_case_rst_n();
-  expect_func_checked("flr_parked");
-endtask
-
+// Each case is a test of its own, so that every run stays well inside the
+// time limit of one simulation.
 task automatic run_flr_test(string name, output bit found);
   found = 1;
+  max_cycles = 2_000_000;
   case (name)
     "flr_mid_traffic": test_flr_mid_traffic();
     "flr_all_vfs": test_flr_all_vfs();
     "vf_ccen_clear": test_vf_ccen_clear();
     "fw_func_reset": test_fw_func_reset();
-    "flr_parked": test_flr_parked();
+    "flr_parked": flr_case_parked();
+    "flr_unfetched": flr_case_unfetched();
+    "flr_mailbox": flr_case_mailbox();
+    "flr_writes": flr_case_writes();
+    "flr_lists": flr_case_lists();
+    "flr_qdel": flr_case_deletion();
+    "flr_fw_held": flr_case_held();
+    "flr_rst_n": flr_case_rst_n();
     default: found = 0;
   endcase
+  if (found) expect_func_checked(name);
 endtask

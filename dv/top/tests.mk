@@ -353,5 +353,29 @@ vf_ccen_clear_SEEDS := 1
 TOP_TESTS += fw_func_reset
 fw_func_reset_SEEDS := 1
 
+# FLR with CQEs parked behind a withheld head, SQEs unfetched, a full
+# mailbox, 128 KiB Writes, SGL list reads, a queue deletion, firmware holding
+# commands, and rst_n in mid-traffic
 TOP_TESTS += flr_parked
 flr_parked_SEEDS := 1
+
+TOP_TESTS += flr_unfetched
+flr_unfetched_SEEDS := 1
+
+TOP_TESTS += flr_mailbox
+flr_mailbox_SEEDS := 1
+
+TOP_TESTS += flr_writes
+flr_writes_SEEDS := 1
+
+TOP_TESTS += flr_lists
+flr_lists_SEEDS := 1
+
+TOP_TESTS += flr_qdel
+flr_qdel_SEEDS := 1
+
+TOP_TESTS += flr_fw_held
+flr_fw_held_SEEDS := 1
+
+TOP_TESTS += flr_rst_n
+flr_rst_n_SEEDS := 1
