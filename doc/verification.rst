@@ -456,7 +456,7 @@ flr_all_vfs              every FLR request rises in one cycle while the
                          PF and 8 VFs run the random mix: each done
                          comes within the slowest drain (the last host
                          response, back end done or firmware post of a
-                         VF after x, plus 12 cycles) and 7 cycles per
+                         VF after x, plus 16 cycles) and 7 cycles per
                          VF of clear steps
 vf_ccen_clear            CC.EN of VF 1 cleared in mid-traffic: RDY
                          falls, AQA, ASQ, ACQ and the vector masks are

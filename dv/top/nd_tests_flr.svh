@@ -5,8 +5,9 @@ localparam int CLEAR_STEP_CYCLES = 7;
 
 // From the last host response, back end done or firmware post of a VF to the
 // end of its wait: the R or B register, three cycles to the tag count, the two
-// cycles running, the join of the clear vector and a few cycles of margin.
-localparam int DRAIN_LAG = 12;
+// cycles running and the join of the clear vector, about 7 after a CQE
+// response, and as much again for a back end done to free its tag.
+localparam int DRAIN_LAG = 16;
 
 bit flr_halt[int];
 
