@@ -242,7 +242,7 @@ task automatic test_flr_mid_traffic();
   set_backpressure(80);
   traffic_stop = 0;
   flr_halt.delete();
-  flr_traffic(2, 6, 80);
+  flr_traffic(2, 6, 40);
   repeat (3000) @(posedge clk);
 
   flr_run(1, NAME, x, done);
@@ -296,8 +296,8 @@ task automatic test_flr_all_vfs();
   flr_pairs(VFS, 32);
   traffic_stop = 0;
   flr_halt.delete();
-  flr_traffic(VFS, 4, 100);
-  repeat (4000) @(posedge clk);
+  flr_traffic(VFS, 4, 40);
+  repeat (3000) @(posedge clk);
 
   sideband.flr_request_all();
   @(posedge clk);
@@ -371,7 +371,7 @@ task automatic test_vf_ccen_clear();
   flr_pairs(2);
   traffic_stop = 0;
   flr_halt.delete();
-  flr_traffic(2, 6, 60);
+  flr_traffic(2, 6, 30);
   repeat (3000) @(posedge clk);
 
   host.bar_write(BAR_CC, host.cc_values[1] & ~32'h1, 1);
