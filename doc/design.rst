@@ -33,8 +33,9 @@ nd_wdma     device-to-host data                   beat queue, burst buffer,
                                                   write tracker
 nd_cq       CQE posting, holding lists, drain     link RAM, outstanding writes
 nd_irq      coalescing, MSI-X writes, pending     per-vector counts and timers
-nd_ctl      CSTS, enable, drain, shutdown,        two state machines
-            queue deletion
+nd_ctl      CSTS, enable, drain, shutdown,        two state machines, per-VF
+            queue deletion, VF enable and         reset vectors
+            function reset
 =========== ===================================== ==============================
 
 Control state is reset and RAM contents are not. At the end of a controller
@@ -234,6 +235,49 @@ bit 8 is the OR of FW_FUNC_RST, not a flop of its own).
 The function table and the vector owners sit in ``nd_regs_func`` and the VF
 admin registers in ``nd_regs_vfcfg``.
 
+For the function reset of a VF, nd_regs does the following. Bit 0 of
+``ctl_func_stop``, ``ctl_func_flr`` and ``ctl_func_rip`` is ignored, so the
+PF is never stopped and a build with NUM_VF = 0 behaves as before whatever
+these inputs hold.
+
+* A doorbell takes the stop bit of its function in the handshake cycle,
+  next to RDY, and ORs in the stop bit of the lookup cycle on its way into
+  C. A doorbell whose function was stopped in either cycle is dropped in C
+  without a commit or an event. The commit still comes in C, so the
+  doorbell keeps its three cycles, and a doorbell checked in the cycle the
+  stop rises commits, one cycle before nothing of the VF may leave.
+* The function term of each vector mask ORs in the stop bit of the owner.
+  ``ctl_func_stop`` leaves a flop of nd_ctl, so it skips the register that
+  the PCIe port bits go through, and ``regs_msix_mask`` is set in the cycle
+  after the stop rises and clears in the cycle after it falls. Vector
+  Control reads still show the table's own mask bit.
+* A FW_FUNC_RESET write with a function from 1 to NUM_VF gives a
+  ``regs_func_rst_valid`` pulse in the cycle after it fires. Any other
+  function sets the reject flag with that function and offset 0x28.
+* FW_FUNC_RST is NUM_FUNC flops in ``nd_regs_func``. A bit of
+  ``ctl_func_rst_take`` sets its flop at the next edge, and a W1C write of
+  FW_FUNC_RST_LO or FW_FUNC_RST_HI clears the bits written as 1 except those
+  set in the same cycle. FRST in FW_IRQ_STATUS is the OR of the flops, and
+  ``fw_irq`` follows it one cycle later, as for every cause. RIP in
+  FW_FUNC_CTL_STATUS is ``ctl_func_rip`` of the selected function.
+* The BAR0 slave registers ``ctl_func_flr``. A write fires as before, with
+  its B response, but acts on nothing while the FLR bit of its function is
+  high in both the flop and the input, which is from the cycle after the
+  rise until the fall. A read whose data is formed in such a cycle returns
+  0.
+* In the clear step (``ctl_func_clear_valid`` in c1) every vector whose
+  owner is the function is compared in c1 and joins the vector-clear path
+  of an owner change, so ``regs_vec_clear`` is high in c2 and c3. With
+  ``flr`` the mask flops of those vectors are set at the same edge as the
+  clear starts. With ``offline`` ONLINE of the function clears at that edge,
+  over a firmware write in the same cycle. With ``regs`` CC of the function
+  clears at that edge, over a BAR0 write, and the written flags of its five
+  dwords in ``nd_regs_vfcfg`` clear too. A dword whose flag is clear reads
+  0 and its next write clears the bytes its strobes skip, exactly as after
+  ``rst_n``, so AQA, ASQ and ACQ are 0 from c2 without a RAM write, and
+  neither nd_ctl nor BAR0 waits for the RAM port. A clear of function 0 or
+  a function above NUM_VF does nothing.
+
 Queue context
 -------------
 
@@ -251,7 +295,9 @@ SQ base, size, CQID      RAM of nd_sqfetch                creation
 CQ base, size, vector,   RAM of nd_cq                     creation
 IEN
 SQ class                 flops                            creation
+SQ and CQ owner          flops                            creation
 valid bits               flops                            creation, deletion,
+                                                          function clear,
                                                           controller reset
 SQ tail                  flops                            doorbell
 SQ fetch head            flops                            nd_sqfetch
@@ -289,6 +335,22 @@ uses the bits to refuse a range write that would move a vector from under a
 live CQ. NVMe lets two CQs share a vector, and then the first deletion
 clears the bit although the other CQ still uses the vector. We accept that,
 because the bits only back up firmware's own range rule.
+
+The owner of every CQ is also kept in flops, written when the CQ is
+created, so a CQ created without its SQ has an owner of its own. They leave
+the unit as ``qctx_cq_owner_vec`` for nd_cq and nd_ctl. The clear step of a
+function reset (``ctl_func_clear_valid`` with ``ctl_func_clear_func``)
+compares the owner flops of every SQ and every CQ with the function, and
+each one that matches is disabled at the next edge, as a deletion disables
+it, with a creation of the same cycle winning as it does over a deletion.
+So a pair exists no longer from the cycle after the pulse (c2). The clear
+also unbinds the vectors of the function's CQs. Rather than compare the
+vector of every CQ with every vector, each vector keeps in flops the owner
+of the CQ that set its bound bit last, and the clear step clears every bound
+bit whose owner is the function. A CQ of another function on the same
+vector (which firmware's range rule does not allow) would lose its bound bit
+too, as with two CQs on one vector at a deletion. The ``flr``, ``regs``
+and ``offline`` flags of the clear are used only by nd_regs.
 
 A VF's admin pair is loaded by nd_ctl with one pulse,
 ``ctl_vf_load_valid``, carrying the function, QBASE, VBASE, AQA, ASQ and
@@ -533,6 +595,38 @@ The weighted credits, CC.AMS and FW_ARB are the PF's, a VF's QPRIO is
 ignored, and the burst of every VF grant is 2^AB of the PF's FW_ARB like any
 other.
 
+A function reset stops the SQs of its VF in the arbiter. The stop bit of
+every function is ANDed into its room flags, so the multiplexer of NUM_FUNC
+inputs that already selects the room of each SQ by its owner also takes the
+stop, and the SQs of a stopped function leave the work register in the
+cycle after ``ctl_func_stop`` rises, whatever work nd_qctx still shows for
+them. Their candidates are gone one cycle later. A candidate registered in
+the cycle the stop rose can still belong to the stopped function, so the
+stop bit of every SQ's owner is also registered beside the work register,
+and stage 2 passes over an admin, VF or fallback candidate whose SQ has it
+set. Only these three groups can hold an SQ of a VF. A grant decided in the
+cycle the stop rises is registered and goes on to nd_sqfetch, which retires
+it, and no grant of the function is decided after that cycle.
+
+``sqarb_func_busy`` is registered from the SQs of each function in the
+work register (with the stop mask), the candidate registers and the grant
+mask, which holds a grant from its grant register to its ``sqfetch_done``.
+The done comes two cycles after the count raise of its fetch, so the tag
+count of nd_tags already holds the SQEs when the busy bit falls a cycle
+after the mask has cleared. For example, take a VF whose SQs hold rung SQEs
+and whose stop rises in cycle s. Its SQs leave the work register in s + 1
+and the candidates in s + 2, so with no grant of it in flight its busy bit
+is low from s + 3. If a grant of it was decided in s, the busy bit stays
+high until the cycle after the done has cleared the mask.
+
+The stop adds no register to the doorbell path, so the idle latency of 10
+cycles and the urgent bound of 24 cycles are unchanged. It adds an AND term
+to the room multiplexer in front of the work register, an AND-OR of the
+registered stop bits with the candidate of each of the three groups ahead of
+stage 2, which runs beside the credit compares, and the busy reduction, an
+owner compare per SQ and function into a register. These have not yet been
+through ``make synth-sqarb``.
+
 SQE fetch
 ---------
 
@@ -610,6 +704,44 @@ For example, take R = 8, a VF with TAG_QUOTA 20 that holds 9 tags and a
 burst of 4 SQEs of the same VF in F2 during FS. A grant of 8 on another SQ
 of that VF is cut to 20 - 8 - 9 - 4 = -1, so to zero, and is returned whole.
 
+The stop of a function is checked where the read is decided and again
+before the AR is shown. In FS nd_sqfetch selects the stop bit of the
+grant's owner and registers it beside the burst. A grant whose function is
+stopped in its FS cycle is retired in F2 as a zero-length fetch: no count
+raise, no slot, no AR and no fetch head write, and the whole burst comes
+back with ``sqfetch_done_unused``, ``sqfetch_rfd`` and ``sqfetch_slot_free``
+as for a grant on an empty SQ. A grant that goes ahead in F2 in the cycle
+its stop rises may show its AR in that cycle, and no AR of the function is
+shown for the first time after it.
+
+Every fetch slot keeps a stop flag, which is set from its F2 cycle on in
+any cycle in which the stop bit of its function is high (a selection per
+slot, registered). An AR waiting in the AR queue that has not yet been
+shown is popped without a handshake once its slot's flag is set, and the
+slot is marked complete with no beats. The flag of the slot at the head of
+the AR queue is registered a cycle ahead, so the AR valid is one gate
+deeper than before. An AR that has been shown is held until it is taken,
+as the handshake requires.
+
+When a slot with its flag set reaches the front of the ring before any of
+its SQEs has gone to nd_tags, it is dropped as a failed read is, in ring
+order and once all its beats are in: its SQEs leave the queue and function
+counts with the slot's epoch, and its credits and slot come back, but CSTS.CFS
+is not set and no event is posted, also when the read failed. A slot whose
+first SQE has already been handed over retires in full, and nd_tags drops
+the rest at decode. For example, take a VF whose stop rises in cycle s
+while one read of 4 SQEs of it is on the host and another of 4 waits
+unshown in the AR queue behind an AR of the PF. The queued one leaves the
+queue without an AR when it reaches the head. The first is dropped at
+retire once its last beat is in and the slots before it have retired, and
+the second once the PF's read ahead of it has retired, each lowering the
+VF's count by 4.
+
+The port rule of a function reset (no AR of the VF after x + 6) assumes
+that the host takes ARs. An AR that nd_sqfetch showed before the stop and
+that waits for a stalled read multiplexer, or that waits in the register
+slice of the multiplexer, is still sent when the host takes it.
+
 Command table
 -------------
 
@@ -646,6 +778,21 @@ the completion record all carry the function. A held Read keeps its function
 in its word of the held command RAM, so the back end command it sends later
 needs no table read. The command error event takes the function from the
 record table with the record.
+
+Decode also drops the SQEs of a stopped function (Function reset under
+Control). The NS_ATTACH register loads the stop bit of the offered
+function beside the namespaces, so an SQE taken in cycle t is dropped when
+the stop bit of its function was high in t - 1, and dispatch keeps its
+latency. A dropped SQE still takes its tag and writes its table entry,
+with no route and nothing to wait for, so the join never finishes it. In
+the cycle after the write, or later if nd_cq frees a tag in that cycle, S1
+frees the tag through the free port that ``cq_free`` uses, and the tag
+comes back to the FIFO, its queue and function counts fall and its credit
+returns on ``tags_free`` exactly as after a completion, but without a
+record. The two frees never meet, because S1 waits for a cycle without
+``cq_free``. An SQE that has passed decode when the stop rises is left
+alone, so a mailbox entry of a stopped function that waits behind a full
+mailbox still reaches firmware, which posts it while RIP is set.
 
 A firmware transfer gets the function of its tag from a read of the queue
 table, which nd_regs asks for before it loads the walker. The read port of
@@ -1106,6 +1253,26 @@ bad offset, a bad descriptor, a short SGL or an error on a list read) every
 later segment of the tag is an error segment with the code, and a tag with its
 abort mark set gets bucket segments, so a mover always reaches the last byte.
 
+A walk of a stopped function (Function reset under Control) is treated as
+one with its abort mark. w1 selects the stop bit of the walk's function, the
+load's own for a load, and ORs it into the registered abort mark, so its
+segments are bucket segments, it wants no refill, and the prefetch starts
+no stream for it and drops its stream. The list fetch makes sure no read of
+a stopped function reaches the bus later than a cycle after the stop bit
+rises. Each read ID registers the stop bit of its function every cycle
+(the new function in the cycle it is taken), the AR pick skips IDs whose
+bit is set, and one such queued ID per cycle ends as a failed read without
+a bus access. Its fill goes down the pipeline as for an SLVERR, which the
+stopped walk never reaches, and a first line of a held load that ends this
+way gives the report at once, so the Read dispatches and finishes. A
+prefetch read of a stopped function in the holding register is answered
+with one failed last beat in a cycle without read data. ``ptrwalk_func_busy``
+is registered from the next state of one bit per read ID and pool line, set
+when the AR register loads the read and cleared by its last beat, so it
+rises with ``ptrwalk_arvalid`` and falls the cycle after the last beat has
+passed the read data register. A refused refill of a stopped walk keeps its
+pending bit until its retry, which finds the mark at w4 and clears it.
+
 Refused refills
 ~~~~~~~~~~~~~~~
 
@@ -1510,6 +1677,22 @@ still goes out. In the same way read addresses leave through a two-entry
 register slice, so ``rdma_arready`` ends in the slice and not in the issue
 decision with the slot table writes behind it.
 
+The stop of a function acts through the same registers. Beside each of the
+three mark selects we select the ``ctl_func_stop`` bit of the function that
+the job carries for ``rdma_aruser`` and OR it into the mark before its flop,
+so a job of a stopped function is handled exactly as an aborted one. The
+request stage asks the walker for nothing more, the issue stage takes a slot
+without a read, and the realigner ends the H2D packet with TLAST and
+``h2d_tuser``. A read decided in the cycle the stop rises still goes out,
+and no read of the function is decided after that. The select is 64 to 1
+on six bits, much smaller than the mark's, so it adds no stage. Note that a
+read decided before the stop can wait in the spare entry of the AR slice
+while ``rdma_arready`` is low and is presented when the main entry leaves,
+so under back-pressure it reaches the read multiplexer later than a cycle
+after the stop, as it does after an abort mark. The finish of a stopped job
+may carry no error where the walk failed behind its early end, because the
+segments after the early end are dropped unread.
+
 The stages sit in modules of their own under ``nd_rdma``. ``nd_rdma_req``
 holds the job queue, the request stage and the segment FIFO,
 ``nd_rdma_issue`` cuts the segments into reads and keeps the abort marks, the
@@ -1536,6 +1719,18 @@ two bursts wait for their W beats, so data AWs never fill the write
 multiplexer's order queue and a CQE or MSI-X address behind them is taken at
 once. Dropped segments (bucket, error, abort, or a tag whose earlier write
 failed) are consumed at one beat per cycle.
+
+The stop of a function counts as an abort mark on every tag of that
+function. The ``ctl_func_stop`` bit of the segment's function is ORed into
+the mark at both places where the mark acts: at the load of a segment,
+which is then dropped whole, and in the flop that stops the active segment
+part way. A beat of a stopped function is thus never put in the burst
+buffer later than one cycle after the stop rises, and an open burst is
+closed with the beats it already holds. Bursts already in the AW queue are
+written and finish normally, because their W beats may have left ahead of
+the AW. While W or the write multiplexer holds them back, the eight bursts
+of that queue and the closed one can present their AW after the stop, as
+they do after an abort mark.
 
 Every AW enters a 64-entry in-order tracker with its tag and a flag for the
 command's last burst. When a command's last byte is consumed without a write
@@ -1652,6 +1847,36 @@ event carries that function. The record carries the local SQID of its command,
 which goes into the CQE's SQID field, while the global SQID still addresses
 the SQ head read in C1. No stage is added.
 
+A function reset stops the CQE writes of its function (``ctl_func_stop``).
+C2 and C3 each keep a flop with the stop bit of the owner of the record
+they will hold in the next cycle, selected from ``ctl_func_stop`` by the
+owner that C1 read (or that the stage already holds). A record in C2 whose
+flop is set is freed without a CQE, as under ``ctl_discard``, and neither
+parks nor posts. A record in C3 whose flop is set before its address has
+shown on the port is freed too, and its slot stays unwritten, since the
+tail write has already left and the clear step deletes the CQ anyway. An
+address that has shown stays until it is taken, as AXI requires. So an
+address decided in the cycle the stop rises never shows, and no new CQE
+address of the function shows from the cycle after the stop. The free
+channel serves B responses first, then C3, then C2. The stop flops only
+gate the existing decisions, so the CQE latency is unchanged.
+
+Parked tags of a stopped function would wait for a head doorbell that the
+host never writes. nd_cq therefore keeps the stop bit of every CQ's owner
+in flops, selected by the owner flops of nd_qctx (``qctx_cq_owner_vec``),
+and the drain treats every CQ whose flop is set as marked. Each parked tag
+is replayed through nd_tags and freed in C2 like any other record of the
+function.
+
+``cq_func_busy`` tells nd_ctl which functions still have work here. A CQ
+is busy with a record in the skid buffer or C0 to C2, a parked tag or a
+replay in flight, or a CQE write from its post to its B response (the same
+per-CQ busy that a queue deletion waits on). Each function ORs the busy bits
+of the CQs it owns, by the owner flops, and the output is the OR of that
+term in the last two cycles, registered. It is high from the second cycle
+after a record arrives and falls in the third cycle after the B response
+of the function's last CQE write.
+
 Interrupts
 ----------
 
@@ -1726,6 +1951,15 @@ of one vector while an old message still waits bring the bit back to its old
 value, and that message would then set the pending bit of the new owner, so
 the new owner could see one spurious message after its unmask. No message
 goes out under the wrong function in that case.
+
+``irq_func_busy`` tells nd_ctl which functions have a message on its way.
+The function of a message is known only from the table answer, so nd_irq
+counts the messages of every function from the answer until the B response
+or the drop of a masked message, and registers a busy bit from the next
+count. A function is busy from the second cycle after the table read. An
+answer dropped at once under a mask still makes its function busy for one
+cycle. The stop of a function reaches nd_irq only through the vector masks
+from nd_regs.
 
 Control
 -------
@@ -1856,10 +2090,11 @@ nd_regs     doorbells dropped (no commit, no event); the function term of the
             scan of nd_irq treat the function's vectors as masked
 nd_sqarb    the function's SQs leave the work register and are no candidates;
             a grant already registered goes on to nd_sqfetch
-nd_sqfetch  a grant not yet on the AR channel is retired without a read, as a
-            zero-length fetch; the SQEs of a read already issued are dropped
-            when they return, as after a failed read but without CFS or an
-            event, and their counts fall
+nd_sqfetch  a grant not yet at its AR decision (F2) is retired without a
+            read, as a zero-length fetch, and a queued AR not yet shown is
+            dropped; the SQEs of a read already issued or dropped from the
+            queue are dropped at retire, as after a failed read but without
+            CFS or an event, and their counts fall
 nd_tags     an SQE of the function not yet dispatched (to the back end, the
             mailbox or the hold) is dropped at decode and its tag freed
             without a record, as a dropped SQE is
@@ -1867,8 +2102,10 @@ nd_ptrwalk  no list or first-line read; segments are bucket segments, as for
             a tag with its abort mark, and a held Read's first-line report is
             given without the read
 nd_rdma     a job of the function is treated as a job whose tag has its abort
-            mark: no host read, and its H2D packet ends with ``h2d_tuser``
-nd_wdma     bytes are consumed without a host write, as for an abort mark
+            mark: no host read, and its H2D packet ends with ``h2d_tuser``;
+            a read already in the AR slice still goes out
+nd_wdma     bytes are consumed without a host write, as for an abort mark; a
+            burst already in the AW queue is written
 nd_cq       no CQE write: records of the function are freed as under
             ``ctl_discard``, and every CQ whose owner is stopped and that has
             parked tags is marked for replay, so its parked tags are freed the
@@ -1881,7 +2118,9 @@ Each unit registers the bit of the function it is deciding for (a
 NUM_FUNC-to-1 selection of the flop vector), so a transaction decided in
 the cycle the stop rises can still leave the unit one cycle later, and
 none after that. The host multiplexers add their register slices, which is
-why the port rule is x + 6. nd_cq takes the owner of every CQ from owner
+why the port rule is x + 6. The movers decide a read or a burst ahead of its
+address, and what they decided before the stop can still wait behind
+back-pressure, as the sections on the two movers describe. nd_cq takes the owner of every CQ from owner
 flops of nd_qctx (``qctx_cq_owner_vec``), since its parked CQs are found by
 owner and not through a record.
 
@@ -1892,14 +2131,24 @@ its work, candidate or grant registers and no grant of it is in flight to
 nd_sqfetch (``sqarb_func_busy``), nd_ptrwalk has no list, prefetch or
 first-line read of it outstanding (``ptrwalk_func_busy``), nd_cq has no
 record, parked entry or unanswered CQE write of it (``cq_func_busy``),
-nd_irq has no message of it between the table read and its B response
+nd_irq has no message of it between the table answer and its B response
 (``irq_func_busy``), the queue deletion machine is not working on a pair
 it owns, and no enable of it is in service (from its pick to its RDY or
-CFS). Each busy vector is registered in its unit and stays high through
-the hand-over to the next holder. ``cq_func_busy`` falls the cycle after
-the B of the last CQE write, and the tag count and a table read of nd_irq
-for its message follow three cycles after that B, so the two cycles
-running cover that hand-over.
+CFS). Each busy vector is registered in its unit. ``cq_func_busy`` falls
+in the third cycle after the B of the last CQE write. The message of that
+CQE is read from the MSI-X table in the second cycle after the B and makes
+``irq_func_busy`` rise in the fourth, so at most one cycle between them has
+neither bit high, and the two cycles running cover that hand-over.
+
+nd_ctl counts the idle cycles only while the stop bit is high, and the wait
+of a VF is over in the cycle after its second idle cycle. A VF with nothing
+in flight is therefore picked at x + 4 at the earliest, its clear pulse
+comes at x + 5 and its reset ends at x + 10. The deletion machine holds the
+wait of the owners of both the SQ and the CQ of the pair it works on, taken
+from ``qctx_sq_owner`` and ``qctx_cq_owner_vec`` when the deletion is
+accepted, from that cycle until its done. A deletion accepted in the pick
+cycle itself is not seen. It can only be on a pair that is idle, so it ends
+a few cycles later, before the VF can be enabled again.
 
 A VF whose wait is over joins the clear vector. A round-robin pick takes
 one VF of it per clear step, and its payload is latched at the pick:
@@ -1925,8 +2174,10 @@ c6    RDY of the VF 0, CFS cleared (FLR) or set (FW_FUNC_RESET without
 A cause taken for a VF in reset before its pick (c0) is merged into it. A
 cause taken from c0 on is kept and starts a new reset in the cycle after
 c6. The level cause (CC.EN 0 with RDY 1) is not taken while the VF is in
-reset. The VF enable machine serves no VF that is in reset, and a CC.EN
-rise during the reset stays pending. An enable in service when a reset of
+reset. The VF enable machine serves no VF that is in reset or has a reset
+due (a cause kept from c0 on, or taken in c6), and a CC.EN rise during the
+reset stays pending. If the FLR request falls before done has risen, done
+is not raised and ``ctl_func_flr`` falls once the reset has ended. An enable in service when a reset of
 its VF is taken holds the wait until its RDY or CFS, and its pair is then
 disabled by the clear step, so RDY is 0 at the end of every reset. The
 PF's drain and the VF resets run side by side, and each ends on its own
@@ -2496,13 +2747,14 @@ Function table and control, from nd_regs and nd_ctl:
      - nd_cq
      - nd_ctl
      - level, registered: a record, parked entry or unanswered CQE write
-       of a CQ the function owns
+       of a CQ the function owns, from the second cycle after the record
+       arrives to the second cycle after the B response
    * - ``irq_func_busy``
      - NUM_FUNC
      - nd_irq
      - nd_ctl
-     - level, registered: a message of the function between its table read
-       and its B response
+     - level, registered: a message of the function, from the cycle after
+       its table answer to its B response or its drop
    * - ``ctl_func_clear_valid``, ``ctl_func_clear_func``,
        ``ctl_func_clear_flr``, ``ctl_func_clear_regs``,
        ``ctl_func_clear_offline``
@@ -2541,7 +2793,7 @@ Queue context:
    * - ``qctx_sq_owner``
      - NUM_Q x FUNC_W
      - nd_qctx
-     - nd_sqarb
+     - nd_sqarb, nd_ctl
      - level, registered (flops beside the class), changes with the valid
        bit one cycle after a creation is applied
    * - ``qctx_sq_admin``

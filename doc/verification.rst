@@ -556,6 +556,21 @@ carry a function that some load was given. The bound checker
 ``nd_ptrwalk_func_chk`` checks each walk read exactly, against the function
 its tag was loaded with.
 
+The stop of a function runs in ``stop_phase``, with every other command on a
+function that is never stopped. Each stopped command has a VF of its own,
+whose stop bit rises before a given segment, before the load (PRP and SGL
+walks, held Reads), in the cycle in which a list read of the walk is
+decided, or in the cycle in which a prefetch read of its stream is taken,
+and falls when the command has ended. The reference walker gives bucket
+segments from the stop on, as for an abort mark. Every list read must leave
+the AR channel no later than a cycle after the stop bit of its function
+rose, and the function's bit of ``ptrwalk_func_busy`` must be set while the
+read is on AR. A held Read of a stopped function must be reported once,
+whether or not its first lines were read. The bound checker
+``nd_ptrwalk_stop_chk`` asserts the same two rules in every run, and the
+busy bit for every read until its last beat. The parameter set with
+NUM_VF = 0 runs beside the default ones.
+
 Functions in the tags unit test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -591,6 +606,18 @@ firmware count and old count equals a shadow kept from the events that
 nd_tags_func takes, the old count being the tags and SQEs of the function
 that carry the old epoch outside firmware. Parameter sets with NUM_VF = 0 run
 beside the default.
+
+In ``stop_phase`` the testbench first keeps one VF stopped while every
+function sends commands, and then raises and lowers the stop bits of random
+VFs, so that several are stopped at once, and raises the bit of the next
+SQE's function in the cycle it may be decoded. The model drops an SQE taken
+in a cycle after the stop bit of its function was high: it must reach
+neither the mailbox, the walker nor the back end, and its tag must be freed
+without a record, a fresh tag in allocation order, with its class on
+``tags_free`` and its queue and function counts lowered with the timing of
+a free. An SQE decoded in the cycle its stop bit rose must be dispatched.
+The bound checker ``nd_tags_chk`` asserts that no dropped SQE is
+dispatched and that the drop free never meets a free of nd_cq.
 
 ======================== ======================================================
 Scenario                 Stimulus and what it checks
@@ -685,6 +712,22 @@ QID and epoch of every SQE, the function of every count raise and fall, and
 the function of the CFS set and the event of a failed read. A zero burst must
 issue no read and return its slot and credits whole.
 
+Both testbenches drive ``ctl_func_stop`` in stop episodes of one VF or of
+several at once, while the other functions keep running, and the stop is
+often raised for the function being granted or in the fetch pipeline. The
+arbiter model takes a stopped function's SQs out of the work it sees, passes
+over a candidate whose function was stopped in the cycle before, and predicts
+``sqarb_func_busy`` of every function in every cycle from its work,
+candidates and grants in flight. A directed phase stops two VFs whose SQs
+still hold rung SQEs: no grant of them may follow, their busy bits must fall
+within 100 cycles, the other functions must still be granted, and after the
+stop the first VF must be granted again. In the fetch model a grant whose
+function is stopped in its FS cycle reads nothing and returns its whole
+burst, a queued AR not yet shown is dropped once its function has been
+stopped, and a read whose function stopped before retire reached it is
+dropped with a count fall and no CFS or event. A phase with AR acceptance
+at 15% and short stops fills the AR queue. NUM_VF = 0 runs without stops.
+
 Command table unit test
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -729,6 +772,51 @@ Phase                     Stimulus and what it checks
                           withheld: the held vector and the busy flag clear,
                           and nothing reaches the back end
 ========================= =====================================================
+
+Function reset in the register unit test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench of nd_regs in ``dv/unit/regs`` drives the reset inputs as
+nd_ctl would and predicts every outcome from a model written from the
+register map and the function reset rules. Each phase runs in every
+parameter set, and with NUM_VF = 0 it checks that nothing changes.
+
+============================= =================================================
+Phase                         Stimulus and what it checks
+============================= =================================================
+``test_func_reset_regs``      FW_FUNC_RESET of the PF, of every VF and of
+                              functions past NUM_VF, with random bits 31:6:
+                              one request with its function for a VF, REJ with
+                              function and offset 0x28 otherwise. Takes set
+                              FW_FUNC_RST (never bit 0), W1C clears, a take in
+                              the cycle of a clear of its bit, FRST alone
+                              raising ``fw_irq`` a cycle after the set, FRST
+                              untouched by a W1C of FW_IRQ_STATUS, and RIP of
+                              the selected function only
+``test_stop_doorbells``       random doorbells of every function while a random
+                              set of VFs is stopped: a stopped function's
+                              doorbells give no commit and no event, the others
+                              are checked as before
+``test_stop_meets_doorbell``  the stop rising before, in and after the
+                              handshake, lookup and check cycles of one
+                              doorbell, and falling in its lookup or check
+                              cycle; a commit comes two cycles after the
+                              handshake
+``test_stop_mask``            the stop of one and of two VFs masks their
+                              vectors a cycle after it rises and releases them
+                              a cycle after it falls, other vectors and Vector
+                              Control unchanged
+``test_flr_bar``              FLR rising and falling in a stream of one write
+                              per cycle (the write in the rise cycle is taken,
+                              later ones dropped), then a held FLR: every write
+                              dropped, every read 0, another function served
+``test_clear_step``           the clear step with each of the eight flag sets,
+                              with the VF stopped and RDY 1, twice: vectors
+                              cleared for two cycles, masks, ONLINE, CC, AQA,
+                              ASQ and ACQ, the nd_ctl read in the next cycle, a
+                              neighbouring VF untouched, and a strobed write
+                              after the clear
+============================= =================================================
 
 Coverage
 --------
@@ -868,6 +956,13 @@ VF enable passed, failed, a    ``c_ctl_vf_load``, ``c_ctl_vf_fail``,
 rise while ready, and the PF   ``c_ctl_vf_rise_while_ready``,
 drain meeting an enable        ``c_ctl_vf_pending_at_drain_end``,
                                ``c_ctl_vf_check_in_drain``
+function reset of a VF by each ``c_ctl_fr_level``, ``c_ctl_fr_flr``,
+cause, a second cause merged   ``c_ctl_fr_firmware``, ``c_ctl_fr_merge``,
+or kept for a new reset,       ``c_ctl_fr_keep``, ``c_ctl_fr_kept_start``,
+several VFs waiting and ready  ``c_ctl_fr_waiting_several``,
+at once, a wait held by an     ``c_ctl_fr_pick_of_several``,
+enable or a deletion, and CFS  ``c_ctl_fr_enable_held``,
+set at the end                 ``c_ctl_fr_delete_held``, ``c_ctl_fr_cfs_set``
 doorbell of another function,  ``c_qctx_doorbell_other_owner``,
 VF admin pair load meeting     ``c_qctx_vf_load_meets_create``,
 firmware creations             ``c_qctx_create_hold_two``
@@ -878,6 +973,41 @@ admin SQ after an admin grant  ``c_sqarb_admin_yields_to_urgent``
 while the PF's urgent SQ waits
 SQE burst cut to the quota     ``c_sqfetch_room_cut``, ``c_sqfetch_room_zero``
 room of its function
+stop of a function in the      ``c_cq_stop_free_c2``, ``c_cq_stop_free_c3``
+completion engine, its parked  (address withdrawn before it showed),
+CQEs freed, and an address     ``c_cq_stop_aw_shown``, ``c_cq_stop_replay``,
+shown before the stop          ``c_cq_func_busy_two``
+message answer dropped under   ``c_irq_func_answer_dropped``,
+a mask, busy functions         ``c_irq_func_busy_two``
+clear step of a function: CQ   ``c_qctx_clear_lone_cq``,
+without its SQ, a creation in  ``c_qctx_clear_meets_create``,
+the same cycle, bound vectors  ``c_qctx_clear_unbind``
+function stop in the arbiter   ``c_sqarb_stop_rung_sq`` (rung SQ of a stopped
+                               function), ``c_sqarb_stop_candidate_passed``
+                               (candidate registered as its stop rose),
+                               ``c_sqarb_stop_busy_fall``
+function stop in the fetch     ``c_sqfetch_stop_f2`` (grant retired in F2),
+                               ``c_sqfetch_stop_queued_ar`` (queued AR
+                               dropped), ``c_sqfetch_stop_read_dropped``
+function reset in nd_regs      ``c_regs_db_stopped``,
+                               ``c_regs_db_commit_at_stop`` (a commit in the
+                               cycle its function's stop rises),
+                               ``c_regs_rst_take_meets_clear``,
+                               ``c_regs_func_reset_request``,
+                               ``c_regs_func_reset_rejected``,
+                               ``c_regs_flr_write_dropped``,
+                               ``c_regs_clear_flr``, ``c_regs_clear_regs``,
+                               ``c_regs_clear_offline``
+SQE of a stopped function      ``c_tags_stop_drop``, ``c_tags_stop_drop_waits``
+dropped at decode              (its free waits for a free of nd_cq),
+                               ``c_tags_stop_rise_at_take`` (stop rising in
+                               the cycle of a decode)
+read of a stopped function     ``c_walk_stop_read_ended`` (a list read ended
+ended without the bus          without the bus), ``c_walk_stop_first_line``
+                               (a first line), ``c_walk_stop_prefetch_read``
+                               (a prefetch read),
+                               ``c_walk_stop_read_at_rise`` (a read decided
+                               in the cycle its stop rose)
 ============================== ================================================
 
 The target fails when a build or a run fails, when lines or branches are

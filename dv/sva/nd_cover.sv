@@ -119,24 +119,47 @@ bind nd_sqfetch nd_sqfetch_room_cover u_nd_sqfetch_room_cover (
     .room (sz_room_sat)
 );
 
-// write data responses
+// write data responses and function stops
 module nd_wdma_cover (
     input logic clk,
     input logic rst_n,
     input logic bvalid,
-    input logic [1:0] bresp
+    input logic [1:0] bresp,
+    input logic [63:0] stop,
+    input logic go_write,
+    input logic go_drop,
+    input logic cut_close,
+    input logic cut_done,
+    input logic [5:0] func
 );
+  logic [63:0] stop_q;
+  always_ff @(posedge clk) stop_q <= stop;
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n); c_wdma_slverr :
   cover property (bvalid && bresp == 2'b10);
+  c_wdma_stop_with_write :
+  cover property (go_write && stop[func] && !stop_q[func]);
+  c_wdma_stop_drops :
+  cover property (go_drop && stop[func]);
+  c_wdma_stop_closes_burst :
+  cover property (cut_close && cut_done && stop[func]);
+  c_wdma_stops_together :
+  cover property ($countones(stop & ~stop_q) > 1);
 endmodule
 
 bind nd_wdma nd_wdma_cover u_nd_wdma_cover (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .bvalid(wdma_bvalid),
-    .bresp (wdma_bresp)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .bvalid   (wdma_bvalid),
+    .bresp    (wdma_bresp),
+    .stop     (64'(ctl_func_stop)),
+    .go_write (u_pack.go_write),
+    .go_drop  (u_pack.go_drop),
+    .cut_close(u_pack.cut_close),
+    .cut_done (u_pack.cut_done),
+    .func     (u_pack.sg_func_q)
 );
 
 // aborts
@@ -203,25 +226,96 @@ endmodule
 
 bind nd_tags_func nd_tags_func_cover #(.NUM_VF(NUM_VF)) u_nd_tags_func_cover (.*);
 
+// read data responses and function stops
+// SQEs of stopped functions dropped at decode
+module nd_tags_stop_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic tags_sqe_take,
+    input logic tags_stop_q,
+    input logic tags_s1_valid_q,
+    input logic tags_s1_drop_q,
+    input logic tags_s1_written_q,
+    input logic cq_free_valid
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_tags_stop_drop :
+  cover property (tags_sqe_take && tags_stop_q);
+  c_tags_stop_drop_waits :
+  cover property (tags_s1_valid_q && tags_s1_drop_q && tags_s1_written_q && cq_free_valid);
+  c_tags_stop_rise_at_take :
+  cover property (tags_sqe_take && !tags_stop_q ##1 tags_stop_q);
+endmodule
+
+bind nd_tags_dispatch nd_tags_stop_cover u_nd_tags_stop_cover (.*);
+
 // read data responses
 module nd_rdma_cover (
     input logic clk,
     input logic rst_n,
     input logic rvalid,
-    input logic [1:0] rresp
+    input logic [1:0] rresp,
+    input logic [63:0] stop,
+    input logic fire_read,
+    input logic fire_stop,
+    input logic [5:0] func,
+    input logic h2d_cut
 );
+  logic [63:0] stop_q;
+  always_ff @(posedge clk) stop_q <= stop;
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n); c_rdma_slverr :
   cover property (rvalid && rresp == 2'b10);
+  c_rdma_stop_with_read :
+  cover property (fire_read && stop[func] && !stop_q[func]);
+  c_rdma_stop_ends_job :
+  cover property (fire_stop && stop_q[func]);
+  c_rdma_stops_together :
+  cover property ($countones(stop & ~stop_q) > 1);
+  c_rdma_stop_cut :
+  cover property (h2d_cut && stop != 0);
 endmodule
 
 bind nd_rdma nd_rdma_cover u_nd_rdma_cover (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .rvalid(rdma_rvalid),
-    .rresp (rd_rresp)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rvalid   (rdma_rvalid),
+    .rresp    (rd_rresp),
+    .stop     (64'(ctl_func_stop)),
+    .fire_read(u_issue.fire_read),
+    .fire_stop(u_issue.fire_stop),
+    .func     (u_issue.sg_func_q),
+    .h2d_cut  (h2d_tvalid && h2d_tready && h2d_tuser)
 );
+
+// reads of stopped functions ended without the bus
+module nd_ptrwalk_stop_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic drop_found,
+    input logic ahead_drop,
+    input logic ar_load,
+    input logic [31:0] stop_q,
+    input logic [4:0] pick_id,
+    input logic [31:0] first_q,
+    input logic [4:0] drop_id
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_walk_stop_read_ended :
+  cover property (drop_found);
+  c_walk_stop_first_line :
+  cover property (drop_found && first_q[drop_id]);
+  c_walk_stop_prefetch_read :
+  cover property (ahead_drop);
+  c_walk_stop_read_at_rise :
+  cover property (ar_load ##1 stop_q[$past(pick_id)]);
+endmodule
+
+bind nd_ptrwalk_fetch nd_ptrwalk_stop_cover u_nd_ptrwalk_stop_cover (.*);
 
 // segments the walker hands to the movers
 module nd_ptrwalk_cover (
@@ -425,6 +519,57 @@ bind nd_sqfetch nd_sqfetch_cover u_nd_sqfetch_cover (
     .fetch (sz_fetch),
     .rvalid(sqfetch_rvalid),
     .rresp (rd_rresp)
+);
+
+// function stop in the arbiter and the fetch
+module nd_sqarb_stop_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic stopped_work,
+    input logic stopped_candidate,
+    input logic busy_fall
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_sqarb_stop_rung_sq :
+  cover property (stopped_work);
+  c_sqarb_stop_candidate_passed :
+  cover property (stopped_candidate);
+  c_sqarb_stop_busy_fall :
+  cover property (busy_fall);
+endmodule
+
+bind nd_sqarb nd_sqarb_stop_cover u_nd_sqarb_stop_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stopped_work(|(qctx_sq_work & stop_sq_q)),
+    .stopped_candidate(|((cand_onehot[4] | cand_onehot[5] | cand_onehot[6]) & stop_sq_q)),
+    .busy_fall(|(sqarb_func_busy & ~func_busy_d & ctl_func_stop))
+);
+
+module nd_sqfetch_stop_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic f2_retired,
+    input logic ar_dropped,
+    input logic read_dropped
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_sqfetch_stop_f2 :
+  cover property (f2_retired);
+  c_sqfetch_stop_queued_ar :
+  cover property (ar_dropped);
+  c_sqfetch_stop_read_dropped :
+  cover property (read_dropped);
+endmodule
+
+bind nd_sqfetch nd_sqfetch_stop_cover u_nd_sqfetch_stop_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .f2_retired  (f2_valid_q && f2_stop_q && f2_fetch_q != 4'd0),
+    .ar_dropped  (ar_queue_valid && ar_hide),
+    .read_dropped(head_err && head_stopped)
 );
 
 // tag credits
@@ -859,6 +1004,64 @@ bind nd_ctl nd_ctl_vf_cover u_nd_ctl_vf_cover (
     .pending   (|vf_pend_q)
 );
 
+// function reset of the VFs
+module nd_ctl_func_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic level,
+    input logic flr,
+    input logic firmware,
+    input logic merge,
+    input logic keep,
+    input logic kept_start,
+    input logic waiting_several,
+    input logic pick_of_several,
+    input logic enable_held,
+    input logic delete_held,
+    input logic cfs_set
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_ctl_fr_level :
+  cover property (level);
+  c_ctl_fr_flr :
+  cover property (flr);
+  c_ctl_fr_firmware :
+  cover property (firmware);
+  c_ctl_fr_merge :
+  cover property (merge);
+  c_ctl_fr_keep :
+  cover property (keep);
+  c_ctl_fr_kept_start :
+  cover property (kept_start);
+  c_ctl_fr_waiting_several :
+  cover property (waiting_several);
+  c_ctl_fr_pick_of_several :
+  cover property (pick_of_several);
+  c_ctl_fr_enable_held :
+  cover property (enable_held);
+  c_ctl_fr_delete_held :
+  cover property (delete_held);
+  c_ctl_fr_cfs_set :
+  cover property (cfs_set);
+endmodule
+
+bind nd_ctl_func nd_ctl_func_cover u_nd_ctl_func_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .level          (|seen_level),
+    .flr            (|seen_flr),
+    .firmware       (|seen_fw),
+    .merge          (|(fr_merge & fr_taken)),
+    .keep           (|(fr_keep & fr_taken)),
+    .kept_start     (|(fr_start & fr_kept)),
+    .waiting_several($countones(fr_stop_q & ~fr_ready_q) > 1),
+    .pick_of_several(pick_found && $countones(pick_req) > 1),
+    .enable_held    (|(fr_en_busy & fr_stop_q)),
+    .delete_held    (|(del_func & fr_stop_q)),
+    .cfs_set        (|fr_cfs_set)
+);
+
 // queue owners and the VF admin pair load
 module nd_qctx_owner_cover (
     input logic clk,
@@ -883,6 +1086,138 @@ bind nd_qctx nd_qctx_owner_cover u_nd_qctx_owner_cover (
     .lookup_other     (db_exists_q && db_owner != db_func_q),
     .load_meets_create(u_create.vf_busy && u_create.stage_valid_q),
     .hold_full        (u_create.hold_valid_q == 2'b11)
+);
+
+// function reset: completion engine, interrupts and queue context
+module nd_cq_stop_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic drop_c2,
+    input logic stop_c2,
+    input logic discard,
+    input logic drop_c3,
+    input logic aw_shown_stopped,
+    input logic stop_replay,
+    input logic busy_two
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_cq_stop_free_c2 :
+  cover property (drop_c2 && stop_c2 && !discard);
+  c_cq_stop_free_c3 :
+  cover property (drop_c3);
+  c_cq_stop_aw_shown :
+  cover property (aw_shown_stopped);
+  c_cq_stop_replay :
+  cover property (stop_replay);
+  c_cq_func_busy_two :
+  cover property (busy_two);
+endmodule
+
+bind nd_cq nd_cq_stop_cover u_nd_cq_stop_cover (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .drop_c2         (cq_drop_c2),
+    .stop_c2         (cq_stop_c2),
+    .discard         (ctl_discard),
+    .drop_c3         (cq_drop_c3),
+    .aw_shown_stopped(cq_awvalid && cq_stop_c3 && cq_shown_c3),
+    .stop_replay     (cq_rpl_valid && cq_rpl_ready && |(u_hold.hold_rq_excl & cq_owner_stop)),
+    .busy_two        ($countones(cq_func_busy) >= 2)
+);
+
+module nd_irq_func_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic answer_dropped,
+    input logic busy_two
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_irq_func_answer_dropped :
+  cover property (answer_dropped);
+  c_irq_func_busy_two :
+  cover property (busy_two);
+endmodule
+
+bind nd_irq nd_irq_func_cover u_nd_irq_func_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .answer_dropped(irq_rd_pend && irq_msg_drop && !irq_msg_valid),
+    .busy_two      ($countones(irq_func_busy) >= 2)
+);
+
+module nd_qctx_clear_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic lone_cq,
+    input logic meets_create,
+    input logic unbind
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_qctx_clear_lone_cq :
+  cover property (lone_cq);
+  c_qctx_clear_meets_create :
+  cover property (meets_create);
+  c_qctx_clear_unbind :
+  cover property (unbind);
+endmodule
+
+bind nd_qctx nd_qctx_clear_cover u_nd_qctx_clear_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .lone_cq     (|(cq_func_hit & cq_valid_q & ~sq_valid_q)),
+    .meets_create(ctl_func_clear_valid && create_valid),
+    .unbind      (ctl_func_clear_valid && |(bound_clr & qctx_vec_bound))
+// function reset in the register unit
+module nd_regs_reset_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic db_stop_drop,
+    input logic db_commit_stop_rise,
+    input logic take_meets_clear,
+    input logic reset_rejected,
+    input logic reset_request,
+    input logic flr_write_drop,
+    input logic clear_flr,
+    input logic clear_regs,
+    input logic clear_offline
+);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); c_regs_db_stopped :
+  cover property (db_stop_drop);
+  c_regs_db_commit_at_stop :
+  cover property (db_commit_stop_rise);
+  c_regs_rst_take_meets_clear :
+  cover property (take_meets_clear);
+  c_regs_func_reset_rejected :
+  cover property (reset_rejected);
+  c_regs_func_reset_request :
+  cover property (reset_request);
+  c_regs_flr_write_dropped :
+  cover property (flr_write_drop);
+  c_regs_clear_flr :
+  cover property (clear_flr);
+  c_regs_clear_regs :
+  cover property (clear_regs);
+  c_regs_clear_offline :
+  cover property (clear_offline);
+endmodule
+
+bind nd_regs nd_regs_reset_cover u_nd_regs_reset_cover (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .db_stop_drop       (u_db.db_valid_c && u_db.db_stop_c),
+    .db_commit_stop_rise((regs_db_sq_wr || regs_db_cq_wr) && func_stop[u_db.db_func_c]),
+    .take_meets_clear   (|(u_func.func_rst_take & u_func.func_rst_clr)),
+    .reset_rejected     (u_func.func_reset_bad),
+    .reset_request      (regs_func_rst_valid),
+    .flr_write_drop     (u_bar.bar_wr_fire && u_bar.bar_wr_flr),
+    .clear_flr          (ctl_func_clear_valid && ctl_func_clear_flr && |u_func.func_clear_vec),
+    .clear_regs         (u_bar.bar_clear_regs),
+    .clear_offline      (ctl_func_clear_valid && ctl_func_clear_offline && |u_func.func_clear_vec)
 );
 
 `default_nettype wire
