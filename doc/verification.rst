@@ -419,7 +419,10 @@ write fires). From then on every command of the VF that is still open may end
 without a CQE, and its vectors count as masked. Any SQE, list or data read, data
 write, CQE or MSI-X write that belongs to the VF (by SQ, list line, buffer, CQ
 or vector owner) and is first presented after x + 6 fails the run, as does a
-CQE of the VF after x + 6. The reset ends for the model when FLR done rises, or
+CQE of the VF after x + 6. Every cycle since x in which the host held the
+address channel back (an address presented and not taken) moves that bound
+of the channel by one, because the addresses queued behind a held one may
+still come out. The reset ends for the model when FLR done rises, or
 when the test has seen RIP of the VF clear. The model then deletes every pair
 of the VF, clears the vector state (and sets the masks after an FLR or
 FW_FUNC_RESET), clears CC, AQA, ASQ and ACQ after an FLR and ONLINE after a

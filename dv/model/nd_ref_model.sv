@@ -76,6 +76,7 @@ module nd_ref_model
     u64 addr;
     int len;
     u64 start;
+    u64 stalls;  // stall cycles of the channel before start
     u64 accept;
     nd_cmd owners[$];
     nd_cmd cqe_cmd;
@@ -189,6 +190,13 @@ module nd_ref_model
   u64 flr_open_at[int];  // request rise of each VF until its done falls
   int unsigned stop_faults;
   int unsigned resets_taken;
+  // cycles in which the host held an address back, before the current cycle
+  u64 ar_stalls;
+  u64 aw_stalls;
+  bit ar_stall_prev;
+  bit aw_stall_prev;
+  u64 ar_start_stalls;
+  u64 aw_start_stalls;
   u64 cqe_forbidden_after = '1;  // completions discarded after a disable
 
   function automatic void clear_state();
@@ -229,6 +237,10 @@ module nd_ref_model
     flr_req_q   = '0;
     flr_done_q  = '0;
     flr_open_at.delete();
+    ar_stalls = 0;
+    aw_stalls = 0;
+    ar_stall_prev = 0;
+    aw_stall_prev = 0;
   endfunction
 
   function automatic nd_queue find_queue(nd_queue table_[int], u64 addr, int unit);
@@ -265,7 +277,7 @@ module nd_ref_model
       end
       c = seg_owner[hit];
       if (late_for_stop(
-              c.func, burst.start
+              c.func, burst.start, burst.stalls, 1
           ) && (burst.owners.size() == 0 || burst.owners[$] != c)) begin
         stop_faults++;
         fail($sformatf(
@@ -360,7 +372,7 @@ module nd_ref_model
     burst.cq_known = 1;
     burst.vector = q.vector;
     burst.ien = q.ien;
-    if (late_for_stop(q.func, burst.start)) begin
+    if (late_for_stop(q.func, burst.start, burst.stalls, 1)) begin
       stop_faults++;
       fail($sformatf(
            "model: CQE to CQ %0d of function %0d at %0d, its reset cause at %0d",
@@ -637,7 +649,7 @@ module nd_ref_model
       msix_unexpected++;
       return;
     end
-    if (late_for_stop(owner_of_vector(vector), burst.start)) begin
+    if (late_for_stop(owner_of_vector(vector), burst.start, burst.stalls, 1)) begin
       stop_faults++;
       fail($sformatf(
            "model: MSI-X of vector %0d (function %0d) at %0d, its reset cause at %0d",
@@ -789,10 +801,11 @@ module nd_ref_model
     burst.addr = araddr;
     burst.len = arlen;
     burst.start = ar_start;
+    burst.stalls = ar_start_stalls;
     ar_wait[arid].push_back(burst);
     begin
       int owner = ar_func(arid, araddr);
-      if (owner >= 0 && late_for_stop(owner, ar_start)) begin
+      if (owner >= 0 && late_for_stop(owner, ar_start, ar_start_stalls, 0)) begin
         stop_faults++;
         fail($sformatf(
              "model: read 0x%0h of ID %h (function %0d) at %0d, its reset cause at %0d",
@@ -1043,7 +1056,11 @@ module nd_ref_model
   // act as masked from the stop on.
   function automatic void take_cause(int func, u64 at, int cause);
     if (func < 1 || func > NUM_VF) return;
-    if (!func_stop_at.exists(func) || at < func_stop_at[func]) func_stop_at[func] = at;
+    if (!func_stop_at.exists(func) || at < func_stop_at[func]) begin
+      func_stop_at[func]   = at;
+      stop_ar_stalls[func] = ar_stalls - ((cycle > at && ar_stall_prev) ? 1 : 0);
+      stop_aw_stalls[func] = aw_stalls - ((cycle > at && aw_stall_prev) ? 1 : 0);
+    end
     if (!reset_causes.exists(func)) begin
       reset_causes[func] = 0;
       resets_taken++;
@@ -1255,7 +1272,8 @@ module nd_ref_model
 
       if (arvalid && !ar_waiting) begin
         ar_waiting = 1;
-        ar_start   = cycle;
+        ar_start = cycle;
+        ar_start_stalls = ar_stalls;
       end
       if (arvalid && arready) begin
         take_ar();
@@ -1271,7 +1289,8 @@ module nd_ref_model
       if (bvalid && bready) take_b();
       if (awvalid && !aw_waiting) begin
         aw_waiting = 1;
-        aw_start   = cycle;
+        aw_start = cycle;
+        aw_start_stalls = aw_stalls;
       end
       if (awvalid && awready) begin
         automatic nd_burst burst = new();
@@ -1279,6 +1298,7 @@ module nd_ref_model
         burst.addr = awaddr;
         burst.len = awlen;
         burst.start = aw_start;
+        burst.stalls = aw_start_stalls;
         burst.accept = cycle;
         aw_queue.push_back(burst);
         aw_waiting = 0;
@@ -1288,6 +1308,10 @@ module nd_ref_model
         w_strb.push_back(wstrb);
       end
       retire_writes();
+      ar_stall_prev = arvalid && !arready;
+      aw_stall_prev = awvalid && !awready;
+      if (ar_stall_prev) ar_stalls++;
+      if (aw_stall_prev) aw_stalls++;
     end
   end
 

@@ -406,23 +406,32 @@ package nd_tb_pkg;
   localparam int FW_IRQ_FRST_POS = 8;
   localparam int FW_FUNC_RIP_POS = 4;
 
-  // no AR or AW of a stopped function is presented later than this after its cause
+  // No AR or AW of a stopped function is presented later than this after its
+  // cause, plus one cycle for every cycle since then in which the host held
+  // that address channel back (an address presented and not taken).
   localparam int STOP_PORT_LAG = 6;
 
   localparam int CAUSE_CC = 1;
   localparam int CAUSE_FLR = 2;
   localparam int CAUSE_FW = 4;
 
-  // first cycle of the cause of each VF whose reset runs, as the reference model saw it
+  // first cycle of the cause of each VF whose reset runs, as the reference model saw it,
+  // and the stall cycles of each address channel before that cycle
   u64 func_stop_at[int];
+  u64 stop_ar_stalls[int];
+  u64 stop_aw_stalls[int];
 
   function automatic bit func_stopped(int func);
     return func_stop_at.exists(func);
   endfunction
 
-  // a transaction of the function presented in this cycle breaks the port rule
-  function automatic bit late_for_stop(int func, u64 at);
-    return func_stop_at.exists(func) && at > func_stop_at[func] + STOP_PORT_LAG;
+  // A transaction of the function first presented in cycle at, with stalls_at
+  // stall cycles of its channel before it, breaks the port rule.
+  function automatic bit late_for_stop(int func, u64 at, u64 stalls_at, bit write);
+    u64 held;
+    if (!func_stop_at.exists(func)) return 0;
+    held = stalls_at - (write ? stop_aw_stalls[func] : stop_ar_stalls[func]);
+    return at > func_stop_at[func] + STOP_PORT_LAG + held;
   endfunction
 
   // the table after rst_n: the PF owns every pair and vector
@@ -430,6 +439,8 @@ package nd_tb_pkg;
     nd_func pf;
     func_table.delete();
     func_stop_at.delete();
+    stop_ar_stalls.delete();
+    stop_aw_stalls.delete();
     vector_owner.delete();
     vector_prev_owner.delete();
     vector_moved_cycle.delete();

@@ -40,8 +40,13 @@ module nd_flr_chk
     $error("[%0d] %s", cycle, name);
   endfunction
 
-  // first cycle of each VF's FLR request, while its handshake runs
+  // first cycle of each VF's FLR request, while its handshake runs, and the
+  // cycles before it in which the host held each address channel back
   u64 flr_at[int];
+  u64 flr_ar_stalls[int];
+  u64 flr_aw_stalls[int];
+  u64 ar_stalls;
+  u64 aw_stalls;
 
   // host transactions open, by function, and the last response of each function
   int ar_func_of[int][$];
@@ -56,58 +61,62 @@ module nd_flr_chk
   logic [VF_BITS-1:0] done_q;
   int unsigned done_low_wait[int];
 
-  // earliest cause of a stop of the function, from the FLR port or the reference model
-  function automatic bit stop_known(int func, output u64 at);
+  // Earliest cause of a stop of the function, from the FLR port or the
+  // reference model, and the stall cycles of the channel before it. An address
+  // held back by the host keeps the ones queued behind it, so every stall
+  // cycle since the cause moves the bound by one.
+  function automatic bit stop_known(int func, bit write, output u64 at, output u64 stalls);
     bit known = 0;
     at = '1;
+    stalls = 0;
     if (flr_at.exists(func)) begin
       at = flr_at[func];
+      stalls = write ? flr_aw_stalls[func] : flr_ar_stalls[func];
       known = 1;
     end
     if (func_stop_at.exists(func) && func_stop_at[func] < at) begin
       at = func_stop_at[func];
+      stalls = write ? stop_aw_stalls[func] : stop_ar_stalls[func];
       known = 1;
     end
     return known;
   endfunction
 
-  function automatic bit late(logic [5:0] user);
+  function automatic u64 deadline(int func, bit write);
     u64 at;
-    int func = int'(user);
-    if (func < 1 || func > NUM_VF) return 0;
-    if (!stop_known(func, at)) return 0;
-    return cycle > at + STOP_PORT_LAG;
+    u64 stalls;
+    void'(stop_known(func, write, at, stalls));
+    return at + STOP_PORT_LAG + ((write ? aw_stalls : ar_stalls) - stalls);
   endfunction
 
-  function automatic string stop_text(logic [5:0] user);
+  function automatic bit late(logic [5:0] user, bit write);
     u64 at;
-    void'(stop_known(int'(user), at));
-    return $sformatf("function %0d at %0d, stop cause at %0d", user, cycle, at);
+    u64 stalls;
+    int func = int'(user);
+    if (func < 1 || func > NUM_VF) return 0;
+    if (!stop_known(func, write, at, stalls)) return 0;
+    return cycle > deadline(func, write);
+  endfunction
+
+  function automatic string stop_text(logic [5:0] user, bit write);
+    u64 at;
+    u64 stalls;
+    void'(stop_known(int'(user), write, at, stalls));
+    return $sformatf(
+        "function %0d at %0d, stop cause at %0d, bound %0d with the stalls since",
+        user,
+        cycle,
+        at,
+        deadline(
+            int'(user), write
+        )
+    );
   endfunction
 
   function automatic bit quiet(int func);
     return !(ar_open.exists(func) && ar_open[func] > 0) &&
         !(aw_open.exists(func) && aw_open[func] > 0);
   endfunction
-
-  // no AR or AW of a stopped function first presented after x + 6
-  a_flr_ar_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) host_arvalid && !ar_held |-> !late(
-      host_aruser
-  ))
-  else begin
-    late_transactions++;
-    fault({"a_flr_ar_stop: AR of ", stop_text(host_aruser)});
-  end
-
-  a_flr_aw_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) host_awvalid && !aw_held |-> !late(
-      host_awuser
-  ))
-  else begin
-    late_transactions++;
-    fault({"a_flr_aw_stop: AW of ", stop_text(host_awuser)});
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -121,7 +130,29 @@ module nd_flr_chk
       ar_open.delete();
       aw_open.delete();
       done_low_wait.delete();
+      ar_stalls <= 0;
+      aw_stalls <= 0;
     end else begin
+      // No AR or AW of a stopped function first presented after its bound.
+      // Checked here, where the stall counts hold the cycles before this one.
+      if (host_arvalid && !ar_held) begin
+        a_flr_ar_stop :
+        assert (!late(host_aruser, 0))
+        else begin
+          late_transactions++;
+          fault({"a_flr_ar_stop: AR of ", stop_text(host_aruser, 0)});
+        end
+      end
+      if (host_awvalid && !aw_held) begin
+        a_flr_aw_stop :
+        assert (!late(host_awuser, 1))
+        else begin
+          late_transactions++;
+          fault({"a_flr_aw_stop: AW of ", stop_text(host_awuser, 1)});
+        end
+      end
+      if (host_arvalid && !host_arready) ar_stalls <= ar_stalls + 1;
+      if (host_awvalid && !host_awready) aw_stalls <= aw_stalls + 1;
       ar_held <= host_arvalid && !host_arready;
       aw_held <= host_awvalid && !host_awready;
 
@@ -159,6 +190,8 @@ module nd_flr_chk
         if (req && !req_q[vf-1]) begin
           if (done) fault($sformatf("a_flr_req_rise: request of VF %0d rose with done high", vf));
           flr_at[vf] = cycle;
+          flr_ar_stalls[vf] = ar_stalls;
+          flr_aw_stalls[vf] = aw_stalls;
         end
         if (done && !done_q[vf-1]) begin
           done_checked++;
