@@ -414,8 +414,8 @@ Function reset
 The reference model takes a function reset of VF f from any of its three
 causes: the rise of the FLR request, a VF's CC.EN written to 0 while the model
 has the VF ready (cycle x is the first cycle of that write's B, when the CC.EN
-flop reads 0), and a FW_FUNC_RESET write (x is the cycle before its B, when the
-write fires). From then on every command of the VF that is still open may end
+flop reads 0), and a FW_FUNC_RESET write (x is again the first cycle of its B,
+the cycle after the write fires, when it reaches nd_ctl). From then on every command of the VF that is still open may end
 without a CQE, and its vectors count as masked. Any SQE, list or data read, data
 write, CQE or MSI-X write that belongs to the VF (by SQ, list line, buffer, CQ
 or vector owner) and is first presented after x + 6 fails the run, as does a

@@ -1225,8 +1225,8 @@ module nd_ref_model
       end
       if (bar_wvalid && bar_wready) bar_w_data.push_back(bar_wdata);
 
-      // A VF's CC.EN flop is 0 from the cycle its B shows, and a firmware
-      // write fires in the cycle before its B shows.
+      // A VF's CC.EN flop is 0 from the cycle its B shows. A firmware write
+      // fires in the cycle before its B shows and reaches nd_ctl a cycle later.
       if (bar_bvalid && !bar_b_shown && bar_b_cause.size() > 0) begin
         if (bar_b_cause[0] >= 0) take_cause(bar_b_cause[0], cycle, CAUSE_CC);
         bar_b_shown = 1;
@@ -1236,7 +1236,7 @@ module nd_ref_model
         bar_b_shown = 0;
       end
       if (fw_bvalid && !fw_b_shown && fw_b_cause.size() > 0) begin
-        if (fw_b_cause[0] >= 0) take_cause(fw_b_cause[0], cycle - 1, CAUSE_FW);
+        if (fw_b_cause[0] >= 0) take_cause(fw_b_cause[0], cycle, CAUSE_FW);
         fw_b_shown = 1;
       end
       if (fw_bvalid && fw_bready) begin
