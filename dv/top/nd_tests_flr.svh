@@ -319,6 +319,11 @@ task automatic test_flr_all_vfs();
     if (firmware.reset_posted_at.exists(vf) && firmware.reset_posted_at[vf] > quiet[vf])
       quiet[vf] = firmware.reset_posted_at[vf];
     if (quiet[vf] - x > slowest) slowest = quiet[vf] - x;
+    $display("%s: VF %0d last response %0d, back end done %0d, post %0d, FLR done %0d", NAME, vf,
+             dut.u_flr_chk.last_response.exists(vf) ? dut.u_flr_chk.last_response[vf] : 0,
+             backend.last_done_by_func.exists(vf) ? backend.last_done_by_func[vf] : 0,
+             firmware.reset_posted_at.exists(vf) ? firmware.reset_posted_at[vf] : 0,
+             sideband.done_at.exists(vf) ? sideband.done_at[vf] : 0);
   end
   bound = slowest + DRAIN_LAG + CLEAR_STEP_CYCLES * NUM_VF;
   for (int vf = 1; vf <= NUM_VF; vf++) begin
@@ -375,7 +380,8 @@ task automatic test_vf_ccen_clear();
   repeat (3000) @(posedge clk);
 
   host.bar_write(BAR_CC, host.cc_values[1] & ~32'h1, 1);
-  expect_true(func_stopped(1), {NAME, ": the model took no reset of VF 1"});
+  @(posedge clk);
+  #0.2 expect_true(func_stopped(1), {NAME, ": the model took no reset of VF 1"});
   wait_reset_end(1, NAME, ended);
   expect_csts(1, 0, 0, NAME);
   expect_bar(1, BAR_CC, host.cc_values[1] & ~32'h1, NAME);
@@ -638,7 +644,7 @@ task automatic flr_case_unfetched();
   end
   host.ring_sq(1, 1);
   repeat (1000) @(posedge clk);
-  $display("%s: %0d SQEs of VF 1 fetched of 40 at its quota", NAME, vf_fetches_of(1));
+  $display("%s: %0d SQE reads of VF 1 for 40 SQEs at its quota", NAME, vf_fetches_of(1));
   flr_end_by_flr(NAME, x, done);
   expect_true(backend.last_done_by_func.exists(1) && backend.last_done_by_func[1] < done, $sformatf(
               "%s: done at %0d before the back end done of every VF 1 command", NAME, done));
@@ -703,7 +709,8 @@ task automatic flr_case_mailbox();
   firmware.enabled = 1;
   sideband.flr_wait_done(1, FLR_DONE_TIMEOUT, seen);
   expect_true(seen, {NAME, ": FLR done of VF 1 not raised"});
-  done = sideband.done_at[1];
+  @(posedge clk);
+  #0.2 done = sideband.done_at.exists(1) ? sideband.done_at[1] : 0;
   $display("%s: FLR at %0d, done at %0d, firmware posted %0d commands of VF 1, the last at %0d",
            NAME, x, done, firmware.reset_posts.exists(1) ? firmware.reset_posts[1] : 0,
            firmware.reset_posted_at.exists(1) ? firmware.reset_posted_at[1] : 0);
