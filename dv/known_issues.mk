@@ -29,6 +29,10 @@ KNOWN_FAIL += flr_lists
 KNOWN_FAIL += flr_qdel
 KNOWN_FAIL += flr_fw_held
 
+# written for the release's rule that a VF's CC.EN 1 to 0 is only stored,
+# which the function reset replaces
+KNOWN_FAIL += sriov_vf_reload
+
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst). There
 # are none at present.
