@@ -560,12 +560,15 @@ x + 2 the VF is stopped:
 From x + 3 on the units decide no host transaction of the VF. What they
 decided before is presented and accepted as the host allows: an AR or AW
 already presented stays until the host takes it, as AXI requires, and so
-do the ones queued behind it in the register slices of the host port and
-the AW queue of the data writes, whose W beats may already have left. So
-a host that takes every address at once sees no AR or AW of the VF after
-x + 6, and a host that holds the address channels back sees at most
-those queued ones later. Transactions that left before the stop finish
-normally. The reset
+do the ones queued behind it in the register slices of the host port. The
+data writes are decided a burst ahead of their address: up to eight bursts
+of the VF wait in the AW queue of the data writes, and one more is closed
+with the beats it holds at the stop, and their W beats may already have
+left. These go out as the W channel allows. So a host that takes every
+address at once sees no AR and no CQE or MSI-X write of the VF after
+x + 6, and at most nine data write bursts of it, and a host that holds the
+address channels back sees the queued ones later. Transactions that left
+before the stop finish normally. The reset
 then waits until the VF holds no tag, no SQE, list or first-line read of
 it is in flight and no CQE or MSI-X write of it waits for its response.
 Resets of several VFs run these waits at the same time, each on its own
