@@ -730,8 +730,7 @@ why there is none) and the test or run that covers it.
      - high
      - The stop bit of the owner is ANDed into the work register, and
        ``sqarb_func_busy`` is taken from the masked work.
-     - ``dv/unit/sqarb`` case; top-level: FLR with unfetched SQEs, at the quota
-       and below it
+     - ``dv/unit/sqarb`` stop phase; top-level ``flr_unfetched``
    * - S20
      - CQEs parked on a CQ whose host withholds the head were freed only by a
        replay, which needs a head doorbell, and nd_cq had no CQ owner to find
@@ -740,8 +739,7 @@ why there is none) and the test or run that covers it.
      - nd_cq takes the CQ owners from owner flops of nd_qctx and marks every CQ
        with parked tags whose owner is stopped, so the parked tags are freed as
        under a discard.
-     - ``dv/unit/cq`` case; top-level: FLR of a VF holding 20 parked CQEs
-       behind a withheld head
+     - ``dv/unit/cq`` parked stop case; top-level ``flr_parked``
    * - S21
      - An admin SQE of the VF still in the fetch buffer behind a full mailbox
        reached firmware after it had posted what it held and cleared its
@@ -751,8 +749,7 @@ why there is none) and the test or run that covers it.
      - nd_tags drops SQEs of a stopped function at decode, so none reaches the
        mailbox or the back end after the stop; firmware also posts whatever of
        the function reaches the mailbox while RIP is set.
-     - ``dv/unit/tags`` case; top-level: FLR with VF admin SQEs behind a full
-       mailbox, firmware model holding AERs
+     - ``dv/unit/tags`` stop phase; top-level ``flr_mailbox``
    * - S22
      - A 64 KiB Write of the VF that had read 8 KiB when the stop rose had its
        other 56 KiB turned into bucket segments with no abort, so the H2D
@@ -761,9 +758,8 @@ why there is none) and the test or run that covers it.
      - nd_rdma treats a job of a stopped function as one whose tag has its
        abort mark, so its packet ends with ``h2d_tuser``; undispatched Writes
        are dropped at decode (S21).
-     - ``dv/unit/rdma`` case; top-level: FLR under 128 KiB Writes, back end
-       model checks that no full packet of the VF arrives without ``h2d_tuser``
-       after the stop
+     - ``dv/unit/rdma`` cut Write case; top-level ``flr_writes`` (the back end
+       model checks the H2D packets of the stopped VF)
    * - S23
      - A FW_FUNC_RESET taken in the cycle the VF's enable was picked let the
        admin pair load land after the clear step's disable, so the pair stayed
@@ -771,7 +767,7 @@ why there is none) and the test or run that covers it.
      - medium
      - No enable of the VF in service is one of the wait conditions, from its
        pick to its RDY or CFS.
-     - ``dv/unit/ctl`` case sweeping the reset over the enable cycles
+     - ``dv/unit/ctl`` sweep of the reset over the enable cycles
    * - S24
      - The design disabled the CQs of the pairs that the function owned by the
        SQ owner flops, so a CQ created without its SQ survived the FLR and its
@@ -779,7 +775,7 @@ why there is none) and the test or run that covers it.
      - medium
      - nd_qctx keeps owner flops for CQs too and disables each SQ and CQ by its
        own owner.
-     - ``dv/unit/qctx`` case; top-level: FLR of a VF with a CQ that has no SQ
+     - ``dv/unit/qctx`` lone CQ case; top-level ``flr_mid_traffic``
    * - S25
      - Causes merged "up to c1" in the design but "while the reset runs" in the
        interface, a cause taken in c0 or c1 missed its clear payload, and the
@@ -790,23 +786,22 @@ why there is none) and the test or run that covers it.
        merged and a later one starts a new reset after c6, and the level cause
        is not taken while the VF is in reset. CFS clears with an FLR in the
        reset and is set for a FW_FUNC_RESET without FLR with CC.EN 1.
-     - ``dv/unit/ctl`` case sweeping a second cause over c0 to c6
+     - ``dv/unit/ctl`` sweep of a second cause over the clear steps
    * - S26
      - A CC.EN rise during the VF's own reset, while RDY was still 1, was
        "stored only" by the enable rules but "kept" by the reset rules.
      - medium
      - A rise while a reset of the VF runs is kept pending and served after the
        reset. "Stored only" is for a rise while RDY is 1 and no reset runs.
-     - ``dv/unit/ctl`` case; top-level: CC.EN cleared and set again during the
-       reset
+     - ``dv/unit/ctl`` case; top-level ``vf_ccen_clear`` and
+       ``sriov_vf_reload``
    * - S27
      - FW_FUNC_RESET could not take a VF offline: the reset ended with CFS, but
        ONLINE stayed 1 and could not be written while the guest kept CC.EN at
        1, so the guest could enable the VF again.
      - medium
      - A FW_FUNC_RESET clears ONLINE of the VF in its clear step.
-     - top-level: FW_FUNC_RESET with CC.EN 1, then a guest re-enable that fails
-       with CFS
+     - top-level ``fw_func_reset``
    * - S28
      - The text claimed that a reset never waits on another function's host.
        H2D packets go out in dispatch order and SQE fetch slots return in ring
@@ -823,15 +818,14 @@ why there is none) and the test or run that covers it.
      - medium
      - ``ptrwalk_func_busy`` (list, prefetch and first-line reads outstanding)
        is one of the wait conditions.
-     - ``dv/unit/ptrwalk`` case; top-level: FLR with list reads outstanding
+     - ``dv/unit/ptrwalk`` stop phase; top-level ``flr_lists``
    * - S30
      - FRST is bit 8, but the design said FW_IRQ_STATUS and FW_IRQ_ENABLE are 8
        bits wide, so FRST could not be enabled and ``fw_irq`` would never
        report a VF reset.
      - high
      - The two registers are 9 bits wide and FRST is the OR of FW_FUNC_RST.
-     - ``dv/unit/regs`` case; top-level: FLR with only FRST enabled, ``fw_irq``
-       expected
+     - ``dv/unit/regs`` FRST case; top-level ``fw_func_reset``
    * - S31
      - Text gaps: the cycle a reset is taken, when FW_FUNC_RST sets, when BAR0
        writes start to drop, the stop rule at the host port, a W1C clear
@@ -844,4 +838,4 @@ why there is none) and the test or run that covers it.
        from x + 3, a set wins, no events, one FLR row, nothing is built at
        NUM_VF = 0, ``ctl_clear`` leaves the reset state alone, and the stop bit
        is part of the vector masks, so the pending scan skips a stopped vector.
-     - top-level checker of the port rule; ``dv/unit/regs`` case
+     - ``nd_flr_chk`` on every function reset test; ``dv/unit/regs`` stop cases
