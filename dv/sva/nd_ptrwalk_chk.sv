@@ -936,6 +936,38 @@ module nd_ptrwalk_stop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |=> ptrwalk_func_busy == '0)
   else $error("%m: function busy after a clear");
 
+  // a busy bit needs a read of its function on AR or outstanding, now or in
+  // one of the two cycles before
+  logic [NUM_FUNC-1:0] need;
+  logic [NUM_FUNC-1:0] need_one;
+  logic [NUM_FUNC-1:0] need_two;
+
+  always_comb begin
+    need = '0;
+    if (ptrwalk_arvalid && int'(ptrwalk_aruser) < NUM_FUNC) need[ptrwalk_aruser] = 1'b1;
+    for (int id = 0; id < 64; id++) begin
+      if (out[id] && int'(out_func[id]) < NUM_FUNC) need[out_func[id]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      need_one <= '0;
+      need_two <= '0;
+    end else begin
+      need_one <= need;
+      need_two <= need_one;
+    end
+  end
+
+  busy_needs_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ptrwalk_func_busy & ~(need | need_one | need_two)) == '0)
+  else
+    $error(
+        "%m: function busy %h with no read of it", ptrwalk_func_busy & ~(need | need_one | need_two)
+    );
+
 endmodule
 
 bind nd_ptrwalk nd_ptrwalk_stop_chk #(.NUM_VF(NUM_VF)) u_ptrwalk_stop_chk (.*);
