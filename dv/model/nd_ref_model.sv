@@ -83,6 +83,7 @@ module nd_ref_model
     bit cq_known;
     int vector;
     bit ien;
+    bit stop_counted;
   endclass
 
   nd_stat stat_sqe_ar = new("doorbell handshake to first SQE AR", 10);
@@ -190,6 +191,8 @@ module nd_ref_model
   u64 flr_open_at[int];  // request rise of each VF until its done falls
   int unsigned stop_faults;
   int unsigned resets_taken;
+  int unsigned stop_data_bursts[int];  // late data bursts of the current reset
+  int unsigned late_data_bursts;
   // cycles in which the host held an address back, before the current cycle
   u64 ar_stalls;
   u64 aw_stalls;
@@ -237,6 +240,7 @@ module nd_ref_model
     flr_req_q   = '0;
     flr_done_q  = '0;
     flr_open_at.delete();
+    stop_data_bursts.delete();
     ar_stalls = 0;
     aw_stalls = 0;
     ar_stall_prev = 0;
@@ -276,18 +280,24 @@ module nd_ref_model
         return;
       end
       c = seg_owner[hit];
-      if (late_for_stop(
-              c.func, burst.start, burst.stalls, 1
-          ) && (burst.owners.size() == 0 || burst.owners[$] != c)) begin
-        stop_faults++;
-        fail($sformatf(
-             "model: data write of SQ %0d CID %0d (function %0d) at %0d, its reset cause at %0d",
-             c.sqid,
-             c.cid,
-             c.func,
-             burst.start,
-             func_stop_at[c.func]
-             ));
+      // A data write burst of a stopped function may still come after the
+      // bound, up to STOP_DATA_BURSTS of them per reset.
+      if (!burst.stop_counted && late_for_stop(c.func, burst.start, burst.stalls, 1)) begin
+        burst.stop_counted = 1;
+        late_data_bursts++;
+        stop_data_bursts[c.func]++;
+        if (stop_data_bursts[c.func] > STOP_DATA_BURSTS) begin
+          stop_faults++;
+          fail($sformatf(
+               "model: data write burst %0d of SQ %0d CID %0d (function %0d) at %0d, its reset cause at %0d",
+               stop_data_bursts[c.func],
+               c.sqid,
+               c.cid,
+               c.func,
+               burst.start,
+               func_stop_at[c.func]
+               ));
+        end
       end
       if (c.cqe_seen)
         fail($sformatf("model: SQ %0d CID %0d data written after its CQE", c.sqid, c.cid));
@@ -1056,6 +1066,7 @@ module nd_ref_model
   // act as masked from the stop on.
   function automatic void take_cause(int func, u64 at, int cause);
     if (func < 1 || func > NUM_VF) return;
+    if (!func_stop_at.exists(func)) stop_data_bursts[func] = 0;
     if (!func_stop_at.exists(func) || at < func_stop_at[func]) begin
       func_stop_at[func]   = at;
       stop_ar_stalls[func] = ar_stalls - ((cycle > at && ar_stall_prev) ? 1 : 0);
@@ -1675,9 +1686,10 @@ module nd_ref_model
     $display("model: %0d CQE responses merged into an earlier message", msix_merged);
     if (resets_taken > 0)
       $display(
-          "model: %0d function resets, %0d transactions of a stopped function too late",
+          "model: %0d function resets, %0d transactions of a stopped function too late, %0d data write bursts after the bound",
           resets_taken,
-          stop_faults
+          stop_faults,
+          late_data_bursts
       );
   endfunction
 

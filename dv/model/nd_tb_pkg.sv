@@ -411,6 +411,10 @@ package nd_tb_pkg;
   // that address channel back (an address presented and not taken).
   localparam int STOP_PORT_LAG = 6;
 
+  // Data write bursts of a stopped function may come after that bound, up to
+  // the eight queued for their address and the one closed at the stop.
+  localparam int STOP_DATA_BURSTS = 9;
+
   localparam int CAUSE_CC = 1;
   localparam int CAUSE_FLR = 2;
   localparam int CAUSE_FW = 4;

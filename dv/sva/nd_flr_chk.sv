@@ -31,8 +31,11 @@ module nd_flr_chk
   // the block must lower done this soon after the request falls
   localparam int DONE_FALL_MAX = 16;
 
+  localparam bit [7:0] WID_WDMA = 8'h03;
+
   int unsigned faults;
   int unsigned late_transactions;
+  int unsigned late_data_bursts;
   int unsigned done_checked;
 
   function automatic void fault(string name);
@@ -54,6 +57,11 @@ module nd_flr_chk
   int ar_open[int];
   int aw_open[int];
   u64 last_response[int];
+
+  // Data write bursts of each stopped VF first presented after its bound,
+  // counted per reset (the cause cycle they were counted against)
+  int unsigned data_late_count[int];
+  u64 data_late_stop[int];
 
   logic ar_held;
   logic aw_held;
@@ -130,6 +138,8 @@ module nd_flr_chk
       ar_open.delete();
       aw_open.delete();
       done_low_wait.delete();
+      data_late_count.delete();
+      data_late_stop.delete();
       ar_stalls <= 0;
       aw_stalls <= 0;
     end else begin
@@ -143,7 +153,32 @@ module nd_flr_chk
           fault({"a_flr_ar_stop: AR of ", stop_text(host_aruser, 0)});
         end
       end
-      if (host_awvalid && !aw_held) begin
+      // The data writes decided before the stop may still come out behind
+      // their bound, up to STOP_DATA_BURSTS of them per reset.
+      if (host_awvalid && !aw_held && host_awid == WID_WDMA && late(host_awuser, 1)) begin
+        automatic int func = int'(host_awuser);
+        automatic u64 at;
+        automatic u64 stalls;
+        void'(stop_known(func, 1, at, stalls));
+        if (!data_late_stop.exists(func) || data_late_stop[func] != at) begin
+          data_late_stop[func]  = at;
+          data_late_count[func] = 0;
+        end
+        data_late_count[func]++;
+        late_data_bursts++;
+        a_flr_data_stop :
+        assert (data_late_count[func] <= STOP_DATA_BURSTS)
+        else begin
+          late_transactions++;
+          fault($sformatf(
+                "a_flr_data_stop: data write burst %0d of %s",
+                data_late_count[func],
+                stop_text(
+                    host_awuser, 1
+                )
+                ));
+        end
+      end else if (host_awvalid && !aw_held) begin
         a_flr_aw_stop :
         assert (!late(host_awuser, 1))
         else begin

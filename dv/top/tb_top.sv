@@ -345,6 +345,11 @@ module tb;
           $display("vector %0d: vector control %h", v, pending);
         end
       model.report();
+      if (model.resets_taken > 0)
+        $display(
+            "host port: %0d data write bursts of a stopped VF after the bound",
+            dut.u_flr_chk.late_data_bursts
+        );
       total = errors + dut.u_inv_chk.faults + dut.u_func_chk.faults + dut.u_flr_chk.faults +
           host.bar.bad_responses + firmware.bus.bad_responses;
       $display("checks: %0d CQEs, %0d MSI-X, %0d data bytes; %0d back end commands, %0d dones",
