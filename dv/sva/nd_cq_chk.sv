@@ -35,6 +35,8 @@ module nd_cq_chk #(
     input logic ctl_qdis_valid,
     input logic ctl_qdis_cq,
     input logic [7:0] ctl_qdis_qid,
+    input logic ctl_func_clear_valid,
+    input logic [5:0] ctl_func_clear_func,
     input logic cq_awvalid,
     input logic cq_awready,
     input logic [63:0] cq_awaddr,
@@ -332,6 +334,20 @@ module nd_cq_chk #(
         head_known[ctl_qdis_qid] = 1'b0;
         tail_known[ctl_qdis_qid] = 1'b0;
       end
+
+      // The clear step of a function reset deletes every CQ the function
+      // owns. Its records were freed before, some without a CQE in the first
+      // cycles of the stop, so what is left of their order goes too.
+      if (ctl_func_clear_valid) begin
+        for (int q = 1; q < NUM_Q; q++) begin
+          if (qctx_cq_owner_vec[6*q+:6] == ctl_func_clear_func) begin
+            head_known[q] = 1'b0;
+            tail_known[q] = 1'b0;
+            arrival[q].delete();
+            rpl_out[q] = 0;
+          end
+        end
+      end
       if (regs_qc_valid && regs_qc_cq && regs_qc_qid < NUM_Q) begin
         head_known[regs_qc_qid] = 1'b1;
         head[regs_qc_qid] = '0;
@@ -396,12 +412,14 @@ bind nd_cq nd_cq_chk #(
     .NUM_VF  (NUM_VF)
 ) u_nd_cq_chk (
     .*,
-    .regs_qc_valid (nd_top.regs_qc_valid),
-    .regs_qc_cq    (nd_top.regs_qc_cq),
-    .regs_qc_qid   (nd_top.regs_qc_qid),
-    .ctl_qdis_valid(nd_top.ctl_qdis_valid),
-    .ctl_qdis_cq   (nd_top.ctl_qdis_cq),
-    .ctl_qdis_qid  (nd_top.ctl_qdis_qid)
+    .regs_qc_valid       (nd_top.regs_qc_valid),
+    .regs_qc_cq          (nd_top.regs_qc_cq),
+    .regs_qc_qid         (nd_top.regs_qc_qid),
+    .ctl_qdis_valid      (nd_top.ctl_qdis_valid),
+    .ctl_qdis_cq         (nd_top.ctl_qdis_cq),
+    .ctl_qdis_qid        (nd_top.ctl_qdis_qid),
+    .ctl_func_clear_valid(nd_top.ctl_func_clear_valid),
+    .ctl_func_clear_func (nd_top.ctl_func_clear_func)
 );
 `else
 bind nd_cq nd_cq_chk #(
@@ -411,11 +429,13 @@ bind nd_cq nd_cq_chk #(
     .NUM_VF  (NUM_VF)
 ) u_nd_cq_chk (
     .*,
-    .regs_qc_valid (1'b0),
-    .regs_qc_cq    (1'b0),
-    .regs_qc_qid   (8'd0),
-    .ctl_qdis_valid(1'b0),
-    .ctl_qdis_cq   (1'b0),
-    .ctl_qdis_qid  (8'd0)
+    .regs_qc_valid       (1'b0),
+    .regs_qc_cq          (1'b0),
+    .regs_qc_qid         (8'd0),
+    .ctl_qdis_valid      (1'b0),
+    .ctl_qdis_cq         (1'b0),
+    .ctl_qdis_qid        (8'd0),
+    .ctl_func_clear_valid(1'b0),
+    .ctl_func_clear_func (6'd0)
 );
 `endif

@@ -45,6 +45,8 @@ module nd_fv_cq_chk #(
     input logic ctl_qdis_valid,
     input logic ctl_qdis_cq,
     input logic [7:0] ctl_qdis_qid,
+    input logic ctl_func_clear_valid,
+    input logic [5:0] ctl_func_clear_func,
     input logic cq_awvalid,
     input logic cq_awready,
     input logic [63:0] cq_awaddr,
@@ -221,6 +223,14 @@ module nd_fv_cq_chk #(
 
       // deletion and creation
       if (ctl_qdis_valid && ctl_qdis_cq && ctl_qdis_qid < NUM_Q) known[ctl_qdis_qid] <= 1'b0;
+      if (ctl_func_clear_valid) begin
+        for (int q = 1; q < NUM_Q; q++) begin
+          if (qctx_cq_owner_vec[6*q+:6] == ctl_func_clear_func) begin
+            known[q] <= 1'b0;
+            arrival[q].delete();
+          end
+        end
+      end
       if (regs_qc_valid && regs_qc_cq && regs_qc_qid < NUM_Q) begin
         known[regs_qc_qid] <= 1'b1;
         page[regs_qc_qid]  <= regs_qc_base[63:12];
@@ -826,14 +836,16 @@ bind nd_cq nd_fv_cq_chk #(
     .WAIT_MAX(`ND_FV_CQ_WAIT_MAX)
 ) u_nd_fv_cq_chk (
     .*,
-    .regs_qc_valid (nd_top.regs_qc_valid),
-    .regs_qc_cq    (nd_top.regs_qc_cq),
-    .regs_qc_qid   (nd_top.regs_qc_qid),
-    .regs_qc_base  (nd_top.regs_qc_base),
-    .regs_qc_size  (nd_top.regs_qc_size),
-    .ctl_qdis_valid(nd_top.ctl_qdis_valid),
-    .ctl_qdis_cq   (nd_top.ctl_qdis_cq),
-    .ctl_qdis_qid  (nd_top.ctl_qdis_qid)
+    .regs_qc_valid       (nd_top.regs_qc_valid),
+    .regs_qc_cq          (nd_top.regs_qc_cq),
+    .regs_qc_qid         (nd_top.regs_qc_qid),
+    .regs_qc_base        (nd_top.regs_qc_base),
+    .regs_qc_size        (nd_top.regs_qc_size),
+    .ctl_qdis_valid      (nd_top.ctl_qdis_valid),
+    .ctl_qdis_cq         (nd_top.ctl_qdis_cq),
+    .ctl_qdis_qid        (nd_top.ctl_qdis_qid),
+    .ctl_func_clear_valid(nd_top.ctl_func_clear_valid),
+    .ctl_func_clear_func (nd_top.ctl_func_clear_func)
 );
 `else
 bind nd_cq nd_fv_cq_chk #(
@@ -843,14 +855,16 @@ bind nd_cq nd_fv_cq_chk #(
     .WAIT_MAX(`ND_FV_CQ_WAIT_MAX)
 ) u_nd_fv_cq_chk (
     .*,
-    .regs_qc_valid (1'b0),
-    .regs_qc_cq    (1'b0),
-    .regs_qc_qid   (8'd0),
-    .regs_qc_base  (64'd0),
-    .regs_qc_size  (16'd0),
-    .ctl_qdis_valid(1'b0),
-    .ctl_qdis_cq   (1'b0),
-    .ctl_qdis_qid  (8'd0)
+    .regs_qc_valid       (1'b0),
+    .regs_qc_cq          (1'b0),
+    .regs_qc_qid         (8'd0),
+    .regs_qc_base        (64'd0),
+    .regs_qc_size        (16'd0),
+    .ctl_qdis_valid      (1'b0),
+    .ctl_qdis_cq         (1'b0),
+    .ctl_qdis_qid        (8'd0),
+    .ctl_func_clear_valid(1'b0),
+    .ctl_func_clear_func (6'd0)
 );
 `endif
 

@@ -79,6 +79,10 @@ module nd_top_inv_chk #(
     input logic         fw_arready,
     input logic         fw_rvalid,
     input logic         fw_rready,
+    input logic         ctl_func_clear_valid,
+    input logic [  5:0] ctl_func_clear_func,
+    input logic         ctl_func_clear_regs,
+    input logic         ctl_func_clear_offline,
     input logic [ 31:0] fw_rdata
 );
 
@@ -227,6 +231,7 @@ module nd_top_inv_chk #(
   int qbase[64];
   bit func_en[64];
   bit func_live[64];
+  bit enable_kept[64];
   int cq_owner[NUM_IOQ+1];
   int qc_owner;
   int func_sel;
@@ -255,6 +260,18 @@ module nd_top_inv_chk #(
     return -1;
   endfunction
 
+  function automatic void load_admin(int f);
+    automatic int admin = qbase[f];
+    cq_base[admin] = acq_base[f];
+    cq_entries[admin] = acq_entries[f];
+    cq_tail[admin] = 0;
+    cq_head[admin] = 0;
+    cq_phase[admin] = 1;
+    cq_valid[admin] = 1;
+    cq_owner[admin] = f;
+    func_live[f] = (f != 0);
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int q = 0; q <= NUM_IOQ; q++) cq_valid[q] = 0;
@@ -262,6 +279,7 @@ module nd_top_inv_chk #(
         qbase[f] = 0;
         func_en[f] = 0;
         func_live[f] = 0;
+        enable_kept[f] = 0;
       end
       qc_owner = 0;
       func_sel = 0;
@@ -327,14 +345,10 @@ module nd_top_inv_chk #(
         else if (a == 14'h0034) acq_base[f][63:32] = d;
         else if (a == 14'h0014 && d[0] && !func_en[f] && !func_live[f] && admin <= NUM_IOQ &&
                  !(f != 0 && cq_valid[admin])) begin
-          cq_base[admin] = acq_base[f];
-          cq_entries[admin] = acq_entries[f];
-          cq_tail[admin] = 0;
-          cq_head[admin] = 0;
-          cq_phase[admin] = 1;
-          cq_valid[admin] = 1;
-          cq_owner[admin] = f;
-          func_live[f] = (f != 0);
+          load_admin(f);
+        end else if (a == 14'h0014 && d[0] && !func_en[f] && func_live[f] && f != 0) begin
+          // a rise while the reset of the VF runs, served when it ends
+          enable_kept[f] = 1;
         end else if (a == 14'h0014 && !d[0] && f == 0) begin
           for (int q = 0; q <= NUM_IOQ; q++) cq_valid[q] = 0;
           for (int g = 0; g < 64; g++) func_live[g] = 0;
@@ -347,6 +361,19 @@ module nd_top_inv_chk #(
           end
         end
         if (a == 14'h0014 && f <= NUM_VF) func_en[f] = d[0];
+      end
+
+      // The clear step of a function reset deletes every CQ of the VF, and an
+      // FLR returns its CC to 0. A kept enable then loads the admin CQ afresh
+      // without a BAR write, unless the VF went offline.
+      if (ctl_func_clear_valid && int'(ctl_func_clear_func) <= NUM_VF) begin
+        automatic int f = ctl_func_clear_func;
+        for (int q = 1; q <= NUM_IOQ; q++) if (cq_owner[q] == f) cq_valid[q] = 0;
+        func_live[f] = 0;
+        if (ctl_func_clear_regs) func_en[f] = 0;
+        if (enable_kept[f] && func_en[f] && !ctl_func_clear_offline && qbase[f] <= NUM_IOQ)
+          load_admin(f);
+        enable_kept[f] = 0;
       end
 
       // CQE address: the next slot, and never the slot before the head
