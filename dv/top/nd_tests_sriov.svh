@@ -931,14 +931,21 @@ task automatic test_sriov_range_guard();
 endtask
 
 // ---------------------------------------------------------------------
-// VF enable written again (S7)
+// VF enable written again (S7, S26)
 // ---------------------------------------------------------------------
-// VF 1 writes CC.EN 1, 0 and 1 with commands in flight. The pair is not
-// loaded again: the commands complete on the old rings with the old phase.
+// VF 1 writes CC.EN 1, 0 and 1 with commands in flight behind a slow back
+// end. The 0 is a controller reset of the VF, so its open commands may end
+// without a CQE and RDY stays 1 until the reset ends. The 1 written during
+// the reset is kept and enables the VF again afterwards, with its admin pair
+// loaded afresh, and the VF then runs commands on new pairs.
 task automatic test_sriov_vf_reload();
+  localparam string NAME = "sriov_vf_reload";
   nd_cmd c[$];
   nd_cmd one;
   bit [31:0] value;
+  u64 ended;
+  int polls;
+  bit cfs;
   sriov_boot(1);
   host.create_pair(1, 32, 32, 1, 1);
   backend.min_latency = 1000;
@@ -951,20 +958,50 @@ task automatic test_sriov_vf_reload();
   host.submit(one);
   c.push_back(one);
   repeat (100) @(posedge clk);
+
   host.bar_write(BAR_CC, host.cc_values[1] & ~32'h1, 1);
+  @(posedge clk);
+  #0.2 expect_true(func_stopped(1), {NAME, ": the model took no reset of VF 1"});
   host.bar_read(BAR_CSTS, value, 1);
-  expect_true(value[CSTS_RDY_BIT], $sformatf("sriov_vf_reload: VF 1 CSTS %h after CC.EN = 0", value
-              ));
+  expect_true(
+      value[CSTS_RDY_BIT] == model.func_ready[1], $sformatf(
+      "%s: VF 1 CSTS %h after CC.EN = 0, the model has RDY %0d", NAME, value, model.func_ready[1]));
   host.bar_write(BAR_CC, host.cc_values[1], 1);
-  foreach (c[i]) host.wait_cmd(c[i]);
+
+  // the reset ends, and the kept enable loads the admin pair afresh
+  wait_reset_end(1, NAME, ended);
+  expect_true(model.func_ready.exists(1) && model.func_ready[1], {
+              NAME, ": the model did not serve the kept enable"});
+  foreach (c[i])
+    expect_true(
+        c[i].cqe_seen || c[i].reset_ok, $sformatf(
+        "%s: SQ %0d CID %0d neither completed nor open at the stop", NAME, c[i].sqid, c[i].cid));
+  void'(drop_function(1, NAME));
+  host.track_admin(1, host.admin_sq_base[1], host.admin_cq_base[1], host.admin_size[1]);
+  polls = 0;
+  do begin
+    repeat (8) @(posedge clk);
+    host.bar_read(BAR_CSTS, value, 1);
+    polls++;
+  end while (!value[CSTS_RDY_BIT] && !value[CSTS_CFS_BIT] && polls < 500);
+  cfs = model.func_cfs.exists(1) && model.func_cfs[1];
+  expect_true(value[CSTS_RDY_BIT] == model.func_ready[1] && value[CSTS_CFS_BIT] == cfs, $sformatf(
+              "%s: VF 1 CSTS %h after its reset, the model has RDY %0d CFS %0d",
+              NAME,
+              value,
+              model.func_ready[1],
+              cfs
+              ));
+
   backend.min_latency = 20;
   backend.max_latency = 200;
+  host.create_pair(1, 32, 32, 1, 1);
   for (int i = 0; i < 40; i++) begin
     host.io(1, 8'h02, 64'h1_1000 + 64 * i, 512, 0, 1, one, 1);
     host.wait_cmd(one);
   end
   settle();
-  expect_func_traffic("sriov_vf_reload", 1);
+  expect_func_traffic(NAME, 1);
 endtask
 
 // ---------------------------------------------------------------------
