@@ -50,8 +50,13 @@ into nd_qctx (``regs_qc_*`` and ``ctl_qdis_*``), through the define
 ``ND_CHK_QUEUE_EVENTS`` in ``dv/top/files.f``. A deleted CQ is forgotten, and
 a created one is checked from tail 0, head 0 and phase 1 at the base and size
 it was created with, so a CQ created again under its old ID is checked
-against its new ring (``qdel_recreate``). The unit testbench of nd_cq has no
-nd_qctx, and there these inputs are tied off.
+against its new ring (``qdel_recreate``). They also follow the clear step of
+a function reset (``ctl_func_clear_valid`` with ``ctl_func_clear_func``),
+which deletes every CQ whose owner is that function, and forget those CQs
+with their records. A CQ forgotten this way is learnt again from its first
+tail write (``nd_cq_chk``) or context read (``nd_fv_cq_chk``), because the
+admin pair of a VF enabled again is loaded by nd_ctl, not created. The unit
+testbench of nd_cq has no nd_qctx, and there these inputs are tied off.
 
 ======================== ===============================================
 Test                     Stimulus and what it checks beyond the model
@@ -346,6 +351,10 @@ and ``be_cmd_func`` against these names as concurrent assertions. A list line
 that no command's walk reads, such as an SGL line read ahead past the
 transfer, has no name and is not checked. ``nd_top_inv_chk`` follows the
 admin CQ and head doorbells of every function through QBASE and the CQ owner.
+At the clear step of a VF's reset it forgets every CQ of the VF, and if the
+VF wrote CC.EN = 1 during the reset, it loads the admin CQ afresh there
+(unless the reset took the VF offline), because the kept enable reloads it
+with no BAR write of its own.
 
 The tests use VF n with pairs and vectors 32 + 4 (n - 1) to 35 + 4 (n - 1) and
 NSIDs 1 to 4, while the PF keeps the pairs and vectors below 32. The quotas of
@@ -398,7 +407,10 @@ sriov_range_guard        a VF enabled on a PF pair gets CFS and leaves
                          the pair alone, a vector range over a bound
                          vector is refused, CFS clears with CC.EN = 0
 sriov_vf_reload          CC.EN of a VF written 1, 0, 1 with commands in
-                         flight, nothing loaded again
+                         flight: a controller reset of the VF, whose
+                         open commands may end without a CQE, RDY 1
+                         until it ends, and the kept enable loading the
+                         admin pair afresh
 sriov_vf_admin           opcodes 00h, 01h and 02h on a VF's admin SQ,
                          all to firmware
 sriov_urgent_quota       the PF's normal SQs stop at TAG_QUOTA - 2R
@@ -419,10 +431,13 @@ the cycle after the write fires, when it reaches nd_ctl). From then on every com
 without a CQE, and its vectors count as masked. Any SQE, list or data read, data
 write, CQE or MSI-X write that belongs to the VF (by SQ, list line, buffer, CQ
 or vector owner) and is first presented after x + 6 fails the run, as does a
-CQE of the VF after x + 6. Every cycle since x in which the host held the
-address channel back (an address presented and not taken) moves that bound
-of the channel by one, because the addresses queued behind a held one may
-still come out. The reset ends for the model when FLR done rises, or
+CQE of the VF after x + 6. Data writes are the exception. Up to nine data
+write bursts of the VF may be first presented after that bound in each
+reset (``STOP_DATA_BURSTS``), the eight queued for their address and the one
+closed at the stop, and the tenth fails the run. Every cycle since x in which
+the host held the address channel back (an address presented and not taken)
+moves the bound of the channel by one, because the addresses queued behind a
+held one may still come out. The reset ends for the model when FLR done rises, or
 when the test has seen RIP of the VF clear. The model then deletes every pair
 of the VF, clears the vector state (and sets the masks after an FLR or
 FW_FUNC_RESET), clears CC, AQA, ASQ and ACQ after an FLR and ONLINE after a
@@ -431,7 +446,8 @@ during the reset. BAR0 writes to a VF are dropped from x + 3 of its FLR until
 done falls.
 
 ``nd_flr_chk``, bound into nd_top, checks the same port rule by the
-function on ``host_aruser`` and ``host_awuser``. It takes x of an FLR from the
+function on ``host_aruser`` and ``host_awuser``, and counts the data write
+bursts (AW ID 03h) in the same way. It takes x of an FLR from the
 request port itself and x of the other causes from the model. It also checks
 the handshake (done rises only with the request high, holds until it falls and
 then falls within 16 cycles, and stays 0 at NUM_VF = 0), and that no read or
