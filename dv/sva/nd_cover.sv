@@ -1170,6 +1170,8 @@ bind nd_qctx nd_qctx_clear_cover u_nd_qctx_clear_cover (
     .lone_cq     (|(cq_func_hit & cq_valid_q & ~sq_valid_q)),
     .meets_create(ctl_func_clear_valid && create_valid),
     .unbind      (ctl_func_clear_valid && |(bound_clr & qctx_vec_bound))
+);
+
 // function reset in the register unit
 module nd_regs_reset_cover (
     input logic clk,
