@@ -301,7 +301,9 @@ module nd_buffer_fv #(
       .rd_rdata           (rdata),
       .rd_rresp           ({any_rerr, 1'b0}),
       .rd_rlast           (rlast),
-      .ptrwalk_idle       ()
+      .ptrwalk_idle       (),
+      .ctl_func_stop      ('0),
+      .ptrwalk_func_busy  ()
   );
 
 

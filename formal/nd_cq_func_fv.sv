@@ -25,6 +25,9 @@ module nd_cq_func_fv (
   localparam int NUM_RD = 4;
   localparam int TAG_W = 3;
 
+  // owners of both CQs, for the stop of nd_cq (tied off here)
+  logic [2*6-1:0] qctx_cq_owner_vec;
+
   // reset, then queue setup, which nd_qctx applies within three cycles
   logic [1:0] boot = 2'd0;
   always_ff @(posedge clk) if (boot != 2'd3) boot <= boot + 2'd1;
@@ -149,7 +152,10 @@ module nd_cq_func_fv (
       .cq_ev_valid        (),
       .cq_ev_data         (),
       .cq_busy            (),
-      .cq_idle            ()
+      .cq_idle            (),
+      .ctl_func_stop      ('0),
+      .qctx_cq_owner_vec  (qctx_cq_owner_vec),
+      .cq_func_busy       ()
   );
 
   // Both CQs get four entries (size 3). The admin pair of the PF loads from
@@ -236,7 +242,13 @@ module nd_cq_func_fv (
       .cq_tail_wr_phase      (cq_tail_wr_phase),
       .qctx_sq_work          (),
       .qctx_sq_class         (),
-      .qctx_pair_valid       ()
+      .qctx_pair_valid       (),
+      .ctl_func_clear_valid  (1'b0),
+      .ctl_func_clear_func   (6'd0),
+      .ctl_func_clear_flr    (1'b0),
+      .ctl_func_clear_regs   (1'b0),
+      .ctl_func_clear_offline(1'b0),
+      .qctx_cq_owner_vec     (qctx_cq_owner_vec)
   );
 
   // nd_tags model: replays in the order asked for, else a fresh record of a

@@ -144,7 +144,8 @@ module nd_sqfetch_fv (
       .sqfetch_cfs_func       (),
       .sqfetch_ev_valid       (),
       .sqfetch_ev_data        (),
-      .sqfetch_idle           ()
+      .sqfetch_idle           (),
+      .ctl_func_stop          ('0)
   );
 
   // Every SQ and CQ has four entries (size 3). The admin pair of the PF
