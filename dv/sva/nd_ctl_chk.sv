@@ -267,12 +267,29 @@ module nd_ctl_chk #(
       ) && ctl_func_stop[f])
       else $error("%m: clear of VF %0d without two idle cycles while stopped", f);
 
+      // clears of f in the last five cycles, kept in flops, since a deep
+      // $past of a generate wire reads differently in the two simulators
+      logic [4:0] clear_hist;
+      logic [4:0] clear_flr_hist;
+      logic stop_last;
+      logic done_last;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          clear_hist <= '0;
+          clear_flr_hist <= '0;
+          stop_last <= 1'b0;
+          done_last <= 1'b0;
+        end else begin
+          clear_hist <= {clear_hist[3:0], clear_of_f};
+          clear_flr_hist <= {clear_flr_hist[3:0], clear_of_f && ctl_func_clear_regs};
+          stop_last <= ctl_func_stop[f];
+          done_last <= pcie_vf_flr_done[f-1];
+        end
+      end
+
       fr_stop_falls_after_clear :
-      assert property (@(posedge clk) disable iff (!rst_n) $fell(
-          ctl_func_stop[f]
-      ) |-> $past(
-          clear_of_f, 5
-      ))
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stop_last && !ctl_func_stop[f] |-> clear_hist[4])
       else $error("%m: stop of VF %0d fell without its clear five cycles before", f);
 
       fr_one_clear_per_reset :
@@ -285,11 +302,8 @@ module nd_ctl_chk #(
       else $error("%m: VF %0d cleared while not stopped", f);
 
       fr_done_after_clear :
-      assert property (@(posedge clk) disable iff (!rst_n) $rose(
-          pcie_vf_flr_done[f-1]
-      ) |-> $past(
-          clear_of_f && ctl_func_clear_regs, 5
-      ))
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !done_last && pcie_vf_flr_done[f-1] |-> clear_flr_hist[4])
       else $error("%m: FLR done of VF %0d without a clear with an FLR", f);
 
       fr_done_held :

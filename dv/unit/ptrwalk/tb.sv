@@ -273,9 +273,13 @@ module tb;
         if (funcs_high) c.func = (c.func <= NUM_VF) ? 6'd0 : c.func;
       end
       func_loads[c.func]++;
+      // the port goes idle for the cycle in which the stop is raised, so the
+      // last load is not offered again with its old payload
       if (c.fstop_load) begin
         c.fstop_seg = 0;
         func_stop[c.func] <= 1'b1;
+        if (!regs_side) tags_pwl_valid <= 0;
+        else regs_pwl_valid <= 0;
         @(posedge clk);
       end
       if (!regs_side) begin
