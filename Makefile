@@ -404,9 +404,11 @@ COV_RUNTIME := verilated verilated_cov verilated_covergroup verilated_timing ver
 # builds share the job slots, so the limit is an hour.
 COV_BUILD_TIMEOUT ?= 3600
 
-# COV_SKIP leaves tests out, with the reason given in COV_SKIP_WHY.
-COV_SKIP ?=
-COV_SKIP_WHY ?=
+# COV_SKIP leaves tests out, with the reason given in COV_SKIP_WHY. The two
+# weighted round robin runs of full weights ran past TEST_TIMEOUT in the
+# coverage build in two runs of make coverage, so they run in make test only.
+COV_SKIP ?= wrr_ab0_weights wrr_ab7_weights
+COV_SKIP_WHY ?= past the run time limit in the coverage build, run by make test only
 
 # Top-level runs take the default build. A run of another parameter set is
 # left out, because the same test runs at the default build and the unit runs
