@@ -215,6 +215,7 @@
 #define ND_FW_ARB 0x0704u
 #define ND_FW_COAL_CFG 0x0708u
 #define ND_FW_COAL_VEC 0x070Cu
+#define ND_FW_ARB_WR_MASK 0xFFFFFF07u
 #define ND_FW_ARB_VAL(ab, lpw, mpw, hpw)                                     \
   (((uint32_t)(ab) & 0x7u) | (((uint32_t)(lpw) & 0xFFu) << 8) |             \
    (((uint32_t)(mpw) & 0xFFu) << 16) | (((uint32_t)(hpw) & 0xFFu) << 24))

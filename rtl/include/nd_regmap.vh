@@ -235,6 +235,7 @@ localparam FW_ARB_LPW_LSB = 8;
 localparam FW_ARB_MPW_LSB = 16;
 localparam FW_ARB_HPW_LSB = 24;
 localparam FW_ARB_RESET = 32'h0000_0003;
+localparam FW_ARB_WR_MASK = 32'hFFFF_FF07;
 localparam FW_COAL_THR_LSB = 0;
 localparam FW_COAL_TIME_LSB = 8;
 localparam FW_COAL_VEC_LSB = 0;

@@ -443,7 +443,7 @@ module nd_regs_fw_file (
           FW_QC_CREATE: fw_qc_cq_q <= fw_wr_data[FW_QC_CQ_BIT];
           FW_ABORT_CID: fw_abort_cid_q <= fw_wr_data[15:0];
           FW_NS_ACTIVE: fw_ns_active_q <= fw_wr_data[NS_MAX-1:0];
-          FW_ARB: fw_arb_q <= fw_wr_data;
+          FW_ARB: fw_arb_q <= fw_wr_data & FW_ARB_WR_MASK;
           FW_COAL_CFG: begin
             fw_coal_thr_q  <= fw_wr_data[FW_COAL_THR_LSB+:8];
             fw_coal_time_q <= fw_wr_data[FW_COAL_TIME_LSB+:8];

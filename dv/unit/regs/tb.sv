@@ -963,7 +963,7 @@ module tb;
         32'h1_00FF,
         32'hFFFF,
         32'hFFFF_FFFF,
-        32'hFFFF_FFFF,
+        32'hFFFF_FF07,
         32'hFFFF,
         32'h1_00FF,
         32'hFF3F,
