@@ -1,6 +1,8 @@
 // Gate-level check of nd_top: control outputs known once reset is released
 
-module nd_gl_chk (
+module nd_gl_chk #(
+    parameter int VF_W = 1
+) (
     input wire clk,
     input wire rst_n,
     input wire bar_awready,
@@ -22,7 +24,8 @@ module nd_gl_chk (
     input wire fw_bvalid,
     input wire fw_arready,
     input wire fw_rvalid,
-    input wire fw_irq
+    input wire fw_irq,
+    input wire [VF_W-1:0] pcie_vf_flr_done
 );
 
   // The testbench adds this count to its error total, as it does for the
@@ -30,7 +33,7 @@ module nd_gl_chk (
   int faults = 0;
   int cycles_out_of_reset = 0;
 
-  wire [19:0] controls = {
+  wire [VF_W+19:0] controls = {
     bar_awready,
     bar_wready,
     bar_bvalid,
@@ -50,7 +53,8 @@ module nd_gl_chk (
     fw_bvalid,
     fw_arready,
     fw_rvalid,
-    fw_irq
+    fw_irq,
+    pcie_vf_flr_done
   };
 
   always @(posedge clk) begin
@@ -78,4 +82,4 @@ module nd_gl_chk (
 
 endmodule
 
-bind nd_top nd_gl_chk u_inv_chk (.*);
+bind nd_top nd_gl_chk #(.VF_W((NUM_VF > 0) ? NUM_VF : 1)) u_inv_chk (.*);
