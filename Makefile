@@ -167,8 +167,17 @@ init_module = $(or $($(RUN_TEST_$(1))_INIT_MODULE),$(if $(filter top,$(RUN_KIND_
 run_init = $(if $(filter random,$($(RUN_TEST_$(1))_INIT)),$(call SIM_RANDOM_INIT,$(RUN_SEED_$(1)),$(call init_module,$(1))))
 result_files = $(addprefix $(BUILD)/test/,$(addsuffix .result,$(1)))
 
-# A run passes on exit 0 with a TEST PASSED line. The result file holds
-# pass or fail, so the summary can list every run in order.
+# Every name in KNOWN_FAIL (tests) or COV_KNOWN_FAIL (tests or runs) has its
+# failure message as a regular expression in KNOWN_MSG_name. $(1) run, $(2) log.
+known_msg = $(or $(KNOWN_MSG_$(RUN_TEST_$(1))),$(KNOWN_MSG_$(1)))
+known_check = { [ -n '$(strip $(call known_msg,$(1)))' ] && \
+	scripts/known_failure.py $(2) '$(strip $(call known_msg,$(1)))'; }
+$(foreach n,$(KNOWN_FAIL) $(COV_KNOWN_FAIL),$(if $(KNOWN_MSG_$(n)),,$(error dv/known_issues.mk: $(n) has no KNOWN_MSG_$(n))))
+
+# A run passes on exit 0 with a TEST PASSED line. A failed run of a test
+# listed in KNOWN_FAIL is known only when scripts/known_failure.py finds
+# nothing in its log but the listed message. The result file holds pass, known
+# or fail, so the summary can list every run in order.
 $(BUILD)/test/%.result: FORCE
 	@mkdir -p $(@D)
 	@log=$(BUILD)/test/$*.log; \
@@ -176,6 +185,8 @@ $(BUILD)/test/%.result: FORCE
 	if timeout $(TEST_TIMEOUT) $(call SIM_RUN,tb,$(RUN_SEED_$*),$(RUN_PARAMS_$*),$(call run_files,$*),$(call run_args,$*) $(call run_init,$*)) >> $$log 2>&1 \
 	  && grep -q '^TEST PASSED' $$log; then \
 	  echo pass > $@; \
+	elif $(call known_check,$*,$$log) >> $$log 2>&1; then \
+	  echo known > $@; \
 	else \
 	  echo fail > $@; \
 	fi
@@ -190,8 +201,10 @@ define SUMMARY
 	    passed=$$((passed + 1)); \
 	    if [ $$listed = known ]; then echo "PASS        $$run (listed as a known failure)"; \
 	    else echo "PASS        $$run"; fi; \
-	  elif [ $$listed = known ]; then \
+	  elif [ $$result = known ]; then \
 	    known=$$((known + 1)); echo "KNOWN FAIL  $$run  $(BUILD)/test/$$run.log"; \
+	  elif [ $$listed = known ]; then \
+	    failed=$$((failed + 1)); echo "FAIL        $$run  not the listed failure, $(BUILD)/test/$$run.log"; \
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL        $$run  $(BUILD)/test/$$run.log"; \
 	  fi; \
@@ -448,9 +461,12 @@ COV_RUNS := $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
 COV_DATA := $(addprefix $(COV)/,$(addsuffix .dat,$(COV_RUNS)))
 
 # A failing run whose test or run name is listed in KNOWN_FAIL or
-# COV_KNOWN_FAIL (dv/known_issues.mk) is reported as a known failure and gives
-# no data.
+# COV_KNOWN_FAIL (dv/known_issues.mk), and whose log holds no error but the
+# listed message, is reported as a known failure and gives no data. The runs
+# go on past an error, as in the simulator of make test, so that the check
+# sees every message.
 COV_KNOWN := $(KNOWN_FAIL) $(COV_KNOWN_FAIL)
+COV_ERROR_LIMIT := +verilator+error+limit+100000
 
 cov_build = $(if $(filter top,$(RUN_KIND_$(1))),top$(patsubst $(RUN_TEST_$(1))%,%,$(basename $(1))),$(basename $(1)))
 
@@ -527,10 +543,10 @@ $(COV)/%/sim: $(COV)/runtime.stamp FORCE
 $(COV)/%.dat: $$(if $$(COV_BUILT),,$(COV)/$$(call cov_build,$$*)/sim)
 	@log=$(COV)/$*.log; rm -f $@ $(COV)/$*.known; start=$$(date +%s); \
 	if timeout $(TEST_TIMEOUT) $(COV)/$(call cov_build,$*)/sim +verilator+seed+$(RUN_SEED_$*) \
-	    $(COV_INIT) +verilator+coverage+file+$@ $(call run_args,$*) > $$log 2>&1 \
+	    $(COV_INIT) $(COV_ERROR_LIMIT) +verilator+coverage+file+$@ $(call run_args,$*) > $$log 2>&1 \
 	  && grep -q '^TEST PASSED' $$log && [ -f $@ ]; then \
 	  echo "coverage run $* ($$(( $$(date +%s) - start )) s)"; \
-	elif [ -n "$(filter $(RUN_TEST_$*) $*,$(COV_KNOWN))" ]; then \
+	elif [ -n "$(filter $(RUN_TEST_$*) $*,$(COV_KNOWN))" ] && $(call known_check,$*,$$log) >> $$log 2>&1; then \
 	  rm -f $@; echo "known failure: $* ($$log)" | tee $(COV)/$*.known; \
 	else \
 	  rm -f $@; echo "coverage run $*: FAILED ($$log)"; exit 1; \

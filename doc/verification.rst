@@ -18,8 +18,11 @@ one. A run passes when the simulator exits without error and the testbench
 prints ``TEST PASSED``. The unit and top-level testbenches have a cycle
 watchdog, so a hang is a failure, and those of the common library run a fixed
 number of cycles. A test that fails and cannot be fixed at once is listed with
-a reason in ``dv/known_issues.mk``, where it is reported apart and does not
-fail the target.
+a reason and its failure message in ``dv/known_issues.mk``. A failed run of it
+is reported apart and does not fail the target only when it reached its
+closing line and every error in its log is the listed message, once per error
+counted (``scripts/known_failure.py``). Any other error, a time-out or a crash
+fails the target as for any other test.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -1033,8 +1036,10 @@ The target fails when a build or a run fails, when lines or branches are
 under 90% in total or in any unit, when a cover point is not hit in the
 top-level runs (or there is none), or when an exclusion matches nothing. A
 failing run whose test or run name is listed in ``KNOWN_FAIL`` or
-``COV_KNOWN_FAIL`` (``dv/known_issues.mk``) is reported as a known failure,
-gives no data and does not fail the target. Tests left out with ``COV_SKIP``
+``COV_KNOWN_FAIL`` (``dv/known_issues.mk``), and whose log holds only its
+listed message, is reported as a known failure, gives no data and does not
+fail the target. The coverage runs go on past an error, as in ``make test``,
+so that the whole log is checked. Tests left out with ``COV_SKIP``
 are listed in the report with the reason in ``COV_SKIP_WHY``. The report is
 written to ``build/cov/report.txt``.
 

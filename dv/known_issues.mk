@@ -1,19 +1,24 @@
-# Tests that fail on the design as it stands, one KNOWN_FAIL line
-# each with its reason (see dv/known_issues.rst).
+# Tests that fail on the design as it stands, one KNOWN_FAIL line each with
+# its reason (see dv/known_issues.rst), and KNOWN_MSG_name, the regular
+# expression of the one failure message that is listed. A run of the test
+# that reports any other error, or does not reach its closing line, fails.
 
 # the first Write after idle on Segments of three 4 KiB blocks reads its list
 # at one Segment per host read, slower than nd_rdma takes data
 KNOWN_FAIL += sgl_write_cold
+KNOWN_MSG_sgl_write_cold := sgl_write_cold: [0-9]+ segment requests waited on a list line
 
 # Delete I/O SQ with many held Reads waiting for first lines completes later
 # than the test allows since the per-tag hold (it passed with hold entries)
 KNOWN_FAIL += sgl_hold_sqdel
+KNOWN_MSG_sgl_hold_sqdel := sgl_hold_sqdel: Delete I/O SQ took [0-9]+ cycles, bound [0-9]+
 
 # the idle watch of sriov_shares cannot see when a fetch slot comes back, so
 # slot-bound cycles count as missed (a limit of the test)
 KNOWN_FAIL += sriov_shares
+KNOWN_MSG_sriov_shares := sriov_shares: [0-9]+ cycles without an SQE read while an SQ was ready
 
 # Runs of make coverage in Verilator that fail, by test or run name, where the
-# same runs pass in the simulator of make test (dv/known_issues.rst). There
-# are none at present.
+# same runs pass in the simulator of make test (dv/known_issues.rst), each
+# with its KNOWN_MSG_name. There are none at present.
 COV_KNOWN_FAIL :=

@@ -1,0 +1,66 @@
+#!/usr/bin/env python3
+"""Decide whether a failed run is the listed failure of its test.
+
+A run counts as the listed failure only if it ended by itself with the
+testbench's closing line "TEST FAILED: N errors", every error message in its
+log matches the listed pattern, and N equals the number of those messages.
+A time-out, a crash, a checker fault that is counted without a message, or any
+other error message makes it a new failure.
+"""
+
+import argparse
+import re
+import sys
+
+# error lines of the two simulators: "ERROR: file:line: text" and
+# "[time] %Error: file:line: Assertion failed in scope: text"
+ERROR_LINE = re.compile(r"^(ERROR|FATAL): |%(Error|Fatal)(-[A-Z0-9_]+)?: ")
+CLOSING = re.compile(r"TEST FAILED: (\d+) errors")
+# the simulator's own stop after the closing line in a coverage build
+STOP_LINE = re.compile(r"%Error: .*Verilog \$stop$")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("log", help="log of the run")
+    parser.add_argument("pattern", help="regular expression of the listed failure message")
+    args = parser.parse_args()
+
+    listed = re.compile(args.pattern)
+    closing = None
+    matched = []
+    other = []
+    with open(args.log, errors="replace") as log:
+        for line in log:
+            line = line.rstrip("\n")
+            if not ERROR_LINE.search(line):
+                continue
+            found = CLOSING.search(line)
+            if found:
+                closing = int(found.group(1))
+            elif STOP_LINE.search(line):
+                continue
+            elif listed.search(line):
+                matched.append(line)
+            else:
+                other.append(line)
+
+    verdict = None
+    if closing is None:
+        verdict = "the run did not reach its closing line"
+    elif other:
+        verdict = f"{len(other)} error messages other than the listed one, first: {other[0]}"
+    elif not matched:
+        verdict = "the listed message is missing"
+    elif closing != len(matched):
+        verdict = f"{closing} errors counted against {len(matched)} listed messages"
+
+    if verdict:
+        print(f"not the listed failure: {verdict}")
+        return 1
+    print(f"listed failure: {len(matched)} messages match '{args.pattern}'")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
