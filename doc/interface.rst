@@ -125,8 +125,9 @@ Every burst is INCR with 32-byte beats, at most 16 beats long, and lies
 inside one 512-byte aligned block of host memory, so no burst crosses a 4 KiB
 page either. Write strobes mark the bytes written, so a burst may start and
 end in the middle of a beat. ``host_rready`` and ``host_bready`` are high
-whenever the block is out of reset, because every read is issued only with
-room for all its beats and every write response is always taken.
+from the second cycle after the release of reset on, because every read is
+issued only with room for all its beats and every write response is always
+taken. No read or write can be outstanding before that cycle.
 
 Read IDs carry the source in ``arid[7:6]`` (0 SQE fetch, 1 PRP or SGL list
 fetch, 2 data read) and a slot number in ``arid[5:0]``. The host may return
@@ -534,7 +535,10 @@ A function reset of VF f starts on any of three causes:
   offline).
 
 A cause seen in cycle x (the CC.EN flop already at 0, the request high for
-the first time, the firmware write fired) takes the reset in x + 1. From
+the first time, the firmware write fired) takes the reset in x + 1. At the
+ports, x is the cycle after the handshake that completes the BAR0 write
+clearing CC.EN, the second cycle after the handshake of the FW_FUNC_RESET
+write, and the cycle after the first with ``pcie_vf_flr_req`` high. From
 x + 2 the VF is stopped:
 
 * its doorbells are dropped without an event, no SQ of it is granted, and
@@ -545,7 +549,9 @@ x + 2 the VF is stopped:
   that come back for it are dropped without an event or CFS;
 * SQEs of the VF that have not been dispatched yet are dropped at decode,
   so they reach neither the back end nor the mailbox, and free their
-  tags;
+  tags. A command of the VF that passed decode before x + 2, a held Read
+  included, can still be presented on ``be_cmd_valid`` after it, as late
+  as the back end takes it, and then runs as an aborted command;
 * commands of the VF already with the back end run on as aborted
   commands: their data move without host accesses, the H2D packet of a
   Write is cut short with ``h2d_tuser`` as for an abort, they get their
@@ -777,13 +783,11 @@ cycles
 faster bursts over n distinct vectors                   2n + 9
 ======================================================= ==================
 
-The vector's mask is checked in the cycle the message enters the host write
-path. A mask that is in effect in that cycle stops the message and sets the
-pending bit instead. A message already taken by the write path is on the
-host AW channel one cycle later and is written whenever the host accepts it,
-so the window between the two is exactly one cycle. When the mask clears, the
-table entry is read again and the message carries its current address and
-data.
+A message of the vector can still have its write address presented up to
+two cycles after the handshake of the write that sets its mask, and none
+later. A message stopped by the mask sets the pending bit instead. When the
+mask clears, the table entry is read again and the message carries its
+current address and data.
 
 Controller reset, shutdown and queue deletion
 ---------------------------------------------
@@ -805,8 +809,10 @@ CC.SHN written          SHST goes to 01b, I/O fetches stop, the block waits
                         no host transaction is outstanding and firmware has
                         acknowledged, then SHST goes to 10b
 Delete I/O SQ           fetching of the SQ stops, its tags (including SQEs
-                        already fetched) end with 08h, the block waits for
-                        its count to reach 0 and reports done to firmware
+                        already fetched) end with 08h, except completions
+                        already parked on a full CQ, which keep their
+                        status, the block waits for its count to reach 0
+                        and reports done to firmware
 Delete I/O CQ           the block waits for no parked tag and no CQE write
                         on the CQ, clears it and reports done to firmware
 ======================= ======================================================
@@ -851,6 +857,11 @@ a firmware post and its own transfer        the CQE waits until the transfer
 an abort and a back end done on one tag     the done is taken; the abort
                                             status wins over the back end
                                             status
+an abort or SQ deletion and the completion  a command whose completion is
+of a command it names                       decided before the scan marks
+                                            its tag ends with its own
+                                            status, any other with 07h or
+                                            08h
 a ready held Read and another command at    the other command goes first,
 the back end command port                   and the held Read goes once it
                                             has lost one turn, so neither

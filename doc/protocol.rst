@@ -132,8 +132,8 @@ Vector 0 and vectors with coalescing disabled fire on every CQE.
 
 A fire on a masked vector (its mask bit, the function mask, or MSI-X disabled)
 sets its pending bit. Fires that meet a pending bit merge into it. When the
-mask clears, one message is sent per cycle at most, lowest vector first, and
-the bit clears. SLVERR or DECERR on an MSI-X write sets CSTS.CFS and posts an
+mask clears, one message is sent per cycle at most, in round-robin order
+from the vector after the last one served, and the bit clears. SLVERR or DECERR on an MSI-X write sets CSTS.CFS and posts an
 EV_MSIX_WR_ERR event with the vector. ``ctl_clear`` clears counts, timers and
 pending bits and keeps the coalescing configuration.
 

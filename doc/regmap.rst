@@ -273,8 +273,9 @@ entry before it unmasks the vector. Every vector starts masked. The mask bits
 are also kept in flops and driven to nd_irq. nd_irq reads an entry in the
 cycle after its request, and its reads take precedence over BAR0 reads. A
 message read requested in the cycle of a table write handshake sees the old
-entry, and from the next cycle on it sees the new one. The same holds for
-the mask bits.
+entry, and from the next cycle on it sees the new one. How long a message
+can still leave after its mask is set is given in :doc:`interface`, section
+Interrupts.
 
 The PBA of function f at 0x3000 holds one pending bit per table entry, entry
 i in bit i mod 32 of the dword at 0x3000 + 4 (i / 32). It is read only and
@@ -418,7 +419,9 @@ next one at once. BUSY is set from the start until the transfer has been
 handed to the movers (for a device-to-host transfer, until the last beat has
 left the buffer). A write of FW_XFER_START while BUSY is held on the bus
 until BUSY clears. Several transfers can be in flight. Each one reports its
-end once, and ERR is set when one ends with an error. The buffer words of a
+end once, and ERR is set when one ends with an error. A transfer that its
+function's reset stops moves no more data and reports its end once, without
+ERR. The buffer words of a
 transfer must not be changed by firmware until it has finished. A transfer
 that runs past the end of the buffer wraps to its start.
 
