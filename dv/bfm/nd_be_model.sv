@@ -46,6 +46,7 @@ module nd_be_model
   int unsigned min_packet_beats = 1;
   int unsigned d2h_window = 8;
   bit hold = 0;  // hold every D2H packet and done until released
+  bit hold_lba[u64];  // hold the D2H packets and done of commands at these LBAs
 
   // Data read before a stop can fill the 24 KiB reorder buffer of nd_rdma and a
   // beat or two behind it, so a Write of a stopped function with more than this
@@ -95,6 +96,7 @@ module nd_be_model
   u64 last_done_by_func[int];
   u64 h2d_bytes;
   u64 d2h_bytes;
+  int h2d_early_tag = -1;
 
   function automatic bit chance(int unsigned pct);
     return ($urandom_range(99, 0) < pct);
@@ -229,11 +231,31 @@ module nd_be_model
     end
   endfunction
 
+  function automatic bit held(int tag);
+    if (hold) return 1;
+    return in_flight.exists(tag) && hold_lba.exists(in_flight[tag].slba);
+  endfunction
+
+  // A back end may file H2D data under the tag of its last command handshake,
+  // so a beat presented before the handshake of its own Write is an error. A
+  // beat in the cycle of the handshake is taken as after it.
+  function automatic void check_h2d_command();
+    foreach (h2d_expected[i])
+    if (h2d_expected[i].tag == h2d_tid) begin
+      h2d_early_tag = -1;
+      return;
+    end
+    if (h2d_tid != h2d_early_tag)
+      fail($sformatf("back end: H2D valid for tag %0d before the handshake of its Write", h2d_tid));
+    h2d_early_tag = h2d_tid;
+  endfunction
+
   function automatic nd_be_cmd pick_d2h();
     nd_be_cmd eligible[$];
     if (hold) return null;
     // interleave among the oldest few Reads, as a flash back end with a few dies busy would
     foreach (d2h_pending[i]) begin
+      if (hold_lba.exists(d2h_pending[i].slba)) continue;
       if (d2h_pending[i].start <= cycle) eligible.push_back(d2h_pending[i]);
       if (eligible.size() >= d2h_window) break;
     end
@@ -247,6 +269,7 @@ module nd_be_model
     h2d_expected.delete();
     d2h_open = null;
     done_queue.delete();
+    h2d_early_tag = -1;
   endfunction
 
   initial begin
@@ -271,6 +294,8 @@ module nd_be_model
       done_valid <= 0;
     end else begin
       if (cmd_valid && cmd_ready) take_command();
+      if (h2d_tvalid) check_h2d_command();
+      else h2d_early_tag = -1;
 
       // the H2D bytes of each Write of a stopped function at its x + 6
       if (func_stop_at.num() > 0)
@@ -334,7 +359,7 @@ module nd_be_model
       if (!(done_valid && !done_ready)) begin
         automatic int pick = -1;
         foreach (done_queue[i])
-        if (done_queue[i].due <= cycle && !hold) begin
+        if (done_queue[i].due <= cycle && !held(done_queue[i].tag)) begin
           pick = i;
           break;
         end
