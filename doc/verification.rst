@@ -129,6 +129,25 @@ abort_completing         a firmware abort of one Flush, with its back
                          the scan once finds it joined with its CQE not
                          yet written, and a done after that read must
                          give 07h
+abort_late_sq            four Reads written into SQ 1 0, 100, 200 and
+                         300 cycles after an abort request for the
+                         empty SQ 1 has been taken (BUSY read 0), with
+                         eight Reads running on SQ 2: all 16 must end
+                         with the back end status
+abort_cid_reuse          12 rounds of an abort by CID of Read A, held
+                         at the back end beside eight other Reads of
+                         its SQ and released once BUSY reads 0, and
+                         Read B with the CID of A submitted once A is
+                         reaped: A may end with 07h or its own status,
+                         B must end with its own (a media error in odd
+                         rounds)
+h2d_before_cmd           one 4 KiB Write while the back end holds
+                         ``be_cmd_ready`` and ``h2d_tready`` low:
+                         ``h2d_tvalid`` must stay low for 1,500 cycles
+                         while the command waits on the port
+fw_arb_reserved          FW_ARB written with 0x000000F8 and other
+                         patterns must read back with bits 7:3 at 0
+                         and the fields as written
 flush_burst, flush_mix   Flushes on every NSID kind and at full rate
 sgl_shapes, sgl_errors,  SGL shapes, straddles, bit buckets and every
 sgl_straddle,            SGL status code
@@ -237,6 +256,10 @@ or for the next one, so it also backs the next message, but the timer bound
 never counts from it. For example, the response that fires a threshold
 message arrives about 4 cycles before it, and the next timer message is
 timed from the first response after that message.
+
+The back end model fails any test in which ``h2d_tvalid`` is high for a tag
+that has no Write taken on the command port with data still to come. A beat in
+the cycle of the command handshake counts as after it.
 
 Held SGL Reads are checked at the ports. The testbench notes when each list
 line first returns on the host R channel, and every Read whose SGL1 is a

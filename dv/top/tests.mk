@@ -218,6 +218,20 @@ rr_shares_SEEDS := 1
 TOP_TESTS += abort_data
 abort_data_SEEDS := 1
 
+# commands submitted after an abort request was taken, and a CID reused after one
+TOP_TESTS += abort_late_sq
+abort_late_sq_SEEDS := 1
+
+TOP_TESTS += abort_cid_reuse
+abort_cid_reuse_SEEDS := 1
+
+# back end data port and firmware registers
+TOP_TESTS += h2d_before_cmd
+h2d_before_cmd_SEEDS := 1
+
+TOP_TESTS += fw_arb_reserved
+fw_arb_reserved_SEEDS := 1
+
 TOP_TESTS += qdel_inflight
 qdel_inflight_SEEDS := 1
 
