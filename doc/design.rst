@@ -1147,9 +1147,24 @@ A second copy of each tag's SQID, CID and credit class sits in a queue table.
 Its read port serves tag frees first, which return the credit class to
 nd_sqarb and lower the queue count, and the abort scan in every other cycle.
 The scan walks the table one entry per free cycle and marks live tags of the
-target (SQID and CID, or SQID). New entries written while a scan runs, or for
-an SQ being deleted, are matched as they go in. A controller reset marks every
-tag at once. The per-queue count rises by the SQEs of each fetch when it is
+target (SQID and CID, or SQID).
+
+A firmware abort marks only the commands that hold a tag in the cycle nd_tags
+takes the request. In that cycle the vector of active tags is copied into a
+snapshot of NUM_TAGS flops, and the scan marks a tag only while its snapshot
+bit is set. A bit clears as soon as its tag is no longer active, which a
+command always is before its tag is freed, so a command that takes the tag
+later is never marked. The one SQE that can hold a tag without a table entry
+yet sits in dispatch stage 1, and it is matched against the request in that
+cycle and marked as its entry is written. For example, with Reads of SQ 2 on
+tags 4 and 9 when firmware aborts SQ 2, a Read of SQ 2 taken a cycle later on
+tag 12 runs normally, although the scan reaches tag 12 after it. The same
+holds for a new command that reuses the CID of an aborted or completed one.
+
+An SQ deletion covers more. Fetches of the SQ stop first, the scan marks every
+active tag of the SQ, and new entries of the SQ are matched as they go in
+until the deletion ends, so SQEs that were still in the fetch buffer end with
+08h too. A controller reset marks every tag at once. The per-queue count rises by the SQEs of each fetch when it is
 issued, falls by the SQEs of a failed read and by one at every tag free, and
 so covers SQEs still in the fetch buffer. The count events are registered with
 their queue decoded before the counters add them, and a raise that waits in

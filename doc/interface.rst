@@ -851,6 +851,19 @@ a firmware post and its own transfer        the CQE waits until the transfer
 an abort and a back end done on one tag     the done is taken; the abort
                                             status wins over the back end
                                             status
+a firmware abort request and an SQE of its  the command is aborted only if
+SQ (and CID) taken into a tag               its SQE was taken into a tag
+                                            before the cycle the request is
+                                            taken; a command taken in that
+                                            cycle or later, including one
+                                            that reuses the CID of an
+                                            aborted or completed command,
+                                            ends with its own status
+an abort or SQ deletion and the completion  a command whose last awaited
+of a command it names                       event is taken before the scan
+                                            marks its tag ends with its own
+                                            status, any other with 07h or
+                                            08h
 a ready held Read and another command at    the other command goes first,
 the back end command port                   and the held Read goes once it
                                             has lost one turn, so neither

@@ -54,6 +54,13 @@ module nd_tags_chk #(
     input logic [$clog2(NUM_TAGS)-1:0] regs_post_tag,
     input logic regs_abort_valid,
     input logic regs_abort_ready,
+    input logic mark_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] mark_tag,
+    input logic mark_del,
+    input logic new_write,
+    input logic [$clog2(NUM_TAGS)-1:0] new_tag,
+    input logic new_mark,
+    input logic new_mark_del,
     input logic tags_rec_valid,
     input logic tags_rec_ready,
     input logic tags_rec_replay,
@@ -322,6 +329,36 @@ module nd_tags_chk #(
     end
   end
 
+  // A firmware abort marks only tags whose SQE was taken before the cycle in
+  // which the request was taken, and a tag leaves that set when it is freed.
+  logic [NUM_TAGS-1:0] abort_named;
+  logic [NUM_TAGS-1:0] abort_named_now;
+
+  assign abort_named_now = (regs_abort_valid && regs_abort_ready) ? in_use : abort_named;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_named <= '0;
+    end else if (ctl_clear) begin
+      abort_named <= '0;
+    end else begin
+      automatic logic [NUM_TAGS-1:0] next = abort_named_now;
+      if (cq_free_valid) next[cq_free_tag] = 1'b0;
+      if (drop_free_valid) next[drop_free_tag] = 1'b0;
+      abort_named <= next;
+    end
+  end
+
+  scan_marks_named :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      mark_valid && !mark_del |-> abort_named[mark_tag])
+  else $error("%m: firmware abort marks tag %0d, taken after the request", mark_tag);
+
+  new_marks_named :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      new_write && new_mark && !new_mark_del |-> abort_named_now[new_tag])
+  else $error("%m: firmware abort marks new entry %0d, taken after the request", new_tag);
+
   // A tag freed in cycle t is already free in t + 1, but still counted.
   idle_means_no_tags :
   assert property (@(posedge clk) disable iff (!rst_n) tags_idle |-> in_use == '0)
@@ -439,6 +476,13 @@ bind nd_tags nd_tags_chk #(
     .regs_post_tag        (regs_post_tag),
     .regs_abort_valid     (regs_abort_valid),
     .regs_abort_ready     (regs_abort_ready),
+    .mark_valid           (tags_mark_valid),
+    .mark_tag             (tags_mark_tag),
+    .mark_del             (tags_mark_del),
+    .new_write            (tags_new_valid && tags_new_grant),
+    .new_tag              (tags_new_tag),
+    .new_mark             (tags_new_scan_mark),
+    .new_mark_del         (tags_new_scan_del),
     .tags_rec_valid       (tags_rec_valid),
     .tags_rec_ready       (tags_rec_ready),
     .tags_rec_replay      (tags_rec_replay),

@@ -500,6 +500,7 @@ module nd_tags (
       .regs_abort_by_cid      (regs_abort_by_cid),
       .regs_abort_sqid        (regs_abort_sqid),
       .regs_abort_cid         (regs_abort_cid),
+      .new_valid              (tags_new_valid),
       .new_write              (tags_new_valid && tags_new_grant),
       .new_tag                (tags_new_tag),
       .new_sqid               (tags_new_sqid),

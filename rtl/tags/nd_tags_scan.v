@@ -1,8 +1,9 @@
 // Abort matching and tag release. A second copy of each tag's SQID, CID and
 // credit class sits in a RAM whose read port serves tag frees first and the
 // abort scan in every other cycle. The scan walks the table one entry per
-// free cycle and marks live tags of the target. New table entries written
-// while a scan runs, or for an SQ being deleted, are matched as they go in.
+// free cycle and marks live tags of the target. A firmware abort marks only
+// the tags in use when it was taken, kept in a snapshot vector, while an SQ
+// deletion also matches the new table entries of its SQ as they go in.
 
 module nd_tags_scan (
     clk,
@@ -16,6 +17,7 @@ module nd_tags_scan (
     regs_abort_by_cid,
     regs_abort_sqid,
     regs_abort_cid,
+    new_valid,
     new_write,
     new_tag,
     new_sqid,
@@ -64,6 +66,7 @@ module nd_tags_scan (
   input wire regs_abort_by_cid;
   input wire [QID_W-1:0] regs_abort_sqid;
   input wire [SQE_CID_W-1:0] regs_abort_cid;
+  input wire new_valid;
   input wire new_write;
   input wire [TAG_W-1:0] new_tag;
   input wire [QID_W-1:0] new_sqid;
@@ -122,6 +125,10 @@ module nd_tags_scan (
   reg tags_free_done_q;
   reg tags_xfer_done_q;
 
+  // tags a firmware abort may mark
+  reg [NUM_TAGS-1:0] tags_snap_q;
+  reg tags_snap_new_q;
+
   wire [RQ_W-1:0] tags_rq_rd_data;
   // The read port serves a free first, then a transfer's function query,
   // then the scan.
@@ -129,6 +136,9 @@ module nd_tags_scan (
   wire tags_scan_read = tags_scan_busy_q && !free_valid && !regs_xfer_func_rd_valid;
   wire tags_start_del = !tags_scan_busy_q && tags_sqdel_scan_req_q && !ctl_sq_abort_clear;
   wire tags_start_fw = regs_abort_valid && regs_abort_ready;
+  wire [NUM_TAGS-1:0] tags_scan_open = active_vec & (tags_snap_q | {NUM_TAGS{tags_scan_del_q}});
+  wire tags_req_new_hit = new_valid && (new_sqid == regs_abort_sqid) &&
+      (!regs_abort_by_cid || new_cid == regs_abort_cid);
 
   nd_ram_1r1w #(
       .WIDTH(RQ_W),
@@ -187,7 +197,7 @@ module nd_tags_scan (
       tags_scan_check_q <= 1'b0;
     end else begin
       tags_scan_check_q      <= tags_scan_read;
-      tags_scan_check_live_q <= active_vec[tags_scan_ptr_q];
+      tags_scan_check_live_q <= tags_scan_open[tags_scan_ptr_q];
       tags_scan_check_tag_q  <= tags_scan_ptr_q;
       if (tags_start_del) begin
         tags_scan_busy_q   <= 1'b1;
@@ -213,6 +223,29 @@ module nd_tags_scan (
     end
   end
 
+  // The snapshot is the active vector of the cycle the request is taken, and
+  // a bit drops once its tag is no longer active. A command stops being
+  // active before its tag is freed, so a tag allocated again never carries
+  // the old bit. The SQE in dispatch stage 1 holds a tag but may have no
+  // table entry yet, so it is matched against the request here and marked as
+  // its entry is written.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_snap_q     <= {NUM_TAGS{1'b0}};
+      tags_snap_new_q <= 1'b0;
+    end else if (ctl_clear) begin
+      tags_snap_q     <= {NUM_TAGS{1'b0}};
+      tags_snap_new_q <= 1'b0;
+    end else begin
+      tags_snap_q <= (tags_start_fw ? active_vec : tags_snap_q) & active_vec;
+      if (tags_start_fw) begin
+        tags_snap_new_q <= tags_req_new_hit && !new_write;
+      end else if (new_write) begin
+        tags_snap_new_q <= 1'b0;
+      end
+    end
+  end
+
   // tag release
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,12 +260,12 @@ module nd_tags_scan (
   // matches
   wire tags_scan_hit = (tags_rq_rd_data[RQ_SQID_LSB+:QID_W] == tags_scan_sqid_q) &&
       (!tags_scan_by_cid_q || tags_rq_rd_data[RQ_CID_LSB+:SQE_CID_W] == tags_scan_cid_q);
-  wire tags_new_scan_hit = tags_scan_busy_q && (new_sqid == tags_scan_sqid_q) &&
-      (!tags_scan_by_cid_q || new_cid == tags_scan_cid_q);
+  wire tags_new_scan_hit = tags_scan_busy_q && tags_scan_del_q && (new_sqid == tags_scan_sqid_q);
   wire tags_new_del_hit = tags_sqdel_active_q && (new_sqid == tags_sqdel_qid_q);
+  wire tags_new_fw_hit = (tags_start_fw && tags_req_new_hit) || tags_snap_new_q;
 
-  assign new_mark = tags_new_scan_hit || tags_new_del_hit;
-  assign new_mark_del = tags_new_del_hit || (tags_new_scan_hit && tags_scan_del_q);
+  assign new_mark = tags_new_scan_hit || tags_new_del_hit || tags_new_fw_hit;
+  assign new_mark_del = tags_new_scan_hit || tags_new_del_hit;
 
   assign mark_valid = tags_scan_check_q && tags_scan_check_live_q && tags_scan_hit;
   assign mark_tag = tags_scan_check_tag_q;

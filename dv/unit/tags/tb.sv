@@ -1299,10 +1299,6 @@ module tb;
         end else if (|ctl_func_stop) begin
           stop_passes++;
         end
-        foreach (windows[w]) begin
-          if (cycle <= windows[w].start + SCAN_WAIT && window_match(windows[w], id))
-            cmds[id].abort_maybe = 1'b1;
-        end
         in_use_count++;
         case (cmds[id].route)
           ROUTE_MB: begin
@@ -1834,6 +1830,60 @@ module tb;
     end
   endtask
 
+  // A firmware abort leaves alone the SQEs taken after it, and a command that
+  // reuses the CID of one that completed while the scan ran.
+  task automatic abort_scope_phase(input int rounds);
+    int old_ids  [$];
+    int new_ids  [$];
+    int sqid = 2;
+    wait_quiet();
+    hold_sq[sqid] = 1'b1;
+    for (int i = 0; i < 4; i++) old_ids.push_back(new_command(sqid, 1'b1));
+    wait_dispatched(old_ids);
+    firmware_abort(1'b0, sqid, 0);
+    for (int i = 0; i < 4; i++) new_ids.push_back(new_command(sqid, 1'b1));
+    wait_dispatched(new_ids);
+    wait_cycles(SCAN_WAIT);
+    @(negedge clk);
+    foreach (old_ids[i]) begin
+      if (tags_abort_vec[cmds[old_ids[i]].tag] !== 1'b1)
+        fail($sformatf("tag %0d, in use at the abort, is not marked", cmds[old_ids[i]].tag));
+      cmds[old_ids[i]].abort_code = 7;
+    end
+    foreach (new_ids[i]) begin
+      if (tags_abort_vec[cmds[new_ids[i]].tag] !== 1'b0)
+        fail($sformatf("tag %0d, taken after the abort, is marked", cmds[new_ids[i]].tag));
+    end
+    release_holds();
+    wait_quiet();
+
+    for (int round = 0; round < rounds; round++) begin
+      int first;
+      int second;
+      logic [15:0] cid;
+      first = plain_command(sqid);
+      cmds[first].hold = 1'b1;
+      wait_dispatched('{first});
+      cid = cmds[first].sqe[31:16];
+      firmware_abort(1'b1, sqid, int'(cid));
+      // the done races with the scan, so either status is right
+      cmds[first].abort_maybe = 1'b1;
+      cmds[first].hold = 1'b0;
+      while (!cmds[first].freed) @(posedge clk);
+      second = plain_command(sqid);
+      cmds[second].sqe[31:16] = cid;
+      cmds[second].hold = 1'b1;
+      wait_dispatched('{second});
+      wait_cycles(SCAN_WAIT);
+      @(negedge clk);
+      if (tags_abort_vec[cmds[second].tag] !== 1'b0)
+        fail($sformatf("tag %0d, reusing CID %0h after the abort, is marked", cmds[second].tag, cid
+             ));
+      cmds[second].hold = 1'b0;
+      wait_quiet();
+    end
+  endtask
+
   // a done and ctl_abort_all in cycles offset by -1, 0 or +1
   task automatic meet_phase(input int offset);
     int id;
@@ -2325,6 +2375,7 @@ module tb;
     abort_phase(0);
     abort_phase(1);
     abort_phase(2);
+    abort_scope_phase(12);
     check_idle("end of aborts");
 
     // a done meeting ctl_abort_all
