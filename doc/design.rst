@@ -1679,6 +1679,22 @@ the job and reports the finish with the error code. The last slot of a job
 waits while the job's walk is still being asked for, so the finish never lets
 the tag go ahead of a segment request.
 
+The back end learns a tag from its command, so the first beat of a Write's
+H2D packet waits until the back end has taken that Write on ``be_cmd``.
+nd_tags queues the job before it presents the command, presents the Writes
+in job order and presents every Write whose job is queued, aborted ones
+included. The realigner output therefore counts the Write handshakes
+(``be_cmd_valid``, ``be_cmd_ready`` and ``be_cmd_write`` high) whose packet
+has not started, and it shows the first beat of a packet only while that
+count is above zero. The count is TAG_W + 1 bits wide, since every Write in
+it holds a tag. The reads of the job are not held back. For example, when
+the back end holds ``be_cmd_ready`` low for 1,500 cycles after a 4 KiB Write
+is presented, the eight reads of the Write return into their slots and the
+packet starts in the cycle after the handshake. A back end that takes
+commands at once loses nothing, because the reads take far longer than the
+command. Note that a firmware job behind such a Write in the job queue waits
+with it, as it does while ``h2d_tready`` is low.
+
 Each job gets a number when the request stage takes it, and the stop and
 read-error logic compares these numbers between stages. They are wide enough
 to tell apart every job from the request stage to the oldest slot, which is

@@ -269,7 +269,9 @@ d2h_tid         in  10    tag
 =============== === ===== ==============================================
 
 H2D carries one packet per Write, in the order the Writes were dispatched,
-with the command's bytes packed from byte 0 of the first beat. A Write that
+with the command's bytes packed from byte 0 of the first beat. The first H2D
+beat of a Write comes after the handshake of its command on the back end
+command port, although host reads of its data may start earlier. A Write that
 fails a host read or is aborted ends early with ``h2d_tuser`` set on its
 last beat. The back end must accept H2D data of a dispatched Write without
 waiting for any other stream of the block.

@@ -35,6 +35,9 @@ module nd_rdma_chk #(
     input logic [63:0] rdma_araddr,
     input logic [7:0] rdma_arlen,
     input logic [5:0] rdma_aruser,
+    input logic be_cmd_valid,
+    input logic be_cmd_ready,
+    input logic be_cmd_write,
     input logic h2d_tvalid,
     input logic h2d_tready,
     input logic [255:0] h2d_tdata,
@@ -236,6 +239,31 @@ module nd_rdma_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     r_valid_q |-> (r_slot_age < slot_count_q) && !r_slot_null && (r_beat <= r_beats_m1))
   else $error("%m: read beat for slot %0d that expects none", r_slot_q);
+
+  // Every H2D beat belongs to a Write whose command the back end took in an
+  // earlier cycle. The Writes are taken in the order of their jobs.
+  logic [TAG_W-1:0] writes_waiting[$];
+  logic [NUM_TAGS-1:0] commanded;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_waiting.delete();
+      commanded <= '0;
+    end else begin
+      if (tags_rjob_valid && tags_rjob_ready) writes_waiting.push_back(tags_rjob_tag);
+      if (h2d_tvalid && h2d_tready && h2d_tlast) commanded[h2d_tid[TAG_W-1:0]] <= 1'b0;
+      if (be_cmd_valid && be_cmd_ready && be_cmd_write) begin
+        write_has_job :
+        assert (writes_waiting.size() != 0)
+        else $error("%m: Write command taken with no H2D job waiting for one");
+        if (writes_waiting.size() != 0) commanded[writes_waiting.pop_front()] <= 1'b1;
+      end
+    end
+  end
+
+  h2d_after_command :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_tvalid |-> commanded[h2d_tid[TAG_W-1:0]])
+  else $error("%m: H2D beat of tag %0d before the back end took its Write", h2d_tid);
 
   // packets
   keep_full :

@@ -359,6 +359,29 @@ module nd_tags_chk #(
       new_write && new_mark && !new_mark_del |-> abort_named_now[new_tag])
   else $error("%m: firmware abort marks new entry %0d, taken after the request", new_tag);
 
+  // nd_rdma pairs each Write handshake with its next H2D packet, so Writes
+  // must reach the back end in the order of their H2D jobs.
+  logic [TAG_W-1:0] write_jobs[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_jobs.delete();
+    end else if (ctl_clear) begin
+      write_jobs_done :
+      assert (write_jobs.size() == 0)
+      else $error("%m: clear with %0d Writes whose H2D job is queued", write_jobs.size());
+      write_jobs.delete();
+    end else begin
+      if (be_cmd_valid && be_cmd_ready && be_cmd_write) begin
+        write_in_job_order :
+        assert (write_jobs.size() != 0 && write_jobs[0] == be_cmd_tag[TAG_W-1:0])
+        else $error("%m: Write on tag %0d out of the order of its H2D job", be_cmd_tag);
+        if (write_jobs.size() != 0) void'(write_jobs.pop_front());
+      end
+      if (tags_rjob_valid && tags_rjob_ready) write_jobs.push_back(tags_rjob_tag);
+    end
+  end
+
   // A tag freed in cycle t is already free in t + 1, but still counted.
   idle_means_no_tags :
   assert property (@(posedge clk) disable iff (!rst_n) tags_idle |-> in_use == '0)

@@ -3,6 +3,8 @@
 // slot of its own that also serves as its ARID. Slots are taken and released
 // in issue order, so the slot ring keeps the job order, and the reorder ring
 // hands each slot's beats to nd_rdma_pack as soon as all of them have returned.
+// The reads of a Write start as soon as its job is taken, but its H2D packet
+// waits for the back end to take the Write command.
 
 module nd_rdma (
     clk,
@@ -44,6 +46,9 @@ module nd_rdma (
     rd_rdata,
     rd_rresp,
     rd_rlast,
+    be_cmd_valid,
+    be_cmd_ready,
+    be_cmd_write,
     h2d_tvalid,
     h2d_tready,
     h2d_tdata,
@@ -121,6 +126,9 @@ module nd_rdma (
   input wire [DATA_W-1:0] rd_rdata;
   input wire [1:0] rd_rresp;
   input wire rd_rlast;
+  input wire be_cmd_valid;
+  input wire be_cmd_ready;
+  input wire be_cmd_write;
   output wire h2d_tvalid;
   input wire h2d_tready;
   output wire [DATA_W-1:0] h2d_tdata;
@@ -343,6 +351,7 @@ module nd_rdma (
       .beat_data        (beat_data),
       .beat_meta        (beat_meta),
       .pf_count         (pf_count),
+      .write_cmd_taken  (be_cmd_valid && be_cmd_ready && be_cmd_write),
       .h2d_tvalid       (h2d_tvalid),
       .h2d_tready       (h2d_tready),
       .h2d_tdata        (h2d_tdata),

@@ -3,6 +3,8 @@
 // next free lane of an accumulator and send the accumulator out when it
 // fills. A job that failed or was aborted sends what it has with TLAST and
 // TUSER, then swallows its remaining beats and reports its finish at its last.
+// The first beat of an H2D packet waits until the back end has taken a Write
+// command that no earlier packet has used.
 
 module nd_rdma_pack (
     clk,
@@ -11,6 +13,7 @@ module nd_rdma_pack (
     beat_data,
     beat_meta,
     pf_count,
+    write_cmd_taken,
     h2d_tvalid,
     h2d_tready,
     h2d_tdata,
@@ -53,6 +56,7 @@ module nd_rdma_pack (
   input wire [DATA_W-1:0] beat_data;
   input wire [META_W-1:0] beat_meta;
   output wire [PF_CNT_W-1:0] pf_count;
+  input wire write_cmd_taken;
   output wire h2d_tvalid;
   input wire h2d_tready;
   output wire [DATA_W-1:0] h2d_tdata;
@@ -312,8 +316,34 @@ module nd_rdma_pack (
 
   wire out_h2d = out_beat && !out_fw;
 
-  assign out_ready = !out_h2d || h2d_tready;
-  assign h2d_tvalid = out_valid && out_h2d;
+  // Write commands taken by the back end whose packet has not started. The
+  // packets leave in the order of the Write jobs, and nd_tags presents the
+  // Writes in that order, so a count pairs each packet with its command.
+  reg [TAG_W:0] cmd_ahead_q;
+  reg in_packet_q;
+
+  wire h2d_open = in_packet_q || (cmd_ahead_q != {(TAG_W + 1) {1'b0}});
+  wire h2d_fire = h2d_tvalid && h2d_tready;
+  wire packet_start = h2d_fire && !in_packet_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_ahead_q <= {(TAG_W + 1) {1'b0}};
+      in_packet_q <= 1'b0;
+    end else begin
+      if (write_cmd_taken && !packet_start) begin
+        cmd_ahead_q <= cmd_ahead_q + 1'b1;
+      end else if (packet_start && !write_cmd_taken) begin
+        cmd_ahead_q <= cmd_ahead_q - 1'b1;
+      end
+      if (h2d_fire) begin
+        in_packet_q <= !h2d_tlast;
+      end
+    end
+  end
+
+  assign out_ready = !out_h2d || (h2d_tready && h2d_open);
+  assign h2d_tvalid = out_valid && out_h2d && h2d_open;
   assign h2d_tdata = out_data;
   assign h2d_tkeep = out_keep;
   assign h2d_tlast = out_last;

@@ -1,5 +1,6 @@
 // nd_rdma against a walker model, a host memory slave that returns reads
-// out of order and interleaved, a back end and a firmware-buffer model
+// out of order and interleaved, a back end with its command port and a
+// firmware-buffer model
 
 module tb;
 
@@ -18,7 +19,8 @@ module tb;
   localparam int PERF_FIRST = FILL_FIRST + NUM_TAGS;
   localparam int STOP_FIRST = PERF_FIRST + PERF_JOBS - 1;
   localparam int STOP_BATCH = 40;
-  localparam int ALL_JOBS = STOP_FIRST + 2 * STOP_BATCH + 1;
+  localparam int HOLD_FIRST = STOP_FIRST + 2 * STOP_BATCH + 1;
+  localparam int ALL_JOBS = HOLD_FIRST + 2;
   localparam int MAX_ACTIVE = 12;
   localparam int REGION_SHIFT = 24;
   localparam int WATCHDOG = 400000;
@@ -64,6 +66,9 @@ module tb;
   logic [DATA_W-1:0] rdata = '0;
   logic [1:0] rresp = 2'b00;
   logic rlast = 1'b0;
+  logic be_cmd_valid = 1'b0;
+  logic be_cmd_ready = 1'b0;
+  logic be_cmd_write = 1'b0;
   logic h2d_tvalid;
   logic h2d_tready = 1'b0;
   logic [DATA_W-1:0] h2d_tdata;
@@ -127,6 +132,9 @@ module tb;
       .rd_rdata           (rdata),
       .rd_rresp           (rresp),
       .rd_rlast           (rlast),
+      .be_cmd_valid       (be_cmd_valid),
+      .be_cmd_ready       (be_cmd_ready),
+      .be_cmd_write       (be_cmd_write),
       .h2d_tvalid         (h2d_tvalid),
       .h2d_tready         (h2d_tready),
       .h2d_tdata          (h2d_tdata),
@@ -167,6 +175,7 @@ module tb;
   int job_abort_delay[ALL_JOBS];
   bit job_rerr_ok[ALL_JOBS];
   longint job_start[ALL_JOBS];
+  longint cmd_taken_at[ALL_JOBS];
 
   int walk_pos[ALL_JOBS];
   bit walk_err_given[ALL_JOBS];
@@ -193,6 +202,7 @@ module tb;
   longint cycle = 0;
   bit perf = 1'b0;
   bit hold_h2d = 1'b0;
+  bit hold_cmd = 1'b0;
   bit big_job = 1'b0;
   bit short_job = 1'b0;
   bit hold_walk = 1'b0;
@@ -211,6 +221,7 @@ module tb;
   int r_lat_max = 200;
   int r_gap_pct = 15;
   int rerr_pct = 20;
+  int cmd_stall_pct = 30;
 
   function automatic logic [7:0] mem_byte(longint addr);
     return 8'(addr ^ (addr >> 8) ^ (addr >> 16) * 3 ^ 8'hc3);
@@ -331,35 +342,43 @@ module tb;
     stop_hit[job] = 1'b0;
     reads_of[job] = 0;
     job_start[job] = cycle;
+    cmd_taken_at[job] = -1;
   endtask
 
   // ---------------------------------------------------------------------
   // job issue, one firmware transfer at a time
 
   int be_pend[$];
+  int cmd_wait[$];
   int fw_job = -1;
   int fw_pend[$];
 
-  task automatic issue_jobs(int first, int count, bit aligned);
+  task automatic queue_job(int job, int tag, logic [FUNC_W-1:0] func, bit fw, bit aligned);
+    tag_owner[tag] = job;
+    job_tag[job]   = tag;
+    job_func[job]  = func;
+    gen_job(job, fw, aligned);
+    active_jobs++;
+    issued++;
+    if (fw) begin
+      fw_busy = 1'b1;
+      fw_pend.push_back(job);
+    end else begin
+      be_pend.push_back(job);
+    end
+  endtask
+
+  task automatic issue_job(int job, bit fw, bit aligned);
     int tag;
-    bit fw;
+    while (active_jobs >= MAX_ACTIVE) @(posedge clk);
+    if (fw) while (fw_busy) @(posedge clk);
+    do tag = $urandom_range(0, NUM_TAGS - 1); while (tag_owner[tag] >= 0);
+    queue_job(job, tag, pick_func(), fw, aligned);
+  endtask
+
+  task automatic issue_jobs(int first, int count, bit aligned);
     for (int job = first; job < first + count; job++) begin
-      while (active_jobs >= MAX_ACTIVE) @(posedge clk);
-      fw = !aligned && ($urandom_range(99) < 20);
-      if (fw) while (fw_busy) @(posedge clk);
-      do tag = $urandom_range(0, NUM_TAGS - 1); while (tag_owner[tag] >= 0);
-      tag_owner[tag] = job;
-      job_tag[job]   = tag;
-      job_func[job]  = pick_func();
-      gen_job(job, fw, aligned);
-      active_jobs++;
-      issued++;
-      if (fw) begin
-        fw_busy = 1'b1;
-        fw_pend.push_back(job);
-      end else begin
-        be_pend.push_back(job);
-      end
+      issue_job(job, !aligned && ($urandom_range(99) < 20), aligned);
       if (!perf && $urandom_range(3) == 0) repeat ($urandom_range(1, 30)) @(posedge clk);
     end
   endtask
@@ -369,20 +388,7 @@ module tb;
   task automatic fill_jobs(int first);
     int fw_at = $urandom_range(0, NUM_TAGS - 1);
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
-      automatic int job = first + tag;
-      automatic bit fw = (tag == fw_at);
-      tag_owner[tag] = job;
-      job_tag[job]   = tag;
-      job_func[job]  = FUNC_W'($urandom_range(NUM_VF, 0));
-      gen_job(job, fw, 1'b0);
-      active_jobs++;
-      issued++;
-      if (fw) begin
-        fw_busy = 1'b1;
-        fw_pend.push_back(job);
-      end else begin
-        be_pend.push_back(job);
-      end
+      queue_job(first + tag, tag, FUNC_W'($urandom_range(NUM_VF, 0)), tag == fw_at, 1'b0);
     end
   endtask
 
@@ -391,6 +397,7 @@ module tb;
       if (tags_rjob_valid && tags_rjob_ready) begin
         accept_order.push_back(be_pend[0]);
         be_order.push_back(be_pend[0]);
+        cmd_wait.push_back(be_pend[0]);
         void'(be_pend.pop_front());
       end
       if (regs_rjob_valid && regs_rjob_ready) begin
@@ -644,6 +651,43 @@ module tb;
   end
 
   // ---------------------------------------------------------------------
+  // back end command port: the Writes in the order of their jobs, each at
+  // least a cycle after its job was taken, with Reads, Flushes, refused
+  // Writes and idle cycles in between
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic int pick = $urandom_range(99);
+      if (be_cmd_valid && be_cmd_ready && be_cmd_write) begin
+        cmd_taken_at[cmd_wait[0]] = cycle;
+        void'(cmd_wait.pop_front());
+      end
+      be_cmd_valid <= 1'b0;
+      be_cmd_ready <= 1'b0;
+      be_cmd_write <= 1'b0;
+      if (cmd_wait.size() != 0 && !hold_cmd && (perf || pick >= cmd_stall_pct)) begin
+        be_cmd_valid <= 1'b1;
+        be_cmd_ready <= 1'b1;
+        be_cmd_write <= 1'b1;
+      end else if (pick < 3) begin
+        be_cmd_valid <= 1'b1;
+        be_cmd_write <= 1'b1;
+      end else if (pick < 6) begin
+        be_cmd_valid <= 1'b1;
+        be_cmd_ready <= 1'b1;
+      end else if (pick < 9) begin
+        be_cmd_ready <= 1'b1;
+        be_cmd_write <= 1'b1;
+      end
+    end else begin
+      cmd_wait.delete();
+      be_cmd_valid <= 1'b0;
+      be_cmd_ready <= 1'b0;
+      be_cmd_write <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // back end and firmware buffer
 
   int h2d_job = -1;
@@ -661,6 +705,10 @@ module tb;
           end
         end
         if (h2d_job >= 0) begin
+          if (cmd_taken_at[h2d_job] < 0 || cmd_taken_at[h2d_job] >= cycle) begin
+            $error("H2D beat of job %0d before the back end took its command", h2d_job);
+            errors++;
+          end
           if (h2d_tid !== BE_TAG_W'(job_tag[h2d_job])) begin
             $error("H2D TID %0d, expected %0d", h2d_tid, job_tag[h2d_job]);
             errors++;
@@ -928,6 +976,7 @@ module tb;
     fw_pend.delete();
     accept_order.delete();
     be_order.delete();
+    cmd_wait.delete();
     fw_job = -1;
     fw_busy = 1'b0;
     h2d_job = -1;
@@ -1045,7 +1094,7 @@ module tb;
         @(negedge clk);
         stop_funcs(64'h02);
         hold_h2d = 1'b0;
-        while (fins + dropped < ALL_JOBS) @(posedge clk);
+        while (fins + dropped < HOLD_FIRST) @(posedge clk);
         if (!pkt_user[job] || reads_of[job] != NUM_RD || pkt_bytes[job] != 512 * NUM_RD) begin
           $error(
               "stopped 64 KiB Write: %0d reads, packet of %0d bytes with TUSER %b, expected %0d reads, %0d bytes with TUSER",
@@ -1062,6 +1111,32 @@ module tb;
         errors++;
       end
     end
+    // The back end holds back the command of a Write. Its reads run ahead, a
+    // firmware transfer taken before it finishes, and its packet waits for
+    // the command.
+    begin
+      automatic int fw = HOLD_FIRST;
+      automatic int write = HOLD_FIRST + 1;
+      func_lo  = 0;
+      func_hi  = 0;
+      hold_cmd = 1'b1;
+      issue_job(fw, 1'b1, 1'b0);
+      while (fw_pend.size() != 0) @(posedge clk);
+      issue_job(write, 1'b0, 1'b1);
+      job_err_at[write]  = -1;
+      job_abort[write]   = 1'b0;
+      job_rerr_ok[write] = 1'b0;
+      repeat (1500) @(posedge clk);
+      if (!fin_seen[fw] || reads_of[write] == 0 || pkt_bytes[write] != 0) begin
+        $error(
+            "held Write command: firmware job finished %0b, %0d reads of the Write, %0d H2D bytes",
+            fin_seen[fw], reads_of[write], pkt_bytes[write]);
+        errors++;
+      end
+      hold_cmd = 1'b0;
+      while (fins + dropped < issued) @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
     if (!idle) begin
       $error("rdma_idle low at the end");
       errors++;
