@@ -1164,11 +1164,13 @@ holds for a new command that reuses the CID of an aborted or completed one.
 An SQ deletion covers more. Fetches of the SQ stop first, the scan marks every
 active tag of the SQ, and new entries of the SQ are matched as they go in
 until the deletion ends, so SQEs that were still in the fetch buffer end with
-08h too. A controller reset marks every tag at once. The per-queue count rises by the SQEs of each fetch when it is
-issued, falls by the SQEs of a failed read and by one at every tag free, and
-so covers SQEs still in the fetch buffer. The count events are registered with
-their queue decoded before the counters add them, and a raise that waits in
-that register already counts as busy in ``tags_qidle``.
+08h too. A controller reset marks every tag at once.
+
+The per-queue count rises by the SQEs of each fetch when it is issued, falls
+by the SQEs of a failed read and by one at every tag free, and so covers SQEs
+still in the fetch buffer. The count events are registered with their queue
+decoded before the counters add them, and a raise that waits in that register
+already counts as busy in ``tags_qidle``.
 
 Pointer walker
 --------------
