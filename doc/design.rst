@@ -1147,13 +1147,30 @@ A second copy of each tag's SQID, CID and credit class sits in a queue table.
 Its read port serves tag frees first, which return the credit class to
 nd_sqarb and lower the queue count, and the abort scan in every other cycle.
 The scan walks the table one entry per free cycle and marks live tags of the
-target (SQID and CID, or SQID). New entries written while a scan runs, or for
-an SQ being deleted, are matched as they go in. A controller reset marks every
-tag at once. The per-queue count rises by the SQEs of each fetch when it is
-issued, falls by the SQEs of a failed read and by one at every tag free, and
-so covers SQEs still in the fetch buffer. The count events are registered with
-their queue decoded before the counters add them, and a raise that waits in
-that register already counts as busy in ``tags_qidle``.
+target (SQID and CID, or SQID).
+
+A firmware abort marks only the commands that hold a tag in the cycle nd_tags
+takes the request. In that cycle the vector of active tags is copied into a
+snapshot of NUM_TAGS flops, and the scan marks a tag only while its snapshot
+bit is set. A bit clears as soon as its tag is no longer active, which a
+command always is before its tag is freed, so a command that takes the tag
+later is never marked. The one SQE that can hold a tag without a table entry
+yet sits in dispatch stage 1, and it is matched against the request in that
+cycle and marked as its entry is written. For example, with Reads of SQ 2 on
+tags 4 and 9 when firmware aborts SQ 2, a Read of SQ 2 taken a cycle later on
+tag 12 runs normally, although the scan reaches tag 12 after it. The same
+holds for a new command that reuses the CID of an aborted or completed one.
+
+An SQ deletion covers more. Fetches of the SQ stop first, the scan marks every
+active tag of the SQ, and new entries of the SQ are matched as they go in
+until the deletion ends, so SQEs that were still in the fetch buffer end with
+08h too. A controller reset marks every tag at once.
+
+The per-queue count rises by the SQEs of each fetch when it is issued, falls
+by the SQEs of a failed read and by one at every tag free, and so covers SQEs
+still in the fetch buffer. The count events are registered with their queue
+decoded before the counters add them, and a raise that waits in that register
+already counts as busy in ``tags_qidle``.
 
 Pointer walker
 --------------
@@ -1663,6 +1680,22 @@ The realigner then ends the packet with TLAST and TUSER, swallows the rest of
 the job and reports the finish with the error code. The last slot of a job
 waits while the job's walk is still being asked for, so the finish never lets
 the tag go ahead of a segment request.
+
+The back end learns a tag from its command, so the first beat of a Write's
+H2D packet waits until the back end has taken that Write on ``be_cmd``.
+nd_tags queues the job before it presents the command, presents the Writes
+in job order and presents every Write whose job is queued, aborted ones
+included. The realigner output therefore counts the Write handshakes
+(``be_cmd_valid``, ``be_cmd_ready`` and ``be_cmd_write`` high) whose packet
+has not started, and it shows the first beat of a packet only while that
+count is above zero. The count is TAG_W + 1 bits wide, since every Write in
+it holds a tag. The reads of the job are not held back. For example, when
+the back end holds ``be_cmd_ready`` low for 1,500 cycles after a 4 KiB Write
+is presented, the eight reads of the Write return into their slots and the
+packet starts in the cycle after the handshake. A back end that takes
+commands at once loses nothing, because the reads take far longer than the
+command. Note that a firmware job behind such a Write in the job queue waits
+with it, as it does while ``h2d_tready`` is low.
 
 Each job gets a number when the request stage takes it, and the stop and
 read-error logic compares these numbers between stages. They are wide enough

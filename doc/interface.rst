@@ -270,10 +270,15 @@ d2h_tid         in  10    tag
 =============== === ===== ==============================================
 
 H2D carries one packet per Write, in the order the Writes were dispatched,
-with the command's bytes packed from byte 0 of the first beat. A Write that
-fails a host read or is aborted ends early with ``h2d_tuser`` set on its
-last beat. The back end must accept H2D data of a dispatched Write without
-waiting for any other stream of the block.
+with the command's bytes packed from byte 0 of the first beat. The first H2D
+beat of a Write comes after the handshake of its command on the back end
+command port, no earlier than the cycle after it, although host reads of its
+data may start earlier. A Write that fails a host read or is aborted ends
+early with ``h2d_tuser`` set on its last beat. The back end must take a Write
+command without waiting for its H2D data, and must accept H2D data of a
+dispatched Write without waiting for any other stream of the block. A
+firmware host-to-device transfer queued behind a Write whose command the back
+end has not taken waits for it, as it waits behind that Write's packet.
 
 D2H carries the data of Reads in packets of at most 4 KiB with full beats.
 The packets of one command arrive in order and add up to its transfer length.
@@ -854,9 +859,21 @@ a firmware post and its own transfer        the CQE waits until the transfer
                                             has finished; firmware must start
                                             every transfer of a command
                                             before it posts the command
-an abort and a back end done on one tag     the done is taken; the abort
-                                            status wins over the back end
-                                            status
+an abort and a back end done on one tag     the done is taken; once the tag
+                                            is marked, the abort status wins
+                                            over the back end status
+a firmware abort request and an SQE of its  the command is aborted only if
+SQ (and CID) taken into a tag               its SQE was taken into a tag
+                                            before the cycle the request is
+                                            taken; a command taken in that
+                                            cycle or later, including one
+                                            that reuses the CID of an
+                                            aborted or completed command,
+                                            ends with its own status. At the
+                                            ports: a command whose SQE read
+                                            is issued after FW_ABORT_STATUS
+                                            has read BUSY 0 is never aborted
+                                            by that request
 an abort or SQ deletion and the completion  a command whose completion is
 of a command it names                       decided before the scan marks
                                             its tag ends with its own
