@@ -506,12 +506,14 @@ Offset         Name             Access Reset Content
 0x0608         FW_ABORT_STATUS  RO     0     bit 0 BUSY until nd_tags has taken the request
 ============== ================ ====== ===== ==============================================
 
-With bit 16 clear every command of the SQ is aborted. Aborted commands end
-with status 07h. A request names the commands that hold a tag when nd_tags
-takes it, and BUSY clears in the next cycle. SQEs that are still in the fetch
-buffer then, commands fetched later and a new command that reuses the CID of
-an aborted or completed command are not aborted, so a command fetched after
-BUSY reads 0 always ends with its own status. A request written while BUSY is set is ignored. The write of
+A request names the commands that hold a tag when nd_tags takes it, and BUSY
+clears in the next cycle. With bit 16 clear every command of the SQ that it
+names is aborted, and with bit 16 set the one with CID FW_ABORT_CID. Aborted
+commands end with status 07h. SQEs that are still in the fetch buffer when
+the request is taken, commands fetched later and a new command that reuses
+the CID of an aborted or completed command are not aborted, so a command
+fetched after BUSY reads 0 always ends with its own status. A request
+written while BUSY is set is ignored. The write of
 FW_ABORT_REQ copies FW_ABORT_CID into the request, so the pending request
 keeps that command ID until nd_tags takes it. FW_ABORT_CID can be written
 while BUSY is set. It then reads back the new value, which the next request
