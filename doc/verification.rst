@@ -189,6 +189,24 @@ sgl_write_cold           one 128 KiB Write after idle on eleven
                          Segments of three 4 KiB blocks, asking that no
                          segment request waits on a list line (a known
                          failure)
+list_after_cqe_read,     a 1 KiB SGL Read, a 1 KiB Write and a 2 KiB
+list_after_cqe_write,    Read, each on three to five Segments of two
+list_after_cqe_held      data blocks, the last at byte 48 of a line,
+                         and then two segments that lie past the
+                         transfer length. The first of those comes back
+                         1,500 cycles after its read, well after the
+                         CQE, and other list lines after 10 to 60
+                         cycles. No read of the list may follow the CQE
+cqe_meeting              four pairs, a vector for each CQ and
+                         coalescing off. A 512-byte Read on SQ 1 has
+                         its data response held while two Flushes on
+                         SQ 2 and SQ 3 get their dones from 14 cycles
+                         before to 4 after that response, at host
+                         write latencies of 1, 3 and 6 cycles (1,083
+                         meetings). Every CQE address of the Read must
+                         come within 8 cycles of its data response and
+                         every MSI-X within its bound. The worst count
+                         and the meetings at 9 are printed
 coal_threshold,          coalescing by threshold and timer, on many
 coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset
@@ -248,6 +266,29 @@ dispatch and one for the turn. A held Read that has already completed, such as
 one of a deleted SQ that ended with 08h, no longer counts as waiting. Lists
 can be given a read latency of their own in the host memory model, so that
 Reads wait on their first lines.
+
+No list read of a command may be issued after its CQE, and the testbench
+checks this in every top-level run. When a command is submitted, the host
+driver finds every line of its list in host memory. For a PRP command these
+are the lines that its transfer reads. For an SGL command the walk follows
+the last descriptor of every segment, so it also covers segments past the
+transfer length, which the block may read ahead. A list read (``arid[7:6]``
+= 1) first presented after the first cycle of the CQE address of a command
+fails the run if it touches a line of that command's list. The one exception
+is a line that a newer open command has been given for its own list, because
+then the read cannot be told apart from one of the new command. A read
+issued before the CQE may still return after it. For example, a Read that
+completes at cycle 1,292 may have a read of its next segment outstanding,
+but a read of the segment after that, issued at cycle 2,718 when the first
+one came back, fails.
+
+The model also times the CQE address of every command whose last event was
+a data write response, and fails any that comes more than 8 cycles after it
+(Requirements, Targets). A command is left out when the host held back an
+address or a data beat of any write from 128 cycles before the response to
+the CQE address, because eight bursts of 16 beats may still be queued ahead
+of the CQE. The latency tests also check the worst figure against the
+target.
 
 List waits are counted by ``nd_list_wait_mon`` at the ports of nd_ptrwalk. A
 segment request waits when the list line that holds the entry or descriptor

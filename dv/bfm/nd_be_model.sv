@@ -93,6 +93,7 @@ module nd_be_model
   int unsigned h2d_cut_by_func[int];
   int unsigned full_after_stop;
   u64 last_done_by_func[int];
+  u64 done_cycle_by_tag[int];
   u64 h2d_bytes;
   u64 d2h_bytes;
 
@@ -327,6 +328,7 @@ module nd_be_model
         else begin
           be_done_cycle_by_lba[in_flight[done_tag].slba] = cycle;
           last_done_by_func[in_flight[done_tag].func] = cycle;
+          done_cycle_by_tag[done_tag] = cycle;
         end
         in_flight.delete(done_tag);
         dones_sent++;

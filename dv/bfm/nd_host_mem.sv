@@ -41,6 +41,9 @@ module nd_host_mem
   // settings, changed by tests between phases
   int unsigned read_latency = 20;
   int list_read_latency = -1;  // PRP and SGL list reads, read_latency when negative
+  int unsigned list_read_jitter = 0;  // up to this many cycles more on each list read
+  int unsigned list_line_latency[u64];  // list reads that touch one of these lines
+  bit hold_data_b = 0;  // data write responses wait until a test sets their due cycle
   int unsigned write_latency = 20;
   int unsigned ar_ready_pct = 100;
   int unsigned aw_ready_pct = 100;
@@ -58,6 +61,7 @@ module nd_host_mem
   bit [7:0] fail_write_id = 0;
 
   localparam bit [1:0] SRC_LIST = 2'd1;  // arid[7:6] of list reads
+  localparam bit [7:0] ID_DATA_WRITE = 8'h03;
 
   class nd_rd_burst;
     bit [7:0] id;
@@ -217,7 +221,7 @@ module nd_host_mem
       if (log_writes) write_log.push_back(record);
       response.id   = burst.id;
       response.resp = resp;
-      response.due  = cycle + write_latency;
+      response.due  = (hold_data_b && burst.id == ID_DATA_WRITE) ? '1 : cycle + write_latency;
       b_queue.push_back(response);
     end
   endfunction
@@ -258,6 +262,12 @@ module nd_host_mem
         burst.beat = 0;
         burst.due  = cycle + read_latency;
         if (arid[7:6] == SRC_LIST && list_read_latency >= 0) burst.due = cycle + list_read_latency;
+        if (arid[7:6] == SRC_LIST && list_read_jitter > 0)
+          burst.due += $urandom_range(list_read_jitter, 0);
+        if (arid[7:6] == SRC_LIST && list_line_latency.num() > 0)
+          for (u64 line = araddr & ~u64'(63); line < araddr + 32 * (arlen + 1); line += 64)
+          if (list_line_latency.exists(line) && cycle + list_line_latency[line] > burst.due)
+            burst.due = cycle + list_line_latency[line];
         bytes = u64'(arlen + 1) << arsize;
         burst.resp = err_take(araddr, bytes - (araddr & ((1 << arsize) - 1)), 0);
         reads_seen_by_source[arid[7:6]]++;

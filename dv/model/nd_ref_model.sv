@@ -364,6 +364,17 @@ module nd_ref_model
     end
   endfunction
 
+  // The CQE address bound holds only while the host takes every write at once.
+  // A stall up to 128 cycles before the data response can still leave eight
+  // bursts of 16 beats queued ahead of the CQE, so it exempts the CQE too.
+  localparam int CQE_STALL_WINDOW = 128;
+  bit cqe_bound_check = 1;
+  int unsigned cqe_late;
+
+  function automatic bit write_stall_near(u64 response);
+    return any_write_stall && last_write_stall + CQE_STALL_WINDOW >= response;
+  endfunction
+
   function automatic void check_cqe(nd_burst burst, bit [255:0] data, bit [31:0] strb);
     nd_queue q = find_queue(cq_table, burst.addr, 16);
     bit [127:0] cqe;
@@ -443,8 +454,10 @@ module nd_ref_model
     if (c.cqid != q.qid)
       fail($sformatf(
            "model: SQ %0d CID %0d completed on CQ %0d, expected %0d", sqid, cid, q.qid, c.cqid));
-    c.cqe_seen   = 1;
-    c.cqe_cycle  = cycle;
+    c.cqe_seen  = 1;
+    c.cqe_cycle = cycle;
+    c.cqe_start = burst.start;
+    cqe_log.push_back(c);
     c.got_status = status;
     c.got_sqhd   = cqe[CQE_SQHD_LSB+:16];
     if (status != c.exp_status && !(c.abort_ok && (status == 15'h0007 || status == 15'h0008)))
@@ -487,10 +500,26 @@ module nd_ref_model
     if (c.any_b && !c.to_firmware && !c.partial_ok && !c.abort_ok && !c.cq_full_at_b &&
         !(be_done_cycle_by_lba.exists(
             c.slba
-        ) && be_done_cycle_by_lba[c.slba] >= c.last_b_cycle))
-      stat_cqe_aw.add(longint'(burst.start) - longint'(c.last_b_cycle), $sformatf(
+        ) && be_done_cycle_by_lba[c.slba] >= c.last_b_cycle)) begin
+      longint latency = longint'(burst.start) - longint'(c.last_b_cycle);
+      stat_cqe_aw.add(latency, $sformatf(
                       "SQ %0d CID %0d, B at %0d, AW at %0d", sqid, cid, c.last_b_cycle, burst.start
                       ));
+      if (cqe_bound_check && latency > stat_cqe_aw.target && !write_stall_near(
+              c.last_b_cycle
+          )) begin
+        cqe_late++;
+        fail($sformatf(
+             "model: CQE AW of SQ %0d CID %0d at %0d, %0d cycles after its last data B at %0d, target %0d",
+             sqid,
+             cid,
+             burst.start,
+             latency,
+             c.last_b_cycle,
+             stat_cqe_aw.target
+             ));
+      end
+    end
     check_sqhd(c, c.got_sqhd);
     burst.cqe_cmd = c;
   endfunction

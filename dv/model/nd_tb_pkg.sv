@@ -153,6 +153,7 @@ package nd_tb_pkg;
     data_kind_e kind;
     nd_seg segs[$];
     u64 list_pages[$];  // 64-byte lines of lists read by the walk
+    u64 list_span[$];  // every line of its list in host memory, past the transfer too
     // list line that holds the pointer to a list line's page or segment, and
     // the line of its last byte, all ones where the pointer is in the SQE
     u64 list_from[u64];
@@ -177,6 +178,7 @@ package nd_tb_pkg;
     u64 last_b_cycle;
     bit cqe_seen;
     u64 cqe_cycle;
+    u64 cqe_start;  // first cycle of its CQE address on the host port
     bit [14:0] got_status;
     bit [15:0] got_sqhd;
     // reaped by the host
@@ -185,6 +187,7 @@ package nd_tb_pkg;
   endclass
 
   nd_cmd commands[int];  // key sqid * 65536 + cid
+  nd_cmd cqe_log[$];  // commands whose CQE the model has checked, for the port monitors
   int unsigned commands_open;
   int unsigned commands_done;
 
@@ -579,6 +582,35 @@ package nd_tb_pkg;
     end
   endfunction
 
+  // The block may read an SGL ahead past the transfer length, across Segment
+  // descriptors, so the span follows the last descriptor of every segment in
+  // host memory. The bounds only stop a list that loops or has a junk length.
+  localparam int SPAN_SEGMENTS = 256;
+  localparam int SPAN_SEGMENT_BYTES = 4096;
+
+  // newest command whose list span holds a line, until that command retires
+  nd_cmd list_span_owner[u64];
+
+  function automatic void map_list_span(nd_cmd c);
+    bit lines[u64];
+    c.list_span.delete();
+    foreach (c.list_pages[i]) lines[c.list_pages[i]] = 1;
+    if (c.psdt != 2'b00 && c.kind != DATA_NONE) begin
+      bit [127:0] desc = {c.prp2, c.prp1};
+      for (int n = 0; n < SPAN_SEGMENTS; n++) begin
+        bit [3:0] dtype = desc[127:124];
+        u64 addr = desc[63:0];
+        u64 len = desc[95:64];
+        if ((dtype != 4'h2 && dtype != 4'h3) || len < 16) break;
+        if (len > SPAN_SEGMENT_BYTES) len = SPAN_SEGMENT_BYTES;
+        len = len & ~u64'(15);
+        for (u64 line = addr & ~u64'(63); line < addr + len; line += 64) lines[line] = 1;
+        desc = {mem_rd64(addr + len - 8), mem_rd64(addr + len - 16)};
+      end
+    end
+    foreach (lines[line]) c.list_span.push_back(line);
+  endfunction
+
   // expected status {DNR, M, CRD, SCT, SC}
   function automatic bit [14:0] predict_status(nd_cmd c);
     bit is_write = (c.kind == DATA_WRITE);
@@ -608,12 +640,17 @@ package nd_tb_pkg;
       seg_owner[c.segs[i]] = c;
     end
     foreach (c.list_pages[i]) list_line_owner[c.list_pages[i]] = c;
+    map_list_span(c);
+    foreach (c.list_span[i]) list_span_owner[c.list_span[i]] = c;
   endfunction
 
   function automatic void unindex(nd_cmd c);
     foreach (c.list_pages[i])
     if (list_line_owner.exists(c.list_pages[i]) && list_line_owner[c.list_pages[i]] == c)
       list_line_owner.delete(c.list_pages[i]);
+    foreach (c.list_span[i])
+    if (list_span_owner.exists(c.list_span[i]) && list_span_owner[c.list_span[i]] == c)
+      list_span_owner.delete(c.list_span[i]);
     foreach (c.segs[i]) begin
       u64 page = c.segs[i].addr / PAGE;
       if (!page_segs.exists(page)) continue;

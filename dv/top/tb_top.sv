@@ -283,6 +283,7 @@ module tb;
       $fatal(1, "watchdog: test still running after %0d cycles", cycle);
 
   `include "nd_monitors.svh"
+  `include "nd_list_late_mon.svh"
 
   // The tests and their steps are methods of one class, because Verilator
   // inlines a module task into every caller but compiles a class method once.
@@ -349,6 +350,12 @@ module tb;
         $display(
             "host port: %0d data write bursts of a stopped VF after the bound",
             dut.u_flr_chk.late_data_bursts
+        );
+      if (late_list_reads > 0)
+        $display(
+            "list reads after the CQE of their command: %0d, the latest %0d cycles after it",
+            late_list_reads,
+            late_list_worst
         );
       total = errors + dut.u_inv_chk.faults + dut.u_func_chk.faults + dut.u_flr_chk.faults +
           host.bar.bad_responses + firmware.bus.bad_responses;

@@ -379,3 +379,17 @@ flr_fw_held_SEEDS := 1
 
 TOP_TESTS += flr_rst_n
 flr_rst_n_SEEDS := 1
+
+# list reads of an SGL command after its CQE, a segment past the transfer slow
+TOP_TESTS += list_after_cqe_read
+list_after_cqe_read_SEEDS := 1
+
+TOP_TESTS += list_after_cqe_write
+list_after_cqe_write_SEEDS := 1
+
+TOP_TESTS += list_after_cqe_held
+list_after_cqe_held_SEEDS := 1
+
+# CQE addresses of a Read whose data response meets two Flush dones
+TOP_TESTS += cqe_meeting
+cqe_meeting_SEEDS := 1
