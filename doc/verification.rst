@@ -287,8 +287,10 @@ a data write response, and fails any that comes more than 8 cycles after it
 (Requirements, Targets). A command is left out when the host held back an
 address or a data beat of any write from 128 cycles before the response to
 the CQE address, because eight bursts of 16 beats may still be queued ahead
-of the CQE. The latency tests also check the worst figure against the
-target.
+of the CQE. A Read whose transfer ends in a bit bucket is left out too,
+because its CQE also waits for the walk to reach the bucket, and the list
+line that holds the bucket may come back long after the last data response.
+The latency tests also check the worst figure against the target.
 
 List waits are counted by ``nd_list_wait_mon`` at the ports of nd_ptrwalk. A
 segment request waits when the list line that holds the entry or descriptor

@@ -369,7 +369,13 @@ module nd_ref_model
   // bursts of 16 beats queued ahead of the CQE, so it exempts the CQE too.
   localparam int CQE_STALL_WINDOW = 128;
   bit cqe_bound_check = 1;
-  int unsigned cqe_late;
+
+  // The CQE of a Read whose transfer ends in a bit bucket also waits for the
+  // walk to reach the bucket and for its bytes to be dropped, which can come
+  // long after the last data response when the bucket's list line is slow.
+  function automatic bit ends_in_bucket(nd_cmd c);
+    return c.kind == DATA_READ && c.segs.size() > 0 && c.segs[$].bucket;
+  endfunction
 
   function automatic bit write_stall_near(u64 response);
     return any_write_stall && last_write_stall + CQE_STALL_WINDOW >= response;
@@ -505,10 +511,11 @@ module nd_ref_model
       stat_cqe_aw.add(latency, $sformatf(
                       "SQ %0d CID %0d, B at %0d, AW at %0d", sqid, cid, c.last_b_cycle, burst.start
                       ));
-      if (cqe_bound_check && latency > stat_cqe_aw.target && !write_stall_near(
+      if (cqe_bound_check && latency > stat_cqe_aw.target && !ends_in_bucket(
+              c
+          ) && !write_stall_near(
               c.last_b_cycle
           )) begin
-        cqe_late++;
         fail($sformatf(
              "model: CQE AW of SQ %0d CID %0d at %0d, %0d cycles after its last data B at %0d, target %0d",
              sqid,
