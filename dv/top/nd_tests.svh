@@ -1523,6 +1523,7 @@ endtask
 `include "nd_tests_sriov.svh"
 `include "nd_tests_flr.svh"
 `include "nd_tests_abort.svh"
+`include "nd_tests_late.svh"
 
 // ---------------------------------------------------------------------
 // dispatch
@@ -1613,6 +1614,7 @@ task automatic run_test(string name);
       run_sriov_test(name, found);
       if (!found) run_flr_test(name, found);
       if (!found) run_abort_test(name, found);
+      if (!found) run_late_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
