@@ -81,6 +81,7 @@ nd_axil_master #(
   int unsigned io_by_func[int];  // I/O commands posted back, by function
   int unsigned ns_missed[int];  // I/O of a namespace not attached, by function
   bit owner_written;  // FW_QC_OWNER holds a VF's owner
+  bit [31:0] arb_written = FW_ARB_RESET;  // FW_ARB as last written
   // function resets: owner of each held AER, VFs with RIP set as last seen, and
   // what was posted for them
   int aer_owner[int];
@@ -307,7 +308,10 @@ nd_axil_master #(
     logic [15:0] addrs[$];
     logic [31:0] datas[$];
     case (fid)
-      FID_ARBITRATION: write(FW_ARB, value & 32'hFFFF_FF07);
+      FID_ARBITRATION: begin
+        arb_written = value & 32'hFFFF_FF07;
+        write(FW_ARB, arb_written);
+      end
       FID_COALESCING: begin
         coal_cfg = value & 32'h0000_FFFF;
         addrs.push_back(FW_COAL_CFG);
@@ -511,6 +515,7 @@ nd_axil_master #(
     resetting.delete();
     coal_cd.delete();
     owner_written = 0;
+    arb_written   = FW_ARB_RESET;
     aer_held.delete();
     deletions.delete();
     deletion_running = 0;

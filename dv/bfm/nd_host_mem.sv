@@ -40,6 +40,7 @@ module nd_host_mem
 
   // settings, changed by tests between phases
   int unsigned read_latency = 20;
+  int unsigned read_jitter = 0;  // each read takes up to this many cycles more
   int list_read_latency = -1;  // PRP and SGL list reads, read_latency when negative
   int unsigned write_latency = 20;
   int unsigned ar_ready_pct = 100;
@@ -257,6 +258,7 @@ module nd_host_mem
         burst.size = arsize;
         burst.beat = 0;
         burst.due  = cycle + read_latency;
+        if (read_jitter > 0) burst.due += $urandom_range(read_jitter, 0);
         if (arid[7:6] == SRC_LIST && list_read_latency >= 0) burst.due = cycle + list_read_latency;
         bytes = u64'(arlen + 1) << arsize;
         burst.resp = err_take(araddr, bytes - (araddr & ((1 << arsize) - 1)), 0);
