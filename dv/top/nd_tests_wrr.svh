@@ -178,10 +178,22 @@ endtask
 // An SQ counts as grantable once that lag has passed with work and no grant in
 // flight, the stops have been low for 3 cycles, and a tag and a fetch slot are
 // open to its credit class. Credit returns are counted ARB_LAG cycles late,
-// because the arbiter registers them before its grant stage sees them. A cycle
-// with a grantable SQ and no grant offered is an idle cycle.
+// because the arbiter registers them before its grant stage sees them.
+//
+// A grantable admin or urgent SQ must be granted. A grantable SQ of a weighted
+// class must be granted when its class has credit left in the round, or when
+// every class with commands has a grantable SQ, because then either a class
+// with credit has one or a new round starts. A class has commands while one
+// of its SQs has work, or had it ARB_LAG cycles ago. The credit of the round
+// is kept under two rules, without carry and with the rest of the round
+// before carried up to 2 x (weight + 1), and a class counts as having credit
+// only when both rules agree. A round is renewed when no class with commands
+// has credit. Credit that a renewal or a refund gives counts after
+// RENEW_LAG cycles, and the case of every class grantable only once it has
+// held that long, which allows the arbiter one cycle to start a round.
 localparam int ARB_LAG = 3;
 localparam int LIFT_LAG = 2;
+localparam int RENEW_LAG = 2;
 
 bit idle_watch;
 bit idle_watch_busy;
@@ -189,6 +201,16 @@ int unsigned idle_cycles;
 int unsigned idle_busy_cycles;
 int unsigned idle_grants;
 int unsigned idle_watched;
+
+// weighted class of a QPRIO, or -1 for urgent
+function automatic int weighted_class(bit [1:0] prio);
+  case (prio)
+    QPRIO_HIGH: return CLS_HIGH;
+    QPRIO_MEDIUM: return CLS_MEDIUM;
+    QPRIO_LOW: return CLS_LOW;
+    default: return -1;
+  endcase
+endfunction
 
 `ifdef ND_GATE_LEVEL
 task automatic arb_idle_watch(bit wrr);
@@ -211,6 +233,18 @@ task automatic arb_idle_watch(bit wrr);
   int return_slot[$];
   int return_cls[$];
   int return_tags[$];
+  longint work_seen[NUM_Q];
+  bit [31:0] arb = firmware.arb_written;
+  int weights[3];
+  int credit[2][3];
+  longint credit_since[2][3];
+  longint all_ready_since = -1;
+  for (int cls = 0; cls < 3; cls++) weights[cls] = arb[8*(3-cls)+:8];
+  for (int rule = 0; rule < 2; rule++)
+    for (int cls = 0; cls < 3; cls++) begin
+      credit[rule][cls] = weights[cls] + 1;
+      credit_since[rule][cls] = -RENEW_LAG;
+    end
   idle_cycles = 0;
   idle_busy_cycles = 0;
   idle_grants = 0;
@@ -223,14 +257,33 @@ task automatic arb_idle_watch(bit wrr);
     lift[q] = 0;
     lifted[q] = 0;
     work_before[q] = 0;
+    work_seen[q] = -ARB_LAG - 1;
   end
   while (idle_watch) begin
     longint now;
     bit grantable = 0;
     int example = -1;
+    bit other_ready = 0;
+    int other_example = -1;
+    bit class_ready[3] = '{0, 0, 0};
+    int class_example[3] = '{-1, -1, -1};
+    bit class_commands[3] = '{0, 0, 0};
+    bit all_ready;
+    bit with_credit[2] = '{0, 0};
     @(posedge clk);
     now = longint'(cycle);
     idle_watched++;
+
+    // a new FW_ARB starts a fresh round
+    if (firmware.arb_written != arb) begin
+      arb = firmware.arb_written;
+      for (int cls = 0; cls < 3; cls++) weights[cls] = arb[8*(3-cls)+:8];
+      for (int rule = 0; rule < 2; rule++)
+      for (int cls = 0; cls < 3; cls++) begin
+        credit[rule][cls] = weights[cls] + 1;
+        credit_since[rule][cls] = now;
+      end
+    end
 
     // masks lifted by the done of the cycle before
     for (int q = 0; q < NUM_Q; q++) begin
@@ -270,12 +323,15 @@ task automatic arb_idle_watch(bit wrr);
     if (dut.ctl_stop_io) stop_io_since = -1;
     else if (stop_io_since < 0) stop_io_since = now;
 
-    // SQs with work and no grant in flight, and whether one is grantable
+    // SQs with work and no grant in flight, and which are grantable
     for (int q = 0; q < NUM_Q; q++) begin
       int cls;
+      int weighted = (q == 0 || !wrr) ? -1 : weighted_class(dut.qctx_sq_class[CLS_W*q+:CLS_W]);
       bit work = dut.qctx_sq_work[q];
       bit had_work = work_before[q];
       work_before[q] = work;
+      if (work) work_seen[q] = now;
+      if (weighted >= 0 && now - work_seen[q] <= ARB_LAG) class_commands[weighted] = 1;
       if (!work || in_flight[q]) begin
         ready_since[q] = -1;
         continue;
@@ -290,9 +346,44 @@ task automatic arb_idle_watch(bit wrr);
       if (!credit_ok[cls]) continue;
       if (stop_all_since < 0 || now - stop_all_since < ARB_LAG) continue;
       if (q != 0 && (stop_io_since < 0 || now - stop_io_since < ARB_LAG)) continue;
+      if (weighted < 0) begin
+        if (!other_ready) other_example = q;
+        other_ready = 1;
+      end else begin
+        if (!class_ready[weighted]) class_example[weighted] = q;
+        class_ready[weighted] = 1;
+      end
+    end
+
+    // rounds renewed under each rule
+    for (int rule = 0; rule < 2; rule++) begin
+      bit renew = 1;
+      for (int cls = 0; cls < 3; cls++) if (class_commands[cls] && credit[rule][cls] > 0) renew = 0;
+      if (renew)
+        for (int cls = 0; cls < 3; cls++) begin
+          int full = weights[cls] + 1;
+          if (credit[rule][cls] <= 0) credit_since[rule][cls] = now;
+          credit[rule][cls] = (rule == 0) ? full :
+              (credit[rule][cls] + full > 2 * full) ? 2 * full : credit[rule][cls] + full;
+        end
+    end
+
+    // whether the round asks for a grant
+    all_ready = class_ready[0] || class_ready[1] || class_ready[2];
+    for (int cls = 0; cls < 3; cls++) if (class_commands[cls] && !class_ready[cls]) all_ready = 0;
+    if (!all_ready) all_ready_since = -1;
+    else if (all_ready_since < 0) all_ready_since = now;
+    for (int rule = 0; rule < 2; rule++)
+    for (int cls = 0; cls < 3; cls++)
+    if (class_ready[cls] && credit[rule][cls] > 0 && now - credit_since[rule][cls] >= RENEW_LAG)
+      with_credit[rule] = 1;
+    if (other_ready) begin
       grantable = 1;
-      example   = q;
-      break;
+      example   = other_example;
+    end else if ((all_ready && now - all_ready_since >= RENEW_LAG - 1) ||
+                 (with_credit[0] && with_credit[1])) begin
+      grantable = 1;
+      for (int cls = 2; cls >= 0; cls--) if (class_ready[cls]) example = class_example[cls];
     end
     if (grantable) idle_busy_cycles++;
     if (grantable && !dut.sqarb_gnt_valid) begin
@@ -308,12 +399,28 @@ task automatic arb_idle_watch(bit wrr);
 
     // grants, dones and credit returns of this cycle
     if (dut.sqarb_gnt_valid && dut.sqarb_gnt_ready) begin
-      in_flight[dut.sqarb_gnt_qid] = 1;
+      int q = dut.sqarb_gnt_qid;
+      in_flight[q] = 1;
       slots_used[dut.sqarb_gnt_cls]++;
       tags_used[dut.sqarb_gnt_cls] += dut.sqarb_gnt_burst;
       idle_grants++;
+      if (wrr && q != 0 && dut.sqarb_gnt_cls == CRD_NORMAL)
+        for (int rule = 0; rule < 2; rule++) begin
+          int cls = weighted_class(dut.qctx_sq_class[CLS_W*q+:CLS_W]);
+          credit[rule][cls] -= dut.sqarb_gnt_burst;
+          if (credit[rule][cls] < 0) credit[rule][cls] = 0;
+        end
     end
-    if (dut.sqfetch_done_valid) lift[dut.sqfetch_done_qid] = 1;
+    if (dut.sqfetch_done_valid) begin
+      int q = dut.sqfetch_done_qid;
+      int cls = (q == 0 || !wrr) ? -1 : weighted_class(dut.qctx_sq_class[CLS_W*q+:CLS_W]);
+      lift[q] = 1;
+      if (cls >= 0 && dut.sqfetch_done_unused > 0)
+        for (int rule = 0; rule < 2; rule++) begin
+          if (credit[rule][cls] <= 0) credit_since[rule][cls] = now;
+          credit[rule][cls] += dut.sqfetch_done_unused;
+        end
+    end
     if (dut.sqfetch_slot_free_valid) begin
       return_at.push_back(now);
       return_cls.push_back(dut.sqfetch_slot_free_cls);
@@ -352,10 +459,10 @@ endtask
 
 task automatic idle_watch_report(string name);
   $display(
-      "FIGURE %s: %0d cycles watched, %0d with a grantable SQ, %0d grants, %0d idle cycles with a grantable SQ",
+      "FIGURE %s: %0d cycles watched, %0d in which a grant was due, %0d grants, %0d idle cycles in which a grant was due",
       name, idle_watched, idle_busy_cycles, idle_grants, idle_cycles);
   if (idle_cycles > 10) fail($sformatf("%s: %0d idle cycles in all", name, idle_cycles));
-  expect_true(idle_busy_cycles > 0, {name, ": no cycle with a grantable SQ was seen"});
+  expect_true(idle_busy_cycles > 0, {name, ": no cycle in which a grant was due was seen"});
 endtask
 
 // ---------------------------------------------------------------------
