@@ -417,11 +417,8 @@ task automatic arb_queues(bit wrr, int entries);
   io_queues = 8;
 endtask
 
-// With weighted cleared the weighted round robin is not expected to give the
-// weighted shares, because two SQs per class at one SQE per grant cannot keep
-// every class fetchable in every cycle. The arbiter must then never idle while
-// an SQ can be granted.
-task automatic arb_shares(bit wrr, int ab, int hpw, int mpw, int lpw, bit weighted = 1);
+// With idle set the idle watch runs as well.
+task automatic arb_shares(bit wrr, int ab, int hpw, int mpw, int lpw, bit idle = 0);
   string name = wrr ? "wrr_shares" : "rr_shares";
   int entries = 1024;
   int submitted[int];
@@ -438,18 +435,15 @@ task automatic arb_shares(bit wrr, int ab, int hpw, int mpw, int lpw, bit weight
   end
   clear_fetch_log();
   fetch_watch = 1;
-  if (wrr && !weighted) idle_watch_start(1);
+  if (idle) idle_watch_start(wrr);
   for (int q = 1; q <= last; q++) host.ring_sq(q);
   while (commands_open != 0) @(posedge clk);
   fetch_watch = 0;
-  if (wrr && !weighted) idle_watch_stop(name);
+  if (idle) idle_watch_stop(name);
   window_counts(submitted, counts, total);
   expect_true(total >= 2000, $sformatf("%s: window of %0d SQEs only", name, total));
   check_burst_limit(name, ab);
-  if (wrr && !weighted) begin
-    $display("%s: high %0d, medium %0d, low %0d of %0d SQEs, shares not expected by weight", name,
-             counts[1] + counts[2], counts[3] + counts[4], counts[5] + counts[6], total);
-  end else if (wrr) begin
+  if (wrr) begin
     check_share(name, "high", counts[1] + counts[2], total, (hpw + 1) / weight_sum, 0.10);
     check_share(name, "medium", counts[3] + counts[4], total, (mpw + 1) / weight_sum, 0.10);
     check_share(name, "low", counts[5] + counts[6], total, (lpw + 1) / weight_sum, 0.10);
@@ -467,10 +461,9 @@ task automatic test_wrr_shares();
   arb_shares(1, 1, 7, 3, 1);
 endtask
 
-// one SQE per grant from two SQs per class, so each class is held back by its
-// own SQs and no share is expected
+// one SQE per grant, where the weights alone set the shares
 task automatic test_wrr_shares_single();
-  arb_shares(1, 0, 7, 3, 1, 0);
+  arb_shares(1, 0, 7, 3, 1, 1);
 endtask
 
 task automatic test_rr_shares();
