@@ -194,10 +194,22 @@ coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset
 wrr_shares, rr_shares,   arbitration shares and urgent grants
 wrr_urgent
-wrr_shares_single        two SQs per class at one SQE per grant, where
-                         the interface gives no weighted shares: one
-                         SQE per fetch and no idle cycle of the
-                         arbiter
+wrr_shares_single        two full SQs per class at AB = 0 and weights
+                         7/3/1: shares within 10% and no idle cycle
+                         of the arbiter
+wrr_shares_one           one SQ of 256 entries per class kept full of
+                         512-byte Reads, AB = 0, weights 7/3/1 and
+                         host reads in 20 to 40 cycles: shares within
+                         5% over at least 1,000 SQEs
+turn_flush_rr            round robin at AB = 2 with the PF at its I/O
+                         tag limit, three SQs of 1,024 entries kept
+                         full of Flushes whose dones take 1,500 to
+                         2,500 cycles, an AER kept by firmware
+turn_quota_rr,           TAG_QUOTA 200 for the PF and three SQs of
+turn_quota_wrr           256 entries kept full of 512-byte Reads,
+                         under round robin and with every SQ medium
+turn_quota_vf            32 VFs at TAG_QUOTA 20, each with two SQs of
+                         8 entries kept full of Flushes
 wrr_ab3_trickle          AB = 3 and weights 0, a high SQ rung one entry
                          at a time against a full low SQ: each entry
                          fetched within 2,000 cycles, the low SQ at
@@ -295,9 +307,48 @@ of ``nd_top``. An SQ is grantable once it has had work and no grant in flight
 for 3 cycles, or for 2 cycles after the cycle in which its fetch done lifts
 its mask, with the stops low for 3 cycles and a fetch slot and a tag open to
 its credit class after the admin and urgent reserves. Credit returns count
-only 3 cycles after their pulse, because the arbiter registers them first. A
-cycle with a grantable SQ and ``sqarb_gnt_valid`` low fails the test. These
-tests read signals inside nd_top and run on the RTL only.
+only 3 cycles after their pulse, because the arbiter registers them first.
+
+A grant is due in a cycle with a grantable admin or urgent SQ. For the
+weighted classes the watch keeps the credit of the round itself, from the
+weights in FW_ARB. A grant debits its class by ``sqarb_gnt_burst`` and a done
+refunds ``sqfetch_done_unused``. A class has commands while one of its SQs has
+work, or had it 3 cycles before, and the round is renewed when no class with
+commands has credit. Because the interface does not say whether a class
+keeps the rest of its round, the watch keeps the credit twice, once without
+carry and once with the rest carried up to 2 x (weight + 1). A grant is due
+when a class with credit under both rules has a grantable SQ, or when every
+class with commands has a grantable SQ, because a new round must then start.
+Credit from a renewal or a refund counts 2 cycles after it, and the second
+case only from its second cycle, which allows one cycle to start a round.
+For example, with weights 7/3/1 and one SQ per class, the arbiter may stay
+idle while the high SQ has its fetch in flight and the medium and low classes
+have spent their credit, but not once the high class has spent its own. A
+cycle in which a grant is due and ``sqarb_gnt_valid`` is low fails the test.
+These tests read signals inside nd_top and run on the RTL only.
+
+``wrr_shares_one`` keeps its three SQs full, with one doorbell per refill,
+and counts the SQEs of every class from 200 cycles after the first doorbell
+until 1,100 have been read. The data path limits these Reads rather than the
+fetch, so the tags left after the admin and urgent reserves run out and the
+share is decided one freed tag at a time.
+
+The turn tests check round robin within a group of SQs at the host port:
+the I/O SQs of the PF under round robin, one weighted class, or the I/O SQs
+of one VF. The watch follows each SQ's tail from its doorbell writes on BAR0
+and its fetch position from the SQE read addresses. An SQ holds SQEs while
+its tail is ahead of its fetch position, counted from 10 cycles after the
+doorbell (the idle doorbell target), because a grant made before the doorbell
+can still issue its read later. Reads of one SQ that continue at a 512-byte
+block within 8 cycles, and stay within 2^AB SQEs together, are one grant.
+Every grant that reads SQEs counts against each other SQ of its group that
+holds SQEs, and a grant of an SQ clears the counts against it. A second
+grant against an SQ breaks its turn and fails the test, once that SQ's last
+read is at least 8 cycles old, so that its own fetch no longer holds it out
+of the arbiter. The
+SQs are kept full for 12,000 cycles (15,000 for the VFs) and then drain, and
+every SQE must be fetched and completed within 200,000 cycles. The tests
+print the grants, the breaks and the longest wait of an SQ with SQEs.
 
 The corner cases of the statement of work are pinned by these tests:
 

@@ -1522,6 +1522,7 @@ endtask
 `include "nd_tests_wrr.svh"
 `include "nd_tests_sriov.svh"
 `include "nd_tests_flr.svh"
+`include "nd_tests_turns.svh"
 
 // ---------------------------------------------------------------------
 // dispatch
@@ -1611,6 +1612,7 @@ task automatic run_test(string name);
       bit found;
       run_sriov_test(name, found);
       if (!found) run_flr_test(name, found);
+      if (!found) run_turn_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

@@ -379,3 +379,20 @@ flr_fw_held_SEEDS := 1
 
 TOP_TESTS += flr_rst_n
 flr_rst_n_SEEDS := 1
+
+# turns of the SQs of one group at a function's tag quota
+TOP_TESTS += turn_flush_rr
+turn_flush_rr_SEEDS := 1
+
+TOP_TESTS += turn_quota_rr
+turn_quota_rr_SEEDS := 1
+
+TOP_TESTS += turn_quota_wrr
+turn_quota_wrr_SEEDS := 1
+
+TOP_TESTS += turn_quota_vf
+turn_quota_vf_SEEDS := 1
+
+# weighted shares with one SQ per class
+TOP_TESTS += wrr_shares_one
+wrr_shares_one_SEEDS := 1
