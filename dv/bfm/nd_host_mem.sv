@@ -40,6 +40,7 @@ module nd_host_mem
 
   // settings, changed by tests between phases
   int unsigned read_latency = 20;
+  int unsigned read_jitter = 0;  // each read takes up to this many cycles more
   int list_read_latency = -1;  // PRP and SGL list reads, read_latency when negative
   int unsigned list_read_jitter = 0;  // up to this many cycles more on each list read
   int unsigned list_line_latency[u64];  // list reads that touch one of these lines
@@ -261,6 +262,7 @@ module nd_host_mem
         burst.size = arsize;
         burst.beat = 0;
         burst.due  = cycle + read_latency;
+        if (read_jitter > 0) burst.due += $urandom_range(read_jitter, 0);
         if (arid[7:6] == SRC_LIST && list_read_latency >= 0) burst.due = cycle + list_read_latency;
         if (arid[7:6] == SRC_LIST && list_read_jitter > 0)
           burst.due += $urandom_range(list_read_jitter, 0);

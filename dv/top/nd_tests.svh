@@ -1524,6 +1524,7 @@ endtask
 `include "nd_tests_flr.svh"
 `include "nd_tests_abort.svh"
 `include "nd_tests_late.svh"
+`include "nd_tests_turns.svh"
 
 // ---------------------------------------------------------------------
 // dispatch
@@ -1615,6 +1616,7 @@ task automatic run_test(string name);
       if (!found) run_flr_test(name, found);
       if (!found) run_abort_test(name, found);
       if (!found) run_late_test(name, found);
+      if (!found) run_turn_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

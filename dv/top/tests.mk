@@ -407,3 +407,20 @@ list_after_cqe_held_SEEDS := 1
 # CQE addresses of a Read whose data response meets two Flush dones
 TOP_TESTS += cqe_meeting
 cqe_meeting_SEEDS := 1
+
+# turns of the SQs of one group at a function's tag quota
+TOP_TESTS += turn_flush_rr
+turn_flush_rr_SEEDS := 1
+
+TOP_TESTS += turn_quota_rr
+turn_quota_rr_SEEDS := 1
+
+TOP_TESTS += turn_quota_wrr
+turn_quota_wrr_SEEDS := 1
+
+TOP_TESTS += turn_quota_vf
+turn_quota_vf_SEEDS := 1
+
+# weighted shares with one SQ per class
+TOP_TESTS += wrr_shares_one
+wrr_shares_one_SEEDS := 1
