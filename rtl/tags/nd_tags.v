@@ -21,6 +21,9 @@ module nd_tags (
     tags_func_room_io,
     tags_func_room_admin,
     tags_pf_room_urgent,
+    tags_func_ample_io,
+    tags_func_ample_admin,
+    tags_pf_ample_urgent,
     tags_func_count,
     tags_func_epoch,
     sqfetch_sqe_valid,
@@ -159,6 +162,9 @@ module nd_tags (
   output wire [NUM_FUNC-1:0] tags_func_room_io;
   output wire [NUM_FUNC-1:0] tags_func_room_admin;
   output wire tags_pf_room_urgent;
+  output wire [NUM_FUNC-1:0] tags_func_ample_io;
+  output wire [NUM_FUNC-1:0] tags_func_ample_admin;
+  output wire tags_pf_ample_urgent;
   output wire [NUM_FUNC*TAGCNT_W-1:0] tags_func_count;
   output wire [NUM_FUNC-1:0] tags_func_epoch;
   input wire sqfetch_sqe_valid;
@@ -578,6 +584,9 @@ module nd_tags (
       .tags_func_room_io      (tags_func_room_io),
       .tags_func_room_admin   (tags_func_room_admin),
       .tags_pf_room_urgent    (tags_pf_room_urgent),
+      .tags_func_ample_io     (tags_func_ample_io),
+      .tags_func_ample_admin  (tags_func_ample_admin),
+      .tags_pf_ample_urgent   (tags_pf_ample_urgent),
       .tags_func_count        (tags_func_count),
       .tags_func_epoch        (tags_func_epoch),
       .tags_func_barrier      (tags_func_barrier)

@@ -1,6 +1,6 @@
 // Tag counts and barriers per function. Each count rises with the bursts of
-// nd_sqfetch and falls at every tag free and dropped SQE, and the room flags
-// for nd_sqarb are registered from it. A TAG_QUOTA or NS_ATTACH write flips
+// nd_sqfetch and falls at every tag free and dropped SQE, and the room and
+// ample room flags for nd_sqarb are registered from it. A TAG_QUOTA or NS_ATTACH write flips
 // the function's epoch and loads the count of the old epoch less the tags
 // held by firmware, and the barrier bit sets once that count is 0.
 
@@ -28,6 +28,9 @@ module nd_tags_func (
     tags_func_room_io,
     tags_func_room_admin,
     tags_pf_room_urgent,
+    tags_func_ample_io,
+    tags_func_ample_admin,
+    tags_pf_ample_urgent,
     tags_func_count,
     tags_func_epoch,
     tags_func_barrier
@@ -64,6 +67,9 @@ module nd_tags_func (
   output wire [NUM_FUNC-1:0] tags_func_room_io;
   output wire [NUM_FUNC-1:0] tags_func_room_admin;
   output wire tags_pf_room_urgent;
+  output wire [NUM_FUNC-1:0] tags_func_ample_io;
+  output wire [NUM_FUNC-1:0] tags_func_ample_admin;
+  output wire tags_pf_ample_urgent;
   output wire [NUM_FUNC*TAGCNT_W-1:0] tags_func_count;
   output wire [NUM_FUNC-1:0] tags_func_epoch;
   output wire [NUM_FUNC-1:0] tags_func_barrier;
@@ -74,6 +80,14 @@ module nd_tags_func (
   localparam [CMP_W-1:0] RESERVE_ONE = TAG_RESERVE[CMP_W-1:0];
   localparam [CMP_W-1:0] RESERVE_TWO = {RESERVE_ONE[CMP_W-2:0], 1'b0};
   localparam [TAGCNT_W-1:0] COUNT_ZERO = {TAGCNT_W{1'b0}};
+
+  // A burst reaches the count in F2 of nd_sqfetch, three cycles after its
+  // grant is taken. The flag register, the work register and stage 1 of
+  // nd_sqarb follow, so the six grants decided after a grant do not see its
+  // burst. The ample flags leave a full burst for those six and for the
+  // grant being made.
+  localparam GRANTS_UNSEEN = 7;
+  localparam [CMP_W-1:0] AMPLE_MARGIN = SQ_BURST_MAX * GRANTS_UNSEEN;
 
   // free and mailbox events, registered before they meet the counts
   reg tags_free_valid_q;
@@ -125,6 +139,8 @@ module nd_tags_func (
       reg tags_barrier_q;
       reg tags_room_io_q;
       reg tags_room_admin_q;
+      reg tags_ample_io_q;
+      reg tags_ample_admin_q;
 
       wire [TAG_QUOTA_W-1:0] tags_quota = regs_func_tag_quota[f*TAG_QUOTA_W+:TAG_QUOTA_W];
 
@@ -195,33 +211,45 @@ module nd_tags_func (
       wire [CMP_W-1:0] tags_count_wide = {{(CMP_W - TAGCNT_W) {1'b0}}, tags_count_next};
       wire [CMP_W-1:0] tags_quota_wide = {{(CMP_W - TAG_QUOTA_W) {1'b0}}, tags_quota};
       wire [CMP_W-1:0] tags_io_reserve = (f == 0) ? RESERVE_TWO : RESERVE_ONE;
+      wire [CMP_W-1:0] tags_io_need = tags_count_wide + tags_io_reserve;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          tags_room_io_q    <= 1'b0;
-          tags_room_admin_q <= 1'b0;
+          tags_room_io_q     <= 1'b0;
+          tags_room_admin_q  <= 1'b0;
+          tags_ample_io_q    <= 1'b0;
+          tags_ample_admin_q <= 1'b0;
         end else begin
-          tags_room_io_q    <= (tags_count_wide + tags_io_reserve) < tags_quota_wide;
-          tags_room_admin_q <= tags_count_wide < tags_quota_wide;
+          tags_room_io_q     <= tags_io_need < tags_quota_wide;
+          tags_room_admin_q  <= tags_count_wide < tags_quota_wide;
+          tags_ample_io_q    <= (tags_io_need + AMPLE_MARGIN) <= tags_quota_wide;
+          tags_ample_admin_q <= (tags_count_wide + AMPLE_MARGIN) <= tags_quota_wide;
         end
       end
 
       if (f == 0) begin : g_pf
         reg tags_room_urgent_q;
+        reg tags_ample_urgent_q;
+        wire [CMP_W-1:0] tags_urgent_need = tags_count_wide + RESERVE_ONE;
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            tags_room_urgent_q <= 1'b0;
+            tags_room_urgent_q  <= 1'b0;
+            tags_ample_urgent_q <= 1'b0;
           end else begin
-            tags_room_urgent_q <= (tags_count_wide + RESERVE_ONE) < tags_quota_wide;
+            tags_room_urgent_q  <= tags_urgent_need < tags_quota_wide;
+            tags_ample_urgent_q <= (tags_urgent_need + AMPLE_MARGIN) <= tags_quota_wide;
           end
         end
 
-        assign tags_pf_room_urgent = tags_room_urgent_q;
+        assign tags_pf_room_urgent  = tags_room_urgent_q;
+        assign tags_pf_ample_urgent = tags_ample_urgent_q;
       end
 
       assign tags_func_room_io[f] = tags_room_io_q;
       assign tags_func_room_admin[f] = tags_room_admin_q;
+      assign tags_func_ample_io[f] = tags_ample_io_q;
+      assign tags_func_ample_admin[f] = tags_ample_admin_q;
       assign tags_func_count[f*TAGCNT_W+:TAGCNT_W] = tags_count_q;
       assign tags_func_epoch[f] = tags_epoch_q ^ tags_flip;
       assign tags_func_barrier[f] = tags_barrier_q;

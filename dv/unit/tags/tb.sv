@@ -64,6 +64,9 @@ module tb;
   logic [NUM_FUNC-1:0] tags_func_room_io;
   logic [NUM_FUNC-1:0] tags_func_room_admin;
   logic tags_pf_room_urgent;
+  logic [NUM_FUNC-1:0] tags_func_ample_io;
+  logic [NUM_FUNC-1:0] tags_func_ample_admin;
+  logic tags_pf_ample_urgent;
   logic [NUM_FUNC*TAGCNT_W-1:0] tags_func_count;
   logic [NUM_FUNC-1:0] tags_func_epoch;
   logic [FUNC_W-1:0] sqfetch_sqe_func;
@@ -199,6 +202,9 @@ module tb;
       .tags_func_room_io      (tags_func_room_io),
       .tags_func_room_admin   (tags_func_room_admin),
       .tags_pf_room_urgent    (tags_pf_room_urgent),
+      .tags_func_ample_io     (tags_func_ample_io),
+      .tags_func_ample_admin  (tags_func_ample_admin),
+      .tags_pf_ample_urgent   (tags_pf_ample_urgent),
       .tags_func_count        (tags_func_count),
       .tags_func_epoch        (tags_func_epoch),
       .sqfetch_sqe_func       (sqfetch_sqe_func),
@@ -470,6 +476,7 @@ module tb;
   // functions: attached namespaces, quotas, tag counts and barriers
 
   localparam int RESERVE = (NUM_TAGS / 128 > 1) ? NUM_TAGS / 128 : 1;
+  localparam int AMPLE = 56;
 
   logic [NS_ATTACH_W-1:0] attach[NUM_FUNC];
   int quota[NUM_FUNC];
@@ -494,6 +501,7 @@ module tb;
   int free_delay2 = -1;
   int count_checks = 0;
   int room_checks = 0;
+  int near_checks = 0;
   bit skip_room = 1'b1;
 
   // barrier model: commands and dropped bursts held per function, and the
@@ -597,6 +605,26 @@ module tb;
              func_count[0],
              quota_seen[0]
              ));
+      // ample room leaves seven bursts of 8 on top of the room
+      if (tags_func_ample_admin[f] !== (func_count[f] + AMPLE <= quota_seen[f]) ||
+          tags_func_ample_io[f] !== (func_count[f] + ((f == 0) ? 2 * RESERVE : RESERVE) + AMPLE <=
+          quota_seen[f]))
+        fail($sformatf(
+             "function %0d ample admin %b I/O %b with count %0d quota %0d",
+             f,
+             tags_func_ample_admin[f],
+             tags_func_ample_io[f],
+             func_count[f],
+             quota_seen[f]
+             ));
+      if (f == 0 && tags_pf_ample_urgent !== (func_count[0] + RESERVE + AMPLE <= quota_seen[0]))
+        fail($sformatf(
+             "PF urgent ample %b with count %0d quota %0d",
+             tags_pf_ample_urgent,
+             func_count[0],
+             quota_seen[0]
+             ));
+      if (tags_func_room_io[f] && !tags_func_ample_io[f]) near_checks++;
     end
 
     // barrier: never set while a back end command held at the write is out,
@@ -2391,6 +2419,8 @@ module tb;
         meet_free, meet_rise, meet_mb, attach_checks);
     if (xfer_checks == 0) fail("no function query was answered");
     if (below_quota_checks == 0) fail("no quota below a count was checked");
+    $display("%0d room checks with room but not ample room", near_checks);
+    if (NUM_FUNC > 1 && near_checks == 0) fail("no count came near its quota");
 
     $display(
         "%0d records, %0d replays, %0d error events, %0d aborted, %0d fresh tag checks, %0d latency checks, %0d held Reads",
