@@ -396,10 +396,13 @@ Refunds are always taken, also while a stop holds the grants back.
 
 The turn stays with the class of the last grant while that class has a
 candidate and credit, and otherwise passes to the next class in the order
-high, medium, low that has both. A class whose SQs all have a fetch in flight
-has no candidate, so the turn passes on at once and the arbiter never waits
-for it. A new round starts in a cycle in which some class has a candidate and
-no class with a candidate has credit. Each class then adds weight + 1 (the
+high, medium, low that has both. A class that has commands (an SQ of the
+class with entries not yet fetched, whether or not its fetch is in flight)
+and credit keeps its place in the round. While all its SQs have a fetch in
+flight, the other classes with credit go ahead, but a class without credit
+waits, and the arbiter leaves the cycle idle if no class with credit has a
+candidate. A new round starts in a cycle in which some class has a candidate
+and no class with commands has credit. Each class then adds weight + 1 (the
 weights are 0's based) to its credit, and the grant of that same cycle is
 decided on the new credits, so a round start costs no cycle. Every update of a
 credit, round add and refund alike, is capped at 2 x (weight + 1), so a class
@@ -419,9 +422,12 @@ added, so the refund reaches the credit a cycle after ``sqfetch_done``, which
 is still ahead of the next candidate of that SQ. A class counts as idle when
 its work, taken from the work input and delayed to line up with the
 candidates, is clear and none of its SQs was masked in the cycle before. The
-credits choose the weighted class and cut its burst, but whether a weighted
-grant is made depends only on the candidates and on the tag and slot credits,
-because whenever a class has a candidate some class can be granted.
+commands of a class are the same work bits (``wrr_work_q``), so a class
+keeps the round open from the cycle its work shows to the cycle its last
+fetch head does. The PF's weighted mechanism can be granted when a class
+with a candidate has credit, or when some class has a candidate and no
+class with commands has credit, and only then does it count as having a
+candidate in the turns between functions.
 
 As an example take AB = 0, HPW = 7, MPW = 3 and LPW = 1, with enough SQs in
 every class that each class has a candidate in every cycle. Each round then
@@ -429,10 +435,12 @@ grants 8, 4 and 2 commands, and the shares are 8/14, 4/14 and 2/14. With AB = 3
 and weights of 0 every grant is one SQE, so a round is three grants. With a
 high SQ that the host rings one entry at a time, a grant reads one SQE and
 returns the rest, so the high class pays one command per grant and the low
-class takes every cycle that high cannot use. With a single SQ per class the
-shares follow how often each SQ can be granted again, because an SQ is masked
-from the grant for about eight cycles after each grant and the other classes
-go ahead meanwhile.
+class takes every cycle that high cannot use. With a single SQ per class
+the shares are still 8/14, 4/14 and 2/14. The SQ of each class is masked
+for about eight cycles after its grant, medium and low use their credit
+while high waits, and then the arbiter waits for the high SQ until high has
+used its 8, so a round takes about 64 cycles for 14 commands
+(``make unit-sqarb`` checks the shares within 5%).
 
 A work-vector change reaches the grant register in 3 cycles: the work
 register, stage 1 and stage 2. The queue stays masked from the grant until
@@ -504,8 +512,9 @@ commands, and ``sqarb_gnt_busy`` counts such a grant as an admin grant.
 An admin grant made while ``ctl_stop_io`` is high does not hold back the
 admin grant after it, because the urgent SQ cannot go then. The stop arrives
 too late to enter the pick, so in the one cycle in which it rises an admin
-SQ that yields to a waiting urgent SQ loses that cycle. Nothing else can
-leave a cycle idle while a grantable SQ has work.
+SQ that yields to a waiting urgent SQ loses that cycle. Besides the
+weighted wait above, only a VF candidate that is held back near the quota
+(below) can leave a cycle idle while a grantable SQ has work.
 
 The turn between functions is kept as a served mask. ``pf_served_q`` is one
 flop, and every SQ has a served bit and a debt bit. The VF group's hold and
@@ -581,12 +590,72 @@ round-robin mode there is no urgent class, and the release lets I/O SQs
 use the urgent reserve of the shared pool, so the PF's I/O SQs take the
 urgent flag and its limit of quota - R. A build with NUM_VF = 0 then holds
 as many I/O tags as the release, which the tests that put every tag in
-flight need. The flags follow a grant by six cycles (four to
-F2, one for the flag and one for the work register), so a grant can still
-be made for a function that has just filled its quota. nd_sqfetch then cuts
-the burst to the function's exact room, down to zero SQEs, and a zero burst
-is returned whole, as unused SQEs are today. The tag and slot credits of the
+flight need. The tag and slot credits of the
 release are unchanged and apply to every function.
+
+The flags follow a grant by six cycles. A burst reaches the count in F2,
+three cycles after its grant is taken, and the flag register, the work
+register and stage 1 follow, so the six grants decided after a grant do not
+see it. nd_sqfetch sizes every burst from the exact count, and without a
+further rule the grants of those six cycles would be sized to zero once
+the first has filled the quota. Each would still move its group's pointer,
+and an SQ of a function at its quota could wait for ever while the other
+SQs of its group took the room in turn. nd_tags therefore also sends ample
+flags, set while the count plus the reserve plus 56 (seven full bursts,
+the six unseen grants and the one being made) is at most the quota:
+
+========================== ======== ==============================
+Flag                       Width    Set while
+========================== ======== ==============================
+``tags_func_ample_admin``  NUM_FUNC count + 56 <= TAG_QUOTA
+``tags_func_ample_io``     NUM_FUNC count + 2R + 56 <= TAG_QUOTA for
+                                    the PF, count + R + 56 for a VF
+``tags_pf_ample_urgent``   1        count + R + 56 <= TAG_QUOTA of
+                                    the PF
+========================== ======== ==============================
+
+While its ample flag is clear, an SQ is held back whenever its function has
+a grant in flight that can take the tags it needs. An admin grant may fill
+the whole quota and holds back every SQ of its function, an urgent grant
+holds back the PF's urgent and normal SQs, and a normal grant holds back the
+normal SQs of its function only, because a grant never takes the count past
+the limit of its own class. A function near its quota thus has one grant at
+a time of each such kind, and each is sized from a count that shows every
+earlier grant, so it reads at least one SQE while its SQ has entries and its
+room flag is set. A function with ample room is granted as before.
+
+The held SQs are a vector ``block_d``, formed from the mask after the
+dones of the cycle (one OR over the SQs of each function, for all classes
+and for the admin SQs, then a multiplexer by owner) and from the grant of
+the cycle, which holds back the SQs of the granted SQ's function
+(``grant_same``). It is ANDed into the work register, so the searches pass
+over held SQs from the next candidate on, and is registered as ``block_q``,
+which stage 2 ANDs into the admin, VF and fallback candidates as it does
+the stop bits. The PF's normal and urgent SQs share two flags,
+``pf_normal_block_q`` and ``pf_urgent_block_q``, which stage 2 reads
+instead. A candidate registered in the cycle of a grant of its own function
+is the one that stage 2 can find held. For the PF it only means that the
+PF's turn passes to a VF. A held VF candidate still counts as present, so
+the round does not end, and the I/O turn goes unused in that cycle unless
+it is the PF's. The unit test counts these cycles, most of them in its
+phases with every VF at its quota.
+
+The first grant after a hold is decided one cycle later than the room
+flags need, because the hold clears with ``sqfetch_done``, five cycles
+after the earlier grant was taken.
+
+Inside a VF the turns need one more bit per SQ. A VF gets one grant per
+round, and its SQs meet the VF group's pointer in the same order in every
+round, so with two SQs next to each other the second was only ever
+granted in the cycle straight after the first, as a grant into debt. A held
+VF candidate breaks that pair. So every VF SQ has a turn bit (``turn_q``):
+a VF or fallback grant sets the bit of its SQ while another SQ of the same
+function has work and no bit, and clears the bits of the function
+otherwise. An SQ with its bit set is skipped by the VF, fallback and
+renewal searches (``skip_q``) while such an SQ remains. The check uses the
+raw work bits, registered in ``work_raw_q``, because the room and the holds
+are the same for every I/O SQ of a VF. When the only other SQ loses its
+work without a grant (a deleted SQ), the skip clears in the next cycle.
 
 A work change still reaches the grant register in three cycles. The served
 and debt bits add AND terms to the requests of the VF searches, as the

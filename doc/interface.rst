@@ -404,7 +404,11 @@ SQs are fetched in this order:
 
 The admin SQs never take two grants in a row while an urgent SQ of the PF
 waits, so an urgent SQ waits behind one admin grant at most. A function
-that holds its whole TAG_QUOTA is not granted. A VF's CAP.AMS offers round
+that holds its whole TAG_QUOTA is not granted. While an SQ of a group holds
+SQEs, no other SQ of that group gets two grants that read SQEs before it
+gets one, and no grant reads nothing because of the function's quota. The
+groups are the admin SQs, the PF's I/O SQs (or each of its classes) and
+the I/O SQs of each VF. A VF's CAP.AMS offers round
 robin only, and the QPRIO of a VF's I/O SQ is ignored. Every VF SQ takes
 the VF's turn in the same way.
 
@@ -413,7 +417,8 @@ shared equally between them to within 5% (with AB = 0, so one command per
 grant, each function gets 119 to 131 commands). With larger bursts the
 shares stay within two bursts per function of equal. The arbiter misses no
 cycle while a function that is not at its quota has an SQ that can be
-fetched. A VF's SQ bursts use the PF's Arbitration Burst (FW_ARB.AB).
+fetched, except the cycle after a grant to a VF near its quota, which can
+go unused. A VF's SQ bursts use the PF's Arbitration Burst (FW_ARB.AB).
 
 A function that gets an extra grant in one round sits out its turn in the
 next. When every function with work owes a turn, the round starts afresh
@@ -448,7 +453,9 @@ I/O SQs of a VF                  fewer than TAG_QUOTA - R
 
 A fetch reads no more SQEs than leave the count within that limit. A limit
 at or below 0 means no room, and a quota written below the count never
-wraps round to room. These limits keep an urgent SQ of the PF fetchable
+wraps round to room. While fewer than 56 tags are left below a limit, the
+function has at most one fetch in flight that can take those tags, so each
+fetch is sized from a count that holds every earlier one. These limits keep an urgent SQ of the PF fetchable
 while the PF's normal SQs fill its quota. Round robin has no urgent class,
 and its I/O SQs may use the urgent reserve of the shared pool as in a block
 without functions, so the PF alone holds as many tags as that block.
@@ -666,10 +673,12 @@ the high, medium and low classes share what is left by their weights (FW_ARB,
 0's based), counted in commands as in the Arbitration feature of the NVMe
 base specification. A fetch reads at most 2^AB SQEs (8 at most) from one SQ,
 and fewer where the class has fewer commands left in its round. While every
-class has an SQ that can be fetched in every cycle (an SQ with entries and no
-fetch in flight), the shares of the three classes are (HPW + 1), (MPW + 1)
-and (LPW + 1) over their sum, to within one burst per round. A class that
-cannot be fetched at the moment never holds up the others, and the first
+class has commands, the shares of the three classes are (HPW + 1), (MPW + 1)
+and (LPW + 1) over their sum, to within one burst per round, however many
+SQs each class has. A class with commands and credit left keeps its place in
+the round while its SQs have fetches in flight, so the arbiter can leave a
+cycle idle then. It leaves no cycle idle while a class with credit, or any
+class at the start of a round, has an SQ that can be fetched. The first
 fetch after an idle period is never held back by the weights.
 
 Each CQE carries DW0 and DW1 (0 for commands the hardware executes, as posted

@@ -50,6 +50,12 @@ module nd_sqarb_chk #(
     input logic [8:0] full_medium,
     input logic [8:0] full_low,
     input logic [2:0] wrr_has_credit_q,
+    input logic [2:0] wrr_work_q,
+    input logic pf_normal_block_q,
+    input logic vf_live,
+    input logic vf_ok,
+    input logic [NUM_IOQ:0] turn_q,
+    input logic [NUM_IOQ:0] skip_q,
     input logic [6*(NUM_IOQ+1)-1:0] qctx_sq_owner,
     input logic [NUM_VF:0] ctl_func_stop,
     input logic [NUM_VF:0] sqarb_func_busy
@@ -225,14 +231,31 @@ module nd_sqarb_chk #(
       {credit_low != 0, credit_medium != 0, credit_high != 0})
   else $error("%m: credit flags %b", $sampled(wrr_has_credit_q));
 
-  // A weighted class with a candidate is always granted when nothing holds
-  // the arbiter back, whatever the credits, because a round start gives
-  // every class credit in the same cycle.
+  // A weighted class with a candidate is granted when nothing holds the
+  // arbiter back, if it has credit or if no class with work has credit,
+  // because a round start gives every class credit in the same cycle. A VF
+  // candidate held back by a grant of its function keeps the I/O turn
+  // for that cycle.
+  wire weighted_open = (|(wrr_cand & wrr_has_credit_q)) ||
+      ((|wrr_cand) && !(|(wrr_work_q & wrr_has_credit_q)));
+
   no_idle_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) wrr_mode && (|wrr_cand) && credit_io &&
-      (!sqarb_gnt_valid || sqarb_gnt_ready) && !ctl_stop_all && !ctl_stop_io && !ctl_clear |=>
-      sqarb_gnt_valid)
-  else $error("%m: no grant while a weighted class had a candidate");
+  assert property (@(posedge clk) disable iff (!rst_n) wrr_mode && weighted_open &&
+      !pf_normal_block_q && !(vf_live && !vf_ok) && credit_io && (!sqarb_gnt_valid || sqarb_gnt_ready) && !ctl_stop_all &&
+      !ctl_stop_io && !ctl_clear |=> sqarb_gnt_valid)
+  else $error("%m: no grant while a weighted class could be granted");
+
+  // A class without credit is granted only at a round start
+  no_grant_past_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) take && wrr_grant && !wrr_start |->
+      wrr_has_credit_q[wrr_pick])
+  else $error("%m: class %0d granted without credit", $sampled(wrr_pick));
+
+  // turn marks only on VF SQs, and a skipped SQ always has its mark
+  turn_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) ((turn_q & ~vf_member) == '0) &&
+      ((skip_q & ~turn_q) == '0))
+  else $error("%m: turn marks %h, skips %h", turn_q, skip_q);
 
 endmodule
 

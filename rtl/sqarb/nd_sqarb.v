@@ -27,6 +27,9 @@ module nd_sqarb (
     tags_func_room_io,
     tags_func_room_admin,
     tags_pf_room_urgent,
+    tags_func_ample_io,
+    tags_func_ample_admin,
+    tags_pf_ample_urgent,
     sqarb_gnt_valid,
     sqarb_gnt_ready,
     sqarb_gnt_qid,
@@ -105,6 +108,9 @@ module nd_sqarb (
   input wire [NUM_FUNC-1:0] tags_func_room_io;
   input wire [NUM_FUNC-1:0] tags_func_room_admin;
   input wire tags_pf_room_urgent;
+  input wire [NUM_FUNC-1:0] tags_func_ample_io;
+  input wire [NUM_FUNC-1:0] tags_func_ample_admin;
+  input wire tags_pf_ample_urgent;
   output reg sqarb_gnt_valid;
   input wire sqarb_gnt_ready;
   output reg [QID_W-1:0] sqarb_gnt_qid;
@@ -170,33 +176,45 @@ module nd_sqarb (
   reg [ROOM_W-1:0] room_io_all;
   reg [ROOM_W-1:0] room_admin_all;
   reg [ROOM_W-1:0] stop_all;
+  reg [ROOM_W-1:0] ample_io_all;
+  reg [ROOM_W-1:0] ample_admin_all;
   reg [ NUM_Q-1:0] room;
+  reg [ NUM_Q-1:0] ample;
   reg [ NUM_Q-1:0] stop_sq;
+  reg [ NUM_Q-1:0] block_d;
 
   always @(*) begin
     room_io_all = {ROOM_W{1'b0}};
     room_admin_all = {ROOM_W{1'b0}};
+    ample_io_all = {ROOM_W{1'b0}};
+    ample_admin_all = {ROOM_W{1'b0}};
     stop_all = {ROOM_W{1'b0}};
     for (k = 0; k < NUM_FUNC; k = k + 1) begin
       room_io_all[k] = tags_func_room_io[k] && !ctl_func_stop[k];
       room_admin_all[k] = tags_func_room_admin[k] && !ctl_func_stop[k];
+      ample_io_all[k] = tags_func_ample_io[k];
+      ample_admin_all[k] = tags_func_ample_admin[k];
       stop_all[k] = ctl_func_stop[k];
     end
     for (k = 0; k < NUM_Q; k = k + 1) begin
       stop_sq[k] = stop_all[owner_q[k]];
       if (member[ADMIN_GROUP][k]) begin
-        room[k] = room_admin_all[owner_q[k]];
+        room[k]  = room_admin_all[owner_q[k]];
+        ample[k] = ample_admin_all[owner_q[k]];
       end else if (member[URGENT_GROUP][k] || (member[RR_GROUP][k] && !wrr_mode)) begin
-        room[k] = tags_pf_room_urgent && !stop_all[FUNC_PF];
+        room[k]  = tags_pf_room_urgent && !stop_all[FUNC_PF];
+        ample[k] = tags_pf_ample_urgent;
       end else begin
-        room[k] = room_io_all[owner_q[k]];
+        room[k]  = room_io_all[owner_q[k]];
+        ample[k] = ample_io_all[owner_q[k]];
       end
     end
   end
 
   // The work vector is registered here too, so the candidate search starts
   // from a flop of this unit. The mask clears one cycle after the new fetch
-  // head reaches nd_qctx, which is when the registered copy shows it.
+  // head reaches nd_qctx, which is when the registered copy shows it. SQs
+  // held back by a grant of their function in flight leave it as well.
   reg [NUM_Q-1:0] work_q;
   reg [NUM_Q-1:0] stop_sq_q;
 
@@ -213,7 +231,7 @@ module nd_sqarb (
       end
     end else begin
       wrr_mode <= wrr_mode_d;
-      work_q <= qctx_sq_work & room;
+      work_q <= qctx_sq_work & room & ~block_d;
       stop_sq_q <= stop_sq;
       for (k = 0; k < NUM_GROUPS; k = k + 1) begin
         member[k] <= member_d[k];
@@ -288,7 +306,8 @@ module nd_sqarb (
   reg [NUM_Q-1:0] debt_q;
   reg all_debt_q;
   wire fresh_round;
-  wire [NUM_Q-1:0] vf_eligible = eligible & member[VF_GROUP];
+  reg [NUM_Q-1:0] skip_q;
+  wire [NUM_Q-1:0] vf_eligible = eligible & member[VF_GROUP] & ~skip_q;
 
   generate
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin : g_group
@@ -397,9 +416,16 @@ module nd_sqarb (
   // A candidate registered in the cycle a stop rose may still be of the
   // stopped function, so stage 2 drops a candidate whose SQ has its stop
   // registered. Only the admin, VF and fallback groups hold SQs of a VF.
-  wire admin_live = |(cand_onehot[ADMIN_GROUP] & ~stop_sq_q);
+  // A candidate registered in the cycle of a grant of its function is
+  // passed over the same way while that grant holds it back. A held VF
+  // candidate still counts as present, so it does not end the round.
+  reg [NUM_Q-1:0] block_q;
+  reg pf_normal_block_q;
+  reg pf_urgent_block_q;
+  wire admin_live = |(cand_onehot[ADMIN_GROUP] & ~stop_sq_q & ~block_q);
   wire vf_live = |(cand_onehot[VF_GROUP] & ~stop_sq_q);
-  wire fallback_live = |(cand_onehot[FALLBACK_GROUP] & ~stop_sq_q);
+  wire vf_ok = |(cand_onehot[VF_GROUP] & ~stop_sq_q & ~block_q);
+  wire fallback_live = |(cand_onehot[FALLBACK_GROUP] & ~stop_sq_q & ~block_q);
 
   // Busy of every function, from the work, candidate and mask registers of
   // its SQs. The mask holds a grant until its done, and the done comes after
@@ -491,16 +517,16 @@ module nd_sqarb (
   // while an urgent SQ of the PF can be granted, so urgent waits behind one
   // admin grant at most.
   reg admin_last_q;
-  wire ok_urgent = wrr_mode && cand_valid_q[URGENT_GROUP] && credit_urg;
+  wire ok_urgent = wrr_mode && cand_valid_q[URGENT_GROUP] && credit_urg && !pf_urgent_block_q;
   wire ok_admin = admin_live && credit_adm && !(admin_last_q && ok_urgent);
 
   // I/O turn of a function. The PF takes it while it has not been served in
   // this round, a VF SQ whose function has not been served otherwise. With
   // neither the round ends, and the PF, or else the fallback, is granted.
-  assign pf_cand = wrr_mode ? (|{cand_valid_q[LOW_GROUP], cand_valid_q[MEDIUM_GROUP],
-      cand_valid_q[HIGH_GROUP]}) : cand_valid_q[RR_GROUP];
+  wire wrr_any;
+  assign pf_cand = !pf_normal_block_q && (wrr_mode ? wrr_any : cand_valid_q[RR_GROUP]);
   wire pf_turn = !pf_served_q && pf_cand;
-  wire vf_turn = !pf_turn && vf_live;
+  wire vf_turn = !pf_turn && vf_ok;
   wire io_front = !ok_admin && !ok_urgent && credit_io;
   assign round_end = io_front && !pf_turn && !vf_live && (pf_cand || fallback_live);
   wire grant_pf = io_front && pf_cand && (pf_turn || round_end);
@@ -526,16 +552,20 @@ module nd_sqarb (
   wire [WRR_W-1:0] wrr_after1 = (wrr_cur_q == 2'd2) ? 2'd0 : wrr_cur_q + 1'b1;
   wire [WRR_W-1:0] wrr_after2 = (wrr_after1 == 2'd2) ? 2'd0 : wrr_after1 + 1'b1;
 
-  // A round starts when no class with a candidate has credit left. The
-  // round add counts for the grant of the same cycle, so every class with a
-  // candidate may then be picked, and a round start costs no cycle. The
+  // A class with commands and credit keeps its place in the round, also
+  // while all its SQs have a fetch in flight. The other classes with credit
+  // go ahead meanwhile, but a class without credit waits, and a round starts
+  // only when no class with commands has credit left. The round add counts
+  // for the grant of the same cycle, so a round start costs no cycle. The
   // credit flags are registered, because the pick selects the candidate
   // registers.
+  wire [NUM_CLS-1:0] wrr_live = wrr_work_q & wrr_has_credit_q;
   wire [NUM_CLS-1:0] wrr_ready = wrr_cand & wrr_has_credit_q;
-  wire wrr_start = wrr_mode && (|wrr_cand) && !(|wrr_ready);
+  wire wrr_start = wrr_mode && (|wrr_cand) && !(|wrr_live);
 
   // The turn register never holds 3, the top bit only pads the index range.
-  wire [3:0] wrr_ok = {1'b0, (|wrr_ready) ? wrr_ready : wrr_cand};
+  wire [3:0] wrr_ok = {1'b0, (|wrr_live) ? wrr_ready : wrr_cand};
+  assign wrr_any = |wrr_ok;
 
   always @(*) begin
     if (wrr_ok[wrr_cur_q]) begin
@@ -547,8 +577,6 @@ module nd_sqarb (
     end
   end
 
-  // Some class is always ok when one has a candidate, so the grant leaves
-  // the credits out and only the pick depends on them.
   wire wrr_grant = wrr_mode && grant_pf;
 
   assign grant_admin = ok_admin;
@@ -594,6 +622,133 @@ module nd_sqarb (
     for (k = 0; k < NUM_Q; k = k + 1) begin
       vf_same[k] = member[VF_GROUP][k] && (owner_q[k] == vf_owner);
       fallback_same[k] = member[VF_GROUP][k] && (owner_q[k] == fallback_owner);
+    end
+  end
+
+  // Grants near the quota. The room flags of nd_tags do not show the grants
+  // of the last six cycles, so while a function lacks ample room for a
+  // class, an SQ of that class waits until no grant of the function that
+  // may take the same tags is in flight. Each such grant is then sized from
+  // an up-to-date count and reads at least one SQE. An admin grant may take
+  // every tag of the quota and holds back every class, an urgent grant holds
+  // back urgent and normal SQs, and a normal grant only normal SQs, since a
+  // grant never takes the count past the limit of its own class.
+  reg [FUNC_W-1:0] admin_owner;
+  reg [NUM_Q-1:0] admin_same;
+  reg [ROOM_W-1:0] flight_any;
+  reg [ROOM_W-1:0] flight_admin;
+  reg flight_urgent;
+  reg [NUM_Q-1:0] flight_sq;
+  wire [NUM_Q-1:0] pf_normal = member[HIGH_GROUP] | member[MEDIUM_GROUP] | member[LOW_GROUP];
+  wire grant_pf_group = grant_group[HIGH_GROUP] || grant_group[MEDIUM_GROUP] ||
+      grant_group[LOW_GROUP];
+  wire grant_pf_admin = grant_group[ADMIN_GROUP] && (admin_owner == FUNC_PF);
+  wire [NUM_Q-1:0] grant_same = ({NUM_Q{grant_group[ADMIN_GROUP]}} & admin_same) |
+      ({NUM_Q{grant_group[URGENT_GROUP]}} & (member[URGENT_GROUP] | pf_normal)) |
+      ({NUM_Q{grant_pf_group}} & pf_normal) | ({NUM_Q{grant_group[VF_GROUP]}} & vf_same) |
+      ({NUM_Q{grant_group[FALLBACK_GROUP]}} & fallback_same);
+  wire pf_normal_ample = wrr_mode ? tags_func_ample_io[FUNC_PF] : tags_pf_ample_urgent;
+
+  always @(*) begin
+    admin_owner = FUNC_PF;
+    for (k = 0; k < NUM_Q; k = k + 1) begin
+      admin_owner = admin_owner | (owner_q[k] & {FUNC_W{cand_onehot[ADMIN_GROUP][k]}});
+    end
+    for (k = 0; k < NUM_Q; k = k + 1) begin
+      admin_same[k] = owner_q[k] == admin_owner;
+    end
+    for (f = 0; f < ROOM_W; f = f + 1) begin
+      flight_any[f]   = 1'b0;
+      flight_admin[f] = 1'b0;
+      for (k = 0; k < NUM_Q; k = k + 1) begin
+        if (f < NUM_FUNC && mask_kept[k] && owner_q[k] == f[FUNC_W-1:0]) begin
+          flight_any[f] = 1'b1;
+          if (member[ADMIN_GROUP][k]) begin
+            flight_admin[f] = 1'b1;
+          end
+        end
+      end
+    end
+    flight_urgent = |(mask_kept & member[URGENT_GROUP]);
+    for (k = 0; k < NUM_Q; k = k + 1) begin
+      if (member[ADMIN_GROUP][k]) begin
+        flight_sq[k] = flight_admin[owner_q[k]];
+      end else if (member[URGENT_GROUP][k]) begin
+        flight_sq[k] = flight_admin[FUNC_PF] || flight_urgent;
+      end else begin
+        flight_sq[k] = flight_any[owner_q[k]];
+      end
+    end
+    block_d = ~ample & (flight_sq | (grant_same & {NUM_Q{take}}));
+  end
+
+  // Turns inside a VF. A VF takes one grant per round, and its SQs would
+  // meet the VF group's pointer in the same order in every round, so each VF
+  // SQ has a turn bit. A VF grant sets the bit of its SQ while another SQ of
+  // the function has work and no turn, and clears the bits of the function
+  // otherwise. An SQ with its bit set is skipped while such an SQ remains.
+  // The check runs on the raw work, since room and holds are the same for
+  // every I/O SQ of a VF.
+  reg [NUM_Q-1:0] work_raw_q;
+  reg [NUM_Q-1:0] turn_q;
+  reg [NUM_Q-1:0] turn_d;
+  reg [NUM_Q-1:0] skip_d;
+  reg [ROOM_W-1:0] turn_left;
+  wire [NUM_Q-1:0] turn_open = work_raw_q & member[VF_GROUP] & ~turn_q;
+  wire vf_left = |(vf_same & turn_open & ~cand_onehot[VF_GROUP]);
+  wire fallback_left = |(fallback_same & turn_open & ~cand_onehot[FALLBACK_GROUP]);
+
+  always @(*) begin
+    turn_d = turn_q;
+    if (take && grant_group[VF_GROUP]) begin
+      turn_d = vf_left ? (turn_q | cand_onehot[VF_GROUP]) : (turn_q & ~vf_same);
+    end else if (take && grant_group[FALLBACK_GROUP]) begin
+      turn_d = fallback_left ? (turn_q | cand_onehot[FALLBACK_GROUP]) : (turn_q & ~fallback_same);
+    end
+    for (f = 0; f < ROOM_W; f = f + 1) begin
+      turn_left[f] = 1'b0;
+      for (k = 0; k < NUM_Q; k = k + 1) begin
+        if (f < NUM_FUNC && turn_open[k] && owner_q[k] == f[FUNC_W-1:0]) begin
+          turn_left[f] = 1'b1;
+        end
+      end
+    end
+    for (k = 0; k < NUM_Q; k = k + 1) begin
+      skip_d[k] = turn_d[k] && turn_left[owner_q[k]];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_raw_q <= {NUM_Q{1'b0}};
+      turn_q <= {NUM_Q{1'b0}};
+      skip_q <= {NUM_Q{1'b0}};
+    end else if (ctl_clear) begin
+      work_raw_q <= {NUM_Q{1'b0}};
+      turn_q <= {NUM_Q{1'b0}};
+      skip_q <= {NUM_Q{1'b0}};
+    end else begin
+      work_raw_q <= qctx_sq_work;
+      turn_q <= turn_d;
+      skip_q <= skip_d;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_q <= {NUM_Q{1'b0}};
+      pf_normal_block_q <= 1'b0;
+      pf_urgent_block_q <= 1'b0;
+    end else if (ctl_clear) begin
+      block_q <= {NUM_Q{1'b0}};
+      pf_normal_block_q <= 1'b0;
+      pf_urgent_block_q <= 1'b0;
+    end else begin
+      block_q <= block_d;
+      pf_normal_block_q <= !pf_normal_ample && (flight_any[FUNC_PF] ||
+          (take && (grant_pf_group || grant_group[URGENT_GROUP] || grant_pf_admin)));
+      pf_urgent_block_q <= !tags_pf_ample_urgent && (flight_admin[FUNC_PF] || flight_urgent ||
+          (take && (grant_group[URGENT_GROUP] || grant_pf_admin)));
     end
   end
 

@@ -642,6 +642,9 @@ module nd_top (
   wire [NUM_FUNC-1:0] tags_func_room_io;
   wire [NUM_FUNC-1:0] tags_func_room_admin;
   wire tags_pf_room_urgent;
+  wire [NUM_FUNC-1:0] tags_func_ample_io;
+  wire [NUM_FUNC-1:0] tags_func_ample_admin;
+  wire tags_pf_ample_urgent;
   wire [NUM_FUNC*TAGCNT_W-1:0] tags_func_count;
   wire [NUM_FUNC-1:0] tags_func_epoch;
   wire [FUNC_W-1:0] sqfetch_sqe_func;
@@ -1122,6 +1125,9 @@ module nd_top (
       .tags_func_room_io      (tags_func_room_io),
       .tags_func_room_admin   (tags_func_room_admin),
       .tags_pf_room_urgent    (tags_pf_room_urgent),
+      .tags_func_ample_io     (tags_func_ample_io),
+      .tags_func_ample_admin  (tags_func_ample_admin),
+      .tags_pf_ample_urgent   (tags_pf_ample_urgent),
       .sqarb_gnt_valid        (sqarb_gnt_valid),
       .sqarb_gnt_ready        (sqarb_gnt_ready),
       .sqarb_gnt_qid          (sqarb_gnt_qid),
@@ -1244,6 +1250,9 @@ module nd_top (
       .tags_func_room_io      (tags_func_room_io),
       .tags_func_room_admin   (tags_func_room_admin),
       .tags_pf_room_urgent    (tags_pf_room_urgent),
+      .tags_func_ample_io     (tags_func_ample_io),
+      .tags_func_ample_admin  (tags_func_ample_admin),
+      .tags_pf_ample_urgent   (tags_pf_ample_urgent),
       .tags_func_count        (tags_func_count),
       .tags_func_epoch        (tags_func_epoch),
       .sqfetch_sqe_valid      (sqfetch_sqe_valid),

@@ -40,6 +40,9 @@ module tb;
   logic [NUM_FUNC-1:0] tags_func_room_io;
   logic [NUM_FUNC-1:0] tags_func_room_admin;
   logic tags_pf_room_urgent;
+  logic [NUM_FUNC-1:0] tags_func_ample_io;
+  logic [NUM_FUNC-1:0] tags_func_ample_admin;
+  logic tags_pf_ample_urgent;
   wire sqarb_gnt_valid;
   logic sqarb_gnt_ready;
   wire [QID_W-1:0] sqarb_gnt_qid;
@@ -83,6 +86,9 @@ module tb;
       .tags_func_room_io      (tags_func_room_io),
       .tags_func_room_admin   (tags_func_room_admin),
       .tags_pf_room_urgent    (tags_pf_room_urgent),
+      .tags_func_ample_io     (tags_func_ample_io),
+      .tags_func_ample_admin  (tags_func_ample_admin),
+      .tags_pf_ample_urgent   (tags_pf_ample_urgent),
       .sqarb_gnt_valid        (sqarb_gnt_valid),
       .sqarb_gnt_ready        (sqarb_gnt_ready),
       .sqarb_gnt_qid          (sqarb_gnt_qid),
@@ -109,6 +115,7 @@ module tb;
     int due;
     int cls;
     int cnt;
+    int func;
   } ret_t;
 
   typedef struct {
@@ -253,6 +260,56 @@ module tb;
     return tags_func_room_io[owner[q]];
   endfunction
 
+  function automatic bit ample_of(int q);
+    if (admin_member(q)) return tags_func_ample_admin[owner[q]];
+    if (owner[q] == 0 && (!wrr || prio[q] == QPRIO_URGENT)) return tags_pf_ample_urgent;
+    return tags_func_ample_io[owner[q]];
+  endfunction
+
+  // Tags that a grant of an SQ may take within its function's quota: admin
+  // up to the quota, urgent up to one reserve below it, normal below that.
+  function automatic int level_of(int q);
+    if (admin_member(q)) return 2;
+    if (wrr && owner[q] == 0 && prio[q] == QPRIO_URGENT) return 1;
+    return 0;
+  endfunction
+
+  // A grant of SQ g holds back SQ q while q lacks ample room, if both belong
+  // to one function and g may take the tags that q needs.
+  function automatic bit holds_back(int g, int q);
+    return owner[g] == owner[q] && level_of(g) >= level_of(q);
+  endfunction
+
+  // SQs held back in the next cycle, by grants in flight after this cycle's
+  // done and by this cycle's grant. The PF's normal and urgent SQs have
+  // flags of their own, which hold whether or not the PF has such an SQ.
+  bit block_prev[NUM_Q];
+  bit pf_normal_block_prev;
+  bit pf_urgent_block_prev;
+  int held_vf_cycles = 0;
+
+  function automatic bit in_flight_after_done(int k);
+    return mask[k] && !(sqfetch_done_valid && sqfetch_done_qid == k);
+  endfunction
+
+  task automatic block_update();
+    bit pf_any = exp_valid && owner[exp_qid] == 0;
+    bit pf_high = pf_any && level_of(exp_qid) >= 1;
+    for (int q = 0; q < NUM_Q; q++) begin
+      bit held = exp_valid && holds_back(exp_qid, q);
+      for (int k = 0; k < NUM_Q; k++) if (in_flight_after_done(k) && holds_back(k, q)) held = 1;
+      block_prev[q] = held && !ample_of(q);
+    end
+    for (int k = 0; k < NUM_Q; k++) begin
+      if (in_flight_after_done(k) && owner[k] == 0) begin
+        pf_any = 1;
+        if (level_of(k) >= 1) pf_high = 1;
+      end
+    end
+    pf_normal_block_prev = pf_any && !(wrr ? tags_func_ample_io[0] : tags_pf_ample_urgent);
+    pf_urgent_block_prev = pf_high && !tags_pf_ample_urgent;
+  endtask
+
   function automatic int rsv_left(int used, int reserve);
     return (used < reserve) ? reserve - used : 0;
   endfunction
@@ -301,10 +358,17 @@ module tb;
     return -1;
   endfunction
 
-  // A candidate registered as the stop of its function rose is passed over
+  // A candidate registered as the stop of its function rose is passed over,
+  // and so is one that a grant of its function holds back
   function automatic int live_candidate(int group);
     int q = candidate(group);
     if (q >= 0 && stop_prev[owner[q]]) return -1;
+    return q;
+  endfunction
+
+  function automatic int free_candidate(int group);
+    int q = live_candidate(group);
+    if (q >= 0 && block_prev[q]) return -1;
     return q;
   endfunction
 
@@ -330,6 +394,32 @@ module tb;
     return -1;
   endfunction
 
+  // Turns inside a VF, from the raw work registered in the cycle before.
+  // A VF grant marks its SQ while another SQ of the function has work and
+  // no mark, and clears the function's marks otherwise. A marked SQ is
+  // skipped while such an SQ remains.
+  bit turn[NUM_Q];
+  bit skip[NUM_Q];
+
+  task automatic turn_update(int granted);
+    bit open[NUM_Q];
+    bit left[NUM_FUNC];
+    bit others = 0;
+    foreach (left[f]) left[f] = 0;
+    for (int q = 0; q < NUM_Q; q++) begin
+      open[q] = work_raw_prev[q] && vf_member(q) && !turn[q];
+      if (open[q]) left[owner[q]] = 1;
+    end
+    if (granted >= 0) begin
+      for (int q = 0; q < NUM_Q; q++)
+      if (open[q] && q != granted && owner[q] == owner[granted]) others = 1;
+      if (others) turn[granted] = 1;
+      else
+        for (int q = 0; q < NUM_Q; q++) if (vf_member(q) && owner[q] == owner[granted]) turn[q] = 0;
+    end
+    for (int q = 0; q < NUM_Q; q++) skip[q] = turn[q] && left[owner[q]];
+  endtask
+
   // end of the cycle just predicted: stage 1 of the VF and fallback groups
   // and the marks, from this cycle's eligibility and decision
   task automatic turns_update();
@@ -345,7 +435,7 @@ module tb;
     bit fresh = all_debt && !exp_pf_cand;
     bit vf_was_served = turn_cand[VF_GROUP] >= 0 && served[turn_cand[VF_GROUP]];
     bit any_free = 0;
-    for (int q = 0; q < NUM_Q; q++) vf_elig[q] = elig_prev[q] && vf_member(q);
+    for (int q = 0; q < NUM_Q; q++) vf_elig[q] = elig_prev[q] && vf_member(q) && !skip[q];
 
     // VF group
     if (take_vf) begin
@@ -393,8 +483,9 @@ module tb;
         end
       end
     end
-    all_debt = !take_end && !any_free;
+    all_debt   = !take_end && !any_free;
     admin_last = exp_valid && exp_group == ADMIN_GROUP && !ctl_stop_io;
+    turn_update(take_vf ? turn_cand[VF_GROUP] : take_fb ? turn_cand[FALLBACK_GROUP] : -1);
     turn_cand[VF_GROUP] = next_vf;
     turn_cand[FALLBACK_GROUP] = next_fb;
   endtask
@@ -415,22 +506,46 @@ module tb;
   // credit is above zero, and its burst is cut to that credit. The turn
   // stays with the class of the last grant while it has a candidate and
   // credit, and then passes in the order high, medium, low to the next class
-  // that has both. A round starts in a cycle in which some class has a
-  // candidate and no class with a candidate has credit, and that cycle's
-  // grant sees the credits after the round add.
+  // that has both. A class with work and credit but no candidate keeps the
+  // round open, so a class without credit then waits. A round starts in a
+  // cycle in which some class has a candidate and no class with work has
+  // credit, and that cycle's grant sees the credits after the round add.
+  function automatic bit weighted_live();
+    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) if (class_work_prev[g] && credit[g] > 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit weighted_ok(int g, bit start);
+    return live_candidate(g) >= 0 && (credit[g] > 0 || start);
+  endfunction
+
+  // the PF's I/O SQs can be granted in this cycle
+  function automatic bit pf_grantable();
+    bit start = 0;
+    if (pf_normal_block_prev) return 0;
+    if (!wrr) return live_candidate(QPRIO_HIGH) >= 0;
+    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) if (live_candidate(g) >= 0) start = 1;
+    start = start && !weighted_live();
+    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) if (weighted_ok(g, start)) return 1;
+    return 0;
+  endfunction
+
   task automatic predict();
     bit out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
     bit any_weighted = 0;
-    bit weighted_credit = 0;
     bit in_flight[NUM_GROUPS];
     int cand[NUM_GROUPS];
     int cap = burst_cap;
     bit ok_urgent;
     bit pf_turn;
+    bit vf_present = live_candidate(VF_GROUP) >= 0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       cand[g] = live_candidate(g);
       if (candidate(g) >= 0 && cand[g] < 0) stopped_cands++;
     end
+    cand[ADMIN_GROUP] = free_candidate(ADMIN_GROUP);
+    cand[VF_GROUP] = free_candidate(VF_GROUP);
+    cand[FALLBACK_GROUP] = free_candidate(FALLBACK_GROUP);
 
     // credit state of this cycle, whatever the decision
     foreach (in_flight[g]) in_flight[g] = 0;
@@ -438,12 +553,9 @@ module tb;
     for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) begin
       exp_full[g] = full[g];
       exp_idle[g] = !wrr || (!class_work_prev[g] && !in_flight[g]);
-      if (cand[g] >= 0) begin
-        any_weighted = 1;
-        if (credit[g] > 0) weighted_credit = 1;
-      end
+      if (cand[g] >= 0) any_weighted = 1;
     end
-    exp_start = wrr && any_weighted && !weighted_credit;
+    exp_start = wrr && any_weighted && !weighted_live();
     exp_clear = ctl_clear;
     exp_refund_class = refund_class;
     exp_refund_cnt = refund_cnt;
@@ -456,11 +568,10 @@ module tb;
     exp_wrr = -1;
     exp_group = -1;
     exp_round_end = 0;
-    exp_pf_cand = wrr ? (cand[QPRIO_HIGH] >= 0 || cand[QPRIO_MEDIUM] >= 0 ||
-                         cand[QPRIO_LOW] >= 0) : cand[QPRIO_HIGH] >= 0;
+    exp_pf_cand = pf_grantable();
     if (!out_free || ctl_stop_all || ctl_clear) return;
     // admin never twice in a row while the PF's urgent class can go
-    ok_urgent = wrr && cand[QPRIO_URGENT] >= 0 && credit_ok(CRD_URGENT);
+    ok_urgent = wrr && cand[QPRIO_URGENT] >= 0 && credit_ok(CRD_URGENT) && !pf_urgent_block_prev;
     pf_turn   = !pf_served && exp_pf_cand;
     if (cand[ADMIN_GROUP] >= 0 && credit_ok(CRD_ADMIN) && !(admin_last && ok_urgent)) begin
       exp_group = ADMIN_GROUP;
@@ -472,7 +583,7 @@ module tb;
           exp_group = QPRIO_HIGH;
         end else if (cand[VF_GROUP] >= 0) begin
           exp_group = VF_GROUP;
-        end else if (exp_pf_cand || cand[FALLBACK_GROUP] >= 0) begin
+        end else if (!vf_present && (exp_pf_cand || cand[FALLBACK_GROUP] >= 0)) begin
           exp_round_end = 1;
           exp_group = exp_pf_cand ? QPRIO_HIGH : FALLBACK_GROUP;
         end
@@ -507,26 +618,35 @@ module tb;
   endtask
 
   // Whether anything could be granted in this cycle, from the candidates and
-  // credits alone: the weighted classes go by candidate, since a round start
-  // gives every class credit.
+  // credits alone. A VF candidate held back by a grant of its function in
+  // the cycle before leaves the VF turn empty for that cycle.
   function automatic bit could_grant();
     bit out_free = !sqarb_gnt_valid || sqarb_gnt_ready;
-    bit io = live_candidate(VF_GROUP) >= 0 || live_candidate(FALLBACK_GROUP) >= 0;
-    bit urgent_ok = wrr && live_candidate(QPRIO_URGENT) >= 0 && credit_ok(CRD_URGENT);
+    int vf = live_candidate(VF_GROUP);
+    bit io = free_candidate(VF_GROUP) >= 0 || free_candidate(FALLBACK_GROUP) >= 0;
+    bit urgent_ok = wrr && live_candidate(
+        QPRIO_URGENT
+    ) >= 0 && credit_ok(
+        CRD_URGENT
+    ) && !pf_urgent_block_prev;
+    bit pf = pf_grantable();
     if (!out_free || ctl_stop_all || ctl_clear) return 0;
     // An admin SQ that yields to the urgent SQ loses the one cycle in which
     // ctl_stop_io rises, because the stop comes too late for the pick.
-    if (live_candidate(
+    if (free_candidate(
             ADMIN_GROUP
         ) >= 0 && credit_ok(
             CRD_ADMIN
         ) && !(admin_last && urgent_ok && ctl_stop_io))
       return 1;
     if (ctl_stop_io) return 0;
-    if (!wrr) return (io || live_candidate(QPRIO_HIGH) >= 0) && credit_ok(CRD_NORMAL);
-    if (live_candidate(QPRIO_URGENT) >= 0 && credit_ok(CRD_URGENT)) return 1;
-    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) if (live_candidate(g) >= 0) io = 1;
-    return io && credit_ok(CRD_NORMAL);
+    if (urgent_ok) return 1;
+    if (!credit_ok(CRD_NORMAL)) return 0;
+    if (vf >= 0 && block_prev[vf]) begin
+      if (!(pf && !pf_served)) held_vf_cycles++;
+      return pf && !pf_served;
+    end
+    return io || pf;
   endfunction
 
   // Credit update of the cycle just decided: the round add and the refund
@@ -568,6 +688,13 @@ module tb;
 
   task automatic reset_model();
     mask = '0;
+    foreach (turn[q]) begin
+      turn[q] = 0;
+      skip[q] = 0;
+    end
+    foreach (block_prev[q]) block_prev[q] = 0;
+    pf_normal_block_prev = 0;
+    pf_urgent_block_prev = 0;
     mask_before = '0;
     elig_prev = '0;
     work_prev = '0;
@@ -606,6 +733,94 @@ module tb;
     tags_free_valid = 0;
   endtask
 
+  // Quota of every function, as nd_sqfetch and nd_tags keep it. A fetch is
+  // sized from the exact count, and the count that the room flags are
+  // registered from takes a burst three cycles after the grant is taken and
+  // a tag free two cycles after it leaves. The fetch reads no more than
+  // leaves the count within the limit of its class.
+  localparam int AMPLE = SQ_BURST_MAX * 7;
+
+  bit quota_on = 0;
+  int quota[NUM_FUNC];
+  int quota_count[NUM_FUNC];
+  int quota_seen[NUM_FUNC];
+  ret_t quota_seen_list[$];
+  int quota_zero;
+  int quota_cut;
+  int quota_reads;
+  int quota_full_cycles;
+  int quota_funcs;
+  int turn_breaks;
+  int passed_by[NUM_Q][NUM_Q];
+
+  function automatic int quota_limit(int q);
+    int limit = quota[owner[q]];
+    if (admin_member(q)) return limit;
+    if (owner[q] == 0 && wrr && prio[q] != QPRIO_URGENT) return limit - 2 * TAG_RESERVE;
+    return limit - TAG_RESERVE;
+  endfunction
+
+  // An SQ of a group that holds SQEs must read before any other SQ of the
+  // group reads twice. The groups are the classes of a function.
+  function automatic void turn_check(int qid, int fetched);
+    if (fetched == 0) return;
+    quota_reads++;
+    for (int q = 0; q < NUM_Q; q++) begin
+      passed_by[qid][q] = 0;
+      if (q == qid || owner[q] != owner[qid] || group_of(q) != group_of(qid)) continue;
+      if (pending[q] == 0) begin
+        passed_by[q][qid] = 0;
+      end else if (++passed_by[q][qid] == 2) begin
+        turn_breaks++;
+        if (turn_breaks <= 5) begin
+          $display("sqarb: t=%0d: SQ %0d read twice while SQ %0d held %0d SQEs", now, qid, q,
+                   pending[q]);
+        end
+      end
+    end
+  endfunction
+
+  function automatic int quota_fetch(int qid, int want);
+    int func = owner[qid];
+    int room = quota_limit(qid) - quota_count[func];
+    int fetched = want;
+    if (room < 0) room = 0;
+    if (fetched > room) begin
+      if (room == 0) quota_zero++;
+      else quota_cut++;
+      fetched = room;
+    end
+    turn_check(qid, fetched);
+    quota_count[func] += fetched;
+    quota_seen_list.push_back('{due: now + 3, cls: 0, cnt: fetched, func: func});
+    return fetched;
+  endfunction
+
+  task automatic quota_flags();
+    int r = TAG_RESERVE;
+    for (int i = quota_seen_list.size() - 1; i >= 0; i--) begin
+      if (quota_seen_list[i].due <= now) begin
+        quota_seen[quota_seen_list[i].func] += quota_seen_list[i].cnt;
+        quota_seen_list.delete(i);
+      end
+    end
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      int io = quota_seen[f] + (f == 0 ? 2 * r : r);
+      tags_func_room_admin[f]  = quota_seen[f] < quota[f];
+      tags_func_ample_admin[f] = quota_seen[f] + AMPLE <= quota[f];
+      tags_func_room_io[f]     = io < quota[f];
+      tags_func_ample_io[f]    = io + AMPLE <= quota[f];
+    end
+    tags_pf_room_urgent  = quota_seen[0] + r < quota[0];
+    tags_pf_ample_urgent = quota_seen[0] + r + AMPLE <= quota[0];
+    for (int f = 0; f < quota_funcs; f++) begin
+      if (!tags_func_room_io[f] || !tags_pf_room_urgent) begin
+        quota_full_cycles++;
+        break;
+      end
+    end
+  endtask
+
   // one cycle
 
   // One cycle, entered at a falling edge: last cycle's grant and returns
@@ -618,17 +833,18 @@ module tb;
     // later, the work bit follows a cycle after that, and so does done
     if (prev_take) begin
       int fetched = pending[take_qid] < take_burst ? pending[take_qid] : take_burst;
+      if (quota_on) fetched = quota_fetch(take_qid, fetched);
       pending[take_qid] -= fetched;
       drain_list.push_back('{due: now + 3, qid: take_qid, unused: 0});
       done_list.push_back('{due: now + 3, qid: take_qid, unused: take_burst - fetched});
       if (fetched < take_burst) begin
-        rfd_list.push_back('{due: now + 2, cls: take_cls, cnt: take_burst - fetched});
+        rfd_list.push_back('{due: now + 2, cls: take_cls, cnt: take_burst - fetched, func: -1});
       end
       slot_list.push_back('{due: fetched == 0 ? now + 2 : now + $urandom_range(2, slot_delay_max),
-                          cls: take_cls, cnt: 1});
+                          cls: take_cls, cnt: 1, func: -1});
       for (int i = 0; i < fetched; i++) begin
-        tag_list.push_back('{due: now + $urandom_range(6, tag_delay_max), cls: take_cls, cnt: 1
-                           });
+        tag_list.push_back('{due: now + $urandom_range(6, tag_delay_max), cls: take_cls, cnt: 1,
+                           func: quota_on ? owner[take_qid] : -1});
       end
       if (weighted_class(take_qid)) begin
         int r = grant_round.pop_front();
@@ -746,8 +962,9 @@ module tb;
     foreach (class_work_prev[g]) class_work_prev[g] = 0;
     for (int q = 1; q < NUM_Q; q++) if (work_raw_prev[q]) class_work_prev[group_of(q)] = 1;
     work_raw_prev = qctx_sq_work;
+    block_update();
     for (int q = 0; q < NUM_Q; q++) begin
-      work_prev[q] = qctx_sq_work[q] && room_of(q) && !ctl_func_stop[owner[q]];
+      work_prev[q] = qctx_sq_work[q] && room_of(q) && !ctl_func_stop[owner[q]] && !block_prev[q];
     end
     stop_prev = ctl_func_stop;
     full[QPRIO_HIGH] = regs_arb_hpw + 1;
@@ -823,6 +1040,11 @@ module tb;
     sqfetch_slot_free_cls = CREDIT_CLS_W'(entry.cls);
     tags_free_valid = pop_due(tag_list, entry, hold_tags);
     tags_free_cls = CREDIT_CLS_W'(entry.cls);
+    if (tags_free_valid && entry.func >= 0) begin
+      quota_count[entry.func]--;
+      quota_seen_list.push_back('{due: now + 2, cls: 0, cnt: -1, func: entry.func});
+    end
+    if (quota_on) quota_flags();
 
     // doorbells
     if (trickle_q > 0 && pending[trickle_q] == 0) begin
@@ -963,21 +1185,23 @@ module tb;
 
   // Two SQs per weighted class that never run dry, one SQE per grant and
   // fast credit returns. Each SQ is masked for about eight cycles after its
-  // grant, so no class can be granted in every cycle. The turn then passes
-  // on at once, every SQ is granted whenever it can be, and each class takes
-  // a third whatever its weight.
+  // grant, so no class can be granted in every cycle, and a class with
+  // credit keeps the round open until it has used its weight.
   task automatic share_test();
     int  total = 0;
     int  hpw = 7;
     int  mpw = 3;
     int  lpw = 1;
     real share;
-    real expected = 1.0 / 3;
+    real expected  [4];
     quiesce_and_clear(1);
-    regs_arb_ab  = 3'd0;
+    regs_arb_ab = 3'd0;
     regs_arb_hpw = 8'(hpw);
     regs_arb_mpw = 8'(mpw);
     regs_arb_lpw = 8'(lpw);
+    expected[QPRIO_HIGH] = 8.0 / 14;
+    expected[QPRIO_MEDIUM] = 4.0 / 14;
+    expected[QPRIO_LOW] = 2.0 / 14;
     for (int q = 1; q < NUM_Q; q++) begin
       prio[q] = (q > 6) ? QPRIO_URGENT : QPRIO_HIGH + (q - 1) / 2;
       qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
@@ -995,15 +1219,11 @@ module tb;
     for (int g = QPRIO_HIGH; g <= QPRIO_LOW && NUM_IOQ >= 6; g++) begin
       share = real'(weighted_grants[g]) / total;
       $display("sqarb: class %0d took %0d of %0d weighted grants, share %0.3f, expected %0.3f", g,
-               weighted_grants[g], total, share, expected);
-      if (share < 0.9 * expected || share > 1.1 * expected) begin
-        $error("class %0d share %0.3f, expected %0.3f within 10%%", g, share, expected);
+               weighted_grants[g], total, share, expected[g]);
+      if (share < 0.95 * expected[g] || share > 1.05 * expected[g]) begin
+        $error("class %0d share %0.3f, expected %0.3f within 5%%", g, share, expected[g]);
         errors++;
       end
-    end
-    if (NUM_IOQ >= 6 && total < 2400) begin
-      $error("only %0d weighted grants in 3000 cycles", total);
-      errors++;
     end
   endtask
 
@@ -1214,17 +1434,19 @@ module tb;
   endtask
 
   // One full SQ per class. Each SQ is masked for about eight cycles after
-  // its grant, so no class can take its weighted share and each SQ is
-  // granted whenever it can be, a third each.
-  task automatic one_sq_per_class();
-    string name = "one SQ per class";
+  // its grant, and the arbiter waits for the high SQ while high has credit,
+  // so the shares still follow the weights.
+  task automatic one_sq_per_class(int ab);
+    string name = $sformatf("one SQ per class, AB %0d", ab);
     int sqes[4];
     real expected[4];
-    weighted_setup(0, 7, 3, 1, 1);
+    weighted_setup(ab, 7, 3, 1, 1);
     fill(1, 3, 1000000);
     repeat (50) cycle();
-    measure_window(name, 1000, sqes);
-    for (int g = QPRIO_HIGH; g <= QPRIO_LOW; g++) expected[g] = 1.0 / 3;
+    measure_window(name, 1100, sqes);
+    expected[QPRIO_HIGH] = 8.0 / 14;
+    expected[QPRIO_MEDIUM] = 4.0 / 14;
+    expected[QPRIO_LOW] = 2.0 / 14;
     check_shares(name, sqes, expected, 0.05);
   endtask
 
@@ -1281,6 +1503,9 @@ module tb;
     tags_func_room_io = '1;
     tags_func_room_admin = '1;
     tags_pf_room_urgent = 1;
+    tags_func_ample_io = '1;
+    tags_func_ample_admin = '1;
+    tags_pf_ample_urgent = 1;
     repeat (3) cycle();
   endtask
 
@@ -1294,6 +1519,9 @@ module tb;
     tags_func_room_io = '1;
     tags_func_room_admin = '1;
     tags_pf_room_urgent = 1;
+    tags_func_ample_io = '1;
+    tags_func_ample_admin = '1;
+    tags_pf_ample_urgent = 1;
     repeat (3) cycle();
   endtask
 
@@ -1457,6 +1685,9 @@ module tb;
     tags_func_room_io[gated] = 0;
     tags_func_room_admin[gated] = 0;
     tags_pf_room_urgent = 0;
+    tags_func_ample_io[gated] = 0;
+    tags_func_ample_admin[gated] = 0;
+    tags_pf_ample_urgent = 0;
     // the flags pass the work register and the two stages
     repeat (3) cycle();
     grant_log.delete();
@@ -1477,6 +1708,9 @@ module tb;
     tags_func_room_io[gated] = 1;
     tags_func_room_admin[gated] = 1;
     tags_pf_room_urgent = 1;
+    tags_func_ample_io[gated] = 1;
+    tags_func_ample_admin[gated] = 1;
+    tags_pf_ample_urgent = 1;
     grant_log.delete();
     repeat (200) cycle();
     bad = 0;
@@ -1501,6 +1735,9 @@ module tb;
         tags_func_room_io = NUM_FUNC'({$urandom(), $urandom()}) | NUM_FUNC'($urandom_range(1));
         tags_func_room_admin = NUM_FUNC'({$urandom(), $urandom()}) | NUM_FUNC'(1);
         tags_pf_room_urgent = $urandom_range(3) != 0;
+        tags_func_ample_io = tags_func_room_io & NUM_FUNC'({$urandom(), $urandom()});
+        tags_func_ample_admin = tags_func_room_admin & NUM_FUNC'({$urandom(), $urandom()});
+        tags_pf_ample_urgent = tags_pf_room_urgent && $urandom_range(1);
         ctl_stop_io = $urandom_range(9) == 0;
         set_phase($urandom_range(5, 90), $urandom_range(30, 100), $urandom_range(20, 400), 0, 0, 0,
                   NUM_Q - 1);
@@ -1605,6 +1842,93 @@ module tb;
     end
   endtask
 
+  // Functions at their quota with full SQs and tags freed 6 to 200 cycles
+  // after their fetch. No fetch may be sized to zero by the quota, and in
+  // every group an SQ with SQEs reads before another SQ reads twice.
+  task automatic quota_start(int funcs, bit weighted, int pf_quota, int vf_quota);
+    func_setup(weighted, funcs, 0, funcs > 1);
+    quota_funcs  = funcs;
+    regs_arb_ab  = 3'd3;
+    regs_arb_hpw = 8'd7;
+    regs_arb_mpw = 8'd7;
+    regs_arb_lpw = 8'd7;
+    set_phase(0, 100, 200, 0, 0, 1, 1);
+    foreach (quota[f]) begin
+      quota[f] = f == 0 ? pf_quota : vf_quota;
+      quota_count[f] = 0;
+      quota_seen[f] = 0;
+    end
+    quota_seen_list.delete();
+    foreach (passed_by[q, k]) passed_by[q][k] = 0;
+    quota_zero = 0;
+    quota_cut = 0;
+    quota_reads = 0;
+    quota_full_cycles = 0;
+    turn_breaks = 0;
+    quota_on = 1;
+    cycle();
+  endtask
+
+  task automatic quota_finish(string name, int cycles);
+    repeat (cycles) cycle();
+    $display(
+        "sqarb: quota, %s: %0d reading fetches, %0d cut and %0d sized to zero by the quota, %0d turns broken, %0d cycles at the limit",
+        name, quota_reads, quota_cut, quota_zero, turn_breaks, quota_full_cycles);
+    if (quota_zero != 0 || turn_breaks != 0 || quota_full_cycles == 0 || quota_reads < 100) begin
+      $error("quota, %s: %0d fetches sized to zero, %0d turns broken, %0d cycles at the limit",
+             name, quota_zero, turn_breaks, quota_full_cycles);
+      errors++;
+    end
+    quota_on = 0;
+    for (int q = 0; q < NUM_Q; q++) begin
+      pending[q] = 0;
+      work_count[q] = 0;
+    end
+    repeat (300) cycle();
+    tags_func_room_io = '1;
+    tags_func_room_admin = '1;
+    tags_pf_room_urgent = 1;
+    tags_func_ample_io = '1;
+    tags_func_ample_admin = '1;
+    tags_pf_ample_urgent = 1;
+    repeat (3) cycle();
+  endtask
+
+  // The PF alone with three full I/O SQs, in round robin, with every SQ
+  // medium, and with an urgent SQ beside them
+  task automatic quota_pf(bit weighted, int pf_quota, bit urgent);
+    string name = $sformatf(
+        "PF, %s%s, quota %0d",
+        weighted ? "weighted round robin" : "round robin",
+        urgent ? " with an urgent SQ" : "",
+        pf_quota
+    );
+    quota_start(1, weighted, pf_quota, 0);
+    for (int q = 1; q < NUM_Q; q++) begin
+      prio[q] = (urgent && q == 4) ? QPRIO_URGENT : QPRIO_MEDIUM;
+      qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
+    end
+    cycle();
+    fill(1, urgent ? 4 : 3, 1000000);
+    quota_finish(name, 8000);
+  endtask
+
+  // Eight VFs with two full I/O SQs each, next to each other, at a quota
+  // of 20 (6 in a small build), and the admin SQs of every function full as
+  // well.
+  task automatic quota_vf(bit admin_full);
+    string name = admin_full ? "eight VFs, admin SQs full" : "eight VFs";
+    int funcs = 9;
+    quota_start(funcs, 0, ample_quota, NUM_TAGS >= 512 ? 20 : 6);
+    for (int q = 1; q < NUM_Q; q++) begin
+      int first = -1;
+      for (int k = 1; k < NUM_Q; k++) if (first < 0 && owner[k] == owner[q] && !admin[k]) first = k;
+      if (owner[q] != 0 && !admin[q] && q - first < 2) fill(q, q, 1000000);
+      if (admin_full && admin_member(q)) fill(q, q, 1000000);
+    end
+    quota_finish(name, 12000);
+  endtask
+
   task automatic func_tests();
     if (NUM_FUNC < 8 || NUM_IOQ < 16) begin
       $display("sqarb: function share phases skipped, they need 8 functions and 16 I/O SQs");
@@ -1623,7 +1947,28 @@ module tb;
       func_stop_rung();
       func_traffic(CYCLES / 3);
     end
+    if (NUM_FUNC < 9 || NUM_IOQ < 36) begin
+      $display("sqarb: VF quota phases skipped, they need 9 functions and 36 I/O SQs");
+    end else begin
+      quota_vf(0);
+      quota_vf(1);
+    end
     func_release();
+  endtask
+
+  // The larger quota lets the ample flags rise and fall, and stays within
+  // the tags of a small build.
+  int ample_quota = NUM_TAGS >= 128 ? 100 : 60;
+
+  task automatic quota_tests();
+    if (NUM_IOQ < 4) begin
+      $display("sqarb: PF quota phases skipped, the build has %0d I/O SQs", NUM_IOQ);
+      return;
+    end
+    quota_pf(0, 40, 0);
+    quota_pf(1, 40, 0);
+    quota_pf(1, ample_quota, 1);
+    quota_pf(0, ample_quota, 0);
   endtask
 
   task automatic weighted_tests();
@@ -1648,7 +1993,8 @@ module tb;
       one_entry_high(7);
       idle_doorbell(0);
       idle_doorbell(7);
-      one_sq_per_class();
+      one_sq_per_class(0);
+      one_sq_per_class(3);
     end
   endtask
 
@@ -1669,6 +2015,9 @@ module tb;
     tags_func_room_io = '1;
     tags_func_room_admin = '1;
     tags_pf_room_urgent = 1;
+    tags_func_ample_io = '1;
+    tags_func_ample_admin = '1;
+    tags_pf_ample_urgent = 1;
     sqarb_gnt_ready = 0;
     sqfetch_done_valid = 0;
     sqfetch_rfd_valid = 0;
@@ -1713,14 +2062,16 @@ module tb;
     reserve_test(1, 1, 0);
     share_test();
     weighted_tests();
+    quota_tests();
     func_tests();
     quiesce_and_clear(1);
 
     $display(
         "sqarb: %0d decisions, %0d of %0d busy cycles granted, %0d urgent and %0d admin grants on reserves",
         decisions, busy_grants, busy_cycles, urgent_reserve_grants, admin_reserve_grants);
-    $display("sqarb: %0d round starts, %0d cycles could grant and did not", round_starts,
-             missed_grants);
+    $display(
+        "sqarb: %0d round starts, %0d cycles could grant and did not, %0d cycles with the VF turn held",
+        round_starts, missed_grants, held_vf_cycles);
     $display("sqarb: %0d round ends, %0d fresh rounds, %0d grants into debt, %0d admin yields",
              round_ends, fresh_rounds, debt_grants, admin_yields);
     $display(
