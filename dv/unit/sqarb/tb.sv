@@ -1472,6 +1472,16 @@ module tb;
       admin_yields++;
   end
 
+  // every function far from its quota
+  task automatic open_room();
+    tags_func_room_io = '1;
+    tags_func_room_admin = '1;
+    tags_pf_room_urgent = 1;
+    tags_func_ample_io = '1;
+    tags_func_ample_admin = '1;
+    tags_pf_ample_urgent = 1;
+  endtask
+
   task automatic drive_owners();
     for (int q = 0; q < NUM_Q; q++) begin
       qctx_sq_owner[q*FUNC_W+:FUNC_W] = FUNC_W'(owner[q]);
@@ -1500,12 +1510,7 @@ module tb;
       end
     end
     drive_owners();
-    tags_func_room_io = '1;
-    tags_func_room_admin = '1;
-    tags_pf_room_urgent = 1;
-    tags_func_ample_io = '1;
-    tags_func_ample_admin = '1;
-    tags_pf_ample_urgent = 1;
+    open_room();
     repeat (3) cycle();
   endtask
 
@@ -1516,12 +1521,7 @@ module tb;
       admin[q] = 0;
     end
     drive_owners();
-    tags_func_room_io = '1;
-    tags_func_room_admin = '1;
-    tags_pf_room_urgent = 1;
-    tags_func_ample_io = '1;
-    tags_func_ample_admin = '1;
-    tags_pf_ample_urgent = 1;
+    open_room();
     repeat (3) cycle();
   endtask
 
@@ -1885,12 +1885,7 @@ module tb;
       work_count[q] = 0;
     end
     repeat (300) cycle();
-    tags_func_room_io = '1;
-    tags_func_room_admin = '1;
-    tags_pf_room_urgent = 1;
-    tags_func_ample_io = '1;
-    tags_func_ample_admin = '1;
-    tags_pf_ample_urgent = 1;
+    open_room();
     repeat (3) cycle();
   endtask
 
@@ -2012,12 +2007,7 @@ module tb;
     qctx_sq_class = '0;
     qctx_sq_owner = '0;
     qctx_sq_admin = 1;
-    tags_func_room_io = '1;
-    tags_func_room_admin = '1;
-    tags_pf_room_urgent = 1;
-    tags_func_ample_io = '1;
-    tags_func_ample_admin = '1;
-    tags_pf_ample_urgent = 1;
+    open_room();
     sqarb_gnt_ready = 0;
     sqfetch_done_valid = 0;
     sqfetch_rfd_valid = 0;
