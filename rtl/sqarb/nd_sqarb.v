@@ -647,7 +647,7 @@ module nd_sqarb (
       ({NUM_Q{grant_group[URGENT_GROUP]}} & (member[URGENT_GROUP] | pf_normal)) |
       ({NUM_Q{grant_pf_group}} & pf_normal) | ({NUM_Q{grant_group[VF_GROUP]}} & vf_same) |
       ({NUM_Q{grant_group[FALLBACK_GROUP]}} & fallback_same);
-  wire pf_normal_ample = wrr_mode ? tags_func_ample_io[FUNC_PF] : tags_pf_ample_urgent;
+  wire pf_normal_ample = wrr_mode ? ample_io_all[FUNC_PF] : tags_pf_ample_urgent;
 
   always @(*) begin
     admin_owner = FUNC_PF;
