@@ -306,15 +306,19 @@ module nd_tags_finish (
   wire tags_finish_wdma = |(tags_finish_set & ev_wdma_hot & {NUM_TAGS{ev_wdma_valid}}) &&
       !tags_free_wdma && tags_wdma_quiet;
   wire tags_finish_post = |(tags_finish_set & tags_post_dec) && !tags_free_post && tags_post_quiet;
-  wire tags_fast_found = tags_finish_be || tags_finish_rdma || tags_finish_wdma || tags_finish_post;
-  wire [TAG_W-1:0] tags_fast_tag = tags_finish_be ? ev_be_tag :
-      tags_finish_rdma ? ev_rdma_tag : tags_finish_wdma ? ev_wdma_tag : ev_post_tag;
+  // A data write response comes first among the finishes, and ahead of the
+  // pending pick too, because the CQE of a Read has one spare cycle after that
+  // response and an MSI-X address can take it in the write multiplexer. A tag
+  // that loses here leaves from the pending vector.
+  wire tags_fast_found = tags_finish_wdma || tags_finish_be || tags_finish_rdma || tags_finish_post;
+  wire [TAG_W-1:0] tags_fast_tag = tags_finish_wdma ? ev_wdma_tag :
+      tags_finish_be ? ev_be_tag : tags_finish_rdma ? ev_rdma_tag : ev_post_tag;
 
   // The fast tag is cleared from the pending vector through the event decoders,
   // to keep a decoder off the end of the finish path.
-  wire [NUM_TAGS-1:0] tags_fast_dec = tags_finish_be ? tags_be_dec :
-      tags_finish_rdma ? (tags_rdma_dec | tags_rdma_fw_dec) :
-      tags_finish_wdma ? (tags_wdma_dec | tags_wdma_fw_dec) : tags_post_dec;
+  wire [NUM_TAGS-1:0] tags_fast_dec = tags_finish_wdma ? (tags_wdma_dec | tags_wdma_fw_dec) :
+      tags_finish_be ? tags_be_dec : tags_finish_rdma ? (tags_rdma_dec | tags_rdma_fw_dec) :
+      tags_post_dec;
 
   // record flags of every read candidate
   wire [NUM_TAGS-1:0] tags_code_err = tags_join_err_q;
@@ -365,8 +369,8 @@ module nd_tags_finish (
       ev_abort_all || (mark_valid && mark_tag == ev_post_tag),
       ev_abort_all || (mark_valid && mark_del && mark_tag == ev_post_tag)
   );
-  wire [CODE_W-1:0] tags_code_fast = tags_finish_be ? tags_code_be :
-      tags_finish_rdma ? tags_code_rdma : tags_finish_wdma ? tags_code_wdma : tags_code_post;
+  wire [CODE_W-1:0] tags_code_fast = tags_finish_wdma ? tags_code_wdma :
+      tags_finish_be ? tags_code_be : tags_finish_rdma ? tags_code_rdma : tags_code_post;
 
   // Pending records. A fresh record that needs its status fixed while the fix
   // stage is busy comes back a cycle after its read.
@@ -468,7 +472,7 @@ module nd_tags_finish (
   assign wdma_err_write = tags_wdma_err_write;
   assign fast_found = tags_fast_found;
   assign fast_tag = tags_fast_tag;
-  assign pick_found = tags_pick_found;
+  assign pick_found = tags_pick_found && !tags_finish_wdma;
   assign pick_tag = tags_pick_tag;
   assign code_pick = tags_code_pick;
   assign code_fast = tags_code_fast;

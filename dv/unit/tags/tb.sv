@@ -447,6 +447,13 @@ module tb;
   longint meet_done_cycle = 0;
   longint meet_abort_cycle = 0;
 
+  // directed finishes of a Flush and two Reads around order_cycle
+  int order_flush = -1;
+  int order_read = -1;
+  int order_next = -1;
+  longint order_cycle = 0;
+  int order_checks = 0;
+
   // stimulus knobs
   int ready_pct = 70;
   int be_ready_pct = 70;
@@ -1402,6 +1409,15 @@ module tb;
       end
 
       // completion side
+      // A data write response goes ahead of a done of the same cycle and of
+      // the pending pick, so each Read shows two cycles after its response.
+      if (order_flush >= 0 && (cycle == order_cycle + 2 || cycle == order_cycle + 3)) begin
+        automatic int want = (cycle == order_cycle + 2) ? order_read : order_next;
+        order_checks++;
+        if (!tags_rec_valid || tags_rec_replay || int'(tags_rec_tag) != cmds[want].tag)
+          fail($sformatf(
+               "record of Read tag %0d not two cycles after its data response", cmds[want].tag));
+      end
       if (fast_expect >= 0) begin
         fast_checks++;
         if (!tags_rec_valid || tags_rec_replay || int'(tags_rec_tag) != cmds[fast_expect].tag)
@@ -1567,7 +1583,8 @@ module tb;
     );
     tags_rec_ready <= chance(
         rec_ready_pct
-    ) && !(meet_id >= 0 && cycle + 1 >= meet_done_cycle && cycle + 1 <= meet_done_cycle + 4);
+    ) && !(meet_id >= 0 && cycle + 1 >= meet_done_cycle && cycle + 1 <= meet_done_cycle + 4) ||
+        (order_flush >= 0 && cycle + 1 >= order_cycle);
 
     // walker reports, one per cycle. A held Read whose load waits now and is
     // taken next cycle may get its report in that cycle.
@@ -1604,6 +1621,12 @@ module tb;
       be_done_tag <= BE_TAG_W'(cmds[meet_id].tag);
       be_done_status <= 15'h0000;
       be_events.delete(meet_event_index);
+    end else if (order_flush >= 0 && cycle + 1 == order_cycle - 3) begin
+      order_be(order_read);
+    end else if (order_flush >= 0 && cycle + 1 == order_cycle - 2) begin
+      order_be(order_next);
+    end else if (order_flush >= 0 && cycle + 1 == order_cycle) begin
+      order_be(order_flush);
     end else begin
       index = ready_event(be_events);
       if (index >= 0 && chance(80)) begin
@@ -1631,6 +1654,10 @@ module tb;
       wdma_fin_fw <= 1'b1;
       wdma_fin_err <= 1'b1;
       wdma_fin_sc <= SC_PRP_OFFSET;
+    end else if (order_flush >= 0 && cycle + 1 == order_cycle) begin
+      order_wdma(order_read);
+    end else if (order_flush >= 0 && cycle + 1 == order_cycle + 1) begin
+      order_wdma(order_next);
     end else begin
       index = ready_event(rdma_events);
       if (index >= 0 && chance(80)) e_take(rdma_events, index, KIND_RDMA);
@@ -1681,6 +1708,30 @@ module tb;
       cq_free_tag   <= TAG_W'(free_list_id.pop_front());
       void'(free_list_due.pop_front());
     end
+  endtask
+
+  task automatic order_be(input int id);
+    foreach (be_events[i])
+      if (be_events[i].id == id) begin
+        be_events.delete(i);
+        break;
+      end
+    be_done_valid  <= 1'b1;
+    be_done_tag    <= BE_TAG_W'(cmds[id].tag);
+    be_done_status <= 15'h0000;
+  endtask
+
+  task automatic order_wdma(input int id);
+    foreach (wdma_events[i])
+      if (wdma_events[i].id == id) begin
+        wdma_events.delete(i);
+        break;
+      end
+    wdma_fin_valid <= 1'b1;
+    wdma_fin_tag   <= TAG_W'(cmds[id].tag);
+    wdma_fin_fw    <= 1'b0;
+    wdma_fin_err   <= 1'b0;
+    wdma_fin_sc    <= '0;
   endtask
 
   task automatic e_take(ref event_t list[$], input int index, input int kind);
@@ -1852,6 +1903,50 @@ module tb;
       fail($sformatf("abort mark in the model for offset %0d", offset));
     meet_id = -1;
     cmds[id].hold = 1'b0;
+    wait_quiet();
+  endtask
+
+  // A Flush done meets the data response of Read A, and Read B's response
+  // comes a cycle later, while the Flush waits in the pending vector.
+  task automatic order_phase();
+    int ids[$];
+    bit queued = 1'b0;
+    wait_quiet();
+    order_flush = pf_command(1);
+    order_read = pf_command(1);
+    order_next = pf_command(2);
+    ids = '{order_flush, order_read, order_next};
+    foreach (ids[i]) begin
+      automatic int nsid = 1;
+      while (!regs_ns_active[nsid-1]) nsid++;
+      cmds[ids[i]].sqe[7:0] = (i == 0) ? 8'h00 : 8'h02;
+      cmds[ids[i]].sqe[15:8] = 8'h00;
+      cmds[ids[i]].sqe[63:32] = 32'(nsid);
+      cmds[ids[i]].sqe[399:384] = 16'd0;
+      cmds[ids[i]].cls = CRD_NORMAL;
+      cmds[ids[i]].route = predict_route(cmds[ids[i]].sqe, cmds[ids[i]].cls, cmds[ids[i]].func);
+      cmds[ids[i]].held = predict_held(cmds[ids[i]].sqe, cmds[ids[i]].route);
+      cmds[ids[i]].hold = 1'b1;
+    end
+    wait_dispatched(ids);
+    while (!queued) begin
+      @(negedge clk);
+      queued = 1'b1;
+      foreach (ids[i]) begin
+        automatic bit found = 1'b0;
+        foreach (be_events[k]) if (be_events[k].id == ids[i]) found = 1'b1;
+        if (!found) queued = 1'b0;
+      end
+      foreach (ids[i]) begin
+        automatic bit found = (i == 0);
+        foreach (wdma_events[k]) if (wdma_events[k].id == ids[i]) found = 1'b1;
+        if (!found) queued = 1'b0;
+      end
+    end
+    order_cycle = cycle + 6;
+    wait_cycles(12);
+    order_flush = -1;
+    foreach (ids[i]) cmds[ids[i]].hold = 1'b0;
     wait_quiet();
   endtask
 
@@ -2331,6 +2426,9 @@ module tb;
     meet_phase(-1);
     meet_phase(0);
     meet_phase(1);
+
+    order_phase();
+    if (order_checks != 2) fail("finish order of the Reads not checked");
 
     pair_phase();
 
