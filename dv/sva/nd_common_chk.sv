@@ -363,7 +363,6 @@ module nd_axi_wr_mux_chk #(
     input logic s0_bvalid,
     input logic s1_awvalid,
     input logic s1_awready,
-    input logic s1_waited_q,
     input logic s1_room,
     input logic [7:0] s1_awlen,
     input logic [63:0] s1_awaddr,
@@ -450,15 +449,40 @@ module nd_axi_wr_mux_chk #(
       .data ({m_wdata, m_wstrb, m_wlast})
   );
 
+  // A CQE address goes ahead of an MSI-X address after it has lost a cycle, and
+  // so does the next one right behind it while the MSI-X address has not waited.
+  logic msix_waited;
+  logic cqe_waited;
+  logic cqe_behind;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msix_waited <= 1'b0;
+      cqe_waited  <= 1'b0;
+      cqe_behind  <= 1'b0;
+    end else begin
+      msix_waited <= s0_awvalid && !s0_awready;
+      cqe_waited  <= s1_awvalid && !s1_awready;
+      cqe_behind  <= s1_awvalid && s1_awready && cqe_waited;
+    end
+  end
+
+  wire cqe_first = cqe_waited || (cqe_behind && !msix_waited);
+
   aw_priority :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!s1_awready || !s0_awvalid || s1_waited_q) && (!s2_awready || (!s0_awvalid && !s1_awvalid)))
+      (!s1_awready || !s0_awvalid || cqe_first) && (!s2_awready || (!s0_awvalid && !s1_awvalid)))
   else $error("%m: AW granted out of priority");
 
   aw_cq_aged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s1_awvalid && s1_waited_q && s1_room) |-> !s0_awready)
+      (s1_awvalid && cqe_first && s1_room) |-> !s0_awready)
   else $error("%m: CQE address passed by a second MSI-X address");
+
+  aw_msix_one_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s0_awvalid && msix_waited && s1_awvalid && !cqe_waited) |-> !s1_awready)
+  else $error("%m: MSI-X address lost a second cycle to a CQE address");
 
   aw_msix_direct :
   assert property (@(posedge clk) disable iff (!rst_n)

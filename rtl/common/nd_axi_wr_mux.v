@@ -161,9 +161,14 @@ module nd_axi_wr_mux (
   // order queue is as deep as the three shares, so it is full only if they are.
   // A CQE address that has already lost one cycle to an MSI-X address goes
   // before the next one, so back-to-back MSI-X writes cost it one cycle only
-  // and the CQE budget of 8 holds.
+  // and the CQE budget of 8 holds. The CQE address right behind it has lost
+  // that cycle too, waiting in nd_cq, so it also goes first unless the MSI-X
+  // address has itself waited. An MSI-X address thus still loses at most one
+  // cycle in a row.
+  reg s0_waited_q;
   reg s1_waited_q;
-  wire s1_aged = s1_awvalid && s1_waited_q && s1_room;
+  reg s1_behind_q;
+  wire s1_aged = s1_awvalid && s1_room && (s1_waited_q || (s1_behind_q && !s0_waited_q));
   wire gnt0 = s0_awvalid && !s1_aged;
   wire gnt1 = s1_awvalid && (!s0_awvalid || s1_aged);
   wire gnt2 = s2_awvalid && !s0_awvalid && !s1_awvalid;
@@ -179,9 +184,13 @@ module nd_axi_wr_mux (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s0_waited_q <= 1'b0;
       s1_waited_q <= 1'b0;
+      s1_behind_q <= 1'b0;
     end else begin
+      s0_waited_q <= s0_awvalid && !s0_awready;
       s1_waited_q <= s1_awvalid && !s1_awready;
+      s1_behind_q <= s1_awready && s1_waited_q;
     end
   end
 

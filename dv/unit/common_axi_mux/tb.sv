@@ -408,23 +408,30 @@ module tb;
 
   // A single-beat source below its share of the order queue gets AW at once
   // when the address slice has room, whatever W still owes to earlier bursts.
-  // Source 1 that already lost a cycle to source 0 goes ahead of it. Source 0
-  // (MSI-X) enters only an output register that is empty or being taken, so
-  // its address is on the host port the next cycle.
+  // Source 1 that already lost a cycle to source 0 goes ahead of it, and so
+  // does the next address of source 1 right after that one, unless source 0
+  // has waited a cycle itself. Source 0 (MSI-X) enters only an output register
+  // that is empty or being taken, so its address is on the host port the next
+  // cycle.
   localparam int SHARE[2] = '{16, 8};
   int ahead[3];
   logic aw_slice_free;
+  logic s0_waited;
   logic s1_waited;
+  logic s1_behind;
   logic s1_aged;
+  int behind_grants = 0;
 
-  assign s1_aged = s1_waited && s_awvalid[1] && ahead[1] < SHARE[1];
+  assign s1_aged = (s1_waited || (s1_behind && !s0_waited)) && s_awvalid[1] && ahead[1] < SHARE[1];
   int ahead_checks = 0;
   int behind_bursts = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_slice_free <= 1'b1;
+      s0_waited <= 1'b0;
       s1_waited <= 1'b0;
+      s1_behind <= 1'b0;
       for (int src = 0; src < 3; src++) ahead[src] <= 0;
     end else begin
       for (int src = 0; src < 2; src++) begin
@@ -441,8 +448,12 @@ module tb;
       for (int src = 0; src < 3; src++)
       ahead[src] <= ahead[src] + int'(s_awvalid[src] && s_awready[src]) -
             int'(s_wvalid[src] && s_wready[src] && s_wlast[src]);
+      if (s1_behind && !s1_waited && !s0_waited && s_awvalid[0] && s_awvalid[1] && s_awready[1])
+        behind_grants++;
       aw_slice_free <= !m_awvalid || m_awready;
+      s0_waited <= s_awvalid[0] && !s_awready[0];
       s1_waited <= s_awvalid[1] && !s_awready[1];
+      s1_behind <= s_awvalid[1] && s_awready[1] && s1_waited;
     end
   end
 
@@ -559,6 +570,10 @@ module tb;
     $display("%0d single-beat AWs checked, %0d of them behind bursts of source 2", ahead_checks,
              behind_bursts);
     if (behind_bursts == 0) fail("no single-beat AW met bursts of source 2 ahead of it");
+    $display("%0d source 1 AWs went ahead of source 0 right behind an aged one", behind_grants);
+    // the host at 20% ready stalls the slice too often to meet the case
+    if (HOST_READY_PCT >= 60 && behind_grants == 0)
+      fail("no source 1 AW went ahead right behind an aged one");
     if (host_w.size() != 0 || host_aws.size() != 0) fail("W beats or AWs left unmatched");
 
     if (errors == 0) $display("TEST PASSED");
