@@ -1134,6 +1134,17 @@ that needs a fix while one is under way shows no record either, and its tag
 goes back into the pending vector a cycle later. A replay shows the status
 that was fixed before the first showing.
 
+The read port serves, in this order: a replay request of nd_cq, the final
+read of a fix, a tag whose last event is a data write response of nd_wdma,
+the pending pick, and a tag finished by any other event in J1. A Read's CQE
+has one spare cycle against its bound after that response, and an MSI-X
+address in the write multiplexer can take it (see `Host bus`_), so its
+record must not lose a cycle here as well. For example, when a Flush done
+and the last data response of a Read reach J1 together, the Read takes the
+read and the Flush goes into the pending vector. Data write responses come
+at most one per cycle and stop once the data writes in flight have their
+responses, so a pending tag is never held back for long.
+
 With nothing else in the way, a record without an error or abort shows at
 the port of nd_tags two cycles after its last event was at the port, and a
 record with one five cycles or more after it. The command error event of a
@@ -2199,6 +2210,17 @@ single beat in a W queue apart from the address, so their next AW never waits
 for data bursts that the W channel still owes. B is steered by BID, and each
 source has one write ID, so its responses return in issue order.
 
+Three flops of history bend the fixed priority in favour of CQE addresses.
+A CQE address that lost the previous cycle to an MSI-X address goes first.
+The CQE address right behind it goes first too, unless the MSI-X address has
+itself waited a cycle, because it lost the same cycle waiting in C2 of
+nd_cq. An MSI-X address thus loses at most one cycle in a row. For example,
+with MSI-X addresses due in cycles 6 and 8 and the CQE addresses of two
+Reads due in cycles 6 and 7, the order is MSI-X, CQE, CQE, MSI-X from cycle
+6 on. Each CQE address leaves one cycle late, and so does the second MSI-X
+address, which is within the 6-cycle bound that two CQE responses two
+cycles apart allow.
+
 Both multiplexers pass ``aruser`` or ``awuser`` with the address through
 the same register slice, so the function of each transaction is chosen by
 its source and never by the multiplexer.
@@ -2283,6 +2305,15 @@ CQE B to MSI-X AW        the vector register of nd_cq, the event register
                          of nd_irq, the table answer (the message queue is
                          passed by when empty), the write multiplexer slice
 ======================== ==================================================
+
+The CQE path has one cycle of slack, which an MSI-X address may take in the
+write multiplexer. The order of the join and the multiplexer keeps a Read's
+CQE from losing a second cycle when it meets another completion and MSI-X
+addresses, with one exception. When the last data responses of two Reads
+come in consecutive cycles while two MSI-X addresses come back to back, the
+second CQE address comes 9 cycles after its response. Sending it first
+would cost the second MSI-X address a second cycle in a row, and the burst
+bound of :doc:`interface` has no room for that.
 
 Functions add no register to these paths. On the doorbell path the
 function's QBASE, QCOUNT and RDY are selected in the handshake cycle from
