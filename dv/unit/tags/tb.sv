@@ -1710,23 +1710,23 @@ module tb;
     end
   endtask
 
+  function automatic void drop_event(ref event_t list[$], input int id);
+    foreach (list[i])
+    if (list[i].id == id) begin
+      list.delete(i);
+      return;
+    end
+  endfunction
+
   task automatic order_be(input int id);
-    foreach (be_events[i])
-      if (be_events[i].id == id) begin
-        be_events.delete(i);
-        break;
-      end
+    drop_event(be_events, id);
     be_done_valid  <= 1'b1;
     be_done_tag    <= BE_TAG_W'(cmds[id].tag);
     be_done_status <= 15'h0000;
   endtask
 
   task automatic order_wdma(input int id);
-    foreach (wdma_events[i])
-      if (wdma_events[i].id == id) begin
-        wdma_events.delete(i);
-        break;
-      end
+    drop_event(wdma_events, id);
     wdma_fin_valid <= 1'b1;
     wdma_fin_tag   <= TAG_W'(cmds[id].tag);
     wdma_fin_fw    <= 1'b0;
