@@ -39,6 +39,11 @@ export CORE_UTILIZATION ?= 40
 ifeq ($(PNR_UNIT),ptrwalk)
   export CORE_UTILIZATION = 35
 endif
+# With a vector per function on many ports nd_ctl has 5,180 pins, which need
+# a perimeter of 249 um where 40% gives 205 um.
+ifeq ($(PNR_UNIT),ctl)
+  export CORE_UTILIZATION = 25
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
