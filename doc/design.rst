@@ -1309,9 +1309,9 @@ operation of the tag, at the latest the fill of the first line.
 The write is registered once after w4 (call it w5), so that the ID search of
 w4 does not reach the vector and its group pick in the same cycle. A later
 operation of the tag reaches w4 four cycles after that write at the earliest,
-so the writes of one tag keep their order. The abort vector clears the bits
-of marked tags as a level, in every cycle, and ``ctl_clear`` clears the whole
-vector, so no bit outlives its walk. The mask also applies to the write at
+so the writes of one tag keep their order. The abort marks and the over bits
+(End of a walk) clear the bits of their tags as a level, in every cycle, and
+``ctl_clear`` clears the whole vector, so no bit outlives its walk. The mask also applies to the write at
 w5, so a bit whose mark is up when its write lands is never stored, even
 though w4 saw the mark as it stood at w1. A mark that rises while a bit is
 set clears it at the next edge. In the cycle in between the pick may still
@@ -1424,10 +1424,10 @@ L from the first lines it sees issued.
 ============================ ===== ============= ================
 Run                          Tags  Longest wait  Most lines ahead
 ============================ ===== ============= ================
-``make unit-ptrwalk``        1,024 435           369
-``make unit-ptrwalk``        64    86            68
-``make unit-ptrwalk_refill`` 1,024 1,286         1,104
-``make unit-ptrwalk_refill`` 64    52            32
+``make unit-ptrwalk``        1,024 440           390
+``make unit-ptrwalk``        64    83            69
+``make unit-ptrwalk_refill`` 1,024 1,314         1,107
+``make unit-ptrwalk_refill`` 64    53            33
 ============================ ===== ============= ================
 
 The table gives the longest wait of a first line in counted cycles over the
@@ -1599,8 +1599,8 @@ slot as usual but puts no read on the bus, and once the pool line is in it is
 copied into the slot, one 32-byte word per cycle in cycles that list beats
 leave free. The fill then goes down the pipeline as for a host read, with
 the error of the host read if it had one. Anything else drops the stream: a
-fetch that does not match, a new load or the abort mark of the tag, or
-32,768 cycles without a match, which is how streams of Reads whose data the
+fetch that does not match, a new load, the abort mark or the end of the
+walk of the tag (End of a walk), or 32,768 cycles without a match, which is how streams of Reads whose data the
 back end sends much later give their lines back. A dropped stream frees its
 lines as their reads return. A line that the walk takes from a stream may
 still be on the bus, and then the walk waits for that read. Its address went
@@ -1628,6 +1628,69 @@ once they are used a run that goes on waits as well, whatever the prefetch
 does. The back end of the test picks each packet at random among the Reads
 it holds, some 500, so a run of one Read cannot be foreseen from load or
 dispatch order, and four streams cover too few Reads to matter there.
+
+End of a walk
+~~~~~~~~~~~~~
+
+A walk is over once no transfer length is left or the walk has failed, which
+the pipeline sees at w4 of the operation that answers the last or the first
+error segment, and once nd_rdma finishes the tag (``rdma_fin``). The finish
+matters for a Write that nd_rdma stops asking for after a failed data read or
+an abort, because its walk never reaches its last segment. After that the
+walker reads no list line of the tag until the tag is loaded again, so no
+line of a command is read after its CQE, which always follows the end.
+
+We keep one over bit per tag (``over_q`` in ``nd_ptrwalk_pipe``), set at w4
+and by the finish, and cleared when a load of the tag passes w4. The end is
+also sent as an event, the tag at w4 or the finish, to the parts that hold
+list reads. An abort mark already dropped the stream and the pending refill
+of its tag at once, and an aborted walk is over when its Read has taken the
+last bucket segment or nd_rdma has finished its Write.
+
+======================== ==================================================
+List read                What the end of the walk does
+======================== ==================================================
+refill at w4             not started when w1 read the over bit, or the
+                         finish of the tag came while the operation was in
+                         w1 to w3
+pending refill           bit cleared as a level, as by the abort mark
+walk read in the fetch   the read ID of the tag is flagged and ends as a
+                         failed read without the bus, one per cycle, as for
+                         a stopped function
+prefetch stream          dropped, with a flag that stays set until the
+                         stream starts again
+held prefetch read       answered with one failed beat instead of going
+                         on the bus
+look                     starts no stream
+======================== ==================================================
+
+The flags are registered, so a read decided in the cycle the walk ends still
+goes out in the next cycle, and none goes out after that. An ID that is taken
+in the cycle of a finish of its tag is flagged at once, because the refill
+that took it was decided before the finish. A load at w4 flags every queued
+read of its tag as well, so a read of the last walk never goes out under the
+new one.
+
+A read that is already on the bus comes back as usual. Its line lands in the
+line store or the pool, but a stream whose walk is over follows no pointer in
+it, and a walk fill of a walk that is over starts no refill. If the tag has
+been loaded again meanwhile, the fill finds its slot not pending and only
+clears the slot's busy bit (First list line).
+
+As an example take a 1 KiB Read whose list goes on for two segments past the
+transfer, where the line of the first of them comes back 1,500 cycles after
+its read. The stream has read up to that line when the mover takes the last
+segment. When the line comes back, its Last Segment pointer is not followed
+and the second segment is never read. ``make unit-ptrwalk`` runs this list
+for Reads, Writes and held Reads, and also Writes that nd_rdma finishes
+early. The bound checker asserts the rule in every run: no list read of a
+tag is presented on AR from the second cycle after its last or first error
+segment is presented, or after nd_rdma finishes it, until a load of the tag
+has passed w4.
+
+The cost is NUM_TAGS flops and a lookup in w1 next to that of the abort mark,
+a tag compare per read ID and per stream, and one more flop input to the
+refill decision at w4, so the timing of the walk pipeline is unchanged.
 
 Host-to-device mover
 --------------------
@@ -2533,7 +2596,8 @@ Dispatch, data pointers and movers
 * ``rdma_fin`` and ``wdma_fin`` pulse once per job (per command for
   nd_wdma) when its last byte has been consumed and every host transaction of
   it has finished, with ``fw`` for firmware transfers and ``err``/``sc`` for
-  the first failure. ``wdma_fin`` leaves the tracker in the cycle of the B
+  the first failure. nd_ptrwalk takes ``rdma_fin`` as the end of the
+  tag's walk. ``wdma_fin`` leaves the tracker in the cycle of the B
   response that retires the command, and nd_tags registers it on arrival.
 * ``regs_fws`` streams firmware-buffer data for a device-to-host transfer into
   nd_wdma as one packet (TID = tag). Bytes past the transfer length in its

@@ -726,7 +726,9 @@ The block may read an SGL ahead of its use, up to 18 lines of 64 bytes past
 the descriptor that the transfer needs next, across Segment descriptors, and
 also lines that hold only descriptors past the transfer length. An error on
 such a read ends the command with 04h only when the transfer reaches that
-line. The host must leave a command's list in place until its CQE.
+line. The host must leave a command's list in place until its CQE. The block
+reads no list line of a command once its transfer has ended, and so none
+after its CQE. A list read issued before that may still return.
 
 Completion queues
 -----------------

@@ -102,6 +102,8 @@ module nd_ptrwalk_fv (
       .regs_pwl_len       (19'd0),
       .regs_pwl_func      (6'd0),
       .tags_abort_vec     (8'd0),
+      .rdma_fin_valid     (1'b0),
+      .rdma_fin_tag       (3'd0),
       .rdma_seg_req_valid (req_valid[0]),
       .rdma_seg_req_ready (req_ready[0]),
       .rdma_seg_req_tag   (req_tag[0]),

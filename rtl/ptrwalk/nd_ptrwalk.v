@@ -29,6 +29,8 @@ module nd_ptrwalk (
     regs_pwl_len,
     regs_pwl_func,
     tags_abort_vec,
+    rdma_fin_valid,
+    rdma_fin_tag,
     rdma_seg_req_valid,
     rdma_seg_req_ready,
     rdma_seg_req_tag,
@@ -112,6 +114,8 @@ module nd_ptrwalk (
   input wire [LEN_W-1:0] regs_pwl_len;
   input wire [FUNC_W-1:0] regs_pwl_func;
   input wire [NUM_TAGS-1:0] tags_abort_vec;
+  input wire rdma_fin_valid;
+  input wire [TAG_W-1:0] rdma_fin_tag;
   input wire rdma_seg_req_valid;
   output wire rdma_seg_req_ready;
   input wire [TAG_W-1:0] rdma_seg_req_tag;
@@ -263,6 +267,13 @@ module nd_ptrwalk (
   wire [$clog2(NUM_IDS)-1:0] copy_id;
   wire copy_err;
   wire ahead_idle;
+  wire [AHEAD_STREAMS*AHEAD_DEPTH-1:0] ahead_gone;
+
+  // walks that are over, and tags whose lines are no longer wanted
+  wire [NUM_TAGS-1:0] walk_over;
+  wire [NUM_TAGS-1:0] walk_gone = tags_abort_vec | walk_over;
+  wire walk_end_valid;
+  wire [TAG_W-1:0] walk_end_tag;
 
   wire [RSP_W-1:0] res_data = {res_func, res_addr, res_len, res_last, res_bucket, res_err, res_sc};
 
@@ -507,7 +518,12 @@ module nd_ptrwalk (
       .ahead_res_fail       (ahead_res_fail),
       .ahead_res_rem_zero   (ahead_res_rem_zero),
       .ahead_res_abort      (ahead_res_abort),
-      .ahead_res_func       (ahead_res_func)
+      .ahead_res_func       (ahead_res_func),
+      .fin_valid            (rdma_fin_valid),
+      .fin_tag              (rdma_fin_tag),
+      .walk_over            (walk_over),
+      .end_valid            (walk_end_valid),
+      .end_tag              (walk_end_tag)
   );
 
   // Two 64-byte lines per tag, the even and odd 32-byte words of every line
@@ -554,6 +570,10 @@ module nd_ptrwalk (
       .clear          (ctl_clear),
       .ctl_func_stop  (ctl_func_stop),
       .func_busy      (ptrwalk_func_busy),
+      .end_valid      (walk_end_valid),
+      .end_tag        (walk_end_tag),
+      .fin_valid      (rdma_fin_valid),
+      .fin_tag        (rdma_fin_tag),
       .alloc_valid    (alloc_valid),
       .alloc_ready    (alloc_ready),
       .alloc_tag      (alloc_tag),
@@ -583,6 +603,7 @@ module nd_ptrwalk (
       .ahead_r_err    (ahead_r_err),
       .ahead_r_last   (ahead_r_last),
       .ahead_port_free(ahead_port_free),
+      .ahead_gone     (ahead_gone),
       .copy_wr_en     (copy_wr_en),
       .copy_wr_addr   (copy_wr_addr),
       .copy_wr_data   (copy_wr_data),
@@ -624,7 +645,11 @@ module nd_ptrwalk (
       .load_valid     (tags_load_take || regs_load_take),
       .load_tag       (tags_load_take ? tags_load_tag : regs_load_tag),
       .load_sgl       (tags_load_take && tags_load_sgl),
-      .abort_vec      (tags_abort_vec),
+      .gone_vec       (walk_gone),
+      .end_valid      (walk_end_valid),
+      .end_tag        (walk_end_tag),
+      .fin_valid      (rdma_fin_valid),
+      .fin_tag        (rdma_fin_tag),
       .ctl_func_stop  (ctl_func_stop),
       .req_valid      (ahead_req_valid),
       .req_take       (ahead_req_take),
@@ -663,6 +688,7 @@ module nd_ptrwalk (
       .copy_done      (copy_done),
       .copy_id        (copy_id),
       .copy_err       (copy_err),
+      .ent_gone       (ahead_gone),
       .ahead_idle     (ahead_idle)
   );
 
@@ -699,7 +725,7 @@ module nd_ptrwalk (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (ctl_clear),
-      .abort_vec   (tags_abort_vec),
+      .gone_vec    (walk_gone),
       .note_valid  (refill_note),
       .note_tag    (alloc_tag),
       .note_refused(refill_refused),

@@ -13,7 +13,11 @@ module nd_ptrwalk_ahead (
     load_valid,
     load_tag,
     load_sgl,
-    abort_vec,
+    gone_vec,
+    end_valid,
+    end_tag,
+    fin_valid,
+    fin_tag,
     ctl_func_stop,
     req_valid,
     req_take,
@@ -52,6 +56,7 @@ module nd_ptrwalk_ahead (
     copy_done,
     copy_id,
     copy_err,
+    ent_gone,
     ahead_idle
 );
 
@@ -87,7 +92,11 @@ module nd_ptrwalk_ahead (
   input wire load_valid;
   input wire [TAG_W-1:0] load_tag;
   input wire load_sgl;
-  input wire [NUM_TAGS-1:0] abort_vec;
+  input wire [NUM_TAGS-1:0] gone_vec;
+  input wire end_valid;
+  input wire [TAG_W-1:0] end_tag;
+  input wire fin_valid;
+  input wire [TAG_W-1:0] fin_tag;
   input wire [NUM_FUNC-1:0] ctl_func_stop;
   output wire req_valid;
   input wire req_take;
@@ -126,6 +135,7 @@ module nd_ptrwalk_ahead (
   output wire copy_done;
   output wire [ID_W-1:0] copy_id;
   output wire copy_err;
+  output wire [ENTRIES-1:0] ent_gone;
   output wire ahead_idle;
 
   // ---------------------------------------------------------------------
@@ -539,9 +549,14 @@ module nd_ptrwalk_ahead (
       copy_rd_q <= 1'b0;
     end else begin
       for (s = 0; s < STREAMS; s = s + 1) begin
-        // The abort mark is looked up a cycle late, because it comes from
-        // another unit and is indexed by the stream's tag.
-        stream_abort_q[s] <= abort_vec[tag_q[s]] || stop_of(ctl_func_stop, func_q[s]);
+        // The abort mark and the over bit are looked up a cycle late, because
+        // they are indexed by the stream's tag. The end of the walk at w4 and
+        // the finish of nd_rdma are compared at once. The bit stays set until
+        // the stream starts again, so that a read still held for the stream
+        // is dropped even once its tag has been loaded again.
+        stream_abort_q[s] <= stream_abort_q[s] || gone_vec[tag_q[s]] || stop_of(
+            ctl_func_stop, func_q[s]
+        ) || (end_valid && end_tag == tag_q[s]) || (fin_valid && fin_tag == tag_q[s]);
 
         // start from the walk's position
         if (start_now && free_stream == s[STREAM_W-1:0]) begin
@@ -552,7 +567,9 @@ module nd_ptrwalk_ahead (
           wait_ptr_q[s] <= 1'b0;
           parse_q[s] <= 1'b0;
           ptr_out_q[s] <= 1'b0;
-          stream_abort_q[s] <= abort_vec[cand_tag_q] || stop_of(ctl_func_stop, start_func_q);
+          stream_abort_q[s] <= gone_vec[cand_tag_q] || stop_of(
+              ctl_func_stop, start_func_q
+          ) || (end_valid && end_tag == cand_tag_q) || (fin_valid && fin_tag == cand_tag_q);
           timer_q[s] <= {TIMER_W{1'b0}};
           tail_q[s] <= {SLOT_W{1'b0}};
           match_q[s] <= {SLOT_W{1'b0}};
@@ -560,8 +577,8 @@ module nd_ptrwalk_ahead (
           head_q[s] <= {SLOT_W{1'b0}};
         end
 
-        // Drop the stream when its walk goes elsewhere, its tag is loaded
-        // again or aborted, or nothing of it is taken for a long time.
+        // Drop the stream when its walk goes elsewhere, ends, is aborted or
+        // its tag is loaded again, or nothing of it is taken for a long time.
         if (live_q[s] && !dead_q[s]) begin
           timer_q[s] <= timer_q[s] + 1'b1;
           if ((alloc_miss && alloc_stream == s[STREAM_W-1:0]) || (loaded_q && loaded_tag_q == tag_q[s]) ||
@@ -716,6 +733,15 @@ module nd_ptrwalk_ahead (
       ent_slot_q[alloc_entry] <= alloc_slot;
     end
   end
+
+  // a read of a stream whose walk is over, aborted or stopped is not sent
+  genvar entry;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_gone
+      assign ent_gone[entry] = stream_abort_q[entry/DEPTH];
+    end
+  endgenerate
 
   assign ahead_idle = !(|ent_pend_q) && !copy_busy_q;
 

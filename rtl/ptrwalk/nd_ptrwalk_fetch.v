@@ -8,8 +8,9 @@
 // First lines of held loads come from a head register of their own. They take
 // an ID that no refill takes, while refills also wait they take turns with
 // them, and a line that has waited FIRST_LATE cycles with a free ID takes one.
-// A read of a stopped function is never put on the bus: a walk read ends as
-// a failed read and a prefetch read gets one failed beat instead.
+// A read of a stopped function or of a walk that is over is never put on the
+// bus: a walk read ends as a failed read and a prefetch read gets one failed
+// beat instead.
 
 module nd_ptrwalk_fetch (
     clk,
@@ -17,6 +18,10 @@ module nd_ptrwalk_fetch (
     clear,
     ctl_func_stop,
     func_busy,
+    end_valid,
+    end_tag,
+    fin_valid,
+    fin_tag,
     alloc_valid,
     alloc_ready,
     alloc_tag,
@@ -46,6 +51,7 @@ module nd_ptrwalk_fetch (
     ahead_r_err,
     ahead_r_last,
     ahead_port_free,
+    ahead_gone,
     copy_wr_en,
     copy_wr_addr,
     copy_wr_data,
@@ -101,6 +107,10 @@ module nd_ptrwalk_fetch (
   input wire clear;
   input wire [NUM_FUNC-1:0] ctl_func_stop;
   output wire [NUM_FUNC-1:0] func_busy;
+  input wire end_valid;
+  input wire [TAG_W-1:0] end_tag;
+  input wire fin_valid;
+  input wire [TAG_W-1:0] fin_tag;
   input wire alloc_valid;
   output wire alloc_ready;
   input wire [TAG_W-1:0] alloc_tag;
@@ -130,6 +140,7 @@ module nd_ptrwalk_fetch (
   output wire ahead_r_err;
   output wire ahead_r_last;
   output wire ahead_port_free;
+  input wire [AHEAD_ENTRIES-1:0] ahead_gone;
   input wire copy_wr_en;
   input wire [LINE_AW-1:0] copy_wr_addr;
   input wire [DATA_W-1:0] copy_wr_data;
@@ -212,18 +223,20 @@ module nd_ptrwalk_fetch (
     end
   endfunction
 
-  // The stop bit of each entry's function is registered, so a read decided
-  // in the cycle a stop rises still goes out a cycle later and none after.
-  // Queued entries of a stopped function leave the pick and end one per
-  // cycle as failed reads, without a read on the bus.
+  // The stop bit of each entry's function is registered, and so is the end
+  // of its walk, so a read decided in the cycle a stop rises or the walk
+  // ends still goes out a cycle later and none after. Such queued entries
+  // leave the pick and end one per cycle as failed reads, without a read on
+  // the bus.
   reg [NUM_IDS-1:0] stop_q;
+  reg [NUM_IDS-1:0] ended_q;
   wire drop_found;
   wire [ID_W-1:0] drop_id;
 
   nd_ffs #(
       .WIDTH(NUM_IDS)
   ) u_drop (
-      .in_vec(queued_q & stop_q),
+      .in_vec(queued_q & (stop_q | ended_q)),
       .found (drop_found),
       .index (drop_id)
   );
@@ -231,7 +244,7 @@ module nd_ptrwalk_fetch (
   nd_rr_pick #(
       .WIDTH(NUM_IDS)
   ) u_pick (
-      .req  (queued_q & ~stop_q),
+      .req  (queued_q & ~stop_q & ~ended_q),
       .ptr  (ar_ptr_q),
       .found(pick_found),
       .index(pick_id)
@@ -315,8 +328,9 @@ module nd_ptrwalk_fetch (
   // last beat in a cycle without read data, which ends its pool line.
   wire ar_open = !ar_valid_q || ptrwalk_arready;
   wire ar_load = pick_found && ar_open;
-  wire ar_ahead = !pick_found && ahead_held_q && !ahead_held_stop_q && ar_open;
-  wire ahead_drop = ahead_held_q && ahead_held_stop_q && !ptrwalk_rvalid;
+  wire ahead_held_gone = ahead_held_stop_q || ahead_gone[ahead_held_index_q];
+  wire ar_ahead = !pick_found && ahead_held_q && !ahead_held_gone && ar_open;
+  wire ahead_drop = ahead_held_q && ahead_held_gone && !ptrwalk_rvalid;
   assign ahead_ar_take = ahead_ar_valid && !ahead_held_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -352,6 +366,26 @@ module nd_ptrwalk_fetch (
           stop_q[id_index] <= stop_of(ctl_func_stop, new_func);
         end else begin
           stop_q[id_index] <= stop_of(ctl_func_stop, func_q[id_index]);
+        end
+      end
+    end
+  end
+
+  // An entry's walk ends with an end or a load of its tag at w4, or when
+  // nd_rdma finishes the tag. An entry taken in the cycle of a finish is
+  // compared as well, because its refill was decided before the finish.
+  integer end_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q <= {NUM_IDS{1'b0}};
+    end else begin
+      for (end_index = 0; end_index < NUM_IDS; end_index = end_index + 1) begin
+        if (new_valid && free_id == end_index[ID_W-1:0]) begin
+          ended_q[end_index] <= fin_valid && fin_tag == new_tag;
+        end else if (used_q[end_index] && ((end_valid && end_tag == tag_q[end_index]) ||
+                                           (fin_valid && fin_tag == tag_q[end_index]))) begin
+          ended_q[end_index] <= 1'b1;
         end
       end
     end

@@ -69,7 +69,12 @@ module nd_ptrwalk_pipe (
     ahead_res_fail,
     ahead_res_rem_zero,
     ahead_res_abort,
-    ahead_res_func
+    ahead_res_func,
+    fin_valid,
+    fin_tag,
+    walk_over,
+    end_valid,
+    end_tag
 );
 
   parameter NUM_TAGS = 1024;
@@ -144,6 +149,11 @@ module nd_ptrwalk_pipe (
   output wire ahead_res_rem_zero;
   output wire ahead_res_abort;
   output wire [FUNC_W-1:0] ahead_res_func;
+  input wire fin_valid;
+  input wire [TAG_W-1:0] fin_tag;
+  output wire [NUM_TAGS-1:0] walk_over;
+  output wire end_valid;
+  output wire [TAG_W-1:0] end_tag;
 
   // ---------------------------------------------------------------------
   // stage registers
@@ -232,6 +242,9 @@ module nd_ptrwalk_pipe (
 
   // per tag and slot: a list fetch is on the bus
   reg [2*NUM_TAGS-1:0] busy_q;
+
+  // per tag: the walk is over, so no list line of it is read again
+  reg [NUM_TAGS-1:0] over_q;
 
   wire [WS_W-1:0] st_rd_data;
   reg [WS_W-1:0] st_wr_data;
@@ -354,6 +367,20 @@ module nd_ptrwalk_pipe (
     span_w2  <= len_w1 + {{(LEN_W - PAGE_SHIFT) {1'b0}}, dptr_w1[PAGE_SHIFT-1:0]};
   end
 
+  // A walk that is over wants no refill and gets no stream. A finish of the
+  // mover that arrives while the operation is in w1 to w3 counts as well,
+  // because the operation read the over bit before it was set. A load
+  // starts a new walk, whatever the bit of the last one.
+  reg over_w2;
+  reg over_w3;
+  reg over_w4;
+
+  always @(posedge clk) begin
+    over_w2 <= (type_w1 != OP_LOAD) && (over_q[tag_w1] || (fin_valid && fin_tag == tag_w1));
+    over_w3 <= over_w2 || (fin_valid && fin_tag == tag_w2);
+    over_w4 <= over_w3 || (fin_valid && fin_tag == tag_w3);
+  end
+
   // ---------------------------------------------------------------------
   // w2: decide
 
@@ -471,7 +498,7 @@ module nd_ptrwalk_pipe (
   // must not take an ID ahead of them.
   wire first_wait_w4 = st_w4[WS_SLOTS_LSB+SL_FIRST] || st_w4[WS_SLOTS_LSB+SL_W+SL_FIRST];
   wire refill_w4 = valid_w4 && (st_w4[WS_FSTATE_LSB+:FST_W] == FST_ACTIVE) &&
-      (fs_state_w4 == SLS_EMPTY) && !fs_busy_w4 && !abort_w4 &&
+      (fs_state_w4 == SLS_EMPTY) && !fs_busy_w4 && !abort_w4 && !over_w4 &&
       !st_w4[WS_FAIL] && (st_w4[WS_REM_LSB+:LEN_W] != {LEN_W{1'b0}}) && !want_w4 &&
       !first_wait_w4;
   wire fetch_w4 = refill_w4 && alloc_ready;
@@ -582,6 +609,34 @@ module nd_ptrwalk_pipe (
     end
   end
 
+  // The walk is over once no transfer length is left or it has failed, and
+  // when nd_rdma has finished the tag, which covers a Write that stopped
+  // asking early. A load starts the tag afresh.
+  wire load_w4 = (type_w4 == OP_LOAD);
+  wire ended_w4 = (st_w4[WS_REM_LSB+:LEN_W] == {LEN_W{1'b0}}) || st_w4[WS_FAIL];
+  integer over_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_q <= {NUM_TAGS{1'b0}};
+    end else if (clear) begin
+      over_q <= {NUM_TAGS{1'b0}};
+    end else begin
+      for (over_tag = 0; over_tag < NUM_TAGS; over_tag = over_tag + 1) begin
+        if (valid_w4 && tag_w4 == over_tag[TAG_W-1:0]) begin
+          over_q[over_tag] <= (over_q[over_tag] && !load_w4) || ended_w4 ||
+              (fin_valid && fin_tag == over_tag[TAG_W-1:0]);
+        end else if (fin_valid && fin_tag == over_tag[TAG_W-1:0]) begin
+          over_q[over_tag] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign walk_over = over_q;
+  assign end_valid = valid_w4 && (ended_w4 || load_w4);
+  assign end_tag   = tag_w4;
+
   // answer to the port
   wire is_seg_w4 = (type_w4 == OP_SEG);
   wire answers_w4 = has_src_w4 || (kind_w4 == KIND_ERR) || (kind_w4 == KIND_ABORT);
@@ -612,7 +667,7 @@ module nd_ptrwalk_pipe (
   assign ahead_res_sgl = st_wr_data[WS_SGL];
   assign ahead_res_fail = st_wr_data[WS_FAIL];
   assign ahead_res_rem_zero = (st_wr_data[WS_REM_LSB+:LEN_W] == {LEN_W{1'b0}});
-  assign ahead_res_abort = abort_w4;
+  assign ahead_res_abort = abort_w4 || over_w4;
   assign ahead_res_func = st_w4[WS_FUNC_LSB+:FUNC_W];
 
 endmodule

@@ -9,7 +9,7 @@ module nd_ptrwalk_refill (
     clk,
     rst_n,
     clear,
-    abort_vec,
+    gone_vec,
     note_valid,
     note_tag,
     note_refused,
@@ -33,7 +33,7 @@ module nd_ptrwalk_refill (
   input wire clk;
   input wire rst_n;
   input wire clear;
-  input wire [NUM_TAGS-1:0] abort_vec;
+  input wire [NUM_TAGS-1:0] gone_vec;
   input wire note_valid;
   input wire [TAG_W-1:0] note_tag;
   input wire note_refused;
@@ -106,7 +106,7 @@ module nd_ptrwalk_refill (
       .onehot (pick_onehot)
   );
 
-  // pending bits
+  // Bits of aborted tags and of walks that are over are cleared as a level.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q     <= {NUM_TAGS{1'b0}};
@@ -119,7 +119,7 @@ module nd_ptrwalk_refill (
       write_valid_q <= 1'b0;
       write_set_q   <= 1'b0;
     end else begin
-      pending_q     <= ((pending_q & ~write_hot & ~pick_hot) | write_set) & ~abort_vec;
+      pending_q     <= ((pending_q & ~write_hot & ~pick_hot) | write_set) & ~gone_vec;
       any_q         <= (|pending_q) || write_set_q;
       write_valid_q <= note_valid;
       write_set_q   <= note_valid && note_refused;

@@ -1385,6 +1385,8 @@ module nd_top (
       .regs_pwl_len       (regs_pwl_len),
       .regs_pwl_func      (regs_pwl_func),
       .tags_abort_vec     (tags_abort_vec),
+      .rdma_fin_valid     (rdma_fin_valid),
+      .rdma_fin_tag       (rdma_fin_tag),
       .rdma_seg_req_valid (rdma_seg_req_valid),
       .rdma_seg_req_ready (rdma_seg_req_ready),
       .rdma_seg_req_tag   (rdma_seg_req_tag),
