@@ -68,7 +68,10 @@ module nd_ptrwalk_chk #(
     input logic [4:0] id_new_index,
     input logic [TAG_W-1:0] id_new_tag,
     input logic load_w4,
-    input logic [TAG_W-1:0] load_tag_w4
+    input logic [TAG_W-1:0] load_tag_w4,
+    input logic rdma_fin_valid,
+    input logic [TAG_W-1:0] rdma_fin_tag,
+    input logic [TAG_W-1:0] ar_tag
 );
 
   localparam int RSP_W = 64 + 13 + 3 + 8;
@@ -162,6 +165,8 @@ module nd_ptrwalk_chk #(
   localparam int PEND_MAX = 4;
   logic [12:0] rdma_max_q[PEND_MAX];
   logic [12:0] wdma_max_q[PEND_MAX];
+  logic [TAG_W-1:0] rdma_tag_q[PEND_MAX];
+  logic [TAG_W-1:0] wdma_tag_q[PEND_MAX];
   int rdma_count;
   int wdma_count;
   logic [12:0] rdma_oldest;
@@ -178,19 +183,27 @@ module nd_ptrwalk_chk #(
       automatic int rdma_next = rdma_count;
       automatic int wdma_next = wdma_count;
       if (rdma_seg_rsp_valid && rdma_seg_rsp_ready && rdma_next != 0) begin
-        for (int i = 0; i < PEND_MAX - 1; i++) rdma_max_q[i] = rdma_max_q[i+1];
+        for (int i = 0; i < PEND_MAX - 1; i++) begin
+          rdma_max_q[i] = rdma_max_q[i+1];
+          rdma_tag_q[i] = rdma_tag_q[i+1];
+        end
         rdma_next--;
       end
       if (wdma_seg_rsp_valid && wdma_seg_rsp_ready && wdma_next != 0) begin
-        for (int i = 0; i < PEND_MAX - 1; i++) wdma_max_q[i] = wdma_max_q[i+1];
+        for (int i = 0; i < PEND_MAX - 1; i++) begin
+          wdma_max_q[i] = wdma_max_q[i+1];
+          wdma_tag_q[i] = wdma_tag_q[i+1];
+        end
         wdma_next--;
       end
       if (rdma_seg_req_valid && rdma_seg_req_ready && rdma_next < PEND_MAX) begin
         rdma_max_q[rdma_next] = rdma_seg_req_max;
+        rdma_tag_q[rdma_next] = rdma_seg_req_tag;
         rdma_next++;
       end
       if (wdma_seg_req_valid && wdma_seg_req_ready && wdma_next < PEND_MAX) begin
         wdma_max_q[wdma_next] = wdma_seg_req_max;
+        wdma_tag_q[wdma_next] = wdma_seg_req_tag;
         wdma_next++;
       end
       rdma_count <= rdma_next;
@@ -388,6 +401,53 @@ module nd_ptrwalk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |-> hold_open == '0)
   else $error("%m: clear while a held load waits for its report");
 
+  // End of a walk: its last or first error segment is presented to a mover,
+  // or nd_rdma finishes the tag. From the second cycle after that no list
+  // read of the tag, walk or prefetch, is presented on AR until the tag's
+  // next load has passed w4. A read out before may still return.
+  logic [NUM_TAGS-1:0] walk_ended;
+  logic [NUM_TAGS-1:0] walk_ended_two;
+  logic rdma_rsp_seen;
+  logic wdma_rsp_seen;
+  logic ar_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_ended <= '0;
+      walk_ended_two <= '0;
+      rdma_rsp_seen <= 1'b0;
+      wdma_rsp_seen <= 1'b0;
+      ar_held <= 1'b0;
+    end else begin
+      automatic logic [NUM_TAGS-1:0] ended_next = walk_ended;
+      if (rdma_seg_rsp_valid && !rdma_rsp_seen && (rdma_seg_rsp_last || rdma_seg_rsp_err))
+        ended_next[rdma_tag_q[0]] = 1'b1;
+      if (wdma_seg_rsp_valid && !wdma_rsp_seen && (wdma_seg_rsp_last || wdma_seg_rsp_err))
+        ended_next[wdma_tag_q[0]] = 1'b1;
+      if (rdma_fin_valid) ended_next[rdma_fin_tag] = 1'b1;
+      if (load_w4) ended_next[load_tag_w4] = 1'b0;
+      walk_ended <= ended_next;
+      walk_ended_two <= walk_ended & ended_next;
+      rdma_rsp_seen <= rdma_seg_rsp_valid && !rdma_seg_rsp_ready;
+      wdma_rsp_seen <= wdma_seg_rsp_valid && !wdma_seg_rsp_ready;
+      ar_held <= ptrwalk_arvalid && !ptrwalk_arready;
+    end
+  end
+
+  no_list_read_after_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ptrwalk_arvalid && !ar_held |-> !walk_ended_two[ar_tag])
+  else
+    $error(
+        "%m: list read %h of tag %0d after its walk ended",
+        $sampled(
+            ptrwalk_araddr
+        ),
+        $sampled(
+            ar_tag
+        )
+    );
+
   rdma_req_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
     rdma_seg_req_valid |-> loaded[rdma_seg_req_tag])
@@ -403,71 +463,74 @@ endmodule
 bind nd_ptrwalk nd_ptrwalk_chk #(
     .NUM_TAGS(NUM_TAGS)
 ) u_ptrwalk_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .ctl_clear          (ctl_clear),
-    .tags_pwl_valid     (tags_pwl_valid),
-    .tags_pwl_ready     (tags_pwl_ready),
-    .tags_pwl_tag       (tags_pwl_tag),
-    .tags_pwl_dptr      (tags_pwl_dptr),
-    .tags_pwl_sgl       (tags_pwl_sgl),
-    .tags_pwl_len       (tags_pwl_len),
-    .tags_pwl_hold      (tags_pwl_hold),
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctl_clear(ctl_clear),
+    .tags_pwl_valid(tags_pwl_valid),
+    .tags_pwl_ready(tags_pwl_ready),
+    .tags_pwl_tag(tags_pwl_tag),
+    .tags_pwl_dptr(tags_pwl_dptr),
+    .tags_pwl_sgl(tags_pwl_sgl),
+    .tags_pwl_len(tags_pwl_len),
+    .tags_pwl_hold(tags_pwl_hold),
     .ptrwalk_first_valid(ptrwalk_first_valid),
-    .ptrwalk_first_tag  (ptrwalk_first_tag),
-    .regs_pwl_valid     (regs_pwl_valid),
-    .regs_pwl_ready     (regs_pwl_ready),
-    .regs_pwl_tag       (regs_pwl_tag),
-    .regs_pwl_dptr      (regs_pwl_dptr),
-    .regs_pwl_sgl       (regs_pwl_sgl),
-    .regs_pwl_len       (regs_pwl_len),
-    .rdma_seg_req_valid (rdma_seg_req_valid),
-    .rdma_seg_req_ready (rdma_seg_req_ready),
-    .rdma_seg_req_tag   (rdma_seg_req_tag),
-    .rdma_seg_req_max   (rdma_seg_req_max),
-    .rdma_seg_rsp_valid (rdma_seg_rsp_valid),
-    .rdma_seg_rsp_ready (rdma_seg_rsp_ready),
-    .rdma_seg_rsp_addr  (rdma_seg_rsp_addr),
-    .rdma_seg_rsp_len   (rdma_seg_rsp_len),
-    .rdma_seg_rsp_last  (rdma_seg_rsp_last),
+    .ptrwalk_first_tag(ptrwalk_first_tag),
+    .regs_pwl_valid(regs_pwl_valid),
+    .regs_pwl_ready(regs_pwl_ready),
+    .regs_pwl_tag(regs_pwl_tag),
+    .regs_pwl_dptr(regs_pwl_dptr),
+    .regs_pwl_sgl(regs_pwl_sgl),
+    .regs_pwl_len(regs_pwl_len),
+    .rdma_seg_req_valid(rdma_seg_req_valid),
+    .rdma_seg_req_ready(rdma_seg_req_ready),
+    .rdma_seg_req_tag(rdma_seg_req_tag),
+    .rdma_seg_req_max(rdma_seg_req_max),
+    .rdma_seg_rsp_valid(rdma_seg_rsp_valid),
+    .rdma_seg_rsp_ready(rdma_seg_rsp_ready),
+    .rdma_seg_rsp_addr(rdma_seg_rsp_addr),
+    .rdma_seg_rsp_len(rdma_seg_rsp_len),
+    .rdma_seg_rsp_last(rdma_seg_rsp_last),
     .rdma_seg_rsp_bucket(rdma_seg_rsp_bucket),
-    .rdma_seg_rsp_err   (rdma_seg_rsp_err),
-    .rdma_seg_rsp_sc    (rdma_seg_rsp_sc),
-    .wdma_seg_req_valid (wdma_seg_req_valid),
-    .wdma_seg_req_ready (wdma_seg_req_ready),
-    .wdma_seg_req_tag   (wdma_seg_req_tag),
-    .wdma_seg_req_max   (wdma_seg_req_max),
-    .wdma_seg_rsp_valid (wdma_seg_rsp_valid),
-    .wdma_seg_rsp_ready (wdma_seg_rsp_ready),
-    .wdma_seg_rsp_addr  (wdma_seg_rsp_addr),
-    .wdma_seg_rsp_len   (wdma_seg_rsp_len),
-    .wdma_seg_rsp_last  (wdma_seg_rsp_last),
+    .rdma_seg_rsp_err(rdma_seg_rsp_err),
+    .rdma_seg_rsp_sc(rdma_seg_rsp_sc),
+    .wdma_seg_req_valid(wdma_seg_req_valid),
+    .wdma_seg_req_ready(wdma_seg_req_ready),
+    .wdma_seg_req_tag(wdma_seg_req_tag),
+    .wdma_seg_req_max(wdma_seg_req_max),
+    .wdma_seg_rsp_valid(wdma_seg_rsp_valid),
+    .wdma_seg_rsp_ready(wdma_seg_rsp_ready),
+    .wdma_seg_rsp_addr(wdma_seg_rsp_addr),
+    .wdma_seg_rsp_len(wdma_seg_rsp_len),
+    .wdma_seg_rsp_last(wdma_seg_rsp_last),
     .wdma_seg_rsp_bucket(wdma_seg_rsp_bucket),
-    .wdma_seg_rsp_err   (wdma_seg_rsp_err),
-    .wdma_seg_rsp_sc    (wdma_seg_rsp_sc),
-    .ptrwalk_arvalid    (ptrwalk_arvalid),
-    .ptrwalk_arready    (ptrwalk_arready),
-    .ptrwalk_arid       (ptrwalk_arid),
-    .ptrwalk_araddr     (ptrwalk_araddr),
-    .ptrwalk_arlen      (ptrwalk_arlen),
-    .ptrwalk_rvalid     (ptrwalk_rvalid),
-    .rd_rid             (rd_rid),
-    .rd_rlast           (rd_rlast),
-    .ptrwalk_idle       (ptrwalk_idle),
-    .list_beat_wr       (u_fetch.r_write),
-    .copy_wr_en         (u_ahead.copy_wr_en),
-    .copy_done          (u_ahead.copy_done),
-    .copy_id            (u_ahead.copy_id),
-    .walk_used          (u_fetch.used_q),
-    .walk_queued        (u_fetch.queued_q),
-    .fill_take          (fill_take),
-    .fill_tag           (fill_tag),
-    .fill_id            (u_fetch.done_id),
-    .id_new             (u_fetch.new_valid),
-    .id_new_index       (u_fetch.free_id),
-    .id_new_tag         (u_fetch.new_tag),
-    .load_w4            (u_pipe.valid_w4 && u_pipe.type_w4 == OP_LOAD),
-    .load_tag_w4        (u_pipe.tag_w4)
+    .wdma_seg_rsp_err(wdma_seg_rsp_err),
+    .wdma_seg_rsp_sc(wdma_seg_rsp_sc),
+    .ptrwalk_arvalid(ptrwalk_arvalid),
+    .ptrwalk_arready(ptrwalk_arready),
+    .ptrwalk_arid(ptrwalk_arid),
+    .ptrwalk_araddr(ptrwalk_araddr),
+    .ptrwalk_arlen(ptrwalk_arlen),
+    .ptrwalk_rvalid(ptrwalk_rvalid),
+    .rd_rid(rd_rid),
+    .rd_rlast(rd_rlast),
+    .ptrwalk_idle(ptrwalk_idle),
+    .list_beat_wr(u_fetch.r_write),
+    .copy_wr_en(u_ahead.copy_wr_en),
+    .copy_done(u_ahead.copy_done),
+    .copy_id(u_ahead.copy_id),
+    .walk_used(u_fetch.used_q),
+    .walk_queued(u_fetch.queued_q),
+    .fill_take(fill_take),
+    .fill_tag(fill_tag),
+    .fill_id(u_fetch.done_id),
+    .id_new(u_fetch.new_valid),
+    .id_new_index(u_fetch.free_id),
+    .id_new_tag(u_fetch.new_tag),
+    .load_w4(u_pipe.valid_w4 && u_pipe.type_w4 == OP_LOAD),
+    .load_tag_w4(u_pipe.tag_w4),
+    .rdma_fin_valid(rdma_fin_valid),
+    .rdma_fin_tag(rdma_fin_tag),
+    .ar_tag(ptrwalk_arid[5] ? u_ahead.tag_q[ptrwalk_arid[4:3]] : u_fetch.tag_q[ptrwalk_arid[4:0]])
 );
 
 // Refused refills: pending bits, the retry register and retries in the walk

@@ -37,6 +37,9 @@ module tb;
   int func_loads[64];
   int func_checks;
   logic [NUM_TAGS-1:0] tags_abort_vec = '0;
+  // finish of a Write by nd_rdma, a cycle after its last answer is taken
+  logic fin_valid = 0;
+  logic [TAG_W-1:0] fin_tag = '0;
   logic [NUM_VF:0] func_stop = '0;
   logic [NUM_VF:0] func_busy;
 
@@ -112,6 +115,8 @@ module tb;
       .regs_pwl_len       (regs_pwl_len),
       .regs_pwl_func      (regs_pwl_func),
       .tags_abort_vec     (tags_abort_vec),
+      .rdma_fin_valid     (fin_valid),
+      .rdma_fin_tag       (fin_tag),
       .rdma_seg_req_valid (req_valid[0]),
       .rdma_seg_req_ready (req_ready[0]),
       .rdma_seg_req_tag   (req_tag[0]),
@@ -254,6 +259,7 @@ module tb;
 
   `include "ptrwalk_held.svh"
   `include "ptrwalk_refill.svh"
+  `include "ptrwalk_end.svh"
 
   // Each side takes commands off its queue and loads them with a free tag.
   // Valid stays high from one load to the next, because one step that both
@@ -390,6 +396,12 @@ module tb;
       rsp_ready[p] <= 0;
       c.segs++;
       if (last) begin
+        if (p == 0) begin
+          fin_tag   <= c.tag[TAG_W-1:0];
+          fin_valid <= 1;
+          @(posedge clk);
+          fin_valid <= 0;
+        end
         finish_cmd(c);
       end else begin
         active[p].push_back(c);
@@ -757,6 +769,7 @@ module tb;
     rsp_ready[0] <= 0;
     rsp_ready[1] <= 0;
     tags_abort_vec <= '0;
+    fin_valid <= 0;
     func_stop <= '0;
     pending[0].delete();
     pending[1].delete();
@@ -926,6 +939,7 @@ module tb;
       interleaved_lists((NUM_TAGS < 40) ? NUM_TAGS : 40, 131072);
       paced_stream();
       prefetched_lists(30);
+      lists_after_end();
       $display("list waits checked on %0d segments, %0d too long", measured, long_waits);
       if (measured == 0) fail("no list wait measured");
 

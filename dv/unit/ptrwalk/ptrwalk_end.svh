@@ -1,0 +1,241 @@
+// List reads after the end of a walk, included in tb
+
+// Commands whose list lines are watched once they have ended. A list line
+// of such a command may be presented on AR up to a cycle after the end and
+// never later, and the lines past the transfer that only a slow line points
+// to are never read at all.
+cmd_t end_watched[$];
+u64 end_beyond[u64];
+int end_late_reads;
+int end_beyond_reads;
+int end_slow_after;
+int end_ahead_reads;
+bit end_ar_waiting;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    end_ar_waiting = 0;
+  end else begin
+    if (arvalid && !end_ar_waiting) begin
+      automatic u64 line = araddr & ~64'd63;
+      if (end_beyond.exists(line)) begin
+        end_beyond_reads++;
+        fail($sformatf(
+             "list line %h past the transfer of %s read at cycle %0d",
+             line,
+             cmd_of_beyond(
+                 line
+             ),
+             cycle
+             ));
+      end
+      foreach (end_watched[i]) begin
+        automatic cmd_t c = end_watched[i];
+        foreach (c.list_lines[k]) begin
+          if (c.list_lines[k] == line && arid[5]) end_ahead_reads++;
+        end
+        if (c.ended_at != 0 && cycle > c.ended_at + 1) begin
+          foreach (c.list_lines[k]) begin
+            if (c.list_lines[k] == line) begin
+              end_late_reads++;
+              fail($sformatf(
+                   "%s tag %0d: list line %h read at cycle %0d, its walk ended at %0d",
+                   c.name,
+                   c.tag,
+                   line,
+                   cycle,
+                   c.ended_at
+                   ));
+            end
+          end
+        end
+      end
+    end
+    end_ar_waiting = arvalid && !arready;
+  end
+end
+
+function automatic string cmd_of_beyond(u64 line);
+  foreach (end_watched[i]) begin
+    foreach (end_watched[i].list_lines[k]) begin
+      if (end_watched[i].list_lines[k] == line) return end_watched[i].name;
+    end
+  end
+  return "a watched command";
+endfunction
+
+// a fresh run of lines for one list, apart from every other list
+function automatic u64 end_lines(int count);
+  u64 at = ((next_seg + 63) & ~64'd63) + 128;
+  next_seg = at + 64 * count + 128;
+  return at;
+endfunction
+
+function automatic void end_desc(cmd_t c, u64 at, bit [127:0] d);
+  wr_desc(at, d);
+  c.add_list_qword(at, 0);
+  c.add_list_qword(at + 8, 0);
+endfunction
+
+// A transfer carried by 'carry' segments of two data blocks each, the last
+// of them starting 48 bytes into a line, so that its pointer to the next
+// segment lies in the line after. Two more segments follow that hold only
+// blocks past the transfer. The line of the first of them answers late,
+// and the line of the second must never be read.
+function automatic cmd_t make_end_list(int unsigned len, int carry, bit h2d, output u64 slow,
+                                       output u64 beyond);
+  cmd_t c = new();
+  u64 base = end_lines(2 * carry + 4);
+  u64 seg_at[$];
+  int unsigned piece = (len / (2 * carry)) & ~32'd3;
+  int unsigned left = len;
+  u64 a;
+
+  for (int s = 0; s < carry - 1; s++) seg_at.push_back(base + 64 * s);
+  seg_at.push_back(base + 64 * (carry - 1) + 48);
+  slow   = base + 64 * (carry + 1);
+  beyond = base + 64 * (carry + 3);
+  seg_at.push_back(slow);
+  seg_at.push_back(beyond);
+
+  c.sgl = 1;
+  c.len = len;
+  c.h2d = h2d;
+  for (int s = 0; s < carry + 2; s++) begin
+    for (int k = 0; k < 2; k++) begin
+      int unsigned bytes = (s >= carry) ? 256 : (s == carry - 1 && k == 1) ? left : piece;
+      a = alloc_bytes(bytes);
+      end_desc(c, seg_at[s] + 16 * k, desc(T_DATA, 0, bytes, a));
+      if (s < carry) begin
+        c.add_region(a, bytes);
+        left -= bytes;
+      end
+    end
+    if (s + 1 < carry + 2) begin
+      end_desc(c, seg_at[s] + 32, desc(
+               (s + 2 == carry + 2) ? T_LAST : T_SEG, 0, (s + 2 == carry + 2) ? 32 : 48, seg_at[s+1]
+               ));
+    end
+  end
+  c.dptr = desc(T_SEG, 0, 48, seg_at[0]);
+  c.expect_sc = SC_OK;
+  c.check_sc = 1;
+  return c;
+endfunction
+
+// nd_rdma finishes a Write that stopped asking, as it does after a failed
+// data read, and the tag goes back to the free list at once.
+task automatic finish_early(cmd_t c);
+  wait_stopped(c);
+  repeat ($urandom_range(0, 40)) @(posedge clk);
+  fin_tag   <= c.tag[TAG_W-1:0];
+  fin_valid <= 1;
+  @(posedge clk);
+  fin_valid <= 0;
+  c.ended_at = cycle;
+  c.check_sc = 0;
+  c.stop_at  = -1;
+  finish_cmd(c);
+endtask
+
+// The prefetch looks at SGL walks in load order, so a watched command waits
+// until the walks loaded before it have been looked at and every stream is
+// free.
+task automatic ahead_queue_empty();
+  for (int waited = 0; waited < 100000; waited++) begin
+    if (dut.u_ahead.q_count_q == 0 && !dut.u_ahead.cand_valid_q && dut.u_ahead.live_q == 0) break;
+    @(posedge clk);
+  end
+endtask
+
+// The command after a watched one takes its tag while the late line is
+// still out, so a fill of the old walk meets the new one.
+task automatic end_reuse(bit h2d);
+  cmd_t next = make_sgl(4096 + 4 * $urandom_range(0, 1024), h2d, 10, 1024, 0, SF_NONE);
+  submit(next, "list after a late line", h2d);
+endtask
+
+task automatic lists_after_end();
+  int unsigned old_min = lat_min;
+  int unsigned old_max = lat_max;
+  int unsigned old_ready = ar_ready_pct;
+  u64 slow;
+  u64 beyond;
+  int count = 0;
+  lat_min = 10;
+  lat_max = 60;
+
+  // Reads, Writes and held Reads whose last segment comes long before the
+  // late line, paced so the prefetch reads ahead of the walk. In the later
+  // rounds the next command takes the tag while the late line is out.
+  for (int round = 0; round < 6; round++) begin
+    cmd_t c;
+    bit   h2d = (round % 3 == 1);
+    int   carry = (round % 3 == 2) ? 7 : 3 + round % 3;
+    if (round % 3 == 2) begin
+      c = make_end_list(2048, carry, 0, slow, beyond);
+      c.hold = 1;
+      plan_first(c);
+    end else begin
+      c = make_end_list(1024, carry, h2d, slow, beyond);
+    end
+    c.pace = 200;
+    line_delay[slow] = 1500 + 400 * carry;
+    end_beyond[beyond] = 1;
+    end_watched.push_back(c);
+    ahead_queue_empty();
+    submit(c, $sformatf("list past a late line %0d", round), h2d);
+    reuse_pct = (round >= 3) ? 100 : 0;
+    drain("list past a late line");
+    end_reuse(round % 2);
+    drain("list after a late line");
+    wait_idle();
+    if (c.ended_at + 1000 < cycle) end_slow_after++;
+    line_delay.delete(slow);
+    count++;
+  end
+
+  // Writes that stop asking early and are finished by nd_rdma, SGL and
+  // PRP, with the read address channel slow enough that reads queue up
+  reuse_pct = 100;
+  lat_min = 300;
+  lat_max = 500;
+  ar_ready_pct = 30;
+  for (int round = 0; round < 8; round++) begin
+    cmd_t c;
+    if (round % 2 == 0) begin
+      u64 list;
+      c = make_prp(262144, 0, 8 * $urandom_range(0, 7), PF_NONE);
+      list = c.dptr[127:64];
+      for (int k = 0; k < 9; k++) c.list_lines.push_back((list & ~64'd63) + 64 * k);
+    end else begin
+      c = make_end_list(8192, 5, 1, slow, beyond);
+      end_beyond.delete(beyond);
+    end
+    c.stop_at = 1 + round % 3;
+    end_watched.push_back(c);
+    ahead_queue_empty();
+    submit(c, $sformatf("write stopped early %0d", round), 1);
+    fork
+      automatic cmd_t fc = c;
+      finish_early(fc);
+    join_none
+    drain("write stopped early");
+    end_reuse(1);
+    drain("write after an early finish");
+    count++;
+  end
+  wait_idle();
+
+  ar_ready_pct = old_ready;
+  reuse_pct = 0;
+  lat_min = old_min;
+  lat_max = old_max;
+  $display(
+      "end of walks: %0d watched commands, %0d ended before their late line came back, %0d of their lines read ahead",
+      count, end_slow_after, end_ahead_reads);
+  if (end_slow_after == 0) fail("no late line came back after the end of its walk");
+  if (end_ahead_reads == 0) fail("no line of a watched list was read ahead");
+  end_watched.delete();
+  end_beyond.delete();
+endtask
