@@ -355,37 +355,26 @@ module nd_ptrwalk_fetch (
     end
   end
 
+  // An entry's walk ends with an end or a load of its tag at w4, or when
+  // nd_rdma finishes the tag. An entry taken in the cycle of a finish is
+  // compared as well, because its refill was decided before the finish.
   integer id_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stop_q <= {NUM_IDS{1'b0}};
+      stop_q  <= {NUM_IDS{1'b0}};
+      ended_q <= {NUM_IDS{1'b0}};
     end else begin
       for (id_index = 0; id_index < NUM_IDS; id_index = id_index + 1) begin
         if (new_valid && free_id == id_index[ID_W-1:0]) begin
-          stop_q[id_index] <= stop_of(ctl_func_stop, new_func);
+          stop_q[id_index]  <= stop_of(ctl_func_stop, new_func);
+          ended_q[id_index] <= fin_valid && fin_tag == new_tag;
         end else begin
           stop_q[id_index] <= stop_of(ctl_func_stop, func_q[id_index]);
-        end
-      end
-    end
-  end
-
-  // An entry's walk ends with an end or a load of its tag at w4, or when
-  // nd_rdma finishes the tag. An entry taken in the cycle of a finish is
-  // compared as well, because its refill was decided before the finish.
-  integer end_index;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ended_q <= {NUM_IDS{1'b0}};
-    end else begin
-      for (end_index = 0; end_index < NUM_IDS; end_index = end_index + 1) begin
-        if (new_valid && free_id == end_index[ID_W-1:0]) begin
-          ended_q[end_index] <= fin_valid && fin_tag == new_tag;
-        end else if (used_q[end_index] && ((end_valid && end_tag == tag_q[end_index]) ||
-                                           (fin_valid && fin_tag == tag_q[end_index]))) begin
-          ended_q[end_index] <= 1'b1;
+          if (used_q[id_index] && ((end_valid && end_tag == tag_q[id_index]) ||
+                                   (fin_valid && fin_tag == tag_q[id_index]))) begin
+            ended_q[id_index] <= 1'b1;
+          end
         end
       end
     end
