@@ -543,7 +543,7 @@ module nd_ptrwalk_refill_chk #(
     input logic clk,
     input logic rst_n,
     input logic ctl_clear,
-    input logic [NUM_TAGS-1:0] abort_vec,
+    input logic [NUM_TAGS-1:0] gone_vec,
     input logic op_valid_w0,
     input logic [2:0] op_type_w0,
     input logic [TAG_W-1:0] op_tag_w0,
@@ -619,7 +619,7 @@ module nd_ptrwalk_refill_chk #(
         watch_tag  <= note_tag;
         watch_free <= 0;
       end
-    end else if ((note_valid && note_tag == watch_tag && !note_refused) || abort_vec[watch_tag]) begin
+    end else if ((note_valid && note_tag == watch_tag && !note_refused) || gone_vec[watch_tag]) begin
       watch_on <= 1'b0;
     end else if (id_free) begin
       watch_free <= watch_free + 1;
@@ -675,7 +675,7 @@ bind nd_ptrwalk nd_ptrwalk_refill_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .ctl_clear     (ctl_clear),
-    .abort_vec     (tags_abort_vec),
+    .gone_vec      (walk_gone),
     .op_valid_w0   (op_valid_w0),
     .op_type_w0    (op_type_w0),
     .op_tag_w0     (op_tag_w0),

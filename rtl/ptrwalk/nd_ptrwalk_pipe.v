@@ -614,7 +614,31 @@ module nd_ptrwalk_pipe (
   // asking early. A load starts the tag afresh.
   wire load_w4 = (type_w4 == OP_LOAD);
   wire ended_w4 = (st_w4[WS_REM_LSB+:LEN_W] == {LEN_W{1'b0}}) || st_w4[WS_FAIL];
+
+  // The end of a walk is written from a register after w4, which keeps the
+  // decode of the tag off w4. The next operation of the tag reaches w1 two
+  // cycles after w4 at the earliest, when the write has landed. A load clears
+  // the bit from w1 instead, so that the bit of the last walk does not mask
+  // a refill that the load sets pending at w4.
+  reg over_write_q;
+  reg over_set_q;
+  reg [TAG_W-1:0] over_tag_q;
   integer over_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_write_q <= 1'b0;
+    end else if (clear) begin
+      over_write_q <= 1'b0;
+    end else begin
+      over_write_q <= valid_w4 && (ended_w4 || load_w4);
+    end
+  end
+
+  always @(posedge clk) begin
+    over_set_q <= ended_w4;
+    over_tag_q <= tag_w4;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -623,11 +647,12 @@ module nd_ptrwalk_pipe (
       over_q <= {NUM_TAGS{1'b0}};
     end else begin
       for (over_tag = 0; over_tag < NUM_TAGS; over_tag = over_tag + 1) begin
-        if (valid_w4 && tag_w4 == over_tag[TAG_W-1:0]) begin
-          over_q[over_tag] <= (over_q[over_tag] && !load_w4) || ended_w4 ||
-              (fin_valid && fin_tag == over_tag[TAG_W-1:0]);
-        end else if (fin_valid && fin_tag == over_tag[TAG_W-1:0]) begin
+        if (fin_valid && fin_tag == over_tag[TAG_W-1:0]) begin
           over_q[over_tag] <= 1'b1;
+        end else if (over_write_q && over_tag_q == over_tag[TAG_W-1:0]) begin
+          over_q[over_tag] <= over_set_q;
+        end else if (valid_w1 && type_w1 == OP_LOAD && tag_w1 == over_tag[TAG_W-1:0]) begin
+          over_q[over_tag] <= 1'b0;
         end
       end
     end
