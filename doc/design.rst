@@ -1640,8 +1640,11 @@ an abort, because its walk never reaches its last segment. After that the
 walker reads no list line of the tag until the tag is loaded again, so no
 line of a command is read after its CQE, which always follows the end.
 
-We keep one over bit per tag (``over_q`` in ``nd_ptrwalk_pipe``), set at w4
-and by the finish, and cleared when a load of the tag passes w4. The end is
+We keep one over bit per tag (``over_q`` in ``nd_ptrwalk_pipe``), set by the
+finish and, from a register after w4, by the operation that ends the walk.
+The next operation of the tag reaches w1 two cycles after w4 at the earliest,
+so it always sees the bit. A load clears the bit while it is in w1, so that
+the bit of the last walk does not mask a refill that the load leaves pending. The end is
 also sent as an event, the tag at w4 or the finish, to the parts that hold
 list reads. An abort mark already dropped the stream and the pending refill
 of its tag at once, and an aborted walk is over when its Read has taken the
