@@ -246,6 +246,7 @@ module nd_rdma_chk #(
   logic [NUM_TAGS-1:0] commanded;
 
   always @(posedge clk or negedge rst_n) begin
+    logic [TAG_W-1:0] taken_tag;
     if (!rst_n) begin
       writes_waiting.delete();
       commanded <= '0;
@@ -256,7 +257,13 @@ module nd_rdma_chk #(
         write_has_job :
         assert (writes_waiting.size() != 0)
         else $error("%m: Write command taken with no H2D job waiting for one");
-        if (writes_waiting.size() != 0) commanded[writes_waiting.pop_front()] <= 1'b1;
+        // the queue is popped into a variable first, because the coverage
+        // simulator cannot take a method call in the index of a nonblocking
+        // assignment
+        if (writes_waiting.size() != 0) begin
+          taken_tag = writes_waiting.pop_front();
+          commanded[taken_tag] <= 1'b1;
+        end
       end
     end
   end
