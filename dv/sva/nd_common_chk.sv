@@ -357,6 +357,7 @@ module nd_axi_wr_mux_chk #(
     input logic [7:0] s0_awlen,
     input logic [63:0] s0_awaddr,
     input logic [5:0] s0_awuser,
+    input logic s0_awspare,
     input logic s0_wvalid,
     input logic s0_wready,
     input logic s0_wlast,
@@ -450,7 +451,8 @@ module nd_axi_wr_mux_chk #(
   );
 
   // A CQE address goes ahead of an MSI-X address after it has lost a cycle, and
-  // so does the next one right behind it while the MSI-X address has not waited.
+  // so does the next one right behind it while the MSI-X address has not waited
+  // or has a spare cycle.
   logic msix_waited;
   logic cqe_waited;
   logic cqe_behind;
@@ -467,7 +469,7 @@ module nd_axi_wr_mux_chk #(
     end
   end
 
-  wire cqe_first = cqe_waited || (cqe_behind && !msix_waited);
+  wire cqe_first = cqe_waited || (cqe_behind && (!msix_waited || s0_awspare));
 
   aw_priority :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -481,7 +483,7 @@ module nd_axi_wr_mux_chk #(
 
   aw_msix_one_loss :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s0_awvalid && msix_waited && s1_awvalid && !cqe_waited) |-> !s1_awready)
+      (s0_awvalid && msix_waited && !s0_awspare && s1_awvalid && !cqe_waited) |-> !s1_awready)
   else $error("%m: MSI-X address lost a second cycle to a CQE address");
 
   aw_msix_direct :

@@ -21,6 +21,7 @@ module nd_irq_chk #(
     input logic irq_awvalid,
     input logic irq_awready,
     input logic [63:0] irq_awaddr,
+    input logic irq_aw_spare,
     input logic irq_wvalid,
     input logic irq_wready,
     input logic [255:0] irq_wdata,
@@ -114,6 +115,24 @@ module nd_irq_chk #(
       aw_ahead <= aw_ahead + int'(irq_awvalid && irq_awready) - int'(irq_wvalid && irq_wready);
     end
   end
+
+  // A spare cycle is offered only for the message of the CQE event three
+  // cycles back, read at once and held back in its first cycle on AW.
+  aw_spare_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_aw_spare |-> $past(
+      irq_awvalid && !irq_awready
+  ) && !$past(
+      irq_awvalid && !irq_awready, 2
+  ) && $past(
+      irq_tbl_rd_valid, 2
+  ) && $past(
+      irq_tbl_rd_vec, 2
+  ) == irq_msg_vec && $past(
+      cq_irq_valid, 3
+  ) && $past(
+      cq_irq_vec, 3
+  ) == irq_msg_vec)
+  else $error("%m: spare cycle offered for message of vector %0d", irq_msg_vec);
 
   // The function of a message holds with its address.
   awuser_stable :

@@ -12,6 +12,7 @@ module nd_axi_wr_mux (
     s0_awaddr,
     s0_awlen,
     s0_awuser,
+    s0_awspare,
     s0_wvalid,
     s0_wready,
     s0_wdata,
@@ -91,6 +92,7 @@ module nd_axi_wr_mux (
   input wire [ADDR_W-1:0] s0_awaddr;
   input wire [AXI_LEN_W-1:0] s0_awlen;
   input wire [AXI_USER_W-1:0] s0_awuser;
+  input wire s0_awspare;
   input wire s0_wvalid;
   output wire s0_wready;
   input wire [DATA_W-1:0] s0_wdata;
@@ -162,13 +164,15 @@ module nd_axi_wr_mux (
   // A CQE address that has already lost one cycle to an MSI-X address goes
   // before the next one, so back-to-back MSI-X writes cost it one cycle only
   // and the CQE budget of 8 holds. The CQE address right behind it has lost
-  // that cycle too, waiting in nd_cq, so it also goes first unless the MSI-X
-  // address has itself waited. An MSI-X address thus still loses at most one
-  // cycle in a row.
+  // that cycle too, waiting in nd_cq, so it also goes first, unless the MSI-X
+  // address has itself waited and has no spare cycle left (s0_awspare). An
+  // MSI-X address thus loses a second cycle in a row only when its source
+  // says that its own bound still holds.
   reg s0_waited_q;
   reg s1_waited_q;
   reg s1_behind_q;
-  wire s1_aged = s1_awvalid && s1_room && (s1_waited_q || (s1_behind_q && !s0_waited_q));
+  wire s1_aged = s1_awvalid && s1_room &&
+      (s1_waited_q || (s1_behind_q && (!s0_waited_q || s0_awspare)));
   wire gnt0 = s0_awvalid && !s1_aged;
   wire gnt1 = s1_awvalid && (!s0_awvalid || s1_aged);
   wire gnt2 = s2_awvalid && !s0_awvalid && !s1_awvalid;

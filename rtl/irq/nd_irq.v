@@ -30,6 +30,7 @@ module nd_irq (
     irq_awaddr,
     irq_awlen,
     irq_awuser,
+    irq_aw_spare,
     irq_wvalid,
     irq_wready,
     irq_wdata,
@@ -99,6 +100,7 @@ module nd_irq (
   output wire [ADDR_W-1:0] irq_awaddr;
   output wire [AXI_LEN_W-1:0] irq_awlen;
   output wire [AXI_USER_W-1:0] irq_awuser;
+  output wire irq_aw_spare;
   output wire irq_wvalid;
   input wire irq_wready;
   output wire [DATA_W-1:0] irq_wdata;
@@ -481,6 +483,28 @@ module nd_irq (
   assign irq_awaddr  = irq_msg_addr;
   assign irq_awlen   = {AXI_LEN_W{1'b0}};
   assign irq_awuser  = irq_msg_func;
+
+  // A message read by a fresh fire shows its address 3 cycles after the CQE
+  // response. If the multiplexer holds it back in that first cycle, it can
+  // still lose one more and reach the host port 6 cycles after the response,
+  // which every bound but the idle one allows. The idle one never meets a
+  // held message, because a message held back follows another one that was
+  // still owed at its response.
+  reg irq_rd_fast_q;
+  reg irq_aw_spare_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_rd_fast_q  <= 1'b0;
+      irq_aw_spare_q <= 1'b0;
+    end else begin
+      irq_rd_fast_q <= irq_fast;
+      irq_aw_spare_q <= irq_rd_pend && irq_rd_fast_q && !irq_msg_valid && irq_awvalid &&
+          !irq_awready;
+    end
+  end
+
+  assign irq_aw_spare = irq_aw_spare_q;
 
   // The beat waits apart from the address, so the next message AW never
   // waits for data bursts that the W channel still owes.

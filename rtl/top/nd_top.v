@@ -674,6 +674,7 @@ module nd_top (
   wire [AXI_USER_W-1:0] ptrwalk_aruser;
   wire [AXI_USER_W-1:0] rdma_aruser;
   wire [AXI_USER_W-1:0] irq_awuser;
+  wire irq_aw_spare;
   wire [AXI_USER_W-1:0] cq_awuser;
   wire [AXI_USER_W-1:0] wdma_awuser;
   wire [FUNC_W-1:0] regs_tbl_rd_func;
@@ -1655,6 +1656,7 @@ module nd_top (
       .irq_awaddr        (irq_awaddr),
       .irq_awlen         (irq_awlen),
       .irq_awuser        (irq_awuser),
+      .irq_aw_spare      (irq_aw_spare),
       .irq_wvalid        (irq_wvalid),
       .irq_wready        (irq_wready),
       .irq_wdata         (irq_wdata),
@@ -1728,6 +1730,7 @@ module nd_top (
       .s0_awaddr (irq_awaddr),
       .s0_awlen  (irq_awlen),
       .s0_awuser (irq_awuser),
+      .s0_awspare(irq_aw_spare),
       .s0_wvalid (irq_wvalid),
       .s0_wready (irq_wready),
       .s0_wdata  (irq_wdata),

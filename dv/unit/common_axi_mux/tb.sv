@@ -139,6 +139,7 @@ module tb;
       .s0_awaddr (s_awaddr[0]),
       .s0_awlen  (s_awlen[0]),
       .s0_awuser (s_awuser[0]),
+      .s0_awspare(s0_awspare),
       .s0_wvalid (s_wvalid[0]),
       .s0_wready (s_wready[0]),
       .s0_wdata  (s_wdata[0]),
@@ -410,19 +411,28 @@ module tb;
   // when the address slice has room, whatever W still owes to earlier bursts.
   // Source 1 that already lost a cycle to source 0 goes ahead of it, and so
   // does the next address of source 1 right after that one, unless source 0
-  // has waited a cycle itself. Source 0 (MSI-X) enters only an output register
+  // has waited a cycle itself and has no spare cycle. Source 0 offers a spare
+  // cycle, at random, only in the cycle after an address lost its first
+  // cycle, as nd_irq does. Source 0 (MSI-X) enters only an output register
   // that is empty or being taken, so its address is on the host port the next
   // cycle.
   localparam int SHARE[2] = '{16, 8};
   int ahead[3];
   logic aw_slice_free;
   logic s0_waited;
+  logic s0_first_lost;
+  logic spare_draw;
+  logic s0_awspare;
   logic s1_waited;
   logic s1_behind;
   logic s1_aged;
   int behind_grants = 0;
+  int spare_grants = 0;
 
-  assign s1_aged = (s1_waited || (s1_behind && !s0_waited)) && s_awvalid[1] && ahead[1] < SHARE[1];
+  always @(negedge clk) spare_draw = $urandom_range(1);
+  assign s0_awspare = s0_first_lost && spare_draw;
+  assign s1_aged = (s1_waited || (s1_behind && (!s0_waited || s0_awspare))) && s_awvalid[1] &&
+      ahead[1] < SHARE[1];
   int ahead_checks = 0;
   int behind_bursts = 0;
 
@@ -430,6 +440,7 @@ module tb;
     if (!rst_n) begin
       aw_slice_free <= 1'b1;
       s0_waited <= 1'b0;
+      s0_first_lost <= 1'b0;
       s1_waited <= 1'b0;
       s1_behind <= 1'b0;
       for (int src = 0; src < 3; src++) ahead[src] <= 0;
@@ -450,8 +461,13 @@ module tb;
             int'(s_wvalid[src] && s_wready[src] && s_wlast[src]);
       if (s1_behind && !s1_waited && !s0_waited && s_awvalid[0] && s_awvalid[1] && s_awready[1])
         behind_grants++;
+      if (s1_behind && !s1_waited && s0_waited && s_awvalid[0] && s_awvalid[1] && s_awready[1])
+        spare_grants++;
+      if (s0_waited && !s0_awspare && s_awvalid[0] && s_awvalid[1] && !s1_waited && s_awready[1])
+        fail("source 0 lost a second cycle with no spare");
       aw_slice_free <= !m_awvalid || m_awready;
       s0_waited <= s_awvalid[0] && !s_awready[0];
+      s0_first_lost <= s_awvalid[0] && !s_awready[0] && !s0_waited;
       s1_waited <= s_awvalid[1] && !s_awready[1];
       s1_behind <= s_awvalid[1] && s_awready[1] && s1_waited;
     end
@@ -571,9 +587,12 @@ module tb;
              behind_bursts);
     if (behind_bursts == 0) fail("no single-beat AW met bursts of source 2 ahead of it");
     $display("%0d source 1 AWs went ahead of source 0 right behind an aged one", behind_grants);
+    $display("%0d of them took the spare cycle of a source 0 address", spare_grants);
     // the host at 20% ready stalls the slice too often to meet the case
     if (HOST_READY_PCT >= 60 && behind_grants == 0)
       fail("no source 1 AW went ahead right behind an aged one");
+    if (HOST_READY_PCT >= 60 && spare_grants == 0)
+      fail("no source 1 AW took the spare cycle of a source 0 address");
     if (host_w.size() != 0 || host_aws.size() != 0) fail("W beats or AWs left unmatched");
 
     if (errors == 0) $display("TEST PASSED");

@@ -43,6 +43,7 @@ module tb;
   logic [ADDR_W-1:0] irq_awaddr;
   logic [AXI_LEN_W-1:0] irq_awlen;
   logic [AXI_USER_W-1:0] irq_awuser;
+  logic irq_aw_spare;
   logic irq_wvalid;
   logic irq_wready;
   logic [DATA_W-1:0] irq_wdata;
@@ -173,6 +174,48 @@ module tb;
     outstanding = 0;
     foreach (rd_vec_q[i]) if (rd_vec_q[i] == v) outstanding++;
   endfunction
+
+  // A spare cycle is offered only for a message whose address lost the cycle
+  // in which it first showed, read in the cycle after its CQE event at the
+  // port, so that taking it a cycle later still puts AW 4 cycles after that
+  // event.
+  int spares;
+  logic [2:0] ev_seen;
+  int ev_vec_seen[3];
+  logic [1:0] rd_seen;
+  int rd_vec_seen[2];
+  logic aw_held_seen;
+  logic aw_shown_seen;
+  logic [ADDR_W-1:0] aw_addr_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_seen <= '0;
+      rd_seen <= '0;
+      aw_held_seen <= 1'b0;
+      aw_shown_seen <= 1'b0;
+    end else begin
+      if (irq_aw_spare && irq_awvalid) begin
+        int v;
+        v = -1;
+        for (int i = 0; i < NUM_Q; i++) if (tbl_addr[i] == irq_awaddr) v = i;
+        spares++;
+        if (!aw_held_seen || aw_shown_seen || aw_addr_seen !== irq_awaddr || !rd_seen[1] ||
+            rd_vec_seen[1] != v || !ev_seen[2] || ev_vec_seen[2] != v)
+          fail($sformatf("vector %0d: spare cycle offered for a message that is not fresh", v));
+      end
+      ev_seen <= {ev_seen[1:0], cq_irq_valid && !ctl_clear};
+      ev_vec_seen[2] <= ev_vec_seen[1];
+      ev_vec_seen[1] <= ev_vec_seen[0];
+      ev_vec_seen[0] <= int'(cq_irq_vec);
+      rd_seen <= {rd_seen[0], irq_tbl_rd_valid};
+      rd_vec_seen[1] <= rd_vec_seen[0];
+      rd_vec_seen[0] <= int'(irq_tbl_rd_vec);
+      aw_shown_seen <= aw_held_seen;
+      aw_held_seen <= irq_awvalid && !irq_awready;
+      aw_addr_seen <= irq_awaddr;
+    end
+  end
 
   // observation at the clock edge
   always @(posedge clk) begin
@@ -919,6 +962,7 @@ module tb;
   initial begin
     errors = 0;
     busy_checks = 0;
+    spares = 0;
     phase_latency();
     phase_w_stall();
     phase_masks();
@@ -936,6 +980,8 @@ module tb;
     $display("busy: %0d function busy checks, %0d cycles with two busy, %0d answers dropped",
              busy_checks, busy_two, answers_dropped);
     if (busy_checks == 0) fail("no function busy check ran");
+    $display("spare: %0d spare cycles offered", spares);
+    if (spares == 0) fail("no spare cycle offered");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
