@@ -2312,16 +2312,28 @@ single beat in a W queue apart from the address, so their next AW never waits
 for data bursts that the W channel still owes. B is steered by BID, and each
 source has one write ID, so its responses return in issue order.
 
-Three flops of history bend the fixed priority in favour of CQE addresses.
-A CQE address that lost the previous cycle to an MSI-X address goes first.
-The CQE address right behind it goes first too, unless the MSI-X address has
-itself waited a cycle, because it lost the same cycle waiting in C2 of
-nd_cq. An MSI-X address thus loses at most one cycle in a row. For example,
-with MSI-X addresses due in cycles 6 and 8 and the CQE addresses of two
-Reads due in cycles 6 and 7, the order is MSI-X, CQE, CQE, MSI-X from cycle
-6 on. Each CQE address leaves one cycle late, and so does the second MSI-X
-address, which is within the 6-cycle bound that two CQE responses two
-cycles apart allow.
+Three flops of history and one hint from nd_irq bend the fixed priority in
+favour of CQE addresses. A CQE address that lost the previous cycle to an
+MSI-X address goes first. The CQE address right behind it goes first too,
+because it lost the same cycle waiting in C2 of nd_cq, unless the MSI-X
+address has itself waited a cycle and has no spare cycle left.
+
+nd_irq raises ``irq_aw_spare`` in the cycle after a message lost the cycle in
+which its address first showed, if that message was read at once on its CQE
+event. Such a message shows 3 cycles after its CQE response, so even a
+second lost cycle puts it on the host port 6 cycles after the response. A
+message that waited in the queue or the pending vector gets no spare cycle
+and loses at most one cycle in a row. The idle bound of 4 is never at stake,
+because an address that loses a cycle here follows another MSI-X address
+that was still owed when its own response came.
+
+For example, take MSI-X addresses due in cycles 6 and 7, both read at once,
+and the CQE addresses of two Reads due in cycles 6 and 7. The order from
+cycle 6 on is MSI-X, CQE, CQE, MSI-X. Each CQE address leaves one cycle
+late, and the second MSI-X address leaves two cycles late, 6 cycles after
+its CQE response. With MSI-X addresses due in cycles 6 and 8 the order is
+the same, and the second MSI-X address has not waited when the second CQE
+address goes.
 
 Both multiplexers pass ``aruser`` or ``awuser`` with the address through
 the same register slice, so the function of each transaction is chosen by
@@ -2411,11 +2423,12 @@ CQE B to MSI-X AW        the vector register of nd_cq, the event register
 The CQE path has one cycle of slack, which an MSI-X address may take in the
 write multiplexer. The order of the join and the multiplexer keeps a Read's
 CQE from losing a second cycle when it meets another completion and MSI-X
-addresses, with one exception. When the last data responses of two Reads
-come in consecutive cycles while two MSI-X addresses come back to back, the
-second CQE address comes 9 cycles after its response. Sending it first
-would cost the second MSI-X address a second cycle in a row, and the burst
-bound of :doc:`interface` has no room for that.
+addresses. When the last data responses of two Reads come in consecutive
+cycles while two MSI-X addresses come back to back, one MSI-X address must
+lose two cycles, and the spare cycle of nd_irq (see `Host bus`_) lets the
+second CQE address go within 8 cycles. Three or more Reads whose last
+responses come in consecutive cycles are not covered by that rule, because
+the MSI-X address would then lose a third cycle.
 
 Functions add no register to these paths. On the doorbell path the
 function's QBASE, QCOUNT and RDY are selected in the handshake cycle from

@@ -165,9 +165,14 @@ why there is none) and the test or run that covers it.
        after its last data response (target 8).
      - medium
      - In the write mux a CQE address that has lost one cycle to an MSI-X
-       address goes before the next one. An MSI-X address can now wait
-       behind one CQE address, so its worst case is 5 of 6 cycles.
-     - top-level ``tput_rd512``; ``dv/unit/common_axi_mux``
+       address goes before the next one, and so does the CQE address right
+       behind it, unless the MSI-X address has waited and nd_irq offers no
+       spare cycle. nd_irq offers one only for a message read at once on its
+       CQE event, which then still reaches the host within 6 cycles of its
+       response. Every other MSI-X address waits behind one CQE address at
+       most.
+     - top-level ``tput_rd512``, ``cqe_meeting``; ``dv/unit/common_axi_mux``,
+       ``dv/unit/irq``
    * - R16
      - A vector is masked after its MSI-X table entry has been read while the
        host holds AWREADY low. The old message still went out later with the
