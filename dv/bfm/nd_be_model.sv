@@ -48,6 +48,16 @@ module nd_be_model
   bit hold = 0;  // hold every D2H packet and done until released
   bit hold_lba[u64];  // hold the D2H packets and done of commands at these LBAs
 
+  // long windows of cmd_ready low, off while cmd_stall_max is 0
+  int unsigned cmd_stall_min = 0;
+  int unsigned cmd_stall_max = 0;
+  int unsigned cmd_open_min = 1;
+  int unsigned cmd_open_max = 1;
+  u64 cmd_stall_until;
+  u64 cmd_open_until;
+  int unsigned cmd_stalls;
+  int unsigned cmd_stall_longest;
+
   // Data read before a stop can fill the 24 KiB reorder buffer of nd_rdma and a
   // beat or two behind it, so a Write of a stopped function with more than this
   // left at its x + 6 cannot end in full without host reads after the stop.
@@ -251,6 +261,20 @@ module nd_be_model
     h2d_early_tag = h2d_tid;
   endfunction
 
+  // A stall window is drawn at the end of each open window.
+  function automatic bit cmd_stalled();
+    int unsigned stall;
+    if (cmd_stall_max == 0) return 0;
+    if (cycle >= cmd_open_until) begin
+      stall = $urandom_range(cmd_stall_max, cmd_stall_min);
+      cmd_stall_until = cycle + stall;
+      cmd_open_until = cmd_stall_until + $urandom_range(cmd_open_max, cmd_open_min);
+      cmd_stalls++;
+      if (stall > cmd_stall_longest) cmd_stall_longest = stall;
+    end
+    return cycle < cmd_stall_until;
+  endfunction
+
   function automatic nd_be_cmd pick_d2h();
     nd_be_cmd eligible[$];
     if (hold) return null;
@@ -375,7 +399,7 @@ module nd_be_model
         end
       end
 
-      cmd_ready  <= chance(cmd_ready_pct);
+      cmd_ready  <= chance(cmd_ready_pct) && !cmd_stalled();
       h2d_tready <= chance(h2d_ready_pct);
     end
   end
