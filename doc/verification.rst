@@ -148,6 +148,27 @@ h2d_before_cmd           one 4 KiB Write while the back end holds
                          ``be_cmd_ready`` and ``h2d_tready`` low:
                          ``h2d_tvalid`` must stay low for 1,500 cycles
                          while the command waits on the port
+be_cmd_stall_mix         Reads, Writes and Flushes of every shape on
+                         four SQs while the back end drops
+                         ``be_cmd_ready`` for 200 to 3,000 cycles at a
+                         time, with back-pressure on H2D, D2H and the
+                         host write channel (seeds 1 and 2): every
+                         command completes as the model predicts, at
+                         least five Writes wait through a stall, and no
+                         H2D beat comes before its command handshake
+fw_xfer_behind_write     a 4 KiB Write left at the command port for
+                         2,000 cycles while firmware moves the 4 KiB
+                         of a mailbox Write into its buffer: the
+                         transfer finishes after the Write's handshake,
+                         the buffer holds the host's bytes and both
+                         commands complete
+abort_meets_free         40 abort requests of SQ 1 while 48 commands
+                         (40 at NUM_TAGS = 64) complete and are
+                         fetched around them, seeds 1 to 3 at the
+                         default build and NUM_TAGS = 64: a command
+                         whose SQE read starts after BUSY reads 0 and
+                         that is not open at a later request ends with
+                         its own status
 fw_arb_reserved          FW_ARB written with 0x000000F8 and other
                          patterns must read back with bits 7:3 at 0
                          and the fields as written
@@ -219,6 +240,12 @@ list_after_cqe_held      data blocks, the last at byte 48 of a line,
                          1,500 cycles after its read, well after the
                          CQE, and other list lines after 10 to 60
                          cycles. No read of the list may follow the CQE
+list_after_cqe_ar_stall  24 rounds of two such commands on SQs 1 and
+                         2 (1 KiB and 2 KiB, Reads and Writes) beside
+                         4 KiB Reads on SQ 3, while the host holds AR
+                         ready low for 200 to 2,000 cycles at a time
+                         (seeds 1 and 2): no list read may be accepted
+                         after the CQE address of its command
 cqe_meeting              four pairs, a vector for each CQ and
                          coalescing off. A 512-byte Read on SQ 1 has
                          its data response held while two Flushes on
@@ -250,6 +277,15 @@ turn_quota_wrr           256 entries kept full of 512-byte Reads,
                          under round robin and with every SQ medium
 turn_quota_vf            32 VFs at TAG_QUOTA 20, each with two SQs of
                          8 entries kept full of Flushes
+urgent_quota_latency     CC.AMS = 1 and the PF's TAG_QUOTA at reset,
+                         six weighted SQs kept full of Flushes whose
+                         dones take 3,000 to 5,000 cycles, an admin
+                         command every fourth ring, and 200 rings of
+                         the urgent SQ with one Flush each: every
+                         urgent doorbell reaches its SQE read within
+                         24 cycles, with the distribution printed and
+                         the back end holding at least NUM_TAGS - 60
+                         tags at half of the rings or more
 wrr_ab3_trickle          AB = 3 and weights 0, a high SQ rung one entry
                          at a time against a full low SQ: each entry
                          fetched within 2,000 cycles, the low SQ at

@@ -1525,6 +1525,7 @@ endtask
 `include "nd_tests_abort.svh"
 `include "nd_tests_late.svh"
 `include "nd_tests_turns.svh"
+`include "nd_tests_review.svh"
 
 // ---------------------------------------------------------------------
 // dispatch
@@ -1617,6 +1618,7 @@ task automatic run_test(string name);
       if (!found) run_abort_test(name, found);
       if (!found) run_late_test(name, found);
       if (!found) run_turn_test(name, found);
+      if (!found) run_review_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

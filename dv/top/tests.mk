@@ -424,3 +424,20 @@ turn_quota_vf_SEEDS := 1
 # weighted shares with one SQ per class
 TOP_TESTS += wrr_shares_one
 wrr_shares_one_SEEDS := 1
+
+# cases from the review of the dispatch, arbitration and walker mends
+TOP_TESTS += be_cmd_stall_mix
+be_cmd_stall_mix_SEEDS := 1 2
+
+TOP_TESTS += fw_xfer_behind_write
+fw_xfer_behind_write_SEEDS := 1
+
+TOP_TESTS += urgent_quota_latency
+urgent_quota_latency_SEEDS := 1
+
+TOP_TESTS += list_after_cqe_ar_stall
+list_after_cqe_ar_stall_SEEDS := 1 2
+
+TOP_TESTS += abort_meets_free
+abort_meets_free_SEEDS := 1 2 3
+abort_meets_free_PARAMS := - $(MIN_BUILD)
