@@ -277,15 +277,16 @@ turn_quota_wrr           256 entries kept full of 512-byte Reads,
                          under round robin and with every SQ medium
 turn_quota_vf            32 VFs at TAG_QUOTA 20, each with two SQs of
                          8 entries kept full of Flushes
-urgent_quota_latency     CC.AMS = 1 and the PF's TAG_QUOTA at reset,
-                         six weighted SQs kept full of Flushes whose
+urgent_quota_latency     CC.AMS = 1, AB = 3, weights 7 and the PF's
+                         TAG_QUOTA at reset, six weighted SQs kept full of Flushes whose
                          dones take 3,000 to 5,000 cycles, an admin
                          command every fourth ring, and 200 rings of
-                         the urgent SQ with one Flush each: every
-                         urgent doorbell reaches its SQE read within
-                         24 cycles, with the distribution printed and
-                         the back end holding at least NUM_TAGS - 60
-                         tags at half of the rings or more
+                         the urgent SQ with one Flush each, 150 to 400
+                         cycles apart: every urgent doorbell reaches
+                         its SQE read within 24 cycles, with the
+                         distribution printed. The PF must hold at
+                         least NUM_TAGS - 80 tags (SQEs fetched less
+                         CQEs written) at half of the rings or more
 wrr_ab3_trickle          AB = 3 and weights 0, a high SQ rung one entry
                          at a time against a full low SQ: each entry
                          fetched within 2,000 cycles, the low SQ at

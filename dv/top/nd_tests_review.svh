@@ -275,22 +275,27 @@ endtask
 // ---------------------------------------------------------------------
 // urgent fetch near the PF's quota
 // ---------------------------------------------------------------------
-// CC.AMS = 1 and the PF's TAG_QUOTA at reset. Six SQs of the three weighted
-// classes stay full of Flushes whose dones come 3,000 to 5,000 cycles late,
-// so the PF sits near its limit for normal SQs. The urgent SQ is rung with one
-// Flush at a time, whose done the test hands out at once so that the urgent
-// room stays free. Admin commands come now and then.
+// CC.AMS = 1, AB = 3 and weights 7 so that fetches read 8 SQEs, and the PF's
+// TAG_QUOTA at reset. Six SQs of the three weighted classes stay full of Flushes whose dones come 3,000 to 5,000 cycles late,
+// so the PF sits near its limit for normal SQs. The PF's tags are counted as
+// SQEs fetched less CQEs written. The urgent SQ is rung with one Flush at a
+// time, whose done the test hands out at once so that the urgent room stays
+// free. Admin commands come now and then.
 localparam int URGENT_RINGS = 200;
 localparam int URGENT_TARGET = 24;
-localparam int URGENT_NEAR = 60;
+localparam int URGENT_NEAR = 80;
 localparam u64 URGENT_LBA = 64'h55_0000;
+
+function automatic int pf_tags_held();
+  return model.sqes_fetched - model.cqes_checked;
+endfunction
 
 task automatic test_urgent_quota_latency();
   int bounds[5] = '{10, 16, 20, 24, 32};
   int buckets[6] = '{0, 0, 0, 0, 0, 0};
-  int unsigned near = 0;
-  int unsigned open_min = NUM_TAGS;
-  longint open_sum = 0;
+  int unsigned near_rings = 0;
+  int unsigned held_min = NUM_TAGS;
+  longint held_sum = 0;
   int unsigned sped = 0;
   bit watching = 1;
   bit urgent_lba[u64];
@@ -298,6 +303,7 @@ task automatic test_urgent_quota_latency();
   nd_cmd c;
   max_cycles = 3_000_000;
   wrr_boot('{-1, CLS_HIGH, CLS_HIGH, CLS_MEDIUM, CLS_MEDIUM, CLS_LOW, CLS_LOW}, 256);
+  set_feature(FID_ARBITRATION, arb_value(3, 7, 7, 7));
   backend.min_latency = 3000;
   backend.max_latency = 5000;
 
@@ -321,12 +327,12 @@ task automatic test_urgent_quota_latency();
     turn_keep_full(0, sqid, 8'h00, 0);
   join_none
   waited = 0;
-  while (backend.open_count() < NUM_TAGS - URGENT_NEAR && waited < 100000) begin
+  while (pf_tags_held() < NUM_TAGS - URGENT_NEAR && waited < 100000) begin
     @(posedge clk);
     waited++;
   end
   expect_true(waited < 100000, $sformatf(
-              "urgent_quota_latency: the back end holds %0d tags only", backend.open_count()));
+              "urgent_quota_latency: the PF holds %0d tags only", pf_tags_held()));
 
   model.watch_sq = 1;
   model.stat_sqe_ar.clear();
@@ -335,7 +341,7 @@ task automatic test_urgent_quota_latency();
     longint sum_before = model.stat_sqe_ar.sum;
     int unsigned count = model.stat_sqe_ar.count;
     longint took;
-    int open = backend.open_count();
+    int held;
     int bucket = 0;
     repeat ($urandom_range(400, 150)) @(posedge clk);
     if (ring % 4 == 0) begin
@@ -344,10 +350,10 @@ task automatic test_urgent_quota_latency();
       host.submit(admin, 0);
       host.ring_sq(0);
     end
-    open = backend.open_count();
-    if (open >= NUM_TAGS - URGENT_NEAR) near++;
-    if (open < open_min) open_min = open;
-    open_sum += open;
+    held = pf_tags_held();
+    if (held >= NUM_TAGS - URGENT_NEAR) near_rings++;
+    if (held < held_min) held_min = held;
+    held_sum += held;
     c = host.new_cmd(1, 8'h00);
     host.build_rw(c, URGENT_LBA + ring, 0, 0);
     urgent_lba[c.slba] = 1;
@@ -380,15 +386,16 @@ task automatic test_urgent_quota_latency();
       "FIGURE urgent_quota_latency: doorbell to SQE read, up to 10: %0d, 11-16: %0d, 17-20: %0d, 21-24: %0d, 25-32: %0d, over 32: %0d",
       buckets[0], buckets[1], buckets[2], buckets[3], buckets[4], buckets[5]);
   $display(
-      "FIGURE urgent_quota_latency: back end held %0d or more tags at %0d of %0d rings (least %0d, mean %0.1f), %0d urgent dones sped",
-      NUM_TAGS - URGENT_NEAR, near, URGENT_RINGS, open_min, real'(open_sum) / URGENT_RINGS, sped);
+      "FIGURE urgent_quota_latency: the PF held %0d or more tags at %0d of %0d rings (least %0d, mean %0.1f), %0d urgent dones sped",
+      NUM_TAGS - URGENT_NEAR, near_rings, URGENT_RINGS, held_min, real'(held_sum) / URGENT_RINGS,
+      sped);
   expect_true(model.stat_sqe_ar.count == URGENT_RINGS, $sformatf(
               "urgent_quota_latency: %0d of %0d urgent doorbells timed",
               model.stat_sqe_ar.count,
               URGENT_RINGS
               ));
-  expect_true(near >= URGENT_RINGS / 2, $sformatf(
-              "urgent_quota_latency: the PF was near its quota at %0d rings only", near));
+  expect_true(near_rings >= URGENT_RINGS / 2, $sformatf(
+              "urgent_quota_latency: the PF was near its quota at %0d rings only", near_rings));
   if (model.stat_sqe_ar.max_value > URGENT_TARGET)
     fail($sformatf(
          "target missed: urgent SQE AR %0d cycles after its doorbell near the quota, target %0d",
