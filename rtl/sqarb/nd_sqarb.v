@@ -176,37 +176,27 @@ module nd_sqarb (
   reg [ROOM_W-1:0] room_io_all;
   reg [ROOM_W-1:0] room_admin_all;
   reg [ROOM_W-1:0] stop_all;
-  reg [ROOM_W-1:0] ample_io_all;
-  reg [ROOM_W-1:0] ample_admin_all;
   reg [ NUM_Q-1:0] room;
-  reg [ NUM_Q-1:0] ample;
   reg [ NUM_Q-1:0] stop_sq;
   reg [ NUM_Q-1:0] block_d;
 
   always @(*) begin
     room_io_all = {ROOM_W{1'b0}};
     room_admin_all = {ROOM_W{1'b0}};
-    ample_io_all = {ROOM_W{1'b0}};
-    ample_admin_all = {ROOM_W{1'b0}};
     stop_all = {ROOM_W{1'b0}};
     for (k = 0; k < NUM_FUNC; k = k + 1) begin
       room_io_all[k] = tags_func_room_io[k] && !ctl_func_stop[k];
       room_admin_all[k] = tags_func_room_admin[k] && !ctl_func_stop[k];
-      ample_io_all[k] = tags_func_ample_io[k];
-      ample_admin_all[k] = tags_func_ample_admin[k];
       stop_all[k] = ctl_func_stop[k];
     end
     for (k = 0; k < NUM_Q; k = k + 1) begin
       stop_sq[k] = stop_all[owner_q[k]];
       if (member[ADMIN_GROUP][k]) begin
-        room[k]  = room_admin_all[owner_q[k]];
-        ample[k] = ample_admin_all[owner_q[k]];
+        room[k] = room_admin_all[owner_q[k]];
       end else if (member[URGENT_GROUP][k] || (member[RR_GROUP][k] && !wrr_mode)) begin
-        room[k]  = tags_pf_room_urgent && !stop_all[FUNC_PF];
-        ample[k] = tags_pf_ample_urgent;
+        room[k] = tags_pf_room_urgent && !stop_all[FUNC_PF];
       end else begin
-        room[k]  = room_io_all[owner_q[k]];
-        ample[k] = ample_io_all[owner_q[k]];
+        room[k] = room_io_all[owner_q[k]];
       end
     end
   end
@@ -287,6 +277,7 @@ module nd_sqarb (
   reg [NUM_GROUPS-1:0] cand_valid_q;
   reg [PICK_W-1:0] cand_index_q[0:NUM_GROUPS-1];
   reg [NUM_Q-1:0] cand_above_q[0:NUM_GROUPS-1];
+  reg [NUM_Q-1:0] cand_edge[0:NUM_GROUPS-1];
   reg [NUM_Q-1:0] cand_onehot[0:NUM_GROUPS-1];
   reg [NUM_Q-1:0] rr_start_q[0:NUM_GROUPS-1];
   wire [NUM_GROUPS-1:0] hold_found;
@@ -405,8 +396,8 @@ module nd_sqarb (
   always @(*) begin
     cand_any = {NUM_Q{1'b0}};
     for (k = 0; k < NUM_GROUPS; k = k + 1) begin
-      cand_onehot[k] = ~cand_above_q[k] & {1'b1, cand_above_q[k][NUM_Q-1:1]} &
-          {NUM_Q{cand_valid_q[k]}};
+      cand_edge[k] = ~cand_above_q[k] & {1'b1, cand_above_q[k][NUM_Q-1:1]};
+      cand_onehot[k] = cand_edge[k] & {NUM_Q{cand_valid_q[k]}};
       cand_any = cand_any | cand_onehot[k];
     end
   end
@@ -418,14 +409,17 @@ module nd_sqarb (
   // registered. Only the admin, VF and fallback groups hold SQs of a VF.
   // A candidate registered in the cycle of a grant of its function is
   // passed over the same way while that grant holds it back. A held VF
-  // candidate still counts as present, so it does not end the round.
+  // candidate still counts as present, so it does not end the round. The
+  // valid bits are ANDed after the ORs, because their fanout to every SQ
+  // would otherwise start the stage 2 path.
   reg [NUM_Q-1:0] block_q;
   reg pf_normal_block_q;
   reg pf_urgent_block_q;
-  wire admin_live = |(cand_onehot[ADMIN_GROUP] & ~stop_sq_q & ~block_q);
-  wire vf_live = |(cand_onehot[VF_GROUP] & ~stop_sq_q);
-  wire vf_ok = |(cand_onehot[VF_GROUP] & ~stop_sq_q & ~block_q);
-  wire fallback_live = |(cand_onehot[FALLBACK_GROUP] & ~stop_sq_q & ~block_q);
+  wire admin_live = cand_valid_q[ADMIN_GROUP] && |(cand_edge[ADMIN_GROUP] & ~stop_sq_q & ~block_q);
+  wire vf_live = cand_valid_q[VF_GROUP] && |(cand_edge[VF_GROUP] & ~stop_sq_q);
+  wire vf_ok = cand_valid_q[VF_GROUP] && |(cand_edge[VF_GROUP] & ~stop_sq_q & ~block_q);
+  wire fallback_live = cand_valid_q[FALLBACK_GROUP] &&
+      |(cand_edge[FALLBACK_GROUP] & ~stop_sq_q & ~block_q);
 
   // Busy of every function, from the work, candidate and mask registers of
   // its SQs. The mask holds a grant until its done, and the done comes after
@@ -483,35 +477,69 @@ module nd_sqarb (
   // unused part of each reserve
   wire [TAG_SUM_W-1:0] tag_adm_used = {1'b0, tag_used_q[CRD_ADMIN]};
   wire [TAG_SUM_W-1:0] tag_urg_used = {1'b0, tag_used_q[CRD_URGENT]};
-  wire [SLOT_SUM_W-1:0] slot_adm_used = {1'b0, slot_used_q[CRD_ADMIN]};
-  wire [SLOT_SUM_W-1:0] slot_urg_used = {1'b0, slot_used_q[CRD_URGENT]};
   wire [TAG_SUM_W-1:0] tag_adm_rsv = (tag_adm_used < TAG_RSV) ? TAG_RSV - tag_adm_used : {TAG_SUM_W{1'b0}};
   wire [TAG_SUM_W-1:0] tag_urg_rsv = (tag_urg_used < TAG_RSV) ? TAG_RSV - tag_urg_used : {TAG_SUM_W{1'b0}};
-  wire [SLOT_SUM_W-1:0] slot_adm_rsv = (slot_adm_used < SLOT_RSV) ? SLOT_RSV - slot_adm_used :
-                                                                  {SLOT_SUM_W{1'b0}};
-  wire [SLOT_SUM_W-1:0] slot_urg_rsv = (slot_urg_used < SLOT_RSV) ? SLOT_RSV - slot_urg_used :
-                                                                  {SLOT_SUM_W{1'b0}};
 
   // In round-robin mode nothing is granted as urgent, so the urgent reserve
   // is held back from no one and the I/O queues can use it.
   wire [TAG_SUM_W-1:0] tag_free = TAG_TOTAL - {1'b0, tag_total_q};
-  wire [SLOT_SUM_W-1:0] slot_free = SLOT_TOTAL - {1'b0, slot_total_q};
   wire [TAG_SUM_W-1:0] tag_held_urg = wrr_mode ? tag_urg_rsv : {TAG_SUM_W{1'b0}};
-  wire [SLOT_SUM_W-1:0] slot_held_urg = wrr_mode ? slot_urg_rsv : {SLOT_SUM_W{1'b0}};
   wire [TAG_SUM_W-1:0] tag_avail_adm = tag_free - tag_held_urg;
   wire [TAG_SUM_W-1:0] tag_avail_urg = tag_free - tag_adm_rsv;
   wire [TAG_SUM_W-1:0] tag_avail_io = tag_free - tag_adm_rsv - tag_held_urg;
-  wire [SLOT_SUM_W-1:0] slot_avail_adm = slot_free - slot_held_urg;
-  wire [SLOT_SUM_W-1:0] slot_avail_urg = slot_free - slot_adm_rsv;
-  wire [SLOT_SUM_W-1:0] slot_avail_io = slot_free - slot_adm_rsv - slot_held_urg;
 
-  // a class may be granted with at least one tag and one slot
-  wire credit_adm = !tag_avail_adm[TAG_SUM_W-1] && (tag_avail_adm != 0) &&
-      !slot_avail_adm[SLOT_SUM_W-1] && (slot_avail_adm != 0);
-  wire credit_urg = !tag_avail_urg[TAG_SUM_W-1] && (tag_avail_urg != 0) &&
-      !slot_avail_urg[SLOT_SUM_W-1] && (slot_avail_urg != 0);
-  wire credit_io = !tag_avail_io[TAG_SUM_W-1] && (tag_avail_io != 0) &&
-      !slot_avail_io[SLOT_SUM_W-1] && (slot_avail_io != 0);
+  // A class may be granted with at least one tag and one slot. The flags
+  // are registered from the counts of the next cycle, formed for no grant
+  // and for a grant of each class, so stage 2 starts from flops and the
+  // grant only selects the flags.
+  function [NUM_CLS-1:0] credit_flags;
+    input [TAGCNT_W-1:0] total;
+    input [TAGCNT_W-1:0] used_adm;
+    input [TAGCNT_W-1:0] used_urg;
+    input [SLOT_CNT_W-1:0] slots;
+    input [SLOT_CNT_W-1:0] slots_adm;
+    input [SLOT_CNT_W-1:0] slots_urg;
+    input weighted;
+    reg [ TAG_SUM_W-1:0] adm_rsv;
+    reg [ TAG_SUM_W-1:0] urg_rsv;
+    reg [ TAG_SUM_W-1:0] free;
+    reg [ TAG_SUM_W-1:0] avail_adm;
+    reg [ TAG_SUM_W-1:0] avail_urg;
+    reg [ TAG_SUM_W-1:0] avail_io;
+    reg [SLOT_SUM_W-1:0] slot_adm;
+    reg [SLOT_SUM_W-1:0] slot_urg;
+    reg [SLOT_SUM_W-1:0] slot_left;
+    reg [SLOT_SUM_W-1:0] slot_for_adm;
+    reg [SLOT_SUM_W-1:0] slot_for_urg;
+    reg [SLOT_SUM_W-1:0] slot_for_io;
+    begin
+      adm_rsv = ({1'b0, used_adm} < TAG_RSV) ? TAG_RSV - {1'b0, used_adm} : {TAG_SUM_W{1'b0}};
+      urg_rsv = ({1'b0, used_urg} < TAG_RSV) && weighted ? TAG_RSV - {1'b0, used_urg} :
+          {TAG_SUM_W{1'b0}};
+      free = TAG_TOTAL - {1'b0, total};
+      avail_adm = free - urg_rsv;
+      avail_urg = free - adm_rsv;
+      avail_io = free - adm_rsv - urg_rsv;
+      slot_adm = ({1'b0, slots_adm} < SLOT_RSV) ? SLOT_RSV - {1'b0, slots_adm} : {SLOT_SUM_W{1'b0}};
+      slot_urg = ({1'b0, slots_urg} < SLOT_RSV) && weighted ? SLOT_RSV - {1'b0, slots_urg} :
+          {SLOT_SUM_W{1'b0}};
+      slot_left = SLOT_TOTAL - {1'b0, slots};
+      slot_for_adm = slot_left - slot_urg;
+      slot_for_urg = slot_left - slot_adm;
+      slot_for_io = slot_left - slot_adm - slot_urg;
+      credit_flags[CRD_ADMIN] = !avail_adm[TAG_SUM_W-1] && (avail_adm != 0) &&
+          !slot_for_adm[SLOT_SUM_W-1] && (slot_for_adm != 0);
+      credit_flags[CRD_URGENT] = !avail_urg[TAG_SUM_W-1] && (avail_urg != 0) &&
+          !slot_for_urg[SLOT_SUM_W-1] && (slot_for_urg != 0);
+      credit_flags[CRD_NORMAL] = !avail_io[TAG_SUM_W-1] && (avail_io != 0) &&
+          !slot_for_io[SLOT_SUM_W-1] && (slot_for_io != 0);
+    end
+  endfunction
+
+  reg [NUM_CLS-1:0] credit_q;
+  wire credit_adm = credit_q[CRD_ADMIN];
+  wire credit_urg = credit_q[CRD_URGENT];
+  wire credit_io = credit_q[CRD_NORMAL];
 
   // stage 2: group pick. The admin SQs go first, but never twice in a row
   // while an urgent SQ of the PF can be granted, so urgent waits behind one
@@ -632,31 +660,29 @@ module nd_sqarb (
   // an up-to-date count and reads at least one SQE. An admin grant may take
   // every tag of the quota and holds back every class, an urgent grant holds
   // back urgent and normal SQs, and a normal grant only normal SQs, since a
-  // grant never takes the count past the limit of its own class.
+  // grant never takes the count past the limit of its own class. The holds
+  // are formed per function and reach the SQs through one multiplexer by
+  // owner, which keeps them to one level of logic per SQ.
   reg [FUNC_W-1:0] admin_owner;
-  reg [NUM_Q-1:0] admin_same;
+  reg [FUNC_W-1:0] grant_owner;
   reg [ROOM_W-1:0] flight_any;
   reg [ROOM_W-1:0] flight_admin;
-  reg flight_urgent;
-  reg [NUM_Q-1:0] flight_sq;
-  wire [NUM_Q-1:0] pf_normal = member[HIGH_GROUP] | member[MEDIUM_GROUP] | member[LOW_GROUP];
-  wire grant_pf_group = grant_group[HIGH_GROUP] || grant_group[MEDIUM_GROUP] ||
-      grant_group[LOW_GROUP];
+  reg [ROOM_W-1:0] hold_io;
+  reg [ROOM_W-1:0] hold_admin;
+  wire flight_urgent = |(mask_kept & member[URGENT_GROUP]);
   wire grant_pf_admin = grant_group[ADMIN_GROUP] && (admin_owner == FUNC_PF);
-  wire [NUM_Q-1:0] grant_same = ({NUM_Q{grant_group[ADMIN_GROUP]}} & admin_same) |
-      ({NUM_Q{grant_group[URGENT_GROUP]}} & (member[URGENT_GROUP] | pf_normal)) |
-      ({NUM_Q{grant_pf_group}} & pf_normal) | ({NUM_Q{grant_group[VF_GROUP]}} & vf_same) |
-      ({NUM_Q{grant_group[FALLBACK_GROUP]}} & fallback_same);
-  wire pf_normal_ample = wrr_mode ? ample_io_all[FUNC_PF] : tags_pf_ample_urgent;
+  wire pf_normal_ample = wrr_mode ? tags_func_ample_io[FUNC_PF] : tags_pf_ample_urgent;
+  wire pf_normal_held = flight_any[FUNC_PF] || (take && grant && grant_owner == FUNC_PF);
+  wire pf_urgent_held = flight_admin[FUNC_PF] || flight_urgent ||
+      (take && (grant_group[URGENT_GROUP] || grant_pf_admin));
 
   always @(*) begin
     admin_owner = FUNC_PF;
     for (k = 0; k < NUM_Q; k = k + 1) begin
       admin_owner = admin_owner | (owner_q[k] & {FUNC_W{cand_onehot[ADMIN_GROUP][k]}});
     end
-    for (k = 0; k < NUM_Q; k = k + 1) begin
-      admin_same[k] = owner_q[k] == admin_owner;
-    end
+    grant_owner = grant_group[ADMIN_GROUP] ? admin_owner :
+        grant_group[VF_GROUP] ? vf_owner : grant_group[FALLBACK_GROUP] ? fallback_owner : FUNC_PF;
     for (f = 0; f < ROOM_W; f = f + 1) begin
       flight_any[f]   = 1'b0;
       flight_admin[f] = 1'b0;
@@ -669,17 +695,27 @@ module nd_sqarb (
         end
       end
     end
-    flight_urgent = |(mask_kept & member[URGENT_GROUP]);
+  end
+
+  always @(*) begin
+    hold_io = {ROOM_W{1'b0}};
+    hold_admin = {ROOM_W{1'b0}};
+    for (f = 0; f < NUM_FUNC; f = f + 1) begin
+      hold_admin[f] = !tags_func_ample_admin[f] && (flight_admin[f] ||
+          (take && grant_admin && admin_owner == f[FUNC_W-1:0]));
+      hold_io[f] = !tags_func_ample_io[f] && (flight_any[f] ||
+          (take && grant && grant_owner == f[FUNC_W-1:0]));
+    end
+    hold_io[FUNC_PF] = !pf_normal_ample && pf_normal_held;
     for (k = 0; k < NUM_Q; k = k + 1) begin
       if (member[ADMIN_GROUP][k]) begin
-        flight_sq[k] = flight_admin[owner_q[k]];
+        block_d[k] = hold_admin[owner_q[k]];
       end else if (member[URGENT_GROUP][k]) begin
-        flight_sq[k] = flight_admin[FUNC_PF] || flight_urgent;
+        block_d[k] = !tags_pf_ample_urgent && pf_urgent_held;
       end else begin
-        flight_sq[k] = flight_any[owner_q[k]];
+        block_d[k] = hold_io[owner_q[k]];
       end
     end
-    block_d = ~ample & (flight_sq | (grant_same & {NUM_Q{take}}));
   end
 
   // Turns inside a VF. A VF takes one grant per round, and its SQs would
@@ -745,10 +781,8 @@ module nd_sqarb (
       pf_urgent_block_q <= 1'b0;
     end else begin
       block_q <= block_d;
-      pf_normal_block_q <= !pf_normal_ample && (flight_any[FUNC_PF] ||
-          (take && (grant_pf_group || grant_group[URGENT_GROUP] || grant_pf_admin)));
-      pf_urgent_block_q <= !tags_pf_ample_urgent && (flight_admin[FUNC_PF] || flight_urgent ||
-          (take && (grant_group[URGENT_GROUP] || grant_pf_admin)));
+      pf_normal_block_q <= hold_io[FUNC_PF];
+      pf_urgent_block_q <= !tags_pf_ample_urgent && pf_urgent_held;
     end
   end
 
@@ -1068,6 +1102,93 @@ module nd_sqarb (
         slot_used_q[k] <= take ? slot_used_q[k] + slot_debit[k] - slot_credit[k] :
             slot_used_q[k] - slot_credit[k];
       end
+    end
+  end
+
+  // credit flags of the next cycle, without a grant and with one of each class
+  reg [SLOT_CNT_W-1:0] slot_used_kept[0:NUM_CLS-1];
+  reg [SLOT_CNT_W-1:0] slot_used_granted[0:NUM_CLS-1];
+  reg [SLOT_CNT_W-1:0] slot_total_kept;
+  reg [SLOT_CNT_W-1:0] slot_total_granted;
+  reg [NUM_CLS-1:0] credit_kept;
+  reg [NUM_CLS-1:0] credit_granted[0:NUM_CLS-1];
+  reg [NUM_CLS-1:0] credit_next;
+  integer c;
+
+  always @(*) begin
+    slot_total_kept = slot_total_q - slot_credit_total;
+    slot_total_granted = slot_total_q + {{(SLOT_CNT_W - 1) {1'b0}}, 1'b1} - slot_credit_total;
+    for (k = 0; k < NUM_CLS; k = k + 1) begin
+      slot_used_kept[k] = slot_used_q[k] - slot_credit[k];
+      slot_used_granted[k] = slot_used_q[k] + {{(SLOT_CNT_W - 1) {1'b0}}, 1'b1} - slot_credit[k];
+    end
+    credit_kept = credit_flags(
+      tag_total_q - tag_credit_total,
+      tag_used_kept[CRD_ADMIN],
+      tag_used_kept[CRD_URGENT],
+      slot_total_kept,
+      slot_used_kept[CRD_ADMIN],
+      slot_used_kept[CRD_URGENT],
+      wrr_mode_d
+    );
+    credit_granted[CRD_ADMIN] = credit_flags(
+      tag_total_granted[CRD_ADMIN],
+      tag_used_granted[CRD_ADMIN],
+      tag_used_kept[CRD_URGENT],
+      slot_total_granted,
+      slot_used_granted[CRD_ADMIN],
+      slot_used_kept[CRD_URGENT],
+      wrr_mode_d
+    );
+    credit_granted[CRD_URGENT] = credit_flags(
+      tag_total_granted[CRD_URGENT],
+      tag_used_kept[CRD_ADMIN],
+      tag_used_granted[CRD_URGENT],
+      slot_total_granted,
+      slot_used_kept[CRD_ADMIN],
+      slot_used_granted[CRD_URGENT],
+      wrr_mode_d
+    );
+    credit_granted[CRD_NORMAL] = credit_flags(
+      tag_total_granted[CRD_NORMAL],
+      tag_used_kept[CRD_ADMIN],
+      tag_used_kept[CRD_URGENT],
+      slot_total_granted,
+      slot_used_kept[CRD_ADMIN],
+      slot_used_kept[CRD_URGENT],
+      wrr_mode_d
+    );
+    credit_next = credit_kept;
+    for (c = 0; c < NUM_CLS; c = c + 1) begin
+      if (take && grant && cls_dec[c]) begin
+        credit_next = credit_granted[c];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= credit_flags(
+          {TAGCNT_W{1'b0}},
+          {TAGCNT_W{1'b0}},
+          {TAGCNT_W{1'b0}},
+          {SLOT_CNT_W{1'b0}},
+          {SLOT_CNT_W{1'b0}},
+          {SLOT_CNT_W{1'b0}},
+          1'b0
+      );
+    end else if (ctl_clear) begin
+      credit_q <= credit_flags(
+          {TAGCNT_W{1'b0}},
+          {TAGCNT_W{1'b0}},
+          {TAGCNT_W{1'b0}},
+          {SLOT_CNT_W{1'b0}},
+          {SLOT_CNT_W{1'b0}},
+          {SLOT_CNT_W{1'b0}},
+          wrr_mode_d
+      );
+    end else begin
+      credit_q <= credit_next;
     end
   end
 
