@@ -721,8 +721,10 @@ module nd_sqarb (
   // Turns inside a VF. A VF takes one grant per round, and its SQs would
   // meet the VF group's pointer in the same order in every round, so each VF
   // SQ has a turn bit. A VF grant sets the bit of its SQ while another SQ of
-  // the function has work and no turn, and clears the bits of the function
-  // otherwise. An SQ with its bit set is skipped while such an SQ remains.
+  // the function has work and no turn. Otherwise it clears the bits of the
+  // function and starts the next set of turns with its own SQ marked, as
+  // long as another SQ of the function has work. An SQ with its bit set is
+  // skipped while an SQ of its function has work and no bit.
   // The check runs on the raw work, since room and holds are the same for
   // every I/O SQ of a VF.
   reg [NUM_Q-1:0] work_raw_q;
@@ -733,13 +735,17 @@ module nd_sqarb (
   wire [NUM_Q-1:0] turn_open = work_raw_q & member[VF_GROUP] & ~turn_q;
   wire vf_left = |(vf_same & turn_open & ~cand_onehot[VF_GROUP]);
   wire fallback_left = |(fallback_same & turn_open & ~cand_onehot[FALLBACK_GROUP]);
+  wire vf_other = |(vf_same & work_raw_q & ~cand_onehot[VF_GROUP]);
+  wire fallback_other = |(fallback_same & work_raw_q & ~cand_onehot[FALLBACK_GROUP]);
 
   always @(*) begin
     turn_d = turn_q;
     if (take && grant_group[VF_GROUP]) begin
-      turn_d = vf_left ? (turn_q | cand_onehot[VF_GROUP]) : (turn_q & ~vf_same);
+      turn_d = (vf_left ? turn_q : (turn_q & ~vf_same)) |
+          (cand_onehot[VF_GROUP] & {NUM_Q{vf_other}});
     end else if (take && grant_group[FALLBACK_GROUP]) begin
-      turn_d = fallback_left ? (turn_q | cand_onehot[FALLBACK_GROUP]) : (turn_q & ~fallback_same);
+      turn_d = (fallback_left ? turn_q : (turn_q & ~fallback_same)) |
+          (cand_onehot[FALLBACK_GROUP] & {NUM_Q{fallback_other}});
     end
     for (f = 0; f < ROOM_W; f = f + 1) begin
       turn_left[f] = 1'b0;

@@ -396,8 +396,9 @@ module tb;
 
   // Turns inside a VF, from the raw work registered in the cycle before.
   // A VF grant marks its SQ while another SQ of the function has work and
-  // no mark, and clears the function's marks otherwise. A marked SQ is
-  // skipped while such an SQ remains.
+  // no mark. Otherwise it clears the function's marks and marks its SQ
+  // again if another SQ of the function has work. A marked SQ is skipped
+  // while an SQ of its function has work and no mark.
   bit turn[NUM_Q];
   bit skip[NUM_Q];
 
@@ -411,11 +412,15 @@ module tb;
       if (open[q]) left[owner[q]] = 1;
     end
     if (granted >= 0) begin
-      for (int q = 0; q < NUM_Q; q++)
-      if (open[q] && q != granted && owner[q] == owner[granted]) others = 1;
-      if (others) turn[granted] = 1;
-      else
+      bit busy = 0;
+      for (int q = 0; q < NUM_Q; q++) begin
+        if (q == granted || !vf_member(q) || owner[q] != owner[granted]) continue;
+        if (open[q]) others = 1;
+        if (work_raw_prev[q]) busy = 1;
+      end
+      if (!others)
         for (int q = 0; q < NUM_Q; q++) if (vf_member(q) && owner[q] == owner[granted]) turn[q] = 0;
+      if (busy) turn[granted] = 1;
     end
     for (int q = 0; q < NUM_Q; q++) skip[q] = turn[q] && left[owner[q]];
   endtask
@@ -1924,6 +1929,53 @@ module tb;
     quota_finish(name, 12000);
   endtask
 
+  // Two I/O SQs of one VF beside full SQs of four more VFs, one SQE per
+  // grant. The first VF's lower SQ a is granted while its upper SQ b is
+  // empty, and b is rung while a's fetch is in flight, so b takes the next
+  // turn of the VF before a. The grant of a after that ends the VF's turns,
+  // and a must not be granted again before b, although the VF pointer
+  // reaches a first once the other VFs have been granted.
+  task automatic vf_turn_close();
+    int a = -1;
+    int b = -1;
+    int others [$];
+    quota_start(6, 0, NUM_TAGS, NUM_TAGS);
+    regs_arb_ab = 3'd0;
+    for (int q = 1; q < NUM_Q; q++) begin
+      if (owner[q] == 1 && !admin[q] && a < 0) a = q;
+      else if (owner[q] == 1 && !admin[q] && b < 0) b = q;
+      else if (owner[q] > 1 && !admin[q] && (others.size() == 0 || owner[others[$]] != owner[q]))
+        others.push_back(q);
+    end
+    cycle();
+    for (int round = 0; round < 20; round++) begin
+      int start = sq_grants[a];
+      fill(a, a, 6);
+      foreach (others[i]) fill(others[i], others[i], 1000000);
+      while (sq_grants[a] == start) cycle();
+      fill(b, b, 6);
+      repeat (200) cycle();
+      foreach (others[i]) fill(others[i], others[i], 0);
+      repeat (40) cycle();
+    end
+    $display(
+        "sqarb: VF turns ended by the lower SQ: SQs %0d and %0d, %0d reading fetches, %0d turns broken",
+        a, b, quota_reads, turn_breaks);
+    if (turn_breaks != 0 || quota_zero != 0) begin
+      $error("VF turns ended by the lower SQ: %0d turns broken, %0d fetches sized to zero",
+             turn_breaks, quota_zero);
+      errors++;
+    end
+    quota_on = 0;
+    for (int q = 0; q < NUM_Q; q++) begin
+      pending[q] = 0;
+      work_count[q] = 0;
+    end
+    repeat (300) cycle();
+    open_room();
+    repeat (3) cycle();
+  endtask
+
   task automatic func_tests();
     if (NUM_FUNC < 8 || NUM_IOQ < 16) begin
       $display("sqarb: function share phases skipped, they need 8 functions and 16 I/O SQs");
@@ -1947,6 +1999,11 @@ module tb;
     end else begin
       quota_vf(0);
       quota_vf(1);
+    end
+    if (NUM_FUNC < 6 || NUM_IOQ < 18) begin
+      $display("sqarb: VF turn phase skipped, it needs 6 functions and 18 I/O SQs");
+    end else begin
+      vf_turn_close();
     end
     func_release();
   endtask
