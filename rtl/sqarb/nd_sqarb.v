@@ -1172,27 +1172,13 @@ module nd_sqarb (
     end
   end
 
+  // Empty counters leave every class at least NUM_TAGS - 2R tags and 14
+  // slots, so all three flags are set after reset and after a clear.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_q <= credit_flags(
-          {TAGCNT_W{1'b0}},
-          {TAGCNT_W{1'b0}},
-          {TAGCNT_W{1'b0}},
-          {SLOT_CNT_W{1'b0}},
-          {SLOT_CNT_W{1'b0}},
-          {SLOT_CNT_W{1'b0}},
-          1'b0
-      );
+      credit_q <= {NUM_CLS{1'b1}};
     end else if (ctl_clear) begin
-      credit_q <= credit_flags(
-          {TAGCNT_W{1'b0}},
-          {TAGCNT_W{1'b0}},
-          {TAGCNT_W{1'b0}},
-          {SLOT_CNT_W{1'b0}},
-          {SLOT_CNT_W{1'b0}},
-          {SLOT_CNT_W{1'b0}},
-          wrr_mode_d
-      );
+      credit_q <= {NUM_CLS{1'b1}};
     end else begin
       credit_q <= credit_next;
     end

@@ -1874,6 +1874,17 @@ module tb;
     cycle();
   endtask
 
+  task automatic quota_stop();
+    quota_on = 0;
+    for (int q = 0; q < NUM_Q; q++) begin
+      pending[q] = 0;
+      work_count[q] = 0;
+    end
+    repeat (300) cycle();
+    open_room();
+    repeat (3) cycle();
+  endtask
+
   task automatic quota_finish(string name, int cycles);
     repeat (cycles) cycle();
     $display(
@@ -1884,14 +1895,7 @@ module tb;
              name, quota_zero, turn_breaks, quota_full_cycles);
       errors++;
     end
-    quota_on = 0;
-    for (int q = 0; q < NUM_Q; q++) begin
-      pending[q] = 0;
-      work_count[q] = 0;
-    end
-    repeat (300) cycle();
-    open_room();
-    repeat (3) cycle();
+    quota_stop();
   endtask
 
   // The PF alone with three full I/O SQs, in round robin, with every SQ
@@ -1966,14 +1970,7 @@ module tb;
              turn_breaks, quota_zero);
       errors++;
     end
-    quota_on = 0;
-    for (int q = 0; q < NUM_Q; q++) begin
-      pending[q] = 0;
-      work_count[q] = 0;
-    end
-    repeat (300) cycle();
-    open_room();
-    repeat (3) cycle();
+    quota_stop();
   endtask
 
   task automatic func_tests();
