@@ -482,6 +482,14 @@ and one slot at the grant, and get them back from the refund of SQEs that were
 not fetched (``sqfetch_rfd``), from every tag free and from every slot
 release.
 
+Stage 2 reads the three credit checks (admin, urgent, normal) from flops
+(``credit_q``). Each cycle we form them from the counts of the next cycle
+four times, for no grant and for a grant of each class, and the grant of
+the cycle only selects one set. The decision therefore starts from a
+register instead of the reserve and availability arithmetic, and the
+flags are exact in every cycle. The burst sizes are still formed from the
+counters, beside the decision.
+
 As an example take 1,024 tags (a reserve of 8) with 12 tags free, admin
 holding 3 tags and urgent holding none. What is left of the reserves is 5 for
 admin and 8 for urgent.
@@ -624,21 +632,25 @@ a time of each such kind, and each is sized from a count that shows every
 earlier grant, so it reads at least one SQE while its SQ has entries and its
 room flag is set. A function with ample room is granted as before.
 
-The held SQs are a vector ``block_d``, formed from the mask after the
-dones of the cycle (one OR over the SQs of each function, for all classes
-and for the admin SQs, then a multiplexer by owner) and from the grant of
-the cycle, which holds back the SQs of the granted SQ's function
-(``grant_same``). It is ANDed into the work register, so the searches pass
-over held SQs from the next candidate on, and is registered as ``block_q``,
-which stage 2 ANDs into the admin, VF and fallback candidates as it does
-the stop bits. The PF's normal and urgent SQs share two flags,
-``pf_normal_block_q`` and ``pf_urgent_block_q``, which stage 2 reads
-instead. A candidate registered in the cycle of a grant of its own function
-is the one that stage 2 can find held. For the PF it only means that the
-PF's turn passes to a VF. A held VF candidate still counts as present, so
-the round does not end, and the I/O turn goes unused in that cycle unless
-it is the PF's. The unit test counts these cycles, most of them in its
-phases with every VF at its quota.
+The holds are formed per function and then spread to the SQs. For each
+function we OR the mask after the dones of the cycle over its SQs (all of
+them, and its admin SQs alone), add the function of the grant of the
+cycle, and AND the result with the inverted ample flag. That gives one
+I/O hold and one admin hold per function, and for the PF an urgent hold
+(its admin and urgent grants) and a normal hold (any grant of the PF, with
+the ample flag that its normal SQs use in the current mode). A
+multiplexer by owner then picks the hold of every SQ into ``block_d``,
+which is ANDed into the work register, so the searches pass over held SQs
+from the next candidate on. ``block_d`` is also registered as
+``block_q``, which stage 2 ANDs into the admin, VF and fallback
+candidates as it does the stop bits. The PF's normal and urgent SQs use
+the registered holds ``pf_normal_block_q`` and ``pf_urgent_block_q``
+instead. A candidate registered in the cycle of a grant of its own
+function is the one that stage 2 can find held. For the PF it only means
+that the PF's turn passes to a VF. A held VF candidate still counts as
+present, so the round does not end, and the I/O turn goes unused in that
+cycle unless it is the PF's. The unit test counts these cycles, most of
+them in its phases with every VF at its quota.
 
 The first grant after a hold is decided one cycle later than the room
 flags need, because the hold clears with ``sqfetch_done``, five cycles
@@ -648,14 +660,24 @@ Inside a VF the turns need one more bit per SQ. A VF gets one grant per
 round, and its SQs meet the VF group's pointer in the same order in every
 round, so with two SQs next to each other the second was only ever
 granted in the cycle straight after the first, as a grant into debt. A held
-VF candidate breaks that pair. So every VF SQ has a turn bit (``turn_q``):
-a VF or fallback grant sets the bit of its SQ while another SQ of the same
-function has work and no bit, and clears the bits of the function
-otherwise. An SQ with its bit set is skipped by the VF, fallback and
-renewal searches (``skip_q``) while such an SQ remains. The check uses the
-raw work bits, registered in ``work_raw_q``, because the room and the holds
-are the same for every I/O SQ of a VF. When the only other SQ loses its
-work without a grant (a deleted SQ), the skip clears in the next cycle.
+VF candidate breaks that pair. So every VF SQ has a turn bit (``turn_q``).
+A VF or fallback grant sets the bit of its SQ while another SQ of the same
+function has work and no bit. Otherwise every SQ of the function has had
+its turn, so the grant clears the function's bits and sets its own bit
+again if another SQ of the function has work. An SQ with its bit set is
+skipped by the VF, fallback and renewal searches (``skip_q``) while an SQ
+of its function has work and no bit. The check uses the raw work bits,
+registered in ``work_raw_q``, because the room and the holds are the same
+for every I/O SQ of a VF. When the only other SQ loses its work without a
+grant (a deleted SQ), the skip clears in the next cycle.
+
+As an example take a VF with SQs 54 and 55 among 32 VFs. SQ 55 is granted
+while 54 has work, so 55 is marked. In the VF's next turn 54 is granted,
+which ends the set of turns. Had the grant cleared both bits, the VF
+pointer, which passes over the served VF for the rest of the round and
+then wraps, would reach 54 first in the round after and grant it again
+while 55 still held SQEs. With its own bit set again, 54 is skipped and
+55 goes next.
 
 A work change still reaches the grant register in three cycles. The served
 and debt bits add AND terms to the requests of the VF searches, as the
@@ -2427,7 +2449,10 @@ the MSI-X path the owner comes with the table answer and the function term
 of the mask is registered ahead, so the idle count stays at four. The
 urgent SQ of the PF waits behind at most one admin grant, as with one admin
 SQ, so its bound of 24 cycles holds with every queue of every function
-ringing. These counts are by design and are still to be measured by ``make
+ringing. Near the PF's quota the urgent SQ is also held until that admin
+grant's fetch ends (``sqfetch_done``, five cycles after the grant is
+taken). ``make top-sriov_urgent_quota`` measures the bound near the quota,
+but with no admin fetch in flight. These counts are by design and are still to be measured by ``make
 top-latency`` on a VF queue once the RTL exists.
 
 Timing at the slow corner allows about one 32-bit add per stage. SQE and CQE

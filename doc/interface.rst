@@ -409,7 +409,8 @@ SQs are fetched in this order:
    take turns.
 
 The admin SQs never take two grants in a row while an urgent SQ of the PF
-waits, so an urgent SQ waits behind one admin grant at most. A function
+waits, so an urgent SQ waits behind one admin grant at most. Near the PF's
+quota (below) it also waits until the fetch of that grant has ended. A function
 that holds its whole TAG_QUOTA is not granted. While an SQ of a group holds
 SQEs, no other SQ of that group gets two grants that read SQEs before it
 gets one, and no grant reads nothing because of the function's quota. The
@@ -422,9 +423,10 @@ While 8 functions each have full SQs, the grants over 1,000 commands are
 shared equally between them to within 5% (with AB = 0, so one command per
 grant, each function gets 119 to 131 commands). With larger bursts the
 shares stay within two bursts per function of equal. The arbiter misses no
-cycle while a function that is not at its quota has an SQ that can be
-fetched, except the cycle after a grant to a VF near its quota, which can
-go unused. A VF's SQ bursts use the PF's Arbitration Burst (FW_ARB.AB).
+cycle while a function that is not near its quota has an SQ that can be
+fetched. A function near its quota has one fetch in flight at a time
+(below), so its SQs wait until that fetch has ended, and the cycle after
+a grant to a VF near its quota can go unused. A VF's SQ bursts use the PF's Arbitration Burst (FW_ARB.AB).
 
 A function that gets an extra grant in one round sits out its turn in the
 next. When every function with work owes a turn, the round starts afresh
@@ -460,8 +462,11 @@ I/O SQs of a VF                  fewer than TAG_QUOTA - R
 A fetch reads no more SQEs than leave the count within that limit. A limit
 at or below 0 means no room, and a quota written below the count never
 wraps round to room. While fewer than 56 tags are left below a limit, the
-function has at most one fetch in flight that can take those tags, so each
-fetch is sized from a count that holds every earlier one. These limits keep an urgent SQ of the PF fetchable
+function is near its quota and has at most one fetch in flight that can
+take those tags, so each fetch is sized from a count that holds every
+earlier one. A TAG_QUOTA write acts on fetches sized after it, so a
+fetch in flight when the quota is lowered can still read nothing. These
+limits keep an urgent SQ of the PF fetchable
 while the PF's normal SQs fill its quota. Round robin has no urgent class,
 and its I/O SQs may use the urgent reserve of the shared pool as in a block
 without functions, so the PF alone holds as many tags as that block.
@@ -689,7 +694,9 @@ and (LPW + 1) over their sum, to within one burst per round, however many
 SQs each class has. A class with commands and credit left keeps its place in
 the round while its SQs have fetches in flight, so the arbiter can leave a
 cycle idle then. It leaves no cycle idle while a class with credit, or any
-class at the start of a round, has an SQ that can be fetched. The first
+class at the start of a round, has an SQ that can be fetched, unless the
+PF is near its TAG_QUOTA (Arbitration between functions). A class whose
+SQs all have fetches in flight never holds up the turn of a VF. The first
 fetch after an idle period is never held back by the weights.
 
 Each CQE carries DW0 and DW1 (0 for commands the hardware executes, as posted
