@@ -669,9 +669,10 @@ module nd_sqarb (
   reg [ROOM_W-1:0] flight_admin;
   reg [ROOM_W-1:0] hold_io;
   reg [ROOM_W-1:0] hold_admin;
+  reg [ROOM_W-1:0] ample_io_all;
   wire flight_urgent = |(mask_kept & member[URGENT_GROUP]);
   wire grant_pf_admin = grant_group[ADMIN_GROUP] && (admin_owner == FUNC_PF);
-  wire pf_normal_ample = wrr_mode ? tags_func_ample_io[FUNC_PF] : tags_pf_ample_urgent;
+  wire pf_normal_ample = wrr_mode ? ample_io_all[FUNC_PF] : tags_pf_ample_urgent;
   wire pf_normal_held = flight_any[FUNC_PF] || (take && grant && grant_owner == FUNC_PF);
   wire pf_urgent_held = flight_admin[FUNC_PF] || flight_urgent ||
       (take && (grant_group[URGENT_GROUP] || grant_pf_admin));
@@ -683,6 +684,10 @@ module nd_sqarb (
     end
     grant_owner = grant_group[ADMIN_GROUP] ? admin_owner :
         grant_group[VF_GROUP] ? vf_owner : grant_group[FALLBACK_GROUP] ? fallback_owner : FUNC_PF;
+    ample_io_all = {ROOM_W{1'b0}};
+    for (f = 0; f < NUM_FUNC; f = f + 1) begin
+      ample_io_all[f] = tags_func_ample_io[f];
+    end
     for (f = 0; f < ROOM_W; f = f + 1) begin
       flight_any[f]   = 1'b0;
       flight_admin[f] = 1'b0;
