@@ -29,7 +29,10 @@ R38 to R46. The plan for SR-IOV virtual functions was reviewed
 the same way before its specification was written, which gave S1 to S5,
 and a review of the SR-IOV specification before its RTL gave S6 to S18.
 The function reset of a VF was reviewed the same way before its RTL was
-written, which gave S19 to S31.
+written, which gave S19 to S31. The mends of the abort scope, the
+host-to-device packet of a Write, fetch grants at a function's quota, the
+weighted round robin with few SQs per class and the end of a walk were
+reviewed the same way before their RTL was written, which gave R47 to R59.
 Each row gives the failing case, its severity, the fix now in the design (or
 why there is none) and the test or run that covers it.
 
@@ -513,6 +516,139 @@ why there is none) and the test or run that covers it.
      - First list line states it.
      - ``dv/unit/ptrwalk`` (a look at a held walk, then a stream after the
        report)
+   * - R47
+     - A firmware abort is taken in the cycle after a matching tag was
+       freed, and the tag goes to a new SQE of the same SQ. A snapshot of
+       the tags in use taken then could still hold the freed tag, and the
+       scan would mark the new command.
+     - medium
+     - The snapshot is the active vector of the take cycle, and each bit
+       drops as soon as its tag stops being active, which comes before the
+       free, so a reused tag never carries it. The SQE in dispatch stage 1
+       is matched at the take.
+     - ``dv/unit/tags`` abort scope phase (CID reuse while the scan runs);
+       ``scan_marks_named`` and ``new_marks_named`` in ``nd_tags_chk``;
+       top-level ``abort_cid_reuse``, ``abort_meets_free`` (three seeds at
+       two builds)
+   * - R48
+     - The scope of an abort was given by the cycle the request is taken,
+       which no port shows, and the row of an abort meeting a back end done
+       said that the abort status always wins.
+     - low
+     - Requests that meet gives the rule at the ports: a command whose SQE
+       read is issued after FW_ABORT_STATUS has read BUSY 0 is never
+       aborted by that request. The abort status wins once the tag is
+       marked.
+     - top-level ``abort_late_sq``, ``abort_cid_reuse``,
+       ``abort_meets_free``
+   * - R49
+     - A back end that holds ``be_cmd_ready`` for a Write until its H2D
+       data appears deadlocks once the packet waits for the command
+       handshake.
+     - medium
+     - The interface requires the back end to take a Write command without
+       waiting for its H2D data. The first beat comes no earlier than the
+       cycle after the handshake.
+     - the back end model checks every H2D beat against its handshake in
+       every top-level run; ``h2d_before_cmd``, ``be_cmd_stall_mix`` (two
+       seeds, command stalls of up to 3,000 cycles)
+   * - R50
+     - A firmware host-to-device transfer queued behind a Write whose
+       command the back end holds waits with it, so the firmware command's
+       CQE waits on the back end command port.
+     - low
+     - The job queue stays in order, and the interface (Back end data)
+       states the wait.
+     - top-level ``fw_xfer_behind_write``
+   * - R51
+     - The PF holds most of its tags, so it is short of the ample margin. A
+       PF admin grant in flight then holds the urgent SQ until that grant's
+       fetch done, about five cycles beyond the one admin grant that the
+       urgent bound allows for.
+     - high
+     - None in the RTL. Letting the urgent SQ pass that hold would size
+       grants to zero again. The interface and the microarchitecture state
+       the extra wait. Measured, the urgent fetch stays well inside its 24
+       cycles.
+     - top-level ``urgent_quota_latency`` (200 urgent doorbells with the PF
+       within 80 tags of its quota: at most 15 cycles)
+   * - R52
+     - A function short of its ample margin has one fetch in flight at a
+       time. The interface said the arbiter misses no cycle while a
+       function below its quota has a fetchable SQ.
+     - medium
+     - Stage 2 passes the turn to a VF or the fallback, so a cycle is idle
+       only when nothing else can be granted. The interface sentence now
+       names the exception.
+     - ``dv/unit/sqarb`` cycle model (every idle cycle checked against the
+       model); top-level ``turn_quota_rr``, ``turn_quota_wrr``,
+       ``turn_quota_vf``
+   * - R53
+     - A TAG_QUOTA written below the tags held while grants of the function
+       are in flight can still size one of them to zero.
+     - low
+     - The interface says that a new quota acts on fetches sized after the
+       write.
+     - none, the text only
+   * - R54
+     - VF SQs b and c of one function lie apart. b is granted, c is skipped
+       because its function was served, and at the round end b is granted
+       again before c.
+     - low
+     - A turn bit per VF SQ. A VF grant marks its SQ while another SQ of the
+       function has work, and a marked SQ is skipped while such an SQ
+       remains.
+     - ``dv/unit/sqarb`` VF turn cases; top-level ``turn_quota_vf``
+   * - R55
+     - A VF SQ created with QPRIO high and kept full could make the PF's
+       high class look busy forever, so it would never spend its credit
+       and the PF's medium and low classes would starve.
+     - high
+     - None needed. A class has commands only through the SQs of the PF's
+       own weighted groups, and a VF SQ is in the VF group whatever its
+       QPRIO.
+     - none, not a fault of the design as built
+   * - R56
+     - With the PF in weighted round robin, high holding credit with its
+       SQs in flight and medium and low out of credit, the round end
+       would grant the PF's mechanism, which grants nothing.
+     - medium
+     - The PF counts as having a candidate only when one of its classes can
+       be granted now, so the round end grants the fallback. Near the
+       quota the idle cycles of R52 remain, as the interface states.
+     - ``dv/unit/sqarb`` cycle model; top-level ``wrr_no_idle``,
+       ``wrr_drain_midround``
+   * - R57
+     - A look of the list prefetch queued before a walk ends returns after
+       the CQE and starts a stream on the rest of the list, or looks at a
+       new walk of the reused tag.
+     - medium
+     - An over bit per tag, set when the walk leaves no length or fails and
+       when nd_rdma finishes the tag, cleared by a load. A look, a refill
+       or a late line of a walk that is over starts nothing.
+     - ``dv/unit/ptrwalk`` list end phase (Read, Write, held Read, with and
+       without tag reuse); ``no_list_read_after_walk`` in
+       ``nd_ptrwalk_chk``; top-level ``list_after_cqe_read``,
+       ``list_after_cqe_write``, ``list_after_cqe_held``
+   * - R58
+     - A list read decided before the walk ends waits for the host's AR
+       ready and is accepted after the CQE.
+     - medium
+     - Reads of the tag not yet presented end as failed reads with no bus
+       access. A read already presented cannot be withdrawn and is taken
+       when the host allows, so with AR held back it can still be accepted
+       after the CQE. This is a known issue.
+     - top-level ``list_after_cqe_ar_stall`` (a listed known failure)
+   * - R59
+     - If the end of a walk also dropped the first-line read of a held Read
+       whose tag an abort, a deletion or CC.EN clear had marked, the Read
+       would never be reported, never dispatched and its tag never freed.
+     - high
+     - First lines are still read whatever the abort mark, and a walk is
+       over only at its last segment or at nd_rdma's finish, so every hold
+       load gets its report.
+     - top-level ``sgl_hold_ccen``, ``sgl_read_cc_disable``,
+       ``cc_disable_mixed``
    * - S1
      - CC.SHN of a function ran the function's reset drain. A VF with Writes
        in the back end's cache and no command held reached SHST 10b at
