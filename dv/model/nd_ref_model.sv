@@ -369,6 +369,28 @@ module nd_ref_model
   // bursts of 16 beats queued ahead of the CQE, so it exempts the CQE too.
   localparam int CQE_STALL_WINDOW = 128;
   bit cqe_bound_check = 1;
+  // A completion waits for the host's head doorbell when its CQ fills after
+  // its data, and behind the parked completions of a CQ that was full a
+  // little before, which post first at about one per two cycles. So a CQ full
+  // at any time from CQ_FULL_WINDOW cycles before the data response exempts
+  // the CQE. The cycles are those of the CQE write that last filled each CQ
+  // and of the head doorbell that last gave it room.
+  localparam int CQ_FULL_WINDOW = 4096;
+  u64 cq_became_full[int];
+  u64 cq_full_end[int];
+
+  function automatic bit cq_full_near(int cqid, u64 b_cycle);
+    u64 from = (b_cycle > CQ_FULL_WINDOW) ? b_cycle - CQ_FULL_WINDOW : 0;
+    if (cq_table.exists(
+            cqid
+        ) && (cq_table[cqid].tail + 1) % cq_table[cqid].entries == cq_table[cqid].head)
+      return 1;
+    return (cq_became_full.exists(
+        cqid
+    ) && cq_became_full[cqid] >= from) || (cq_full_end.exists(
+        cqid
+    ) && cq_full_end[cqid] >= from);
+  endfunction
 
   // The CQE of a Read whose transfer ends in a bit bucket also waits for the
   // walk to reach the bucket and for its bytes to be dropped, which can come
@@ -515,6 +537,8 @@ module nd_ref_model
               c
           ) && !write_stall_near(
               c.last_b_cycle
+          ) && !cq_full_near(
+              c.cqid, c.last_b_cycle
           )) begin
         fail($sformatf(
              "model: CQE AW of SQ %0d CID %0d at %0d, %0d cycles after its last data B at %0d, target %0d",
@@ -529,6 +553,7 @@ module nd_ref_model
     end
     check_sqhd(c, c.got_sqhd);
     burst.cqe_cmd = c;
+    if ((q.tail + 1) % q.entries == q.head) cq_became_full[q.qid] = burst.start;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -941,7 +966,10 @@ module nd_ref_model
       int value = data[15:0];
       int posted = (q.tail - q.head + q.entries) % q.entries;
       int step = (value - q.head + q.entries) % q.entries;
-      if (value < q.entries && step <= posted) q.head = value;
+      if (value < q.entries && step <= posted) begin
+        if ((q.tail + 1) % q.entries == q.head && value != q.head) cq_full_end[qid] = cycle;
+        q.head = value;
+      end
     end
   endfunction
 
