@@ -256,6 +256,18 @@ cqe_meeting              four pairs, a vector for each CQ and
                          come within 8 cycles of its data response and
                          every MSI-X within its bound. The worst count
                          and the meetings at 9 are printed
+cqe_meeting_three        five pairs, a vector for each CQ and
+                         coalescing off. Three 512-byte Reads, on SQ 1
+                         or on SQs 1, 4 and 5, have their data
+                         responses held and then released in
+                         consecutive cycles, while two Flushes on SQ 2
+                         and SQ 3 get their dones from 14 cycles
+                         before to 4 after the first release, at host
+                         write latencies of 1 and 3 cycles (1,444
+                         meetings). Every CQE address must come within
+                         8 cycles of the last data response of its
+                         Read. The meetings, the worst count and the
+                         Reads at 9 are printed
 coal_threshold,          coalescing by threshold and timer, on many
 coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset
@@ -272,6 +284,19 @@ turn_flush_rr            round robin at AB = 2 with the PF at its I/O
                          tag limit, three SQs of 1,024 entries kept
                          full of Flushes whose dones take 1,500 to
                          2,500 cycles, an AER kept by firmware
+msix_flush_rr            the setup of turn_flush_rr with interrupts on,
+                         CQ q on vector q, coalescing off and host
+                         write responses at once: every message within
+                         its bound of the interface specification
+                         (section Interrupts). The worst latency of
+                         each class is printed
+msix_flush_rr_two,       the same on two and on four vectors
+msix_flush_rr_four
+msix_flush_rr_short      the same with dones after 100 to 400 cycles
+msix_flush_rr_slow_b     the same with host write responses after 3
+                         cycles
+msix_flush_rr_two_b20    two vectors with host write responses after
+                         20 cycles, as in turn_flush_rr
 turn_quota_rr,           TAG_QUOTA 200 for the PF and three SQs of
 turn_quota_wrr           256 entries kept full of 512-byte Reads,
                          under round robin and with every SQ medium

@@ -1526,6 +1526,7 @@ endtask
 `include "nd_tests_late.svh"
 `include "nd_tests_turns.svh"
 `include "nd_tests_review.svh"
+`include "nd_tests_msix.svh"
 
 // ---------------------------------------------------------------------
 // dispatch
@@ -1619,6 +1620,7 @@ task automatic run_test(string name);
       if (!found) run_late_test(name, found);
       if (!found) run_turn_test(name, found);
       if (!found) run_review_test(name, found);
+      if (!found) run_msix_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

@@ -441,3 +441,27 @@ list_after_cqe_ar_stall_SEEDS := 1 2
 TOP_TESTS += abort_meets_free
 abort_meets_free_SEEDS := 1 2 3
 abort_meets_free_PARAMS := - $(MIN_BUILD)
+
+# MSI-X bounds under bursts of Flush completions, one vector per CQ
+TOP_TESTS += msix_flush_rr
+msix_flush_rr_SEEDS := 1
+
+TOP_TESTS += msix_flush_rr_two
+msix_flush_rr_two_SEEDS := 1
+
+TOP_TESTS += msix_flush_rr_four
+msix_flush_rr_four_SEEDS := 1
+
+TOP_TESTS += msix_flush_rr_short
+msix_flush_rr_short_SEEDS := 1
+
+TOP_TESTS += msix_flush_rr_slow_b
+msix_flush_rr_slow_b_SEEDS := 1
+
+# the write latency of turn_flush_rr (20 cycles) on two vectors
+TOP_TESTS += msix_flush_rr_two_b20
+msix_flush_rr_two_b20_SEEDS := 1
+
+# CQE addresses of three Reads whose data responses come in consecutive cycles
+TOP_TESTS += cqe_meeting_three
+cqe_meeting_three_SEEDS := 1
