@@ -3,9 +3,10 @@
 // threshold or a sweep finds the timer expired. A fire reads the vector's
 // MSI-X table entry and sends one 4-byte write, or sets the vector's pending
 // bit when it is masked or the table port is busy. Pending unmasked vectors
-// take the port ahead of fresh fires in round-robin order, and a fire merges
-// into a pending vector. A message whose vector is masked by the time its
-// address leaves is dropped and the vector is left pending.
+// take the port ahead of fresh fires in round-robin order. A fire merges into
+// a pending vector, or into a message of its vector that is still queued. A
+// message whose vector is masked by the time its address leaves is dropped
+// and the vector is left pending.
 module nd_irq (
     clk,
     rst_n,
@@ -138,7 +139,9 @@ module nd_irq (
   reg irq_rd_pend;
   reg [Q_IDX_W-1:0] irq_rr_ptr;
   reg [NUM_Q-1:0] irq_ready_q;
+  reg [NUM_Q-1:0] irq_queued;
   wire [NUM_Q-1:0] irq_drop_dec;
+  wire [NUM_Q-1:0] irq_left_dec;
 
   // Room in the message queue is reserved at the table read, and every B
   // response has its tracker entry. The checker asserts both.
@@ -221,6 +224,10 @@ module nd_irq (
   wire irq_ev_run = |(irq_run & irq_ev_sel);
   wire irq_ev_masked = |(regs_msix_mask & irq_ev_sel);
 
+  // A fire of an unmasked vector whose message is still queued merges into
+  // it, because that message leaves after the fire.
+  wire irq_ev_merge = |(irq_queued & irq_ev_sel) && !irq_ev_masked;
+
   // timer sweep
   wire [Q_IDX_W-1:0] irq_sw_q = irq_sweep_idx;
   wire [NUM_Q-1:0] irq_sw_sel = q_onehot(irq_sw_q);
@@ -239,6 +246,7 @@ module nd_irq (
   wire irq_ev_at_thr = |(irq_at_thr & irq_ev_sel);
   wire irq_fire_ev = irq_ev && (!irq_ev_coal || irq_ev_at_thr || (irq_same && irq_sw_expire));
   wire irq_fire_sw = irq_sw_expire && !irq_same;
+  wire irq_sw_merge = |(irq_queued & irq_sw_sel) && !(|(regs_msix_mask & irq_sw_sel));
 
   wire [COAL_W-1:0] irq_ev_timer_next = !irq_ev_run ? irq_ev_time :
       (irq_same ? irq_ev_timer - 1'b1 : irq_ev_timer);
@@ -262,7 +270,8 @@ module nd_irq (
 
   wire irq_scan_found = irq_scan_any;
   wire irq_ready_masked = |(regs_msix_mask & irq_ready_q);
-  wire irq_fast = irq_fire_ev && !irq_ev_masked && irq_port_free && !irq_scan_found;
+  wire irq_fast = irq_fire_ev && !irq_ev_masked && !irq_ev_merge && irq_port_free &&
+      !irq_scan_found;
   wire irq_serve = irq_scan_found && irq_port_free && !irq_ready_masked;
   wire [Q_IDX_W-1:0] irq_rd_q = irq_scan_any ? irq_scan_q : irq_ev_q;
   assign irq_tbl_rd_valid = irq_fast || irq_serve;
@@ -271,9 +280,16 @@ module nd_irq (
   wire [NUM_Q-1:0] irq_ev_dec = irq_ev ? irq_ev_sel : {NUM_Q{1'b0}};
   wire [NUM_Q-1:0] irq_sw_dec = irq_sweep_act ? q_onehot(irq_sw_q) : {NUM_Q{1'b0}};
   wire [NUM_Q-1:0] irq_serve_dec = irq_tbl_rd_valid ? q_onehot(irq_rd_q) : {NUM_Q{1'b0}};
-  wire [NUM_Q-1:0] irq_set_want = (irq_fire_ev && !irq_fast ? irq_ev_dec : {NUM_Q{1'b0}}) |
-      (irq_fire_sw ? irq_sw_dec : {NUM_Q{1'b0}}) | irq_drop_dec;
+  wire [NUM_Q-1:0] irq_set_want =
+      (irq_fire_ev && !irq_fast && !irq_ev_merge ? irq_ev_dec : {NUM_Q{1'b0}}) |
+      (irq_fire_sw && !irq_sw_merge ? irq_sw_dec : {NUM_Q{1'b0}}) | irq_drop_dec;
   wire [NUM_Q-1:0] irq_want_next = (irq_want | irq_set_want) & ~irq_serve_dec & ~regs_vec_clear;
+
+  // A vector counts as queued from its table read until its message leaves
+  // the head. A read in a clear cycle belongs to the old owner and does not
+  // count, and only a message of the current owner clears the flag.
+  wire [NUM_Q-1:0] irq_queued_next = ((irq_queued & ~irq_left_dec) | irq_serve_dec) &
+      ~regs_vec_clear;
   wire [Q_IDX_W-1:0] irq_coal_q = regs_coal_vec[Q_IDX_W-1:0];
   wire [NUM_Q-1:0] irq_coal_dec = (regs_coal_wr_valid && (regs_coal_vec < VEC_COUNT)) ? q_onehot(
       irq_coal_q
@@ -310,6 +326,7 @@ module nd_irq (
       irq_run     <= {NUM_Q{1'b0}};
       irq_want    <= {NUM_Q{1'b0}};
       irq_ready_q <= {NUM_Q{1'b0}};
+      irq_queued  <= {NUM_Q{1'b0}};
     end else if (ctl_clear) begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
         irq_cnt[q] <= {COAL_W{1'b0}};
@@ -317,6 +334,7 @@ module nd_irq (
       irq_run     <= {NUM_Q{1'b0}};
       irq_want    <= {NUM_Q{1'b0}};
       irq_ready_q <= {NUM_Q{1'b0}};
+      irq_queued  <= {NUM_Q{1'b0}};
     end else begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
         if (regs_vec_clear[q]) begin
@@ -342,9 +360,12 @@ module nd_irq (
         end
       end
       // A read covers the pending bit and any fire of the same vector in the
-      // read cycle, because the message is read after that fire.
+      // read cycle, because the message is read after that fire. A pending
+      // vector whose message is still queued waits for it to leave, so no
+      // vector ever has two messages of one owner in flight.
       irq_want    <= irq_want_next;
-      irq_ready_q <= irq_want_next & ~regs_msix_mask;
+      irq_ready_q <= irq_want_next & ~regs_msix_mask & ~irq_queued_next;
+      irq_queued  <= irq_queued_next;
     end
   end
 
@@ -461,8 +482,12 @@ module nd_irq (
 
   // The vector enters the tracker a cycle after its address leaves, which
   // keeps the address handshake off the tracker's write enables. Its B
-  // response cannot return before that.
+  // response cannot return before that. The queued flag is cleared from the
+  // same register, so a fire in the cycle after the handshake still merges.
+  // Its response came at least two cycles before the decision, and the
+  // address is on the host port by then.
   reg irq_trk_push_q;
+  reg irq_trk_push_current_q;
   reg [VEC_W-1:0] irq_trk_push_vec_q;
   reg [FUNC_W-1:0] irq_trk_push_func_q;
   wire irq_trk_room = ({1'b0, irq_trk_count} + {{TRK_CNT_W{1'b0}}, irq_trk_push_q}) < TRK_ROOM;
@@ -470,19 +495,26 @@ module nd_irq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_trk_push_q <= 1'b0;
+      irq_trk_push_current_q <= 1'b0;
       irq_trk_push_vec_q <= {VEC_W{1'b0}};
       irq_trk_push_func_q <= {FUNC_W{1'b0}};
     end else begin
       irq_trk_push_q <= irq_aw_take;
+      irq_trk_push_current_q <= irq_msg_current;
       irq_trk_push_vec_q <= irq_msg_vec;
       irq_trk_push_func_q <= irq_msg_func;
     end
   end
 
+  assign irq_left_dec = irq_drop_dec | ((irq_trk_push_q && irq_trk_push_current_q) ? q_onehot(
+      irq_trk_push_vec_q[Q_IDX_W-1:0]
+  ) : {NUM_Q{1'b0}});
+
+  // message address
   assign irq_awvalid = irq_head_valid && !irq_msg_masked && irq_trk_room && irq_wq_in_ready;
-  assign irq_awaddr  = irq_msg_addr;
-  assign irq_awlen   = {AXI_LEN_W{1'b0}};
-  assign irq_awuser  = irq_msg_func;
+  assign irq_awaddr = irq_msg_addr;
+  assign irq_awlen = {AXI_LEN_W{1'b0}};
+  assign irq_awuser = irq_msg_func;
 
   // A message read by a fresh fire shows its address 3 cycles after the CQE
   // response. If the multiplexer holds it back in that first cycle, it can
