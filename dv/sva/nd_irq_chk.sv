@@ -2,11 +2,12 @@
 // for a vector that had a CQE event, never for a masked vector
 
 module nd_irq_chk #(
-    parameter int NUM_IOQ  = 128,
-    parameter int NUM_TAGS = 1024,
-    parameter int NUM_RD   = 48,
-    parameter int PRESCALE = 48000,
-    parameter int NUM_VF   = 32
+    parameter  int NUM_IOQ  = 128,
+    parameter  int NUM_TAGS = 1024,
+    parameter  int NUM_RD   = 48,
+    parameter  int PRESCALE = 48000,
+    parameter  int NUM_VF   = 32,
+    localparam int Q_IDX_W  = (NUM_IOQ + 1 > 1) ? $clog2(NUM_IOQ + 1) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +40,13 @@ module nd_irq_chk #(
     input logic [5:0] irq_trk_func,
     input logic irq_trk_push_q,
     input logic [5:0] irq_trk_push_func_q,
-    input logic [NUM_VF:0] irq_func_busy
+    input logic [NUM_VF:0] irq_func_busy,
+    input logic irq_fire_ev,
+    input logic [Q_IDX_W-1:0] irq_ev_q,
+    input logic irq_ev_merge,
+    input logic irq_fire_sw,
+    input logic [Q_IDX_W-1:0] irq_sw_q,
+    input logic irq_sw_merge
 );
 
   localparam int NUM_Q = NUM_IOQ + 1;
@@ -171,6 +178,92 @@ module nd_irq_chk #(
         assert (reads[irq_tbl_rd_vec] <= events[irq_tbl_rd_vec])
         else $error("%m: vector %0d sends more messages than it had CQE events", irq_tbl_rd_vec);
       end
+    end
+  end
+
+  // Merge rule. Messages leave the head in read order, taken or dropped, so
+  // the checker keeps its own list of reads. A read belongs to the owner of
+  // its vector if no clear of the vector has come in or since its cycle.
+  int owner_epoch[NUM_Q];
+  int read_vec[$];
+  int read_epoch[$];
+  int ahead[NUM_Q];
+  logic [NUM_Q-1:0] taken_prev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_vec.delete();
+      read_epoch.delete();
+      taken_prev <= '0;
+      for (int v = 0; v < NUM_Q; v++) begin
+        owner_epoch[v] = 0;
+        ahead[v] = 0;
+      end
+    end else begin
+      logic [NUM_Q-1:0] taken;
+      taken = '0;
+
+      // Every fire that neither reads nor leaves its vector pending rides on
+      // a message of the owner that leaves after it: one still ahead of the
+      // head, or one whose address was taken in the cycle before, which is on
+      // the host port by now.
+      if (irq_ev_merge) begin
+        merge_has_message :
+        assert (ahead[irq_ev_q] > 0 || taken_prev[irq_ev_q])
+        else $error("%m: CQE fire of vector %0d merged with no message queued", irq_ev_q);
+      end
+      if (irq_fire_sw && irq_sw_merge) begin
+        timer_merge_has_message :
+        assert (ahead[irq_sw_q] > 0 || taken_prev[irq_sw_q])
+        else $error("%m: timer fire of vector %0d merged with no message queued", irq_sw_q);
+      end
+
+      // A fire of an unmasked vector with a message of its owner still queued
+      // merges into it, so no vector has two such messages.
+      if (irq_fire_ev && !regs_msix_mask[irq_ev_q] && ahead[irq_ev_q] > 0) begin
+        merge_when_queued :
+        assert (irq_ev_merge)
+        else $error("%m: CQE fire of vector %0d not merged into its queued message", irq_ev_q);
+      end
+      if (irq_tbl_rd_valid && irq_tbl_rd_vec < NUM_Q) begin
+        one_message_per_vector :
+        assert (ahead[irq_tbl_rd_vec] == 0)
+        else $error("%m: second message of vector %0d read for one owner", irq_tbl_rd_vec);
+      end
+
+      if ((irq_awvalid && irq_awready) || irq_msg_drop) begin
+        if (read_vec.size() == 0) begin
+          leave_after_read :
+          assert (0)
+          else $error("%m: message of vector %0d leaves with no table read", irq_msg_vec);
+        end else begin
+          int v;
+          int epoch;
+          v = read_vec.pop_front();
+          epoch = read_epoch.pop_front();
+          leave_in_read_order :
+          assert (v == int'(irq_msg_vec))
+          else
+            $error("%m: message of vector %0d leaves, vector %0d was read first", irq_msg_vec, v);
+          if (v < NUM_Q && epoch == owner_epoch[v]) begin
+            ahead[v]--;
+            taken[v] = irq_awvalid && irq_awready;
+          end
+        end
+      end
+      if (irq_tbl_rd_valid && irq_tbl_rd_vec < NUM_Q) begin
+        read_vec.push_back(int'(irq_tbl_rd_vec));
+        read_epoch.push_back(regs_vec_clear[irq_tbl_rd_vec] ? -1 : owner_epoch[irq_tbl_rd_vec]);
+        if (!regs_vec_clear[irq_tbl_rd_vec]) ahead[irq_tbl_rd_vec]++;
+      end
+      for (int v = 0; v < NUM_Q; v++) begin
+        if (regs_vec_clear[v]) begin
+          owner_epoch[v]++;
+          ahead[v] = 0;
+          taken[v] = 1'b0;
+        end
+      end
+      taken_prev <= taken;
     end
   end
 
