@@ -80,8 +80,11 @@ module tb;
   logic [ADDR_W-1:0] tbl_addr[NUM_Q];
   logic [31:0] tbl_data[NUM_Q];
 
-  // model: a vector owes a message from its fire until its table read
+  // model: a vector owes a message from its fire until its table read, or
+  // until its queued message leaves when the fire may have merged into it
   logic owed[NUM_Q];
+  logic merge_maybe[NUM_Q];
+  int last_take[NUM_Q];
   logic exact;  // fires are known to the model (no coalescing)
   int reads[NUM_Q];
   int read_cycle[NUM_Q][$];
@@ -115,6 +118,8 @@ module tb;
   // a read whose vector has not been masked since, so its message cannot
   // have been dropped
   logic rd_live_q[$];
+  // a read whose address has been taken, the oldest of its vector first
+  logic rd_taken_q[$];
   // functions with such a message, or one waiting for its B response, that
   // was already there in the cycle before
   logic [NUM_FUNC-1:0] work_d1;
@@ -128,9 +133,21 @@ module tb;
   logic [31:0] last_word[NUM_Q];
   logic aw_alternate;
 
-  // events still waiting for a message read after them, by the cycle of the
-  // CQE event at the port
+  // events still waiting for a message address taken in their cycle or
+  // later, by the cycle of the CQE event at the port
   int wait_event[NUM_Q][$];
+
+  // Traffic class of the events in flight, as the interface bounds it, in
+  // cycles at the port of nd_irq (two less than from the CQE response to the
+  // host port). The class starts again once every event is answered and
+  // none came for 4 cycles.
+  logic classify;
+  int class_count;
+  int class_min_gap;
+  int class_last;
+  logic class_vectors[int];
+  int class_worst[3];
+  int class_checked;
 
   // nd_irq registers a CQE event before acting on it, so the model takes the
   // event a cycle after it is seen at the port
@@ -151,6 +168,36 @@ module tb;
     return regs_msix_mask[v] || pcie_msix_func_mask || !pcie_msix_enable;
   endfunction
 
+  function automatic logic any_waiting();
+    for (int v = 0; v < NUM_Q; v++) if (wait_event[v].size() != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // 0 idle, 1 paced, 2 burst
+  function automatic int class_kind();
+    if (class_count <= 1) return 0;
+    if (class_min_gap >= 2) return 1;
+    return 2;
+  endfunction
+
+  function automatic int class_bound();
+    int kind;
+    kind = class_kind();
+    return kind == 0 ? 2 : kind == 1 ? 4 : 2 * class_vectors.num() + 7;
+  endfunction
+
+  function automatic void class_event(int at, int v);
+    if (!any_waiting() && class_last + 4 <= at) begin
+      class_count   = 0;
+      class_min_gap = 1 << 30;
+      class_vectors.delete();
+    end
+    if (class_count > 0 && at - class_last < class_min_gap) class_min_gap = at - class_last;
+    class_count++;
+    class_last = at;
+    class_vectors[v] = 1'b1;
+  endfunction
+
   task automatic fail(string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
@@ -166,6 +213,7 @@ module tb;
     void'(rd_at_q.pop_front());
     void'(rd_word_q.pop_front());
     void'(rd_live_q.pop_front());
+    void'(rd_taken_q.pop_front());
     reads[v]--;
   endtask
 
@@ -173,6 +221,19 @@ module tb;
   function automatic int outstanding(int v);
     outstanding = 0;
     foreach (rd_vec_q[i]) if (rd_vec_q[i] == v) outstanding++;
+  endfunction
+
+  // reads of the vector whose address has not been taken, either never
+  // masked since (live) or perhaps dropped
+  function automatic void untaken(int v, output logic live, output logic maybe);
+    live  = 1'b0;
+    maybe = 1'b0;
+    foreach (rd_vec_q[i]) begin
+      if (rd_vec_q[i] == v && !rd_taken_q[i]) begin
+        if (rd_live_q[i]) live = 1'b1;
+        else maybe = 1'b1;
+      end
+    end
   endfunction
 
   // A spare cycle is offered only for a message whose address lost the cycle
@@ -228,17 +289,40 @@ module tb;
       if (exact) begin
         for (int v = 0; v < NUM_Q; v++) begin
           if (irq_pba[v] && !owed[v] && masked(v) && outstanding(v) > 0) continue;
+          // a merged fire leaves the vector pending only once its message is dropped
+          if (!irq_pba[v] && owed[v] && merge_maybe[v] && masked(v)) begin
+            logic live;
+            logic maybe;
+            untaken(v, live, maybe);
+            if (live || maybe) continue;
+          end
           if (irq_pba[v] !== (owed[v] && masked(v)))
             fail($sformatf(
                  "vector %0d: pending bit %0b, expected %0b", v, irq_pba[v], owed[v] && masked(v)));
         end
       end
 
+      // A fire of an unmasked vector merges into a message of the vector
+      // that is still queued, or whose address left in the cycle of the event
+      // at the port. A message read and never masked since must still be
+      // queued. One masked since may have been dropped, so the fire may merge
+      // or not.
       if (event_valid_d) begin
-        events[event_vec_d]++;
-        wait_event[event_vec_d].push_back(cycle - 1);
+        int v;
+        v = event_vec_d;
+        if (classify) class_event(cycle - 1, v);
+        if (exact) begin
+          logic live;
+          logic maybe;
+          untaken(v, live, maybe);
+          if (masked(v) || !(live || last_take[v] == cycle - 1)) begin
+            owed[v] = 1'b1;
+            merge_maybe[v] = merge_maybe[v] || (maybe && !masked(v));
+          end
+        end
+        events[v]++;
+        wait_event[v].push_back(cycle - 1);
         last_event_cycle = cycle;
-        if (exact) owed[event_vec_d] = 1'b1;
       end
       event_valid_d <= cq_irq_valid && !ctl_clear;
       event_vec_d   <= int'(cq_irq_vec);
@@ -255,12 +339,14 @@ module tb;
           if (reads[v] - outstanding(v) >= events[v])
             fail($sformatf("vector %0d: more messages than CQEs", v));
           owed[v] = 1'b0;
+          merge_maybe[v] = 1'b0;
           reads[v]++;
           read_cycle[v].push_back(cycle);
           rd_vec_q.push_back(v);
           rd_at_q.push_back(cycle);
           rd_word_q.push_back(tbl_data[v]);
           rd_live_q.push_back(1'b1);
+          rd_taken_q.push_back(1'b0);
           last_read_cycle = cycle;
         end
         regs_tbl_rd_addr <= tbl_addr[v];
@@ -285,6 +371,17 @@ module tb;
         if (v >= 0 && irq_awuser !== tbl_func[v])
           fail($sformatf(
                "vector %0d: message carries function %0d, owner %0d", v, irq_awuser, tbl_func[v]));
+        if (v >= 0) begin
+          int first;
+          first = -1;
+          foreach (rd_vec_q[i]) if (first < 0 && rd_vec_q[i] == v && !rd_taken_q[i]) first = i;
+          if (first >= 0) rd_taken_q[first] = 1'b1;
+          last_take[v] = cycle;
+          if (merge_maybe[v]) begin
+            owed[v] = 1'b0;
+            merge_maybe[v] = 1'b0;
+          end
+        end
       end
       if (irq_wvalid && irq_wready) begin
         w_data_q.push_back(irq_wdata);
@@ -319,13 +416,31 @@ module tb;
             void'(rd_vec_q.pop_front());
             void'(rd_word_q.pop_front());
             void'(rd_live_q.pop_front());
+            void'(rd_taken_q.pop_front());
             rd_at = rd_at_q.pop_front();
-            while (wait_event[v].size() > 0 && wait_event[v][0] < rd_at) begin
+            while (wait_event[v].size() > 0 && wait_event[v][0] <= at) begin
               int wait_cycles;
-              wait_cycles = at - wait_event[v].pop_front();
+              int event_at;
+              event_at = wait_event[v].pop_front();
+              wait_cycles = at - event_at;
               if (wait_cycles > worst_wait) begin
                 worst_wait = wait_cycles;
                 worst_wait_vec = v;
+              end
+              if (classify) begin
+                class_checked++;
+                if (wait_cycles > class_worst[class_kind()])
+                  class_worst[class_kind()] = wait_cycles;
+                if (wait_cycles > class_bound())
+                  fail($sformatf(
+                       "vector %0d: event at %0d answered at %0d, bound %0d (%0d events of %0d vectors)",
+                       v,
+                       event_at,
+                       at,
+                       class_bound(),
+                       class_count,
+                       class_vectors.num()
+                       ));
               end
             end
           end
@@ -453,8 +568,16 @@ module tb;
     rd_at_q.delete();
     rd_word_q.delete();
     rd_live_q.delete();
+    rd_taken_q.delete();
     work_d1 = '0;
     aw_alternate = 1'b0;
+    classify = 1'b0;
+    class_count = 0;
+    class_min_gap = 1 << 30;
+    class_last = -100;
+    class_vectors.delete();
+    class_worst = '{0, 0, 0};
+    class_checked = 0;
     worst_wait = 0;
     worst_wait_vec = -1;
     exp_err_vec.delete();
@@ -469,6 +592,8 @@ module tb;
       tbl_addr[v][1:0] = 2'b00;
       tbl_data[v] = $urandom;
       owed[v] = 1'b0;
+      merge_maybe[v] = 1'b0;
+      last_take[v] = -100;
       reads[v] = 0;
       events[v] = 0;
       msgs[v] = 0;
@@ -693,8 +818,10 @@ module tb;
       settle("vector clear queued");
     end
 
-    // two messages of the vector wait behind one of another vector, so the
-    // new mask meets them only after the clear has ended
+    // A message of the vector waits behind one of another vector, and a
+    // second CQE of the vector merges into it. The new mask meets it only
+    // after the clear has ended. A CQE of the new owner then needs a read of
+    // its own.
     setup();
     exact = 1'b0;
     v = 3;
@@ -705,8 +832,8 @@ module tb;
     repeat (3) @(posedge clk);
     cqe(v);
     repeat (6) @(posedge clk);
-    if (reads[1] != 1 || reads[v] != 2)
-      fail($sformatf("vector clear: %0d and %0d reads queued, expected 1 and 2", reads[1], reads[v]
+    if (reads[1] != 1 || reads[v] != 1)
+      fail($sformatf("vector clear: %0d and %0d reads queued, expected 1 and 1", reads[1], reads[v]
            ));
     @(negedge clk);
     regs_msix_mask[v] = 1'b1;
@@ -720,8 +847,16 @@ module tb;
     @(negedge clk);
     regs_msix_mask[v] = 1'b0;
     repeat (20) @(posedge clk);
-    if (reads[v] != 2 || msgs[v] != 0)
+    if (reads[v] != 1 || msgs[v] != 0)
       fail($sformatf("vector clear: %0d reads and %0d messages after the unmask", reads[v], msgs[v]
+           ));
+    cqe(v);
+    repeat (6) @(posedge clk);
+    if (read_cycle[v].size() != 2 || msgs[v] != 1)
+      fail($sformatf(
+           "vector clear: CQE of the new owner gave %0d reads and %0d messages",
+           read_cycle[v].size() - 1,
+           msgs[v]
            ));
     settle("vector clear deep");
   endtask
@@ -760,6 +895,45 @@ module tb;
            ));
     $display("%s: worst CQE event to message address %0d cycles over %0d vectors", name,
              worst_wait, vectors);
+  endtask
+
+  // Short bursts of back-to-back CQE events on three vectors, each followed
+  // soon after every event has its message by events one per two cycles,
+  // while the write mux gives nd_irq every other address cycle. Once the
+  // class starts again, the paced events must keep their own bound, whatever
+  // the burst before them left queued.
+  task automatic phase_burst_then_paced(int rounds);
+    setup();
+    aw_alternate = 1'b1;
+    classify = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      int burst;
+      int paced;
+      burst = $urandom_range(8, 3);
+      paced = $urandom_range(8, 3);
+      for (int i = 0; i < burst; i++) begin
+        @(negedge clk);
+        cq_irq_valid = 1'b1;
+        cq_irq_vec   = VEC_W'(1 + $urandom_range(2));
+      end
+      @(negedge clk);
+      cq_irq_valid = 1'b0;
+      while (any_waiting()) @(negedge clk);
+      repeat ($urandom_range(3)) @(negedge clk);
+      for (int i = 0; i < paced; i++) begin
+        cq_irq_valid = 1'b1;
+        cq_irq_vec   = VEC_W'(1 + (i + round) % 3);
+        @(negedge clk);
+        cq_irq_valid = 1'b0;
+        @(negedge clk);
+      end
+      repeat ($urandom_range(12)) @(negedge clk);
+    end
+    settle("burst then paced");
+    if (class_checked == 0) fail("burst then paced: no event checked against its bound");
+    $display(
+        "burst then paced: worst CQE event to message address %0d idle, %0d paced, %0d burst (%0d events)",
+        class_worst[0], class_worst[1], class_worst[2], class_checked);
   endtask
 
   // threshold, timer and the vector that is never coalesced
@@ -974,6 +1148,7 @@ module tb;
     phase_vec_clear();
     phase_burst("paced burst", 2, 64, 4);
     phase_burst("full burst", 1, 64, 2 * ((NUM_Q > 17 ? 16 : NUM_Q - 1) + 3) + 1);
+    phase_burst_then_paced(60);
     phase_random(3000);
     phase_random(3000);
     if (NUM_VF >= 3 && NUM_Q >= 4) phase_func_stop();
