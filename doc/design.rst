@@ -2089,12 +2089,13 @@ write multiplexer register (the answer is AW valid)   1
 A message that waits behind others in the queue gains nothing from the
 fall-through, so under bursts of CQE responses faster than one every two
 cycles the event register adds its cycle to the wait, which gives the bound
-of 2n + 9 cycles for n vectors in :doc:`interface`. The full burst of
-``make unit-irq`` sees 2n + 7 at the AW port of nd_irq.
+of 2n + 9 cycles for n vectors in :doc:`interface`, or 2n + 7 at the AW port
+of nd_irq. The full burst of ``make unit-irq`` sees 13 cycles there over 7
+vectors and 31 over 16.
 
 A fire that cannot be served at once, or any fire on a masked vector, sets the
-vector's pending bit, and events of a vector that wait for the same message
-merge into it. Pending unmasked vectors are served round robin, one per cycle
+vector's pending bit, and later events of the vector merge into it. Pending
+unmasked vectors are served round robin, one per cycle
 when the table port is free. The scan works on a flop vector of the pending
 bits masked with the masks of the cycle before, so a mask change reaches the
 129-way pick only a cycle late. In the cycle that a mask rises on any vector
@@ -2105,6 +2106,29 @@ bits of masked vectors. A 64-entry tracker keeps the vector of every message
 until its B response. The vector enters the tracker a cycle after the address
 handshake, which the response cannot overtake, and an error response sets
 CSTS.CFS and posts EV_MSIX_WR_ERR.
+
+A message still in the queue answers every later event of its vector,
+because its address leaves after them. So nd_irq keeps a queued flag per
+vector, set by the table read and cleared when a message of the vector
+leaves the head, taken or dropped. A fire of an unmasked vector whose flag
+is set merges into that message, with no table read and no pending bit.
+Threshold and timer fires merge the same way. If a mask later drops the
+message at the head, the drop sets the pending bit, so the merged events
+are still answered after the unmask. Take five CQE responses on vectors 1,
+2, 1, 3, 1 in consecutive cycles while the host holds back the message of
+vector 1. The queue then holds one message each for vectors 1, 2 and 3, and
+the last two responses of vector 1 merge. Without the flag the queue would
+hold five, and while CQE and MSI-X addresses alternate in the write
+multiplexer it drains no faster than new messages arrive, so paced
+responses after such a burst would wait behind messages that nobody needs.
+
+The flag of a taken message is cleared from the tracker push register, a
+cycle after the address handshake, which keeps the handshake off the 129
+flags. A fire in that cycle still merges. Its CQE response came at least two
+cycles earlier, and the address is on the host port by then. A pending
+vector whose flag is set stays out of the scan until its message has left,
+so no vector ever has two messages of one owner between table read and
+head.
 
 With functions nd_irq takes the mask of every vector from nd_regs with the
 function term already ORed in, so its one AND-OR check as a message leaves
@@ -2117,18 +2141,22 @@ tracker keeps it with the vector, so an error response sets CFS of the
 function the message was sent for (``irq_cfs_func``), even if the vector
 has moved since. nd_sqfetch likewise sets CFS of the SQ's owner on a failed
 SQE read.
-``regs_vec_clear`` clears the pending bit, count and timer of a vector that
-changes owner and turns its coalescing off. It is held two cycles, so a
-message of that vector that meets the new mask in those cycles is dropped
+``regs_vec_clear`` clears the pending bit, count, timer and queued flag of a
+vector that changes owner and turns its coalescing off. It is held two
+cycles, so a message of that vector that meets the new mask in those cycles is dropped
 rather than marked pending. A message can also wait longer than that in the
 message queue, behind one of another vector that the host holds back. To
 cover it, every vector has a generation bit that flips in the first cycle of
 its clear, and every message carries the generation of its table read (the
 old one for a read in a clear cycle). A message of an older generation that
-meets the mask is dropped without setting the pending bit. Two owner changes
-of one vector while an old message still waits bring the bit back to its old
-value, and that message would then set the pending bit of the new owner, so
-the new owner could see one spurious message after its unmask. No message
+meets the mask is dropped without setting the pending bit. The queued flag
+follows the same rule. A read in a clear cycle does not set it, and only a
+message of the current generation clears it as it leaves, so a CQE of the
+new owner never merges into a message read for the old one. Two owner
+changes of one vector while an old message still waits bring the bit back
+to its old value. That message would then set the pending bit of the new
+owner, or clear its queued flag early, so the new owner could see one
+spurious message. No message
 goes out under the wrong function in that case.
 
 ``irq_func_busy`` tells nd_ctl which functions have a message on its way.
