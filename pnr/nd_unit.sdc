@@ -39,8 +39,8 @@ lappend driver_share 55 {irq_tbl_rd_vec}
 lappend driver_share 50 {*_bvalid *_bresp}
 
 # through a unit from a valid: job choice of nd_rdma, and the MSI-X address
-# of nd_irq behind the table read of nd_regs
-lappend driver_share 50 {tags_rjob_ready regs_rjob_ready irq_awaddr}
+# and function of nd_irq behind the table read of nd_regs
+lappend driver_share 50 {tags_rjob_ready regs_rjob_ready irq_awaddr irq_awuser}
 
 # command record read of nd_tags, CQE data, idle of nd_sqfetch
 lappend driver_share 50 {tags_rec_sqid tags_rec_cqid tags_rec_cid tags_rec_status}
@@ -66,7 +66,7 @@ lappend driver_share 40 {tags_free_cls sqarb_sq_busy *_idle}
 lappend driver_share 35 {*_arready}
 
 # MSI-X table read of nd_regs
-lappend driver_share 35 {regs_tbl_rd_addr regs_tbl_rd_data}
+lappend driver_share 35 {regs_tbl_rd_addr regs_tbl_rd_data regs_tbl_rd_func}
 
 # reset synchronizer of nd_top and its tree to every unit
 lappend driver_share 35 {rst_n}
