@@ -307,6 +307,29 @@ module nd_axi_rd_mux_chk (
   ))
   else $error("%m: two AR taken at once");
 
+  // Addresses held in the slice. An s1 address is taken exactly when it can
+  // go straight to the output register and s0 is not waiting.
+  logic [1:0] ar_held;
+  wire ar_in_take = (s0_arvalid && s0_arready) || (s1_arvalid && s1_arready) ||
+      (s2_arvalid && s2_arready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ar_held <= 2'd0;
+    else ar_held <= ar_held + 2'(ar_in_take) - 2'(m_arvalid && m_arready);
+  end
+
+  ar_s1_straight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_arvalid && s1_arready |=> m_arvalid && {m_aruser, m_araddr} == $past(
+      {s1_aruser, s1_araddr}
+  ))
+  else $error("%m: walker AR not on the host port in the cycle after it was taken");
+
+  ar_s1_taken_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_arvalid && !s0_arvalid |-> s1_arready == (ar_held == 2'd0 || (ar_held == 2'd1 && m_arready)))
+  else $error("%m: walker AR taken into the spare register or held with the slice free");
+
   rready_high :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_rready)
   else $error("%m: RREADY low outside reset");

@@ -1,7 +1,8 @@
 // Host read multiplexer. AR goes to the host in fixed priority (s0, then s1,
-// then s2) through a register slice. Read data comes back through one
-// register and is steered by the source field of RID, since every source
-// takes its beats at once and RREADY stays high outside reset.
+// then s2) through a register slice, and an s1 address is taken only when it
+// goes straight into the slice's output register. Read data comes back
+// through one register and is steered by the source field of RID, since
+// every source takes its beats at once and RREADY stays high outside reset.
 
 module nd_axi_rd_mux (
     clk,
@@ -107,7 +108,13 @@ module nd_axi_rd_mux (
   wire gnt0 = s0_arvalid;
   wire gnt1 = s1_arvalid && !s0_arvalid;
   wire gnt2 = s2_arvalid && !s0_arvalid && !s1_arvalid;
-  wire ar_valid = s0_arvalid || s1_arvalid || s2_arvalid;
+
+  // A walker address never waits in the spare register of the slice, where
+  // it could reach the host long after the walk that asked for it has ended.
+  // It waits in the walker instead, which can still withdraw it. s2 stays
+  // behind a waiting s1, so the slice drains and s1 goes next.
+  wire s1_slice_free = ar_ready && (!m_arvalid || m_arready);
+  wire ar_valid = gnt0 || (gnt1 && s1_slice_free) || gnt2;
 
   wire [AR_W-1:0] ar_in = gnt0 ? {s0_aruser, s0_arid, s0_araddr, s0_arlen} :
                           gnt1 ? {s1_aruser, s1_arid, s1_araddr, s1_arlen} :
@@ -127,7 +134,7 @@ module nd_axi_rd_mux (
   );
 
   assign s0_arready = ar_ready && gnt0;
-  assign s1_arready = ar_ready && gnt1;
+  assign s1_arready = s1_slice_free && gnt1;
   assign s2_arready = ar_ready && gnt2;
   assign {m_aruser, m_arid, m_araddr, m_arlen} = ar_out;
   assign m_arsize = AXI_SIZE_32B;

@@ -1,13 +1,14 @@
 // nd_axi_rd_mux and nd_axi_wr_mux between three source models and a host
-// model. The host returns R beats of different IDs interleaved and applies
-// random back-pressure on AR, AW and W; each source checks that it gets
-// exactly its own beats, in order, and the host checks that W follows AW.
+// model, with random back-pressure and interleaved R beats
 
 module tb;
 
   parameter int CYCLES = 20000;
   parameter int HOST_READY_PCT = 60;
   parameter int SOURCE_VALID_PCT = 50;
+  // chance per cycle that a waiting source 1 address is withdrawn, as the
+  // walker does when the walk behind it ends
+  parameter int WITHDRAW_PCT = 3;
 
   localparam logic [7:0] WID[3] = '{8'h01, 8'h02, 8'h03};
   localparam int MAX_READS = 8;
@@ -217,6 +218,9 @@ module tb;
 
   read_t reads_out[3][$];
   int reads_issued[3];
+  int s1_withdrawn;
+  int s1_held_busy;
+  int s1_straight;
   logic [2:0] s_arready_q;
   int reads_done[3];
   int read_beats[3];
@@ -232,7 +236,12 @@ module tb;
       @(posedge rst_n);
       forever begin
         @(negedge clk);
-        if (s_arvalid[src] && s_arready_q[src]) s_arvalid[src] = 1'b0;
+        if (s_arvalid[src] && s_arready_q[src]) begin
+          s_arvalid[src] = 1'b0;
+        end else if (src == 1 && s_arvalid[src] && $urandom_range(99) < WITHDRAW_PCT) begin
+          s_arvalid[src] = 1'b0;
+          s1_withdrawn++;
+        end
         if (!s_arvalid[src] && !stop_issue && reads_out[src].size() < MAX_READS && $urandom_range(
                 99
             ) < SOURCE_VALID_PCT) begin
@@ -245,6 +254,41 @@ module tb;
           s_arvalid[src] = 1'b1;
         end
       end
+    end
+  end
+
+  // Source 1 goes only straight into the output register of the slice:
+  // with the slice empty, or holding one address that the host takes now.
+  int ar_slice_count;
+  int s1_taken_id;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_slice_count = 0;
+      s1_taken_id = -1;
+    end else begin
+      automatic bit s1_free = (ar_slice_count == 0) || (ar_slice_count == 1 && m_arready);
+      if (s1_taken_id >= 0 && !(m_arvalid && m_arid == 8'(s1_taken_id)))
+        fail(
+            $sformatf(
+            "source 1 AR of RID %h not on the host port a cycle after it was taken", 8'(s1_taken_id)
+            ));
+      s1_taken_id = -1;
+      if (s_arvalid[1] && !s_arvalid[0]) begin
+        if (s_arready[1] !== s1_free)
+          fail($sformatf(
+               "source 1 AR ready %b with %0d addresses in the slice, host ready %b",
+               s_arready[1],
+               ar_slice_count,
+               m_arready
+               ));
+        if (!s1_free) s1_held_busy++;
+      end
+      if (s_arvalid[1] && s_arready[1]) begin
+        s1_taken_id = s_arid[1];
+        s1_straight++;
+      end
+      ar_slice_count += $countones(s_arvalid & s_arready) - int'(m_arvalid && m_arready);
     end
   end
 
@@ -582,6 +626,11 @@ module tb;
     end
     $display("%0d R beats of another ID between beats of a burst, %0d W beats", interleaves,
              w_beats_total);
+    $display("%0d source 1 AR taken, %0d cycles held by a busy slice, %0d withdrawn", s1_straight,
+             s1_held_busy, s1_withdrawn);
+    // a host that is always ready leaves source 1 waiting only behind source 0
+    if (HOST_READY_PCT < 100 && s1_held_busy == 0) fail("no source 1 AR waited for a busy slice");
+    if (HOST_READY_PCT < 100 && s1_withdrawn == 0) fail("no source 1 AR was withdrawn");
     if (interleaves == 0) fail("R beats never interleaved");
     $display("%0d single-beat AWs checked, %0d of them behind bursts of source 2", ahead_checks,
              behind_bursts);
