@@ -71,7 +71,9 @@ module nd_ptrwalk_chk #(
     input logic [TAG_W-1:0] load_tag_w4,
     input logic rdma_fin_valid,
     input logic [TAG_W-1:0] rdma_fin_tag,
-    input logic [TAG_W-1:0] ar_tag
+    input logic [TAG_W-1:0] ar_tag,
+    input logic ar_stop,
+    input logic ar_abort
 );
 
   localparam int RSP_W = 64 + 13 + 3 + 8;
@@ -151,15 +153,30 @@ module nd_ptrwalk_chk #(
       })
   );
 
-  nd_hs_chk #(
-      .WIDTH(8 + 64 + 8)
-  ) u_ar (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(ptrwalk_arvalid),
-      .ready(ptrwalk_arready),
-      .data ({ptrwalk_arid, ptrwalk_araddr, ptrwalk_arlen})
-  );
+  // The list read address follows the handshake rules, except that a read
+  // waiting on AR may be withdrawn (End of a walk, below).
+  wire [79:0] ar_payload = {ptrwalk_arid, ptrwalk_araddr, ptrwalk_arlen};
+
+  ar_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ptrwalk_arvalid))
+  else $error("%m: list read valid is unknown");
+
+  ar_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ptrwalk_arvalid |-> !$isunknown(
+      ptrwalk_arready
+  ))
+  else $error("%m: list read ready is unknown while valid");
+
+  ar_payload_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ptrwalk_arvalid && !ptrwalk_arready |=> $stable(
+      ar_payload
+  ))
+  else $error("%m: list read payload changed before ready");
+
+  ar_payload_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ptrwalk_arvalid |-> !$isunknown(ar_payload))
+  else $error("%m: list read payload is unknown while valid");
 
   // requests waiting for their answer, oldest first
   localparam int PEND_MAX = 4;
@@ -403,8 +420,9 @@ module nd_ptrwalk_chk #(
 
   // End of a walk: its last or first error segment is presented to a mover,
   // or nd_rdma finishes the tag. From the second cycle after that no list
-  // read of the tag, walk or prefetch, is presented on AR until the tag's
-  // next load has passed w4. A read out before may still return.
+  // read of the tag, walk or prefetch, is presented or left waiting on AR
+  // until the tag's next load has passed w4. A read taken before may still
+  // return.
   logic [NUM_TAGS-1:0] walk_ended;
   logic [NUM_TAGS-1:0] walk_ended_two;
   logic rdma_rsp_seen;
@@ -434,9 +452,37 @@ module nd_ptrwalk_chk #(
     end
   end
 
+  // A read that waits on AR is withdrawn only once its walk ends, its tag is
+  // loaded again at w4, its function stops or (prefetch) its tag is marked.
+  // The walker sees the end at w4, up to two cycles before the segment shows
+  // at the mover port, so a withdrawal for the end is checked two cycles on.
+  logic [TAG_W-1:0] held_tag;
+  logic held_cause;
+  logic [1:0] cut_wait;
+  logic [TAG_W-1:0] cut_tag[2];
+
+  always @(posedge clk) begin
+    held_tag   <= ar_tag;
+    held_cause <= (load_w4 && load_tag_w4 == ar_tag) || ar_stop || (ptrwalk_arid[5] && ar_abort);
+    cut_tag[0] <= held_tag;
+    cut_tag[1] <= cut_tag[0];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_wait <= 2'b00;
+    end else begin
+      cut_wait[0] <= ar_held && !ptrwalk_arvalid && !held_cause && !walk_ended[held_tag];
+      cut_wait[1] <= cut_wait[0] && !walk_ended[cut_tag[0]];
+    end
+  end
+
+  ar_withdrawn_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_wait[1] |-> walk_ended[cut_tag[1]])
+  else $error("%m: list read of tag %0d withdrawn while its walk goes on", $sampled(cut_tag[1]));
+
   no_list_read_after_walk :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ptrwalk_arvalid && !ar_held |-> !walk_ended_two[ar_tag])
+  assert property (@(posedge clk) disable iff (!rst_n) ptrwalk_arvalid |-> !walk_ended_two[ar_tag])
   else
     $error(
         "%m: list read %h of tag %0d after its walk ended",
@@ -530,7 +576,10 @@ bind nd_ptrwalk nd_ptrwalk_chk #(
     .load_tag_w4(u_pipe.tag_w4),
     .rdma_fin_valid(rdma_fin_valid),
     .rdma_fin_tag(rdma_fin_tag),
-    .ar_tag(ptrwalk_arid[5] ? u_ahead.tag_q[ptrwalk_arid[4:3]] : u_fetch.tag_q[ptrwalk_arid[4:0]])
+    .ar_tag(ptrwalk_arid[5] ? u_ahead.tag_q[ptrwalk_arid[4:3]] : u_fetch.tag_q[ptrwalk_arid[4:0]]),
+    .ar_stop(ctl_func_stop[ptrwalk_aruser]),
+    .ar_abort(tags_abort_vec[ptrwalk_arid[5] ? u_ahead.tag_q[ptrwalk_arid[4:3]] :
+        u_fetch.tag_q[ptrwalk_arid[4:0]]])
 );
 
 // Refused refills: pending bits, the retry register and retries in the walk
@@ -931,8 +980,9 @@ bind nd_ptrwalk nd_ptrwalk_func_chk #(
 );
 
 // Stop of a function: no list, prefetch or first-line read of a function is
-// presented on AR when its stop bit was high two cycles before, and the busy
-// bit of a function is set while a read of it waits on AR or is outstanding.
+// presented or waiting on AR when its stop bit was high two cycles before,
+// and the busy bit of a function is set while a read of it waits on AR or is
+// outstanding.
 module nd_ptrwalk_stop_chk #(
     parameter  int NUM_VF   = 32,
     localparam int NUM_FUNC = NUM_VF + 1
@@ -948,12 +998,13 @@ module nd_ptrwalk_stop_chk #(
     input logic ptrwalk_rvalid,
     input logic [7:0] rd_rid,
     input logic rd_rlast,
-    input logic [NUM_FUNC-1:0] ptrwalk_func_busy
+    input logic [NUM_FUNC-1:0] ptrwalk_func_busy,
+    input logic ar_reg_valid,
+    input logic [5:0] ar_reg_func
 );
 
   logic [NUM_FUNC-1:0] stop_one;
   logic [NUM_FUNC-1:0] stop_two;
-  logic ar_waiting;
   logic [63:0] out;
   logic [5:0] out_func[64];
 
@@ -961,12 +1012,10 @@ module nd_ptrwalk_stop_chk #(
     if (!rst_n) begin
       stop_one <= '0;
       stop_two <= '0;
-      ar_waiting <= 1'b0;
       out <= '0;
     end else begin
-      stop_one   <= ctl_func_stop;
-      stop_two   <= stop_one;
-      ar_waiting <= ptrwalk_arvalid && !ptrwalk_arready;
+      stop_one <= ctl_func_stop;
+      stop_two <= stop_one;
       if (ptrwalk_rvalid && rd_rlast) out[rd_rid[5:0]] <= 1'b0;
       if (ptrwalk_arvalid && ptrwalk_arready) begin
         out[ptrwalk_arid[5:0]] <= 1'b1;
@@ -975,11 +1024,9 @@ module nd_ptrwalk_stop_chk #(
     end
   end
 
-  wire ar_new = ptrwalk_arvalid && !ar_waiting;
-
   no_read_of_stopped_function :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_new && int'(ptrwalk_aruser) < NUM_FUNC |-> !stop_two[ptrwalk_aruser])
+      ptrwalk_arvalid && int'(ptrwalk_aruser) < NUM_FUNC |-> !stop_two[ptrwalk_aruser])
   else $error("%m: list read of function %0d two cycles after its stop", ptrwalk_aruser);
 
   always @(posedge clk) begin
@@ -999,8 +1046,10 @@ module nd_ptrwalk_stop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |=> ptrwalk_func_busy == '0)
   else $error("%m: function busy after a clear");
 
-  // a busy bit needs a read of its function on AR or outstanding, now or in
-  // one of the two cycles before
+  // A busy bit needs a read of its function on AR or outstanding, now or in
+  // one of the two cycles before. A read withdrawn from AR, or one that never
+  // showed because its end came as it was loaded, still sits in the address
+  // register until it has ended, and counts as well.
   logic [NUM_FUNC-1:0] need;
   logic [NUM_FUNC-1:0] need_one;
   logic [NUM_FUNC-1:0] need_two;
@@ -1008,6 +1057,7 @@ module nd_ptrwalk_stop_chk #(
   always_comb begin
     need = '0;
     if (ptrwalk_arvalid && int'(ptrwalk_aruser) < NUM_FUNC) need[ptrwalk_aruser] = 1'b1;
+    if (ar_reg_valid && int'(ar_reg_func) < NUM_FUNC) need[ar_reg_func] = 1'b1;
     for (int id = 0; id < 64; id++) begin
       if (out[id] && int'(out_func[id]) < NUM_FUNC) need[out_func[id]] = 1'b1;
     end
@@ -1033,4 +1083,10 @@ module nd_ptrwalk_stop_chk #(
 
 endmodule
 
-bind nd_ptrwalk nd_ptrwalk_stop_chk #(.NUM_VF(NUM_VF)) u_ptrwalk_stop_chk (.*);
+bind nd_ptrwalk nd_ptrwalk_stop_chk #(
+    .NUM_VF(NUM_VF)
+) u_ptrwalk_stop_chk (
+    .*,
+    .ar_reg_valid(u_fetch.ar_valid_q),
+    .ar_reg_func (u_fetch.ar_func_q)
+);

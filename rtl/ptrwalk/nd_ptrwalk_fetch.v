@@ -9,8 +9,8 @@
 // an ID that no refill takes, while refills also wait they take turns with
 // them, and a line that has waited FIRST_LATE cycles with a free ID takes one.
 // A read of a stopped function or of a walk that is over is never put on the
-// bus: a walk read ends as a failed read and a prefetch read gets one failed
-// beat instead.
+// bus, even once it waits in the address register: a walk read ends as a
+// failed read and a prefetch read gets one failed beat instead.
 
 module nd_ptrwalk_fetch (
     clk,
@@ -224,8 +224,8 @@ module nd_ptrwalk_fetch (
   endfunction
 
   // The stop bit of each entry's function is registered, and so is the end
-  // of its walk, so a read decided in the cycle a stop rises or the walk
-  // ends still goes out a cycle later and none after. Such queued entries
+  // of its walk, so a read that the multiplexer takes in the cycle a stop
+  // rises or the walk ends still goes out and none after. Such queued entries
   // leave the pick and end one per cycle as failed reads, without a read on
   // the bus.
   reg [NUM_IDS-1:0] stop_q;
@@ -326,11 +326,25 @@ module nd_ptrwalk_fetch (
 
   // A held prefetch read of a stopped function is answered with one failed
   // last beat in a cycle without read data, which ends its pool line.
-  wire ar_open = !ar_valid_q || ptrwalk_arready;
-  wire ar_load = pick_found && ar_open;
   wire ahead_held_gone = ahead_held_stop_q || ahead_gone[ahead_held_index_q];
-  wire ar_ahead = !pick_found && ahead_held_q && !ahead_held_gone && ar_open;
   wire ahead_drop = ahead_held_q && ahead_held_gone && !ptrwalk_rvalid;
+
+  // Withdraw a waiting address whose walk has ended or whose function has
+  // stopped, since the host may hold ARREADY low for thousands of cycles. It
+  // ends like a queued read of its kind. The flags are registers, so ARVALID
+  // drops before the multiplexer can take the read.
+  wire ar_is_ahead = ar_id_q[RID_SLOT_W-1];
+  wire [ID_W-1:0] ar_walk_id = ar_id_q[ID_W-1:0];
+  wire [AHEAD_W-1:0] ar_ahead_index = ar_id_q[AHEAD_W-1:0];
+  wire ar_gone = ar_is_ahead ? ahead_gone[ar_ahead_index] :
+      (ended_q[ar_walk_id] || stop_q[ar_walk_id]);
+  wire ar_cut_walk = ar_valid_q && ar_gone && !ar_is_ahead;
+  wire ar_cut_ahead = ar_valid_q && ar_gone && ar_is_ahead && !ptrwalk_rvalid && !ahead_drop;
+  wire ar_cut = ar_cut_walk || ar_cut_ahead;
+
+  wire ar_open = !ar_valid_q || ptrwalk_arready || ar_cut;
+  wire ar_load = pick_found && ar_open;
+  wire ar_ahead = !pick_found && ahead_held_q && !ahead_held_gone && ar_open;
   assign ahead_ar_take = ahead_ar_valid && !ahead_held_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -423,6 +437,9 @@ module nd_ptrwalk_fetch (
         queued_q[drop_id] <= 1'b0;
         done_q[drop_id]   <= 1'b1;
       end
+      if (ar_cut_walk) begin
+        done_q[ar_walk_id] <= 1'b1;
+      end
       if (r_write && r_last_q) begin
         done_q[r_walk_id] <= 1'b1;
       end
@@ -456,6 +473,9 @@ module nd_ptrwalk_fetch (
     if (drop_found) begin
       err_q[drop_id] <= 1'b1;
     end
+    if (ar_cut_walk) begin
+      err_q[ar_walk_id] <= 1'b1;
+    end
   end
 
   // read address, one line per read
@@ -472,7 +492,7 @@ module nd_ptrwalk_fetch (
         ar_ptr_q   <= pick_id + 1'b1;
       end else if (ar_ahead) begin
         ar_valid_q <= 1'b1;
-      end else if (ptrwalk_arready) begin
+      end else if (ptrwalk_arready || ar_cut) begin
         ar_valid_q <= 1'b0;
       end
     end
@@ -490,7 +510,7 @@ module nd_ptrwalk_fetch (
     end
   end
 
-  assign ptrwalk_arvalid = ar_valid_q;
+  assign ptrwalk_arvalid = ar_valid_q && !ar_gone;
   assign ptrwalk_arid = {RID_SRC_PTRWALK, ar_id_q};
   assign ptrwalk_araddr = {ar_line_q, {LINE_SHIFT{1'b0}}};
   assign ptrwalk_arlen = LINE_BEATS_M1;
@@ -503,7 +523,7 @@ module nd_ptrwalk_fetch (
     end else if (clear) begin
       r_valid_q <= 1'b0;
     end else begin
-      r_valid_q <= ptrwalk_rvalid || ahead_drop;
+      r_valid_q <= ptrwalk_rvalid || ahead_drop || ar_cut_ahead;
     end
   end
 
@@ -515,6 +535,10 @@ module nd_ptrwalk_fetch (
       r_last_q <= rd_rlast;
     end else if (ahead_drop) begin
       r_id_q   <= {1'b1, {(RID_SLOT_W - 1 - AHEAD_W) {1'b0}}, ahead_held_index_q};
+      r_err_q  <= 1'b1;
+      r_last_q <= 1'b1;
+    end else if (ar_cut_ahead) begin
+      r_id_q   <= ar_id_q;
       r_err_q  <= 1'b1;
       r_last_q <= 1'b1;
     end
@@ -539,7 +563,8 @@ module nd_ptrwalk_fetch (
   always @(*) begin
     for (busy_index = 0; busy_index < NUM_IDS; busy_index = busy_index + 1) begin
       host_next[busy_index] = (host_q[busy_index] &&
-          !(r_write && r_last_q && r_walk_id == busy_index[ID_W-1:0])) ||
+          !(r_write && r_last_q && r_walk_id == busy_index[ID_W-1:0]) &&
+          !(ar_cut_walk && ar_walk_id == busy_index[ID_W-1:0])) ||
           (ar_load && pick_id == busy_index[ID_W-1:0]);
     end
     for (busy_index = 0; busy_index < AHEAD_ENTRIES; busy_index = busy_index + 1) begin

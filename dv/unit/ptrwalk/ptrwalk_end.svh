@@ -1,21 +1,55 @@
 // List reads after the end of a walk, included in tb
 
 // Commands whose list lines are watched once they have ended. A list line
-// of such a command may be presented on AR up to a cycle after the end and
-// never later, and the lines past the transfer that only a slow line points
-// to are never read at all.
+// of such a command may be on AR up to a cycle after the end and never
+// later, whether it is new there or has waited, and the lines past the
+// transfer that only a slow line points to are never read at all.
 cmd_t end_watched[$];
 u64 end_beyond[u64];
 int end_late_reads;
 int end_beyond_reads;
 int end_slow_after;
 int end_ahead_reads;
+int end_withdrawn;
 bit end_ar_waiting;
+bit end_wait_flagged;
+
+function automatic bit end_late_line(u64 line, output cmd_t late);
+  foreach (end_watched[i]) begin
+    if (end_watched[i].ended_at != 0 && cycle > end_watched[i].ended_at + 1) begin
+      foreach (end_watched[i].list_lines[k]) begin
+        if (end_watched[i].list_lines[k] == line) begin
+          late = end_watched[i];
+          return 1;
+        end
+      end
+    end
+  end
+  return 0;
+endfunction
 
 always @(posedge clk) begin
   if (!rst_n) begin
-    end_ar_waiting = 0;
+    end_ar_waiting   = 0;
+    end_wait_flagged = 0;
   end else begin
+    if (end_ar_waiting && !arvalid) end_withdrawn++;
+    if (arvalid && end_ar_waiting && !end_wait_flagged) begin
+      cmd_t late;
+      if (end_late_line(araddr & ~64'd63, late)) begin
+        end_late_reads++;
+        end_wait_flagged = 1;
+        fail($sformatf(
+             "%s tag %0d: list line %h still waits on AR at cycle %0d, its walk ended at %0d",
+             late.name,
+             late.tag,
+             araddr & ~64'd63,
+             cycle,
+             late.ended_at
+             ));
+      end
+    end
+    if (!arvalid || arready) end_wait_flagged = 0;
     if (arvalid && !end_ar_waiting) begin
       automatic u64 line = araddr & ~64'd63;
       if (end_beyond.exists(line)) begin
@@ -227,15 +261,54 @@ task automatic lists_after_end();
   end
   wait_idle();
 
+  // Reads and Writes whose lists run on past the transfer, with the host
+  // holding AR ready low for 200 to 2,000 cycles at a time. A stall also
+  // starts as the last line that a transfer needs is read, so that the read
+  // of the line after it still waits on AR when the walk ends.
+  reuse_pct = 0;
+  lat_min = 10;
+  lat_max = 60;
+  ar_ready_pct = 90;
+  end_withdrawn = 0;
+  ar_stall_on = 1;
+  fork
+    begin
+      while (ar_stall_on) begin
+        ar_stall = 0;
+        repeat ($urandom_range(100, 600)) @(posedge clk);
+        ar_stall = ar_stall_on;
+        repeat ($urandom_range(200, 2000)) @(posedge clk);
+      end
+      ar_stall = 0;
+    end
+  join_none
+  for (int round = 0; round < 16; round++) begin
+    cmd_t c;
+    bit   h2d = (round % 4 == 3);
+    c = make_end_list((round % 2) ? 2048 : 1024, 3 + round % 3, h2d, slow, beyond);
+    end_beyond.delete(beyond);
+    stall_after[slow-64] = 1;
+    end_watched.push_back(c);
+    submit(c, $sformatf("list under AR stalls %0d", round), h2d);
+    repeat ($urandom_range(0, 400)) @(posedge clk);
+    count++;
+  end
+  drain("list under AR stalls");
+  stall_after.delete();
+  ar_stall_on = 0;
+  wait (!ar_stall);
+  wait_idle();
+
   ar_ready_pct = old_ready;
   reuse_pct = 0;
   lat_min = old_min;
   lat_max = old_max;
   $display(
-      "end of walks: %0d watched commands, %0d ended before their late line came back, %0d of their lines read ahead",
-      count, end_slow_after, end_ahead_reads);
+      "end of walks: %0d watched commands, %0d ended before their late line came back, %0d of their lines read ahead, %0d waiting reads withdrawn",
+      count, end_slow_after, end_ahead_reads, end_withdrawn);
   if (end_slow_after == 0) fail("no late line came back after the end of its walk");
   if (end_ahead_reads == 0) fail("no line of a watched list was read ahead");
+  if (end_withdrawn == 0) fail("no waiting list read was withdrawn at the end of its walk");
   end_watched.delete();
   end_beyond.delete();
 endtask

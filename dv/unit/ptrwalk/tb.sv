@@ -57,7 +57,6 @@ module tb;
   int drops_ahead;
   logic [NUM_VF:0] stop_one = '0;
   logic [NUM_VF:0] stop_two = '0;
-  bit ar_waiting;
 
   // segment ports, index 0 rdma and 1 wdma
   logic req_valid[2];
@@ -188,6 +187,13 @@ module tb;
   // walk reads taken while this is set get no R data until released
   bit stall_reads;
 
+  // AR ready held low while set, and for a while after the read of a line
+  // in stall_after is taken
+  bit ar_stall;
+  bit ar_stall_on;
+  int unsigned ar_stall_left;
+  bit stall_after[u64];
+
   // extra latency of reads of given lines, to order the fills of one load
   int unsigned line_delay[u64];
 
@@ -201,8 +207,10 @@ module tb;
     end else begin
       read_t r;
       int ready_idx[$];
-      arready <= ($urandom_range(0, 99) < ar_ready_pct);
+      arready <= !ar_stall && ar_stall_left == 0 && ($urandom_range(0, 99) < ar_ready_pct);
+      if (ar_stall_left != 0) ar_stall_left--;
       if (arvalid && arready) begin
+        if (stall_after.exists(araddr)) ar_stall_left = $urandom_range(200, 2000);
         if (arlen != 1) fail($sformatf("list read of %0d beats", arlen + 1));
         if (araddr[5:0] != 0) fail($sformatf("list read at %h is not line aligned", araddr));
         if (arid[7:6] != 2'd1) fail($sformatf("list read ID %h has the wrong source", arid));
@@ -985,17 +993,14 @@ module tb;
     $finish;
   end
 
-  // No list read of a function is presented later than a cycle after its
-  // stop bit rose, and every read out is covered by the function's busy bit.
+  // No list read of a function is on AR later than a cycle after its stop
+  // bit rose, and every read out is covered by the function's busy bit.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      ar_waiting = 0;
-    end else begin
-      if (arvalid && !ar_waiting && aruser <= NUM_VF && stop_two[aruser])
+    if (rst_n) begin
+      if (arvalid && aruser <= NUM_VF && stop_two[aruser])
         fail($sformatf("list read %h of function %0d after its stop", araddr, aruser));
       if (arvalid && aruser <= NUM_VF && !func_busy[aruser])
         fail($sformatf("list read of function %0d on AR while it is not busy", aruser));
-      ar_waiting = arvalid && !arready;
       if ($countones(func_stop) > stop_most) stop_most = $countones(func_stop);
       if (dut.u_fetch.drop_found) drops_walk++;
       if (dut.u_fetch.ahead_drop) drops_ahead++;
