@@ -1756,8 +1756,9 @@ the pipeline sees at w4 of the operation that answers the last or the first
 error segment, and once nd_rdma finishes the tag (``rdma_fin``). The finish
 matters for a Write that nd_rdma stops asking for after a failed data read or
 an abort, because its walk never reaches its last segment. After that the
-walker reads no list line of the tag until the tag is loaded again, so no
-line of a command is read after its CQE, which always follows the end.
+walker puts no list read of the tag on the host port until the tag is loaded
+again, so no list read of a command is presented after its CQE, which always
+follows the end.
 
 We keep one over bit per tag (``over_q`` in ``nd_ptrwalk_pipe``), set by the
 finish and, from a register after w4, by the operation that ends the walk.
@@ -1783,18 +1784,34 @@ prefetch stream          dropped, with a flag that stays set until the
                          stream starts again
 held prefetch read       answered with one failed beat instead of going
                          on the bus
+read in the AR register  withdrawn and ended like a queued read of its
+                         kind (walk or prefetch)
 look                     starts no stream
 ======================== ==================================================
 
-The flags are registered, so a read decided in the cycle the walk ends still
-goes out in the next cycle, and none goes out after that. An ID that is taken
-in the cycle of a finish of its tag is flagged at once, because the refill
-that took it was decided before the finish. A load at w4 flags every queued
+The flags are registered, so a read that the read multiplexer takes in the
+cycle the walk ends still goes out, and none goes out after that. The
+multiplexer takes a list read only straight into its output register (`Host
+bus`_), so the read is on the host port in the next cycle. An ID that is
+taken in the cycle of a finish of its tag is flagged at once, because the
+refill that took it was decided before the finish. A load at w4 flags every queued
 read of its tag as well, so a read of the last walk never goes out under the
 new one.
 
-A read that is already on the bus comes back as usual. Its line lands in the
-line store or the pool, but a stream whose walk is over follows no pointer in
+A read in the AR register of ``nd_ptrwalk_fetch`` can wait there for
+thousands of cycles, behind SQE reads and while the host holds ARREADY low.
+ARVALID is the register's valid bit masked with the flag of its read (the
+end or stop flag of its read ID, or the dropped flag of its stream), so it
+falls in the cycle after the end, before the multiplexer can take the read.
+In that cycle a walk read ends as a failed read. A prefetch read gets one
+failed beat in the first cycle without read data. The register is free again
+in the same cycle. The handshake checker of the walker allows ARVALID to fall
+without ARREADY for these cases only.
+
+A read that is on the host port stays there until the host takes it, which
+can be after the CQE of its command (Nanded-NVMe interface specification,
+section Data pointers). A read that is already on the bus comes back as
+usual. Its line lands in the line store or the pool, but a stream whose walk is over follows no pointer in
 it, and a walk fill of a walk that is over starts no refill. If the tag has
 been loaded again meanwhile, the fill finds its slot not pending and only
 clears the slot's busy bit (First list line).
@@ -1804,15 +1821,17 @@ transfer, where the line of the first of them comes back 1,500 cycles after
 its read. The stream has read up to that line when the mover takes the last
 segment. When the line comes back, its Last Segment pointer is not followed
 and the second segment is never read. ``make unit-ptrwalk`` runs this list
-for Reads, Writes and held Reads, and also Writes that nd_rdma finishes
-early. The bound checker asserts the rule in every run: no list read of a
-tag is presented on AR from the second cycle after its last or first error
-segment is presented, or after nd_rdma finishes it, until a load of the tag
-has passed w4.
+for Reads, Writes and held Reads, for Writes that nd_rdma finishes early,
+and for Reads and Writes whose walks end while the host holds ARREADY low for
+200 to 2,000 cycles. The bound checker asserts the rule in every run: no
+list read of a tag is presented or waits on AR from the second cycle after
+its last or first error segment is presented, or after nd_rdma finishes it,
+until a load of the tag has passed w4.
 
 The cost is NUM_TAGS flops and a lookup in w1 next to that of the abort mark,
 a tag compare per read ID and per stream, and one more flop input to the
 refill decision at w4, so the timing of the walk pipeline is unchanged.
+ARVALID of the walker is a 32-way select and a gate behind its register.
 
 Host-to-device mover
 --------------------
@@ -2390,8 +2409,16 @@ Host bus
 
 The read multiplexer passes AR in fixed priority (nd_sqfetch, nd_ptrwalk,
 nd_rdma) through a register slice. nd_sqfetch and nd_ptrwalk are bounded by 16
-and 32 reads outstanding, so nd_rdma cannot starve. R comes back through one
-register and is steered by RID[7:6]. The write multiplexer passes AW in fixed
+and 32 reads outstanding, so nd_rdma cannot starve. A list read of nd_ptrwalk
+is taken only when it goes straight into the output register of the slice,
+that is, with the spare register empty and the output register empty or
+taken by the host in that cycle. Otherwise it waits in the walker, which can
+withdraw it when its walk ends (End of a walk), and nd_rdma waits behind it.
+nd_sqfetch keeps its priority and may still use the spare register, so the
+idle doorbell latency is unchanged. The ARREADY of nd_ptrwalk therefore
+follows the host's ARREADY within a few gates, as the AWREADY of the write
+multiplexer does. R comes back through one register and is steered by
+RID[7:6]. The write multiplexer passes AW in fixed
 priority (nd_irq, nd_cq, nd_wdma) through a register slice and queues the
 source of every AW, so W follows AW order one whole burst at a time. Each
 source may have a share of bursts whose AW has gone ahead of their last W beat

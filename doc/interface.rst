@@ -754,8 +754,10 @@ the descriptor that the transfer needs next, across Segment descriptors, and
 also lines that hold only descriptors past the transfer length. An error on
 such a read ends the command with 04h only when the transfer reaches that
 line. The host must leave a command's list in place until its CQE. The block
-reads no list line of a command once its transfer has ended, and so none
-after its CQE. A list read issued before that may still return.
+presents no list read of a command on AR once its transfer has ended, and so
+none after its CQE. A list read presented before that may still be accepted
+after the CQE, while the host holds ARREADY low, and its data may still
+return.
 
 Completion queues
 -----------------
