@@ -29,6 +29,10 @@ lappend driver_share 60 {regs_db_sq_wr regs_db_cq_wr}
 # vector mask tests of nd_irq, behind the function mask input of nd_top
 lappend driver_share 60 {irq_awvalid irq_pba irq_tbl_rd_valid irq_idle}
 
+# address ready of the read multiplexer to the walker, behind the host's AR
+# ready, since a walker read is taken only straight to the host port
+lappend driver_share 55 {ptrwalk_arready}
+
 # through a unit from the reset or the back end's done valid
 lappend driver_share 55 {tags_mb_ready regs_post_ready}
 
