@@ -23,6 +23,10 @@ lappend driver_share 70 {*_awready}
 # transfer end of nd_wdma in the cycle of the host's B response
 lappend driver_share 70 {wdma_fin_valid wdma_fin_err wdma_fin_sc}
 
+# function query ready of nd_tags, behind a tag free of nd_cq that takes the
+# same table port
+lappend driver_share 60 {regs_xfer_func_rd_ready}
+
 # doorbell commit of nd_regs behind the nd_qctx answer
 lappend driver_share 60 {regs_db_sq_wr regs_db_cq_wr}
 
