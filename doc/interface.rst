@@ -426,7 +426,8 @@ shares stay within two bursts per function of equal. The arbiter misses no
 cycle while a function that is not near its quota has an SQ that can be
 fetched. A function near its quota has one fetch in flight at a time
 (below), so its SQs wait until that fetch has ended, and the cycle after
-a grant to a VF near its quota can go unused. A VF's SQ bursts use the PF's Arbitration Burst (FW_ARB.AB).
+a grant to a VF near its quota can go unused. A VF's SQ bursts use the
+PF's Arbitration Burst (FW_ARB.AB).
 
 A function that gets an extra grant in one round sits out its turn in the
 next. When every function with work owes a turn, the round starts afresh
@@ -464,9 +465,9 @@ at or below 0 means no room, and a quota written below the count never
 wraps round to room. While fewer than 56 tags are left below a limit, the
 function is near its quota and has at most one fetch in flight that can
 take those tags, so each fetch is sized from a count that holds every
-earlier one. A TAG_QUOTA write acts on fetches sized after it, so a
-fetch in flight when the quota is lowered can still read nothing. These
-limits keep an urgent SQ of the PF fetchable
+earlier one. A TAG_QUOTA write acts on fetches sized after it, so a fetch
+in flight when the quota is lowered can still read nothing. These limits
+keep an urgent SQ of the PF fetchable
 while the PF's normal SQs fill its quota. Round robin has no urgent class,
 and its I/O SQs may use the urgent reserve of the shared pool as in a block
 without functions, so the PF alone holds as many tags as that block.
