@@ -719,9 +719,9 @@ the cycles in which its host memory holds fewer than 32 walk reads. It frees
 an ID at the last beat and takes it at the AR handshake, so its count runs a
 few cycles per refill ahead of the walker's. Every list line of these walks
 may be read only once, and none later than 16 cycles after its walk has
-ended by its last segment or an abort mark. A held load whose first segment
-goes on past its single first line may read the next line only once the
-first is in.
+ended by its last segment, an abort mark or the finish of nd_rdma. A held
+load whose first segment goes on past its single first line may read the
+next line only once the first is in.
 
 A look of the list prefetch writes the pending bit of its tag like any other
 operation, and it must leave a refused refill pending. To steer a look onto a
@@ -749,7 +749,8 @@ line.
 
 The refused refill scenarios run alone, as the registration
 ``ptrwalk_refill`` (testbench parameter ``REFILL`` = 1), and ``ptrwalk`` runs
-all the others.
+all the others. The refused Writes of ``lists_after_end`` use the same holders
+but run in ``ptrwalk``, beside the other ends of a walk.
 
 Every load of the walker test gets a random function. Each answer on the
 write side must carry the function of its command, and each list read must
@@ -877,6 +878,12 @@ Scenario                 Stimulus and what it checks
                          more than 40 cycles on its list
 ``prefetched_lists``     short SGL segments behind 400-cycle reads, read ahead
                          by the list prefetch
+``lists_after_end``      SGL lists that run on past their transfers behind a
+                         slow line, Writes that stop asking and are finished
+                         by nd_rdma (four of them while their refills are
+                         refused with every ID held), and AR stalls as a
+                         walk ends, with no list line of a command on AR
+                         later than a cycle after the end of its walk
 ``small_commands``       512-byte commands at one per 48 cycles
 ``random_mix``           random commands, faults and aborts, with back
                          pressure and tags reused at once

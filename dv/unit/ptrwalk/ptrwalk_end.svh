@@ -189,6 +189,36 @@ task automatic end_reuse(bit h2d);
   submit(next, "list after a late line", h2d);
 endtask
 
+// Writes on PRP lists are refused their next line while holders keep every
+// walk read ID, and nd_rdma finishes each of them while the refill still
+// waits. The IDs come back only after the last finish, so a refill that
+// survives the finish can only go out after the end of its walk.
+task automatic finish_while_refused(output int finished);
+  cmd_t holders[$];
+  cmd_t writes [$];
+  cmd_t walks  [$];
+  finished = 0;
+  make_holders(holders);
+  for (int i = 0; i < 4; i++) writes.push_back(make_list_walk("write finished while refused", 1));
+  walks = {holders, writes};
+  prepare(walks);
+  hold_every_id(holders);
+  refuse(writes);
+
+  foreach (writes[i]) begin
+    if (!refused_by.exists(writes[i].want_line)) continue;
+    end_watched.push_back(writes[i]);
+    finish_early(writes[i]);
+    drop_refusal(writes[i].want_line);
+    finished++;
+  end
+  repeat (100) @(posedge clk);
+
+  release_all();
+  finish_walks(holders, "holders of the refused writes");
+  wait_idle();
+endtask
+
 task automatic lists_after_end();
   int unsigned old_min = lat_min;
   int unsigned old_max = lat_max;
@@ -196,6 +226,7 @@ task automatic lists_after_end();
   u64 slow;
   u64 beyond;
   int count = 0;
+  int refused_fins;
   lat_min = 10;
   lat_max = 60;
 
@@ -299,6 +330,10 @@ task automatic lists_after_end();
   wait (!ar_stall);
   wait_idle();
 
+  // Writes finished with their refill refused
+  finish_while_refused(refused_fins);
+  count += refused_fins;
+
   ar_ready_pct = old_ready;
   reuse_pct = 0;
   lat_min = old_min;
@@ -306,7 +341,10 @@ task automatic lists_after_end();
   $display(
       "end of walks: %0d watched commands, %0d ended before their late line came back, %0d of their lines read ahead, %0d waiting reads withdrawn",
       count, end_slow_after, end_ahead_reads, end_withdrawn);
+  $display("end of walks: %0d Writes finished by nd_rdma with a refused refill waiting",
+           refused_fins);
   if (end_slow_after == 0) fail("no late line came back after the end of its walk");
+  if (refused_fins == 0) fail("no Write was finished while its refill was refused");
   if (end_ahead_reads == 0) fail("no line of a watched list was read ahead");
   if (end_withdrawn == 0) fail("no waiting list read was withdrawn at the end of its walk");
   end_watched.delete();

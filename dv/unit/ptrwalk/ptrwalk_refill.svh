@@ -48,6 +48,12 @@ function automatic void own_lines(cmd_t c);
   foreach (c.list_lines[i]) line_owner[c.list_lines[i]] = c;
 endfunction
 
+function automatic void drop_refusal(u64 line);
+  refused_by.delete(line);
+  refused_wait.delete(line);
+  refused_late.delete(line);
+endfunction
+
 function automatic void note_refill_ar(read_t r);
   cmd_t c;
   if (r.id[5]) begin
@@ -89,9 +95,7 @@ function automatic void note_refill_ar(read_t r);
     refills_retried++;
     refused_last_wait = refused_wait[r.addr];
     if (refused_wait[r.addr] > refused_max_wait) refused_max_wait = refused_wait[r.addr];
-    refused_by.delete(r.addr);
-    refused_wait.delete(r.addr);
-    refused_late.delete(r.addr);
+    drop_refusal(r.addr);
   end
 endfunction
 
@@ -471,11 +475,7 @@ task automatic mark(cmd_t c);
   tags_abort_vec[c.tag] <= 1;
   c.abort_at = c.segs;
   c.ended_at = cycle;
-  if (refused_by.exists(c.want_line)) begin
-    refused_by.delete(c.want_line);
-    refused_wait.delete(c.want_line);
-    refused_late.delete(c.want_line);
-  end
+  if (refused_by.exists(c.want_line)) drop_refusal(c.want_line);
 endtask
 
 // the tags of the given walks go first to the next loads
