@@ -332,6 +332,7 @@ module tb;
     bit mb_fired;
     int route;
     int alloc_index;
+    longint take_cycle;
     int tag;
     bit accepted;
     bit pwl_done;
@@ -404,6 +405,16 @@ module tb;
   bit storm = 1'b0;
   bit storm_pending = 1'b0;
   int raced_aborts = 0;
+
+  // directed aborts around dispatch stage 1
+  bit stage1_watch = 1'b0;
+  bit stage1_named[int];
+  longint stage1_take = 0;
+  int stage1_held_writes = 0;
+  int stage1_requests = 0;
+  int stage1_named_new = 0;
+  int late_id = -1;
+  longint late_cycle = 0;
 
   longint cycle = 0;
   int errors = 0;
@@ -1318,11 +1329,27 @@ module tb;
         end
       end
 
+      // directed aborts: the commands a request names, from the model
+      if (stage1_watch && regs_abort_valid && regs_abort_ready) begin
+        window_t w;
+        w.sqid = int'(regs_abort_sqid);
+        w.by_cid = regs_abort_by_cid;
+        w.cid = int'(regs_abort_cid);
+        w.start = cycle;
+        stage1_take = cycle;
+        stage1_named.delete();
+        foreach (cmds[i]) begin
+          if (cmds[i].accepted && !cmds[i].finished && window_match(w, i)) stage1_named[i] = 1'b1;
+        end
+        if (dut.tags_new_valid && !dut.tags_new_grant) stage1_held_writes++;
+      end
+
       // SQE taken
       if (sqfetch_sqe_valid && sqfetch_sqe_ready) begin
         id = send_list.pop_front();
         untagged_count++;
         cmds[id].accepted = 1'b1;
+        cmds[id].take_cycle = cycle;
         cmds[id].alloc_index = alloc_count++;
         if (stop_before[cmds[id].func]) begin
           cmds[id].dropped = 1'b1;
@@ -1678,6 +1705,15 @@ module tb;
       wdma_fin_fw <= 1'b1;
       wdma_fin_err <= 1'b1;
       wdma_fin_sc <= SC_PRP_OFFSET;
+    end else if (late_id >= 0 && cycle + 1 == late_cycle) begin
+      // an nd_rdma error, which takes the table port from the next new entry
+      drop_event(rdma_events, late_id);
+      rdma_fin_valid <= 1'b1;
+      rdma_fin_tag <= TAG_W'(cmds[late_id].tag);
+      rdma_fin_fw <= 1'b0;
+      rdma_fin_err <= 1'b1;
+      rdma_fin_sc <= SC_DATA_XFER_ERR;
+      late_id = -1;
     end else if (order_flush >= 0 && cycle + 1 == order_cycle) begin
       order_wdma(order_read);
     end else if (order_flush >= 0 && cycle + 1 == order_cycle + 1) begin
@@ -1835,8 +1871,8 @@ module tb;
     end
   endtask
 
-  task automatic firmware_abort(input bit by_cid, input int sqid, input int cid);
-    @(negedge clk);
+  // a request raised at a falling edge and held until taken
+  task automatic abort_request(input bit by_cid, input int sqid, input int cid);
     regs_abort_valid = 1'b1;
     regs_abort_by_cid = by_cid;
     regs_abort_sqid = 8'(sqid);
@@ -1845,6 +1881,11 @@ module tb;
     while (!regs_abort_ready) @(posedge clk);
     @(negedge clk);
     regs_abort_valid = 1'b0;
+  endtask
+
+  task automatic firmware_abort(input bit by_cid, input int sqid, input int cid);
+    @(negedge clk);
+    abort_request(by_cid, sqid, cid);
   endtask
 
   task automatic release_holds();
@@ -1961,6 +2002,97 @@ module tb;
       cmds[second].hold = 1'b0;
       wait_quiet();
     end
+  endtask
+
+  // A firmware abort whose take falls near the take of an SQE of its SQ. The
+  // SQE is taken offset cycles after the request, so at -1 it waits in
+  // dispatch stage 1 for its table entry when the request is taken. It
+  // carries the CID of a by-CID request, unless other_cid has the request
+  // name a command already on the table. With write_late an nd_rdma error in
+  // the cycle before the request holds the table write over the request.
+  task automatic abort_stage1_phase(input bit by_cid, input int offset, input bit write_late,
+                                    input bit other_cid);
+    int sqid = 2;
+    int ids[$];
+    int late;
+    int stage;
+    int cid;
+    int held_writes = stage1_held_writes;
+    int lead_sqe = (offset > 1) ? offset - 1 : 0;
+    int lead_abort = lead_sqe + 1 - offset;
+    longint start;
+    wait_quiet();
+
+    // commands in flight on the target SQ and beside it
+    for (int i = 0; i < 3; i++) ids.push_back(pf_command(sqid));
+    for (int i = 0; i < 2; i++) ids.push_back(pf_command(1));
+    if (write_late) begin
+      late = plain_command(1);
+      cmds[late].sqe[7:0] = 8'h01;
+      cmds[late].route = predict_route(cmds[late].sqe, cmds[late].cls, cmds[late].func);
+      ids.push_back(late);
+    end
+    foreach (ids[i]) cmds[ids[i]].hold = 1'b1;
+    wait_dispatched(ids);
+
+    // The SQE source waits for its cue. A cue at a falling edge has the SQE
+    // taken two rising edges later, and a request raised there is taken at
+    // the next one.
+    send_pct = 0;
+    stage = pf_command(sqid);
+    cmds[stage].hold = 1'b1;
+    ids.push_back(stage);
+    cid = other_cid ? int'(cmds[ids[0]].sqe[31:16]) : int'(cmds[stage].sqe[31:16]);
+    stage1_watch = 1'b1;
+    @(negedge clk);
+    start = cycle;
+    if (write_late) begin
+      late_id = late;
+      late_cycle = start + lead_abort;
+    end
+    fork
+      begin
+        repeat (lead_sqe) @(negedge clk);
+        send_pct = 100;
+      end
+      begin
+        repeat (lead_abort) @(negedge clk);
+        abort_request(by_cid, sqid, cid);
+      end
+    join
+    wait_dispatched(ids);
+    stage1_watch = 1'b0;
+    send_pct = 60;
+    if (stage1_take != start + lead_abort + 1 || cmds[stage].take_cycle != start + lead_sqe + 2)
+      fail($sformatf(
+           "SQE taken in cycle %0d and request in %0d, aimed at %0d and %0d",
+           cmds[stage].take_cycle,
+           stage1_take,
+           start + lead_sqe + 2,
+           start + lead_abort + 1
+           ));
+    if (write_late && stage1_held_writes == held_writes)
+      fail("table write of the SQE in stage 1 not held over the request");
+    stage1_requests++;
+    if (stage1_named.exists(stage) && cmds[stage].take_cycle == stage1_take - 1) stage1_named_new++;
+
+    wait_cycles(SCAN_WAIT);
+    @(negedge clk);
+    foreach (ids[i]) begin
+      automatic int id = ids[i];
+      automatic bit named = stage1_named.exists(id);
+      if (tags_abort_vec[cmds[id].tag] !== named)
+        fail($sformatf(
+             "tag %0d of SQ %0d, taken %0d cycles after the request, has abort mark %0b",
+             cmds[id].tag,
+             cmds[id].sqid,
+             cmds[id].take_cycle - stage1_take,
+             tags_abort_vec[cmds[id].tag]
+             ));
+      if (named) cmds[id].abort_code = 7;
+    end
+    release_holds();
+    wait_quiet();
   endtask
 
   // a done and ctl_abort_all in cycles offset by -1, 0 or +1
@@ -2499,6 +2631,15 @@ module tb;
     abort_phase(1);
     abort_phase(2);
     abort_scope_phase(12);
+    for (int offset = -2; offset <= 1; offset++) begin
+      abort_stage1_phase(1'b0, offset, 1'b0, 1'b0);
+      abort_stage1_phase(1'b1, offset, 1'b0, 1'b0);
+    end
+    abort_stage1_phase(1'b0, -1, 1'b1, 1'b0);
+    abort_stage1_phase(1'b1, -1, 1'b1, 1'b0);
+    abort_stage1_phase(1'b1, -1, 1'b0, 1'b1);
+    $display("aborts near stage 1: %0d requests, %0d naming the SQE in stage 1, %0d writes held",
+             stage1_requests, stage1_named_new, stage1_held_writes);
     check_idle("end of aborts");
 
     // a done meeting ctl_abort_all
