@@ -13,6 +13,7 @@ module nd_tags_chk #(
     input logic sqfetch_sqe_valid,
     input logic sqfetch_sqe_ready,
     input logic [7:0] sqfetch_sqe_qid,
+    input logic [15:0] sqfetch_sqe_cid,
     input logic [5:0] sqfetch_sqe_func,
     input logic sqfetch_cnt_inc_valid,
     input logic [7:0] sqfetch_cnt_inc_qid,
@@ -54,6 +55,9 @@ module nd_tags_chk #(
     input logic [$clog2(NUM_TAGS)-1:0] regs_post_tag,
     input logic regs_abort_valid,
     input logic regs_abort_ready,
+    input logic regs_abort_by_cid,
+    input logic [7:0] regs_abort_sqid,
+    input logic [15:0] regs_abort_cid,
     input logic mark_valid,
     input logic [$clog2(NUM_TAGS)-1:0] mark_tag,
     input logic mark_del,
@@ -444,6 +448,62 @@ module nd_tags_chk #(
     end
   end
 
+  // A firmware abort names an SQE that holds a tag but has no table entry yet
+  // when the request is taken, so that entry must go in marked, in the cycle
+  // of the request or later.
+  logic [15:0] tag_cid[NUM_TAGS];
+  logic [NUM_TAGS-1:0] entered;
+  logic [NUM_TAGS-1:0] new_named;
+  logic [NUM_TAGS-1:0] new_named_now;
+
+  always_comb begin
+    new_named_now = new_named;
+    if (regs_abort_valid && regs_abort_ready) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (in_use[t] && !entered[t] && tag_sqid[t] == regs_abort_sqid &&
+            (!regs_abort_by_cid || tag_cid[t] == regs_abort_cid))
+          new_named_now[t] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entered   <= '0;
+      new_named <= '0;
+    end else if (ctl_clear) begin
+      entered   <= '0;
+      new_named <= '0;
+    end else begin
+      automatic logic [NUM_TAGS-1:0] next_entered = entered;
+      automatic logic [NUM_TAGS-1:0] next_named = new_named_now;
+      if (new_write) begin
+        next_entered[new_tag] = 1'b1;
+        next_named[new_tag]   = 1'b0;
+      end
+      if (cq_free_valid) begin
+        next_entered[cq_free_tag] = 1'b0;
+        next_named[cq_free_tag]   = 1'b0;
+      end
+      if (drop_free_valid) begin
+        next_entered[drop_free_tag] = 1'b0;
+        next_named[drop_free_tag]   = 1'b0;
+      end
+      entered   <= next_entered;
+      new_named <= next_named;
+      if (sqfetch_sqe_valid && sqfetch_sqe_ready) tag_cid[alloc_tag] <= sqfetch_sqe_cid;
+    end
+  end
+
+  new_entry_named_marked :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      new_write && new_named_now[new_tag] && !stopped[new_tag] |-> new_mark)
+  else
+    $error(
+        "%m: new entry %0d, named by the firmware abort taken before its write, is not marked",
+        new_tag
+    );
+
 endmodule
 
 bind nd_tags nd_tags_chk #(
@@ -458,6 +518,7 @@ bind nd_tags nd_tags_chk #(
     .sqfetch_sqe_valid    (sqfetch_sqe_valid),
     .sqfetch_sqe_ready    (sqfetch_sqe_ready),
     .sqfetch_sqe_qid      (sqfetch_sqe_qid),
+    .sqfetch_sqe_cid      (sqfetch_sqe_data[31:16]),
     .sqfetch_sqe_func     (sqfetch_sqe_func),
     .sqfetch_cnt_inc_valid(sqfetch_cnt_inc_valid),
     .sqfetch_cnt_inc_qid  (sqfetch_cnt_inc_qid),
@@ -499,6 +560,9 @@ bind nd_tags nd_tags_chk #(
     .regs_post_tag        (regs_post_tag),
     .regs_abort_valid     (regs_abort_valid),
     .regs_abort_ready     (regs_abort_ready),
+    .regs_abort_by_cid    (regs_abort_by_cid),
+    .regs_abort_sqid      (regs_abort_sqid),
+    .regs_abort_cid       (regs_abort_cid),
     .mark_valid           (tags_mark_valid),
     .mark_tag             (tags_mark_tag),
     .mark_del             (tags_mark_del),
