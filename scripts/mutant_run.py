@@ -78,8 +78,11 @@ def first_check(tree, run):
     if not os.path.exists(log):
         return ""
     with open(log, errors="replace") as text:
-        for line in text:
-            if re.search(r"error|fatal|assert|watchdog|TEST FAILED", line, re.I) and not line.startswith("#"):
+        lines = [line for line in text if not line.startswith("#")]
+    # A message line comes first, because a test's own summary may mention errors.
+    for pattern in (r"^\s*(error|fatal)\b", r"error|fatal|assert|watchdog|TEST FAILED"):
+        for line in lines:
+            if re.search(pattern, line, re.I):
                 return " ".join(line.split())[:160]
     return ""
 
