@@ -1313,35 +1313,30 @@ module tb;
         end
       end
 
-      // firmware aborts during traffic
-      if (storm_pending && regs_abort_valid && regs_abort_ready) begin
+      // firmware aborts during traffic, and the commands a directed one names
+      if (regs_abort_valid && regs_abort_ready) begin
         window_t w;
         w.sqid = int'(regs_abort_sqid);
         w.by_cid = regs_abort_by_cid;
         w.cid = int'(regs_abort_cid);
         w.start = cycle;
-        windows.push_back(w);
-        foreach (cmds[i]) begin
-          if (cmds[i].accepted && !cmds[i].finished && cmds[i].abort_seen == 0 && window_match(
-                  w, i
-              ))
-            cmds[i].abort_seen = cycle;
+        if (storm_pending) begin
+          windows.push_back(w);
+          foreach (cmds[i]) begin
+            if (cmds[i].accepted && !cmds[i].finished && cmds[i].abort_seen == 0 && window_match(
+                    w, i
+                ))
+              cmds[i].abort_seen = cycle;
+          end
         end
-      end
-
-      // directed aborts: the commands a request names, from the model
-      if (stage1_watch && regs_abort_valid && regs_abort_ready) begin
-        window_t w;
-        w.sqid = int'(regs_abort_sqid);
-        w.by_cid = regs_abort_by_cid;
-        w.cid = int'(regs_abort_cid);
-        w.start = cycle;
-        stage1_take = cycle;
-        stage1_named.delete();
-        foreach (cmds[i]) begin
-          if (cmds[i].accepted && !cmds[i].finished && window_match(w, i)) stage1_named[i] = 1'b1;
+        if (stage1_watch) begin
+          stage1_take = cycle;
+          stage1_named.delete();
+          foreach (cmds[i]) begin
+            if (cmds[i].accepted && !cmds[i].finished && window_match(w, i)) stage1_named[i] = 1'b1;
+          end
+          if (dut.tags_new_valid && !dut.tags_new_grant) stage1_held_writes++;
         end
-        if (dut.tags_new_valid && !dut.tags_new_grant) stage1_held_writes++;
       end
 
       // SQE taken
