@@ -65,8 +65,10 @@ lappend driver_share 40 {qctx_cq_base qctx_cq_size qctx_cq_vec qctx_cq_ien}
 # through a unit from ctl_clear, an abort or the record ready of nd_cq
 lappend driver_share 40 {sqarb_gnt_ready sqfetch_sqe_ready regs_abort_ready cq_rpl_ready}
 
-# logic or a RAM read behind the register
+# logic or a RAM read behind the register, and the walker's AR valid behind
+# the ended and stopped flags of its read ID
 lappend driver_share 40 {regs_fws_tdata regs_fws_tlast sqfetch_arid sqfetch_araddr sqfetch_arlen}
+lappend driver_share 40 {ptrwalk_arvalid}
 lappend driver_share 40 {wdma_wdata wdma_wstrb wdma_wlast wdma_fin_tag wdma_fin_fw}
 lappend driver_share 40 {tags_free_cls sqarb_sq_busy *_idle}
 
