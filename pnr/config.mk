@@ -39,6 +39,11 @@ export CORE_UTILIZATION ?= 40
 ifeq ($(PNR_UNIT),ptrwalk)
   export CORE_UTILIZATION = 35
 endif
+# nd_tags with the abort snapshot left 69 router faults, 29 of them shorts on
+# M6, at 40%.
+ifeq ($(PNR_UNIT),tags)
+  export CORE_UTILIZATION = 35
+endif
 # With a vector per function on many ports nd_ctl has 5,180 pins, which need
 # a perimeter of 249 um where 40% gives 205 um.
 ifeq ($(PNR_UNIT),ctl)
