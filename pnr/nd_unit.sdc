@@ -92,7 +92,7 @@ lappend driver_share 25 {sqfetch_ctx_rd_qid}
 lappend driver_share 20 {ctl_clear}
 
 # registers at the port, ahead of a path through the next unit
-lappend driver_share 15 {sqarb_gnt_valid sqarb_gnt_qid regs_msix_mask}
+lappend driver_share 15 {sqarb_gnt_valid sqarb_gnt_qid regs_msix_mask sqfetch_sqe_func}
 
 # Ports of nd_top keep its budget of 40% outside the chip, with wire_share
 # added for the wire to the unit.
