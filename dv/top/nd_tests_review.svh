@@ -290,18 +290,25 @@ function automatic int pf_tags_held();
   return model.sqes_fetched - model.cqes_checked;
 endfunction
 
+// The watch process below shares these with the test, so they sit outside the
+// task: the coverage simulator cannot write a task variable that a forked
+// process has taken.
+bit urgent_lba[u64];
+int unsigned urgent_sped;
+bit urgent_watching;
+
 task automatic test_urgent_quota_latency();
   int bounds[5] = '{10, 16, 20, 24, 32};
   int buckets[6] = '{0, 0, 0, 0, 0, 0};
   int unsigned near_rings = 0;
   int unsigned held_min = NUM_TAGS;
   longint held_sum = 0;
-  int unsigned sped = 0;
-  bit watching = 1;
-  bit urgent_lba[u64];
   int unsigned waited;
   nd_cmd c;
   max_cycles = 3_000_000;
+  urgent_sped = 0;
+  urgent_watching = 1;
+  urgent_lba.delete();
   wrr_boot('{-1, CLS_HIGH, CLS_HIGH, CLS_MEDIUM, CLS_MEDIUM, CLS_LOW, CLS_LOW}, 256);
   set_feature(FID_ARBITRATION, arb_value(3, 7, 7, 7));
   backend.min_latency = 3000;
@@ -309,13 +316,13 @@ task automatic test_urgent_quota_latency();
 
   // the done of each urgent Flush is due at once
   fork
-    while (watching) begin
+    while (urgent_watching) begin
       @(posedge clk);
       if (be_cmd_valid && be_cmd_ready && be_cmd_flush && urgent_lba.exists(be_cmd_slba)) begin
         automatic int tag = be_cmd_tag;
         #0.1;
         set_done_due(tag, cycle);
-        sped++;
+        urgent_sped++;
       end
     end
   join_none
@@ -378,7 +385,7 @@ task automatic test_urgent_quota_latency();
   backend.min_latency = 4;
   backend.max_latency = 60;
   settle(400000);
-  watching = 0;
+  urgent_watching = 0;
   wait fork;
 
   model.stat_sqe_ar.report();
@@ -388,7 +395,7 @@ task automatic test_urgent_quota_latency();
   $display(
       "FIGURE urgent_quota_latency: the PF held %0d or more tags at %0d of %0d rings (least %0d, mean %0.1f), %0d urgent dones sped",
       NUM_TAGS - URGENT_NEAR, near_rings, URGENT_RINGS, held_min, real'(held_sum) / URGENT_RINGS,
-      sped);
+      urgent_sped);
   expect_true(model.stat_sqe_ar.count == URGENT_RINGS, $sformatf(
               "urgent_quota_latency: %0d of %0d urgent doorbells timed",
               model.stat_sqe_ar.count,
