@@ -283,6 +283,13 @@ endtask
 // while the PF and 8 VFs run the random mix. No transaction of any VF is
 // presented after x + 6, and each done comes within the slowest drain plus
 // the clear steps of every VF, one after another.
+`ifdef ND_GATE_LEVEL
+task automatic test_flr_all_vfs();
+  $fatal(
+      1,
+      "test_flr_all_vfs: needs the host port checker bound in nd_top, not available on a netlist");
+endtask
+`else
 task automatic test_flr_all_vfs();
   localparam string NAME = "flr_all_vfs";
   localparam int VFS = 8;
@@ -355,6 +362,7 @@ task automatic test_flr_all_vfs();
   settle(400000);
   expect_func_traffic(NAME, 0, 1, 1);
 endtask
+`endif
 
 // ---------------------------------------------------------------------
 // a VF's CC.EN cleared
@@ -752,6 +760,12 @@ task automatic flr_case_writes();
 endtask
 
 // S29: SGL Reads of VF 1 whose list reads are still on the host
+`ifdef ND_GATE_LEVEL
+task automatic flr_case_lists();
+  $fatal(1,
+         "flr_case_lists: needs the host port checker bound in nd_top, not available on a netlist");
+endtask
+`else
 task automatic flr_case_lists();
   localparam string NAME = "flr_lists";
   u64 x;
@@ -780,6 +794,7 @@ task automatic flr_case_lists();
   host_mem.list_read_latency = -1;
   flr_case_end(NAME);
 endtask
+`endif
 
 // an FLR while firmware runs the deletion of an SQ of VF 1
 task automatic flr_case_deletion();

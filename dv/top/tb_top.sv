@@ -346,19 +346,24 @@ module tb;
           $display("vector %0d: vector control %h", v, pending);
         end
       model.report();
+`ifndef ND_GATE_LEVEL
       if (model.resets_taken > 0)
         $display(
             "host port: %0d data write bursts of a stopped VF after the bound",
             dut.u_flr_chk.late_data_bursts
         );
+`endif
       if (late_list_reads > 0)
         $display(
             "list reads after the CQE of their command: %0d, the latest %0d cycles after it",
             late_list_reads,
             late_list_worst
         );
-      total = errors + dut.u_inv_chk.faults + dut.u_func_chk.faults + dut.u_flr_chk.faults +
-          host.bar.bad_responses + firmware.bus.bad_responses;
+      total = errors + dut.u_inv_chk.faults + host.bar.bad_responses + firmware.bus.bad_responses;
+      // the function and reset checkers are bound to the RTL only
+`ifndef ND_GATE_LEVEL
+      total += dut.u_func_chk.faults + dut.u_flr_chk.faults;
+`endif
       $display("checks: %0d CQEs, %0d MSI-X, %0d data bytes; %0d back end commands, %0d dones",
                model.cqes_checked, model.msix_checked, model.data_bytes_checked,
                backend.commands_seen, backend.dones_sent);
