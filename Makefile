@@ -419,8 +419,10 @@ COV_BUILD_TIMEOUT ?= 3600
 
 # COV_SKIP leaves tests out, with the reason given in COV_SKIP_WHY. The two
 # weighted round robin runs of full weights ran past TEST_TIMEOUT in the
-# coverage build in two runs of make coverage, so they run in make test only.
-COV_SKIP ?= wrr_ab0_weights wrr_ab7_weights
+# coverage build in two runs of make coverage, and the runs of the back end's
+# long command stalls and of the AR stalls under list reads did in one, so
+# they run in make test only.
+COV_SKIP ?= wrr_ab0_weights wrr_ab7_weights be_cmd_stall_mix list_after_cqe_ar_stall
 COV_SKIP_WHY ?= past the run time limit in the coverage build, run by make test only
 
 # Top-level runs take the default build. A run of another parameter set is
