@@ -1449,8 +1449,17 @@ time it had, so the per-tag hold has no coverage figures yet.
 Mutants
 ~~~~~~~
 
-``make mutants`` ran all 30 rows of all eleven units in the CI run and
-killed every one. No row is waived. The ``caught_by`` column of
+In the last run of the CI entry point ``make mutants`` ran all 48 rows of
+the eleven units and killed 45. M40 is equivalent and M47 and M53 are
+waived, each with the reason in its status. M48 left the table with its
+line when the work register of nd_sqarb took the hold of the quota rule,
+and M51 was drawn in its place. M52 to M57 were drawn with ``--since`` on
+the lines changed for the abort snapshot, the H2D gate, the quota hold, the
+end of a walk and the MSI-X merge. M52 and M55 survived their first run and
+are killed by cases added for them (an abort taken while an SQE is in
+dispatch stage 1, and a Write finished by nd_rdma while its list refill
+waits for a read ID). The rest of this section is about earlier runs, when
+the table had 30 rows, all killed and none waived. The ``caught_by`` column of
 ``dv/mutants/mutants.csv`` holds the run and check that caught each row in
 the last run with ``MUTANT_FLAGS=--record``, which for M33 to M35 was a run
 of those three rows alone (``scripts/mutant_run.py --record M33 M34 M35``).
