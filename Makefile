@@ -168,10 +168,15 @@ run_init = $(if $(filter random,$($(RUN_TEST_$(1))_INIT)),$(call SIM_RANDOM_INIT
 result_files = $(addprefix $(BUILD)/test/,$(addsuffix .result,$(1)))
 
 # Every name in KNOWN_FAIL (tests) or COV_KNOWN_FAIL (tests or runs) has its
-# failure message as a regular expression in KNOWN_MSG_name. $(1) run, $(2) log.
-known_msg = $(or $(KNOWN_MSG_$(RUN_TEST_$(1))),$(KNOWN_MSG_$(1)))
-known_check = { [ -n '$(strip $(call known_msg,$(1)))' ] && \
-	scripts/known_failure.py $(2) '$(strip $(call known_msg,$(1)))'; }
+# failure message as a regular expression in KNOWN_MSG_name, and a unit run
+# the closing line of its testbench in KNOWN_CLOSING_name and the messages of
+# the bound checkers that it does not count in KNOWN_CHECKER_name.
+# $(1) run, $(2) log.
+known_var = $(or $($(1)_$(RUN_TEST_$(2))),$($(1)_$(2)))
+known_check = { [ -n '$(strip $(call known_var,KNOWN_MSG,$(1)))' ] && \
+	scripts/known_failure.py $(2) '$(strip $(call known_var,KNOWN_MSG,$(1)))' \
+	  $(if $(call known_var,KNOWN_CLOSING,$(1)),--closing '$(strip $(call known_var,KNOWN_CLOSING,$(1)))') \
+	  $(if $(call known_var,KNOWN_CHECKER,$(1)),--checker '$(strip $(call known_var,KNOWN_CHECKER,$(1)))'); }
 $(foreach n,$(KNOWN_FAIL) $(COV_KNOWN_FAIL),$(if $(KNOWN_MSG_$(n)),,$(error dv/known_issues.mk: $(n) has no KNOWN_MSG_$(n))))
 
 # A run passes on exit 0 with a TEST PASSED line. A failed run of a test

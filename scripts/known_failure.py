@@ -2,10 +2,12 @@
 """Decide whether a failed run is the listed failure of its test.
 
 A run counts as the listed failure only if it ended by itself with the
-testbench's closing line "TEST FAILED: N errors", every error message in its
-log matches the listed pattern, and N equals the number of those messages.
-A time-out, a crash, a checker fault that is counted without a message, or any
-other error message makes it a new failure.
+testbench's closing line ("TEST FAILED: N errors" by default), every error
+message in its log matches the listed pattern, and N equals the number of
+those messages that the testbench counts. Messages of bound checkers that a
+unit testbench does not count are named by --checker. A time-out, a crash, a
+checker fault that is counted without a message, or any other error message
+makes it a new failure.
 """
 
 import argparse
@@ -15,7 +17,7 @@ import sys
 # error lines of the two simulators: "ERROR: file:line: text" and
 # "[time] %Error: file:line: Assertion failed in scope: text"
 ERROR_LINE = re.compile(r"^(ERROR|FATAL): |%(Error|Fatal)(-[A-Z0-9_]+)?: ")
-CLOSING = re.compile(r"TEST FAILED: (\d+) errors")
+CLOSING = r"TEST FAILED: (\d+) errors"
 # the simulator's own stop after the closing line in a coverage build
 STOP_LINE = re.compile(r"%Error: .*Verilog \$stop$")
 
@@ -24,26 +26,30 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("log", help="log of the run")
     parser.add_argument("pattern", help="regular expression of the listed failure message")
+    parser.add_argument("--closing", default=CLOSING,
+                        help="closing line of the testbench, with the error count as group 1")
+    parser.add_argument("--checker", help="error messages of bound checkers the testbench does not count")
     args = parser.parse_args()
 
     listed = re.compile(args.pattern)
+    closing_line = re.compile(args.closing)
+    uncounted = re.compile(args.checker) if args.checker else None
     closing = None
     matched = []
     other = []
     with open(args.log, errors="replace") as log:
         for line in log:
             line = line.rstrip("\n")
-            if not ERROR_LINE.search(line):
-                continue
-            found = CLOSING.search(line)
+            found = closing_line.search(line)
             if found:
                 closing = int(found.group(1))
-            elif STOP_LINE.search(line):
                 continue
-            elif listed.search(line):
-                matched.append(line)
-            else:
+            if not ERROR_LINE.search(line) or STOP_LINE.search(line):
+                continue
+            if not listed.search(line):
                 other.append(line)
+            elif not (uncounted and uncounted.search(line)):
+                matched.append(line)
 
     verdict = None
     if closing is None:
