@@ -21,8 +21,10 @@ number of cycles. A test that fails and cannot be fixed at once is listed with
 a reason and its failure message in ``dv/known_issues.mk``. A failed run of it
 is reported apart and does not fail the target only when it reached its
 closing line and every error in its log is the listed message, once per error
-counted (``scripts/known_failure.py``). Any other error, a time-out or a crash
-fails the target as for any other test.
+counted (``scripts/known_failure.py``). A unit testbench that closes with
+another line names it in ``KNOWN_CLOSING_name``, and the messages of its
+bound checkers, which it does not count, in ``KNOWN_CHECKER_name``. Any
+other error, a time-out or a crash fails the target as for any other test.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
