@@ -83,8 +83,9 @@ endtask
 // ---------------------------------------------------------------------
 // Three 512-byte Reads have their data responses held and then released in
 // consecutive cycles, while two Flushes on other vectors get their dones from
-// 14 cycles before to 4 after the first release. The Reads sit on SQ 1 alone,
-// or on SQs 1, 4 and 5 so that each has a CQ and vector of its own.
+// 14 cycles before to 4 after the first release. In cqe_meeting_three the
+// Reads sit on SQ 1 alone, or on SQs 1, 4 and 5 so that each has a CQ and
+// vector of its own.
 localparam int TRIO_READS = 3;
 localparam int TRIO_FIRST = -14;
 localparam int TRIO_LAST = 4;
@@ -99,9 +100,28 @@ int unsigned trio_at_nine;
 int trio_worst;
 string trio_worst_case;
 
-task automatic cqe_trio_meeting(int write_latency, bit spread, int offset_a, int offset_b,
-                                ref u64 lba);
-  int read_sqs[TRIO_READS] = '{1, 1, 1};
+// SQs 1, 4 and 5 as "SQs 1, 4 and 5", and 1, 1 and 1 as "SQ 1"
+function automatic string trio_sq_names(int read_sqs[TRIO_READS]);
+  int distinct[$];
+  string names = "SQs";
+  foreach (read_sqs[i]) begin
+    bit seen;
+    seen = 0;
+    foreach (distinct[j]) if (distinct[j] == read_sqs[i]) seen = 1;
+    if (!seen) distinct.push_back(read_sqs[i]);
+  end
+  if (distinct.size() == 1) return $sformatf("SQ %0d", distinct[0]);
+  foreach (distinct[i]) begin
+    string separator;
+    separator = (i == 0) ? " " : (i == distinct.size() - 1) ? " and " : ", ";
+    names = {names, separator, $sformatf("%0d", distinct[i])};
+  end
+  return names;
+endfunction
+
+task automatic cqe_trio_meeting(string name, int write_latency, int read_sqs[TRIO_READS],
+                                int flush_sqs[2], int offset_a, int offset_b, ref u64 lba);
+  bit rung[int];
   nd_cmd reads[TRIO_READS];
   nd_cmd flush_a;
   nd_cmd flush_b;
@@ -114,11 +134,11 @@ task automatic cqe_trio_meeting(int write_latency, bit spread, int offset_a, int
   u64 first_b;
   u64 last_b;
   string took = "";
+  string sq_names = trio_sq_names(read_sqs);
   string what;
   host_mem.write_latency = write_latency;
   backend.min_latency = 4;
   backend.max_latency = 4;
-  if (spread) read_sqs = '{1, 4, 5};
 
   // one packet, and so one data write, per Read
   backend.min_packet_beats = 16;
@@ -130,11 +150,11 @@ task automatic cqe_trio_meeting(int write_latency, bit spread, int offset_a, int
     host.build_rw(reads[i], lba + 8 * i, 512, 0);
     host.submit(reads[i], 0);
   end
-  host.ring_sq(1);
-  if (spread) begin
-    host.ring_sq(4);
-    host.ring_sq(5);
-  end
+  foreach (read_sqs[i])
+    if (!rung.exists(read_sqs[i])) begin
+      host.ring_sq(read_sqs[i]);
+      rung[read_sqs[i]] = 1;
+    end
   while (waited < 5000) begin
     int ready = 0;
     foreach (reads[i])
@@ -143,12 +163,12 @@ task automatic cqe_trio_meeting(int write_latency, bit spread, int offset_a, int
     @(posedge clk);
     waited++;
   end
-  expect_true(waited < 5000, "cqe_meeting_three: the Reads' data and dones did not arrive");
+  expect_true(waited < 5000, {name, ": the Reads' data and dones did not arrive"});
 
   backend.min_latency = MEET_DONE_FAR;
   backend.max_latency = MEET_DONE_FAR;
-  flush_to_backend(2, -1, flush_a, tag_a);
-  flush_to_backend(3, tag_a, flush_b, tag_b);
+  flush_to_backend(flush_sqs[0], -1, flush_a, tag_a);
+  flush_to_backend(flush_sqs[1], tag_a, flush_b, tag_b);
   backend.min_latency = 4;
   backend.max_latency = 60;
 
@@ -161,7 +181,7 @@ task automatic cqe_trio_meeting(int write_latency, bit spread, int offset_a, int
       held++;
     end
   expect_true(held == TRIO_READS, $sformatf(
-              "cqe_meeting_three: %0d data responses held for %0d Reads", held, TRIO_READS));
+              "%s: %0d data responses held for %0d Reads", name, held, TRIO_READS));
   set_done_due(tag_a, u64'(longint'(response) + offset_a + 1));
   set_done_due(tag_b, u64'(longint'(response) + offset_b + 1));
   backend.min_packet_beats = 1;
@@ -194,7 +214,7 @@ task automatic cqe_trio_meeting(int write_latency, bit spread, int offset_a, int
   what = $sformatf(
       "write latency %0d, Reads on %s, first data B at %0d, Flush A done %0d and Flush B done %0d cycles from it, CQE addresses after their data B:%s",
       write_latency,
-      spread ? "SQs 1, 4 and 5" : "SQ 1",
+      sq_names,
       first_b,
       longint'(backend.done_cycle_by_tag[tag_a]) - longint'(first_b),
       longint'(backend.done_cycle_by_tag[tag_b]) - longint'(first_b),
@@ -205,12 +225,14 @@ task automatic cqe_trio_meeting(int write_latency, bit spread, int offset_a, int
     trio_worst = worst;
     trio_worst_case = what;
   end
-  if (worst > TRIO_CQE_BOUND && trio_late <= TRIO_SHOWN) fail({"cqe_meeting_three: ", what});
+  if (worst > TRIO_CQE_BOUND && trio_late <= TRIO_SHOWN) fail({name, ": ", what});
   lba += 256;
 endtask
 
 task automatic test_cqe_meeting_three();
   int latencies[2] = '{1, 3};
+  int read_sets[2][TRIO_READS] = '{'{1, 1, 1}, '{1, 4, 5}};
+  int flush_sqs[2] = '{2, 3};
   u64 lba = 64'h3E_0000;
   max_cycles = 4_000_000;
   host_mem.hold_data_b = 1;
@@ -226,7 +248,8 @@ task automatic test_cqe_meeting_three();
     for (int spread = 0; spread <= 1; spread++)
       for (int a = TRIO_FIRST; a <= TRIO_LAST; a++)
         for (int b = TRIO_FIRST; b <= TRIO_LAST; b++)
-          cqe_trio_meeting(latencies[l], spread, a, b, lba);
+          cqe_trio_meeting("cqe_meeting_three", latencies[l], read_sets[spread], flush_sqs, a, b,
+                           lba);
   host_mem.hold_data_b = 0;
   settle();
   model.report();
