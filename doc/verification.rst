@@ -270,6 +270,17 @@ cqe_meeting_three        five pairs, a vector for each CQ and
                          8 cycles of the last data response of its
                          Read. The meetings, the worst count and the
                          Reads at 9 are printed
+cqe_sweep                six pairs, the same Reads on SQs 1 to 3 and
+                         the Flushes on SQs 4 and 5, whose dones come
+                         from 14 cycles before to 4 after the first
+                         release, at most 4 cycles apart and either
+                         first, at host write latencies of 1 and 3
+                         cycles (302 meetings). Every CQE address must
+                         come within 8 cycles of its Read's last data
+                         response, and every MSI-X within the bound
+                         that the CQE responses before it call for.
+                         The worst figures and the counts over bound
+                         are printed (a known failure)
 coal_threshold,          coalescing by threshold and timer, on many
 coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset

@@ -24,6 +24,11 @@ KNOWN_MSG_sriov_shares := sriov_shares: [0-9]+ cycles without an SQE read while 
 KNOWN_FAIL += cqe_meeting_three
 KNOWN_MSG_cqe_meeting_three := model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, 9 cycles after its last data B|cqe_meeting_three: (write latency|[0-9]+ of [0-9]+ Reads over 8 cycles)
 
+# the same meeting with the Reads on SQs 1 to 3 and the Flushes on SQs 4 and
+# 5, with the dones at most 4 cycles apart
+KNOWN_FAIL += cqe_sweep
+KNOWN_MSG_cqe_sweep := model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, 9 cycles after its last data B|cqe_sweep: (write latency|[0-9]+ of [0-9]+ Reads over 8 cycles)
+
 # a list read presented before the walk of its command ended can be taken by
 # a host that holds AR ready low only after the command's CQE
 KNOWN_FAIL += list_after_cqe_ar_stall

@@ -465,3 +465,8 @@ msix_flush_rr_two_b20_SEEDS := 1
 # CQE addresses of three Reads whose data responses come in consecutive cycles
 TOP_TESTS += cqe_meeting_three
 cqe_meeting_three_SEEDS := 1
+
+# the same on SQs 1 to 3 beside Flushes on SQs 4 and 5, dones at most 4 apart,
+# with every message timed against its bound
+TOP_TESTS += cqe_sweep
+cqe_sweep_SEEDS := 1
