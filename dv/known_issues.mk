@@ -29,6 +29,14 @@ KNOWN_MSG_cqe_meeting_three := model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, 
 KNOWN_FAIL += list_after_cqe_ar_stall
 KNOWN_MSG_list_after_cqe_ar_stall := list_after_cqe_ar_stall: (list read 0x[0-9a-f]+ presented at [0-9]+, accepted at [0-9]+, after the CQE address|[0-9]+ list reads accepted after the CQE of their command)
 
+# one I/O SQ of a VF gets a second grant that reads SQEs while another one
+# holds SQEs and still waits for its turn
+KNOWN_FAIL += turn_vf_reads
+KNOWN_MSG_turn_vf_reads := turn_vf_reads: (VF [0-9]+ SQ [0-9]+ read SQEs at [0-9]+ and [0-9]+ while VF [0-9]+ SQ [0-9]+ held|[0-9]+ of [0-9]+ grants broke the turn of their group)
+
+KNOWN_FAIL += turn_vf_reads_ab0
+KNOWN_MSG_turn_vf_reads_ab0 := turn_vf_reads_ab0: (VF [0-9]+ SQ [0-9]+ read SQEs at [0-9]+ and [0-9]+ while VF [0-9]+ SQ [0-9]+ held|[0-9]+ of [0-9]+ grants broke the turn of their group)
+
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst), each
 # with its KNOWN_MSG_name.

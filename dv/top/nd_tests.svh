@@ -1525,6 +1525,7 @@ endtask
 `include "nd_tests_abort.svh"
 `include "nd_tests_late.svh"
 `include "nd_tests_turns.svh"
+`include "nd_tests_vfturn.svh"
 `include "nd_tests_review.svh"
 `include "nd_tests_msix.svh"
 
@@ -1619,6 +1620,7 @@ task automatic run_test(string name);
       if (!found) run_abort_test(name, found);
       if (!found) run_late_test(name, found);
       if (!found) run_turn_test(name, found);
+      if (!found) run_vfturn_test(name, found);
       if (!found) run_review_test(name, found);
       if (!found) run_msix_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);

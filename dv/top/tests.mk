@@ -421,6 +421,13 @@ turn_quota_wrr_SEEDS := 1
 TOP_TESTS += turn_quota_vf
 turn_quota_vf_SEEDS := 1
 
+# turns of the I/O SQs of one VF behind the PF's Flushes and the VF's admin SQ
+TOP_TESTS += turn_vf_reads
+turn_vf_reads_SEEDS := 1 2 3
+
+TOP_TESTS += turn_vf_reads_ab0
+turn_vf_reads_ab0_SEEDS := 1 2 3
+
 # weighted shares with one SQ per class
 TOP_TESTS += wrr_shares_one
 wrr_shares_one_SEEDS := 1
