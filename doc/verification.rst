@@ -304,6 +304,13 @@ turn_quota_wrr           256 entries kept full of 512-byte Reads,
                          under round robin and with every SQ medium
 turn_quota_vf            32 VFs at TAG_QUOTA 20, each with two SQs of
                          8 entries kept full of Flushes
+turn_vf_reads            CC.AMS = 0, AB = 2, the PF's pair of 64
+                         entries kept full of Flushes, VF 1 at
+                         TAG_QUOTA 200 with three SQs of 16 entries kept
+                         full of 512-byte Reads and two admin commands
+                         in flight (a known failure)
+turn_vf_reads_ab0        the same at AB = 0 without admin commands (a
+                         known failure)
 urgent_quota_latency     CC.AMS = 1, AB = 3, weights 7 and the PF's
                          TAG_QUOTA at reset, six weighted SQs kept full of Flushes whose
                          dones take 3,000 to 5,000 cycles, an admin
@@ -482,6 +489,22 @@ of the arbiter. The
 SQs are kept full for 12,000 cycles (15,000 for the VFs) and then drain, and
 every SQE must be fetched and completed within 200,000 cycles. The tests
 print the grants, the breaks and the longest wait of an SQ with SQEs.
+
+``turn_vf_reads`` and ``turn_vf_reads_ab0`` watch the three I/O SQs of VF 1
+more strictly. An SQ holds SQEs from the handshake of the doorbell that gives
+it entries, and only a grant read less than 10 cycles after that doorbell is
+left out, for the reason above. An SQ whose own fetch is in flight gets no
+allowance. Two reads of one SQ count as one grant only when they carry the
+same fetch ID and the first is still unanswered. No other source reads the
+host in these tests, so every SQE read follows its grant by the same
+pipeline. The SQs are refilled from SQHD as in the other turn tests, so VF 1
+runs close to its quota (about 190 commands fetched and not yet completed)
+and an SQ can wait long without a grant. The starvation check therefore
+counts grants rather than cycles, and no SQ with SQEs may see more than four
+grants of the other two before its own. Each SQ must have at least 50
+grants, and the model must check a CQE for every SQE read. The PF's Flush
+completions and the VF's data fill the host W channel, so these two tests
+turn off the model's CQE address bound.
 
 The corner cases of the statement of work are pinned by these tests:
 
