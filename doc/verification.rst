@@ -392,7 +392,13 @@ the CQE address, because eight bursts of 16 beats may still be queued ahead
 of the CQE. A Read whose transfer ends in a bit bucket is left out too,
 because its CQE also waits for the walk to reach the bucket, and the list
 line that holds the bucket may come back long after the last data response.
-The latency tests also check the worst figure against the target.
+When the host takes a list read of the command after its last data response
+and before its CQE address, the 8 cycles count from the cycle after that
+read was taken, because the CQE waits for it (interface specification,
+section Data pointers). The model finds the command of a list read from the
+lines of the lists that the testbench wrote, as for the monitor above, and
+the figure then names the read. The latency tests also check the worst
+figure against the target.
 
 List waits are counted by ``nd_list_wait_mon`` at the ports of nd_ptrwalk. A
 segment request waits when the list line that holds the entry or descriptor

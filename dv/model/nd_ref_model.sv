@@ -403,6 +403,20 @@ module nd_ref_model
     return any_write_stall && last_write_stall + CQE_STALL_WINDOW >= response;
   endfunction
 
+  // The CQE of a command waits for the host to take every read of its list
+  // that is on AR, so the bound counts from the cycle after the last of them
+  // taken before the CQE address, when that is later than the data response.
+  function automatic u64 cqe_bound_from(nd_cmd c, u64 cqe_at, output u64 taken);
+    u64 from = c.last_b_cycle;
+    taken = '1;
+    foreach (c.list_taken[i])
+    if (c.list_taken[i] < cqe_at && c.list_taken[i] + 1 > from) begin
+      from  = c.list_taken[i] + 1;
+      taken = c.list_taken[i];
+    end
+    return from;
+  endfunction
+
   function automatic void check_cqe(nd_burst burst, bit [255:0] data, bit [31:0] strb);
     nd_queue q = find_queue(cq_table, burst.addr, 16);
     bit [127:0] cqe;
@@ -529,10 +543,14 @@ module nd_ref_model
         !(be_done_cycle_by_lba.exists(
             c.slba
         ) && be_done_cycle_by_lba[c.slba] >= c.last_b_cycle)) begin
-      longint latency = longint'(burst.start) - longint'(c.last_b_cycle);
-      stat_cqe_aw.add(latency, $sformatf(
-                      "SQ %0d CID %0d, B at %0d, AW at %0d", sqid, cid, c.last_b_cycle, burst.start
-                      ));
+      u64 taken;
+      u64 from = cqe_bound_from(c, burst.start, taken);
+      longint latency = longint'(burst.start) - longint'(from);
+      string list_note = (taken == '1) ? "" : $sformatf(", list read taken at %0d", taken);
+      stat_cqe_aw.add(
+          latency, $sformatf(
+          "SQ %0d CID %0d, B at %0d%s, AW at %0d", sqid, cid, c.last_b_cycle, list_note, burst.start
+          ));
       if (cqe_bound_check && latency > stat_cqe_aw.target && !ends_in_bucket(
               c
           ) && !write_stall_near(
@@ -540,15 +558,27 @@ module nd_ref_model
           ) && !cq_full_near(
               c.cqid, c.last_b_cycle
           )) begin
-        fail($sformatf(
-             "model: CQE AW of SQ %0d CID %0d at %0d, %0d cycles after its last data B at %0d, target %0d",
-             sqid,
-             cid,
-             burst.start,
-             latency,
-             c.last_b_cycle,
-             stat_cqe_aw.target
-             ));
+        if (taken == '1)
+          fail($sformatf(
+               "model: CQE AW of SQ %0d CID %0d at %0d, %0d cycles after its last data B at %0d, target %0d",
+               sqid,
+               cid,
+               burst.start,
+               latency,
+               c.last_b_cycle,
+               stat_cqe_aw.target
+               ));
+        else
+          fail($sformatf(
+               "model: CQE AW of SQ %0d CID %0d at %0d, %0d cycles from the cycle after the host took its list read at %0d (last data B at %0d), target %0d",
+               sqid,
+               cid,
+               burst.start,
+               latency,
+               taken,
+               c.last_b_cycle,
+               stat_cqe_aw.target
+               ));
       end
     end
     check_sqhd(c, c.got_sqhd);
@@ -865,6 +895,20 @@ module nd_ref_model
   // ---------------------------------------------------------------------
   // reads
   // ---------------------------------------------------------------------
+  // A list read belongs to every open command whose list, as the testbench
+  // wrote it, holds one of its lines.
+  function automatic void take_list_ar();
+    u64 last = araddr + 32 * (arlen + 1) - 1;
+    nd_cmd owners[$];
+    for (u64 line = araddr & ~u64'(63); line <= last; line += 64) begin
+      if (list_span_owner.exists(line)) owners.push_back(list_span_owner[line]);
+      if (list_line_owner.exists(line)) owners.push_back(list_line_owner[line]);
+    end
+    foreach (owners[i])
+    if (owners[i].list_taken.size() == 0 || owners[i].list_taken[$] != cycle)
+      owners[i].list_taken.push_back(cycle);
+  endfunction
+
   function automatic void take_ar();
     nd_burst burst = new();
     nd_queue q;
@@ -897,6 +941,8 @@ module nd_ref_model
         stat_sqe_ar.add(longint'(ar_start) - longint'(doorbell_cycle[q.qid]));
         doorbell_cycle.delete(q.qid);
       end
+    end else if (arid[7:6] == RID_SRC_PTRWALK) begin
+      take_list_ar();
     end else if (arid[7:6] == RID_SRC_RDMA) begin
       u64 last = araddr + 32 * (arlen + 1) - 1;
       bit covered = 0;

@@ -176,6 +176,7 @@ package nd_tb_pkg;
     int writes_open;
     bit any_b;
     u64 last_b_cycle;
+    u64 list_taken[$];  // cycles in which the host took a read of its list
     bit cqe_seen;
     u64 cqe_cycle;
     u64 cqe_start;  // first cycle of its CQE address on the host port
