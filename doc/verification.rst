@@ -375,14 +375,16 @@ driver finds every line of its list in host memory. For a PRP command these
 are the lines that its transfer reads. For an SGL command the walk follows
 the last descriptor of every segment, so it also covers segments past the
 transfer length, which the block may read ahead. A list read (``arid[7:6]``
-= 1) first presented after the first cycle of the CQE address of a command
-fails the run if it touches a line of that command's list. The one exception
-is a line that a newer open command has been given for its own list, because
-then the read cannot be told apart from one of the new command. A read
-issued before the CQE may still return after it. For example, a Read that
-completes at cycle 1,292 may have a read of its next segment outstanding,
-but a read of the segment after that, issued at cycle 2,718 when the first
-one came back, fails.
+= 1) that the host takes in or after the first cycle of the CQE address of a
+command fails the run if it touches a line of that command's list, whenever
+it was presented. The one exception is a line that a newer open command has
+been given for its own list, because then the read cannot be told apart from
+one of the new command. A read taken before the CQE may still return after
+it. For example, a Read that completes at cycle 1,292 may have a read of its
+next segment outstanding, but a read of the segment after that, issued at
+cycle 2,718 when the first one came back, fails. So does a read presented at
+cycle 1,273 whose CQE address comes at 1,343 while the host holds AR ready
+low until 2,182.
 
 The model also times the CQE address of every command whose last event was
 a data write response, and fails any that comes more than 8 cycles after it
