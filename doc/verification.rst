@@ -248,6 +248,16 @@ list_after_cqe_ar_stall  24 rounds of two such commands on SQs 1 and
                          ready low for 200 to 2,000 cycles at a time
                          (seeds 1 and 2): no list read may be accepted
                          after the CQE address of its command
+list_after_cqe_ar_hold   24 Reads of 1 KiB on SQ 1, one at a time, on
+                         the lists of list_after_cqe_read. Every list
+                         line comes back within 60 cycles, and once the
+                         line that holds the last data descriptor and
+                         the pointer past the transfer is back, the
+                         host holds AR ready low for 800 to 2,000
+                         cycles. Every list read of a command must be
+                         taken before its CQE address, at least half
+                         the Reads must have a list read on AR through
+                         the hold, and every Read must complete
 cqe_meeting              four pairs, a vector for each CQ and
                          coalescing off. A 512-byte Read on SQ 1 has
                          its data response held while two Flushes on

@@ -31,6 +31,11 @@ LIST_TAKEN_LATE := list read 0x[0-9a-f]+ \(ID [0-9a-f]+\) presented at [0-9]+ an
 KNOWN_FAIL += list_after_cqe_ar_stall
 KNOWN_MSG_list_after_cqe_ar_stall := list_after_cqe_ar_stall: (list read 0x[0-9a-f]+ presented at [0-9]+, accepted at [0-9]+, after the CQE address|[0-9]+ list reads accepted after the CQE of their command|the list monitor flagged [0-9]+ reads)|$(LIST_TAKEN_LATE)
 
+# the same with one Read at a time and AR held from the return of the line
+# that points past the transfer
+KNOWN_FAIL += list_after_cqe_ar_hold
+KNOWN_MSG_list_after_cqe_ar_hold := list_after_cqe_ar_hold: (list read 0x[0-9a-f]+ presented at [0-9]+, taken at [0-9]+, CQE address|[0-9]+ list reads taken after the CQE address)|$(LIST_TAKEN_LATE)
+
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst), each
 # with its KNOWN_MSG_name.

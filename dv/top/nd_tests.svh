@@ -1526,6 +1526,7 @@ endtask
 `include "nd_tests_late.svh"
 `include "nd_tests_turns.svh"
 `include "nd_tests_review.svh"
+`include "nd_tests_listseg.svh"
 `include "nd_tests_msix.svh"
 
 // ---------------------------------------------------------------------
@@ -1620,6 +1621,7 @@ task automatic run_test(string name);
       if (!found) run_late_test(name, found);
       if (!found) run_turn_test(name, found);
       if (!found) run_review_test(name, found);
+      if (!found) run_listseg_test(name, found);
       if (!found) run_msix_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end

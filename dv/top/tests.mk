@@ -438,6 +438,9 @@ urgent_quota_latency_SEEDS := 1
 TOP_TESTS += list_after_cqe_ar_stall
 list_after_cqe_ar_stall_SEEDS := 1 2
 
+TOP_TESTS += list_after_cqe_ar_hold
+list_after_cqe_ar_hold_SEEDS := 1
+
 TOP_TESTS += abort_meets_free
 abort_meets_free_SEEDS := 1 2 3
 abort_meets_free_PARAMS := - $(MIN_BUILD)
