@@ -248,6 +248,16 @@ list_after_cqe_ar_stall  24 rounds of two such commands on SQs 1 and
                          ready low for 200 to 2,000 cycles at a time
                          (seeds 1 and 2): no list read may be accepted
                          after the CQE address of its command
+list_after_cqe_ar_hold   24 Reads of 1 KiB on SQ 1, one at a time, on
+                         the lists of list_after_cqe_read. Every list
+                         line comes back within 60 cycles, and once the
+                         line that holds the last data descriptor and
+                         the pointer past the transfer is back, the
+                         host holds AR ready low for 800 to 2,000
+                         cycles. Every list read of a command must be
+                         taken before its CQE address, at least half
+                         the Reads must have a list read on AR through
+                         the hold, and every Read must complete
 cqe_meeting              four pairs, a vector for each CQ and
                          coalescing off. A 512-byte Read on SQ 1 has
                          its data response held while two Flushes on
@@ -393,14 +403,16 @@ driver finds every line of its list in host memory. For a PRP command these
 are the lines that its transfer reads. For an SGL command the walk follows
 the last descriptor of every segment, so it also covers segments past the
 transfer length, which the block may read ahead. A list read (``arid[7:6]``
-= 1) first presented after the first cycle of the CQE address of a command
-fails the run if it touches a line of that command's list. The one exception
-is a line that a newer open command has been given for its own list, because
-then the read cannot be told apart from one of the new command. A read
-issued before the CQE may still return after it. For example, a Read that
-completes at cycle 1,292 may have a read of its next segment outstanding,
-but a read of the segment after that, issued at cycle 2,718 when the first
-one came back, fails.
+= 1) that the host takes in or after the first cycle of the CQE address of a
+command fails the run if it touches a line of that command's list, whenever
+it was presented. The one exception is a line that a newer open command has
+been given for its own list, because then the read cannot be told apart from
+one of the new command. A read taken before the CQE may still return after
+it. For example, a Read that completes at cycle 1,292 may have a read of its
+next segment outstanding, but a read of the segment after that, issued at
+cycle 2,718 when the first one came back, fails. So does a read presented at
+cycle 1,273 whose CQE address comes at 1,343 while the host holds AR ready
+low until 2,182.
 
 The model also times the CQE address of every command whose last event was
 a data write response, and fails any that comes more than 8 cycles after it
@@ -410,7 +422,13 @@ the CQE address, because eight bursts of 16 beats may still be queued ahead
 of the CQE. A Read whose transfer ends in a bit bucket is left out too,
 because its CQE also waits for the walk to reach the bucket, and the list
 line that holds the bucket may come back long after the last data response.
-The latency tests also check the worst figure against the target.
+When the host takes a list read of the command after its last data response
+and before its CQE address, the 8 cycles count from the cycle after that
+read was taken, because the CQE waits for it (interface specification,
+section Data pointers). The model finds the command of a list read from the
+lines of the lists that the testbench wrote, as for the monitor above, and
+the figure then names the read. The latency tests also check the worst
+figure against the target.
 
 List waits are counted by ``nd_list_wait_mon`` at the ports of nd_ptrwalk. A
 segment request waits when the list line that holds the entry or descriptor

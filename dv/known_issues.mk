@@ -30,9 +30,16 @@ KNOWN_FAIL += cqe_sweep
 KNOWN_MSG_cqe_sweep := model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, 9 cycles after its last data B|cqe_sweep: (write latency|[0-9]+ of [0-9]+ Reads over 8 cycles)
 
 # a list read presented before the walk of its command ended can be taken by
-# a host that holds AR ready low only after the command's CQE
+# a host that holds AR ready low only after the command's CQE, which the list
+# monitor of every top-level run reports too
+LIST_TAKEN_LATE := list read 0x[0-9a-f]+ \(ID [0-9a-f]+\) presented at [0-9]+ and taken at [0-9]+, not before the CQE address
 KNOWN_FAIL += list_after_cqe_ar_stall
-KNOWN_MSG_list_after_cqe_ar_stall := list_after_cqe_ar_stall: (list read 0x[0-9a-f]+ presented at [0-9]+, accepted at [0-9]+, after the CQE address|[0-9]+ list reads accepted after the CQE of their command)
+KNOWN_MSG_list_after_cqe_ar_stall := list_after_cqe_ar_stall: (list read 0x[0-9a-f]+ presented at [0-9]+, accepted at [0-9]+, after the CQE address|[0-9]+ list reads accepted after the CQE of their command|the list monitor flagged [0-9]+ reads)|$(LIST_TAKEN_LATE)
+
+# the same with one Read at a time and AR held from the return of the line
+# that points past the transfer
+KNOWN_FAIL += list_after_cqe_ar_hold
+KNOWN_MSG_list_after_cqe_ar_hold := list_after_cqe_ar_hold: (list read 0x[0-9a-f]+ presented at [0-9]+, taken at [0-9]+, CQE address|[0-9]+ list reads taken after the CQE address)|$(LIST_TAKEN_LATE)
 
 # one I/O SQ of a VF gets a second grant that reads SQEs while another one
 # holds SQEs and still waits for its turn

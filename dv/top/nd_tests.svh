@@ -1527,6 +1527,7 @@ endtask
 `include "nd_tests_turns.svh"
 `include "nd_tests_vfturn.svh"
 `include "nd_tests_review.svh"
+`include "nd_tests_listseg.svh"
 `include "nd_tests_msix.svh"
 `include "nd_tests_cqesweep.svh"
 
@@ -1623,6 +1624,7 @@ task automatic run_test(string name);
       if (!found) run_turn_test(name, found);
       if (!found) run_vfturn_test(name, found);
       if (!found) run_review_test(name, found);
+      if (!found) run_listseg_test(name, found);
       if (!found) run_msix_test(name, found);
       if (!found) run_cqesweep_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
