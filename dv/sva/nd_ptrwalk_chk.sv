@@ -178,7 +178,9 @@ module nd_ptrwalk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ptrwalk_arvalid |-> !$isunknown(ar_payload))
   else $error("%m: list read payload is unknown while valid");
 
-  // requests waiting for their answer, oldest first
+  // Requests waiting for their answer, oldest first. The queues take
+  // nonblocking writes because the end-of-walk block reads slot 0 at the same
+  // edge as an answer shifts it out.
   localparam int PEND_MAX = 4;
   logic [12:0] rdma_max_q[PEND_MAX];
   logic [12:0] wdma_max_q[PEND_MAX];
@@ -201,26 +203,26 @@ module nd_ptrwalk_chk #(
       automatic int wdma_next = wdma_count;
       if (rdma_seg_rsp_valid && rdma_seg_rsp_ready && rdma_next != 0) begin
         for (int i = 0; i < PEND_MAX - 1; i++) begin
-          rdma_max_q[i] = rdma_max_q[i+1];
-          rdma_tag_q[i] = rdma_tag_q[i+1];
+          rdma_max_q[i] <= rdma_max_q[i+1];
+          rdma_tag_q[i] <= rdma_tag_q[i+1];
         end
         rdma_next--;
       end
       if (wdma_seg_rsp_valid && wdma_seg_rsp_ready && wdma_next != 0) begin
         for (int i = 0; i < PEND_MAX - 1; i++) begin
-          wdma_max_q[i] = wdma_max_q[i+1];
-          wdma_tag_q[i] = wdma_tag_q[i+1];
+          wdma_max_q[i] <= wdma_max_q[i+1];
+          wdma_tag_q[i] <= wdma_tag_q[i+1];
         end
         wdma_next--;
       end
       if (rdma_seg_req_valid && rdma_seg_req_ready && rdma_next < PEND_MAX) begin
-        rdma_max_q[rdma_next] = rdma_seg_req_max;
-        rdma_tag_q[rdma_next] = rdma_seg_req_tag;
+        rdma_max_q[rdma_next] <= rdma_seg_req_max;
+        rdma_tag_q[rdma_next] <= rdma_seg_req_tag;
         rdma_next++;
       end
       if (wdma_seg_req_valid && wdma_seg_req_ready && wdma_next < PEND_MAX) begin
-        wdma_max_q[wdma_next] = wdma_seg_req_max;
-        wdma_tag_q[wdma_next] = wdma_seg_req_tag;
+        wdma_max_q[wdma_next] <= wdma_seg_req_max;
+        wdma_tag_q[wdma_next] <= wdma_seg_req_tag;
         wdma_next++;
       end
       rdma_count <= rdma_next;
