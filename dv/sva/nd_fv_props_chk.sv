@@ -184,23 +184,11 @@ module nd_fv_cq_chk #(
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n || ctl_clear || ctl_discard) begin
-      for (int q = 0; q < NUM_Q; q++) wait_post[q] <= 0;
-    end else begin
-      for (int q = 0; q < NUM_Q; q++) begin
-        if (!known[q] || arrival[q].size() == 0 || (aw_checked && aw_ring == q) || stop_cq[q] ||
-            (tail[q] == size[q] ? 16'd0 : tail[q] + 1'b1) == head[q])
-          wait_post[q] <= 0;
-        else if (!(cq_awvalid && !cq_awready)) wait_post[q] <= wait_post[q] + 1;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
     if (!rst_n || ctl_clear) begin
       for (int q = 0; q < NUM_Q; q++) begin
         known[q] <= 1'b0;
         arrival[q].delete();
+        wait_post[q] <= 0;
       end
       for (int t = 0; t < NUM_TAGS; t++) state[t] <= T_FREE;
       acked.delete();
@@ -208,6 +196,16 @@ module nd_fv_cq_chk #(
       w_q.delete();
       rd_pend <= 1'b0;
     end else begin
+      // The wait of each CQ is counted here, ahead of the queue changes
+      // below, because the record queues change at once and must be seen as
+      // they stood before this edge.
+      for (int q = 0; q < NUM_Q; q++) begin
+        if (ctl_discard || !known[q] || arrival[q].size() == 0 || (aw_checked && aw_ring == q) ||
+            stop_cq[q] || (tail[q] == size[q] ? 16'd0 : tail[q] + 1'b1) == head[q])
+          wait_post[q] <= 0;
+        else if (!(cq_awvalid && !cq_awready)) wait_post[q] <= wait_post[q] + 1;
+      end
+
       // context answers
       rd_pend <= cq_ctx_rd_valid;
       rd_cqid <= cq_ctx_rd_cqid;
