@@ -1294,6 +1294,10 @@ module nd_ref_model
     if (!rst_n) begin
       clear_state();
     end else begin
+      // Coalesced messages owed are checked first, against the responses,
+      // messages and masks as they stood before this edge.
+      coal_tick();
+
       if (bar_awvalid && bar_awready) begin
         bar_aw_addr.push_back(bar_awaddr);
         bar_aw_func.push_back(bar_awuser);
@@ -1688,8 +1692,6 @@ module nd_ref_model
     recent_cycle.delete();
     recent_vector.delete();
   endfunction
-
-  always @(posedge clk) if (rst_n) coal_tick();
 
   // ---------------------------------------------------------------------
   // end of test
