@@ -548,7 +548,7 @@ module tb;
   bit ar_shown = 1'b0;
   longint ar_shown_at = 0;
 
-  always @(posedge clk) begin
+  task automatic serve_reads();
     if (rst_n) begin
       if (arvalid && !ar_shown) ar_shown_at = cycle;
       ar_shown = arvalid && !arready;
@@ -648,7 +648,7 @@ module tb;
       arready <= 1'b0;
       rvalid  <= 1'b0;
     end
-  end
+  endtask
 
   // ---------------------------------------------------------------------
   // back end command port: the Writes in the order of their jobs, each at
@@ -693,7 +693,7 @@ module tb;
   int h2d_job = -1;
   logic [7:0] fw_buf[4096];
 
-  always @(posedge clk) begin
+  task automatic take_h2d();
     if (rst_n) begin
       if (h2d_tvalid && h2d_tready) begin
         if (h2d_job < 0) begin
@@ -782,7 +782,7 @@ module tb;
     end else begin
       h2d_tready <= 1'b0;
     end
-  end
+  endtask
 
   // ---------------------------------------------------------------------
   // finishes, in acceptance order, and abort marks until then
@@ -867,7 +867,7 @@ module tb;
     count_stop_cut += stop_hit[job] && !job_fw[job] && pkt_user[job];
   endtask
 
-  always @(posedge clk) begin
+  task automatic take_finishes();
     if (rst_n) begin
       cycle <= cycle + 1;
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
@@ -901,6 +901,16 @@ module tb;
     end else begin
       abort_vec <= '0;
     end
+  endtask
+
+  // One process for the finishes, the host memory and the back end, the
+  // finishes first, so that they see the reads, read errors and packets as
+  // they stood before the edge and the other two see the finishes of this
+  // edge.
+  always @(posedge clk) begin
+    take_finishes();
+    serve_reads();
+    take_h2d();
   end
 
   // Function stops. Every job of a stopped function that has not finished,
