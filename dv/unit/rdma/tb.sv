@@ -544,13 +544,23 @@ module tb;
   int reads_interleaved = 0;
   int last_rid = -1;
 
-  // first cycle each read address is shown, which is when it was decided
+  // First cycle each read address could have been shown, which is when it
+  // was decided. A read decided while the one ahead of it waits on AR sits in
+  // the spare entry of the AR slice and is shown only in the cycle after that
+  // one is taken, so it is counted from the cycle after the one ahead was
+  // first shown.
   bit ar_shown = 1'b0;
   longint ar_shown_at = 0;
+  longint ar_first_at = 0;
+  bit ar_spare = 1'b0;
 
   task automatic serve_reads();
     if (rst_n) begin
-      if (arvalid && !ar_shown) ar_shown_at = cycle;
+      if (arvalid && !ar_shown) begin
+        ar_shown_at = ar_spare ? ar_first_at + 1 : cycle;
+        ar_first_at = cycle;
+      end
+      ar_spare = arvalid && arready && ar_shown;
       ar_shown = arvalid && !arready;
       if (arvalid && arready) begin
         automatic rd_t rd;
@@ -645,6 +655,7 @@ module tb;
       rd_q.delete();
       foreach (id_busy[id]) id_busy[id] = 1'b0;
       ar_shown = 1'b0;
+      ar_spare = 1'b0;
       arready <= 1'b0;
       rvalid  <= 1'b0;
     end
