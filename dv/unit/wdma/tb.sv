@@ -534,7 +534,7 @@ module tb;
   longint perf_last_w = -1;
   longint perf_w_beats = 0;
 
-  always @(posedge clk) begin
+  task automatic serve_writes();
     if (rst_n) begin
       // address
       if (awvalid && awready) begin
@@ -671,7 +671,7 @@ module tb;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
     end
-  end
+  endtask
 
   // ---------------------------------------------------------------------
   // finishes against the model
@@ -757,7 +757,7 @@ module tb;
   endtask
 
   // finishes, and abort marks held until the tag's finish
-  always @(posedge clk) begin
+  task automatic take_finishes();
     if (rst_n) begin
       cycle <= cycle + 1;
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
@@ -786,6 +786,14 @@ module tb;
     end else begin
       abort_vec <= '0;
     end
+  endtask
+
+  // One process for the finishes and the host memory, the finishes first, so
+  // that they see the write responses as they stood before the edge and the
+  // host memory sees the finishes of this edge.
+  always @(posedge clk) begin
+    take_finishes();
+    serve_writes();
   end
 
   // Function stops. Every command of a stopped function that has not
