@@ -297,7 +297,6 @@ module tb;
     for (int src = 0; src < 3; src++) begin
       if (s_arvalid[src] && s_arready[src]) begin
         reads_out[src].push_back('{s_arid[src], s_araddr[src], int'(s_arlen[src]), 0});
-        ar_user_q[src].push_back(s_aruser[src]);
         slot_busy[src][s_arid[src][5:0]] = 1'b1;
         reads_issued[src]++;
       end
@@ -364,7 +363,12 @@ module tb;
     end
   end
 
+  // The user bits of each source are queued in the block that checks them,
+  // ahead of the check, because a read can pass straight through in the cycle
+  // its source hands it over.
   always @(posedge clk) begin
+    for (int src = 0; src < 3; src++)
+    if (s_arvalid[src] && s_arready[src]) ar_user_q[src].push_back(s_aruser[src]);
     if (m_arvalid && m_arready) begin
       host_reads.push_back('{m_arid, m_araddr, int'(m_arlen), 0});
       if (m_arid[7:6] < 3) begin
@@ -432,7 +436,6 @@ module tb;
     for (int src = 0; src < 3; src++) begin
       if (s_awvalid[src] && s_awready[src]) begin
         w_len[src].push_back(int'(s_awlen[src]));
-        aw_user_q[src].push_back(s_awuser[src]);
         writes_issued[src]++;
       end
       if (s_wvalid[src] && s_wready[src]) begin
@@ -563,6 +566,8 @@ module tb;
 
   // match W beats to AWs, whichever comes first at the host
   always @(posedge clk) begin
+    for (int src = 0; src < 3; src++)
+    if (s_awvalid[src] && s_awready[src]) aw_user_q[src].push_back(s_awuser[src]);
     if (m_awvalid && m_awready) begin
       automatic int src = id_source(m_awid);
       if (src < 0) fail($sformatf("AWID %h names no source", m_awid));
