@@ -632,8 +632,8 @@ module tb;
     load_d1 <= ctl_vf_load_valid;
     load_qid_d1 <= ctl_vf_load_qid;
     if (ctl_vf_load_valid && ctl_vf_load_qid < NUM_Q) begin
-      sq_owner[ctl_vf_load_qid] = ctl_vf_load_func;
-      cq_owner[ctl_vf_load_qid] = ctl_vf_load_func;
+      sq_owner[ctl_vf_load_qid] <= ctl_vf_load_func;
+      cq_owner[ctl_vf_load_qid] <= ctl_vf_load_func;
     end
     if (load_d1 && load_qid_d1 < NUM_Q) qctx_pair_valid[load_qid_d1] <= 1'b1;
     if (ctl_load_admin) qctx_pair_valid[0] <= 1'b1;
@@ -659,12 +659,12 @@ module tb;
   always @(posedge clk) begin
     if (ctl_func_clear_valid && ctl_func_clear_func >= 1 && ctl_func_clear_func <= NUM_VF) begin
       automatic int f = ctl_func_clear_func;
-      if (ctl_func_clear_offline) regs_func_online[f] = 1'b0;
+      if (ctl_func_clear_offline) regs_func_online[f] <= 1'b0;
       if (ctl_func_clear_regs) begin
-        vf_cc[f]  = '0;
-        vf_aqa[f] = '0;
-        vf_asq[f] = '0;
-        vf_acq[f] = '0;
+        vf_cc[f]  <= '0;
+        vf_aqa[f] <= '0;
+        vf_asq[f] <= '0;
+        vf_acq[f] <= '0;
       end
     end
   end
