@@ -162,6 +162,10 @@ endfunction
 task automatic finish_early(cmd_t c);
   wait_stopped(c);
   repeat ($urandom_range(0, 40)) @(posedge clk);
+  // A finish is raised only once no other is on the port, because a rise in
+  // the step in which the last one falls rests on the order of two writes of
+  // fin_valid, which the coverage simulator does not keep.
+  while (fin_valid) @(posedge clk);
   fin_tag   <= c.tag[TAG_W-1:0];
   fin_valid <= 1;
   @(posedge clk);

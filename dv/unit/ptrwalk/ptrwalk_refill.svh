@@ -99,9 +99,11 @@ function automatic void note_refill_ar(read_t r);
   end
 endfunction
 
-// waits count only while the host memory holds a walk read ID free
-always @(posedge clk) begin
-  if (rst_n && walk_reads_out < NUM_IDS) begin
+// Waits count only while the host memory holds a walk read ID free. The host
+// memory calls this at each edge ahead of its own reads and answers, so that
+// the count sees the IDs and refusals as they stood before the edge.
+function automatic void count_refused_waits();
+  if (walk_reads_out < NUM_IDS) begin
     foreach (refused_by[line]) begin
       refused_wait[line]++;
       if (refused_wait[line] > REFILL_BOUND && !refused_late[line]) begin
@@ -117,7 +119,7 @@ always @(posedge clk) begin
       end
     end
   end
-end
+endfunction
 
 // ---------------------------------------------------------------------
 // walks and their stops

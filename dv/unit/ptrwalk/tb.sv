@@ -207,6 +207,7 @@ module tb;
     end else begin
       read_t r;
       int ready_idx[$];
+      count_refused_waits();
       arready <= !ar_stall && ar_stall_left == 0 && ($urandom_range(0, 99) < ar_ready_pct);
       if (ar_stall_left != 0) ar_stall_left--;
       if (arvalid && arready) begin
