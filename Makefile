@@ -475,6 +475,11 @@ COV_DATA := $(addprefix $(COV)/,$(addsuffix .dat,$(COV_RUNS)))
 COV_KNOWN := $(KNOWN_FAIL) $(COV_KNOWN_FAIL)
 COV_ERROR_LIMIT := +verilator+error+limit+100000
 
+# Past an error the simulator still ends the run with status 0, and the
+# closing line of a top-level test does not count the messages of the bound
+# checkers, so a run passes only if its log holds no error message.
+COV_ERROR_LINE := %(Error|Fatal)(-[A-Z0-9_]+)?:
+
 cov_build = $(if $(filter top,$(RUN_KIND_$(1))),top$(patsubst $(RUN_TEST_$(1))%,%,$(basename $(1))),$(basename $(1)))
 
 define COV_RULE
@@ -551,7 +556,7 @@ $(COV)/%.dat: $$(if $$(COV_BUILT),,$(COV)/$$(call cov_build,$$*)/sim)
 	@log=$(COV)/$*.log; rm -f $@ $(COV)/$*.known; start=$$(date +%s); \
 	if timeout $(TEST_TIMEOUT) $(COV)/$(call cov_build,$*)/sim +verilator+seed+$(RUN_SEED_$*) \
 	    $(COV_INIT) $(COV_ERROR_LIMIT) +verilator+coverage+file+$@ $(call run_args,$*) > $$log 2>&1 \
-	  && grep -q '^TEST PASSED' $$log && [ -f $@ ]; then \
+	  && grep -q '^TEST PASSED' $$log && ! grep -qE '$(COV_ERROR_LINE)' $$log && [ -f $@ ]; then \
 	  echo "coverage run $* ($$(( $$(date +%s) - start )) s)"; \
 	elif [ -n "$(filter $(RUN_TEST_$*) $*,$(COV_KNOWN))" ] && $(call known_check,$*,$$log) >> $$log 2>&1; then \
 	  rm -f $@; echo "known failure: $* ($$log)" | tee $(COV)/$*.known; \

@@ -1227,7 +1227,10 @@ failing run whose test or run name is listed in ``KNOWN_FAIL`` or
 ``COV_KNOWN_FAIL`` (``dv/known_issues.mk``), and whose log holds only its
 listed message, is reported as a known failure, gives no data and does not
 fail the target. The coverage runs go on past an error, as in ``make test``,
-so that the whole log is checked. Tests left out with ``COV_SKIP``
+so that the whole log is checked. The coverage simulator then still ends the
+run with status 0, and the closing line of a top-level test does not count
+the messages of the bound checkers, so a run passes only when its log has
+the closing line and no error message. Tests left out with ``COV_SKIP``
 are listed in the report with the reason in ``COV_SKIP_WHY``. The report is
 written to ``build/cov/report.txt``.
 
