@@ -230,6 +230,13 @@ sgl_hold_sqdel           Delete I/O SQ with 96 held Reads (40) waiting
                          after the deletion started writes no data, and
                          the deletion completes within the test's bound
                          (a known failure)
+walk_end_all_tags        eight SQs of 130 entries filled with 512-byte
+                         SGL Reads before one doorbell each, every list
+                         line asked for in that phase back after 6,000
+                         cycles: all NUM_TAGS - R I/O tags hold such a
+                         Read before the first line is back, and every
+                         Read then completes as the model predicts
+                         while the walks of other tags end around it
 sgl_write_cold           one 128 KiB Write after idle on eleven
                          Segments of three 4 KiB blocks, asking that no
                          segment request waits on a list line (a known

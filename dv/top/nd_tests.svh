@@ -1527,6 +1527,7 @@ endtask
 `include "nd_tests_turns.svh"
 `include "nd_tests_review.svh"
 `include "nd_tests_msix.svh"
+`include "nd_tests_walkend.svh"
 
 // ---------------------------------------------------------------------
 // dispatch
@@ -1621,6 +1622,7 @@ task automatic run_test(string name);
       if (!found) run_turn_test(name, found);
       if (!found) run_review_test(name, found);
       if (!found) run_msix_test(name, found);
+      if (!found) run_walkend_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

@@ -465,3 +465,8 @@ msix_flush_rr_two_b20_SEEDS := 1
 # CQE addresses of three Reads whose data responses come in consecutive cycles
 TOP_TESTS += cqe_meeting_three
 cqe_meeting_three_SEEDS := 1
+
+# every I/O tag holding an SGL Read whose first list line is late, the walks
+# of other tags ending around them
+TOP_TESTS += walk_end_all_tags
+walk_end_all_tags_SEEDS := 1
