@@ -33,22 +33,8 @@ KNOWN_MSG_list_after_cqe_ar_stall := list_after_cqe_ar_stall: (list read 0x[0-9a
 # same runs pass in the simulator of make test (dv/known_issues.rst), each
 # with its KNOWN_MSG_name.
 
-# a Write finished by nd_rdma while its list refill waits for a read ID still
-# has list lines read after its walk ended
-COV_KNOWN_FAIL += ptrwalk.NUM_TAGS-64.s3 ptrwalk.NUM_TAGS-64_NUM_VF-0.s3
-KNOWN_MSG_ptrwalk.NUM_TAGS-64.s3 := list read [0-9a-f]+ of tag [0-9]+ after its walk ended|write finished while refused tag [0-9]+: list line [0-9a-f]+ read
-KNOWN_CLOSING_ptrwalk.NUM_TAGS-64.s3 := ^TEST FAILED with ([0-9]+) errors
-KNOWN_CHECKER_ptrwalk.NUM_TAGS-64.s3 := Assertion failed in tb[.]dut[.]
-KNOWN_MSG_ptrwalk.NUM_TAGS-64_NUM_VF-0.s3 := $(KNOWN_MSG_ptrwalk.NUM_TAGS-64.s3)
-KNOWN_CLOSING_ptrwalk.NUM_TAGS-64_NUM_VF-0.s3 := $(KNOWN_CLOSING_ptrwalk.NUM_TAGS-64.s3)
-KNOWN_CHECKER_ptrwalk.NUM_TAGS-64_NUM_VF-0.s3 := $(KNOWN_CHECKER_ptrwalk.NUM_TAGS-64.s3)
-
-# a data read of nd_rdma issued after its job's abort mark or read error
-COV_KNOWN_FAIL += rdma.NUM_TAGS-1024.s2 rdma.NUM_TAGS-1024.s3
-KNOWN_MSG_rdma.NUM_TAGS-1024.s2 := read for job [0-9]+ issued after (its abort mark|a read error)
-KNOWN_MSG_rdma.NUM_TAGS-1024.s3 := $(KNOWN_MSG_rdma.NUM_TAGS-1024.s2)
-
-# the stop phase of the nd_tags test misses the SQE drop it aims at
+# the stop phase of the nd_tags test draws no command of the VF it stops, so
+# it misses the SQE drop it aims at
 COV_KNOWN_FAIL += tags.NUM_TAGS-64.s2
 KNOWN_MSG_tags.NUM_TAGS-64.s2 := no SQE of the stopped function was dropped
 KNOWN_CLOSING_tags.NUM_TAGS-64.s2 := Assertion failed in tb[.]unnamedblk[0-9]+: ([0-9]+) errors$$
