@@ -230,6 +230,13 @@ sgl_hold_sqdel           Delete I/O SQ with 96 held Reads (40) waiting
                          after the deletion started writes no data, and
                          the deletion completes within the test's bound
                          (a known failure)
+walk_end_all_tags        eight SQs of 130 entries filled with 512-byte
+                         SGL Reads before one doorbell each, every list
+                         line asked for in that phase back after 6,000
+                         cycles: all NUM_TAGS - R I/O tags hold such a
+                         Read before the first line is back, and every
+                         Read then completes as the model predicts
+                         while the walks of other tags end around it
 sgl_write_cold           one 128 KiB Write after idle on eleven
                          Segments of three 4 KiB blocks, asking that no
                          segment request waits on a list line (a known
@@ -1279,7 +1286,10 @@ failing run whose test or run name is listed in ``KNOWN_FAIL`` or
 ``COV_KNOWN_FAIL`` (``dv/known_issues.mk``), and whose log holds only its
 listed message, is reported as a known failure, gives no data and does not
 fail the target. The coverage runs go on past an error, as in ``make test``,
-so that the whole log is checked. Tests left out with ``COV_SKIP``
+so that the whole log is checked. The coverage simulator then still ends the
+run with status 0, and the closing line of a top-level test does not count
+the messages of the bound checkers, so a run passes only when its log has
+the closing line and no error message. Tests left out with ``COV_SKIP``
 are listed in the report with the reason in ``COV_SKIP_WHY``. The report is
 written to ``build/cov/report.txt``.
 

@@ -480,3 +480,8 @@ cqe_meeting_three_SEEDS := 1
 # with every message timed against its bound
 TOP_TESTS += cqe_sweep
 cqe_sweep_SEEDS := 1
+
+# every I/O tag holding an SGL Read whose first list line is late, the walks
+# of other tags ending around them
+TOP_TESTS += walk_end_all_tags
+walk_end_all_tags_SEEDS := 1

@@ -544,13 +544,23 @@ module tb;
   int reads_interleaved = 0;
   int last_rid = -1;
 
-  // first cycle each read address is shown, which is when it was decided
+  // First cycle each read address could have been shown, which is when it
+  // was decided. A read decided while the one ahead of it waits on AR sits in
+  // the spare entry of the AR slice and is shown only in the cycle after that
+  // one is taken, so it is counted from the cycle after the one ahead was
+  // first shown.
   bit ar_shown = 1'b0;
   longint ar_shown_at = 0;
+  longint ar_first_at = 0;
+  bit ar_spare = 1'b0;
 
-  always @(posedge clk) begin
+  task automatic serve_reads();
     if (rst_n) begin
-      if (arvalid && !ar_shown) ar_shown_at = cycle;
+      if (arvalid && !ar_shown) begin
+        ar_shown_at = ar_spare ? ar_first_at + 1 : cycle;
+        ar_first_at = cycle;
+      end
+      ar_spare = arvalid && arready && ar_shown;
       ar_shown = arvalid && !arready;
       if (arvalid && arready) begin
         automatic rd_t rd;
@@ -645,10 +655,11 @@ module tb;
       rd_q.delete();
       foreach (id_busy[id]) id_busy[id] = 1'b0;
       ar_shown = 1'b0;
+      ar_spare = 1'b0;
       arready <= 1'b0;
       rvalid  <= 1'b0;
     end
-  end
+  endtask
 
   // ---------------------------------------------------------------------
   // back end command port: the Writes in the order of their jobs, each at
@@ -693,7 +704,7 @@ module tb;
   int h2d_job = -1;
   logic [7:0] fw_buf[4096];
 
-  always @(posedge clk) begin
+  task automatic take_h2d();
     if (rst_n) begin
       if (h2d_tvalid && h2d_tready) begin
         if (h2d_job < 0) begin
@@ -782,7 +793,7 @@ module tb;
     end else begin
       h2d_tready <= 1'b0;
     end
-  end
+  endtask
 
   // ---------------------------------------------------------------------
   // finishes, in acceptance order, and abort marks until then
@@ -867,7 +878,7 @@ module tb;
     count_stop_cut += stop_hit[job] && !job_fw[job] && pkt_user[job];
   endtask
 
-  always @(posedge clk) begin
+  task automatic take_finishes();
     if (rst_n) begin
       cycle <= cycle + 1;
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
@@ -901,6 +912,16 @@ module tb;
     end else begin
       abort_vec <= '0;
     end
+  endtask
+
+  // One process for the finishes, the host memory and the back end, the
+  // finishes first, so that they see the reads, read errors and packets as
+  // they stood before the edge and the other two see the finishes of this
+  // edge.
+  always @(posedge clk) begin
+    take_finishes();
+    serve_reads();
+    take_h2d();
   end
 
   // Function stops. Every job of a stopped function that has not finished,
