@@ -298,6 +298,7 @@ module nd_buffer_fv #(
       .ptrwalk_araddr     (araddr),
       .ptrwalk_arlen      (),
       .ptrwalk_aruser     (),
+      .ptrwalk_artag      (),
       .ptrwalk_rvalid     (rvalid),
       .rd_rid             (ar_id_q[0]),
       .rd_rdata           (rdata),

@@ -135,6 +135,7 @@ module nd_ptrwalk_fv (
       .ptrwalk_araddr     (),
       .ptrwalk_arlen      (),
       .ptrwalk_aruser     (),
+      .ptrwalk_artag      (),
       .ptrwalk_rvalid     (rvalid),
       .rd_rid             (ar_id_q[0]),
       .rd_rdata           (any_rdata),

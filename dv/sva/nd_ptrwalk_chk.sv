@@ -73,7 +73,8 @@ module nd_ptrwalk_chk #(
     input logic [TAG_W-1:0] rdma_fin_tag,
     input logic [TAG_W-1:0] ar_tag,
     input logic ar_stop,
-    input logic ar_abort
+    input logic ar_abort,
+    input logic [TAG_W-1:0] ptrwalk_artag
 );
 
   localparam int RSP_W = 64 + 13 + 3 + 8;
@@ -481,6 +482,17 @@ module nd_ptrwalk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cut_wait[1] |-> walk_ended[cut_tag[1]])
   else $error("%m: list read of tag %0d withdrawn while its walk goes on", $sampled(cut_tag[1]));
 
+  // the tag beside the address is the one whose list the read is of
+  artag_of_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ptrwalk_arvalid |-> ptrwalk_artag == ar_tag)
+  else
+    $error(
+        "%m: list read %h carries tag %0d, its read ID belongs to tag %0d",
+        ptrwalk_araddr,
+        ptrwalk_artag,
+        ar_tag
+    );
+
   no_list_read_after_walk :
   assert property (@(posedge clk) disable iff (!rst_n) ptrwalk_arvalid |-> !walk_ended_two[ar_tag])
   else
@@ -579,7 +591,8 @@ bind nd_ptrwalk nd_ptrwalk_chk #(
     .ar_tag(ptrwalk_arid[5] ? u_ahead.tag_q[ptrwalk_arid[4:3]] : u_fetch.tag_q[ptrwalk_arid[4:0]]),
     .ar_stop(ctl_func_stop[ptrwalk_aruser]),
     .ar_abort(tags_abort_vec[ptrwalk_arid[5] ? u_ahead.tag_q[ptrwalk_arid[4:3]] :
-        u_fetch.tag_q[ptrwalk_arid[4:0]]])
+        u_fetch.tag_q[ptrwalk_arid[4:0]]]),
+    .ptrwalk_artag(ptrwalk_artag)
 );
 
 // Refused refills: pending bits, the retry register and retries in the walk

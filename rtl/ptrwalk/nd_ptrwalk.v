@@ -62,6 +62,7 @@ module nd_ptrwalk (
     ptrwalk_araddr,
     ptrwalk_arlen,
     ptrwalk_aruser,
+    ptrwalk_artag,
     ptrwalk_rvalid,
     rd_rid,
     rd_rdata,
@@ -147,6 +148,7 @@ module nd_ptrwalk (
   output wire [ADDR_W-1:0] ptrwalk_araddr;
   output wire [AXI_LEN_W-1:0] ptrwalk_arlen;
   output wire [AXI_USER_W-1:0] ptrwalk_aruser;
+  output wire [TAG_W-1:0] ptrwalk_artag;
   input wire ptrwalk_rvalid;
   input wire [AXI_ID_W-1:0] rd_rid;
   input wire [DATA_W-1:0] rd_rdata;
@@ -254,6 +256,7 @@ module nd_ptrwalk (
   wire [AHEAD_W-1:0] ahead_ar_index;
   wire [LINE_ADDR_W-1:0] ahead_ar_line;
   wire [FUNC_W-1:0] ahead_ar_func;
+  wire [TAG_W-1:0] ahead_ar_tag;
   wire ahead_r_valid;
   wire [AHEAD_W-1:0] ahead_r_index;
   wire [DATA_W-1:0] ahead_r_data;
@@ -597,6 +600,7 @@ module nd_ptrwalk (
       .ahead_ar_index (ahead_ar_index),
       .ahead_ar_line  (ahead_ar_line),
       .ahead_ar_func  (ahead_ar_func),
+      .ahead_ar_tag   (ahead_ar_tag),
       .ahead_r_valid  (ahead_r_valid),
       .ahead_r_index  (ahead_r_index),
       .ahead_r_data   (ahead_r_data),
@@ -621,6 +625,7 @@ module nd_ptrwalk (
       .ptrwalk_araddr (ptrwalk_araddr),
       .ptrwalk_arlen  (ptrwalk_arlen),
       .ptrwalk_aruser (ptrwalk_aruser),
+      .ptrwalk_artag  (ptrwalk_artag),
       .ptrwalk_rvalid (ptrwalk_rvalid),
       .rd_rid         (rd_rid),
       .rd_rdata       (rd_rdata),
@@ -676,6 +681,7 @@ module nd_ptrwalk (
       .ar_index       (ahead_ar_index),
       .ar_line        (ahead_ar_line),
       .ar_func        (ahead_ar_func),
+      .ar_tag         (ahead_ar_tag),
       .r_valid        (ahead_r_valid),
       .r_index        (ahead_r_index),
       .r_data         (ahead_r_data),

@@ -44,6 +44,7 @@ module nd_ptrwalk_ahead (
     ar_index,
     ar_line,
     ar_func,
+    ar_tag,
     r_valid,
     r_index,
     r_data,
@@ -123,6 +124,7 @@ module nd_ptrwalk_ahead (
   output wire [ENT_W-1:0] ar_index;
   output wire [LINE_ADDR_W-1:0] ar_line;
   output wire [FUNC_W-1:0] ar_func;
+  output wire [TAG_W-1:0] ar_tag;
   input wire r_valid;
   input wire [ENT_W-1:0] r_index;
   input wire [DATA_W-1:0] r_data;
@@ -369,6 +371,7 @@ module nd_ptrwalk_ahead (
   assign ar_index = {issue_stream, tail_q[issue_stream]};
   assign ar_line  = next_line_q[issue_stream];
   assign ar_func  = func_q[issue_stream];
+  assign ar_tag   = tag_q[issue_stream];
 
   // Each stream has at most one read out for a line with a pointer in it.
   reg [STREAMS-1:0] ptr_beat_vec;

@@ -45,6 +45,7 @@ module nd_ptrwalk_fetch (
     ahead_ar_index,
     ahead_ar_line,
     ahead_ar_func,
+    ahead_ar_tag,
     ahead_r_valid,
     ahead_r_index,
     ahead_r_data,
@@ -69,6 +70,7 @@ module nd_ptrwalk_fetch (
     ptrwalk_araddr,
     ptrwalk_arlen,
     ptrwalk_aruser,
+    ptrwalk_artag,
     ptrwalk_rvalid,
     rd_rid,
     rd_rdata,
@@ -134,6 +136,7 @@ module nd_ptrwalk_fetch (
   input wire [AHEAD_W-1:0] ahead_ar_index;
   input wire [LINE_ADDR_W-1:0] ahead_ar_line;
   input wire [FUNC_W-1:0] ahead_ar_func;
+  input wire [TAG_W-1:0] ahead_ar_tag;
   output wire ahead_r_valid;
   output wire [AHEAD_W-1:0] ahead_r_index;
   output wire [DATA_W-1:0] ahead_r_data;
@@ -158,6 +161,7 @@ module nd_ptrwalk_fetch (
   output wire [ADDR_W-1:0] ptrwalk_araddr;
   output wire [AXI_LEN_W-1:0] ptrwalk_arlen;
   output wire [AXI_USER_W-1:0] ptrwalk_aruser;
+  output wire [TAG_W-1:0] ptrwalk_artag;
   input wire ptrwalk_rvalid;
   input wire [AXI_ID_W-1:0] rd_rid;
   input wire [DATA_W-1:0] rd_rdata;
@@ -182,6 +186,7 @@ module nd_ptrwalk_fetch (
   reg [TAG_W-1:0] tag_q[0:NUM_IDS-1];
   reg [FUNC_W-1:0] func_q[0:NUM_IDS-1];
   reg [FUNC_W-1:0] ar_func_q;
+  reg [TAG_W-1:0] ar_tag_q;
   reg [LINE_ADDR_W-1:0] line_q[0:NUM_IDS-1];
 
   reg ar_valid_q;
@@ -322,6 +327,7 @@ module nd_ptrwalk_fetch (
   reg [AHEAD_W-1:0] ahead_held_index_q;
   reg [LINE_ADDR_W-1:0] ahead_held_line_q;
   reg [FUNC_W-1:0] ahead_held_func_q;
+  reg [TAG_W-1:0] ahead_held_tag_q;
   reg ahead_held_stop_q;
 
   // A held prefetch read of a stopped function is answered with one failed
@@ -399,6 +405,7 @@ module nd_ptrwalk_fetch (
       ahead_held_index_q <= ahead_ar_index;
       ahead_held_line_q  <= ahead_ar_line;
       ahead_held_func_q  <= ahead_ar_func;
+      ahead_held_tag_q   <= ahead_ar_tag;
     end
   end
 
@@ -503,10 +510,12 @@ module nd_ptrwalk_fetch (
       ar_id_q   <= {{(RID_SLOT_W - ID_W) {1'b0}}, pick_id};
       ar_line_q <= line_q[pick_id];
       ar_func_q <= func_q[pick_id];
+      ar_tag_q  <= tag_q[pick_id];
     end else if (ar_ahead) begin
       ar_id_q   <= {1'b1, {(RID_SLOT_W - 1 - AHEAD_W) {1'b0}}, ahead_held_index_q};
       ar_line_q <= ahead_held_line_q;
       ar_func_q <= ahead_held_func_q;
+      ar_tag_q  <= ahead_held_tag_q;
     end
   end
 
@@ -515,6 +524,7 @@ module nd_ptrwalk_fetch (
   assign ptrwalk_araddr = {ar_line_q, {LINE_SHIFT{1'b0}}};
   assign ptrwalk_arlen = LINE_BEATS_M1;
   assign ptrwalk_aruser = ar_func_q;
+  assign ptrwalk_artag = ar_tag_q;
 
   // read data, registered once before the line store
   always @(posedge clk or negedge rst_n) begin

@@ -11,6 +11,7 @@ int end_beyond_reads;
 int end_slow_after;
 int end_ahead_reads;
 int end_withdrawn;
+int end_tag_checks;
 bit end_ar_waiting;
 bit end_wait_flagged;
 
@@ -28,11 +29,32 @@ function automatic bit end_late_line(u64 line, output cmd_t late);
   return 0;
 endfunction
 
+// the tag beside a list read is that of the command whose list holds the line
+function automatic void end_check_tag(u64 line);
+  foreach (end_watched[i]) begin
+    foreach (end_watched[i].list_lines[k]) begin
+      if (end_watched[i].list_lines[k] == line) begin
+        end_tag_checks++;
+        if (int'(artag) != end_watched[i].tag)
+          fail($sformatf(
+               "%s tag %0d: list line %h read with tag %0d",
+               end_watched[i].name,
+               end_watched[i].tag,
+               line,
+               artag
+               ));
+        return;
+      end
+    end
+  end
+endfunction
+
 always @(posedge clk) begin
   if (!rst_n) begin
     end_ar_waiting   = 0;
     end_wait_flagged = 0;
   end else begin
+    if (arvalid && arready) end_check_tag(araddr & ~64'd63);
     if (end_ar_waiting && !arvalid) end_withdrawn++;
     if (arvalid && end_ar_waiting && !end_wait_flagged) begin
       cmd_t late;
@@ -343,6 +365,9 @@ task automatic lists_after_end();
       count, end_slow_after, end_ahead_reads, end_withdrawn);
   $display("end of walks: %0d Writes finished by nd_rdma with a refused refill waiting",
            refused_fins);
+  $display("end of walks: %0d list reads of watched commands checked for their tag",
+           end_tag_checks);
+  if (end_tag_checks == 0) fail("no list read of a watched command was checked for its tag");
   if (end_slow_after == 0) fail("no late line came back after the end of its walk");
   if (refused_fins == 0) fail("no Write was finished while its refill was refused");
   if (end_ahead_reads == 0) fail("no line of a watched list was read ahead");

@@ -77,6 +77,7 @@ module tb;
   logic [7:0] arid;
   logic [63:0] araddr;
   logic [7:0] arlen;
+  logic [TAG_W-1:0] artag;
   logic rvalid = 0;
   logic [7:0] rid;
   logic [255:0] rdata;
@@ -147,6 +148,7 @@ module tb;
       .ptrwalk_araddr     (araddr),
       .ptrwalk_arlen      (arlen),
       .ptrwalk_aruser     (aruser),
+      .ptrwalk_artag      (artag),
       .ptrwalk_rvalid     (rvalid),
       .rd_rid             (rid),
       .rd_rdata           (rdata),
