@@ -262,7 +262,8 @@ module nd_axi_rd_mux_chk (
     input logic m_rvalid,
     input logic m_rready,
     input logic [7:0] m_rid,
-    input logic [255:0] m_rdata
+    input logic [255:0] m_rdata,
+    input logic list_valid_q
 );
 
   wire r_take = m_rvalid && m_rready;
@@ -329,6 +330,11 @@ module nd_axi_rd_mux_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_arvalid && !s0_arvalid |-> s1_arready == (ar_held == 2'd0 || (ar_held == 2'd1 && m_arready)))
   else $error("%m: walker AR taken into the spare register or held with the slice free");
+
+  list_register_on_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_valid_q == (m_arvalid && m_arid[7:6] == 2'd1))
+  else $error("%m: list read register %b with AR %h on the host port", list_valid_q, m_arid);
 
   rready_high :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_rready)

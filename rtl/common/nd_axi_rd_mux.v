@@ -1,8 +1,10 @@
 // Host read multiplexer. AR goes to the host in fixed priority (s0, then s1,
 // then s2) through a register slice, and an s1 address is taken only when it
-// goes straight into the slice's output register. Read data comes back
-// through one register and is steered by the source field of RID, since
-// every source takes its beats at once and RREADY stays high outside reset.
+// goes straight into the slice's output register. The tag of the s1 read in
+// that register is kept beside it, and its next state is passed on so that a
+// copy can follow the register cycle for cycle. Read data comes back through
+// one register and is steered by the source field of RID, since every source
+// takes its beats at once and RREADY stays high outside reset.
 
 module nd_axi_rd_mux (
     clk,
@@ -19,6 +21,7 @@ module nd_axi_rd_mux (
     s1_araddr,
     s1_arlen,
     s1_aruser,
+    s1_artag,
     s2_arvalid,
     s2_arready,
     s2_arid,
@@ -45,11 +48,16 @@ module nd_axi_rd_mux (
     m_rid,
     m_rdata,
     m_rresp,
-    m_rlast
+    m_rlast,
+    list_next_valid,
+    list_next_tag
 );
+
+  parameter NUM_TAGS = 1024;
 
   `include "nd_defs.vh"
 
+  localparam TAG_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
   localparam AR_W = AXI_USER_W + AXI_ID_W + ADDR_W + AXI_LEN_W;
   localparam SRC_W = AXI_ID_W - RID_SRC_LSB;
 
@@ -67,6 +75,7 @@ module nd_axi_rd_mux (
   input wire [ADDR_W-1:0] s1_araddr;
   input wire [AXI_LEN_W-1:0] s1_arlen;
   input wire [AXI_USER_W-1:0] s1_aruser;
+  input wire [TAG_W-1:0] s1_artag;
   input wire s2_arvalid;
   output wire s2_arready;
   input wire [AXI_ID_W-1:0] s2_arid;
@@ -94,6 +103,8 @@ module nd_axi_rd_mux (
   input wire [DATA_W-1:0] m_rdata;
   input wire [1:0] m_rresp;
   input wire m_rlast;
+  output wire list_next_valid;
+  output wire [TAG_W-1:0] list_next_tag;
 
   reg ready_q;
   reg r_valid_q;
@@ -139,6 +150,27 @@ module nd_axi_rd_mux (
   assign {m_aruser, m_arid, m_araddr, m_arlen} = ar_out;
   assign m_arsize = AXI_SIZE_32B;
   assign m_arburst = AXI_BURST_INCR;
+
+  // s1 read in the output register
+  reg list_valid_q;
+  reg [TAG_W-1:0] list_tag_q;
+
+  wire s1_take = s1_arvalid && s1_arready;
+
+  assign list_next_valid = s1_take || (list_valid_q && !m_arready);
+  assign list_next_tag   = s1_take ? s1_artag : list_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_valid_q <= 1'b0;
+    end else begin
+      list_valid_q <= list_next_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    list_tag_q <= list_next_tag;
+  end
 
   // read data register
   always @(posedge clk or negedge rst_n) begin

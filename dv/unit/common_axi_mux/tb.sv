@@ -27,6 +27,9 @@ module tb;
   logic [7:0] s_arlen[3];
   logic [5:0] s_aruser[3];
   logic [5:0] ar_user_q[3][$];
+  logic [9:0] s1_artag;
+  logic list_next_valid;
+  logic [9:0] list_next_tag;
   logic [2:0] s_rvalid;
   logic [7:0] s_rid;
   logic [255:0] s_rdata;
@@ -85,47 +88,50 @@ module tb;
   always #1 clk = ~clk;
 
   nd_axi_rd_mux u_rd_mux (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .s0_arvalid(s_arvalid[0]),
-      .s0_arready(s_arready[0]),
-      .s0_arid   (s_arid[0]),
-      .s0_araddr (s_araddr[0]),
-      .s0_arlen  (s_arlen[0]),
-      .s0_aruser (s_aruser[0]),
-      .s1_arvalid(s_arvalid[1]),
-      .s1_arready(s_arready[1]),
-      .s1_arid   (s_arid[1]),
-      .s1_araddr (s_araddr[1]),
-      .s1_arlen  (s_arlen[1]),
-      .s1_aruser (s_aruser[1]),
-      .s2_arvalid(s_arvalid[2]),
-      .s2_arready(s_arready[2]),
-      .s2_arid   (s_arid[2]),
-      .s2_araddr (s_araddr[2]),
-      .s2_arlen  (s_arlen[2]),
-      .s2_aruser (s_aruser[2]),
-      .s0_rvalid (s_rvalid[0]),
-      .s1_rvalid (s_rvalid[1]),
-      .s2_rvalid (s_rvalid[2]),
-      .s_rid     (s_rid),
-      .s_rdata   (s_rdata),
-      .s_rresp   (s_rresp),
-      .s_rlast   (s_rlast),
-      .m_arvalid (m_arvalid),
-      .m_arready (m_arready),
-      .m_arid    (m_arid),
-      .m_araddr  (m_araddr),
-      .m_arlen   (m_arlen),
-      .m_aruser  (m_aruser),
-      .m_arsize  (m_arsize),
-      .m_arburst (m_arburst),
-      .m_rvalid  (m_rvalid),
-      .m_rready  (m_rready),
-      .m_rid     (m_rid),
-      .m_rdata   (m_rdata),
-      .m_rresp   (m_rresp),
-      .m_rlast   (m_rlast)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s0_arvalid     (s_arvalid[0]),
+      .s0_arready     (s_arready[0]),
+      .s0_arid        (s_arid[0]),
+      .s0_araddr      (s_araddr[0]),
+      .s0_arlen       (s_arlen[0]),
+      .s0_aruser      (s_aruser[0]),
+      .s1_arvalid     (s_arvalid[1]),
+      .s1_arready     (s_arready[1]),
+      .s1_arid        (s_arid[1]),
+      .s1_araddr      (s_araddr[1]),
+      .s1_arlen       (s_arlen[1]),
+      .s1_aruser      (s_aruser[1]),
+      .s1_artag       (s1_artag),
+      .s2_arvalid     (s_arvalid[2]),
+      .s2_arready     (s_arready[2]),
+      .s2_arid        (s_arid[2]),
+      .s2_araddr      (s_araddr[2]),
+      .s2_arlen       (s_arlen[2]),
+      .s2_aruser      (s_aruser[2]),
+      .s0_rvalid      (s_rvalid[0]),
+      .s1_rvalid      (s_rvalid[1]),
+      .s2_rvalid      (s_rvalid[2]),
+      .s_rid          (s_rid),
+      .s_rdata        (s_rdata),
+      .s_rresp        (s_rresp),
+      .s_rlast        (s_rlast),
+      .m_arvalid      (m_arvalid),
+      .m_arready      (m_arready),
+      .m_arid         (m_arid),
+      .m_araddr       (m_araddr),
+      .m_arlen        (m_arlen),
+      .m_aruser       (m_aruser),
+      .m_arsize       (m_arsize),
+      .m_arburst      (m_arburst),
+      .m_rvalid       (m_rvalid),
+      .m_rready       (m_rready),
+      .m_rid          (m_rid),
+      .m_rdata        (m_rdata),
+      .m_rresp        (m_rresp),
+      .m_rlast        (m_rlast),
+      .list_next_valid(list_next_valid),
+      .list_next_tag  (list_next_tag)
   );
 
   nd_axi_wr_mux #(
@@ -233,6 +239,7 @@ module tb;
       s_araddr[src] = '0;
       s_arlen[src] = '0;
       s_aruser[src] = '0;
+      if (src == 1) s1_artag = '0;
       @(posedge rst_n);
       forever begin
         @(negedge clk);
@@ -247,10 +254,12 @@ module tb;
             ) < SOURCE_VALID_PCT) begin
           int slot;
           do slot = $urandom_range(63); while (slot_busy[src][slot]);
-          s_arid[src] = {2'(src), 6'(slot)};
+          s_arid[src]   = {2'(src), 6'(slot)};
           s_araddr[src] = {$urandom(), $urandom()} & ~64'h1F;
-          s_arlen[src] = 8'($urandom_range(15));
+          s_arlen[src]  = 8'($urandom_range(15));
           s_aruser[src] = 6'($urandom);
+          // tag from the address, so the random draws are those of the other sources
+          if (src == 1) s1_artag = s_araddr[src][14:5];
           s_arvalid[src] = 1'b1;
         end
       end
@@ -328,6 +337,15 @@ module tb;
       end
     end
   end
+
+  // The list read outputs give the next state of a register that holds the
+  // tag of a source 1 read for exactly the cycles it sits on the host port. A
+  // copy loaded from them is checked against the host port.
+  logic [9:0] s1_tag_of[int];
+  logic list_copy_valid;
+  logic [9:0] list_copy_tag;
+  int list_checks = 0;
+  int list_waits = 0;
 
   // ---------------------------------------------------------------------
   // host read side: random AR back-pressure, beats of random bursts
@@ -631,6 +649,10 @@ module tb;
     // a host that is always ready leaves source 1 waiting only behind source 0
     if (HOST_READY_PCT < 100 && s1_held_busy == 0) fail("no source 1 AR waited for a busy slice");
     if (HOST_READY_PCT < 100 && s1_withdrawn == 0) fail("no source 1 AR was withdrawn");
+    $display("%0d cycles of a source 1 AR on the host port matched the list copy, %0d held",
+             list_checks, list_waits);
+    if (list_checks == 0) fail("no source 1 AR checked against the list copy");
+    if (HOST_READY_PCT < 100 && list_waits == 0) fail("no source 1 AR held on the host port");
     if (interleaves == 0) fail("R beats never interleaved");
     $display("%0d single-beat AWs checked, %0d of them behind bursts of source 2", ahead_checks,
              behind_bursts);
@@ -647,6 +669,34 @@ module tb;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
+  end
+
+  // checked after every process that draws, to keep their seeds
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      list_copy_valid <= 1'b0;
+    end else begin
+      automatic bit on_port = m_arvalid && m_arid[7:6] == 2'd1;
+      if (list_copy_valid !== on_port)
+        fail($sformatf(
+             "list read copy valid %b with AR %h on the host port (valid %b)",
+             list_copy_valid,
+             m_arid,
+             m_arvalid
+             ));
+      else if (on_port && list_copy_tag !== s1_tag_of[int'(m_arid)])
+        fail($sformatf(
+             "list read copy tag %0d for RID %h, which came with tag %0d",
+             list_copy_tag,
+             m_arid,
+             s1_tag_of[int'(m_arid)]
+             ));
+      else if (on_port) list_checks++;
+      if (on_port && !m_arready) list_waits++;
+      if (s_arvalid[1] && s_arready[1]) s1_tag_of[int'(s_arid[1])] = s1_artag;
+      list_copy_valid <= list_next_valid;
+      list_copy_tag   <= list_next_tag;
+    end
   end
 
 endmodule
