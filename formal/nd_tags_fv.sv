@@ -317,6 +317,8 @@ module nd_tags_fv (
       .wdma_fin_fw          (1'b0),
       .wdma_fin_err         (any_err),
       .wdma_fin_sc          (8'h04),
+      .rd_list_next_valid   (1'b0),
+      .rd_list_next_tag     (3'd0),
       .tags_rec_valid       (tags_rec_valid),
       .tags_rec_ready       (any_rec_ready),
       .tags_rec_replay      (tags_rec_replay),
@@ -637,6 +639,16 @@ module nd_tags_fv (
   always_comb begin
     if (rst_n) begin
       inv_stop : assert (inv_stop_ok);
+    end
+  end
+
+  // No list read waits on AR in this proof, so neither the copy of the read
+  // multiplexer's register nor the list wait of the join is ever set.
+  wire inv_list_ok = !u_tags.u_join.u_event.tags_ev_list_valid_q &&
+      !u_tags.u_join.u_finish.tags_list_wait_valid_q && !u_tags.u_join.u_finish.tags_list_push_q;
+  always_comb begin
+    if (rst_n) begin
+      inv_list : assert (inv_list_ok);
     end
   end
 

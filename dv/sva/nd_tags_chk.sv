@@ -607,7 +607,12 @@ module nd_tags_join_chk #(
     input logic tags_new_write,
     input logic [$clog2(NUM_TAGS)-1:0] new_tag,
     input logic tags_read_en,
-    input logic [$clog2(NUM_TAGS)-1:0] tags_read_tag
+    input logic [$clog2(NUM_TAGS)-1:0] tags_read_tag,
+    input logic list_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] list_tag,
+    input logic list_wait_valid,
+    input logic list_wait_free,
+    input logic list_wait_in
 );
 
   logic live_err;
@@ -639,6 +644,20 @@ module nd_tags_join_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     !(tags_new_write && tags_read_en && new_tag == tags_read_tag))
   else $error("%m: tag %0d read in the cycle of its new entry", new_tag);
+
+  // A CQE never goes ahead of a list read of its command on the host port,
+  // so no table read of any kind starts for the tag of that read.
+  no_read_of_listed_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tags_read_en |-> !(list_valid && list_tag == tags_read_tag))
+  else $error("%m: completion read of tag %0d while its list read waits on AR", tags_read_tag);
+
+  // one list read waits on AR at a time, so the tag in the list wait register
+  // has been released when the next one comes in
+  list_wait_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    list_wait_in && list_wait_valid |-> list_wait_free)
+  else $error("%m: list wait register taken while its tag still waits");
 
 endmodule
 
@@ -895,7 +914,12 @@ bind nd_tags_join nd_tags_join_chk #(
     .tags_new_write       (u_finish.tags_new_write),
     .new_tag              (new_tag),
     .tags_read_en         (u_record.tags_read_en),
-    .tags_read_tag        (u_record.tags_read_tag)
+    .tags_read_tag        (u_record.tags_read_tag),
+    .list_valid           (u_event.tags_ev_list_valid_q),
+    .list_tag             (u_event.tags_ev_list_tag_q),
+    .list_wait_valid      (u_finish.tags_list_wait_valid_q),
+    .list_wait_free       (u_finish.tags_list_wait_free),
+    .list_wait_in         (u_finish.tags_list_wait_in)
 );
 
 bind nd_tags_hold nd_tags_hold_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_tags_hold_chk (.*);

@@ -112,6 +112,8 @@ module nd_tags (
     wdma_fin_fw,
     wdma_fin_err,
     wdma_fin_sc,
+    rd_list_next_valid,
+    rd_list_next_tag,
     tags_rec_valid,
     tags_rec_ready,
     tags_rec_replay,
@@ -253,6 +255,8 @@ module nd_tags (
   input wire wdma_fin_fw;
   input wire wdma_fin_err;
   input wire [SC_W-1:0] wdma_fin_sc;
+  input wire rd_list_next_valid;
+  input wire [TAG_W-1:0] rd_list_next_tag;
   output wire tags_rec_valid;
   input wire tags_rec_ready;
   output wire tags_rec_replay;
@@ -462,6 +466,8 @@ module nd_tags (
       .wdma_fin_fw          (wdma_fin_fw),
       .wdma_fin_err         (wdma_fin_err),
       .wdma_fin_sc          (wdma_fin_sc),
+      .rd_list_next_valid   (rd_list_next_valid),
+      .rd_list_next_tag     (rd_list_next_tag),
       .mark_valid           (tags_mark_valid),
       .mark_tag             (tags_mark_tag),
       .mark_del             (tags_mark_del),

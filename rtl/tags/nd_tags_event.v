@@ -2,7 +2,8 @@
 // its tag, both as a number and decoded to one bit per tag, before it meets the
 // per-tag vectors. The decode registers load on every cycle and count only with
 // their valid bit. The controller abort is delayed with them, so that it still
-// marks exactly the commands whose last event came later.
+// marks exactly the commands whose last event came later. A copy of the list
+// read register of the read multiplexer sits here as well.
 
 module nd_tags_event (
     clk,
@@ -29,6 +30,8 @@ module nd_tags_event (
     wdma_fin_fw,
     wdma_fin_err,
     wdma_fin_sc,
+    rd_list_next_valid,
+    rd_list_next_tag,
     ev_abort_all,
     ev_be_valid,
     ev_be_tag,
@@ -50,7 +53,9 @@ module nd_tags_event (
     ev_wdma_fw,
     ev_wdma_err,
     ev_wdma_sc,
-    ev_wdma_hot
+    ev_wdma_hot,
+    ev_list_valid,
+    ev_list_tag
 );
 
   parameter NUM_IOQ = 128;
@@ -85,6 +90,8 @@ module nd_tags_event (
   input wire wdma_fin_fw;
   input wire wdma_fin_err;
   input wire [SC_W-1:0] wdma_fin_sc;
+  input wire rd_list_next_valid;
+  input wire [TAG_W-1:0] rd_list_next_tag;
   output wire ev_abort_all;
   output wire ev_be_valid;
   output wire [TAG_W-1:0] ev_be_tag;
@@ -107,6 +114,8 @@ module nd_tags_event (
   output wire ev_wdma_err;
   output wire [SC_W-1:0] ev_wdma_sc;
   output wire [NUM_TAGS-1:0] ev_wdma_hot;
+  output wire ev_list_valid;
+  output wire [TAG_W-1:0] ev_list_tag;
 
   // one-hot decode of a tag, as a plain decoder rather than a shifter
   function [NUM_TAGS-1:0] tag_dec;
@@ -145,6 +154,8 @@ module nd_tags_event (
   reg tags_ev_wdma_err_q;
   reg [SC_W-1:0] tags_ev_wdma_sc_q;
   reg [NUM_TAGS-1:0] tags_ev_wdma_hot_q;
+  reg tags_ev_list_valid_q;
+  reg [TAG_W-1:0] tags_ev_list_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,6 +214,21 @@ module nd_tags_event (
     tags_ev_wdma_hot_q <= tag_dec(1'b1, wdma_fin_tag);
   end
 
+  // The copy loads from the next state of the multiplexer register, so it
+  // holds a list read in exactly the cycles that the register does. Like that
+  // register it ignores ctl_clear.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_ev_list_valid_q <= 1'b0;
+    end else begin
+      tags_ev_list_valid_q <= rd_list_next_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    tags_ev_list_tag_q <= rd_list_next_tag;
+  end
+
   // An nd_rdma error takes the port of the record table. The grant leaves
   // from a copy of that condition in a flop of its own, because the one the
   // join uses drives every tag's new-entry decode.
@@ -232,5 +258,7 @@ module nd_tags_event (
   assign ev_wdma_err = tags_ev_wdma_err_q;
   assign ev_wdma_sc = tags_ev_wdma_sc_q;
   assign ev_wdma_hot = tags_ev_wdma_hot_q;
+  assign ev_list_valid = tags_ev_list_valid_q;
+  assign ev_list_tag = tags_ev_list_tag_q;
 
 endmodule

@@ -2,8 +2,10 @@
 // so a tag finishes in the cycle its last awaited event leaves J0 and can take
 // the table read at once, unless a transfer error of the tag is written into
 // the table in that cycle. Tags that do not take it wait in the pending vector
-// for the round-robin pick. The error and abort flags of every read
-// candidate are looked up here for nd_tags_record.
+// for the round-robin pick. A tag that finishes while its list read waits on
+// the host port goes to the list wait register instead, and takes the read
+// once the host has accepted that list read. The error and abort flags of
+// every read candidate are looked up here for nd_tags_record.
 
 module nd_tags_finish (
     clk,
@@ -36,6 +38,8 @@ module nd_tags_finish (
     ev_wdma_fw,
     ev_wdma_err,
     ev_wdma_hot,
+    ev_list_valid,
+    ev_list_tag,
     mark_valid,
     mark_tag,
     mark_del,
@@ -111,6 +115,8 @@ module nd_tags_finish (
   input wire ev_wdma_fw;
   input wire ev_wdma_err;
   input wire [NUM_TAGS-1:0] ev_wdma_hot;
+  input wire ev_list_valid;
+  input wire [TAG_W-1:0] ev_list_tag;
   input wire mark_valid;
   input wire [TAG_W-1:0] mark_tag;
   input wire mark_del;
@@ -300,25 +306,58 @@ module nd_tags_finish (
   wire tags_wdma_quiet = !ev_wdma_err && !(tags_rdma_err_now && ev_rdma_tag == ev_wdma_tag);
   wire tags_post_quiet = !(tags_rdma_err_now && ev_rdma_tag == ev_post_tag) &&
       !(tags_wdma_err_now && ev_wdma_tag == ev_post_tag);
-  wire tags_finish_be = |(tags_finish_set & tags_be_dec) && !tags_free_be && tags_be_quiet;
-  wire tags_finish_rdma = |(tags_finish_set & ev_rdma_hot & {NUM_TAGS{ev_rdma_valid}}) &&
-      !tags_free_rdma && tags_rdma_quiet;
-  wire tags_finish_wdma = |(tags_finish_set & ev_wdma_hot & {NUM_TAGS{ev_wdma_valid}}) &&
-      !tags_free_wdma && tags_wdma_quiet;
-  wire tags_finish_post = |(tags_finish_set & tags_post_dec) && !tags_free_post && tags_post_quiet;
+
+  // List read on the host port. The compares start from flops of J0, so they
+  // settle long before the finish reductions they gate.
+  wire tags_list_be = ev_list_valid && (ev_list_tag == ev_be_tag);
+  wire tags_list_rdma = ev_list_valid && (ev_list_tag == ev_rdma_tag);
+  wire tags_list_wdma = ev_list_valid && (ev_list_tag == ev_wdma_tag);
+  wire tags_list_post = ev_list_valid && (ev_list_tag == ev_post_tag);
+  wire [NUM_TAGS-1:0] tags_list_dec = tag_dec(ev_list_valid, ev_list_tag);
+
+  wire tags_ends_be = |(tags_finish_set & tags_be_dec) && !tags_free_be;
+  wire tags_ends_rdma = |(tags_finish_set & ev_rdma_hot & {NUM_TAGS{ev_rdma_valid}}) &&
+      !tags_free_rdma;
+  wire tags_ends_wdma = |(tags_finish_set & ev_wdma_hot & {NUM_TAGS{ev_wdma_valid}}) &&
+      !tags_free_wdma;
+  wire tags_ends_post = |(tags_finish_set & tags_post_dec) && !tags_free_post;
+  wire tags_finish_be = tags_ends_be && tags_be_quiet && !tags_list_be;
+  wire tags_finish_rdma = tags_ends_rdma && tags_rdma_quiet && !tags_list_rdma;
+  wire tags_finish_wdma = tags_ends_wdma && tags_wdma_quiet && !tags_list_wdma;
+  wire tags_finish_post = tags_ends_post && tags_post_quiet && !tags_list_post;
+
+  // List wait register. It holds one tag, because only one list read can wait
+  // on the host port. A tag still waiting there when the next one comes in has
+  // been released and goes to the pending vector a cycle later.
+  reg tags_list_wait_valid_q;
+  reg [TAG_W-1:0] tags_list_wait_tag_q;
+  reg [CODE_W-1:0] tags_list_wait_code_q;
+  reg tags_list_push_q;
+  reg [TAG_W-1:0] tags_list_push_tag_q;
+
+  wire tags_list_wait_in = (tags_ends_be && tags_list_be) || (tags_ends_rdma && tags_list_rdma) ||
+      (tags_ends_wdma && tags_list_wdma) || (tags_ends_post && tags_list_post);
+  wire tags_list_wait_free = tags_list_wait_valid_q &&
+      !(ev_list_valid && ev_list_tag == tags_list_wait_tag_q);
+
   // A data write response comes first among the finishes, and ahead of the
   // pending pick too, because the CQE of a Read has one spare cycle after that
   // response and an MSI-X address can take it in the write multiplexer. A tag
-  // that loses here leaves from the pending vector.
-  wire tags_fast_found = tags_finish_wdma || tags_finish_be || tags_finish_rdma || tags_finish_post;
+  // that loses here leaves from the pending vector. A released list wait comes
+  // next, since its CQE has waited for the host already.
+  wire tags_fast_first = tags_finish_wdma || tags_list_wait_free;
+  wire tags_fast_found = tags_fast_first || tags_finish_be || tags_finish_rdma || tags_finish_post;
   wire [TAG_W-1:0] tags_fast_tag = tags_finish_wdma ? ev_wdma_tag :
-      tags_finish_be ? ev_be_tag : tags_finish_rdma ? ev_rdma_tag : ev_post_tag;
+      tags_list_wait_free ? tags_list_wait_tag_q : tags_finish_be ? ev_be_tag :
+      tags_finish_rdma ? ev_rdma_tag : ev_post_tag;
+  wire tags_list_wait_take = fast_take && !tags_finish_wdma && tags_list_wait_free;
+  wire tags_list_push = tags_list_wait_in && tags_list_wait_valid_q && !tags_list_wait_take;
 
   // The fast tag is cleared from the pending vector through the event decoders,
   // to keep a decoder off the end of the finish path.
   wire [NUM_TAGS-1:0] tags_fast_dec = tags_finish_wdma ? (tags_wdma_dec | tags_wdma_fw_dec) :
-      tags_finish_be ? tags_be_dec : tags_finish_rdma ? (tags_rdma_dec | tags_rdma_fw_dec) :
-      tags_post_dec;
+      tags_list_wait_free ? TAG_NONE : tags_finish_be ? tags_be_dec :
+      tags_finish_rdma ? (tags_rdma_dec | tags_rdma_fw_dec) : tags_post_dec;
 
   // record flags of every read candidate
   wire [NUM_TAGS-1:0] tags_code_err = tags_join_err_q;
@@ -370,11 +409,45 @@ module nd_tags_finish (
       ev_abort_all || (mark_valid && mark_del && mark_tag == ev_post_tag)
   );
   wire [CODE_W-1:0] tags_code_fast = tags_finish_wdma ? tags_code_wdma :
-      tags_finish_be ? tags_code_be : tags_finish_rdma ? tags_code_rdma : tags_code_post;
+      tags_list_wait_free ? tags_list_wait_code_q : tags_finish_be ? tags_code_be :
+      tags_finish_rdma ? tags_code_rdma : tags_code_post;
+
+  // The flags of a tag are final once it finishes. Every event register that
+  // holds the tag gives the same code, whether its event is valid or not.
+  wire [CODE_W-1:0] tags_code_list = tags_list_wdma ? tags_code_wdma :
+      tags_list_be ? tags_code_be : tags_list_rdma ? tags_code_rdma : tags_code_post;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_list_wait_valid_q <= 1'b0;
+      tags_list_push_q <= 1'b0;
+    end else if (ctl_clear) begin
+      tags_list_wait_valid_q <= 1'b0;
+      tags_list_push_q <= 1'b0;
+    end else begin
+      tags_list_push_q <= tags_list_push;
+      if (tags_list_wait_in) begin
+        tags_list_wait_valid_q <= 1'b1;
+      end else if (tags_list_wait_take) begin
+        tags_list_wait_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    tags_list_push_tag_q <= tags_list_wait_tag_q;
+    if (tags_list_wait_in) begin
+      tags_list_wait_tag_q  <= ev_list_tag;
+      tags_list_wait_code_q <= tags_code_list;
+    end
+  end
 
   // Pending records. A fresh record that needs its status fixed while the fix
-  // stage is busy comes back a cycle after its read.
-  wire [NUM_TAGS-1:0] tags_requeue_dec = tag_dec(requeue_valid, requeue_tag);
+  // stage is busy comes back a cycle after its read, and so does a released
+  // list wait pushed out of its register.
+  wire [NUM_TAGS-1:0] tags_refix_dec = tag_dec(requeue_valid, requeue_tag);
+  wire [NUM_TAGS-1:0] tags_push_dec = tag_dec(tags_list_push_q, tags_list_push_tag_q);
+  wire [NUM_TAGS-1:0] tags_requeue_dec = tags_refix_dec | tags_push_dec;
 
   wire tags_pick_found;
   wire [TAG_W-1:0] tags_pick_tag;
@@ -409,7 +482,8 @@ module nd_tags_finish (
   end
 
   wire [NUM_TAGS-1:0] tags_take_dec = tags_pick_dec | (fast_take ? tags_fast_dec : TAG_NONE);
-  wire [NUM_TAGS-1:0] tags_pend_kept = (tags_join_pend_q | tags_finish) & ~tags_take_dec & tags_keep;
+  wire [NUM_TAGS-1:0] tags_pend_kept = (tags_join_pend_q | (tags_finish & ~tags_list_dec)) &
+      ~tags_take_dec & tags_keep;
   wire [NUM_TAGS-1:0] tags_pend_next = tags_pend_kept | tags_requeue_dec;
 
   // A pending tag has finished in an earlier cycle, so its flags are final in
@@ -472,7 +546,7 @@ module nd_tags_finish (
   assign wdma_err_write = tags_wdma_err_write;
   assign fast_found = tags_fast_found;
   assign fast_tag = tags_fast_tag;
-  assign pick_found = tags_pick_found && !tags_finish_wdma;
+  assign pick_found = tags_pick_found && !tags_fast_first;
   assign pick_tag = tags_pick_tag;
   assign code_pick = tags_code_pick;
   assign code_fast = tags_code_fast;

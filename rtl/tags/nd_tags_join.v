@@ -46,6 +46,8 @@ module nd_tags_join (
     wdma_fin_fw,
     wdma_fin_err,
     wdma_fin_sc,
+    rd_list_next_valid,
+    rd_list_next_tag,
     mark_valid,
     mark_tag,
     mark_del,
@@ -121,6 +123,8 @@ module nd_tags_join (
   input wire wdma_fin_fw;
   input wire wdma_fin_err;
   input wire [SC_W-1:0] wdma_fin_sc;
+  input wire rd_list_next_valid;
+  input wire [TAG_W-1:0] rd_list_next_tag;
   input wire mark_valid;
   input wire [TAG_W-1:0] mark_tag;
   input wire mark_del;
@@ -173,6 +177,8 @@ module nd_tags_join (
   wire tags_ev_wdma_err;
   wire [SC_W-1:0] tags_ev_wdma_sc;
   wire [NUM_TAGS-1:0] tags_ev_wdma_hot;
+  wire tags_ev_list_valid;
+  wire [TAG_W-1:0] tags_ev_list_tag;
 
   // J1 finish and read candidates
   wire tags_new_write;
@@ -219,6 +225,8 @@ module nd_tags_join (
       .wdma_fin_fw          (wdma_fin_fw),
       .wdma_fin_err         (wdma_fin_err),
       .wdma_fin_sc          (wdma_fin_sc),
+      .rd_list_next_valid   (rd_list_next_valid),
+      .rd_list_next_tag     (rd_list_next_tag),
       .ev_abort_all         (tags_ev_abort_all),
       .ev_be_valid          (tags_ev_be_valid),
       .ev_be_tag            (tags_ev_be_tag),
@@ -240,7 +248,9 @@ module nd_tags_join (
       .ev_wdma_fw           (tags_ev_wdma_fw),
       .ev_wdma_err          (tags_ev_wdma_err),
       .ev_wdma_sc           (tags_ev_wdma_sc),
-      .ev_wdma_hot          (tags_ev_wdma_hot)
+      .ev_wdma_hot          (tags_ev_wdma_hot),
+      .ev_list_valid        (tags_ev_list_valid),
+      .ev_list_tag          (tags_ev_list_tag)
   );
 
   nd_tags_finish #(
@@ -279,6 +289,8 @@ module nd_tags_join (
       .ev_wdma_fw    (tags_ev_wdma_fw),
       .ev_wdma_err   (tags_ev_wdma_err),
       .ev_wdma_hot   (tags_ev_wdma_hot),
+      .ev_list_valid (tags_ev_list_valid),
+      .ev_list_tag   (tags_ev_list_tag),
       .mark_valid    (mark_valid),
       .mark_tag      (mark_tag),
       .mark_del      (mark_del),

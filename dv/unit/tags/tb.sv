@@ -178,6 +178,8 @@ module tb;
   logic [NUM_Q-1:0] tags_qidle;
   logic tags_ev_valid;
   logic [EV_W-1:0] tags_ev_data;
+  logic rd_list_next_valid;
+  logic [TAG_W-1:0] rd_list_next_tag;
 
   nd_tags #(
       .NUM_IOQ (NUM_IOQ),
@@ -294,6 +296,8 @@ module tb;
       .wdma_fin_fw            (wdma_fin_fw),
       .wdma_fin_err           (wdma_fin_err),
       .wdma_fin_sc            (wdma_fin_sc),
+      .rd_list_next_valid     (rd_list_next_valid),
+      .rd_list_next_tag       (rd_list_next_tag),
       .tags_rec_valid         (tags_rec_valid),
       .tags_rec_ready         (tags_rec_ready),
       .tags_rec_replay        (tags_rec_replay),
@@ -489,6 +493,32 @@ module tb;
   int max_delay = 40;
   bit allow_park = 1'b1;
   bit allow_fake = 1'b1;
+
+  // List read on the host port. The read multiplexer gives the tag a cycle
+  // ahead, so the copy in nd_tags holds in cycle k what was driven in k - 1.
+  // A read is taken only while its command still waits for an event.
+  bit list_random = 1'b0;
+  int list_take_pct = 10;
+  int list_accept_pct = 10;
+  bit list_shown = 1'b0;
+  int list_tag = 0;
+  bit list_next_q = 1'b0;
+  int list_next_tag_q = 0;
+  bit list_copy_q = 1'b0;
+  int list_copy_tag_q = 0;
+  int list_held_finishes = 0;
+  int list_record_checks = 0;
+
+  // directed list reads: the tag shown per cycle and the events per cycle,
+  // with the window in which each record must first show
+  bit list_dir_on = 1'b0;
+  int list_plan[longint];
+  int list_be_at[longint];
+  int list_rdma_at[longint];
+  int list_wdma_at[longint];
+  longint list_show_min[int];
+  longint list_show_max[int];
+  int list_dir_checks = 0;
 
   // ---------------------------------------------------------------------
   // functions: attached namespaces, quotas, tag counts and barriers
@@ -1195,6 +1225,28 @@ module tb;
     end
   endtask
 
+  // A record shows in the cycle after its table read, and no table read may
+  // start for the tag that the copy of the list read register holds.
+  task automatic list_check_record();
+    int tag = int'(tags_rec_tag);
+    if (list_copy_q && list_copy_tag_q == tag)
+      fail($sformatf("record of tag %0d read while its list read waits on the host port", tag));
+    if (list_copy_q) list_record_checks++;
+    if (!tags_rec_replay && list_show_min.exists(tag)) begin
+      if (cycle < list_show_min[tag] || cycle > list_show_max[tag])
+        fail($sformatf(
+             "record of tag %0d at cycle %0d, expected from %0d to %0d",
+             tag,
+             cycle,
+             list_show_min[tag],
+             list_show_max[tag]
+             ));
+      list_show_min.delete(tag);
+      list_show_max.delete(tag);
+      list_dir_checks++;
+    end
+  endtask
+
   task automatic check_event();
     int tag = int'(tags_ev_data[TAG_W-1:0]);
     int id = tag_cmd[tag];
@@ -1451,6 +1503,8 @@ module tb;
           finished_now++;
           unrecorded++;
           last_finished = touched[i];
+          if (rd_list_next_valid && int'(rd_list_next_tag) == cmds[touched[i]].tag)
+            list_held_finishes++;
         end
       end
 
@@ -1483,6 +1537,7 @@ module tb;
       end
       if (tags_rec_valid && !record_shown && !tags_rec_replay && tag_cmd[tags_rec_tag] >= 0)
         if (cmds[tag_cmd[tags_rec_tag]].err) event_expect = tag_cmd[tags_rec_tag];
+      if (tags_rec_valid && !record_shown) list_check_record();
       record_shown = tags_rec_valid && !tags_rec_ready;
       if (tags_rec_valid && tags_rec_ready) begin
         if (!tags_rec_replay) unrecorded--;
@@ -1494,7 +1549,8 @@ module tb;
       if (fast_wait >= 0 && unrecorded == 1 && (!tags_rec_valid || tags_rec_ready) && !cq_rpl_valid)
         fast_expect = fast_wait;
       fast_wait = -1;
-      if (finished_now == 1 && unrecorded == 1 && !cmds[last_finished].err &&
+      if (finished_now == 1 && unrecorded == 1 && !list_random && !list_dir_on &&
+          !cmds[last_finished].err &&
           cmds[last_finished].abort_code == 0 && !cmds[last_finished].abort_maybe &&
           cmds[last_finished].abort_seen == 0)
         fast_wait = last_finished;
@@ -1518,8 +1574,13 @@ module tb;
       // a lowered count shows one cycle after its event, a raised one at once
       if (dec_late_valid) queue_count[dec_late_qid] -= dec_late_cnt;
       dec_late_valid = sqfetch_cnt_dec_valid;
-      dec_late_qid   = int'(sqfetch_cnt_dec_qid);
-      dec_late_cnt   = int'(sqfetch_cnt_dec_cnt);
+      dec_late_qid = int'(sqfetch_cnt_dec_qid);
+      dec_late_cnt = int'(sqfetch_cnt_dec_cnt);
+
+      list_copy_q = list_next_q;
+      list_copy_tag_q = list_next_tag_q;
+      list_next_q = rd_list_next_valid;
+      list_next_tag_q = int'(rd_list_next_tag);
 
       if (be_cmd_valid && be_cmd_ready && held_log_on) begin
         id = tag_cmd[be_cmd_tag[TAG_W-1:0]];
@@ -1630,7 +1691,7 @@ module tb;
     tags_rec_ready <= chance(
         rec_ready_pct
     ) && !(meet_id >= 0 && cycle + 1 >= meet_done_cycle && cycle + 1 <= meet_done_cycle + 4) ||
-        (order_flush >= 0 && cycle + 1 >= order_cycle);
+        (order_flush >= 0 && cycle + 1 >= order_cycle) || list_dir_on;
 
     // walker reports, one per cycle. A held Read whose load waits now and is
     // taken next cycle may get its report in that cycle.
@@ -1673,6 +1734,8 @@ module tb;
       order_be(order_next);
     end else if (order_flush >= 0 && cycle + 1 == order_cycle) begin
       order_be(order_flush);
+    end else if (list_dir_on) begin
+      if (list_be_at.exists(cycle + 1)) order_be(list_be_at[cycle+1]);
     end else begin
       index = ready_event(be_events);
       if (index >= 0 && chance(80)) begin
@@ -1713,6 +1776,9 @@ module tb;
       order_wdma(order_read);
     end else if (order_flush >= 0 && cycle + 1 == order_cycle + 1) begin
       order_wdma(order_next);
+    end else if (list_dir_on) begin
+      if (list_rdma_at.exists(cycle + 1)) order_rdma(list_rdma_at[cycle+1]);
+      if (list_wdma_at.exists(cycle + 1)) order_wdma(list_wdma_at[cycle+1]);
     end else begin
       index = ready_event(rdma_events);
       if (index >= 0 && chance(80)) e_take(rdma_events, index, KIND_RDMA);
@@ -1756,6 +1822,29 @@ module tb;
       regs_abort_cid <= cmds[pick].sqe[31:16];
     end
 
+    // list read on the host port in the next cycle
+    if (list_dir_on) begin
+      list_shown = list_plan.exists(cycle + 1);
+      if (list_shown) list_tag = list_plan[cycle+1];
+    end else if (list_random) begin
+      if (list_shown && chance(list_accept_pct)) list_shown = 1'b0;
+      if (!list_shown && chance(list_take_pct)) begin
+        automatic int start = rand_range(0, NUM_TAGS - 1);
+        for (int n = 0; n < NUM_TAGS; n++) begin
+          automatic int t = (start + n) % NUM_TAGS;
+          if (tag_cmd[t] >= 0 && !cmds[tag_cmd[t]].finished && cmds[tag_cmd[t]].need != 0) begin
+            list_shown = 1'b1;
+            list_tag   = t;
+            break;
+          end
+        end
+      end
+    end else begin
+      list_shown = 1'b0;
+    end
+    rd_list_next_valid <= list_shown;
+    rd_list_next_tag <= TAG_W'(list_tag);
+
     // tag release
     cq_free_valid <= 1'b0;
     if (free_list_id.size() != 0 && free_list_due[0] <= cycle && chance(70)) begin
@@ -1778,6 +1867,15 @@ module tb;
     be_done_valid  <= 1'b1;
     be_done_tag    <= BE_TAG_W'(cmds[id].tag);
     be_done_status <= 15'h0000;
+  endtask
+
+  task automatic order_rdma(input int id);
+    drop_event(rdma_events, id);
+    rdma_fin_valid <= 1'b1;
+    rdma_fin_tag   <= TAG_W'(cmds[id].tag);
+    rdma_fin_fw    <= 1'b0;
+    rdma_fin_err   <= 1'b0;
+    rdma_fin_sc    <= '0;
   endtask
 
   task automatic order_wdma(input int id);
@@ -2153,6 +2251,116 @@ module tb;
     order_flush = -1;
     foreach (ids[i]) cmds[ids[i]].hold = 1'b0;
     wait_quiet();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // list reads on the host port at the end of a command
+
+  // A Write or Read of one block on an attached namespace of the PF, whose
+  // events wait for the directed drivers.
+  function automatic int list_command(input int qid, input logic [7:0] opc);
+    int id = pf_command(qid);
+    int nsid = 1;
+    while (!regs_ns_active[nsid-1]) nsid++;
+    cmds[id].sqe[7:0] = opc;
+    cmds[id].sqe[15:8] = 8'h00;
+    cmds[id].sqe[63:32] = 32'(nsid);
+    cmds[id].sqe[399:384] = 16'd0;
+    cmds[id].cls = CRD_NORMAL;
+    cmds[id].route = predict_route(cmds[id].sqe, cmds[id].cls, cmds[id].func);
+    cmds[id].held = predict_held(cmds[id].sqe, cmds[id].route);
+    cmds[id].hold = 1'b1;
+    return id;
+  endfunction
+
+  function automatic bit list_queued(input int id);
+    bit be = 1'b0;
+    bit mover = 1'b0;
+    foreach (be_events[k]) if (be_events[k].id == id) be = 1'b1;
+    foreach (rdma_events[k]) if (rdma_events[k].id == id) mover = 1'b1;
+    foreach (wdma_events[k]) if (wdma_events[k].id == id) mover = 1'b1;
+    return be && mover;
+  endfunction
+
+  // Random traffic in which list reads of commands that still wait for an
+  // event are taken and held on the host port for some cycles.
+  task automatic list_random_phase();
+    wait_quiet();
+    list_random = 1'b1;
+    for (int i = 0; i < COMMANDS / 2; i++) void'(new_command(-1, 1'b0));
+    wait_quiet();
+    list_random = 1'b0;
+    wait_quiet();
+  endtask
+
+  // A Write X whose list read is on the host port from the cycle of its last
+  // event (mode 0) or from five cycles before it, until the host takes it 20
+  // cycles later, in cycle h. X's record shows two cycles after h when
+  // nothing else is in the way (mode 0). In mode 1 the data response of Read
+  // Y comes in cycle h, and Y goes first. In mode 2 Write W's list read is
+  // taken in cycle h and W's last event comes then as well, so X, released
+  // but beaten by Y, leaves through the pending vector, and W waits for its
+  // own list read until cycle h2.
+  task automatic list_timing_phase(input int mode);
+    int ids[$];
+    int x;
+    int y;
+    int w;
+    longint t;
+    longint h;
+    longint h2;
+    bit queued = 1'b0;
+    wait_quiet();
+    allow_park = 1'b0;
+    x = list_command(1, 8'h01);
+    ids.push_back(x);
+    if (mode >= 1) begin
+      y = list_command(2, 8'h02);
+      ids.push_back(y);
+    end
+    if (mode == 2) begin
+      w = list_command(3, 8'h01);
+      ids.push_back(w);
+    end
+    while (!queued) begin
+      @(negedge clk);
+      queued = 1'b1;
+      foreach (ids[i]) if (!list_queued(ids[i])) queued = 1'b0;
+    end
+    t = cycle + 20;
+    h = t + 20;
+    h2 = h + 15;
+    list_be_at[t-10] = x;
+    list_rdma_at[t] = x;
+    for (longint c = (mode == 0) ? t : t - 5; c < h; c++) list_plan[c] = cmds[x].tag;
+    if (mode >= 1) begin
+      list_be_at[t-8] = y;
+      list_wdma_at[h] = y;
+      list_show_min[cmds[y].tag] = h + 2;
+      list_show_max[cmds[y].tag] = h + 2;
+    end
+    if (mode == 2) begin
+      list_be_at[t-9] = w;
+      list_rdma_at[h] = w;
+      for (longint c = h; c < h2; c++) list_plan[c] = cmds[w].tag;
+      list_show_min[cmds[w].tag] = h2 + 2;
+      list_show_max[cmds[w].tag] = h2 + 2;
+    end
+    list_show_min[cmds[x].tag] = h + 2 + mode;
+    list_show_max[cmds[x].tag] = (mode == 2) ? h + 12 : h + 2 + mode;
+    list_dir_on = 1'b1;
+    while (cycle < h2 + 10) @(negedge clk);
+    list_dir_on = 1'b0;
+    foreach (list_show_min[tag]) fail($sformatf("record of tag %0d never showed", tag));
+    list_show_min.delete();
+    list_show_max.delete();
+    list_plan.delete();
+    list_be_at.delete();
+    list_rdma_at.delete();
+    list_wdma_at.delete();
+    foreach (ids[i]) cmds[ids[i]].hold = 1'b0;
+    wait_quiet();
+    allow_park = 1'b1;
   endtask
 
   // Every tag holds a Read whose report is withheld, none reaches the back
@@ -2590,6 +2798,8 @@ module tb;
     cq_rpl_tag = '0;
     cq_free_valid = 1'b0;
     cq_free_tag = '0;
+    rd_list_next_valid = 1'b0;
+    rd_list_next_tag = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -2724,6 +2934,15 @@ module tb;
     $display(
         "held Reads: %0d at once at most, %0d reported in the cycle of the load, %0d takes checked for order",
         held_most, reports_at_park, group_checks);
+
+    // list reads on the host port
+    list_random_phase();
+    for (int mode = 0; mode < 3; mode++) list_timing_phase(mode);
+    $display(
+        "list reads: %0d commands finished with theirs on the host port, %0d records read while one was shown, %0d records timed",
+        list_held_finishes, list_record_checks, list_dir_checks);
+    if (list_held_finishes == 0) fail("no command finished with its list read on the host port");
+    if (list_dir_checks != 6) fail("records after list reads not all timed");
     reset_phase();
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
