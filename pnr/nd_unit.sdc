@@ -34,8 +34,9 @@ lappend driver_share 60 {regs_db_sq_wr regs_db_cq_wr}
 lappend driver_share 60 {irq_awvalid irq_pba irq_tbl_rd_valid irq_idle}
 
 # address ready of the read multiplexer to the walker, behind the host's AR
-# ready, since a walker read is taken only straight to the host port
-lappend driver_share 55 {ptrwalk_arready}
+# ready, since a walker read is taken only straight to the host port, and the
+# next state of the multiplexer's list read register, which nd_tags copies
+lappend driver_share 55 {ptrwalk_arready rd_list_next_valid rd_list_next_tag}
 
 # through a unit from the reset or the back end's done valid
 lappend driver_share 55 {tags_mb_ready regs_post_ready}

@@ -452,3 +452,61 @@ bind nd_top nd_top_inv_chk #(
     .NUM_RD  (NUM_RD),
     .NUM_VF  (NUM_VF)
 ) u_inv_chk (.*);
+
+// List read on the host port and the completion join. The copy in nd_tags
+// follows the list read register of the read multiplexer in every cycle, and
+// no completion table read starts for the tag of the walker read that the
+// multiplexer holds on AR.
+module nd_top_list_chk #(
+    parameter int NUM_TAGS = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic host_arvalid,
+    input logic [7:0] host_arid,
+    input logic mux_list_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] mux_list_tag,
+    input logic copy_list_valid,
+    input logic [$clog2(NUM_TAGS)-1:0] copy_list_tag,
+    input logic tags_read_en,
+    input logic [$clog2(NUM_TAGS)-1:0] tags_read_tag
+);
+
+  list_copy_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_list_valid == mux_list_valid && (!mux_list_valid || copy_list_tag == mux_list_tag))
+  else
+    $error(
+        "%m: list read copy %b/%0d, multiplexer %b/%0d",
+        copy_list_valid,
+        copy_list_tag,
+        mux_list_valid,
+        mux_list_tag
+    );
+
+  list_read_on_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mux_list_valid |-> host_arvalid && host_arid[7:6] == 2'd1)
+  else $error("%m: list read register set with no walker read on AR");
+
+  no_completion_read_of_listed_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tags_read_en |-> !(mux_list_valid && mux_list_tag == tags_read_tag))
+  else $error("%m: completion read of tag %0d while its list read waits on AR", tags_read_tag);
+
+endmodule
+
+bind nd_top nd_top_list_chk #(
+    .NUM_TAGS(NUM_TAGS)
+) u_list_chk (
+    .clk            (clk),
+    .rst_n          (rst_sync_n),
+    .host_arvalid   (host_arvalid),
+    .host_arid      (host_arid),
+    .mux_list_valid (u_rd_mux.list_valid_q),
+    .mux_list_tag   (u_rd_mux.list_tag_q),
+    .copy_list_valid(u_tags.u_join.u_event.tags_ev_list_valid_q),
+    .copy_list_tag  (u_tags.u_join.u_event.tags_ev_list_tag_q),
+    .tags_read_en   (u_tags.u_join.u_record.tags_read_en),
+    .tags_read_tag  (u_tags.u_join.u_record.tags_read_tag)
+);

@@ -546,6 +546,7 @@ module nd_top (
   wire [AXI_ID_W-1:0] ptrwalk_arid;
   wire [ADDR_W-1:0] ptrwalk_araddr;
   wire [AXI_LEN_W-1:0] ptrwalk_arlen;
+  wire [TAG_W-1:0] ptrwalk_artag;
   wire ptrwalk_rvalid;
   wire rdma_arvalid;
   wire rdma_arready;
@@ -557,6 +558,10 @@ module nd_top (
   wire [DATA_W-1:0] rd_rdata;
   wire [1:0] rd_rresp;
   wire rd_rlast;
+
+  // walker read on the host port in the next cycle, for the join of nd_tags
+  wire rd_list_next_valid;
+  wire [TAG_W-1:0] rd_list_next_tag;
 
   // host write masters
   wire irq_awvalid;
@@ -1342,6 +1347,8 @@ module nd_top (
       .wdma_fin_fw            (wdma_fin_fw),
       .wdma_fin_err           (wdma_fin_err),
       .wdma_fin_sc            (wdma_fin_sc),
+      .rd_list_next_valid     (rd_list_next_valid),
+      .rd_list_next_tag       (rd_list_next_tag),
       .tags_rec_valid         (tags_rec_valid),
       .tags_rec_ready         (tags_rec_ready),
       .tags_rec_replay        (tags_rec_replay),
@@ -1428,6 +1435,7 @@ module nd_top (
       .ptrwalk_araddr     (ptrwalk_araddr),
       .ptrwalk_arlen      (ptrwalk_arlen),
       .ptrwalk_aruser     (ptrwalk_aruser),
+      .ptrwalk_artag      (ptrwalk_artag),
       .ptrwalk_rvalid     (ptrwalk_rvalid),
       .rd_rid             (rd_rid),
       .rd_rdata           (rd_rdata),
@@ -1675,48 +1683,53 @@ module nd_top (
   );
 
   // host read multiplexer: sqfetch, ptrwalk, rdma in fixed priority
-  nd_axi_rd_mux u_rd_mux (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .s0_arvalid(sqfetch_arvalid),
-      .s0_arready(sqfetch_arready),
-      .s0_arid   (sqfetch_arid),
-      .s0_araddr (sqfetch_araddr),
-      .s0_arlen  (sqfetch_arlen),
-      .s0_aruser (sqfetch_aruser),
-      .s1_arvalid(ptrwalk_arvalid),
-      .s1_arready(ptrwalk_arready),
-      .s1_arid   (ptrwalk_arid),
-      .s1_araddr (ptrwalk_araddr),
-      .s1_arlen  (ptrwalk_arlen),
-      .s1_aruser (ptrwalk_aruser),
-      .s2_arvalid(rdma_arvalid),
-      .s2_arready(rdma_arready),
-      .s2_arid   (rdma_arid),
-      .s2_araddr (rdma_araddr),
-      .s2_arlen  (rdma_arlen),
-      .s2_aruser (rdma_aruser),
-      .s0_rvalid (sqfetch_rvalid),
-      .s1_rvalid (ptrwalk_rvalid),
-      .s2_rvalid (rdma_rvalid),
-      .s_rid     (rd_rid),
-      .s_rdata   (rd_rdata),
-      .s_rresp   (rd_rresp),
-      .s_rlast   (rd_rlast),
-      .m_arvalid (host_arvalid),
-      .m_arready (host_arready),
-      .m_arid    (host_arid),
-      .m_araddr  (host_araddr),
-      .m_arlen   (host_arlen),
-      .m_arsize  (host_arsize),
-      .m_arburst (host_arburst),
-      .m_aruser  (host_aruser),
-      .m_rvalid  (host_rvalid),
-      .m_rready  (host_rready),
-      .m_rid     (host_rid),
-      .m_rdata   (host_rdata),
-      .m_rresp   (host_rresp),
-      .m_rlast   (host_rlast)
+  nd_axi_rd_mux #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_rd_mux (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .s0_arvalid     (sqfetch_arvalid),
+      .s0_arready     (sqfetch_arready),
+      .s0_arid        (sqfetch_arid),
+      .s0_araddr      (sqfetch_araddr),
+      .s0_arlen       (sqfetch_arlen),
+      .s0_aruser      (sqfetch_aruser),
+      .s1_arvalid     (ptrwalk_arvalid),
+      .s1_arready     (ptrwalk_arready),
+      .s1_arid        (ptrwalk_arid),
+      .s1_araddr      (ptrwalk_araddr),
+      .s1_arlen       (ptrwalk_arlen),
+      .s1_aruser      (ptrwalk_aruser),
+      .s1_artag       (ptrwalk_artag),
+      .s2_arvalid     (rdma_arvalid),
+      .s2_arready     (rdma_arready),
+      .s2_arid        (rdma_arid),
+      .s2_araddr      (rdma_araddr),
+      .s2_arlen       (rdma_arlen),
+      .s2_aruser      (rdma_aruser),
+      .s0_rvalid      (sqfetch_rvalid),
+      .s1_rvalid      (ptrwalk_rvalid),
+      .s2_rvalid      (rdma_rvalid),
+      .s_rid          (rd_rid),
+      .s_rdata        (rd_rdata),
+      .s_rresp        (rd_rresp),
+      .s_rlast        (rd_rlast),
+      .m_arvalid      (host_arvalid),
+      .m_arready      (host_arready),
+      .m_arid         (host_arid),
+      .m_araddr       (host_araddr),
+      .m_arlen        (host_arlen),
+      .m_arsize       (host_arsize),
+      .m_arburst      (host_arburst),
+      .m_aruser       (host_aruser),
+      .m_rvalid       (host_rvalid),
+      .m_rready       (host_rready),
+      .m_rid          (host_rid),
+      .m_rdata        (host_rdata),
+      .m_rresp        (host_rresp),
+      .m_rlast        (host_rlast),
+      .list_next_valid(rd_list_next_valid),
+      .list_next_tag  (rd_list_next_tag)
   );
 
   // host write multiplexer: irq, cq, wdma in fixed priority, whole bursts
