@@ -1162,9 +1162,11 @@ Stage Work
 ===== ======================================================================
 J0    register every event from another unit (back end done, firmware post,
       transfer start, the finishes of nd_rdma and nd_wdma) with its tag,
-      both as a number and decoded to one bit per tag
+      both as a number and decoded to one bit per tag, and copy the list
+      read register of the read multiplexer
 J1    update the vectors and, for a tag whose last awaited event is in J0,
-      start the table read, whose output register is the completion record
+      start the table read, whose output register is the completion record,
+      unless a list read of the tag waits on AR
 ===== ======================================================================
 
 The join is built from three modules under nd_tags_join. nd_tags_event holds
@@ -1227,8 +1229,9 @@ that was fixed before the first showing.
 
 The read port serves, in this order: a replay request of nd_cq, the final
 read of a fix, a tag whose last event is a data write response of nd_wdma,
-the pending pick, and a tag finished by any other event in J1. A Read's CQE
-has one spare cycle against its bound after that response, and an MSI-X
+a tag released from the list wait register (see below), the pending pick,
+and a tag finished by any other event in J1. A Read's CQE
+has one spare cycle against its bound after its last data response, and an MSI-X
 address in the write multiplexer can take it (see `Host bus`_), so its
 record must not lose a cycle here as well. For example, when a Flush done
 and the last data response of a Read reach J1 together, the Read takes the
@@ -1273,6 +1276,70 @@ by the SQEs of a failed read and by one at every tag free, and so covers SQEs
 still in the fetch buffer. The count events are registered with their queue
 decoded before the counters add them, and a raise that waits in that register
 already counts as busy in ``tags_qidle``.
+
+List reads on the host port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A list read that the read multiplexer has put in the output register of its
+AR slice must stay there until the host takes it, and the host may hold
+ARREADY low for thousands of cycles while it takes the data writes of the
+command. Once the host has seen the CQE it may reuse the list, so we keep the
+CQE of a command behind the host's acceptance of any list read of it that is
+on AR (Nanded-NVMe interface specification, section Data pointers).
+
+The multiplexer holds the tag of the walker read in its output register (see
+`Host bus`_). J0 keeps a copy of that register, loaded from its next state
+(``rd_list_next_valid``, ``rd_list_next_tag``), so the copy names the read in
+exactly the cycles in which it is on AR. In J1 the tag of each event (done,
+post and the two mover finishes) is compared with the copy. A tag that
+finishes while the copy names it takes neither the fast path nor the pending
+vector. It goes to the list wait register together with its record flags,
+which no longer change once the tag has finished. In the first cycle in which
+the copy no longer names it, the tag asks for the table read, behind a data
+write response and ahead of the pending pick.
+
+============ ==========================================================
+Cycle        What happens
+============ ==========================================================
+t            the multiplexer takes a list read of Write tag 9, and
+             nd_rdma finishes tag 9, its last awaited event
+t + 1        the copy names tag 9, J1 sees the finish, and tag 9 goes
+             to the list wait register
+h            the host takes the list read
+h + 1        the copy is clear, and tag 9 takes the table read
+h + 2        the record of tag 9 shows at the port of nd_tags
+h + 7        the CQE write address is on the host port
+============ ==========================================================
+
+The path from the acceptance to the CQE address has as many registers as the
+path from a data response (see `Latency paths`_), so the bound of 8 cycles
+counted from h + 1 leaves two spare cycles: one for a data response that takes
+the read port in h + 1, and one for an MSI-X address in the write
+multiplexer.
+
+Only one list read can wait on AR, so the wait register holds one tag. When
+the host takes the read and the multiplexer takes the next walker read in the
+same cycle, a second tag can finish while the first is still waiting for the
+read port. The first then goes into the pending vector a cycle later, in the
+way that a fresh record needing a busy fix stage does.
+
+A tag that finished while no list read of it was on AR never gets one later,
+so the pending pick, fixes and replays need no compare. The walker presents
+no list read of a tag once its walk is over (`End of a walk`_), and the walk
+is over before J1 sees the last event of the command. The tightest case is a
+Write ended by ``rdma_fin``: the walker masks ARVALID of the tag's reads in
+the cycle after the finish, and J1 sees the finish in that same cycle, so a
+read that the multiplexer took in the cycle of the finish is already in the
+copy. The bound checker of the join asserts that no table read of any kind
+starts for the tag in the copy.
+
+The copy is a register of nd_tags rather than the multiplexer's own, because
+the multiplexer sits in nd_top and its output would reach the finish logic
+through a port of nd_tags at 20% of the period. Each compare starts from two
+flops of J0 and gates its finish reduction in the last AND. The next state of
+the copy comes from the host's ARREADY through a few gates of the
+multiplexer, with the 55% driver share of ``ptrwalk_arready``, and goes only
+into the eleven flops of the copy.
 
 Pointer walker
 --------------
@@ -1786,6 +1853,8 @@ held prefetch read       answered with one failed beat instead of going
                          on the bus
 read in the AR register  withdrawn and ended like a queued read of its
                          kind (walk or prefetch)
+read on the host port    stays until the host takes it, and the CQE of the
+                         tag waits for that
 look                     starts no stream
 ======================== ==================================================
 
@@ -1808,9 +1877,9 @@ failed beat in the first cycle without read data. The register is free again
 in the same cycle. The handshake checker of the walker allows ARVALID to fall
 without ARREADY for these cases only.
 
-A read that is on the host port stays there until the host takes it, which
-can be after the CQE of its command (Nanded-NVMe interface specification,
-section Data pointers). A read that is already on the bus comes back as
+A read that is on the host port stays there until the host takes it, and
+nd_tags keeps the CQE of its command back until then (`List reads on the host
+port`_). A read that is already on the bus comes back as
 usual. Its line lands in the line store or the pool, but a stream whose walk is over follows no pointer in
 it, and a walk fill of a walk that is over starts no refill. If the tag has
 been loaded again meanwhile, the fill finds its slot not pending and only
@@ -2455,6 +2524,13 @@ single beat in a W queue apart from the address, so their next AW never waits
 for data bursts that the W channel still owes. B is steered by BID, and each
 source has one write ID, so its responses return in issue order.
 
+The walker sends the tag of each list read beside its address
+(``ptrwalk_artag``). A register beside the read slice holds the tag of the
+walker read in the output register, set when the read is taken and cleared
+by the host's handshake. Its next state goes to nd_tags, which keeps the CQE
+of that tag back until the host has taken the read (`List reads on the host
+port`_).
+
 Three flops of history and one hint from nd_irq bend the fixed priority in
 favour of CQE addresses. A CQE address that lost the previous cycle to an
 MSI-X address goes first. The CQE address right behind it goes first too,
@@ -2482,7 +2558,7 @@ Both multiplexers pass ``aruser`` or ``awuser`` with the address through
 the same register slice, so the function of each transaction is chosen by
 its source and never by the multiplexer.
 
-Four rules keep the block free of deadlock.
+Five rules keep the block free of deadlock.
 
 #. A read master reserves room for every beat before its AR (a fetch slot,
    the tag's line slot, a prefetch pool line, a reorder slot), and RREADY is
@@ -2493,6 +2569,9 @@ Four rules keep the block free of deadlock.
    the tag. D2H back-pressure waits only on host writes.
 #. The holding lists and the join hold every tag, so neither back-pressures,
    and every tag has list line slots of its own.
+#. A CQE waits only for the host to accept a list read of its command that is
+   on AR, and that read needs nothing more from the block, so the wait
+   depends on the host alone.
 
 RAMs
 ----
@@ -2558,6 +2637,9 @@ last data B to CQE AW    the J0 event register of nd_tags (nd_wdma presents
                          the finish in the cycle of the response), the record
                          register of nd_tags, C0 to C3 of nd_cq (four), the
                          write multiplexer slice
+host AR handshake of a   the copy of the list read register in J0 of
+list read held on AR to  nd_tags, the record register of nd_tags, C0 to C3
+CQE AW                   of nd_cq, the write multiplexer slice
 CQE B to MSI-X AW        the vector register of nd_cq, the event register
                          of nd_irq, the table answer (the message queue is
                          passed by when empty), the write multiplexer slice
@@ -2835,6 +2917,8 @@ Dispatch, data pointers and movers
   strobes and is always taken.
 * ``regs_xfer_start`` tells nd_tags that a firmware transfer on a tag has
   started, so its completion also waits for that mover.
+* ``ptrwalk_artag`` carries the tag of a list read beside its address on the
+  walker's AR.
 
 Completion
 ~~~~~~~~~~
@@ -2843,6 +2927,9 @@ Completion
   CQID, CID, final status, DW0 and DW1. ``tags_rec_replay`` marks the answer
   to a replay request, which nd_tags sends ahead of fresh records.
 * ``cq_rpl`` (handshake) asks nd_tags to present a parked tag's record again.
+* ``rd_list_next_valid`` and ``rd_list_next_tag`` give the walker read that
+  the output register of the read multiplexer holds in the next cycle.
+  nd_tags registers them as its copy of that register.
 * ``cq_free`` pulses when a tag's CQE write has its response, or the
   completion was discarded. nd_tags then frees the tag.
 * ``cq_irq`` pulses with the CQ's vector when a CQE write of a CQ with IEN

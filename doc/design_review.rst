@@ -636,9 +636,12 @@ why there is none) and the test or run that covers it.
      - medium
      - Reads of the tag not yet presented end as failed reads with no bus
        access. A read already presented cannot be withdrawn and is taken
-       when the host allows, so with AR held back it can still be accepted
-       after the CQE. This is a known issue.
-     - top-level ``list_after_cqe_ar_stall`` (a listed known failure)
+       when the host allows. The read multiplexer holds the tag of the
+       walker read on AR, and the join of nd_tags keeps the CQE of that
+       tag back until the host has taken the read.
+     - ``dv/unit/tags`` list read phases; ``dv/unit/common_axi_mux`` list
+       copy; ``no_read_of_listed_tag`` in ``nd_tags_join_chk`` and
+       ``nd_top_list_chk``; top-level ``list_after_cqe_ar_stall``
    * - R59
      - If the end of a walk also dropped the first-line read of a held Read
        whose tag an abort, a deletion or CC.EN clear had marked, the Read

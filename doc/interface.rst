@@ -755,10 +755,16 @@ the descriptor that the transfer needs next, across Segment descriptors, and
 also lines that hold only descriptors past the transfer length. An error on
 such a read ends the command with 04h only when the transfer reaches that
 line. The host must leave a command's list in place until its CQE. The block
-presents no list read of a command on AR once its transfer has ended, and so
-none after its CQE. A list read presented before that may still be accepted
-after the CQE, while the host holds ARREADY low, and its data may still
-return.
+presents no list read of a command on AR once its transfer has ended. A list
+read presented before that stays on AR until the host accepts it, and the CQE
+of the command follows the host's acceptance of every list read of the
+command that is on AR. The data of such a read may still return after the
+CQE. The bound of 8 cycles from the last data write response to the CQE
+write address then counts from the later of that response and the cycle
+after the acceptance. For
+example, a Read whose last data write response comes at cycle 1,000, while a
+list read of its SGL waits on AR until the host accepts it at cycle 1,500,
+has its CQE write address on the host port by cycle 1,509.
 
 Completion queues
 -----------------
