@@ -24,10 +24,10 @@ KNOWN_MSG_sriov_shares := sriov_shares: [0-9]+ cycles without an SQE read while 
 KNOWN_FAIL += cqe_meeting_three
 KNOWN_MSG_cqe_meeting_three := model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, 9 cycles after its last data B|cqe_meeting_three: (write latency|[0-9]+ of [0-9]+ Reads over 8 cycles)
 
-# a list read presented before the walk of its command ended can be taken by
-# a host that holds AR ready low only after the command's CQE
+# the reference model counts the CQE bound from the last data response, also
+# for a CQE that waited for the host to accept a list read of its command
 KNOWN_FAIL += list_after_cqe_ar_stall
-KNOWN_MSG_list_after_cqe_ar_stall := list_after_cqe_ar_stall: (list read 0x[0-9a-f]+ presented at [0-9]+, accepted at [0-9]+, after the CQE address|[0-9]+ list reads accepted after the CQE of their command)
+KNOWN_MSG_list_after_cqe_ar_stall := model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, [0-9]+ cycles after its last data B at [0-9]+, target 8
 
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst), each
