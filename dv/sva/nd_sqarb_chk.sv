@@ -54,8 +54,10 @@ module nd_sqarb_chk #(
     input logic pf_normal_block_q,
     input logic vf_live,
     input logic vf_ok,
-    input logic [NUM_IOQ:0] turn_q,
+    input logic [NUM_IOQ:0] ahead_q,
     input logic [NUM_IOQ:0] skip_q,
+    input logic [5*(NUM_IOQ+1)-1:0] rr_member,
+    input logic [5*(NUM_IOQ+1)-1:0] rr_start,
     input logic [6*(NUM_IOQ+1)-1:0] qctx_sq_owner,
     input logic [NUM_VF:0] ctl_func_stop,
     input logic [NUM_VF:0] sqarb_func_busy
@@ -251,11 +253,45 @@ module nd_sqarb_chk #(
       wrr_has_credit_q[wrr_pick])
   else $error("%m: class %0d granted without credit", $sampled(wrr_pick));
 
-  // turn marks only on VF SQs, and a skipped SQ always has its mark
-  turn_marks :
-  assert property (@(posedge clk) disable iff (!rst_n) ((turn_q & ~vf_member) == '0) &&
-      ((skip_q & ~turn_q) == '0))
-  else $error("%m: turn marks %h, skips %h", turn_q, skip_q);
+  // the pointers of the VFs sit on VF SQs only
+  ahead_on_vf_sqs :
+  assert property (@(posedge clk) disable iff (!rst_n) (ahead_q & ~vf_member) == '0)
+  else $error("%m: ahead bits %h outside the VF group", ahead_q);
+
+  // SQs cyclically between a pointer, kept as the mask of the SQs after the
+  // last grant, and the grant of this cycle
+  function automatic logic [NUM_IOQ:0] passed_over(logic [NUM_IOQ:0] start,
+                                                   logic [NUM_IOQ:0] onehot);
+    logic [NUM_IOQ:0] below = onehot - 1'b1;
+    return ((onehot & start) != 0) ? (start & below) : ((start | below) & ~onehot);
+  endfunction
+
+  // A grant never goes past an SQ of its own group, or of its own VF, whose
+  // fetch is still in flight.
+  logic [NUM_IOQ:0] passed_in_flight;
+
+  always_comb begin
+    passed_in_flight = '0;
+    for (int r = 0; r < 5; r++) begin
+      logic [NUM_IOQ:0] member;
+      member = rr_member[r*(NUM_IOQ+1)+:NUM_IOQ+1];
+      if ((grant_dec & member) != 0)
+        passed_in_flight |= member & mask_q & passed_over(
+            rr_start[r*(NUM_IOQ+1)+:NUM_IOQ+1], grant_dec
+        );
+    end
+    for (int q = 0; q <= NUM_IOQ; q++) begin
+      if (grant_dec[q] && vf_member[q]) begin
+        logic [NUM_IOQ:0] same;
+        for (int k = 0; k <= NUM_IOQ; k++) same[k] = vf_member[k] && owner_q[k] == owner_q[q];
+        passed_in_flight |= same & mask_q & passed_over(ahead_q & same, grant_dec);
+      end
+    end
+  end
+
+  no_pass_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) passed_in_flight == '0)
+  else $error("%m: grant passes SQs %h, whose fetches are in flight", $sampled(passed_in_flight));
 
 endmodule
 

@@ -6,7 +6,8 @@
 // its class and registers the grant. Stage 1 also finds the candidate that
 // follows the one being granted, so a group can win every cycle. The SQs of
 // a stopped function leave the work register, and a candidate of it that
-// was registered as the stop rose is passed over in stage 2.
+// was registered as the stop rose is passed over in stage 2. The order of the
+// SQs inside each group is kept by nd_sqarb_turn.
 
 module nd_sqarb (
     clk,
@@ -69,6 +70,8 @@ module nd_sqarb (
   localparam [2:0] VF_GROUP = 3'd5;
   localparam [2:0] FALLBACK_GROUP = 3'd6;
   localparam NUM_GROUPS = 7;
+  // groups with a pointer of their own, the VF SQs follow one per VF
+  localparam NUM_RR = 5;
   localparam ROOM_W = 1 << FUNC_W;
   localparam NUM_CLS = 3;
   localparam WEIGHT_W = 8;
@@ -279,7 +282,7 @@ module nd_sqarb (
   reg [NUM_Q-1:0] cand_above_q[0:NUM_GROUPS-1];
   reg [NUM_Q-1:0] cand_edge[0:NUM_GROUPS-1];
   reg [NUM_Q-1:0] cand_onehot[0:NUM_GROUPS-1];
-  reg [NUM_Q-1:0] rr_start_q[0:NUM_GROUPS-1];
+  reg [NUM_Q-1:0] rr_start_q[0:NUM_RR-1];
   wire [NUM_GROUPS-1:0] hold_found;
   wire [NUM_GROUPS-1:0] next_found;
   wire [PICK_W-1:0] hold_index[0:NUM_GROUPS-1];
@@ -288,6 +291,8 @@ module nd_sqarb (
   wire [NUM_Q-1:0] next_above[0:NUM_GROUPS-1];
   wire [NUM_Q-1:0] hold_req[0:NUM_GROUPS-1];
   wire [NUM_Q-1:0] next_req[0:NUM_GROUPS-1];
+  wire [NUM_Q-1:0] hold_upper[0:NUM_GROUPS-1];
+  wire [NUM_Q-1:0] next_upper[0:NUM_GROUPS-1];
 
   // Turns between functions. A VF grant marks every SQ of its function as
   // served, or in debt if it was served already, and the PF's turn is one
@@ -297,21 +302,32 @@ module nd_sqarb (
   reg [NUM_Q-1:0] debt_q;
   reg all_debt_q;
   wire fresh_round;
-  reg [NUM_Q-1:0] skip_q;
+  wire [NUM_Q-1:0] ahead_q;
+  wire [NUM_Q-1:0] skip_q;
   wire [NUM_Q-1:0] vf_eligible = eligible & member[VF_GROUP] & ~skip_q;
 
   generate
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin : g_group
+      // The VF searches take the ahead bits of every VF as their pointer.
+      // The skips leave each VF either only SQs in the upper part or only
+      // SQs below it, so the first SQ of a VF that a search finds is the
+      // next one in its turns.
       if (g == VF_GROUP) begin : g_req_vf
-        assign hold_req[g] = vf_eligible & ~served_q;
-        assign next_req[g] = vf_eligible & ~served_q & ~cand_onehot[g];
+        assign hold_req[g]   = vf_eligible & ~served_q;
+        assign next_req[g]   = vf_eligible & ~served_q & ~cand_onehot[g];
+        assign hold_upper[g] = ahead_q;
+        assign next_upper[g] = ahead_q;
       end else if (g == FALLBACK_GROUP) begin : g_req_fallback
         // The fallback skips the VF candidate, which may be granted now.
-        assign hold_req[g] = vf_eligible & ~cand_onehot[VF_GROUP];
-        assign next_req[g] = vf_eligible & ~cand_onehot[g];
+        assign hold_req[g]   = vf_eligible & ~cand_onehot[VF_GROUP];
+        assign next_req[g]   = vf_eligible & ~cand_onehot[g];
+        assign hold_upper[g] = ahead_q;
+        assign next_upper[g] = ahead_q;
       end else begin : g_req
-        assign hold_req[g] = eligible & member[g];
-        assign next_req[g] = eligible & member[g] & ~cand_onehot[g];
+        assign hold_req[g]   = eligible & member[g];
+        assign next_req[g]   = eligible & member[g] & ~cand_onehot[g];
+        assign hold_upper[g] = rr_start_q[g];
+        assign next_upper[g] = cand_above_q[g];
       end
 
       // candidate if this group is not granted now
@@ -319,7 +335,7 @@ module nd_sqarb (
           .WIDTH(NUM_Q)
       ) u_hold (
           .req  (hold_req[g]),
-          .upper(rr_start_q[g]),
+          .upper(hold_upper[g]),
           .found(hold_found[g]),
           .index(hold_index[g]),
           .above(hold_above[g])
@@ -330,7 +346,7 @@ module nd_sqarb (
           .WIDTH(NUM_Q)
       ) u_next (
           .req  (next_req[g]),
-          .upper(cand_above_q[g]),
+          .upper(next_upper[g]),
           .found(next_found[g]),
           .index(next_index[g]),
           .above(next_above[g])
@@ -352,7 +368,7 @@ module nd_sqarb (
       .WIDTH(NUM_Q)
   ) u_renew (
       .req  (renew_req),
-      .upper(rr_start_q[VF_GROUP]),
+      .upper(ahead_q),
       .found(renew_found),
       .index(renew_index),
       .above(renew_above)
@@ -364,20 +380,26 @@ module nd_sqarb (
       for (k = 0; k < NUM_GROUPS; k = k + 1) begin
         cand_index_q[k] <= {PICK_W{1'b0}};
         cand_above_q[k] <= {NUM_Q{1'b0}};
-        rr_start_q[k]   <= {NUM_Q{1'b1}};
+      end
+      for (k = 0; k < NUM_RR; k = k + 1) begin
+        rr_start_q[k] <= {NUM_Q{1'b1}};
       end
     end else if (ctl_clear) begin
       cand_valid_q <= {NUM_GROUPS{1'b0}};
-      for (k = 0; k < NUM_GROUPS; k = k + 1) begin
+      for (k = 0; k < NUM_RR; k = k + 1) begin
         rr_start_q[k] <= {NUM_Q{1'b1}};
       end
     end else begin
+      for (k = 0; k < NUM_RR; k = k + 1) begin
+        if (take && grant_group[k]) begin
+          rr_start_q[k] <= cand_above_q[k];
+        end
+      end
       for (k = 0; k < NUM_GROUPS; k = k + 1) begin
         if (take && grant_group[k]) begin
           cand_valid_q[k] <= next_found[k];
           cand_index_q[k] <= next_index[k];
           cand_above_q[k] <= next_above[k];
-          rr_start_q[k]   <= cand_above_q[k];
         end else if (k == {29'd0, VF_GROUP} && take && round_end) begin
           cand_valid_q[k] <= renew_found;
           cand_index_q[k] <= renew_index;
@@ -408,14 +430,17 @@ module nd_sqarb (
   // stopped function, so stage 2 drops a candidate whose SQ has its stop
   // registered. Only the admin, VF and fallback groups hold SQs of a VF.
   // A candidate registered in the cycle of a grant of its function is
-  // passed over the same way while that grant holds it back. A held VF
+  // passed over the same way while that grant holds it back, and so is a VF
+  // candidate while its VF waits for a fetch of its own. A held VF
   // candidate still counts as present, so it does not end the round. The
   // valid bits are ANDed after the ORs, because their fanout to every SQ
   // would otherwise start the stage 2 path.
   reg [NUM_Q-1:0] block_q;
   reg pf_normal_block_q;
   reg pf_urgent_block_q;
-  wire admin_live = cand_valid_q[ADMIN_GROUP] && |(cand_edge[ADMIN_GROUP] & ~stop_sq_q & ~block_q);
+  wire [NUM_RR-1:0] group_wait_q;
+  wire admin_live = cand_valid_q[ADMIN_GROUP] && !group_wait_q[ADMIN_GROUP] &&
+      |(cand_edge[ADMIN_GROUP] & ~stop_sq_q & ~block_q);
   wire vf_live = cand_valid_q[VF_GROUP] && |(cand_edge[VF_GROUP] & ~stop_sq_q);
   wire vf_ok = cand_valid_q[VF_GROUP] && |(cand_edge[VF_GROUP] & ~stop_sq_q & ~block_q);
   wire fallback_live = cand_valid_q[FALLBACK_GROUP] &&
@@ -545,14 +570,16 @@ module nd_sqarb (
   // while an urgent SQ of the PF can be granted, so urgent waits behind one
   // admin grant at most.
   reg admin_last_q;
-  wire ok_urgent = wrr_mode && cand_valid_q[URGENT_GROUP] && credit_urg && !pf_urgent_block_q;
+  wire ok_urgent = wrr_mode && cand_valid_q[URGENT_GROUP] && !group_wait_q[URGENT_GROUP] &&
+      credit_urg && !pf_urgent_block_q;
   wire ok_admin = admin_live && credit_adm && !(admin_last_q && ok_urgent);
 
   // I/O turn of a function. The PF takes it while it has not been served in
   // this round, a VF SQ whose function has not been served otherwise. With
   // neither the round ends, and the PF, or else the fallback, is granted.
   wire wrr_any;
-  assign pf_cand = !pf_normal_block_q && (wrr_mode ? wrr_any : cand_valid_q[RR_GROUP]);
+  assign pf_cand = !pf_normal_block_q &&
+      (wrr_mode ? wrr_any : cand_valid_q[RR_GROUP] && !group_wait_q[RR_GROUP]);
   wire pf_turn = !pf_served_q && pf_cand;
   wire vf_turn = !pf_turn && vf_ok;
   wire io_front = !ok_admin && !ok_urgent && credit_io;
@@ -576,7 +603,7 @@ module nd_sqarb (
   reg [WRR_W-1:0] wrr_pick;
   wire [NUM_CLS-1:0] wrr_cand = {
     cand_valid_q[LOW_GROUP], cand_valid_q[MEDIUM_GROUP], cand_valid_q[HIGH_GROUP]
-  };
+  } & ~{group_wait_q[LOW_GROUP], group_wait_q[MEDIUM_GROUP], group_wait_q[HIGH_GROUP]};
   wire [WRR_W-1:0] wrr_after1 = (wrr_cur_q == 2'd2) ? 2'd0 : wrr_cur_q + 1'b1;
   wire [WRR_W-1:0] wrr_after2 = (wrr_after1 == 2'd2) ? 2'd0 : wrr_after1 + 1'b1;
 
@@ -668,6 +695,7 @@ module nd_sqarb (
   reg [ROOM_W-1:0] flight_any;
   reg [ROOM_W-1:0] flight_admin;
   reg [ROOM_W-1:0] hold_io;
+  reg [ROOM_W-1:0] flight_next;
   reg [ROOM_W-1:0] hold_admin;
   reg [ROOM_W-1:0] ample_io_all;
   wire flight_urgent = |(mask_kept & member[URGENT_GROUP]);
@@ -705,11 +733,12 @@ module nd_sqarb (
   always @(*) begin
     hold_io = {ROOM_W{1'b0}};
     hold_admin = {ROOM_W{1'b0}};
+    flight_next = {ROOM_W{1'b0}};
     for (f = 0; f < NUM_FUNC; f = f + 1) begin
       hold_admin[f] = !tags_func_ample_admin[f] && (flight_admin[f] ||
           (take && grant_admin && admin_owner == f[FUNC_W-1:0]));
-      hold_io[f] = !tags_func_ample_io[f] && (flight_any[f] ||
-          (take && grant && grant_owner == f[FUNC_W-1:0]));
+      flight_next[f] = flight_any[f] || (take && grant && grant_owner == f[FUNC_W-1:0]);
+      hold_io[f] = !tags_func_ample_io[f] && flight_next[f];
     end
     hold_io[FUNC_PF] = !pf_normal_ample && pf_normal_held;
     for (k = 0; k < NUM_Q; k = k + 1) begin
@@ -723,63 +752,67 @@ module nd_sqarb (
     end
   end
 
-  // Turns inside a VF. A VF takes one grant per round, and its SQs would
-  // meet the VF group's pointer in the same order in every round, so each VF
-  // SQ has a turn bit. A VF grant sets the bit of its SQ while another SQ of
-  // the function has work and no turn. Otherwise it clears the bits of the
-  // function and starts the next set of turns with its own SQ marked, as
-  // long as another SQ of the function has work. An SQ with its bit set is
-  // skipped while an SQ of its function has work and no bit.
-  // The check runs on the raw work, since room and holds are the same for
-  // every I/O SQ of a VF.
-  reg [NUM_Q-1:0] work_raw_q;
-  reg [NUM_Q-1:0] turn_q;
-  reg [NUM_Q-1:0] turn_d;
-  reg [NUM_Q-1:0] skip_d;
-  reg [ROOM_W-1:0] turn_left;
-  wire [NUM_Q-1:0] turn_open = work_raw_q & member[VF_GROUP] & ~turn_q;
-  wire vf_left = |(vf_same & turn_open & ~cand_onehot[VF_GROUP]);
-  wire fallback_left = |(fallback_same & turn_open & ~cand_onehot[FALLBACK_GROUP]);
-  wire vf_other = |(vf_same & work_raw_q & ~cand_onehot[VF_GROUP]);
-  wire fallback_other = |(fallback_same & work_raw_q & ~cand_onehot[FALLBACK_GROUP]);
+  // Turn order inside the groups. A group or VF that must wait for a fetch
+  // of its own leaves stage 2 through group_wait_q or, per SQ, through
+  // block_q.
+  wire [NUM_RR*NUM_Q-1:0] rr_member;
+  wire [NUM_RR*NUM_Q-1:0] rr_start;
+  wire [NUM_RR*NUM_Q-1:0] rr_onehot;
+  wire [NUM_RR*NUM_Q-1:0] rr_above;
+  wire [NUM_RR-1:0] rr_take;
+  wire [FUNC_W*NUM_Q-1:0] owner_all;
+  wire [NUM_Q-1:0] vf_keep;
+  wire [NUM_Q-1:0] vf_hold;
 
-  always @(*) begin
-    turn_d = turn_q;
-    if (take && grant_group[VF_GROUP]) begin
-      turn_d = (vf_left ? turn_q : (turn_q & ~vf_same)) |
-          (cand_onehot[VF_GROUP] & {NUM_Q{vf_other}});
-    end else if (take && grant_group[FALLBACK_GROUP]) begin
-      turn_d = (fallback_left ? turn_q : (turn_q & ~fallback_same)) |
-          (cand_onehot[FALLBACK_GROUP] & {NUM_Q{fallback_other}});
+  generate
+    for (g = 0; g < NUM_RR; g = g + 1) begin : g_rr
+      assign rr_member[g*NUM_Q+:NUM_Q] = member[g];
+      assign rr_start[g*NUM_Q+:NUM_Q] = rr_start_q[g];
+      assign rr_onehot[g*NUM_Q+:NUM_Q] = cand_onehot[g];
+      assign rr_above[g*NUM_Q+:NUM_Q] = cand_above_q[g];
+      assign rr_take[g] = take && grant_group[g];
     end
-    for (f = 0; f < ROOM_W; f = f + 1) begin
-      turn_left[f] = 1'b0;
-      for (k = 0; k < NUM_Q; k = k + 1) begin
-        if (f < NUM_FUNC && turn_open[k] && owner_q[k] == f[FUNC_W-1:0]) begin
-          turn_left[f] = 1'b1;
-        end
-      end
+    for (g = 0; g < NUM_Q; g = g + 1) begin : g_owner
+      assign owner_all[g*FUNC_W+:FUNC_W] = owner_q[g];
+      assign vf_keep[g] = member_d[VF_GROUP][g] && (qctx_sq_owner[g*FUNC_W+:FUNC_W] == owner_q[g]);
     end
-    for (k = 0; k < NUM_Q; k = k + 1) begin
-      skip_d[k] = turn_d[k] && turn_left[owner_q[k]];
-    end
-  end
+  endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      work_raw_q <= {NUM_Q{1'b0}};
-      turn_q <= {NUM_Q{1'b0}};
-      skip_q <= {NUM_Q{1'b0}};
-    end else if (ctl_clear) begin
-      work_raw_q <= {NUM_Q{1'b0}};
-      turn_q <= {NUM_Q{1'b0}};
-      skip_q <= {NUM_Q{1'b0}};
-    end else begin
-      work_raw_q <= qctx_sq_work;
-      turn_q <= turn_d;
-      skip_q <= skip_d;
-    end
-  end
+  nd_sqarb_turn #(
+      .NUM_IOQ (NUM_IOQ),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_RD  (NUM_RD),
+      .NUM_VF  (NUM_VF)
+  ) u_turn (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_clear        (ctl_clear),
+      .qctx_sq_work     (qctx_sq_work),
+      .mask_kept        (mask_kept),
+      .func_flight_d    (flight_next),
+      .owner_q          (owner_all),
+      .group_member     (rr_member),
+      .group_start      (rr_start),
+      .group_onehot     (rr_onehot),
+      .group_above      (rr_above),
+      .group_take       (rr_take),
+      .vf_member        (member[VF_GROUP]),
+      .vf_keep          (vf_keep),
+      .vf_onehot        (cand_onehot[VF_GROUP]),
+      .vf_above         (cand_above_q[VF_GROUP]),
+      .vf_same          (vf_same),
+      .vf_owner         (vf_owner),
+      .vf_take          (take && grant_group[VF_GROUP]),
+      .fallback_onehot  (cand_onehot[FALLBACK_GROUP]),
+      .fallback_above   (cand_above_q[FALLBACK_GROUP]),
+      .fallback_same    (fallback_same),
+      .fallback_owner   (fallback_owner),
+      .fallback_take    (take && grant_group[FALLBACK_GROUP]),
+      .turn_ahead_q     (ahead_q),
+      .turn_skip_q      (skip_q),
+      .turn_vf_hold     (vf_hold),
+      .turn_group_wait_q(group_wait_q)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -791,7 +824,7 @@ module nd_sqarb (
       pf_normal_block_q <= 1'b0;
       pf_urgent_block_q <= 1'b0;
     end else begin
-      block_q <= block_d;
+      block_q <= block_d | vf_hold;
       pf_normal_block_q <= hold_io[FUNC_PF];
       pf_urgent_block_q <= !tags_pf_ample_urgent && pf_urgent_held;
     end

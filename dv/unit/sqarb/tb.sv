@@ -359,16 +359,19 @@ module tb;
   endfunction
 
   // A candidate registered as the stop of its function rose is passed over,
-  // and so is one that a grant of its function holds back
+  // and so is one of a group that waits in its turns. A VF candidate is also
+  // passed over while a grant of its function holds it back or while its VF
+  // waits in its turns.
   function automatic int live_candidate(int group);
     int q = candidate(group);
     if (q >= 0 && stop_prev[owner[q]]) return -1;
+    if (q >= 0 && group < VF_GROUP && group_wait[group]) return -1;
     return q;
   endfunction
 
   function automatic int free_candidate(int group);
     int q = live_candidate(group);
-    if (q >= 0 && block_prev[q]) return -1;
+    if (q >= 0 && (block_prev[q] || vf_hold[q])) return -1;
     return q;
   endfunction
 
@@ -386,43 +389,120 @@ module tb;
   int exp_group;
   int func_grants[NUM_FUNC];
 
-  function automatic int first_from(int start, bit req[NUM_Q]);
-    for (int step = 0; step < NUM_Q; step++) begin
-      int q = (start + step) % NUM_Q;
-      if (req[q]) return q;
-    end
+  // Round-robin pick of the VF searches: the first request among the SQs
+  // ahead of their VF's last grant, else the first request.
+  function automatic int first_ahead(bit req[NUM_Q]);
+    for (int q = 0; q < NUM_Q; q++) if (req[q] && ahead[q]) return q;
+    for (int q = 0; q < NUM_Q; q++) if (req[q]) return q;
     return -1;
   endfunction
 
-  // Turns inside a VF, from the raw work registered in the cycle before.
-  // A VF grant marks its SQ while another SQ of the function has work and
-  // no mark. Otherwise it clears the function's marks and marks its SQ
-  // again if another SQ of the function has work. A marked SQ is skipped
-  // while an SQ of its function has work and no mark.
-  bit turn[NUM_Q];
+  // Turns inside a group. Every VF has a pointer, the ahead bits of its SQs,
+  // and every other group uses ptr. A grant marks the SQs of its group (or
+  // VF) that lie between the last grant and itself, if the group has a fetch
+  // in flight, and otherwise clears the group's marks. A group waits while a
+  // marked SQ holds work and one of its fetches is in flight. A VF SQ is
+  // also skipped while it is behind the pointer and an SQ ahead of it holds
+  // work. All of it comes from the raw work and the grant mask as they stand
+  // in the cycle of the grant.
+  bit ahead[NUM_Q];
+  bit mark[NUM_Q];
   bit skip[NUM_Q];
+  bit vf_wait[NUM_Q];
+  bit vf_hold[NUM_Q];
+  bit group_wait[VF_GROUP];
 
-  task automatic turn_update(int granted);
-    bit open[NUM_Q];
-    bit left[NUM_FUNC];
-    bit others = 0;
-    foreach (left[f]) left[f] = 0;
+  function automatic bit between(int start, int q, int granted);
+    if (q == granted) return 0;
+    if (start <= granted) return q >= start && q < granted;
+    return q >= start || q < granted;
+  endfunction
+
+  function automatic bit vf_between(int q, int granted);
+    if (q == granted) return 0;
+    if (ahead[granted]) return ahead[q] && q < granted;
+    return ahead[q] || q < granted;
+  endfunction
+
+  function automatic bit same_vf(int q, int c);
+    return c >= 0 && vf_member(q) && owner[q] == owner[c];
+  endfunction
+
+  task automatic turn_update(int granted, int left);
+    bit mark_next[NUM_Q] = mark;
+    bit func_ahead[NUM_FUNC];
+    bit func_held[NUM_FUNC];
+    bit func_busy[NUM_FUNC];
+    bit busy = 0;
+    bit later = 0;
+    bit held = 0;
+    foreach (func_ahead[f]) begin
+      func_ahead[f] = 0;
+      func_held[f]  = 0;
+      func_busy[f]  = 0;
+    end
+
+    // the PF groups and the admin group
+    for (int g = 0; g < VF_GROUP; g++) begin
+      bit taken = exp_valid && exp_group == g;
+      bit group_busy = 0;
+      bit group_held = 0;
+      bit group_held_after = 0;
+      for (int q = 0; q < NUM_Q; q++) begin
+        if (group_of(q) != g) continue;
+        if (mask[q]) group_busy = 1;
+        if (mark[q] && work_raw_prev[q]) group_held = 1;
+        if (taken && q != exp_qid && (mark[q] || between(ptr[g], q, exp_qid)) && work_raw_prev[q])
+          group_held_after = 1;
+      end
+      group_wait[g] = group_busy && (taken ? group_held_after : group_held);
+      if (taken)
+        for (int q = 0; q < NUM_Q; q++)
+        if (group_of(q) == g)
+          mark_next[q] = group_busy && q != exp_qid && (mark[q] || between(ptr[g], q, exp_qid));
+    end
+
+    // the VFs, which wait on any fetch of theirs, an admin one included
     for (int q = 0; q < NUM_Q; q++) begin
-      open[q] = work_raw_prev[q] && vf_member(q) && !turn[q];
-      if (open[q]) left[owner[q]] = 1;
+      if (mask[q]) func_busy[owner[q]] = 1;
+      if (!vf_member(q)) continue;
+      if (ahead[q] && work_raw_prev[q]) func_ahead[owner[q]] = 1;
+      if (mark[q] && work_raw_prev[q]) func_held[owner[q]] = 1;
     end
     if (granted >= 0) begin
-      bit busy = 0;
+      busy = func_busy[owner[granted]];
       for (int q = 0; q < NUM_Q; q++) begin
-        if (q == granted || !vf_member(q) || owner[q] != owner[granted]) continue;
-        if (open[q]) others = 1;
-        if (work_raw_prev[q]) busy = 1;
+        if (!same_vf(q, granted)) continue;
+        if (q > granted && work_raw_prev[q]) later = 1;
+        if (q != granted && (mark[q] || vf_between(q, granted)) && work_raw_prev[q]) held = 1;
       end
-      if (!others)
-        for (int q = 0; q < NUM_Q; q++) if (vf_member(q) && owner[q] == owner[granted]) turn[q] = 0;
-      if (busy) turn[granted] = 1;
+      for (int q = 0; q < NUM_Q; q++)
+      if (same_vf(q, granted))
+        mark_next[q] = busy && q != granted && (mark[q] || vf_between(q, granted));
     end
-    for (int q = 0; q < NUM_Q; q++) skip[q] = turn[q] && left[owner[q]];
+    for (int q = 0; q < NUM_Q; q++) begin
+      bit ahead_work;
+      if (!vf_member(q)) begin
+        ahead[q] = 0;
+        skip[q] = 0;
+        vf_wait[q] = 0;
+        vf_hold[q] = 0;
+        continue;
+      end
+      if (same_vf(q, granted)) begin
+        ahead[q]   = q > granted;
+        ahead_work = later;
+        vf_wait[q] = busy && held;
+      end else begin
+        ahead_work = func_ahead[owner[q]];
+        vf_wait[q] = func_held[owner[q]] && func_busy[owner[q]];
+      end
+      skip[q] = (!ahead[q] && ahead_work) || vf_wait[q];
+      // the candidates of the next cycle were found with the old pointer
+      vf_hold[q] = vf_wait[q] || (same_vf(q, granted) && q <= granted) ||
+          (same_vf(q, left) && q != left);
+    end
+    mark = mark_next;
   endtask
 
   // end of the cycle just predicted: stage 1 of the VF and fallback groups
@@ -444,7 +524,6 @@ module tb;
 
     // VF group
     if (take_vf) begin
-      ptr[VF_GROUP] = (turn_cand[VF_GROUP] + 1) % NUM_Q;
       for (int q = 0; q < NUM_Q; q++) req[q] = vf_elig[q] && !served[q] && q != turn_cand[VF_GROUP];
     end else if (take_end) begin
       for (int q = 0; q < NUM_Q; q++)
@@ -453,16 +532,15 @@ module tb;
     end else begin
       for (int q = 0; q < NUM_Q; q++) req[q] = vf_elig[q] && !served[q];
     end
-    next_vf = first_from(ptr[VF_GROUP], req);
+    next_vf = first_ahead(req);
 
     // fallback group, which skips the VF candidate
     if (take_fb) begin
-      ptr[FALLBACK_GROUP] = (turn_cand[FALLBACK_GROUP] + 1) % NUM_Q;
       for (int q = 0; q < NUM_Q; q++) req[q] = vf_elig[q] && q != turn_cand[FALLBACK_GROUP];
     end else begin
       for (int q = 0; q < NUM_Q; q++) req[q] = vf_elig[q] && q != turn_cand[VF_GROUP];
     end
-    next_fb = first_from(ptr[FALLBACK_GROUP], req);
+    next_fb = first_ahead(req);
 
     // all in debt, as registered for the next cycle
     for (int q = 0; q < NUM_Q; q++) begin
@@ -490,7 +568,8 @@ module tb;
     end
     all_debt   = !take_end && !any_free;
     admin_last = exp_valid && exp_group == ADMIN_GROUP && !ctl_stop_io;
-    turn_update(take_vf ? turn_cand[VF_GROUP] : take_fb ? turn_cand[FALLBACK_GROUP] : -1);
+    turn_update(take_vf ? turn_cand[VF_GROUP] : take_fb ? turn_cand[FALLBACK_GROUP] : -1,
+                take_vf ? -1 : turn_cand[VF_GROUP]);
     turn_cand[VF_GROUP] = next_vf;
     turn_cand[FALLBACK_GROUP] = next_fb;
   endtask
@@ -546,7 +625,7 @@ module tb;
     bit vf_present = live_candidate(VF_GROUP) >= 0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       cand[g] = live_candidate(g);
-      if (candidate(g) >= 0 && cand[g] < 0) stopped_cands++;
+      if (candidate(g) >= 0 && stop_prev[owner[candidate(g)]]) stopped_cands++;
     end
     cand[ADMIN_GROUP] = free_candidate(ADMIN_GROUP);
     cand[VF_GROUP] = free_candidate(VF_GROUP);
@@ -647,7 +726,7 @@ module tb;
     if (ctl_stop_io) return 0;
     if (urgent_ok) return 1;
     if (!credit_ok(CRD_NORMAL)) return 0;
-    if (vf >= 0 && block_prev[vf]) begin
+    if (vf >= 0 && (block_prev[vf] || vf_hold[vf])) begin
       if (!(pf && !pf_served)) held_vf_cycles++;
       return pf && !pf_served;
     end
@@ -693,10 +772,14 @@ module tb;
 
   task automatic reset_model();
     mask = '0;
-    foreach (turn[q]) begin
-      turn[q] = 0;
+    foreach (ahead[q]) begin
+      ahead[q] = 0;
+      mark[q] = 0;
       skip[q] = 0;
+      vf_wait[q] = 0;
+      vf_hold[q] = 0;
     end
+    foreach (group_wait[g]) group_wait[g] = 0;
     foreach (block_prev[q]) block_prev[q] = 0;
     pf_normal_block_prev = 0;
     pf_urgent_block_prev = 0;
@@ -766,18 +849,41 @@ module tb;
   endfunction
 
   // An SQ of a group that holds SQEs must read before any other SQ of the
-  // group reads twice. The groups are the classes of a function.
+  // group reads twice. The groups are the classes of a function. An SQ
+  // counts as holding SQEs from TURN_LAG cycles after its entries were rung,
+  // because grants decided before the arbiter saw the work cannot know of it.
+  // The check runs on every grant that reads, in every phase.
+  localparam int TURN_LAG = 3;
+  bit holding[NUM_Q];
+  int holding_since[NUM_Q];
+  int turn_reads = 0;
+  int turn_breaks_all = 0;
+
+  task automatic holding_update();
+    for (int q = 0; q < NUM_Q; q++) begin
+      if (pending[q] == 0) begin
+        holding[q] = 0;
+      end else if (!holding[q]) begin
+        holding[q] = 1;
+        holding_since[q] = now;
+        for (int k = 0; k < NUM_Q; k++) passed_by[q][k] = 0;
+      end
+    end
+  endtask
+
   function automatic void turn_check(int qid, int fetched);
     if (fetched == 0) return;
     quota_reads++;
+    turn_reads++;
     for (int q = 0; q < NUM_Q; q++) begin
       passed_by[qid][q] = 0;
       if (q == qid || owner[q] != owner[qid] || group_of(q) != group_of(qid)) continue;
-      if (pending[q] == 0) begin
+      if (!holding[q] || now - holding_since[q] < TURN_LAG) begin
         passed_by[q][qid] = 0;
       end else if (++passed_by[q][qid] == 2) begin
         turn_breaks++;
-        if (turn_breaks <= 5) begin
+        turn_breaks_all++;
+        if (turn_breaks_all <= 5) begin
           $display("sqarb: t=%0d: SQ %0d read twice while SQ %0d held %0d SQEs", now, qid, q,
                    pending[q]);
         end
@@ -795,7 +901,6 @@ module tb;
       else quota_cut++;
       fetched = room;
     end
-    turn_check(qid, fetched);
     quota_count[func] += fetched;
     quota_seen_list.push_back('{due: now + 3, cls: 0, cnt: fetched, func: func});
     return fetched;
@@ -836,9 +941,11 @@ module tb;
 
     // grant taken in the last cycle: nd_sqfetch writes the head three cycles
     // later, the work bit follows a cycle after that, and so does done
+    holding_update();
     if (prev_take) begin
       int fetched = pending[take_qid] < take_burst ? pending[take_qid] : take_burst;
       if (quota_on) fetched = quota_fetch(take_qid, fetched);
+      turn_check(take_qid, fetched);
       pending[take_qid] -= fetched;
       drain_list.push_back('{due: now + 3, qid: take_qid, unused: 0});
       done_list.push_back('{due: now + 3, qid: take_qid, unused: take_burst - fetched});
@@ -1973,6 +2080,63 @@ module tb;
     quota_stop();
   endtask
 
+  // Three PF SQs of one group rung a few entries at a time, so that they run
+  // dry and come back while the others are fetched, with the fetch often
+  // not ready, so that grants meet fetches of their own group in flight.
+  // Every grant that reads SQEs is checked against the turns of its group.
+  task automatic turn_sets(string name, bit weighted);
+    int reads = turn_reads;
+    int breaks = turn_breaks_all;
+    func_setup(weighted, 1, 0, 0);
+    for (int q = 1; q < NUM_Q; q++) begin
+      prio[q] = QPRIO_HIGH;
+      qctx_sq_class[q*CLS_W+:CLS_W] = CLS_W'(prio[q]);
+    end
+    regs_arb_ab  = 3'd1;
+    regs_arb_hpw = 8'd255;
+    set_phase(6, 30, 60, 0, 0, 1, 3);
+    repeat (6000) cycle();
+    set_phase(0, 100, 60, 0, 0, 1, 3);
+    repeat (200) cycle();
+    $display("sqarb: turn sets, %s: %0d reading fetches, %0d turns broken", name,
+             turn_reads - reads, turn_breaks_all - breaks);
+    if (turn_breaks_all != breaks || turn_reads - reads < 500) begin
+      $error("turn sets, %s: %0d turns broken in %0d reading fetches", name,
+             turn_breaks_all - breaks, turn_reads - reads);
+      errors++;
+    end
+  endtask
+
+  // Two VFs with three I/O SQs each beside a full SQ of the PF, which sits
+  // near its quota, so that its turn often goes unused and the turns of the
+  // VFs come from both the VF group and the fallback. The SQs of VF 2 are
+  // full, so its sets of turns follow each other without a break, and those
+  // of VF 1 are rung a few entries at a time, so they run dry and come back
+  // while its other SQs have fetches in flight.
+  task automatic vf_turn_sets(string name, int ab, int ring);
+    int reads = turn_reads;
+    int breaks = turn_breaks_all;
+    int first[3] = '{-1, -1, -1};
+    quota_start(3, 0, NUM_TAGS >= 512 ? 60 : 30, NUM_TAGS);
+    for (int q = NUM_Q - 1; q >= 1; q--) if (owner[q] != 0 && !admin[q]) first[owner[q]] = q;
+    regs_arb_ab = 3'(ab);
+    set_phase(ring, 60, 200, 0, 0, first[1], first[1] + 2);
+    cycle();
+    fill(1, 1, 1000000);
+    fill(first[2], first[2] + 2, 1000000);
+    repeat (6000) cycle();
+    $display(
+        "sqarb: VF turn sets, %s: SQs %0d to %0d and %0d to %0d, %0d reading fetches, %0d turns broken",
+        name, first[1], first[1] + 2, first[2], first[2] + 2, turn_reads - reads,
+        turn_breaks_all - breaks);
+    if (turn_breaks_all != breaks || turn_reads - reads < 500) begin
+      $error("VF turn sets, %s: %0d turns broken in %0d reading fetches", name,
+             turn_breaks_all - breaks, turn_reads - reads);
+      errors++;
+    end
+    quota_stop();
+  endtask
+
   task automatic func_tests();
     if (NUM_FUNC < 8 || NUM_IOQ < 16) begin
       $display("sqarb: function share phases skipped, they need 8 functions and 16 I/O SQs");
@@ -2002,6 +2166,12 @@ module tb;
     end else begin
       vf_turn_close();
     end
+    if (NUM_FUNC < 3 || NUM_IOQ < 16) begin
+      $display("sqarb: VF turn set phases skipped, they need 3 functions and 16 I/O SQs");
+    end else begin
+      vf_turn_sets("AB 2", 2, 10);
+      vf_turn_sets("AB 0", 0, 10);
+    end
     func_release();
   endtask
 
@@ -2010,6 +2180,10 @@ module tb;
   int ample_quota = NUM_TAGS >= 128 ? 100 : 60;
 
   task automatic quota_tests();
+    if (NUM_IOQ >= 3) begin
+      turn_sets("round robin", 0);
+      turn_sets("one weighted class", 1);
+    end
     if (NUM_IOQ < 4) begin
       $display("sqarb: PF quota phases skipped, the build has %0d I/O SQs", NUM_IOQ);
       return;
@@ -2128,6 +2302,13 @@ module tb;
     end
     if (decisions < CYCLES / 10) begin
       $error("only %0d decisions", decisions);
+      errors++;
+    end
+    $display(
+        "sqarb: %0d reading fetches checked against the turns of their group, %0d turns broken",
+        turn_reads, turn_breaks_all);
+    if (turn_breaks_all != 0) begin
+      $error("%0d turns broken", turn_breaks_all);
       errors++;
     end
     if (urgent_reserve_grants == 0 || admin_reserve_grants == 0) begin
