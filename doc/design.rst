@@ -79,7 +79,7 @@ owner, local QID of a pair  nd_qctx     RAMs: +12 bits in the doorbell
                                         RAM, +6 in the CQ static RAM
 owner, admin class of SQs   nd_qctx     flops, 129 x 7, read by nd_sqarb
 bound bit of a vector       nd_qctx     flops, 129 x 1, read by nd_regs
-served and debt bits        nd_sqarb    flops, 129 x 2
+served, debt and ahead bits nd_sqarb    flops, 129 x 3
 tag counts per function     nd_tags     flops, 33 x 35 (count, count held
                                         by firmware, count of the old
                                         epoch, epoch, rearm)
@@ -399,7 +399,8 @@ candidate and credit, and otherwise passes to the next class in the order
 high, medium, low that has both. A class that has commands (an SQ of the
 class with entries not yet fetched, whether or not its fetch is in flight)
 and credit keeps its place in the round. While all its SQs have a fetch in
-flight, the other classes with credit go ahead, but a class without credit
+flight, or the class waits in its turns (below), the other classes with
+credit go ahead, but a class without credit
 waits, and the arbiter leaves the cycle idle if no class with credit has a
 candidate. A new round starts in a cycle in which some class has a candidate
 and no class with commands has credit. Each class then adds weight + 1 (the
@@ -522,7 +523,8 @@ admin grant after it, because the urgent SQ cannot go then. The stop arrives
 too late to enter the pick, so in the one cycle in which it rises an admin
 SQ that yields to a waiting urgent SQ loses that cycle. Besides the
 weighted wait above, only a VF candidate that is held back near the quota
-(below) can leave a cycle idle while a grantable SQ has work.
+and a group that waits in its turns (both below) can leave a cycle idle
+while a grantable SQ has work.
 
 The turn between functions is kept as a served mask. ``pf_served_q`` is one
 flop, and every SQ has a served bit and a debt bit. The VF group's hold and
@@ -656,32 +658,74 @@ The first grant after a hold is decided one cycle later than the room
 flags need, because the hold clears with ``sqfetch_done``, five cycles
 after the earlier grant was taken.
 
-Inside a VF the turns need one more bit per SQ. A VF gets one grant per
-round, and its SQs meet the VF group's pointer in the same order in every
-round, so with two SQs next to each other the second was only ever
-granted in the cycle straight after the first, as a grant into debt. A held
-VF candidate breaks that pair. So every VF SQ has a turn bit (``turn_q``).
-A VF or fallback grant sets the bit of its SQ while another SQ of the same
-function has work and no bit. Otherwise every SQ of the function has had
-its turn, so the grant clears the function's bits and sets its own bit
-again if another SQ of the function has work. An SQ with its bit set is
-skipped by the VF, fallback and renewal searches (``skip_q``) while an SQ
-of its function has work and no bit. The check uses the raw work bits,
-registered in ``work_raw_q``, because the room and the holds are the same
-for every I/O SQ of a VF. When the only other SQ loses its work without a
-grant (a deleted SQ), the skip clears in the next cycle.
+Inside a group the SQs take turns in the cyclic order of their QIDs, and
+the order carries on from one pass over the group to the next. For the PF's
+groups and the admin group the group's own pointer gives that order. A VF
+is different, because its grants come from the VF group and from the
+fallback, and each of those keeps one pointer over the SQs of every VF. So
+each VF keeps its own pointer, as an ahead bit per SQ (``ahead_q``) that is
+set while the SQ lies after the last granted SQ of its VF. A VF or fallback
+grant to SQ g sets the bits of the SQs of g's VF above g, clears the rest of
+that VF's bits and leaves the other VFs alone. An SQ whose bit is clear is
+skipped (``skip_q``) while an SQ of its VF that is ahead holds SQEs, and the
+VF, fallback and renewal searches take the ahead bits as the upper part of
+their round robin. Every VF then offers the searches either only SQs after
+its pointer or only SQs at or before it, so the first SQ of a VF that a
+search finds is the next one in its turns, whichever search it is. The order
+of the VFs within a round stays free. An SQ that joins a VF starts with its
+bit clear, because its place in the turns is not known.
 
-As an example take a VF with SQs 54 and 55 among 32 VFs. SQ 55 is granted
-while 54 has work, so 55 is marked. In the VF's next turn 54 is granted,
-which ends the set of turns. Had the grant cleared both bits, the VF
-pointer, which passes over the served VF for the rest of the round and
-then wraps, would reach 54 first in the round after and grant it again
-while 55 still held SQEs. With its own bit set again, 54 is skipped and
-55 goes next.
+A pointer alone is not enough, because a search only sees SQs without a
+fetch in flight. It skips an SQ whose fetch is in flight and can find an SQ
+behind it that got SQEs late, and once the pointer has moved past the SQ in
+flight, an SQ that comes before it in the next pass can be granted a second
+time before it. So a grant marks (``mark_q``) the SQs of its group, or of
+its VF, that lie cyclically between the group's previous grant and itself,
+if the group has a fetch in flight, and clears the group's marks if it has
+none. Fetches end in the order of their grants, so an SQ in flight was
+granted before everything that the pointer has passed since, and every SQ
+that a search can find behind it carries a mark. A group waits while one of
+its marked SQs holds SQEs and it has a fetch in flight. The grants in flight
+end within a few cycles, no new one is made meanwhile, and the next grant
+goes to the SQ in turn and clears the marks. The PF's groups and the admin
+group wait through ``turn_group_wait_q``, which stage 2 ANDs into their
+candidates, and a VF through ``skip_q``. A VF also counts the fetches of its
+admin SQ as in flight, which only makes it wait a little more often.
+Holding SQEs is taken from the raw work bits, because room, holds and stops
+are the same for every SQ of a PF group or of a VF, and an SQ with a fetch
+in flight still shows work until its new fetch head is written. The
+fetches in flight of every group and function are registered from the
+grant mask after the done and the grant of the cycle, so they match the
+mask that the searches see. Loads on ``mask_q`` itself would slow the
+searches.
+
+The candidates registered in the cycle of a grant were found with the
+pointer and marks from before it. Stage 2 therefore passes over a VF or
+fallback candidate in the next cycle when it belongs to the VF just granted
+and lies at or below that grant, or when its VF now waits, through
+``block_q``. The fallback search leaves out the VF candidate, so while the
+VF candidate is not granted the other SQs of its VF are passed over in the
+same way. Such a VF candidate counts as present, like one held near the
+quota, and its cycle can go unused. This logic is in ``nd_sqarb_turn``.
+
+As an example take SQs 1, 2 and 3 of the PF in round robin, with SQ 3 empty.
+SQ 2 is granted in cycle t and SQ 1 in t + 1, which marks SQ 3, since the
+fetch of SQ 2 is still in flight. SQ 3 is rung in t + 2. The search starts
+after SQ 1, skips SQ 2 while it is in flight and would find SQ 3. A grant of
+SQ 3 would move the pointer past SQ 2, and SQ 1 could then be granted again
+before SQ 2. Instead the group waits, because SQ 3 is marked and holds SQEs.
+When the fetches of SQs 1 and 2 are done, the next grant goes to SQ 2 and
+clears the marks, and SQ 3 follows. In a VF with SQs 54, 55 and 56 that all
+hold SQEs and a last grant to 56, the ahead bits are clear, so the searches
+find 54. Its grant sets the bits of 55 and 56, so 54 is skipped until both
+have had their turn, whether the VF group or the fallback grants them.
 
 A work change still reaches the grant register in three cycles. The served
 and debt bits add AND terms to the requests of the VF searches, as the
-in-flight mask does, and the fallback and renewal searches sit in parallel.
+in-flight mask does, the ahead bits take the place of the group pointer on
+the VF, fallback and renewal searches, and those searches sit in parallel.
+The turns add no logic to the searches themselves, and stage 2 reads them
+from registers.
 The weighted credits, CC.AMS and FW_ARB are the PF's, a VF's QPRIO is
 ignored, and the burst of every VF grant is 2^AB of the PF's FW_ARB like any
 other.
@@ -2619,9 +2663,9 @@ RTL with functions.
 The candidate search of nd_sqarb stays in one cycle. Split over two, it would
 add a cycle to the idle doorbell latency, which is at its target of 10 cycles
 (``make top-latency``). With the two-level search the netlist misses by
-122.5 ps (``make synth-sqarb``, -22.9 ps before the function groups), and
+103.1 ps (``make synth-sqarb``, -22.9 ps before the function groups), and
 much of that is in the final choice between the two searches, a net that
-is not yet buffered. The layout estimate meets the clock by 4.2 ps. The
+is not yet buffered. The layout estimate meets the clock by 3.9 ps. The
 served and debt bits are AND terms on the requests of the VF searches, and
 the fallback and renewal searches run beside the others. The weighted
 credits stay off this path. The pick of the weighted class reads registered

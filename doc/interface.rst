@@ -426,7 +426,12 @@ shares stay within two bursts per function of equal. The arbiter misses no
 cycle while a function that is not near its quota has an SQ that can be
 fetched. A function near its quota has one fetch in flight at a time
 (below), so its SQs wait until that fetch has ended, and the cycle after
-a grant to a VF near its quota can go unused. A VF's SQ bursts use the
+a grant to a VF near its quota can go unused. An SQ that gets SQEs after
+its turn went by while a fetch of its group was in flight keeps its group
+waiting until the group's fetches in flight have ended (for a VF, its
+admin fetch included). In the cycle after a grant to a VF, or after an SQ
+of a VF was next in line and not granted, the other SQs of that VF can
+wait a cycle, and that cycle can go unused. A VF's SQ bursts use the
 PF's Arbitration Burst (FW_ARB.AB).
 
 A function that gets an extra grant in one round sits out its turn in the

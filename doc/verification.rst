@@ -912,6 +912,22 @@ fails the test, except in the one case given in ``dv/known_issues.rst``.
 The sets NUM_VF = 0 and NUM_IOQ = 1 with NUM_VF = 1 run the same phases as
 far as their SQs and functions allow.
 
+The model also keeps the turns inside every group (the ahead bits of the VF
+SQs, the marks of passed SQs and the waits of the groups and VFs). Apart from
+the model, every grant that reads SQEs, in every phase, is checked against
+the rule of :doc:`interface` (Arbitration between functions). An SQ counts
+as holding SQEs from three cycles after its entries were rung, the time the
+arbiter takes to see them, and no other SQ of its class of its function may
+read twice before it reads. Four phases aim at the rule. Two ring three SQs
+of one PF group a few entries at a time, with AB = 1 and the fetch ready in
+30% of the cycles, once in round robin and once as one weighted class. Two
+give VF 1 and VF 2 three I/O SQs each beside a full SQ of the PF, which sits
+near its quota, so that the turns of the VFs come from both the VF group and
+the fallback, at AB = 2 and at AB = 0. The SQs of VF 2 are full and those of
+VF 1 are rung a few entries at a time. The bound checker
+(``no_pass_in_flight``) asserts that no grant goes past an SQ of its group,
+or of its VF, whose fetch is in flight.
+
 The testbench of nd_sqfetch in ``dv/unit/sqfetch`` gives every SQ an owner
 and a local QID, models the tag count of every function as nd_tags keeps it,
 with frees some cycles after each SQE is taken, and sets quotas of NUM_TAGS or
