@@ -336,9 +336,8 @@ turn_vf_reads            CC.AMS = 0, AB = 2, the PF's pair of 64
                          entries kept full of Flushes, VF 1 at
                          TAG_QUOTA 200 with three SQs of 16 entries kept
                          full of 512-byte Reads and two admin commands
-                         in flight (a known failure)
-turn_vf_reads_ab0        the same at AB = 0 without admin commands (a
-                         known failure)
+                         in flight
+turn_vf_reads_ab0        the same at AB = 0 without admin commands
 urgent_quota_latency     CC.AMS = 1, AB = 3, weights 7 and the PF's
                          TAG_QUOTA at reset, six weighted SQs kept full of Flushes whose
                          dones take 3,000 to 5,000 cycles, an admin

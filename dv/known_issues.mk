@@ -29,14 +29,6 @@ KNOWN_MSG_cqe_meeting_three := model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, 
 KNOWN_FAIL += cqe_sweep
 KNOWN_MSG_cqe_sweep := model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, 9 cycles after its last data B|cqe_sweep: (write latency|[0-9]+ of [0-9]+ Reads over 8 cycles)
 
-# one I/O SQ of a VF gets a second grant that reads SQEs while another one
-# holds SQEs and still waits for its turn
-KNOWN_FAIL += turn_vf_reads
-KNOWN_MSG_turn_vf_reads := turn_vf_reads: (VF [0-9]+ SQ [0-9]+ read SQEs at [0-9]+ and [0-9]+ while VF [0-9]+ SQ [0-9]+ held|[0-9]+ of [0-9]+ grants broke the turn of their group)
-
-KNOWN_FAIL += turn_vf_reads_ab0
-KNOWN_MSG_turn_vf_reads_ab0 := turn_vf_reads_ab0: (VF [0-9]+ SQ [0-9]+ read SQEs at [0-9]+ and [0-9]+ while VF [0-9]+ SQ [0-9]+ held|[0-9]+ of [0-9]+ grants broke the turn of their group)
-
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst), each
 # with its KNOWN_MSG_name.
