@@ -212,6 +212,16 @@ function automatic int weighted_class(bit [1:0] prio);
   endcase
 endfunction
 
+`ifndef ND_GATE_LEVEL
+// turn group of an SQ of the PF: the admin SQs, or each class under weighted
+// round robin, or all the I/O SQs under round robin
+function automatic int watch_group(int q, bit wrr);
+  if (dut.qctx_sq_admin[q]) return 0;
+  if (!wrr) return 1;
+  return 1 + int'(dut.qctx_sq_class[CLS_W*q+:CLS_W]);
+endfunction
+`endif
+
 `ifdef ND_GATE_LEVEL
 task automatic arb_idle_watch(bit wrr);
   $fatal(1, "arb_idle_watch: needs the units of nd_top, not available on a netlist");
@@ -234,6 +244,10 @@ task automatic arb_idle_watch(bit wrr);
   int return_cls[$];
   int return_tags[$];
   longint work_seen[NUM_Q];
+  bit passed[NUM_Q];
+  int group_last[8];
+  bit group_busy[8];
+  bit group_wait[8];
   bit [31:0] arb = firmware.arb_written;
   int weights[3];
   int credit[2][3];
@@ -258,7 +272,9 @@ task automatic arb_idle_watch(bit wrr);
     lifted[q] = 0;
     work_before[q] = 0;
     work_seen[q] = -ARB_LAG - 1;
+    passed[q] = 0;
   end
+  for (int g = 0; g < 8; g++) group_last[g] = NUM_Q - 1;
   while (idle_watch) begin
     longint now;
     bit grantable = 0;
@@ -323,6 +339,19 @@ task automatic arb_idle_watch(bit wrr);
     if (dut.ctl_stop_io) stop_io_since = -1;
     else if (stop_io_since < 0) stop_io_since = now;
 
+    // A grant that goes past an SQ of its group while a fetch of the group is
+    // in flight leaves that SQ's turn behind, and while such an SQ holds SQEs
+    // the group waits until its fetches have ended (interface specification,
+    // Arbitration between functions).
+    for (int g = 0; g < 8; g++) begin
+      group_busy[g] = 0;
+      group_wait[g] = 0;
+    end
+    for (int q = 0; q < NUM_Q; q++) if (in_flight[q]) group_busy[watch_group(q, wrr)] = 1;
+    for (int q = 0; q < NUM_Q; q++)
+      if (passed[q] && dut.qctx_sq_work[q] && group_busy[watch_group(q, wrr)])
+        group_wait[watch_group(q, wrr)] = 1;
+
     // SQs with work and no grant in flight, and which are grantable
     for (int q = 0; q < NUM_Q; q++) begin
       int cls;
@@ -332,7 +361,7 @@ task automatic arb_idle_watch(bit wrr);
       work_before[q] = work;
       if (work) work_seen[q] = now;
       if (weighted >= 0 && now - work_seen[q] <= ARB_LAG) class_commands[weighted] = 1;
-      if (!work || in_flight[q]) begin
+      if (!work || in_flight[q] || group_wait[watch_group(q, wrr)]) begin
         ready_since[q] = -1;
         continue;
       end
@@ -400,6 +429,12 @@ task automatic arb_idle_watch(bit wrr);
     // grants, dones and credit returns of this cycle
     if (dut.sqarb_gnt_valid && dut.sqarb_gnt_ready) begin
       int q = dut.sqarb_gnt_qid;
+      int g = watch_group(q, wrr);
+      for (int s = (group_last[g] + 1) % NUM_Q; s != q; s = (s + 1) % NUM_Q)
+        if (watch_group(s, wrr) == g) passed[s] = group_busy[g];
+      for (int s = 0; s < NUM_Q; s++) if (watch_group(s, wrr) == g && !group_busy[g]) passed[s] = 0;
+      passed[q] = 0;
+      group_last[g] = q;
       in_flight[q] = 1;
       slots_used[dut.sqarb_gnt_cls]++;
       tags_used[dut.sqarb_gnt_cls] += dut.sqarb_gnt_burst;
