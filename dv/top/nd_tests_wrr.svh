@@ -349,8 +349,8 @@ task automatic arb_idle_watch(bit wrr);
     end
     for (int q = 0; q < NUM_Q; q++) if (in_flight[q]) group_busy[watch_group(q, wrr)] = 1;
     for (int q = 0; q < NUM_Q; q++)
-      if (passed[q] && dut.qctx_sq_work[q] && group_busy[watch_group(q, wrr)])
-        group_wait[watch_group(q, wrr)] = 1;
+    if (passed[q] && dut.qctx_sq_work[q] && group_busy[watch_group(q, wrr)])
+      group_wait[watch_group(q, wrr)] = 1;
 
     // SQs with work and no grant in flight, and which are grantable
     for (int q = 0; q < NUM_Q; q++) begin
@@ -431,7 +431,7 @@ task automatic arb_idle_watch(bit wrr);
       int q = dut.sqarb_gnt_qid;
       int g = watch_group(q, wrr);
       for (int s = (group_last[g] + 1) % NUM_Q; s != q; s = (s + 1) % NUM_Q)
-        if (watch_group(s, wrr) == g) passed[s] = group_busy[g];
+      if (watch_group(s, wrr) == g) passed[s] = group_busy[g];
       for (int s = 0; s < NUM_Q; s++) if (watch_group(s, wrr) == g && !group_busy[g]) passed[s] = 0;
       passed[q] = 0;
       group_last[g] = q;
