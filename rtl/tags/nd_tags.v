@@ -115,6 +115,7 @@ module nd_tags (
     tags_rec_valid,
     tags_rec_ready,
     tags_rec_replay,
+    tags_rec_due,
     tags_rec_tag,
     tags_rec_sqid,
     tags_rec_local_sqid,
@@ -256,6 +257,7 @@ module nd_tags (
   output wire tags_rec_valid;
   input wire tags_rec_ready;
   output wire tags_rec_replay;
+  output wire tags_rec_due;
   output wire [TAG_W-1:0] tags_rec_tag;
   output wire [QID_W-1:0] tags_rec_sqid;
   output wire [QID_W-1:0] tags_rec_local_sqid;
@@ -470,6 +472,7 @@ module nd_tags (
       .tags_rec_valid       (tags_rec_valid),
       .tags_rec_ready       (tags_rec_ready),
       .tags_rec_replay      (tags_rec_replay),
+      .tags_rec_due         (tags_rec_due),
       .tags_rec_tag         (tags_rec_tag),
       .tags_rec_sqid        (tags_rec_sqid),
       .tags_rec_local_sqid  (tags_rec_local_sqid),

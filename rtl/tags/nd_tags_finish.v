@@ -50,6 +50,7 @@ module nd_tags_finish (
     wdma_err_write,
     fast_found,
     fast_tag,
+    fast_data,
     pick_found,
     pick_tag,
     code_pick,
@@ -125,6 +126,7 @@ module nd_tags_finish (
   output wire wdma_err_write;
   output wire fast_found;
   output wire [TAG_W-1:0] fast_tag;
+  output wire fast_data;
   output wire pick_found;
   output wire [TAG_W-1:0] pick_tag;
   output wire [CODE_W-1:0] code_pick;
@@ -472,6 +474,7 @@ module nd_tags_finish (
   assign wdma_err_write = tags_wdma_err_write;
   assign fast_found = tags_fast_found;
   assign fast_tag = tags_fast_tag;
+  assign fast_data = tags_finish_wdma;
   assign pick_found = tags_pick_found && !tags_finish_wdma;
   assign pick_tag = tags_pick_tag;
   assign code_pick = tags_code_pick;

@@ -54,6 +54,7 @@ module nd_tags_join (
     tags_rec_valid,
     tags_rec_ready,
     tags_rec_replay,
+    tags_rec_due,
     tags_rec_tag,
     tags_rec_sqid,
     tags_rec_local_sqid,
@@ -129,6 +130,7 @@ module nd_tags_join (
   output wire tags_rec_valid;
   input wire tags_rec_ready;
   output wire tags_rec_replay;
+  output wire tags_rec_due;
   output wire [TAG_W-1:0] tags_rec_tag;
   output wire [QID_W-1:0] tags_rec_sqid;
   output wire [QID_W-1:0] tags_rec_local_sqid;
@@ -180,6 +182,7 @@ module nd_tags_join (
   wire tags_wdma_err_write;
   wire tags_fast_found;
   wire [TAG_W-1:0] tags_fast_tag;
+  wire tags_fast_data;
   wire tags_pick_found;
   wire [TAG_W-1:0] tags_pick_tag;
   wire [CODE_W-1:0] tags_code_pick;
@@ -293,6 +296,7 @@ module nd_tags_join (
       .wdma_err_write(tags_wdma_err_write),
       .fast_found    (tags_fast_found),
       .fast_tag      (tags_fast_tag),
+      .fast_data     (tags_fast_data),
       .pick_found    (tags_pick_found),
       .pick_tag      (tags_pick_tag),
       .code_pick     (tags_code_pick),
@@ -337,6 +341,7 @@ module nd_tags_join (
       .wdma_err_write     (tags_wdma_err_write),
       .fast_found         (tags_fast_found),
       .fast_tag           (tags_fast_tag),
+      .fast_data          (tags_fast_data),
       .pick_found         (tags_pick_found),
       .pick_tag           (tags_pick_tag),
       .code_pick          (tags_code_pick),
@@ -348,6 +353,7 @@ module nd_tags_join (
       .tags_rec_valid     (tags_rec_valid),
       .tags_rec_ready     (tags_rec_ready),
       .tags_rec_replay    (tags_rec_replay),
+      .tags_rec_due       (tags_rec_due),
       .tags_rec_tag       (tags_rec_tag),
       .tags_rec_sqid      (tags_rec_sqid),
       .tags_rec_local_sqid(tags_rec_local_sqid),

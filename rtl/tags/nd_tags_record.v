@@ -34,6 +34,7 @@ module nd_tags_record (
     wdma_err_write,
     fast_found,
     fast_tag,
+    fast_data,
     pick_found,
     pick_tag,
     code_pick,
@@ -45,6 +46,7 @@ module nd_tags_record (
     tags_rec_valid,
     tags_rec_ready,
     tags_rec_replay,
+    tags_rec_due,
     tags_rec_tag,
     tags_rec_sqid,
     tags_rec_local_sqid,
@@ -126,6 +128,7 @@ module nd_tags_record (
   input wire wdma_err_write;
   input wire fast_found;
   input wire [TAG_W-1:0] fast_tag;
+  input wire fast_data;
   input wire pick_found;
   input wire [TAG_W-1:0] pick_tag;
   input wire [CODE_W-1:0] code_pick;
@@ -137,6 +140,7 @@ module nd_tags_record (
   output wire tags_rec_valid;
   input wire tags_rec_ready;
   output wire tags_rec_replay;
+  output wire tags_rec_due;
   output wire [TAG_W-1:0] tags_rec_tag;
   output wire [QID_W-1:0] tags_rec_sqid;
   output wire [QID_W-1:0] tags_rec_local_sqid;
@@ -182,6 +186,7 @@ module nd_tags_record (
   // record output
   reg tags_rec_valid_q;
   reg tags_rec_replay_q;
+  reg tags_rec_due_q;
   reg tags_rec_first_q;
   reg [TAG_W-1:0] tags_rec_tag_q;
   reg [CODE_W-1:0] tags_rec_code_q;
@@ -305,11 +310,14 @@ module nd_tags_record (
       .rd_data(tags_rc_rd_data)
   );
 
-  // record register
+  // Record register. A record read at once on the data write response that
+  // finished its tag is marked due, because its CQE address then has a bound
+  // from that response.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tags_rec_valid_q  <= 1'b0;
       tags_rec_replay_q <= 1'b0;
+      tags_rec_due_q    <= 1'b0;
       tags_rec_first_q  <= 1'b0;
       tags_rec_tag_q    <= {TAG_W{1'b0}};
     end else if (ctl_clear) begin
@@ -318,6 +326,7 @@ module nd_tags_record (
     end else if (tags_read_final) begin
       tags_rec_valid_q  <= 1'b1;
       tags_rec_replay_q <= tags_rpl_take;
+      tags_rec_due_q    <= tags_fast_take && fast_data;
       tags_rec_first_q  <= 1'b1;
       tags_rec_tag_q    <= tags_read_tag;
     end else begin
@@ -411,6 +420,7 @@ module nd_tags_record (
 
   assign tags_rec_valid = tags_rec_valid_q;
   assign tags_rec_replay = tags_rec_replay_q;
+  assign tags_rec_due = tags_rec_due_q;
   assign tags_rec_tag = tags_rec_tag_q;
   assign tags_rec_sqid = tags_ra_rd_data[RA_SQID_LSB+:QID_W];
   assign tags_rec_cqid = tags_ra_rd_data[RA_CQID_LSB+:QID_W];

@@ -500,6 +500,7 @@ module nd_top (
   wire tags_rec_valid;
   wire tags_rec_ready;
   wire tags_rec_replay;
+  wire tags_rec_due;
   wire [TAG_W-1:0] tags_rec_tag;
   wire [QID_W-1:0] tags_rec_sqid;
   wire [QID_W-1:0] tags_rec_cqid;
@@ -1345,6 +1346,7 @@ module nd_top (
       .tags_rec_valid         (tags_rec_valid),
       .tags_rec_ready         (tags_rec_ready),
       .tags_rec_replay        (tags_rec_replay),
+      .tags_rec_due           (tags_rec_due),
       .tags_rec_tag           (tags_rec_tag),
       .tags_rec_sqid          (tags_rec_sqid),
       .tags_rec_cqid          (tags_rec_cqid),

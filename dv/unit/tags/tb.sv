@@ -159,6 +159,7 @@ module tb;
   logic tags_rec_valid;
   logic tags_rec_ready;
   logic tags_rec_replay;
+  logic tags_rec_due;
   logic [TAG_W-1:0] tags_rec_tag;
   logic [QID_W-1:0] tags_rec_sqid;
   logic [QID_W-1:0] tags_rec_cqid;
@@ -297,6 +298,7 @@ module tb;
       .tags_rec_valid         (tags_rec_valid),
       .tags_rec_ready         (tags_rec_ready),
       .tags_rec_replay        (tags_rec_replay),
+      .tags_rec_due           (tags_rec_due),
       .tags_rec_tag           (tags_rec_tag),
       .tags_rec_sqid          (tags_rec_sqid),
       .tags_rec_cqid          (tags_rec_cqid),
@@ -1463,6 +1465,13 @@ module tb;
         if (!tags_rec_valid || tags_rec_replay || int'(tags_rec_tag) != cmds[want].tag)
           fail($sformatf(
                "record of Read tag %0d not two cycles after its data response", cmds[want].tag));
+        else if (!tags_rec_due)
+          fail($sformatf("record of Read tag %0d not marked due", cmds[want].tag));
+      end
+      // the Flush leaves from the pending vector and has no bound
+      if (order_flush >= 0 && tags_rec_valid && int'(tags_rec_tag) == cmds[order_flush].tag) begin
+        order_checks++;
+        if (tags_rec_due) fail($sformatf("record of Flush tag %0d marked due", tags_rec_tag));
       end
       if (fast_expect >= 0) begin
         fast_checks++;
@@ -1483,6 +1492,8 @@ module tb;
       end
       if (tags_rec_valid && !record_shown && !tags_rec_replay && tag_cmd[tags_rec_tag] >= 0)
         if (cmds[tag_cmd[tags_rec_tag]].err) event_expect = tag_cmd[tags_rec_tag];
+      if (tags_rec_valid && tags_rec_replay && tags_rec_due)
+        fail($sformatf("replay of tag %0d marked due", tags_rec_tag));
       record_shown = tags_rec_valid && !tags_rec_ready;
       if (tags_rec_valid && tags_rec_ready) begin
         if (!tags_rec_replay) unrecorded--;
@@ -2643,7 +2654,7 @@ module tb;
     meet_phase(1);
 
     order_phase();
-    if (order_checks != 2) fail("finish order of the Reads not checked");
+    if (order_checks < 3) fail("finish order of the Reads and the Flush not checked");
 
     pair_phase();
 
