@@ -1,12 +1,12 @@
 // Records from nd_tags run through four stages behind a one-record skid
 // buffer. C0 registers the record, C1 holds the CQ context read from nd_qctx,
 // C2 decides full against the live head and takes slot tail or parks the
-// tag, and C3 issues the CQE write address and queues its one beat for W. The
-// B response frees the tag and passes the vector to nd_irq, and parked tags
-// come back as replays when nd_cq_hold drains their CQ. Records of a CQ
-// whose owner function is stopped are freed without a CQE, as under a
-// discard, and the parked tags of its CQs are replayed to be freed the same
-// way.
+// tag, and C3 issues the CQE write address, with the slack of the Reads
+// behind it, and queues its one beat for W. The B response frees the tag and
+// passes the vector to nd_irq, and parked tags come back as replays when
+// nd_cq_hold drains their CQ. Records of a CQ whose owner function is stopped
+// are freed without a CQE, as under a discard, and the parked tags of its CQs
+// are replayed to be freed the same way.
 module nd_cq (
     clk,
     rst_n,
@@ -15,6 +15,7 @@ module nd_cq (
     tags_rec_valid,
     tags_rec_ready,
     tags_rec_replay,
+    tags_rec_due,
     tags_rec_tag,
     tags_rec_sqid,
     tags_rec_cqid,
@@ -52,6 +53,8 @@ module nd_cq (
     cq_awaddr,
     cq_awlen,
     cq_awuser,
+    cq_aw_due,
+    cq_aw_late,
     cq_wvalid,
     cq_wready,
     cq_wdata,
@@ -121,6 +124,7 @@ module nd_cq (
   input wire tags_rec_valid;
   output wire tags_rec_ready;
   input wire tags_rec_replay;
+  input wire tags_rec_due;
   input wire [TAG_W-1:0] tags_rec_tag;
   input wire [QID_W-1:0] tags_rec_sqid;
   input wire [QID_W-1:0] tags_rec_cqid;
@@ -158,6 +162,8 @@ module nd_cq (
   output wire [ADDR_W-1:0] cq_awaddr;
   output wire [AXI_LEN_W-1:0] cq_awlen;
   output wire [AXI_USER_W-1:0] cq_awuser;
+  output wire cq_aw_due;
+  output wire cq_aw_late;
   output wire cq_wvalid;
   input wire cq_wready;
   output wire [DATA_W-1:0] cq_wdata;
@@ -480,6 +486,84 @@ module nd_cq (
       end
     end
   end
+
+  // Slack of the Reads. A record that nd_tags marks due came straight from the
+  // last data write response of a Read, and its CQE address may lose one
+  // cycle against its bound. It is late once it has lost that cycle: held
+  // at the port of nd_tags, passed through the skid, or held in a stage.
+  reg cq_rec_held_q;
+  reg cq_skid_due;
+  reg cq_due_c0;
+  reg cq_late_c0;
+  reg cq_due_c1;
+  reg cq_late_c1;
+  reg cq_due_c2;
+  reg cq_late_c2;
+  reg cq_due_c3;
+  reg cq_late_c3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_rec_held_q <= 1'b0;
+      cq_skid_due   <= 1'b0;
+      cq_due_c0     <= 1'b0;
+      cq_late_c0    <= 1'b0;
+      cq_due_c1     <= 1'b0;
+      cq_late_c1    <= 1'b0;
+      cq_due_c2     <= 1'b0;
+      cq_late_c2    <= 1'b0;
+      cq_due_c3     <= 1'b0;
+      cq_late_c3    <= 1'b0;
+    end else begin
+      cq_rec_held_q <= tags_rec_valid && cq_skid_valid;
+
+      if (cq_accept) begin
+        cq_skid_due <= tags_rec_due;
+      end
+
+      if (cq_load_c0 && cq_offer_c0) begin
+        cq_due_c0  <= cq_skid_valid ? cq_skid_due : tags_rec_due;
+        cq_late_c0 <= cq_skid_valid || cq_rec_held_q;
+      end else if (cq_valid_c0) begin
+        cq_late_c0 <= 1'b1;
+      end
+
+      if (cq_leave_c0) begin
+        cq_due_c1  <= cq_due_c0;
+        cq_late_c1 <= cq_late_c0;
+      end else if (cq_valid_c1 && !cq_leave_c1) begin
+        cq_late_c1 <= 1'b1;
+      end
+
+      if (cq_leave_c1) begin
+        cq_due_c2  <= cq_due_c1;
+        cq_late_c2 <= cq_late_c1;
+      end else if (cq_valid_c2 && !cq_leave_c2) begin
+        cq_late_c2 <= 1'b1;
+      end
+
+      if (cq_post_c2) begin
+        cq_due_c3  <= cq_due_c2;
+        cq_late_c3 <= cq_late_c2;
+      end else if (cq_valid_c3 && !cq_done_c3) begin
+        cq_late_c3 <= 1'b1;
+      end
+    end
+  end
+
+  // A CQE address that waits holds back every record right behind it, up to
+  // the first empty stage, so the hints cover that whole run. They come from
+  // flops through a few gates and never from an input.
+  wire cq_run_c2 = cq_valid_c3 && cq_valid_c2;
+  wire cq_run_c1 = cq_run_c2 && cq_valid_c1;
+  wire cq_run_c0 = cq_run_c1 && cq_valid_c0;
+  wire cq_run_skid = cq_run_c0 && cq_skid_valid;
+
+  assign cq_aw_due = (cq_valid_c3 && cq_due_c3) || (cq_run_c2 && cq_due_c2) ||
+      (cq_run_c1 && cq_due_c1) || (cq_run_c0 && cq_due_c0) || (cq_run_skid && cq_skid_due);
+  assign cq_aw_late = (cq_valid_c3 && cq_due_c3 && cq_late_c3) ||
+      (cq_run_c2 && cq_due_c2 && cq_late_c2) || (cq_run_c1 && cq_due_c1 && cq_late_c1) ||
+      (cq_run_c0 && cq_due_c0 && cq_late_c0) || (cq_run_skid && cq_skid_due);
 
   // Stop bits are selected by the owner of the record that each stage holds
   // in the next cycle, both candidates ahead of the late stage handshakes.

@@ -677,6 +677,8 @@ module nd_top (
   wire [AXI_USER_W-1:0] irq_awuser;
   wire irq_aw_spare;
   wire [AXI_USER_W-1:0] cq_awuser;
+  wire cq_aw_due;
+  wire cq_aw_late;
   wire [AXI_USER_W-1:0] wdma_awuser;
   wire [FUNC_W-1:0] regs_tbl_rd_func;
   wire [NUM_Q-1:0] regs_vec_clear;
@@ -1574,6 +1576,7 @@ module nd_top (
       .tags_rec_valid     (tags_rec_valid),
       .tags_rec_ready     (tags_rec_ready),
       .tags_rec_replay    (tags_rec_replay),
+      .tags_rec_due       (tags_rec_due),
       .tags_rec_tag       (tags_rec_tag),
       .tags_rec_sqid      (tags_rec_sqid),
       .tags_rec_cqid      (tags_rec_cqid),
@@ -1611,6 +1614,8 @@ module nd_top (
       .cq_awaddr          (cq_awaddr),
       .cq_awlen           (cq_awlen),
       .cq_awuser          (cq_awuser),
+      .cq_aw_due          (cq_aw_due),
+      .cq_aw_late         (cq_aw_late),
       .cq_wvalid          (cq_wvalid),
       .cq_wready          (cq_wready),
       .cq_wdata           (cq_wdata),

@@ -35,6 +35,7 @@ module tb;
   logic tags_rec_valid;
   logic tags_rec_ready;
   logic tags_rec_replay;
+  logic tags_rec_due;
   logic [TAG_W-1:0] tags_rec_tag;
   logic [QID_W-1:0] tags_rec_sqid;
   logic [QID_W-1:0] tags_rec_cqid;
@@ -72,6 +73,8 @@ module tb;
   logic [ADDR_W-1:0] cq_awaddr;
   logic [AXI_LEN_W-1:0] cq_awlen;
   logic [AXI_USER_W-1:0] cq_awuser;
+  logic cq_aw_due;
+  logic cq_aw_late;
   logic cq_wvalid;
   logic cq_wready;
   logic [DATA_W-1:0] cq_wdata;
@@ -147,6 +150,13 @@ module tb;
   logic [31:0] t_dw0[NUM_TAGS];
   logic [31:0] t_dw1[NUM_TAGS];
   int t_accept_cycle[NUM_TAGS];
+  // A due record stands for a Read whose last data response came two cycles
+  // before nd_tags first shows it. Its CQE address may show up to 5 cycles
+  // after that showing, one later than the idle pipeline.
+  logic t_due[NUM_TAGS];
+  int t_shown[NUM_TAGS];
+  int due_checks;
+  int late_checks;
   logic t_reaped[NUM_TAGS];
   int t_gen[NUM_TAGS];
   int fresh_q[$];
@@ -201,6 +211,7 @@ module tb;
   int reap_pct;
   int db_pct;
   logic withhold[NUM_Q];
+  int due_pct;
   logic check_latency;
 
   // Function stop: the stop bits of the last three cycles, whether the CQE
@@ -438,6 +449,31 @@ module tb;
       end
       aw_waiting = cq_awvalid && !cq_awready;
 
+      // slack hints of the CQE address
+      if (cq_awvalid) begin
+        int   tag;
+        logic any_due;
+        tag = int'(u_dut.cq_tag_c3);
+        if (t_due[tag]) begin
+          due_checks++;
+          if (!cq_aw_due) fail($sformatf("tag %0d: due record on AW without the due hint", tag));
+          if (cycle > t_shown[tag] + 4) begin
+            late_checks++;
+            if (!cq_aw_late)
+              fail($sformatf(
+                   "tag %0d: CQE address %0d cycles after the record without the late hint",
+                   tag,
+                   cycle - t_shown[tag]
+                   ));
+          end
+        end
+        any_due = 1'b0;
+        for (int t = 0; t < NUM_TAGS; t++) if (t_due[t] && t_state[t] == T_IN) any_due = 1'b1;
+        if ((cq_aw_due || cq_aw_late) && !any_due)
+          fail("CQE address with a slack hint and no due record in the pipeline");
+        if (cq_aw_late && !cq_aw_due) fail("CQE address late but not due");
+      end
+
       // host write channel
       if (cq_awvalid && cq_awready) begin
         aw_q.push_back(cq_awaddr);
@@ -612,6 +648,7 @@ module tb;
     t_status[tag] = STATUS_W'($urandom);
     t_dw0[tag] = $urandom;
     t_dw1[tag] = $urandom;
+    t_due[tag] = chance(due_pct);
     fresh_q.push_back(tag);
     generated++;
   endtask
@@ -637,17 +674,20 @@ module tb;
       if (!p_valid) begin
         if (rpl_q.size() > 0 && rpl_due[0] <= cycle) begin
           p_tag = rpl_q.pop_front();
+          t_due[p_tag] = 1'b0;
           void'(rpl_due.pop_front());
           p_replay = 1'b1;
           p_valid  = 1'b1;
         end else if (rpl_q.size() == 0 && fresh_q.size() > 0 && chance(present_pct)) begin
           p_tag = fresh_q.pop_front();
+          t_shown[p_tag] = cycle;
           p_replay = 1'b0;
           p_valid = 1'b1;
         end
       end
       tags_rec_valid = p_valid;
       tags_rec_replay = p_valid ? p_replay : 1'($urandom);
+      tags_rec_due = p_valid ? !p_replay && t_due[p_tag] : 1'($urandom);
       tags_rec_tag = p_valid ? TAG_W'(p_tag) : TAG_W'($urandom);
       tags_rec_sqid = p_valid ? QID_W'(t_sqid[p_tag]) : QID_W'($urandom);
       tags_rec_cqid = p_valid ? QID_W'(t_cqid[p_tag]) : QID_W'($urandom);
@@ -751,7 +791,9 @@ module tb;
     for (int t = 0; t < NUM_TAGS; t++) begin
       t_state[t]  = T_FREE;
       t_reaped[t] = 1'b1;
+      t_due[t]    = 1'b0;
     end
+    due_pct = 50;
     for (int q = 0; q < NUM_Q; q++) begin
       cfg_size[q] = QPTR_W'(sizes[q] - 1);
       cfg_ien[q] = 1'($urandom);
@@ -1166,6 +1208,8 @@ module tb;
     stop_c3_drops = 0;
     stop_aw_shown = 0;
     busy_checks = 0;
+    due_checks = 0;
+    late_checks = 0;
     phase_latency();
     phase_w_stall();
     phase_burst();
@@ -1193,6 +1237,8 @@ module tb;
     end
     $display("busy: %0d function busy checks", busy_checks);
     phase_latency();
+    $display("slack: %0d due records on AW, %0d of them late", due_checks, late_checks);
+    if (due_checks == 0 || late_checks == 0) fail("slack: no due record, or none late, on AW");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
