@@ -380,7 +380,7 @@ module nd_axi_wr_mux_chk #(
     input logic [7:0] s0_awlen,
     input logic [63:0] s0_awaddr,
     input logic [5:0] s0_awuser,
-    input logic s0_awspare,
+    input logic [2:0] s0_awslack,
     input logic s0_wvalid,
     input logic s0_wready,
     input logic s0_wlast,
@@ -388,6 +388,8 @@ module nd_axi_wr_mux_chk #(
     input logic s1_awvalid,
     input logic s1_awready,
     input logic s1_room,
+    input logic s1_awdue,
+    input logic s1_awlate,
     input logic [7:0] s1_awlen,
     input logic [63:0] s1_awaddr,
     input logic [5:0] s1_awuser,
@@ -473,41 +475,25 @@ module nd_axi_wr_mux_chk #(
       .data ({m_wdata, m_wstrb, m_wlast})
   );
 
-  // A CQE address goes ahead of an MSI-X address after it has lost a cycle, and
-  // so does the next one right behind it while the MSI-X address has not waited
-  // or has a spare cycle.
-  logic msix_waited;
-  logic cqe_waited;
-  logic cqe_behind;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      msix_waited <= 1'b0;
-      cqe_waited  <= 1'b0;
-      cqe_behind  <= 1'b0;
-    end else begin
-      msix_waited <= s0_awvalid && !s0_awready;
-      cqe_waited  <= s1_awvalid && !s1_awready;
-      cqe_behind  <= s1_awvalid && s1_awready && cqe_waited;
-    end
-  end
-
-  wire cqe_first = cqe_waited || (cqe_behind && (!msix_waited || s0_awspare));
+  // Between a CQE and an MSI-X address the one with fewer cycles to spare
+  // goes, the MSI-X address on a tie. A CQE address with a late Read behind
+  // it has none, one with a due Read has one, any other has more than an
+  // MSI-X address can offer.
+  wire cqe_first = s1_room &&
+      ((s1_awlate && s0_awslack >= 3'd1) || (s1_awdue && s0_awslack >= 3'd2));
 
   aw_priority :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!s1_awready || !s0_awvalid || cqe_first) && (!s2_awready || (!s0_awvalid && !s1_awvalid)))
   else $error("%m: AW granted out of priority");
 
-  aw_cq_aged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (s1_awvalid && cqe_first && s1_room) |-> !s0_awready)
-  else $error("%m: CQE address passed by a second MSI-X address");
+  aw_cqe_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (s1_awvalid && cqe_first) |-> !s0_awready)
+  else $error("%m: MSI-X address with %0d cycles to spare passed a CQE address", s0_awslack);
 
-  aw_msix_one_loss :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (s0_awvalid && msix_waited && !s0_awspare && s1_awvalid && !cqe_waited) |-> !s1_awready)
-  else $error("%m: MSI-X address lost a second cycle to a CQE address");
+  aw_late_due :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_awvalid && s1_awlate |-> s1_awdue)
+  else $error("%m: CQE address late but not due");
 
   aw_msix_direct :
   assert property (@(posedge clk) disable iff (!rst_n)

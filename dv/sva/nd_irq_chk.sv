@@ -22,7 +22,8 @@ module nd_irq_chk #(
     input logic irq_awvalid,
     input logic irq_awready,
     input logic [63:0] irq_awaddr,
-    input logic irq_aw_spare,
+    input logic [2:0] irq_aw_slack,
+    input logic [NUM_IOQ:0] irq_ready_q,
     input logic irq_wvalid,
     input logic irq_wready,
     input logic [255:0] irq_wdata,
@@ -123,23 +124,19 @@ module nd_irq_chk #(
     end
   end
 
-  // A spare cycle is offered only for the message of the CQE event three
-  // cycles back, read at once and held back in its first cycle on AW.
-  aw_spare_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_aw_spare |-> $past(
-      irq_awvalid && !irq_awready
-  ) && !$past(
-      irq_awvalid && !irq_awready, 2
-  ) && $past(
-      irq_tbl_rd_valid, 2
-  ) && $past(
-      irq_tbl_rd_vec, 2
-  ) == irq_msg_vec && $past(
-      cq_irq_valid, 3
-  ) && $past(
-      cq_irq_vec, 3
-  ) == irq_msg_vec)
-  else $error("%m: spare cycle offered for message of vector %0d", irq_msg_vec);
+  // The slack of a waiting message only counts down, and none is offered
+  // while a pending vector waits for the table port.
+  aw_slack_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_awvalid && !irq_awready && !irq_msg_drop && irq_aw_slack != 3'd0 |=>
+      irq_aw_slack < $past(
+      irq_aw_slack
+  ))
+  else $error("%m: slack of a waiting message rose or stayed at %0d", irq_aw_slack);
+
+  aw_slack_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) |irq_ready_q |-> irq_aw_slack == 3'd0)
+  else $error("%m: slack %0d offered while a pending vector waits", irq_aw_slack);
 
   // The function of a message holds with its address.
   awuser_stable :

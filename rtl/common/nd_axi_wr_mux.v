@@ -1,8 +1,9 @@
-// Host write multiplexer. AW goes to the host in fixed priority (s0, then
-// s1, then s2) through a register slice, and the source of every accepted
-// AW is queued so that W beats follow in AW order, one whole burst at a
-// time. Each source has its own share of that queue, so a later AW can go
-// ahead while W of earlier bursts still streams. B is steered back by BID.
+// Host write multiplexer. AW goes to the host through a register slice,
+// s0 and s1 by the earlier deadline that their slack hints give and s2 after
+// both, and the source of every accepted AW is queued so that W beats follow
+// in AW order, one whole burst at a time. Each source has its own share of
+// that queue, so a later AW can go ahead while W of earlier bursts still
+// streams. B is steered back by BID.
 
 module nd_axi_wr_mux (
     clk,
@@ -12,7 +13,7 @@ module nd_axi_wr_mux (
     s0_awaddr,
     s0_awlen,
     s0_awuser,
-    s0_awspare,
+    s0_awslack,
     s0_wvalid,
     s0_wready,
     s0_wdata,
@@ -25,6 +26,8 @@ module nd_axi_wr_mux (
     s1_awaddr,
     s1_awlen,
     s1_awuser,
+    s1_awdue,
+    s1_awlate,
     s1_wvalid,
     s1_wready,
     s1_wdata,
@@ -92,7 +95,7 @@ module nd_axi_wr_mux (
   input wire [ADDR_W-1:0] s0_awaddr;
   input wire [AXI_LEN_W-1:0] s0_awlen;
   input wire [AXI_USER_W-1:0] s0_awuser;
-  input wire s0_awspare;
+  input wire [SLACK_W-1:0] s0_awslack;
   input wire s0_wvalid;
   output wire s0_wready;
   input wire [DATA_W-1:0] s0_wdata;
@@ -105,6 +108,8 @@ module nd_axi_wr_mux (
   input wire [ADDR_W-1:0] s1_awaddr;
   input wire [AXI_LEN_W-1:0] s1_awlen;
   input wire [AXI_USER_W-1:0] s1_awuser;
+  input wire s1_awdue;
+  input wire s1_awlate;
   input wire s1_wvalid;
   output wire s1_wready;
   input wire [DATA_W-1:0] s1_wdata;
@@ -161,20 +166,17 @@ module nd_axi_wr_mux (
 
   // Address arbitration. A source at its share holds the lower ones off. The
   // order queue is as deep as the three shares, so it is full only if they are.
-  // A CQE address that has already lost one cycle to an MSI-X address goes
-  // before the next one, so back-to-back MSI-X writes cost it one cycle only
-  // and the CQE budget of 8 holds. The CQE address right behind it has lost
-  // that cycle too, waiting in nd_cq, so it also goes first, unless the MSI-X
-  // address has itself waited and has no spare cycle left (s0_awspare). An
-  // MSI-X address thus loses a second cycle in a row only when its source
-  // says that its own bound still holds.
-  reg s0_waited_q;
-  reg s1_waited_q;
-  reg s1_behind_q;
-  wire s1_aged = s1_awvalid && s1_room &&
-      (s1_waited_q || (s1_behind_q && (!s0_waited_q || s0_awspare)));
-  wire gnt0 = s0_awvalid && !s1_aged;
-  wire gnt1 = s1_awvalid && (!s0_awvalid || s1_aged);
+  // Between CQE and MSI-X addresses the earlier deadline goes first. Each
+  // source tells how many cycles its address may still lose: nd_irq counts
+  // them for the head of its queue, and a CQE address behind which a Read
+  // waits has one (s1_awdue) or none (s1_awlate). On a tie the MSI-X address
+  // goes, so a message at its idle bound never waits.
+  wire s0_spare_one = (s0_awslack != {SLACK_W{1'b0}});
+  wire s0_spare_two = (s0_awslack > {{(SLACK_W - 1) {1'b0}}, 1'b1});
+  wire s1_first = s1_awvalid && s1_room &&
+      ((s1_awlate && s0_spare_one) || (s1_awdue && s0_spare_two));
+  wire gnt0 = s0_awvalid && !s1_first;
+  wire gnt1 = s1_awvalid && (!s0_awvalid || s1_first);
   wire gnt2 = s2_awvalid && !s0_awvalid && !s1_awvalid;
 
   // An MSI-X address is taken only straight into the output register, never
@@ -185,18 +187,6 @@ module nd_axi_wr_mux (
   wire aw_valid = order_in_ready &&
       ((gnt0 && s0_room && s0_slice_free) || (gnt1 && s1_room) || (gnt2 && s2_room));
   wire aw_take = aw_valid && aw_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s0_waited_q <= 1'b0;
-      s1_waited_q <= 1'b0;
-      s1_behind_q <= 1'b0;
-    end else begin
-      s0_waited_q <= s0_awvalid && !s0_awready;
-      s1_waited_q <= s1_awvalid && !s1_awready;
-      s1_behind_q <= s1_awready && s1_waited_q;
-    end
-  end
 
   wire [AW_W-1:0] aw_in = gnt0 ? {s0_awuser, S0_ID, s0_awaddr, s0_awlen} :
                           gnt1 ? {s1_awuser, S1_ID, s1_awaddr, s1_awlen} :

@@ -31,6 +31,7 @@ localparam NS_MAX = 32;
 localparam REG_ADDR_W = 14;
 localparam FW_ADDR_W = 16;
 localparam REG_DATA_W = 32;
+localparam SLACK_W = 3;
 
 // fixed sizes
 localparam PAGE_SHIFT = 12;

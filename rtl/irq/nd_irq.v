@@ -6,7 +6,8 @@
 // take the port ahead of fresh fires in round-robin order. A fire merges into
 // a pending vector, or into a message of its vector that is still queued. A
 // message whose vector is masked by the time its address leaves is dropped
-// and the vector is left pending.
+// and the vector is left pending. The address on AW comes with the number of
+// cycles it may still lose in the write multiplexer and meet its bound.
 module nd_irq (
     clk,
     rst_n,
@@ -31,7 +32,7 @@ module nd_irq (
     irq_awaddr,
     irq_awlen,
     irq_awuser,
-    irq_aw_spare,
+    irq_aw_slack,
     irq_wvalid,
     irq_wready,
     irq_wdata,
@@ -77,6 +78,19 @@ module nd_irq (
   localparam LANES = DATA_W / 32;
   // messages of one function from the table answer to the B response
   localparam FCNT_W = $clog2(MSG_DEPTH + TRK_DEPTH + 2);
+  // Cycles a message read at once on its CQE event may lose on AW: its bound
+  // less the 4 cycles from the response to the host port. A paced class has
+  // a bound of 6 and a faster burst one of 11 or more.
+  localparam [SLACK_W-1:0] SLACK_PACED = 3'd2;
+  localparam [SLACK_W-1:0] SLACK_BURST = 3'd7;
+  // cycles since the last counted event, held at the value that starts a
+  // new class
+  localparam QUIET_W = 3;
+  localparam [QUIET_W-1:0] QUIET_NEW = 3'd4;
+  localparam [QUIET_W-1:0] QUIET_NEXT = 3'd1;
+  // cycles since the last CQE event of any vector, held at 31
+  localparam RECENT_W = 5;
+  localparam [RECENT_W-1:0] RECENT_NONE = 5'd31;
 
   input wire clk;
   input wire rst_n;
@@ -101,7 +115,7 @@ module nd_irq (
   output wire [ADDR_W-1:0] irq_awaddr;
   output wire [AXI_LEN_W-1:0] irq_awlen;
   output wire [AXI_USER_W-1:0] irq_awuser;
-  output wire irq_aw_spare;
+  output wire [SLACK_W-1:0] irq_aw_slack;
   output wire irq_wvalid;
   input wire irq_wready;
   output wire [DATA_W-1:0] irq_wdata;
@@ -277,6 +291,53 @@ module nd_irq (
   assign irq_tbl_rd_valid = irq_fast || irq_serve;
   assign irq_tbl_rd_vec   = {{(VEC_W - Q_IDX_W) {1'b0}}, irq_rd_q};
 
+  // Traffic class of the CQE events, as the Interrupts table bounds it, for
+  // the slack of a message read at once. Only unmasked events of vectors
+  // without coalescing count. The class starts again 4 cycles after the last
+  // one, which is never later than the table lets it start, so the bound we
+  // take is never above the one that applies.
+  reg [QUIET_W-1:0] irq_quiet_q;
+  reg irq_burst_q;
+  wire irq_ev_timed = irq_ev && !irq_ev_coal && !irq_ev_masked;
+  wire irq_ev_fresh = (irq_quiet_q == QUIET_NEW);
+  wire irq_ev_burst = !irq_ev_fresh && (irq_burst_q || (irq_quiet_q == QUIET_NEXT));
+  wire irq_rd_class = irq_fast && irq_ev_timed && !irq_ev_fresh;
+
+  // A coalesced fire read at once is held to the bound of a faster burst when
+  // another CQE event came in the 30 cycles before, and to the idle one
+  // otherwise.
+  reg [RECENT_W-1:0] irq_recent_q;
+  wire irq_rd_coal = irq_fast && irq_ev_coal && (irq_recent_q != RECENT_NONE);
+  wire [SLACK_W-1:0] irq_rd_slack = (irq_rd_class && !irq_ev_burst) ? SLACK_PACED :
+      (irq_rd_class || irq_rd_coal) ? SLACK_BURST : {SLACK_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_quiet_q <= QUIET_NEW;
+      irq_burst_q <= 1'b0;
+    end else if (ctl_clear) begin
+      irq_quiet_q <= QUIET_NEW;
+      irq_burst_q <= 1'b0;
+    end else if (irq_ev_timed) begin
+      irq_quiet_q <= QUIET_NEXT;
+      irq_burst_q <= irq_ev_burst;
+    end else if (irq_quiet_q != QUIET_NEW) begin
+      irq_quiet_q <= irq_quiet_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_recent_q <= RECENT_NONE;
+    end else if (ctl_clear) begin
+      irq_recent_q <= RECENT_NONE;
+    end else if (irq_ev) begin
+      irq_recent_q <= {{(RECENT_W - 1) {1'b0}}, 1'b1};
+    end else if (irq_recent_q != RECENT_NONE) begin
+      irq_recent_q <= irq_recent_q + 1'b1;
+    end
+  end
+
   wire [NUM_Q-1:0] irq_ev_dec = irq_ev ? irq_ev_sel : {NUM_Q{1'b0}};
   wire [NUM_Q-1:0] irq_sw_dec = irq_sweep_act ? q_onehot(irq_sw_q) : {NUM_Q{1'b0}};
   wire [NUM_Q-1:0] irq_serve_dec = irq_tbl_rd_valid ? q_onehot(irq_rd_q) : {NUM_Q{1'b0}};
@@ -290,19 +351,22 @@ module nd_irq (
   // count, and only a message of the current owner clears the flag.
   wire [NUM_Q-1:0] irq_queued_next = ((irq_queued & ~irq_left_dec) | irq_serve_dec) &
       ~regs_vec_clear;
+  wire [NUM_Q-1:0] irq_ready_next = irq_want_next & ~regs_msix_mask & ~irq_queued_next;
   wire [Q_IDX_W-1:0] irq_coal_q = regs_coal_vec[Q_IDX_W-1:0];
   wire [NUM_Q-1:0] irq_coal_dec = (regs_coal_wr_valid && (regs_coal_vec < VEC_COUNT)) ? q_onehot(
       irq_coal_q
   ) : {NUM_Q{1'b0}};
 
-  // configuration, kept over the controller reset
+  // Configuration, kept over the controller reset. A vector starts with
+  // coalescing disabled, which fires on every CQE as a threshold of 0 would,
+  // so that only a vector that firmware has set counts as coalescing.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
         irq_thr[q]  <= {COAL_W{1'b0}};
         irq_time[q] <= {COAL_W{1'b0}};
       end
-      irq_cd <= {NUM_Q{1'b0}};
+      irq_cd <= {NUM_Q{1'b1}};
     end else begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
         if (regs_vec_clear[q]) begin
@@ -364,7 +428,7 @@ module nd_irq (
       // vector whose message is still queued waits for it to leave, so no
       // vector ever has two messages of one owner in flight.
       irq_want    <= irq_want_next;
-      irq_ready_q <= irq_want_next & ~regs_msix_mask & ~irq_queued_next;
+      irq_ready_q <= irq_ready_next;
       irq_queued  <= irq_queued_next;
     end
   end
@@ -398,18 +462,21 @@ module nd_irq (
 
   // The table answers one cycle after the read, and room for the answer was
   // taken when the read went out.
-  reg [VEC_W-1:0] irq_rd_vec_q;
-  reg [NUM_Q-1:0] irq_rd_sel_q;
+  reg [  VEC_W-1:0] irq_rd_vec_q;
+  reg [  NUM_Q-1:0] irq_rd_sel_q;
+  reg [SLACK_W-1:0] irq_rd_slack_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq_rd_pend  <= 1'b0;
-      irq_rd_vec_q <= {VEC_W{1'b0}};
-      irq_rd_sel_q <= {NUM_Q{1'b0}};
+      irq_rd_pend    <= 1'b0;
+      irq_rd_vec_q   <= {VEC_W{1'b0}};
+      irq_rd_sel_q   <= {NUM_Q{1'b0}};
+      irq_rd_slack_q <= {SLACK_W{1'b0}};
     end else begin
-      irq_rd_pend  <= irq_tbl_rd_valid;
-      irq_rd_vec_q <= irq_tbl_rd_vec;
-      irq_rd_sel_q <= irq_serve_dec;
+      irq_rd_pend    <= irq_tbl_rd_valid;
+      irq_rd_vec_q   <= irq_tbl_rd_vec;
+      irq_rd_sel_q   <= irq_serve_dec;
+      irq_rd_slack_q <= irq_rd_slack;
     end
   end
 
@@ -516,27 +583,94 @@ module nd_irq (
   assign irq_awlen = {AXI_LEN_W{1'b0}};
   assign irq_awuser = irq_msg_func;
 
-  // A message read by a fresh fire shows its address 3 cycles after the CQE
-  // response. If the multiplexer holds it back in that first cycle, it can
-  // still lose one more and reach the host port 6 cycles after the response,
-  // which every bound but the idle one allows. The idle one never meets a
-  // held message, because a message held back follows another one that was
-  // still owed at its response.
-  reg irq_rd_fast_q;
-  reg irq_aw_spare_q;
+  // Slack of the queued messages, in queue order, counting down while they
+  // wait. A message that loses a cycle on AW holds back every one behind it,
+  // so each entry is kept at or below the slack of those behind it less their
+  // distance. The write multiplexer reads the slack of the head, and none is
+  // offered while a pending vector waits for the table port.
+  reg [SLACK_W-1:0] irq_slack_q[0:MSG_DEPTH-1];
+  reg [SLACK_W-1:0] irq_slack_d[0:MSG_DEPTH-1];
+  reg [SLACK_W-1:0] irq_aw_slack_q;
+  reg [SLACK_W-1:0] irq_slack_shift;
+  reg [SLACK_W-1:0] irq_slack_aged;
+  reg [SLACK_W-1:0] irq_slack_ahead;
+  integer position;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_rd_fast_q  <= 1'b0;
-      irq_aw_spare_q <= 1'b0;
-    end else begin
-      irq_rd_fast_q <= irq_fast;
-      irq_aw_spare_q <= irq_rd_pend && irq_rd_fast_q && !irq_msg_valid && irq_awvalid &&
-          !irq_awready;
+  function [SLACK_W-1:0] slack_less;
+    input [SLACK_W-1:0] slack;
+    input [MSG_CNT_W-1:0] cycles;
+    reg [SLACK_W+MSG_CNT_W-1:0] wide_slack;
+    reg [SLACK_W+MSG_CNT_W-1:0] wide_cycles;
+    begin
+      wide_slack  = {{MSG_CNT_W{1'b0}}, slack};
+      wide_cycles = {{SLACK_W{1'b0}}, cycles};
+      slack_less  = (wide_slack > wide_cycles) ? slack - wide_cycles[SLACK_W-1:0] : {SLACK_W{1'b0}};
+    end
+  endfunction
+
+  function [SLACK_W-1:0] slack_min;
+    input [SLACK_W-1:0] first;
+    input [SLACK_W-1:0] second;
+    begin
+      slack_min = (first < second) ? first : second;
+    end
+  endfunction
+
+  localparam [MSG_CNT_W-1:0] ONE_CYCLE = 1;
+
+  wire irq_slack_push = irq_rd_pend && (irq_msg_valid || !irq_head_done);
+  wire irq_slack_pop = irq_msg_valid && irq_head_done;
+  wire [MSG_CNT_W-1:0] irq_push_at = irq_msg_count - {{(MSG_CNT_W - 1) {1'b0}}, irq_slack_pop};
+  wire [MSG_CNT_W-1:0] irq_count_d = irq_push_at + {{(MSG_CNT_W - 1) {1'b0}}, irq_slack_push};
+  wire [SLACK_W-1:0] irq_answer_left = slack_less(irq_rd_slack_q, ONE_CYCLE);
+
+  always @(*) begin
+    for (position = 0; position < MSG_DEPTH; position = position + 1) begin
+      if (!irq_slack_pop) begin
+        irq_slack_shift = irq_slack_q[position];
+      end else if (position == MSG_DEPTH - 1) begin
+        irq_slack_shift = {SLACK_W{1'b0}};
+      end else begin
+        irq_slack_shift = irq_slack_q[(position+1)%MSG_DEPTH];
+      end
+      irq_slack_aged  = slack_less(irq_slack_shift, ONE_CYCLE);
+      irq_slack_ahead = slack_less(irq_answer_left, irq_push_at - position[MSG_CNT_W-1:0]);
+      if (irq_slack_push && (position[MSG_CNT_W-1:0] == irq_push_at)) begin
+        irq_slack_d[position] = irq_answer_left;
+      end else if (irq_slack_push && (position[MSG_CNT_W-1:0] < irq_push_at)) begin
+        irq_slack_d[position] = slack_min(irq_slack_aged, irq_slack_ahead);
+      end else begin
+        irq_slack_d[position] = irq_slack_aged;
+      end
     end
   end
 
-  assign irq_aw_spare = irq_aw_spare_q;
+  // the head of the next cycle: the oldest queued message, else the answer
+  wire irq_head_d = (irq_count_d != {MSG_CNT_W{1'b0}}) || irq_tbl_rd_valid;
+  wire [SLACK_W-1:0] irq_head_slack_d = (irq_count_d != {MSG_CNT_W{1'b0}}) ? irq_slack_d[0] :
+      irq_rd_slack;
+  wire irq_answer_queued_d = irq_tbl_rd_valid && (irq_count_d != {MSG_CNT_W{1'b0}});
+  wire [SLACK_W-1:0] irq_answer_room_d = slack_less(irq_rd_slack, irq_count_d);
+  wire [SLACK_W-1:0] irq_answer_behind_d = irq_answer_queued_d ? irq_answer_room_d :
+      {SLACK_W{1'b1}};
+  wire [SLACK_W-1:0] irq_hint_d = slack_min(irq_head_slack_d, irq_answer_behind_d);
+  wire irq_pend_wait_d = |irq_ready_next && !ctl_clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (position = 0; position < MSG_DEPTH; position = position + 1) begin
+        irq_slack_q[position] <= {SLACK_W{1'b0}};
+      end
+      irq_aw_slack_q <= {SLACK_W{1'b0}};
+    end else begin
+      for (position = 0; position < MSG_DEPTH; position = position + 1) begin
+        irq_slack_q[position] <= irq_slack_d[position];
+      end
+      irq_aw_slack_q <= (!irq_head_d || irq_pend_wait_d) ? {SLACK_W{1'b0}} : irq_hint_d;
+    end
+  end
+
+  assign irq_aw_slack = irq_aw_slack_q;
 
   // The beat waits apart from the address, so the next message AW never
   // waits for data bursts that the W channel still owes.

@@ -675,7 +675,7 @@ module nd_top (
   wire [AXI_USER_W-1:0] ptrwalk_aruser;
   wire [AXI_USER_W-1:0] rdma_aruser;
   wire [AXI_USER_W-1:0] irq_awuser;
-  wire irq_aw_spare;
+  wire [SLACK_W-1:0] irq_aw_slack;
   wire [AXI_USER_W-1:0] cq_awuser;
   wire cq_aw_due;
   wire cq_aw_late;
@@ -1665,7 +1665,7 @@ module nd_top (
       .irq_awaddr        (irq_awaddr),
       .irq_awlen         (irq_awlen),
       .irq_awuser        (irq_awuser),
-      .irq_aw_spare      (irq_aw_spare),
+      .irq_aw_slack      (irq_aw_slack),
       .irq_wvalid        (irq_wvalid),
       .irq_wready        (irq_wready),
       .irq_wdata         (irq_wdata),
@@ -1739,7 +1739,7 @@ module nd_top (
       .s0_awaddr (irq_awaddr),
       .s0_awlen  (irq_awlen),
       .s0_awuser (irq_awuser),
-      .s0_awspare(irq_aw_spare),
+      .s0_awslack(irq_aw_slack),
       .s0_wvalid (irq_wvalid),
       .s0_wready (irq_wready),
       .s0_wdata  (irq_wdata),
@@ -1752,6 +1752,8 @@ module nd_top (
       .s1_awaddr (cq_awaddr),
       .s1_awlen  (cq_awlen),
       .s1_awuser (cq_awuser),
+      .s1_awdue  (cq_aw_due),
+      .s1_awlate (cq_aw_late),
       .s1_wvalid (cq_wvalid),
       .s1_wready (cq_wready),
       .s1_wdata  (cq_wdata),

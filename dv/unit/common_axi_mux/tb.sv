@@ -78,6 +78,10 @@ module tb;
   logic m_bready;
   logic [7:0] m_bid;
   logic [1:0] m_bresp;
+  // slack hints of the MSI-X and CQE sources
+  logic [2:0] s0_slack;
+  logic s1_due;
+  logic s1_late;
 
   int errors = 0;
   bit stop_issue = 0;
@@ -140,7 +144,7 @@ module tb;
       .s0_awaddr (s_awaddr[0]),
       .s0_awlen  (s_awlen[0]),
       .s0_awuser (s_awuser[0]),
-      .s0_awspare(s0_awspare),
+      .s0_awslack(s0_slack),
       .s0_wvalid (s_wvalid[0]),
       .s0_wready (s_wready[0]),
       .s0_wdata  (s_wdata[0]),
@@ -153,6 +157,8 @@ module tb;
       .s1_awaddr (s_awaddr[1]),
       .s1_awlen  (s_awlen[1]),
       .s1_awuser (s_awuser[1]),
+      .s1_awdue  (s1_due),
+      .s1_awlate (s1_late),
       .s1_wvalid (s_wvalid[1]),
       .s1_wready (s_wready[1]),
       .s1_wdata  (s_wdata[1]),
@@ -391,18 +397,32 @@ module tb;
   for (genvar src = 0; src < 3; src++) begin : g_write_src
     initial begin
       s_awvalid[src] = 1'b0;
-      s_awaddr[src]  = '0;
-      s_awlen[src]   = '0;
-      s_awuser[src]  = '0;
+      if (src == 0) s0_slack = '0;
+      if (src == 1) begin
+        s1_due  = 1'b0;
+        s1_late = 1'b0;
+      end
+      s_awaddr[src] = '0;
+      s_awlen[src]  = '0;
+      s_awuser[src] = '0;
       @(posedge rst_n);
       forever begin
         @(negedge clk);
         if (s_awvalid[src] && s_awready_q[src]) s_awvalid[src] = 1'b0;
-        if (!s_awvalid[src] && !stop_issue && $urandom_range(99) < SOURCE_VALID_PCT / 2) begin
+        if (s_awvalid[src]) begin
+          // an address that waited loses a cycle of its slack
+          if (src == 0 && s0_slack != 0) s0_slack = s0_slack - 1'b1;
+          if (src == 1 && s1_due) s1_late = 1'b1;
+        end else if (!stop_issue && $urandom_range(99) < SOURCE_VALID_PCT / 2) begin
           s_awaddr[src]  = {$urandom(), $urandom()} & ~64'h1F;
           s_awlen[src]   = (src == 2) ? 8'($urandom_range(15)) : 8'd0;
           s_awuser[src]  = 6'($urandom);
           s_awvalid[src] = 1'b1;
+          if (src == 0) s0_slack = 3'($urandom_range(7));
+          if (src == 1) begin
+            s1_due  = $urandom_range(1);
+            s1_late = s1_due && $urandom_range(2) == 0;
+          end
         end
       end
     end
@@ -453,44 +473,32 @@ module tb;
 
   // A single-beat source below its share of the order queue gets AW at once
   // when the address slice has room, whatever W still owes to earlier bursts.
-  // Source 1 that already lost a cycle to source 0 goes ahead of it, and so
-  // does the next address of source 1 right after that one, unless source 0
-  // has waited a cycle itself and has no spare cycle. Source 0 offers a spare
-  // cycle, at random, only in the cycle after an address lost its first
-  // cycle, as nd_irq does. Source 0 (MSI-X) enters only an output register
-  // that is empty or being taken, so its address is on the host port the next
-  // cycle.
+  // Between source 0 (MSI-X) and source 1 (CQE) the address with fewer cycles
+  // to spare goes, source 0 on a tie: source 0 gives its slack, and source 1
+  // has one cycle while due and none once late, else more than source 0 can
+  // have. Source 0 counts its slack down while it waits, and a due source 1
+  // address turns late. Source 0 enters only an output register that is empty
+  // or being taken, so its address is on the host port the next cycle.
   localparam int SHARE[2] = '{16, 8};
   int ahead[3];
   logic aw_slice_free;
-  logic s0_waited;
-  logic s0_first_lost;
-  logic spare_draw;
-  logic s0_awspare;
-  logic s1_waited;
-  logic s1_behind;
-  logic s1_aged;
-  int behind_grants = 0;
-  int spare_grants = 0;
+  logic s1_first;
+  int late_grants = 0;
+  int due_grants = 0;
+  int tie_grants = 0;
 
-  always @(negedge clk) spare_draw = $urandom_range(1);
-  assign s0_awspare = s0_first_lost && spare_draw;
-  assign s1_aged = (s1_waited || (s1_behind && (!s0_waited || s0_awspare))) && s_awvalid[1] &&
-      ahead[1] < SHARE[1];
+  assign s1_first = s_awvalid[1] && ahead[1] < SHARE[1] &&
+      ((s1_late && s0_slack >= 1) || (s1_due && s0_slack >= 2));
   int ahead_checks = 0;
   int behind_bursts = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_slice_free <= 1'b1;
-      s0_waited <= 1'b0;
-      s0_first_lost <= 1'b0;
-      s1_waited <= 1'b0;
-      s1_behind <= 1'b0;
       for (int src = 0; src < 3; src++) ahead[src] <= 0;
     end else begin
       for (int src = 0; src < 2; src++) begin
-        if (s_awvalid[src] && (src == 0 ? !s1_aged : (!s_awvalid[0] || s1_aged)) &&
+        if (s_awvalid[src] && (src == 0 ? !s1_first : (!s_awvalid[0] || s1_first)) &&
             ahead[src] < SHARE[src] && aw_slice_free && (src == 1 || !m_awvalid || m_awready)) begin
           ahead_checks++;
           if (ahead[2] != 0) behind_bursts++;
@@ -503,18 +511,225 @@ module tb;
       for (int src = 0; src < 3; src++)
       ahead[src] <= ahead[src] + int'(s_awvalid[src] && s_awready[src]) -
             int'(s_wvalid[src] && s_wready[src] && s_wlast[src]);
-      if (s1_behind && !s1_waited && !s0_waited && s_awvalid[0] && s_awvalid[1] && s_awready[1])
-        behind_grants++;
-      if (s1_behind && !s1_waited && s0_waited && s_awvalid[0] && s_awvalid[1] && s_awready[1])
-        spare_grants++;
-      if (s0_waited && !s0_awspare && s_awvalid[0] && s_awvalid[1] && !s1_waited && s_awready[1])
-        fail("source 0 lost a second cycle with no spare");
+      if (s_awvalid[0] && s_awvalid[1] && s_awready[1]) begin
+        if (s0_slack == 0) fail("source 1 AW went ahead of a source 0 address with no slack");
+        else if (s1_late) late_grants++;
+        else if (s1_due && s0_slack >= 2) due_grants++;
+        else
+          fail($sformatf("source 1 AW went ahead of source 0 with %0d cycles to spare", s0_slack));
+      end
+      if (s_awvalid[0] && s_awvalid[1] && s_awready[0] && s1_due && !s1_late && s0_slack == 1)
+        tie_grants++;
       aw_slice_free <= !m_awvalid || m_awready;
-      s0_waited <= s_awvalid[0] && !s_awready[0];
-      s0_first_lost <= s_awvalid[0] && !s_awready[0] && !s0_waited;
-      s1_waited <= s_awvalid[1] && !s_awready[1];
-      s1_behind <= s_awvalid[1] && s_awready[1] && s1_waited;
     end
+  end
+
+  // ---------------------------------------------------------------------
+  // meetings: three CQE addresses in consecutive cycles against two MSI-X
+  // addresses, on a second multiplexer with the host always ready
+
+  localparam int MEET_CQES = 3;
+  localparam int MEET_MSGS = 2;
+
+  logic meet_s0_awvalid;
+  logic meet_s0_awready;
+  logic [63:0] meet_s0_awaddr;
+  logic [2:0] meet_s0_awslack;
+  logic meet_s1_awvalid;
+  logic meet_s1_awready;
+  logic [63:0] meet_s1_awaddr;
+  logic meet_s1_awdue;
+  logic meet_s1_awlate;
+  logic meet_s0_wready;
+  logic meet_s1_wready;
+  logic meet_m_awvalid;
+  logic [7:0] meet_m_awid;
+  logic meet_m_wvalid;
+  logic meet_done = 1'b0;
+  int meetings = 0;
+  int meet_misses = 0;
+  int meet_edf = 0;
+
+  nd_axi_wr_mux #(
+      .S0_ID(WID[0]),
+      .S1_ID(WID[1]),
+      .S2_ID(WID[2])
+  ) u_meet_mux (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s0_awvalid(meet_s0_awvalid),
+      .s0_awready(meet_s0_awready),
+      .s0_awaddr (meet_s0_awaddr),
+      .s0_awlen  (8'd0),
+      .s0_awuser (6'd0),
+      .s0_awslack(meet_s0_awslack),
+      .s0_wvalid (1'b1),
+      .s0_wready (meet_s0_wready),
+      .s0_wdata  (256'd0),
+      .s0_wstrb  (32'hF),
+      .s0_wlast  (1'b1),
+      .s0_bvalid (),
+      .s0_bresp  (),
+      .s1_awvalid(meet_s1_awvalid),
+      .s1_awready(meet_s1_awready),
+      .s1_awaddr (meet_s1_awaddr),
+      .s1_awlen  (8'd0),
+      .s1_awuser (6'd0),
+      .s1_awdue  (meet_s1_awdue),
+      .s1_awlate (meet_s1_awlate),
+      .s1_wvalid (1'b1),
+      .s1_wready (meet_s1_wready),
+      .s1_wdata  (256'd1),
+      .s1_wstrb  (32'hF0),
+      .s1_wlast  (1'b1),
+      .s1_bvalid (),
+      .s1_bresp  (),
+      .s2_awvalid(1'b0),
+      .s2_awready(),
+      .s2_awaddr (64'd0),
+      .s2_awlen  (8'd0),
+      .s2_awuser (6'd0),
+      .s2_wvalid (1'b0),
+      .s2_wready (),
+      .s2_wdata  (256'd0),
+      .s2_wstrb  (32'd0),
+      .s2_wlast  (1'b0),
+      .s2_bvalid (),
+      .s2_bresp  (),
+      .m_awvalid (meet_m_awvalid),
+      .m_awready (1'b1),
+      .m_awid    (meet_m_awid),
+      .m_awaddr  (),
+      .m_awlen   (),
+      .m_awsize  (),
+      .m_awburst (),
+      .m_awuser  (),
+      .m_wvalid  (meet_m_wvalid),
+      .m_wready  (1'b1),
+      .m_wdata   (),
+      .m_wstrb   (),
+      .m_wlast   (),
+      .m_bvalid  (1'b0),
+      .m_bready  (),
+      .m_bid     (8'd0),
+      .m_bresp   (2'd0)
+  );
+
+  // Slack of a message at its address as the Interrupts table gives it: none
+  // at the idle bound, 2 cycles in paced traffic and 7 in a faster burst. A
+  // second message less than 4 cycles behind the first is not idle, one a
+  // cycle behind is in a burst, and one behind a burst stays in it.
+  function automatic int msg_slack(int kind);
+    return kind == 0 ? 0 : kind == 1 ? 2 : 7;
+  endfunction
+
+  // One meeting. CQE address i shows nominally at cycle i, due, and must be
+  // taken by cycle i + 1. The one behind shows the cycle after its
+  // predecessor is taken, and every address of the run is late once the
+  // head has waited past its nominal cycle. Message j arrives at msg_at[j]
+  // and must be taken by msg_at[j] + its slack, behind the one before it.
+  task automatic meeting(int msg_at[MEET_MSGS], int msg_kind[MEET_MSGS]);
+    int cqe_taken[MEET_CQES];
+    int msg_taken[MEET_MSGS];
+    int cqe_head = 0;
+    int msg_head = 0;
+    int cqe_last = -100;
+    int msg_last = -100;
+    int now;
+    string order = "";
+    for (now = -4; now <= 20 && (cqe_head < MEET_CQES || msg_head < MEET_MSGS); now++) begin
+      @(negedge clk);
+      meet_s1_awvalid = cqe_head < MEET_CQES && now >= cqe_head && now > cqe_last;
+      meet_s1_awaddr  = 64'(cqe_head);
+      meet_s1_awdue   = meet_s1_awvalid;
+      meet_s1_awlate  = meet_s1_awvalid && now > cqe_head;
+      meet_s0_awvalid = msg_head < MEET_MSGS && now >= msg_at[msg_head] && now > msg_last;
+      meet_s0_awaddr  = 64'(msg_head);
+      meet_s0_awslack = 3'd0;
+      if (meet_s0_awvalid) begin
+        int left;
+        left = msg_at[msg_head] + msg_slack(msg_kind[msg_head]) - now;
+        // a message that has arrived behind takes its distance off the head
+        if (msg_head + 1 < MEET_MSGS && now >= msg_at[msg_head+1])
+          left = min_int(left, msg_at[msg_head+1] + msg_slack(msg_kind[msg_head+1]) - now - 1);
+        meet_s0_awslack = 3'(left < 0 ? 0 : left);
+      end
+      @(posedge clk);
+      if (meet_s1_awvalid && meet_s1_awready) begin
+        if (meet_s0_awvalid) meet_edf++;
+        cqe_taken[cqe_head] = now;
+        order = {order, $sformatf(" C%0d@%0d", cqe_head, now)};
+        cqe_head++;
+        cqe_last = now;
+      end
+      if (meet_s0_awvalid && meet_s0_awready) begin
+        msg_taken[msg_head] = now;
+        order = {order, $sformatf(" M%0d@%0d", msg_head, now)};
+        msg_head++;
+        msg_last = now;
+      end
+    end
+    @(negedge clk);
+    meet_s0_awvalid = 1'b0;
+    meet_s1_awvalid = 1'b0;
+    meetings++;
+    for (int i = 0; i < MEET_CQES; i++) begin
+      if (i >= cqe_head || cqe_taken[i] > i + 1) begin
+        meet_misses++;
+        fail($sformatf(
+             "meeting, messages at %0d and %0d of kinds %0d and %0d: CQE address %0d late:%s",
+             msg_at[0],
+             msg_at[1],
+             msg_kind[0],
+             msg_kind[1],
+             i,
+             order
+             ));
+      end
+    end
+    for (int j = 0; j < MEET_MSGS; j++) begin
+      if (j >= msg_head || msg_taken[j] > msg_at[j] + msg_slack(msg_kind[j])) begin
+        meet_misses++;
+        fail($sformatf(
+             "meeting, messages at %0d and %0d of kinds %0d and %0d: message %0d late:%s",
+             msg_at[0],
+             msg_at[1],
+             msg_kind[0],
+             msg_kind[1],
+             j,
+             order
+             ));
+      end
+    end
+    repeat (3) @(negedge clk);
+  endtask
+
+  function automatic int min_int(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
+  // Messages from 4 cycles before the first CQE address to 4 after it, the
+  // second 1 to 5 cycles behind, each of every kind the spacing allows.
+  initial begin
+    meet_s0_awvalid = 1'b0;
+    meet_s1_awvalid = 1'b0;
+    meet_s0_awaddr  = '0;
+    meet_s1_awaddr  = '0;
+    meet_s0_awslack = '0;
+    meet_s1_awdue   = 1'b0;
+    meet_s1_awlate  = 1'b0;
+    @(posedge rst_n);
+    repeat (4) @(negedge clk);
+    for (int first = -4; first <= 4; first++) begin
+      for (int gap = 1; gap <= 5; gap++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          int second_kind;
+          second_kind = (kind == 2 || gap == 1) ? 2 : (gap < 4) ? 1 : 0;
+          meeting('{first, first + gap}, '{kind, second_kind});
+        end
+      end
+    end
+    meet_done = 1'b1;
   end
 
   // ---------------------------------------------------------------------
@@ -635,13 +850,15 @@ module tb;
     $display("%0d single-beat AWs checked, %0d of them behind bursts of source 2", ahead_checks,
              behind_bursts);
     if (behind_bursts == 0) fail("no single-beat AW met bursts of source 2 ahead of it");
-    $display("%0d source 1 AWs went ahead of source 0 right behind an aged one", behind_grants);
-    $display("%0d of them took the spare cycle of a source 0 address", spare_grants);
-    // the host at 20% ready stalls the slice too often to meet the case
-    if (HOST_READY_PCT >= 60 && behind_grants == 0)
-      fail("no source 1 AW went ahead right behind an aged one");
-    if (HOST_READY_PCT >= 60 && spare_grants == 0)
-      fail("no source 1 AW took the spare cycle of a source 0 address");
+    $display("%0d source 1 AWs went ahead of source 0 late, %0d due, %0d ties went to source 0",
+             late_grants, due_grants, tie_grants);
+    // the host at 20% ready stalls the slice too often to meet each case
+    if (HOST_READY_PCT >= 60 && (late_grants == 0 || due_grants == 0 || tie_grants == 0))
+      fail("a late, a due or a tied source 1 AW never met source 0");
+    wait (meet_done);
+    $display(
+        "%0d meetings of three CQE addresses and two messages, %0d CQE addresses ahead of a message, %0d deadlines missed",
+        meetings, meet_edf, meet_misses);
     if (host_w.size() != 0 || host_aws.size() != 0) fail("W beats or AWs left unmatched");
 
     if (errors == 0) $display("TEST PASSED");

@@ -43,7 +43,7 @@ module tb;
   logic [ADDR_W-1:0] irq_awaddr;
   logic [AXI_LEN_W-1:0] irq_awlen;
   logic [AXI_USER_W-1:0] irq_awuser;
-  logic irq_aw_spare;
+  logic [SLACK_W-1:0] irq_aw_slack;
   logic irq_wvalid;
   logic irq_wready;
   logic [DATA_W-1:0] irq_wdata;
@@ -236,46 +236,14 @@ module tb;
     end
   endfunction
 
-  // A spare cycle is offered only for a message whose address lost the cycle
-  // in which it first showed, read in the cycle after its CQE event at the
-  // port, so that taking it a cycle later still puts AW 4 cycles after that
-  // event.
-  int spares;
-  logic [2:0] ev_seen;
-  int ev_vec_seen[3];
-  logic [1:0] rd_seen;
-  int rd_vec_seen[2];
-  logic aw_held_seen;
-  logic aw_shown_seen;
-  logic [ADDR_W-1:0] aw_addr_seen;
+  // The write multiplexer may hold a message back for as many cycles as its
+  // slack allows. With aw_yield it always does, so every message waits as
+  // long as its slack lets it, and each must still meet its class bound.
+  logic aw_yield;
+  int   yields;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      ev_seen <= '0;
-      rd_seen <= '0;
-      aw_held_seen <= 1'b0;
-      aw_shown_seen <= 1'b0;
-    end else begin
-      if (irq_aw_spare && irq_awvalid) begin
-        int v;
-        v = -1;
-        for (int i = 0; i < NUM_Q; i++) if (tbl_addr[i] == irq_awaddr) v = i;
-        spares++;
-        if (!aw_held_seen || aw_shown_seen || aw_addr_seen !== irq_awaddr || !rd_seen[1] ||
-            rd_vec_seen[1] != v || !ev_seen[2] || ev_vec_seen[2] != v)
-          fail($sformatf("vector %0d: spare cycle offered for a message that is not fresh", v));
-      end
-      ev_seen <= {ev_seen[1:0], cq_irq_valid && !ctl_clear};
-      ev_vec_seen[2] <= ev_vec_seen[1];
-      ev_vec_seen[1] <= ev_vec_seen[0];
-      ev_vec_seen[0] <= int'(cq_irq_vec);
-      rd_seen <= {rd_seen[0], irq_tbl_rd_valid};
-      rd_vec_seen[1] <= rd_vec_seen[0];
-      rd_vec_seen[0] <= int'(irq_tbl_rd_vec);
-      aw_shown_seen <= aw_held_seen;
-      aw_held_seen <= irq_awvalid && !irq_awready;
-      aw_addr_seen <= irq_awaddr;
-    end
+    if (rst_n && irq_awvalid && !irq_awready && irq_aw_slack != 0) yields++;
   end
 
   // observation at the clock edge
@@ -502,7 +470,7 @@ module tb;
   // channel ready and responses between edges
   always @(negedge clk) begin
     if (rst_n) begin
-      irq_awready = aw_alternate ? cycle[0] : chance(aw_pct);
+      irq_awready = aw_yield ? (irq_aw_slack == 0) : aw_alternate ? cycle[0] : chance(aw_pct);
       irq_wready  = chance(w_pct);
       irq_bvalid  = 1'b0;
       irq_bresp   = AXI_RESP_OKAY;
@@ -571,6 +539,7 @@ module tb;
     rd_taken_q.delete();
     work_d1 = '0;
     aw_alternate = 1'b0;
+    aw_yield = 1'b0;
     classify = 1'b0;
     class_count = 0;
     class_min_gap = 1 << 30;
@@ -936,6 +905,71 @@ module tb;
         class_worst[0], class_worst[1], class_worst[2], class_checked);
   endtask
 
+  // Events on distinct vectors at given gaps, with the write multiplexer
+  // holding every message back as long as its slack allows. The wait of each
+  // event, from the port to its message address, is returned in order.
+  task automatic yield_events(int gaps[$], output int waits[$]);
+    int at[$];
+    waits.delete();
+    for (int i = 0; i < gaps.size(); i++) begin
+      repeat (gaps[i]) @(negedge clk);
+      at.push_back(cycle);
+      cq_irq_valid = 1'b1;
+      cq_irq_vec   = VEC_W'(1 + i % (NUM_Q - 1));
+      @(negedge clk);
+      cq_irq_valid = 1'b0;
+    end
+    repeat (30) @(negedge clk);
+    foreach (at[i]) waits.push_back(last_aw[1+i%(NUM_Q-1)] - at[i]);
+  endtask
+
+  // A lone event keeps the idle 2 cycles from the port to its address, and the
+  // second of two events 2 cycles apart on other vectors takes its whole paced
+  // bound of 4. Then random traffic, every event against its class bound.
+  task automatic phase_yield(int rounds);
+    int waits[$];
+    setup();
+    aw_yield = 1'b1;
+    classify = 1'b1;
+    yield_events('{0}, waits);
+    if (waits[0] != 2)
+      fail($sformatf("yield: lone event answered after %0d cycles, not 2", waits[0]));
+    repeat (10) @(negedge clk);
+    yield_events('{0, 1}, waits);
+    if (waits[0] != 2 || waits[1] != 4)
+      fail($sformatf(
+           "yield: paced events answered after %0d and %0d cycles, not 2 and 4", waits[0], waits[1]
+           ));
+    repeat (10) @(negedge clk);
+    for (int round = 0; round < rounds; round++) begin
+      int count;
+      int spacing;
+      count   = $urandom_range(8, 1);
+      spacing = $urandom_range(3, 1);
+      for (int i = 0; i < count; i++) begin
+        @(negedge clk);
+        cq_irq_valid = 1'b1;
+        cq_irq_vec   = VEC_W'(1 + $urandom_range(NUM_Q - 2));
+        repeat (chance(
+            30
+        ) ? $urandom_range(
+            3
+        ) : spacing - 1) begin
+          @(negedge clk);
+          cq_irq_valid = 1'b0;
+        end
+      end
+      @(negedge clk);
+      cq_irq_valid = 1'b0;
+      repeat ($urandom_range(12)) @(negedge clk);
+    end
+    settle("yield");
+    if (class_checked == 0) fail("yield: no event checked against its bound");
+    $display(
+        "yield: worst CQE event to message address %0d idle, %0d paced, %0d burst (%0d events)",
+        class_worst[0], class_worst[1], class_worst[2], class_checked);
+  endtask
+
   // threshold, timer and the vector that is never coalesced
   task automatic phase_coalescing();
     int first;
@@ -1136,7 +1170,7 @@ module tb;
   initial begin
     errors = 0;
     busy_checks = 0;
-    spares = 0;
+    yields = 0;
     phase_latency();
     phase_w_stall();
     phase_masks();
@@ -1149,14 +1183,15 @@ module tb;
     phase_burst("paced burst", 2, 64, 4);
     phase_burst("full burst", 1, 64, 2 * ((NUM_Q > 17 ? 16 : NUM_Q - 1) + 3) + 1);
     phase_burst_then_paced(60);
+    phase_yield(200);
     phase_random(3000);
     phase_random(3000);
     if (NUM_VF >= 3 && NUM_Q >= 4) phase_func_stop();
     $display("busy: %0d function busy checks, %0d cycles with two busy, %0d answers dropped",
              busy_checks, busy_two, answers_dropped);
     if (busy_checks == 0) fail("no function busy check ran");
-    $display("spare: %0d spare cycles offered", spares);
-    if (spares == 0) fail("no spare cycle offered");
+    $display("yield: %0d cycles given away by a message with slack", yields);
+    if (yields == 0) fail("no message gave a cycle away");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
