@@ -588,13 +588,8 @@ module nd_irq (
   // so each entry is kept at or below the slack of those behind it less their
   // distance. The write multiplexer reads the slack of the head, and none is
   // offered while a pending vector waits for the table port.
-  reg [SLACK_W-1:0] irq_slack_q[0:MSG_DEPTH-1];
-  reg [SLACK_W-1:0] irq_slack_d[0:MSG_DEPTH-1];
-  reg [SLACK_W-1:0] irq_aw_slack_q;
-  reg [SLACK_W-1:0] irq_slack_shift;
-  reg [SLACK_W-1:0] irq_slack_aged;
-  reg [SLACK_W-1:0] irq_slack_ahead;
-  integer position;
+  localparam SLACKS_W = MSG_DEPTH * SLACK_W;
+  localparam [MSG_CNT_W-1:0] ONE_CYCLE = 1;
 
   function [SLACK_W-1:0] slack_less;
     input [SLACK_W-1:0] slack;
@@ -616,57 +611,100 @@ module nd_irq (
     end
   endfunction
 
-  localparam [MSG_CNT_W-1:0] ONE_CYCLE = 1;
-
-  wire irq_slack_push = irq_rd_pend && (irq_msg_valid || !irq_head_done);
-  wire irq_slack_pop = irq_msg_valid && irq_head_done;
-  wire [MSG_CNT_W-1:0] irq_push_at = irq_msg_count - {{(MSG_CNT_W - 1) {1'b0}}, irq_slack_pop};
-  wire [MSG_CNT_W-1:0] irq_count_d = irq_push_at + {{(MSG_CNT_W - 1) {1'b0}}, irq_slack_push};
-  wire [SLACK_W-1:0] irq_answer_left = slack_less(irq_rd_slack_q, ONE_CYCLE);
-
-  always @(*) begin
-    for (position = 0; position < MSG_DEPTH; position = position + 1) begin
-      if (!irq_slack_pop) begin
-        irq_slack_shift = irq_slack_q[position];
-      end else if (position == MSG_DEPTH - 1) begin
-        irq_slack_shift = {SLACK_W{1'b0}};
-      end else begin
-        irq_slack_shift = irq_slack_q[(position+1)%MSG_DEPTH];
-      end
-      irq_slack_aged  = slack_less(irq_slack_shift, ONE_CYCLE);
-      irq_slack_ahead = slack_less(irq_answer_left, irq_push_at - position[MSG_CNT_W-1:0]);
-      if (irq_slack_push && (position[MSG_CNT_W-1:0] == irq_push_at)) begin
-        irq_slack_d[position] = irq_answer_left;
-      end else if (irq_slack_push && (position[MSG_CNT_W-1:0] < irq_push_at)) begin
-        irq_slack_d[position] = slack_min(irq_slack_aged, irq_slack_ahead);
-      end else begin
-        irq_slack_d[position] = irq_slack_aged;
+  // The queue entries after one cycle, with the answer of this cycle pushed
+  // at push_at if push is set and the head popped if pop is set.
+  function [SLACKS_W-1:0] slacks_next;
+    input [SLACKS_W-1:0] slacks;
+    input pop;
+    input push;
+    input [MSG_CNT_W-1:0] push_at;
+    input [SLACK_W-1:0] answer;
+    integer entry;
+    reg [SLACK_W-1:0] shifted;
+    reg [SLACK_W-1:0] aged;
+    reg [SLACK_W-1:0] ahead;
+    begin
+      for (entry = 0; entry < MSG_DEPTH; entry = entry + 1) begin
+        if (!pop) begin
+          shifted = slacks[entry*SLACK_W+:SLACK_W];
+        end else if (entry == MSG_DEPTH - 1) begin
+          shifted = {SLACK_W{1'b0}};
+        end else begin
+          shifted = slacks[((entry+1)%MSG_DEPTH)*SLACK_W+:SLACK_W];
+        end
+        aged  = slack_less(shifted, ONE_CYCLE);
+        ahead = slack_less(answer, push_at - entry[MSG_CNT_W-1:0]);
+        if (push && (entry[MSG_CNT_W-1:0] == push_at)) begin
+          slacks_next[entry*SLACK_W+:SLACK_W] = answer;
+        end else if (push && (entry[MSG_CNT_W-1:0] < push_at)) begin
+          slacks_next[entry*SLACK_W+:SLACK_W] = slack_min(aged, ahead);
+        end else begin
+          slacks_next[entry*SLACK_W+:SLACK_W] = aged;
+        end
       end
     end
-  end
+  endfunction
 
-  // the head of the next cycle: the oldest queued message, else the answer
-  wire irq_head_d = (irq_count_d != {MSG_CNT_W{1'b0}}) || irq_tbl_rd_valid;
-  wire [SLACK_W-1:0] irq_head_slack_d = (irq_count_d != {MSG_CNT_W{1'b0}}) ? irq_slack_d[0] :
-      irq_rd_slack;
-  wire irq_answer_queued_d = irq_tbl_rd_valid && (irq_count_d != {MSG_CNT_W{1'b0}});
-  wire [SLACK_W-1:0] irq_answer_room_d = slack_less(irq_rd_slack, irq_count_d);
-  wire [SLACK_W-1:0] irq_answer_behind_d = irq_answer_queued_d ? irq_answer_room_d :
-      {SLACK_W{1'b1}};
-  wire [SLACK_W-1:0] irq_hint_d = slack_min(irq_head_slack_d, irq_answer_behind_d);
+  // The slack offered in the next cycle: the head is the oldest queued
+  // message, else the answer, and an answer behind the queue takes its
+  // distance off the head.
+  function [SLACK_W-1:0] hint_next;
+    input [SLACK_W-1:0] head;
+    input [MSG_CNT_W-1:0] count;
+    input answer_valid;
+    input [SLACK_W-1:0] answer;
+    begin
+      if (count == {MSG_CNT_W{1'b0}}) begin
+        hint_next = answer_valid ? answer : {SLACK_W{1'b0}};
+      end else if (answer_valid) begin
+        hint_next = slack_min(head, slack_less(answer, count));
+      end else begin
+        hint_next = head;
+      end
+    end
+  endfunction
+
+  reg [SLACKS_W-1:0] irq_slacks_q;
+  reg [SLACK_W-1:0] irq_aw_slack_q;
+  wire [SLACK_W-1:0] irq_answer_left = slack_less(irq_rd_slack_q, ONE_CYCLE);
   wire irq_pend_wait_d = |irq_ready_next && !ctl_clear;
+
+  // Both outcomes of the head are formed ahead and the AW handshake picks
+  // one, because it comes late in the cycle. A head that stays makes the
+  // answer join the queue behind it.
+  wire [MSG_CNT_W-1:0] irq_count_held = irq_msg_count + {{(MSG_CNT_W - 1) {1'b0}}, irq_rd_pend};
+  wire [SLACKS_W-1:0] irq_slacks_held = slacks_next(
+      irq_slacks_q, 1'b0, irq_rd_pend, irq_msg_count, irq_answer_left
+  );
+
+  // A head that leaves takes the queue one place up, and the answer joins
+  // only if it was not the head itself.
+  wire irq_push_done = irq_rd_pend && irq_msg_valid;
+  wire [MSG_CNT_W-1:0] irq_push_done_at = irq_msg_count - {{(MSG_CNT_W - 1) {1'b0}}, irq_msg_valid};
+  wire [MSG_CNT_W-1:0] irq_count_done = irq_push_done_at +
+      {{(MSG_CNT_W - 1) {1'b0}}, irq_push_done};
+  wire [SLACKS_W-1:0] irq_slacks_done = slacks_next(
+      irq_slacks_q, irq_msg_valid, irq_push_done, irq_push_done_at, irq_answer_left
+  );
+
+  wire [SLACK_W-1:0] irq_hint_held = hint_next(
+      irq_slacks_held[SLACK_W-1:0], irq_count_held, irq_tbl_rd_valid, irq_rd_slack
+  );
+  wire [SLACK_W-1:0] irq_hint_done = hint_next(
+      irq_slacks_done[SLACK_W-1:0], irq_count_done, irq_tbl_rd_valid, irq_rd_slack
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (position = 0; position < MSG_DEPTH; position = position + 1) begin
-        irq_slack_q[position] <= {SLACK_W{1'b0}};
-      end
+      irq_slacks_q   <= {SLACKS_W{1'b0}};
       irq_aw_slack_q <= {SLACK_W{1'b0}};
     end else begin
-      for (position = 0; position < MSG_DEPTH; position = position + 1) begin
-        irq_slack_q[position] <= irq_slack_d[position];
+      irq_slacks_q <= irq_head_done ? irq_slacks_done : irq_slacks_held;
+      if (irq_pend_wait_d) begin
+        irq_aw_slack_q <= {SLACK_W{1'b0}};
+      end else begin
+        irq_aw_slack_q <= irq_head_done ? irq_hint_done : irq_hint_held;
       end
-      irq_aw_slack_q <= (!irq_head_d || irq_pend_wait_d) ? {SLACK_W{1'b0}} : irq_hint_d;
     end
   end
 
