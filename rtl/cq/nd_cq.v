@@ -490,17 +490,27 @@ module nd_cq (
   // Slack of the Reads. A record that nd_tags marks due came straight from the
   // last data write response of a Read, and its CQE address may lose one
   // cycle against its bound. It is late once it has lost that cycle: held
-  // at the port of nd_tags, passed through the skid, or held in a stage.
-  reg cq_rec_held_q;
-  reg cq_skid_due;
-  reg cq_due_c0;
-  reg cq_late_c0;
-  reg cq_due_c1;
-  reg cq_late_c1;
-  reg cq_due_c2;
-  reg cq_late_c2;
-  reg cq_due_c3;
-  reg cq_late_c3;
+  // at the port of nd_tags, passed through the skid, or held in a stage. A
+  // stage tells a held record from the flop of its first cycle, so the late
+  // bits load with the stage registers and the AW ready reaches no other pin.
+  reg  cq_rec_held_q;
+  reg  cq_skid_due;
+  reg  cq_due_c0;
+  reg  cq_late_c0;
+  reg  cq_new_c0;
+  reg  cq_due_c1;
+  reg  cq_late_c1;
+  reg  cq_due_c2;
+  reg  cq_late_c2;
+  reg  cq_new_c2;
+  reg  cq_due_c3;
+  reg  cq_late_c3;
+  reg  cq_new_c3;
+
+  wire cq_lost_c0 = cq_late_c0 || !cq_new_c0;
+  wire cq_lost_c1 = cq_late_c1 || !cq_first_c1;
+  wire cq_lost_c2 = cq_late_c2 || !cq_new_c2;
+  wire cq_lost_c3 = cq_late_c3 || !cq_new_c3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -508,45 +518,51 @@ module nd_cq (
       cq_skid_due   <= 1'b0;
       cq_due_c0     <= 1'b0;
       cq_late_c0    <= 1'b0;
+      cq_new_c0     <= 1'b0;
       cq_due_c1     <= 1'b0;
       cq_late_c1    <= 1'b0;
       cq_due_c2     <= 1'b0;
       cq_late_c2    <= 1'b0;
+      cq_new_c2     <= 1'b0;
       cq_due_c3     <= 1'b0;
       cq_late_c3    <= 1'b0;
+      cq_new_c3     <= 1'b0;
     end else begin
       cq_rec_held_q <= tags_rec_valid && cq_skid_valid;
+      cq_new_c0 <= cq_load_c0;
+      cq_new_c2 <= cq_leave_c1;
+      cq_new_c3 <= cq_post_c2;
 
       if (cq_accept) begin
         cq_skid_due <= tags_rec_due;
       end
 
-      if (cq_load_c0 && cq_offer_c0) begin
+      if (cq_load_c0) begin
         cq_due_c0  <= cq_skid_valid ? cq_skid_due : tags_rec_due;
         cq_late_c0 <= cq_skid_valid || cq_rec_held_q;
-      end else if (cq_valid_c0) begin
-        cq_late_c0 <= 1'b1;
+      end else begin
+        cq_late_c0 <= cq_lost_c0;
       end
 
       if (cq_leave_c0) begin
         cq_due_c1  <= cq_due_c0;
-        cq_late_c1 <= cq_late_c0;
-      end else if (cq_valid_c1 && !cq_leave_c1) begin
-        cq_late_c1 <= 1'b1;
+        cq_late_c1 <= cq_lost_c0;
+      end else begin
+        cq_late_c1 <= cq_lost_c1;
       end
 
       if (cq_leave_c1) begin
         cq_due_c2  <= cq_due_c1;
-        cq_late_c2 <= cq_late_c1;
-      end else if (cq_valid_c2 && !cq_leave_c2) begin
-        cq_late_c2 <= 1'b1;
+        cq_late_c2 <= cq_lost_c1;
+      end else begin
+        cq_late_c2 <= cq_lost_c2;
       end
 
       if (cq_post_c2) begin
         cq_due_c3  <= cq_due_c2;
-        cq_late_c3 <= cq_late_c2;
-      end else if (cq_valid_c3 && !cq_done_c3) begin
-        cq_late_c3 <= 1'b1;
+        cq_late_c3 <= cq_lost_c2;
+      end else begin
+        cq_late_c3 <= cq_lost_c3;
       end
     end
   end
@@ -561,9 +577,9 @@ module nd_cq (
 
   assign cq_aw_due = (cq_valid_c3 && cq_due_c3) || (cq_run_c2 && cq_due_c2) ||
       (cq_run_c1 && cq_due_c1) || (cq_run_c0 && cq_due_c0) || (cq_run_skid && cq_skid_due);
-  assign cq_aw_late = (cq_valid_c3 && cq_due_c3 && cq_late_c3) ||
-      (cq_run_c2 && cq_due_c2 && cq_late_c2) || (cq_run_c1 && cq_due_c1 && cq_late_c1) ||
-      (cq_run_c0 && cq_due_c0 && cq_late_c0) || (cq_run_skid && cq_skid_due);
+  assign cq_aw_late = (cq_valid_c3 && cq_due_c3 && cq_lost_c3) ||
+      (cq_run_c2 && cq_due_c2 && cq_lost_c2) || (cq_run_c1 && cq_due_c1 && cq_lost_c1) ||
+      (cq_run_c0 && cq_due_c0 && cq_lost_c0) || (cq_run_skid && cq_skid_due);
 
   // Stop bits are selected by the owner of the record that each stage holds
   // in the next cycle, both candidates ahead of the late stage handshakes.
@@ -771,10 +787,23 @@ module nd_cq (
   );
 
   // per-CQ CQE writes in flight, for queue deletion
-  wire [  NUM_Q-1:0] cq_post_dec = cq_post_c2 ? q_onehot(cq_cqid_c2[Q_IDX_W-1:0]) : {NUM_Q{1'b0}};
+  wire [NUM_Q-1:0] cq_post_dec = cq_post_c2 ? q_onehot(cq_cqid_c2[Q_IDX_W-1:0]) : {NUM_Q{1'b0}};
   // A C3 drop never meets a B response, so both leave by the same decrement.
   wire [Q_IDX_W-1:0] cq_leave_qidx = cq_bvalid ? cq_b_cqid[Q_IDX_W-1:0] : cq_qidx_c3;
-  wire [  NUM_Q-1:0] cq_b_dec = (cq_bvalid || cq_drop_c3) ? q_onehot(cq_leave_qidx) : {NUM_Q{1'b0}};
+  wire [NUM_Q-1:0] cq_b_dec = (cq_bvalid || cq_drop_c3) ? q_onehot(cq_leave_qidx) : {NUM_Q{1'b0}};
+
+  // Both counts, with the post and without, are formed ahead, so the post,
+  // which follows the AW ready of C3, only picks one.
+  reg [INFL_W-1:0] cq_infl_kept[0:NUM_Q-1];
+  reg [INFL_W-1:0] cq_infl_posted[0:NUM_Q-1];
+
+  always @(*) begin
+    for (q = 0; q < NUM_Q; q = q + 1) begin
+      cq_infl_kept[q]   = cq_infl[q] - {{(INFL_W - 1) {1'b0}}, cq_b_dec[q]};
+      cq_infl_posted[q] = cq_infl[q] + {{(INFL_W - 1) {1'b0}}, !cq_b_dec[q]};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
@@ -786,9 +815,7 @@ module nd_cq (
       end
     end else begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
-        cq_infl[q] <= cq_infl[q]
-            + {{(INFL_W - 1) {1'b0}}, cq_post_dec[q]}
-            - {{(INFL_W - 1) {1'b0}}, cq_b_dec[q]};
+        cq_infl[q] <= cq_post_dec[q] ? cq_infl_posted[q] : cq_infl_kept[q];
       end
     end
   end
