@@ -1225,16 +1225,16 @@ that needs a fix while one is under way shows no record either, and its tag
 goes back into the pending vector a cycle later. A replay shows the status
 that was fixed before the first showing.
 
-The read port serves, in this order: a replay request of nd_cq, the final
-read of a fix, a tag whose last event is a data write response of nd_wdma,
-the pending pick, and a tag finished by any other event in J1. A Read's CQE
-has one spare cycle against its bound after that response, and an MSI-X
-address in the write multiplexer can take it (see `Host bus`_), so its
-record must not lose a cycle here as well. For example, when a Flush done
-and the last data response of a Read reach J1 together, the Read takes the
-read and the Flush goes into the pending vector. Data write responses come
-at most one per cycle and stop once the data writes in flight have their
-responses, so a pending tag is never held back for long.
+The read port serves, in this order: a replay request of nd_cq, the final read
+of a fix, a tag whose last event is a data write response of nd_wdma, the
+pending pick, and a tag finished by any other event in J1. A Read's CQE has
+one spare cycle against its bound after that response, and an MSI-X address in
+the write multiplexer can take it (see `Host bus`_), so its record must not
+lose a cycle here as well, and it leaves marked due (``tags_rec_due``). For
+example, when a Flush done and the last data response of a Read reach J1
+together, the Read takes the read and the Flush goes into the pending vector.
+Data write responses come at most one per cycle and stop once the data writes
+in flight have their responses, so a pending tag is never held back for long.
 
 With nothing else in the way, a record without an error or abort shows at
 the port of nd_tags two cycles after its last event was at the port, and a
@@ -1996,6 +1996,8 @@ C0 is free or leaving goes straight into C0 and costs no cycle. A record
 offered while C0 stalls is taken into the skid buffer and moves into C0 when
 C0 leaves, and ready is low for the cycle it waits there. The stages still
 take one record a cycle, and a stall leaves one empty input cycle behind it.
+Each stage carries the due mark of its record and a late bit, which C3
+turns into the hints of its address (see `Host bus`_).
 
 A stalled C2 decision is taken again every cycle with the newest head. C2
 keeps the compare of tail + 1 with its registered head in a flop and compares
@@ -2026,6 +2028,10 @@ under 512-byte reads (``make top-tput_rd512``).
 The outstanding FIFO holds 64 CQE writes. On each B response the tag is freed,
 and with IEN set and an OKAY response the vector goes to nd_irq one cycle
 later. An error response sets CSTS.CFS and posts EV_CQE_WR_ERR instead.
+Each CQ also counts its CQE writes from post to B response, for queue
+deletion. Both next values of a count, with a post and without, are formed
+ahead, so the post, which follows the AW ready of the write multiplexer
+late in the cycle, only picks one.
 
 A parked tag joins its CQ's holding list. Head, tail and count of each list
 are flops, with a flop beside each count that tells a list that is not empty,
@@ -2102,9 +2108,11 @@ Interrupts
 
 nd_irq counts CQE responses per vector. A vector with coalescing on fires when
 its count passes the threshold or its timer expires. Vector 0 and vectors with
-coalescing disabled fire on every CQE. The timers are swept from a 100 us
-prescaler, one vector per cycle. The configuration survives a controller
-reset.
+coalescing disabled fire on every CQE. Every vector starts with coalescing
+disabled, which fires as a threshold of 0 would, so only a vector that
+firmware has set counts as coalescing when nd_irq classes its traffic (see
+`Host bus`_). The timers are swept from a 100 us prescaler, one vector per
+cycle. The configuration survives a controller reset.
 
 The vector that nd_cq sends with a CQE response is registered first, together
 with its one-hot decode, and the next cycle decides the fire from that
@@ -2446,8 +2454,8 @@ nd_sqfetch keeps its priority and may still use the spare register, so the
 idle doorbell latency is unchanged. The ARREADY of nd_ptrwalk therefore
 follows the host's ARREADY within a few gates, as the AWREADY of the write
 multiplexer does. R comes back through one register and is steered by
-RID[7:6]. The write multiplexer passes AW in fixed
-priority (nd_irq, nd_cq, nd_wdma) through a register slice and queues the
+RID[7:6]. The write multiplexer passes AW through a register slice, nd_irq
+and nd_cq by the deadline rule below and nd_wdma after both, and queues the
 source of every AW, so W follows AW order one whole burst at a time. Each
 source may have a share of bursts whose AW has gone ahead of their last W beat
 (16 for nd_irq, 8 for nd_cq, 4 for nd_wdma). nd_cq and nd_irq keep their
@@ -2455,28 +2463,64 @@ single beat in a W queue apart from the address, so their next AW never waits
 for data bursts that the W channel still owes. B is steered by BID, and each
 source has one write ID, so its responses return in issue order.
 
-Three flops of history and one hint from nd_irq bend the fixed priority in
-favour of CQE addresses. A CQE address that lost the previous cycle to an
-MSI-X address goes first. The CQE address right behind it goes first too,
-because it lost the same cycle waiting in C2 of nd_cq, unless the MSI-X
-address has itself waited a cycle and has no spare cycle left.
+Between a CQE address and an MSI-X address the write multiplexer serves the
+earlier deadline first. Each source says how many cycles its address may
+still lose and meet its bound, and the CQE address goes first only when it
+has fewer. On a tie the MSI-X address goes, so a message at its idle bound,
+which has none to lose, never waits.
 
-nd_irq raises ``irq_aw_spare`` in the cycle after a message lost the cycle in
-which its address first showed, if that message was read at once on its CQE
-event. Such a message shows 3 cycles after its CQE response, so even a
-second lost cycle puts it on the host port 6 cycles after the response. A
-message that waited in the queue or the pending vector gets no spare cycle
-and loses at most one cycle in a row. The idle bound of 4 is never at stake,
-because an address that loses a cycle here follows another MSI-X address
-that was still owed when its own response came.
+nd_cq gives two hints with its address. nd_tags marks a record due when it
+reads it at once on the data write response that finished the tag
+(``tags_rec_due``), because its CQE address then has 8 cycles from that
+response and the idle path takes 7. A due record is late once it has lost
+that cycle anywhere: held at the port of nd_tags, taken into the skid
+buffer, or held in a stage. A CQE address that waits holds back every record
+right behind it up to the first empty stage, so ``cq_aw_due`` and
+``cq_aw_late`` cover that whole run, from C3 back to the skid buffer. The
+CQE address may lose one cycle while a record of the run is due, none once
+one is late, and as many as the MSI-X source can offer otherwise.
 
-For example, take MSI-X addresses due in cycles 6 and 7, both read at once,
-and the CQE addresses of two Reads due in cycles 6 and 7. The order from
-cycle 6 on is MSI-X, CQE, CQE, MSI-X. Each CQE address leaves one cycle
-late, and the second MSI-X address leaves two cycles late, 6 cycles after
-its CQE response. With MSI-X addresses due in cycles 6 and 8 the order is
-the same, and the second MSI-X address has not waited when the second CQE
-address goes.
+nd_irq gives ``irq_aw_slack``, the cycles its head message may still lose.
+A message read at once on its CQE event shows its address 3 cycles after the
+response, so it may lose its bound less 4: none at the idle bound, 2 in
+paced traffic and 7 in a faster burst, where we take the bound of 11 for one
+vector so that the count fits in 3 bits. The slack of every queued message
+counts down while it waits, and an entry is kept at or below the slack of
+each message behind it less their distance, because a head that waits holds
+the queue back. A coalesced fire read at once gets 7 when another CQE event
+came in the 30 cycles before it and none otherwise. A message read from the
+pending vector, every timer fire among them, starts with none, and while a
+pending vector waits for the table port nd_irq offers none at all. The hint
+leaves a flop.
+
+The class of each message comes from the CQE events that nd_irq has seen.
+Only unmasked events of vectors without coalescing count. A class starts
+again after 4 cycles without such an event, a second one within that time
+makes the traffic paced, and one in the next cycle makes it a faster burst
+until the class starts again. The interface lets a class go on for as long
+as a message is still owed as well, so ours never lasts longer than the
+interface's, and the bound we take is never above the one that applies.
+
+For example, take three Reads whose last data responses come in cycles 0, 1
+and 2, so their CQE addresses show in cycles 6, 7 and 8 and must be taken by
+7, 8 and 9. Two messages in paced traffic show in cycles 6 and 8 with 2
+cycles of slack each:
+
+===== ============================= ============================== =========
+Cycle CQE address (hints)           MSI-X address (slack)          Taken
+===== ============================= ============================== =========
+6     Read 0 (due)                  message 1 (2)                  Read 0
+7     Read 1 (due)                  message 1 (1)                  message 1
+8     Read 1 (late)                 message 2 (2)                  Read 1
+9     Read 2 (late)                 message 2 (1)                  Read 2
+10                                  message 2 (0)                  message 2
+===== ============================= ============================== =========
+
+Each CQE address reaches the host within 8 cycles of its response, and the
+messages 5 and 6 cycles after theirs. A fourth Read due in cycle 9 would
+need a sixth address in the five cycles from 6 to 10. No order meets both
+bounds then, and the tie in cycle 10 goes to message 2, so the fourth CQE
+address follows its response by 9 cycles.
 
 Both multiplexers pass ``aruser`` or ``awuser`` with the address through
 the same register slice, so the function of each transaction is chosen by
@@ -2564,14 +2608,21 @@ CQE B to MSI-X AW        the vector register of nd_cq, the event register
 ======================== ==================================================
 
 The CQE path has one cycle of slack, which an MSI-X address may take in the
-write multiplexer. The order of the join and the multiplexer keeps a Read's
-CQE from losing a second cycle when it meets another completion and MSI-X
-addresses. When the last data responses of two Reads come in consecutive
-cycles while two MSI-X addresses come back to back, one MSI-X address must
-lose two cycles, and the spare cycle of nd_irq (see `Host bus`_) lets the
-second CQE address go within 8 cycles. Three or more Reads whose last
-responses come in consecutive cycles are not covered by that rule, because
-the MSI-X address would then lose a third cycle.
+write multiplexer. The join serves a data write response ahead of every other
+finish, so the record loses no cycle there, and the multiplexer serves the
+earlier deadline first (see `Host bus`_). Once a message has taken the cycle,
+the CQE addresses of the run behind it go ahead of every message that can
+still wait, and a message read at once can wait for two of them in paced
+traffic and seven in a burst. Up to three Reads whose last responses come in
+consecutive cycles therefore keep 8 cycles against such messages, while every
+message keeps its bound. Four or more can meet more messages than the run
+leaves room for, and then one CQE address comes 9 cycles after its response,
+as the example in `Host bus`_ shows. A late CQE address also loses to a
+message read from the pending vector, every timer fire among them, and to a
+coalesced fire with no other CQE event in the 30 cycles before it, since these
+offer no slack. The hints do not see a record at the port of nd_tags, so a
+Read there behind four records without a bound can lose its cycle before nd_cq
+marks it late.
 
 Functions add no register to these paths. On the doorbell path the
 function's QBASE, QCOUNT and RDY are selected in the handshake cycle from

@@ -167,15 +167,13 @@ why there is none) and the test or run that covers it.
        cycles went ahead of a waiting CQE address, which then came 9 cycles
        after its last data response (target 8).
      - medium
-     - In the write mux a CQE address that has lost one cycle to an MSI-X
-       address goes before the next one, and so does the CQE address right
-       behind it, unless the MSI-X address has waited and nd_irq offers no
-       spare cycle. nd_irq offers one only for a message read at once on its
-       CQE event, which then still reaches the host within 6 cycles of its
-       response. Every other MSI-X address waits behind one CQE address at
-       most.
-     - top-level ``tput_rd512``, ``cqe_meeting``; ``dv/unit/common_axi_mux``,
-       ``dv/unit/irq``
+     - The write mux serves the earlier deadline of a CQE and an MSI-X
+       address. nd_cq tells whether a Read in the run behind its address is
+       due or already late, and nd_irq gives the cycles its head message may
+       still lose against its bound of the Interrupts table. The CQE address
+       goes first when it has fewer, the MSI-X address on a tie.
+     - top-level ``tput_rd512``, ``cqe_meeting``, ``cqe_meeting_three``;
+       ``dv/unit/common_axi_mux``, ``dv/unit/irq``, ``dv/unit/cq``
    * - R16
      - A vector is masked after its MSI-X table entry has been read while the
        host holds AWREADY low. The old message still went out later with the

@@ -1028,6 +1028,50 @@ Phase                         Stimulus and what it checks
                               after the clear
 ============================= =================================================
 
+Deadlines in the write multiplexer and nd_irq
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four unit testbenches check the slack hints of the write path against
+references written from the Interrupts table of :doc:`interface` and the
+8-cycle CQE target.
+
+============================ ==================================================
+Testbench and case           Stimulus and what it checks
+============================ ==================================================
+``common_axi_mux``, random   source 0 draws a slack of 0 to 7 for each address
+                             and counts it down while it waits, source 1 is due
+                             or late at random and turns late once it waits:
+                             every grant between them follows the earlier
+                             deadline with ties to source 0, and each of a
+                             late, a due and a tied meeting occurs
+``common_axi_mux``, meetings on a second multiplexer with the host always
+                             ready, three CQE addresses shown in consecutive
+                             cycles against two messages, the first from 4
+                             cycles before to 4 after them, the second 1 to 5
+                             behind, each of the kinds its spacing allows
+                             (idle 0, paced 2, burst 7): every CQE address
+                             taken within a cycle of its nominal cycle and
+                             every message within its slack, 135 meetings
+``irq``, ``phase_yield``     the write multiplexer model holds every message
+                             back while its slack is not zero: a lone event
+                             answered in 2 cycles at the port of nd_irq, the
+                             second of two events 2 cycles apart in 4, then
+                             200 rounds of random spacing with every event
+                             within its class bound
+``cq``, every phase          a random half of the fresh records is due: a due
+                             record on AW shows ``cq_aw_due``, and
+                             ``cq_aw_late`` once its address comes later than
+                             4 cycles after nd_tags first showed it, and no
+                             hint shows without a due record in nd_cq
+``tags``, order phase        the records of two Reads read on their data
+                             responses are due, the Flush record taken from
+                             the pending vector is not, and no replay is
+============================ ==================================================
+
+The meetings case fails on the multiplexer of the earlier rule (9 of the
+135, the third CQE address a cycle late), even when that rule is given a
+spare cycle for every message that has slack.
+
 Coverage
 --------
 
