@@ -18,12 +18,6 @@ KNOWN_MSG_sgl_hold_sqdel := sgl_hold_sqdel: Delete I/O SQ took [0-9]+ cycles, bo
 KNOWN_FAIL += sriov_shares
 KNOWN_MSG_sriov_shares := sriov_shares: [0-9]+ cycles without an SQE read while an SQ was ready
 
-# three Reads whose last data responses come in consecutive cycles, meeting
-# two MSI-X addresses back to back, give one CQE address 9 cycles after its
-# data response (the 8-cycle target missed after two attempts)
-KNOWN_FAIL += cqe_meeting_three
-KNOWN_MSG_cqe_meeting_three := model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, 9 cycles after its last data B|cqe_meeting_three: (write latency|[0-9]+ of [0-9]+ Reads over 8 cycles)
-
 # a list read presented before the walk of its command ended can be taken by
 # a host that holds AR ready low only after the command's CQE
 KNOWN_FAIL += list_after_cqe_ar_stall
