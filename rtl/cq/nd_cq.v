@@ -787,23 +787,10 @@ module nd_cq (
   );
 
   // per-CQ CQE writes in flight, for queue deletion
-  wire [NUM_Q-1:0] cq_post_dec = cq_post_c2 ? q_onehot(cq_cqid_c2[Q_IDX_W-1:0]) : {NUM_Q{1'b0}};
+  wire [  NUM_Q-1:0] cq_post_dec = cq_post_c2 ? q_onehot(cq_cqid_c2[Q_IDX_W-1:0]) : {NUM_Q{1'b0}};
   // A C3 drop never meets a B response, so both leave by the same decrement.
   wire [Q_IDX_W-1:0] cq_leave_qidx = cq_bvalid ? cq_b_cqid[Q_IDX_W-1:0] : cq_qidx_c3;
-  wire [NUM_Q-1:0] cq_b_dec = (cq_bvalid || cq_drop_c3) ? q_onehot(cq_leave_qidx) : {NUM_Q{1'b0}};
-
-  // Both counts, with the post and without, are formed ahead, so the post,
-  // which follows the AW ready of C3, only picks one.
-  reg [INFL_W-1:0] cq_infl_kept[0:NUM_Q-1];
-  reg [INFL_W-1:0] cq_infl_posted[0:NUM_Q-1];
-
-  always @(*) begin
-    for (q = 0; q < NUM_Q; q = q + 1) begin
-      cq_infl_kept[q]   = cq_infl[q] - {{(INFL_W - 1) {1'b0}}, cq_b_dec[q]};
-      cq_infl_posted[q] = cq_infl[q] + {{(INFL_W - 1) {1'b0}}, !cq_b_dec[q]};
-    end
-  end
-
+  wire [  NUM_Q-1:0] cq_b_dec = (cq_bvalid || cq_drop_c3) ? q_onehot(cq_leave_qidx) : {NUM_Q{1'b0}};
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
@@ -815,7 +802,11 @@ module nd_cq (
       end
     end else begin
       for (q = 0; q < NUM_Q; q = q + 1) begin
-        cq_infl[q] <= cq_post_dec[q] ? cq_infl_posted[q] : cq_infl_kept[q];
+        // Both counts, with the post and without, are formed ahead, so the
+        // post, which follows the AW ready of C3, only picks one.
+        cq_infl[q] <= cq_post_dec[q] ?
+            cq_infl[q] + {{(INFL_W - 1) {1'b0}}, !cq_b_dec[q]} :
+            cq_infl[q] - {{(INFL_W - 1) {1'b0}}, cq_b_dec[q]};
       end
     end
   end
