@@ -54,6 +54,7 @@ module nd_tags_finish (
     wdma_err_write,
     fast_found,
     fast_tag,
+    fast_data,
     pick_found,
     pick_tag,
     code_pick,
@@ -131,6 +132,7 @@ module nd_tags_finish (
   output wire wdma_err_write;
   output wire fast_found;
   output wire [TAG_W-1:0] fast_tag;
+  output wire fast_data;
   output wire pick_found;
   output wire [TAG_W-1:0] pick_tag;
   output wire [CODE_W-1:0] code_pick;
@@ -351,6 +353,7 @@ module nd_tags_finish (
       tags_list_wait_free ? tags_list_wait_tag_q : tags_finish_be ? ev_be_tag :
       tags_finish_rdma ? ev_rdma_tag : ev_post_tag;
   wire tags_list_wait_take = fast_take && !tags_finish_wdma && tags_list_wait_free;
+
   wire tags_list_push = tags_list_wait_in && tags_list_wait_valid_q && !tags_list_wait_take;
 
   // The fast tag is cleared from the pending vector through the event decoders,
@@ -546,6 +549,7 @@ module nd_tags_finish (
   assign wdma_err_write = tags_wdma_err_write;
   assign fast_found = tags_fast_found;
   assign fast_tag = tags_fast_tag;
+  assign fast_data = tags_finish_wdma;
   assign pick_found = tags_pick_found && !tags_fast_first;
   assign pick_tag = tags_pick_tag;
   assign code_pick = tags_code_pick;

@@ -56,6 +56,7 @@ module nd_tags_join (
     tags_rec_valid,
     tags_rec_ready,
     tags_rec_replay,
+    tags_rec_due,
     tags_rec_tag,
     tags_rec_sqid,
     tags_rec_local_sqid,
@@ -133,6 +134,7 @@ module nd_tags_join (
   output wire tags_rec_valid;
   input wire tags_rec_ready;
   output wire tags_rec_replay;
+  output wire tags_rec_due;
   output wire [TAG_W-1:0] tags_rec_tag;
   output wire [QID_W-1:0] tags_rec_sqid;
   output wire [QID_W-1:0] tags_rec_local_sqid;
@@ -186,6 +188,7 @@ module nd_tags_join (
   wire tags_wdma_err_write;
   wire tags_fast_found;
   wire [TAG_W-1:0] tags_fast_tag;
+  wire tags_fast_data;
   wire tags_pick_found;
   wire [TAG_W-1:0] tags_pick_tag;
   wire [CODE_W-1:0] tags_code_pick;
@@ -305,6 +308,7 @@ module nd_tags_join (
       .wdma_err_write(tags_wdma_err_write),
       .fast_found    (tags_fast_found),
       .fast_tag      (tags_fast_tag),
+      .fast_data     (tags_fast_data),
       .pick_found    (tags_pick_found),
       .pick_tag      (tags_pick_tag),
       .code_pick     (tags_code_pick),
@@ -349,6 +353,7 @@ module nd_tags_join (
       .wdma_err_write     (tags_wdma_err_write),
       .fast_found         (tags_fast_found),
       .fast_tag           (tags_fast_tag),
+      .fast_data          (tags_fast_data),
       .pick_found         (tags_pick_found),
       .pick_tag           (tags_pick_tag),
       .code_pick          (tags_code_pick),
@@ -360,6 +365,7 @@ module nd_tags_join (
       .tags_rec_valid     (tags_rec_valid),
       .tags_rec_ready     (tags_rec_ready),
       .tags_rec_replay    (tags_rec_replay),
+      .tags_rec_due       (tags_rec_due),
       .tags_rec_tag       (tags_rec_tag),
       .tags_rec_sqid      (tags_rec_sqid),
       .tags_rec_local_sqid(tags_rec_local_sqid),

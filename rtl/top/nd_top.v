@@ -500,6 +500,7 @@ module nd_top (
   wire tags_rec_valid;
   wire tags_rec_ready;
   wire tags_rec_replay;
+  wire tags_rec_due;
   wire [TAG_W-1:0] tags_rec_tag;
   wire [QID_W-1:0] tags_rec_sqid;
   wire [QID_W-1:0] tags_rec_cqid;
@@ -679,8 +680,10 @@ module nd_top (
   wire [AXI_USER_W-1:0] ptrwalk_aruser;
   wire [AXI_USER_W-1:0] rdma_aruser;
   wire [AXI_USER_W-1:0] irq_awuser;
-  wire irq_aw_spare;
+  wire [SLACK_W-1:0] irq_aw_slack;
   wire [AXI_USER_W-1:0] cq_awuser;
+  wire cq_aw_due;
+  wire cq_aw_late;
   wire [AXI_USER_W-1:0] wdma_awuser;
   wire [FUNC_W-1:0] regs_tbl_rd_func;
   wire [NUM_Q-1:0] regs_vec_clear;
@@ -1352,6 +1355,7 @@ module nd_top (
       .tags_rec_valid         (tags_rec_valid),
       .tags_rec_ready         (tags_rec_ready),
       .tags_rec_replay        (tags_rec_replay),
+      .tags_rec_due           (tags_rec_due),
       .tags_rec_tag           (tags_rec_tag),
       .tags_rec_sqid          (tags_rec_sqid),
       .tags_rec_cqid          (tags_rec_cqid),
@@ -1580,6 +1584,7 @@ module nd_top (
       .tags_rec_valid     (tags_rec_valid),
       .tags_rec_ready     (tags_rec_ready),
       .tags_rec_replay    (tags_rec_replay),
+      .tags_rec_due       (tags_rec_due),
       .tags_rec_tag       (tags_rec_tag),
       .tags_rec_sqid      (tags_rec_sqid),
       .tags_rec_cqid      (tags_rec_cqid),
@@ -1617,6 +1622,8 @@ module nd_top (
       .cq_awaddr          (cq_awaddr),
       .cq_awlen           (cq_awlen),
       .cq_awuser          (cq_awuser),
+      .cq_aw_due          (cq_aw_due),
+      .cq_aw_late         (cq_aw_late),
       .cq_wvalid          (cq_wvalid),
       .cq_wready          (cq_wready),
       .cq_wdata           (cq_wdata),
@@ -1666,7 +1673,7 @@ module nd_top (
       .irq_awaddr        (irq_awaddr),
       .irq_awlen         (irq_awlen),
       .irq_awuser        (irq_awuser),
-      .irq_aw_spare      (irq_aw_spare),
+      .irq_aw_slack      (irq_aw_slack),
       .irq_wvalid        (irq_wvalid),
       .irq_wready        (irq_wready),
       .irq_wdata         (irq_wdata),
@@ -1745,7 +1752,7 @@ module nd_top (
       .s0_awaddr (irq_awaddr),
       .s0_awlen  (irq_awlen),
       .s0_awuser (irq_awuser),
-      .s0_awspare(irq_aw_spare),
+      .s0_awslack(irq_aw_slack),
       .s0_wvalid (irq_wvalid),
       .s0_wready (irq_wready),
       .s0_wdata  (irq_wdata),
@@ -1758,6 +1765,8 @@ module nd_top (
       .s1_awaddr (cq_awaddr),
       .s1_awlen  (cq_awlen),
       .s1_awuser (cq_awuser),
+      .s1_awdue  (cq_aw_due),
+      .s1_awlate (cq_aw_late),
       .s1_wvalid (cq_wvalid),
       .s1_wready (cq_wready),
       .s1_wdata  (cq_wdata),
