@@ -336,6 +336,7 @@ module nd_tags_finish (
   reg [CODE_W-1:0] tags_list_wait_code_q;
   reg tags_list_push_q;
   reg [TAG_W-1:0] tags_list_push_tag_q;
+  reg tags_list_was_free_q;
 
   wire tags_list_wait_in = (tags_ends_be && tags_list_be) || (tags_ends_rdma && tags_list_rdma) ||
       (tags_ends_wdma && tags_list_wdma) || (tags_ends_post && tags_list_post);
@@ -354,6 +355,10 @@ module nd_tags_finish (
       tags_finish_rdma ? ev_rdma_tag : ev_post_tag;
   wire tags_list_wait_take = fast_take && !tags_finish_wdma && tags_list_wait_free;
 
+  // A released tag read in the first cycle after the host took its list read
+  // is as due as a Read on its data response, since its CQE bound counts from
+  // that cycle.
+  wire tags_list_first_free = tags_list_wait_free && !tags_list_was_free_q;
   wire tags_list_push = tags_list_wait_in && tags_list_wait_valid_q && !tags_list_wait_take;
 
   // The fast tag is cleared from the pending vector through the event decoders,
@@ -424,11 +429,14 @@ module nd_tags_finish (
     if (!rst_n) begin
       tags_list_wait_valid_q <= 1'b0;
       tags_list_push_q <= 1'b0;
+      tags_list_was_free_q <= 1'b0;
     end else if (ctl_clear) begin
       tags_list_wait_valid_q <= 1'b0;
       tags_list_push_q <= 1'b0;
+      tags_list_was_free_q <= 1'b0;
     end else begin
       tags_list_push_q <= tags_list_push;
+      tags_list_was_free_q <= tags_list_wait_free && !tags_list_wait_in;
       if (tags_list_wait_in) begin
         tags_list_wait_valid_q <= 1'b1;
       end else if (tags_list_wait_take) begin
@@ -549,7 +557,7 @@ module nd_tags_finish (
   assign wdma_err_write = tags_wdma_err_write;
   assign fast_found = tags_fast_found;
   assign fast_tag = tags_fast_tag;
-  assign fast_data = tags_finish_wdma;
+  assign fast_data = tags_finish_wdma || tags_list_first_free;
   assign pick_found = tags_pick_found && !tags_fast_first;
   assign pick_tag = tags_pick_tag;
   assign code_pick = tags_code_pick;

@@ -519,6 +519,7 @@ module tb;
   int list_rdma_at[longint];
   int list_wdma_at[longint];
   longint list_show_min[int];
+  bit list_show_due[int];
   longint list_show_max[int];
   int list_dir_checks = 0;
 
@@ -1243,8 +1244,16 @@ module tb;
              list_show_min[tag],
              list_show_max[tag]
              ));
+      if (list_show_due.exists(tag) && tags_rec_due !== list_show_due[tag])
+        fail($sformatf(
+             "record of tag %0d released from its list wait, due %0b, expected %0b",
+             tag,
+             tags_rec_due,
+             list_show_due[tag]
+             ));
       list_show_min.delete(tag);
       list_show_max.delete(tag);
+      list_show_due.delete(tag);
       list_dir_checks++;
     end
   endtask
@@ -2358,6 +2367,7 @@ module tb;
       list_show_max[cmds[w].tag] = h2 + 2;
     end
     list_show_min[cmds[x].tag] = h + 2 + mode;
+    list_show_due[cmds[x].tag] = (mode == 0);
     list_show_max[cmds[x].tag] = (mode == 2) ? h + 12 : h + 2 + mode;
     list_dir_on = 1'b1;
     while (cycle < h2 + 10) @(negedge clk);
