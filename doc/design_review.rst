@@ -33,6 +33,9 @@ written, which gave S19 to S31. The mends of the abort scope, the
 host-to-device packet of a Write, fetch grants at a function's quota, the
 weighted round robin with few SQs per class and the end of a walk were
 reviewed the same way before their RTL was written, which gave R47 to R59.
+The turn order inside a VF, the CQE held behind a list read on AR and the
+deadline rule between CQE and MSI-X addresses were reviewed the same way
+before their RTL was written, which gave R60 to R69.
 Each row gives the failing case, its severity, the fix now in the design (or
 why there is none) and the test or run that covers it.
 
@@ -650,6 +653,112 @@ why there is none) and the test or run that covers it.
        load gets its report.
      - top-level ``sgl_hold_ccen``, ``sgl_read_cc_disable``,
        ``cc_disable_mixed``
+   * - R60
+     - A wait bit set by a grant that passed an SQ while the previous SQ of
+       the VF was in flight, and cleared only once no other SQ of the VF was
+       in flight, kept a VF that is granted every cycle waiting on it for
+       good, or let an SQ that the wait released pass the marked one.
+     - high
+     - A grant marks the SQs of its group or VF that it passes while the
+       group has a fetch in flight, and clears the marks when it has none.
+       The group waits as a whole while a marked SQ holds SQEs and a fetch
+       of the group is in flight. Fetches end in grant order, so the wait
+       ends within one fetch time and the pointer then gives the marked SQ
+       its turn.
+     - ``dv/unit/sqarb`` late-SQ phases of the PF and of VFs 1 and 2,
+       ``no_pass_in_flight`` in ``nd_sqarb_chk``; top-level
+       ``turn_vf_reads``, ``turn_vf_reads_ab0``
+   * - R61
+     - An SQ that gets SQEs after its turn went by while a fetch of its
+       group was in flight makes the group wait, so a cycle goes unused
+       although the function is far from its quota.
+     - low
+     - Accepted. The wait is stated in the interface specification
+       (Arbitration between functions) beside the waits near a quota.
+     - ``dv/unit/sqarb`` idle-cycle count of the late-SQ phases
+   * - R62
+     - The candidates found in the cycle of a grant still see the pointer
+       from before it, so one of them could go ahead of an SQ that comes
+       first in the new order.
+     - medium
+     - Stage 2 holds back for one cycle the candidates of the VF just
+       granted at or below the grant, and the other SQs of a VF whose
+       candidate was not granted.
+     - ``dv/unit/sqarb`` VF phases at AB 2 and AB 0
+   * - R63
+     - An SQ deleted and created again, or moved to another VF, kept the
+       ahead bit of its old place and could be granted ahead of SQs that
+       held SQEs.
+     - medium
+     - An SQ that joins a VF starts behind the pointer of the VF.
+     - not covered by a test; no test moves an SQ between VFs while others
+       hold SQEs
+   * - R64
+     - Keeping the CQE behind a list read that the host holds on AR puts the
+       CQE address past 8 cycles from the last data write response, which
+       the requirements ask for.
+     - medium
+     - The interface specification (Data pointers) counts the 8 cycles from
+       the later of the last data write response and the cycle after the
+       host accepts the list read, with an example.
+     - reference model bound; top-level ``list_after_cqe_ar_stall``,
+       ``list_after_cqe_ar_hold``
+   * - R65
+     - A tag released when the host accepts its list read asks for the
+       table read behind data write responses, so a run of data responses
+       of other Reads in the cycles after the acceptance delays its CQE past
+       8 cycles from the acceptance.
+     - low
+     - A released tag read in the first cycle after the acceptance is
+       marked due like a Read on its data response. One that loses that
+       cycle to a data write response is not, and MSI-X addresses with slack
+       can go ahead of its CQE address. That case is listed in
+       dv/known_issues.rst.
+     - ``dv/unit/tags`` directed list cases (due in the first cycle, not
+       due behind a data response); the loss to MSI-X addresses not covered
+       by a test
+   * - R66
+     - The rule holds at the AXI port only. The data of a list read accepted
+       just before the CQE can return after it.
+     - low
+     - The interface specification states the rule at the host port and
+       says that the data may return after the CQE.
+     - ``nd_list_late_mon`` of every top-level run
+   * - R67
+     - Four or more Reads whose last data responses come in consecutive
+       cycles, meeting two MSI-X messages of paced traffic, need more
+       addresses than the write port has cycles, so no order meets both the
+       CQE target and the MSI-X bound.
+     - low
+     - The write multiplexer serves the earlier deadline and lets the MSI-X
+       address go on a tie, so the MSI-X bound holds and one CQE address
+       comes at 9 cycles. Three Reads meet both bounds. The four-Read case is
+       listed in dv/known_issues.rst.
+     - ``dv/unit/common_axi_mux`` meetings of three CQE addresses and two
+       messages; top-level ``cqe_meeting_three``, ``cqe_sweep``; the
+       four-Read case not covered by a test
+   * - R68
+     - A spare count loaded from the bound alone, when the address first
+       shows, let a message that had waited in the queue behind another one
+       pass its bound.
+     - medium
+     - Queued messages count their slack down while they wait, and each
+       entry is kept at or below the slack of every message behind it less
+       their distance. A message from the pending vector, and every message
+       while a pending vector waits, gets none.
+     - ``dv/unit/irq`` slack phase; ``aw_slack_down`` and
+       ``aw_slack_pending`` in the checkers; top-level ``msix_flush_rr*``,
+       ``cqe_sweep``
+   * - R69
+     - An unmask, timer or threshold message has no bound in the Interrupts
+       table, yet the plan gave it a count that a CQE address could exhaust
+       or wait on.
+     - low
+     - Such a message starts with no slack, except a coalesced fire with
+       another CQE event in the 30 cycles before it, so it goes ahead of a
+       CQE address that has a cycle to spare and behind none that is late.
+       A late CQE address meeting such a message is the listed limit of RH.
+     - ``dv/unit/irq`` slack phase; top-level ``coal_mix``
    * - S1
      - CC.SHN of a function ran the function's reset drain. A VF with Writes
        in the back end's cache and no command held reached SHST 10b at
