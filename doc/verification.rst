@@ -297,7 +297,7 @@ cqe_sweep                six pairs, the same Reads on SQs 1 to 3 and
                          response, and every MSI-X within the bound
                          that the CQE responses before it call for.
                          The worst figures and the counts over bound
-                         are printed (a known failure)
+                         are printed
 coal_threshold,          coalescing by threshold and timer, on many
 coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset
