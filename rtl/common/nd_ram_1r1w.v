@@ -3,7 +3,8 @@
 // same cycle returns the old contents. Arrays of up to 4,096 bits are built
 // in flops. Larger ones are tiled from the register-file macro that wastes
 // the fewest bits, rows by depth and columns by width, and the row of a read
-// is registered to pick the tile row behind the macro outputs.
+// is registered to pick the tile row behind the macro outputs. With
+// ROW_ONE_HOT set that register is one-hot and the pick is an AND-OR.
 
 module nd_ram_1r1w (
     clk,
@@ -18,6 +19,7 @@ module nd_ram_1r1w (
 
   parameter WIDTH = 32;
   parameter DEPTH = 64;
+  parameter ROW_ONE_HOT = 0;
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam FLOP_MAX_BITS = 4096;
@@ -109,7 +111,10 @@ module nd_ram_1r1w (
       wire [ROWS_POW2*ROW_BITS-1:0] tile_rdata;
       wire [ROW_W-1:0] wr_row;
       wire [ROW_W-1:0] rd_row;
+      // unread under ROW_ONE_HOT, and removed in synthesis
+      /* verilator lint_off UNUSEDSIGNAL */
       reg [ROW_W-1:0] rd_row_q;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       // widen to whole tiles, padding is never written
       always @(*) begin
@@ -157,7 +162,35 @@ module nd_ram_1r1w (
         end
       end
 
-      assign rd_data = tile_rdata[rd_row_q*ROW_BITS+:WIDTH];
+      if (ROW_ONE_HOT == 0) begin : g_row_mux
+        assign rd_data = tile_rdata[rd_row_q*ROW_BITS+:WIDTH];
+      end else begin : g_row_hot
+        // Each select bit reaches only the gates of its own tile row, so its
+        // net can stay beside that row's macros.
+        wire [ROWS-1:0] rd_hot;
+        reg [ROWS-1:0] rd_hot_q;
+        reg [WIDTH-1:0] rd_pick;
+        integer index;
+
+        for (row = 0; row < ROWS; row = row + 1) begin : g_hot
+          assign rd_hot[row] = (rd_row == row);
+        end
+
+        always @(posedge clk) begin
+          if (rd_en) begin
+            rd_hot_q <= rd_hot;
+          end
+        end
+
+        always @(*) begin
+          rd_pick = {WIDTH{1'b0}};
+          for (index = 0; index < ROWS; index = index + 1) begin
+            rd_pick = rd_pick | (tile_rdata[index*ROW_BITS+:WIDTH] & {WIDTH{rd_hot_q[index]}});
+          end
+        end
+
+        assign rd_data = rd_pick;
+      end
     end
   endgenerate
 
