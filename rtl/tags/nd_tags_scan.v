@@ -141,8 +141,9 @@ module nd_tags_scan (
       (!regs_abort_by_cid || new_cid == regs_abort_cid);
 
   nd_ram_1r1w #(
-      .WIDTH(RQ_W),
-      .DEPTH(NUM_TAGS)
+      .WIDTH      (RQ_W),
+      .DEPTH      (NUM_TAGS),
+      .ROW_ONE_HOT(1)
   ) u_queue_table (
       .clk    (clk),
       .wr_en  (new_write),

@@ -1,5 +1,6 @@
 // Command-table RAM. The join never reads a tag in the cycle in which it is
-// written, so the read data leaves the RAM with nothing after it.
+// written, so the read data leaves the RAM with only the one-hot tile row
+// pick after it.
 
 module nd_tags_table (
     clk,
@@ -27,8 +28,9 @@ module nd_tags_table (
   output wire [WIDTH-1:0] rd_data;
 
   nd_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH      (WIDTH),
+      .DEPTH      (DEPTH),
+      .ROW_ONE_HOT(1)
   ) u_ram (
       .clk    (clk),
       .wr_en  (wr_en),
