@@ -1244,6 +1244,14 @@ are the RAM outputs with no bypass and no choice after them. Earlier the
 status was chosen behind the RAM from the three tables through a write bypass,
 and that path missed setup at the slow corner in layout (``make pnr-tags``).
 
+At 1,024 tags each table is tiled from 16 or 32 register-file macros, so the
+RAM output is still picked among the tile rows. The row of a read is
+registered one-hot at the edge on which the macros take the address, and the
+pick is an AND-OR in which each select bit reaches only the tiles of its own
+row. With a binary row number every select bit went to the pick gates of
+every tile, and in layout those nets crossed the die through long buffer
+chains.
+
 A back end done writes its status into table B and zero into table D, and a
 firmware post writes its status, DW0 and DW1. The status and the dwords have
 tables of their own because a fix writes the status alone. With one table the
@@ -1295,6 +1303,8 @@ cycle in layout.
 A second copy of each tag's SQID, CID and credit class sits in a queue table.
 Its read port serves tag frees first, which return the credit class to
 nd_sqarb and lower the queue count, and the abort scan in every other cycle.
+Its tile row is picked one-hot as in the record tables, because
+``tags_xfer_func`` and ``tags_free_cls`` leave nd_tags straight from it.
 The scan walks the table one entry per free cycle and marks live tags of the
 target (SQID and CID, or SQID).
 
