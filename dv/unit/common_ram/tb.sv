@@ -7,6 +7,7 @@ module tb;
   parameter int WIDTH = 32;
   parameter int DEPTH = 64;
   parameter bit SINGLE_PORT = 0;
+  parameter bit ROW_ONE_HOT = 0;
   parameter int CYCLES = 20000;
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -43,8 +44,9 @@ module tb;
     );
   end else begin : g_1r1w
     nd_ram_1r1w #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH      (WIDTH),
+        .DEPTH      (DEPTH),
+        .ROW_ONE_HOT(ROW_ONE_HOT)
     ) dut (
         .clk    (clk),
         .wr_en  (wr_en),

@@ -1,8 +1,9 @@
 UNIT_TESTS += common_ram
 common_ram_SEEDS := 1 2
-# flops, then each register-file tile, then the single port in flops, in
-# SRAM macros and on the 1R1W path
+# flops, then each register-file tile, the one-hot row pick on tiles, then
+# the single port in flops, in SRAM macros and on the 1R1W path
 common_ram_PARAMS := WIDTH=32,DEPTH=64 WIDTH=110,DEPTH=1024 WIDTH=200,DEPTH=64 WIDTH=128,DEPTH=129 \
 	WIDTH=10,DEPTH=1024 WIDTH=64,DEPTH=100 \
+	ROW_ONE_HOT=1,WIDTH=110,DEPTH=1024 ROW_ONE_HOT=1,WIDTH=128,DEPTH=129 \
 	SINGLE_PORT=1,WIDTH=16,DEPTH=32 SINGLE_PORT=1,WIDTH=256,DEPTH=128 \
 	SINGLE_PORT=1,WIDTH=39,DEPTH=4096 SINGLE_PORT=1,WIDTH=512,DEPTH=32
