@@ -102,6 +102,7 @@ module nd_cq_func_fv (
       .tags_rec_ready     (tags_rec_ready),
       .tags_rec_replay    (tags_rec_replay),
       .tags_rec_due       (1'b0),
+      .tags_rec_late      (1'b0),
       .tags_rec_tag       (tags_rec_tag),
       .tags_rec_sqid      ({7'd0, rec_sqid[tags_rec_tag]}),
       .tags_rec_cqid      ({7'd0, rec_cqid[tags_rec_tag]}),

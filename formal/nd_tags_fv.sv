@@ -323,6 +323,7 @@ module nd_tags_fv (
       .tags_rec_ready       (any_rec_ready),
       .tags_rec_replay      (tags_rec_replay),
       .tags_rec_due         (),
+      .tags_rec_late        (),
       .tags_rec_tag         (tags_rec_tag),
       .tags_rec_sqid        (),
       .tags_rec_cqid        (),

@@ -16,6 +16,7 @@ module nd_cq (
     tags_rec_ready,
     tags_rec_replay,
     tags_rec_due,
+    tags_rec_late,
     tags_rec_tag,
     tags_rec_sqid,
     tags_rec_cqid,
@@ -125,6 +126,7 @@ module nd_cq (
   output wire tags_rec_ready;
   input wire tags_rec_replay;
   input wire tags_rec_due;
+  input wire tags_rec_late;
   input wire [TAG_W-1:0] tags_rec_tag;
   input wire [QID_W-1:0] tags_rec_sqid;
   input wire [QID_W-1:0] tags_rec_cqid;
@@ -488,11 +490,13 @@ module nd_cq (
   end
 
   // Slack of the Reads. A record that nd_tags marks due came straight from the
-  // last data write response of a Read, and its CQE address may lose one
-  // cycle against its bound. It is late once it has lost that cycle: held
-  // at the port of nd_tags, passed through the skid, or held in a stage. A
-  // stage tells a held record from the flop of its first cycle, so the late
-  // bits load with the stage registers and the AW ready reaches no other pin.
+  // last data write response of a Read, or from the release of its list wait,
+  // and its CQE address may lose one cycle against its bound. It is late once
+  // it has lost that cycle: at the read port of nd_tags (tags_rec_late),
+  // held at its port, passed through the skid, or held in a stage. A stage
+  // tells a held record from the flop of its first cycle, so the late bits
+  // load with the stage registers and the AW ready reaches no other pin. A
+  // due record in the skid is late already, so the skid keeps no late flag.
   reg  cq_rec_held_q;
   reg  cq_skid_due;
   reg  cq_due_c0;
@@ -539,7 +543,7 @@ module nd_cq (
 
       if (cq_load_c0) begin
         cq_due_c0  <= cq_skid_valid ? cq_skid_due : tags_rec_due;
-        cq_late_c0 <= cq_skid_valid || cq_rec_held_q;
+        cq_late_c0 <= cq_skid_valid || cq_rec_held_q || tags_rec_late;
       end else begin
         cq_late_c0 <= cq_lost_c0;
       end

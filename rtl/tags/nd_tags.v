@@ -118,6 +118,7 @@ module nd_tags (
     tags_rec_ready,
     tags_rec_replay,
     tags_rec_due,
+    tags_rec_late,
     tags_rec_tag,
     tags_rec_sqid,
     tags_rec_local_sqid,
@@ -262,6 +263,7 @@ module nd_tags (
   input wire tags_rec_ready;
   output wire tags_rec_replay;
   output wire tags_rec_due;
+  output wire tags_rec_late;
   output wire [TAG_W-1:0] tags_rec_tag;
   output wire [QID_W-1:0] tags_rec_sqid;
   output wire [QID_W-1:0] tags_rec_local_sqid;
@@ -479,6 +481,7 @@ module nd_tags (
       .tags_rec_ready       (tags_rec_ready),
       .tags_rec_replay      (tags_rec_replay),
       .tags_rec_due         (tags_rec_due),
+      .tags_rec_late        (tags_rec_late),
       .tags_rec_tag         (tags_rec_tag),
       .tags_rec_sqid        (tags_rec_sqid),
       .tags_rec_local_sqid  (tags_rec_local_sqid),

@@ -4,8 +4,9 @@
 // the table in that cycle. Tags that do not take it wait in the pending vector
 // for the round-robin pick. A tag that finishes while its list read waits on
 // the host port goes to the list wait register instead, and takes the read
-// once the host has accepted that list read. The error and abort flags of
-// every read candidate are looked up here for nd_tags_record.
+// once the host has accepted that list read, marked due, and late once it has
+// lost two cycles at the read port. The error and abort flags of every read
+// candidate are looked up here for nd_tags_record.
 
 module nd_tags_finish (
     clk,
@@ -55,8 +56,10 @@ module nd_tags_finish (
     fast_found,
     fast_tag,
     fast_data,
+    fast_late,
     pick_found,
     pick_tag,
+    pick_late,
     code_pick,
     code_fast,
     tags_abort_vec,
@@ -133,8 +136,10 @@ module nd_tags_finish (
   output wire fast_found;
   output wire [TAG_W-1:0] fast_tag;
   output wire fast_data;
+  output wire fast_late;
   output wire pick_found;
   output wire [TAG_W-1:0] pick_tag;
+  output wire pick_late;
   output wire [CODE_W-1:0] code_pick;
   output wire [CODE_W-1:0] code_fast;
   output wire [NUM_TAGS-1:0] tags_abort_vec;
@@ -328,20 +333,29 @@ module nd_tags_finish (
   wire tags_finish_wdma = tags_ends_wdma && tags_wdma_quiet && !tags_list_wdma;
   wire tags_finish_post = tags_ends_post && tags_post_quiet && !tags_list_post;
 
-  // List wait register. It holds one tag, because only one list read can wait
-  // on the host port. A tag still waiting there when the next one comes in has
-  // been released and goes to the pending vector a cycle later.
+  // List wait register, two entries served oldest first. Only one list read
+  // waits on the host port at a time, so the first entry has been released
+  // whenever the second is in use, and only the first asks for the read port.
+  // Each entry counts the cycles it has lost there since its release.
   reg tags_list_wait_valid_q;
   reg [TAG_W-1:0] tags_list_wait_tag_q;
   reg [CODE_W-1:0] tags_list_wait_code_q;
+  reg [1:0] tags_list_wait_lost_q;
+  reg tags_list_second_valid_q;
+  reg [TAG_W-1:0] tags_list_second_tag_q;
+  reg [CODE_W-1:0] tags_list_second_code_q;
+  reg [1:0] tags_list_second_lost_q;
   reg tags_list_push_q;
   reg [TAG_W-1:0] tags_list_push_tag_q;
-  reg tags_list_was_free_q;
+  reg tags_list_mark_valid_q;
+  reg [TAG_W-1:0] tags_list_mark_tag_q;
 
   wire tags_list_wait_in = (tags_ends_be && tags_list_be) || (tags_ends_rdma && tags_list_rdma) ||
       (tags_ends_wdma && tags_list_wdma) || (tags_ends_post && tags_list_post);
   wire tags_list_wait_free = tags_list_wait_valid_q &&
       !(ev_list_valid && ev_list_tag == tags_list_wait_tag_q);
+  wire tags_list_second_free = tags_list_second_valid_q &&
+      !(ev_list_valid && ev_list_tag == tags_list_second_tag_q);
 
   // A data write response comes first among the finishes, and ahead of the
   // pending pick too, because the CQE of a Read has one spare cycle after that
@@ -355,11 +369,15 @@ module nd_tags_finish (
       tags_finish_rdma ? ev_rdma_tag : ev_post_tag;
   wire tags_list_wait_take = fast_take && !tags_finish_wdma && tags_list_wait_free;
 
-  // A released tag read in the first cycle after the host took its list read
-  // is as due as a Read on its data response, since its CQE bound counts from
-  // that cycle.
-  wire tags_list_first_free = tags_list_wait_free && !tags_list_was_free_q;
-  wire tags_list_push = tags_list_wait_in && tags_list_wait_valid_q && !tags_list_wait_take;
+  // The CQE bound of a released tag counts from its first free cycle, so its
+  // record leaves due, and late once it has lost two cycles here, because its
+  // CQE address then has no cycle left to give in the write multiplexer.
+  wire tags_list_late = tags_list_wait_free && tags_list_wait_lost_q[1];
+
+  // A third tag can come in only after the first entry has lost two cycles.
+  // The second entry then goes to the pending vector a cycle later and is
+  // marked late when the pick takes it.
+  wire tags_list_push = tags_list_wait_in && tags_list_second_valid_q && !tags_list_wait_take;
 
   // The fast tag is cleared from the pending vector through the event decoders,
   // to keep a decoder off the end of the finish path.
@@ -425,31 +443,68 @@ module nd_tags_finish (
   wire [CODE_W-1:0] tags_code_list = tags_list_wdma ? tags_code_wdma :
       tags_list_be ? tags_code_be : tags_list_rdma ? tags_code_rdma : tags_code_post;
 
+  // lost cycles, held at 2
+  function [1:0] lost_inc;
+    input [1:0] lost;
+    input free;
+    begin
+      lost_inc = free ? {lost[1] || lost[0], !lost[1] && !lost[0]} : lost;
+    end
+  endfunction
+
+  // The first entry loads from the second, or from the tag coming in when the
+  // second is empty, so its data select is a flop and the late take is only
+  // an enable.
+  wire tags_list_wait_load = tags_list_wait_take || !tags_list_wait_valid_q;
+  wire [1:0] tags_list_held_lost = lost_inc(tags_list_wait_lost_q, tags_list_wait_free);
+  wire [1:0] tags_list_second_lost = lost_inc(tags_list_second_lost_q, tags_list_second_free);
+  wire [1:0] tags_list_wait_lost_next = tags_list_wait_take ?
+      (tags_list_second_valid_q ? tags_list_second_lost : 2'd0) :
+      (tags_list_wait_valid_q ? tags_list_held_lost : 2'd0);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tags_list_wait_valid_q <= 1'b0;
-      tags_list_push_q <= 1'b0;
-      tags_list_was_free_q <= 1'b0;
+      tags_list_wait_valid_q   <= 1'b0;
+      tags_list_wait_lost_q    <= 2'd0;
+      tags_list_second_valid_q <= 1'b0;
+      tags_list_second_lost_q  <= 2'd0;
+      tags_list_push_q         <= 1'b0;
     end else if (ctl_clear) begin
-      tags_list_wait_valid_q <= 1'b0;
-      tags_list_push_q <= 1'b0;
-      tags_list_was_free_q <= 1'b0;
+      tags_list_wait_valid_q   <= 1'b0;
+      tags_list_wait_lost_q    <= 2'd0;
+      tags_list_second_valid_q <= 1'b0;
+      tags_list_second_lost_q  <= 2'd0;
+      tags_list_push_q         <= 1'b0;
     end else begin
       tags_list_push_q <= tags_list_push;
-      tags_list_was_free_q <= tags_list_wait_free && !tags_list_wait_in;
+      tags_list_wait_lost_q <= tags_list_wait_lost_next;
+
+      if (tags_list_wait_take) begin
+        tags_list_wait_valid_q   <= tags_list_second_valid_q || tags_list_wait_in;
+        tags_list_second_valid_q <= tags_list_second_valid_q && tags_list_wait_in;
+      end else begin
+        tags_list_wait_valid_q <= tags_list_wait_valid_q || tags_list_wait_in;
+        tags_list_second_valid_q <= tags_list_second_valid_q ||
+            (tags_list_wait_valid_q && tags_list_wait_in);
+      end
+
       if (tags_list_wait_in) begin
-        tags_list_wait_valid_q <= 1'b1;
-      end else if (tags_list_wait_take) begin
-        tags_list_wait_valid_q <= 1'b0;
+        tags_list_second_lost_q <= 2'd0;
+      end else begin
+        tags_list_second_lost_q <= tags_list_second_lost;
       end
     end
   end
 
   always @(posedge clk) begin
-    tags_list_push_tag_q <= tags_list_wait_tag_q;
+    tags_list_push_tag_q <= tags_list_second_tag_q;
+    if (tags_list_wait_load) begin
+      tags_list_wait_tag_q  <= tags_list_second_valid_q ? tags_list_second_tag_q : ev_list_tag;
+      tags_list_wait_code_q <= tags_list_second_valid_q ? tags_list_second_code_q : tags_code_list;
+    end
     if (tags_list_wait_in) begin
-      tags_list_wait_tag_q  <= ev_list_tag;
-      tags_list_wait_code_q <= tags_code_list;
+      tags_list_second_tag_q  <= ev_list_tag;
+      tags_list_second_code_q <= tags_code_list;
     end
   end
 
@@ -496,6 +551,31 @@ module nd_tags_finish (
   wire [NUM_TAGS-1:0] tags_pend_kept = (tags_join_pend_q | (tags_finish & ~tags_list_dec)) &
       ~tags_take_dec & tags_keep;
   wire [NUM_TAGS-1:0] tags_pend_next = tags_pend_kept | tags_requeue_dec;
+
+  // The list tag pushed out of the wait register is found by its group and
+  // one-hot bit, as the pick clears it. A later push takes the mark over.
+  wire [31:0] tags_mark_wide = {{(32 - TAG_W) {1'b0}}, tags_list_mark_tag_q};
+  wire tags_pick_late = tags_list_mark_valid_q &&
+      ((tags_pick_wide >> PICK_BIT_W) == (tags_mark_wide >> PICK_BIT_W)) &&
+      tags_pick_onehot[tags_list_mark_tag_q[PICK_BIT_W-1:0]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_list_mark_valid_q <= 1'b0;
+    end else if (ctl_clear) begin
+      tags_list_mark_valid_q <= 1'b0;
+    end else if (tags_list_push_q) begin
+      tags_list_mark_valid_q <= 1'b1;
+    end else if (pick_take && tags_pick_late) begin
+      tags_list_mark_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tags_list_push_q) begin
+      tags_list_mark_tag_q <= tags_list_push_tag_q;
+    end
+  end
 
   // A pending tag has finished in an earlier cycle, so its flags are final in
   // the flops.
@@ -557,9 +637,11 @@ module nd_tags_finish (
   assign wdma_err_write = tags_wdma_err_write;
   assign fast_found = tags_fast_found;
   assign fast_tag = tags_fast_tag;
-  assign fast_data = tags_finish_wdma || tags_list_first_free;
+  assign fast_data = tags_finish_wdma || tags_list_wait_free;
+  assign fast_late = !tags_finish_wdma && tags_list_late;
   assign pick_found = tags_pick_found && !tags_fast_first;
   assign pick_tag = tags_pick_tag;
+  assign pick_late = tags_pick_late;
   assign code_pick = tags_code_pick;
   assign code_fast = tags_code_fast;
 

@@ -57,6 +57,7 @@ module nd_tags_join (
     tags_rec_ready,
     tags_rec_replay,
     tags_rec_due,
+    tags_rec_late,
     tags_rec_tag,
     tags_rec_sqid,
     tags_rec_local_sqid,
@@ -135,6 +136,7 @@ module nd_tags_join (
   input wire tags_rec_ready;
   output wire tags_rec_replay;
   output wire tags_rec_due;
+  output wire tags_rec_late;
   output wire [TAG_W-1:0] tags_rec_tag;
   output wire [QID_W-1:0] tags_rec_sqid;
   output wire [QID_W-1:0] tags_rec_local_sqid;
@@ -189,6 +191,8 @@ module nd_tags_join (
   wire tags_fast_found;
   wire [TAG_W-1:0] tags_fast_tag;
   wire tags_fast_data;
+  wire tags_fast_late;
+  wire tags_pick_late;
   wire tags_pick_found;
   wire [TAG_W-1:0] tags_pick_tag;
   wire [CODE_W-1:0] tags_code_pick;
@@ -309,8 +313,10 @@ module nd_tags_join (
       .fast_found    (tags_fast_found),
       .fast_tag      (tags_fast_tag),
       .fast_data     (tags_fast_data),
+      .fast_late     (tags_fast_late),
       .pick_found    (tags_pick_found),
       .pick_tag      (tags_pick_tag),
+      .pick_late     (tags_pick_late),
       .code_pick     (tags_code_pick),
       .code_fast     (tags_code_fast),
       .tags_abort_vec(tags_abort_vec),
@@ -354,8 +360,10 @@ module nd_tags_join (
       .fast_found         (tags_fast_found),
       .fast_tag           (tags_fast_tag),
       .fast_data          (tags_fast_data),
+      .fast_late          (tags_fast_late),
       .pick_found         (tags_pick_found),
       .pick_tag           (tags_pick_tag),
+      .pick_late          (tags_pick_late),
       .code_pick          (tags_code_pick),
       .code_fast          (tags_code_fast),
       .pick_take          (tags_pick_take),
@@ -366,6 +374,7 @@ module nd_tags_join (
       .tags_rec_ready     (tags_rec_ready),
       .tags_rec_replay    (tags_rec_replay),
       .tags_rec_due       (tags_rec_due),
+      .tags_rec_late      (tags_rec_late),
       .tags_rec_tag       (tags_rec_tag),
       .tags_rec_sqid      (tags_rec_sqid),
       .tags_rec_local_sqid(tags_rec_local_sqid),

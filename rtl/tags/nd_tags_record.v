@@ -35,8 +35,10 @@ module nd_tags_record (
     fast_found,
     fast_tag,
     fast_data,
+    fast_late,
     pick_found,
     pick_tag,
+    pick_late,
     code_pick,
     code_fast,
     pick_take,
@@ -47,6 +49,7 @@ module nd_tags_record (
     tags_rec_ready,
     tags_rec_replay,
     tags_rec_due,
+    tags_rec_late,
     tags_rec_tag,
     tags_rec_sqid,
     tags_rec_local_sqid,
@@ -129,8 +132,10 @@ module nd_tags_record (
   input wire fast_found;
   input wire [TAG_W-1:0] fast_tag;
   input wire fast_data;
+  input wire fast_late;
   input wire pick_found;
   input wire [TAG_W-1:0] pick_tag;
+  input wire pick_late;
   input wire [CODE_W-1:0] code_pick;
   input wire [CODE_W-1:0] code_fast;
   output wire pick_take;
@@ -141,6 +146,7 @@ module nd_tags_record (
   input wire tags_rec_ready;
   output wire tags_rec_replay;
   output wire tags_rec_due;
+  output wire tags_rec_late;
   output wire [TAG_W-1:0] tags_rec_tag;
   output wire [QID_W-1:0] tags_rec_sqid;
   output wire [QID_W-1:0] tags_rec_local_sqid;
@@ -187,6 +193,7 @@ module nd_tags_record (
   reg tags_rec_valid_q;
   reg tags_rec_replay_q;
   reg tags_rec_due_q;
+  reg tags_rec_late_q;
   reg tags_rec_first_q;
   reg [TAG_W-1:0] tags_rec_tag_q;
   reg [CODE_W-1:0] tags_rec_code_q;
@@ -311,13 +318,15 @@ module nd_tags_record (
   );
 
   // Record register. A record read at once on the data write response that
-  // finished its tag is marked due, because its CQE address then has a bound
-  // from that response.
+  // finished its tag, or released from its list wait, is marked due, because
+  // its CQE address then has a bound from that response or release. A
+  // released record that has lost two cycles on the way is also late.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tags_rec_valid_q  <= 1'b0;
       tags_rec_replay_q <= 1'b0;
       tags_rec_due_q    <= 1'b0;
+      tags_rec_late_q   <= 1'b0;
       tags_rec_first_q  <= 1'b0;
       tags_rec_tag_q    <= {TAG_W{1'b0}};
     end else if (ctl_clear) begin
@@ -326,7 +335,8 @@ module nd_tags_record (
     end else if (tags_read_final) begin
       tags_rec_valid_q  <= 1'b1;
       tags_rec_replay_q <= tags_rpl_take;
-      tags_rec_due_q    <= tags_fast_take && fast_data;
+      tags_rec_due_q    <= (tags_fast_take && fast_data) || (tags_pick_take && pick_late);
+      tags_rec_late_q   <= (tags_fast_take && fast_late) || (tags_pick_take && pick_late);
       tags_rec_first_q  <= 1'b1;
       tags_rec_tag_q    <= tags_read_tag;
     end else begin
@@ -421,6 +431,7 @@ module nd_tags_record (
   assign tags_rec_valid = tags_rec_valid_q;
   assign tags_rec_replay = tags_rec_replay_q;
   assign tags_rec_due = tags_rec_due_q;
+  assign tags_rec_late = tags_rec_late_q;
   assign tags_rec_tag = tags_rec_tag_q;
   assign tags_rec_sqid = tags_ra_rd_data[RA_SQID_LSB+:QID_W];
   assign tags_rec_cqid = tags_ra_rd_data[RA_CQID_LSB+:QID_W];

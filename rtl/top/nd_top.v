@@ -501,6 +501,7 @@ module nd_top (
   wire tags_rec_ready;
   wire tags_rec_replay;
   wire tags_rec_due;
+  wire tags_rec_late;
   wire [TAG_W-1:0] tags_rec_tag;
   wire [QID_W-1:0] tags_rec_sqid;
   wire [QID_W-1:0] tags_rec_cqid;
@@ -1356,6 +1357,7 @@ module nd_top (
       .tags_rec_ready         (tags_rec_ready),
       .tags_rec_replay        (tags_rec_replay),
       .tags_rec_due           (tags_rec_due),
+      .tags_rec_late          (tags_rec_late),
       .tags_rec_tag           (tags_rec_tag),
       .tags_rec_sqid          (tags_rec_sqid),
       .tags_rec_cqid          (tags_rec_cqid),
@@ -1585,6 +1587,7 @@ module nd_top (
       .tags_rec_ready     (tags_rec_ready),
       .tags_rec_replay    (tags_rec_replay),
       .tags_rec_due       (tags_rec_due),
+      .tags_rec_late      (tags_rec_late),
       .tags_rec_tag       (tags_rec_tag),
       .tags_rec_sqid      (tags_rec_sqid),
       .tags_rec_cqid      (tags_rec_cqid),
