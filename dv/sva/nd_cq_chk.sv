@@ -15,6 +15,8 @@ module nd_cq_chk #(
     input logic tags_rec_valid,
     input logic tags_rec_ready,
     input logic tags_rec_replay,
+    input logic tags_rec_due,
+    input logic tags_rec_late,
     input logic [$clog2(NUM_TAGS)-1:0] tags_rec_tag,
     input logic [7:0] tags_rec_cqid,
     input logic cq_rpl_valid,
@@ -79,14 +81,20 @@ module nd_cq_chk #(
 
   // handshakes
   nd_hs_chk #(
-      .WIDTH(1 + TAG_W + 8)
+      .WIDTH(3 + TAG_W + 8)
   ) u_rec_hs (
       .clk  (clk),
       .rst_n(rst_n),
       .valid(tags_rec_valid),
       .ready(tags_rec_ready),
-      .data ({tags_rec_replay, tags_rec_tag, tags_rec_cqid})
+      .data ({tags_rec_late, tags_rec_due, tags_rec_replay, tags_rec_tag, tags_rec_cqid})
   );
+
+  // a record marked late by nd_tags is due as well
+  rec_late_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tags_rec_valid && tags_rec_late |-> tags_rec_due)
+  else $error("%m: record of tag %0d late but not due", tags_rec_tag);
 
   nd_hs_chk #(
       .WIDTH(TAG_W)

@@ -597,6 +597,8 @@ module nd_tags_join_chk #(
     input logic ctl_clear,
     input logic tags_rec_valid_q,
     input logic tags_rec_replay_q,
+    input logic tags_rec_due_q,
+    input logic tags_rec_late_q,
     input logic [$clog2(NUM_TAGS)-1:0] tags_rec_tag_q,
     input logic [2:0] tags_rec_code_q,
     input logic [NUM_TAGS-1:0] tags_join_err_q,
@@ -612,7 +614,11 @@ module nd_tags_join_chk #(
     input logic [$clog2(NUM_TAGS)-1:0] list_tag,
     input logic list_wait_valid,
     input logic list_wait_free,
-    input logic list_wait_in
+    input logic list_wait_in,
+    input logic [1:0] list_wait_lost,
+    input logic list_second_valid,
+    input logic list_second_free,
+    input logic list_push
 );
 
   logic live_err;
@@ -652,12 +658,31 @@ module nd_tags_join_chk #(
     tags_read_en |-> !(list_valid && list_tag == tags_read_tag))
   else $error("%m: completion read of tag %0d while its list read waits on AR", tags_read_tag);
 
-  // one list read waits on AR at a time, so the tag in the list wait register
-  // has been released when the next one comes in
+  // One list read waits on AR at a time, so every tag in the list wait
+  // register has been released when the next one comes in, and the second
+  // entry is used only behind a released first one.
   list_wait_one :
   assert property (@(posedge clk) disable iff (!rst_n)
     list_wait_in && list_wait_valid |-> list_wait_free)
   else $error("%m: list wait register taken while its tag still waits");
+
+  list_second_behind :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+    list_second_valid |-> list_wait_free && (!list_wait_in || list_second_free))
+  else $error("%m: second list wait entry in use while the first or itself still waits");
+
+  // A third tag needs two more list reads taken by the host after the first
+  // entry was released, and the first entry loses the cycle of each, so it
+  // has lost two cycles at the read port once the push is done.
+  list_push_late :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) list_push |=> list_wait_lost[1])
+  else $error("%m: list wait entry pushed out before the first entry lost two cycles");
+
+  record_late_due :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+    tags_rec_valid_q && (tags_rec_late_q || tags_rec_replay_q) |->
+        tags_rec_due_q == !tags_rec_replay_q)
+  else $error("%m: record of tag %0d late but not due, or a replay marked", tags_rec_tag_q);
 
 endmodule
 
@@ -904,6 +929,8 @@ bind nd_tags_join nd_tags_join_chk #(
     .ctl_clear            (ctl_clear),
     .tags_rec_valid_q     (u_record.tags_rec_valid_q),
     .tags_rec_replay_q    (u_record.tags_rec_replay_q),
+    .tags_rec_due_q       (u_record.tags_rec_due_q),
+    .tags_rec_late_q      (u_record.tags_rec_late_q),
     .tags_rec_tag_q       (u_record.tags_rec_tag_q),
     .tags_rec_code_q      (u_record.tags_rec_code_q),
     .tags_join_err_q      (u_finish.tags_join_err_q),
@@ -919,7 +946,11 @@ bind nd_tags_join nd_tags_join_chk #(
     .list_tag             (u_event.tags_ev_list_tag_q),
     .list_wait_valid      (u_finish.tags_list_wait_valid_q),
     .list_wait_free       (u_finish.tags_list_wait_free),
-    .list_wait_in         (u_finish.tags_list_wait_in)
+    .list_wait_in         (u_finish.tags_list_wait_in),
+    .list_wait_lost       (u_finish.tags_list_wait_lost_q),
+    .list_second_valid    (u_finish.tags_list_second_valid_q),
+    .list_second_free     (u_finish.tags_list_second_free),
+    .list_push            (u_finish.tags_list_push)
 );
 
 bind nd_tags_hold nd_tags_hold_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_tags_hold_chk (.*);

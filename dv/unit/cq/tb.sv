@@ -36,6 +36,7 @@ module tb;
   logic tags_rec_ready;
   logic tags_rec_replay;
   logic tags_rec_due;
+  logic tags_rec_late;
   logic [TAG_W-1:0] tags_rec_tag;
   logic [QID_W-1:0] tags_rec_sqid;
   logic [QID_W-1:0] tags_rec_cqid;
@@ -154,9 +155,13 @@ module tb;
   // before nd_tags first shows it. Its CQE address may show up to 5 cycles
   // after that showing, one later than the idle pipeline.
   logic t_due[NUM_TAGS];
+  // A due record that nd_tags also marks late has lost its spare cycle
+  // already, so its CQE address goes with the late hint from its first cycle.
+  logic t_late[NUM_TAGS];
   int t_shown[NUM_TAGS];
   int due_checks;
   int late_checks;
+  int marked_checks;
   logic t_reaped[NUM_TAGS];
   int t_gen[NUM_TAGS];
   int fresh_q[$];
@@ -212,6 +217,7 @@ module tb;
   int db_pct;
   logic withhold[NUM_Q];
   int due_pct;
+  int late_pct;
   logic check_latency;
 
   // Function stop: the stop bits of the last three cycles, whether the CQE
@@ -457,7 +463,15 @@ module tb;
         if (t_due[tag]) begin
           due_checks++;
           if (!cq_aw_due) fail($sformatf("tag %0d: due record on AW without the due hint", tag));
-          if (cycle > t_shown[tag] + 4) begin
+          if (t_late[tag]) begin
+            marked_checks++;
+            if (!cq_aw_late)
+              fail($sformatf(
+                   "tag %0d: CQE address of a record marked late without the late hint, %0d cycles after the record",
+                   tag,
+                   cycle - t_shown[tag]
+                   ));
+          end else if (cycle > t_shown[tag] + 4) begin
             late_checks++;
             if (!cq_aw_late)
               fail($sformatf(
@@ -649,6 +663,7 @@ module tb;
     t_dw0[tag] = $urandom;
     t_dw1[tag] = $urandom;
     t_due[tag] = chance(due_pct);
+    t_late[tag] = t_due[tag] && chance(late_pct);
     fresh_q.push_back(tag);
     generated++;
   endtask
@@ -675,6 +690,7 @@ module tb;
         if (rpl_q.size() > 0 && rpl_due[0] <= cycle) begin
           p_tag = rpl_q.pop_front();
           t_due[p_tag] = 1'b0;
+          t_late[p_tag] = 1'b0;
           void'(rpl_due.pop_front());
           p_replay = 1'b1;
           p_valid  = 1'b1;
@@ -688,6 +704,7 @@ module tb;
       tags_rec_valid = p_valid;
       tags_rec_replay = p_valid ? p_replay : 1'($urandom);
       tags_rec_due = p_valid ? !p_replay && t_due[p_tag] : 1'($urandom);
+      tags_rec_late = p_valid ? !p_replay && t_late[p_tag] : 1'($urandom);
       tags_rec_tag = p_valid ? TAG_W'(p_tag) : TAG_W'($urandom);
       tags_rec_sqid = p_valid ? QID_W'(t_sqid[p_tag]) : QID_W'($urandom);
       tags_rec_cqid = p_valid ? QID_W'(t_cqid[p_tag]) : QID_W'($urandom);
@@ -792,8 +809,10 @@ module tb;
       t_state[t]  = T_FREE;
       t_reaped[t] = 1'b1;
       t_due[t]    = 1'b0;
+      t_late[t]   = 1'b0;
     end
-    due_pct = 50;
+    due_pct  = 50;
+    late_pct = 30;
     for (int q = 0; q < NUM_Q; q++) begin
       cfg_size[q] = QPTR_W'(sizes[q] - 1);
       cfg_ien[q] = 1'($urandom);
@@ -1210,6 +1229,7 @@ module tb;
     busy_checks = 0;
     due_checks = 0;
     late_checks = 0;
+    marked_checks = 0;
     phase_latency();
     phase_w_stall();
     phase_burst();
@@ -1237,8 +1257,10 @@ module tb;
     end
     $display("busy: %0d function busy checks", busy_checks);
     phase_latency();
-    $display("slack: %0d due records on AW, %0d of them late", due_checks, late_checks);
-    if (due_checks == 0 || late_checks == 0) fail("slack: no due record, or none late, on AW");
+    $display("slack: %0d due records on AW, %0d of them late, %0d marked late by nd_tags",
+             due_checks, late_checks, marked_checks);
+    if (due_checks == 0 || late_checks == 0 || marked_checks == 0)
+      fail("slack: no due record, none late, or none marked late, on AW");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

@@ -160,6 +160,7 @@ module tb;
   logic tags_rec_ready;
   logic tags_rec_replay;
   logic tags_rec_due;
+  logic tags_rec_late;
   logic [TAG_W-1:0] tags_rec_tag;
   logic [QID_W-1:0] tags_rec_sqid;
   logic [QID_W-1:0] tags_rec_cqid;
@@ -303,6 +304,7 @@ module tb;
       .tags_rec_ready         (tags_rec_ready),
       .tags_rec_replay        (tags_rec_replay),
       .tags_rec_due           (tags_rec_due),
+      .tags_rec_late          (tags_rec_late),
       .tags_rec_tag           (tags_rec_tag),
       .tags_rec_sqid          (tags_rec_sqid),
       .tags_rec_cqid          (tags_rec_cqid),
@@ -520,8 +522,12 @@ module tb;
   int list_wdma_at[longint];
   longint list_show_min[int];
   bit list_show_due[int];
+  bit list_show_late[int];
   longint list_show_max[int];
+  bit list_stall_at[longint];
+  bit list_stall = 1'b0;
   int list_dir_checks = 0;
+  int list_dir_expected = 0;
 
   // ---------------------------------------------------------------------
   // functions: attached namespaces, quotas, tag counts and barriers
@@ -1244,16 +1250,20 @@ module tb;
              list_show_min[tag],
              list_show_max[tag]
              ));
-      if (list_show_due.exists(tag) && tags_rec_due !== list_show_due[tag])
+      if (tags_rec_due !== list_show_due[tag] || tags_rec_late !== list_show_late[tag])
         fail($sformatf(
-             "record of tag %0d released from its list wait, due %0b, expected %0b",
+             "record of tag %0d at cycle %0d, due %0b late %0b, expected due %0b late %0b",
              tag,
+             cycle,
              tags_rec_due,
-             list_show_due[tag]
+             tags_rec_late,
+             list_show_due[tag],
+             list_show_late[tag]
              ));
       list_show_min.delete(tag);
       list_show_max.delete(tag);
       list_show_due.delete(tag);
+      list_show_late.delete(tag);
       list_dir_checks++;
     end
   endtask
@@ -1528,13 +1538,14 @@ module tb;
         if (!tags_rec_valid || tags_rec_replay || int'(tags_rec_tag) != cmds[want].tag)
           fail($sformatf(
                "record of Read tag %0d not two cycles after its data response", cmds[want].tag));
-        else if (!tags_rec_due)
-          fail($sformatf("record of Read tag %0d not marked due", cmds[want].tag));
+        else if (!tags_rec_due || tags_rec_late)
+          fail($sformatf("record of Read tag %0d not marked due alone", cmds[want].tag));
       end
       // the Flush leaves from the pending vector and has no bound
       if (order_flush >= 0 && tags_rec_valid && int'(tags_rec_tag) == cmds[order_flush].tag) begin
         order_checks++;
-        if (tags_rec_due) fail($sformatf("record of Flush tag %0d marked due", tags_rec_tag));
+        if (tags_rec_due || tags_rec_late)
+          fail($sformatf("record of Flush tag %0d marked due or late", tags_rec_tag));
       end
       if (fast_expect >= 0) begin
         fast_checks++;
@@ -1556,8 +1567,10 @@ module tb;
       if (tags_rec_valid && !record_shown && !tags_rec_replay && tag_cmd[tags_rec_tag] >= 0)
         if (cmds[tag_cmd[tags_rec_tag]].err) event_expect = tag_cmd[tags_rec_tag];
       if (tags_rec_valid && !record_shown) list_check_record();
-      if (tags_rec_valid && tags_rec_replay && tags_rec_due)
-        fail($sformatf("replay of tag %0d marked due", tags_rec_tag));
+      if (tags_rec_valid && tags_rec_replay && (tags_rec_due || tags_rec_late))
+        fail($sformatf("replay of tag %0d marked due or late", tags_rec_tag));
+      if (tags_rec_valid && tags_rec_late && !tags_rec_due)
+        fail($sformatf("record of tag %0d late but not due", tags_rec_tag));
       record_shown = tags_rec_valid && !tags_rec_ready;
       if (tags_rec_valid && tags_rec_ready) begin
         if (!tags_rec_replay) unrecorded--;
@@ -1708,10 +1721,11 @@ module tb;
     be_cmd_ready <= (be_ready_every != 0) ? ((cycle + 1) % be_ready_every == 0) : chance(
         be_ready_pct
     );
-    tags_rec_ready <= chance(
+    list_stall = list_stall_at.exists(cycle + 1);
+    tags_rec_ready <= (chance(
         rec_ready_pct
     ) && !(meet_id >= 0 && cycle + 1 >= meet_done_cycle && cycle + 1 <= meet_done_cycle + 4) ||
-        (order_flush >= 0 && cycle + 1 >= order_cycle) || list_dir_on;
+        (order_flush >= 0 && cycle + 1 >= order_cycle) || list_dir_on) && !list_stall;
 
     // walker reports, one per cycle. A held Read whose load waits now and is
     // taken next cycle may get its report in that cycle.
@@ -2276,6 +2290,16 @@ module tb;
   // ---------------------------------------------------------------------
   // list reads on the host port at the end of a command
 
+  // cycles in which the record of a command must show, and its hints
+  function automatic void list_expect(input int id, input longint first, input longint last,
+                                      input bit due, input bit late);
+    list_show_min[cmds[id].tag]  = first;
+    list_show_max[cmds[id].tag]  = last;
+    list_show_due[cmds[id].tag]  = due;
+    list_show_late[cmds[id].tag] = late;
+    list_dir_expected++;
+  endfunction
+
   // A Write or Read of one block on an attached namespace of the PF, whose
   // events wait for the directed drivers.
   function automatic int list_command(input int qid, input logic [7:0] opc);
@@ -2315,32 +2339,49 @@ module tb;
 
   // A Write X whose list read is on the host port from the cycle of its last
   // event (mode 0) or from five cycles before it, until the host takes it 20
-  // cycles later, in cycle h. X's record shows two cycles after h when
-  // nothing else is in the way (mode 0). In mode 1 the data response of Read
-  // Y comes in cycle h, and Y goes first. In mode 2 Write W's list read is
-  // taken in cycle h and W's last event comes then as well, so X, released
-  // but beaten by Y, leaves through the pending vector, and W waits for its
-  // own list read until cycle h2.
+  // cycles later, in cycle h. X is released in h + 1 and its record shows a
+  // cycle after its table read, marked due, and late once X has lost two
+  // cycles at the read port. The data responses of Reads Y (cycle h) and Z
+  // (h + 1) take the read port first (modes 1 to 6). Write W's list read is
+  // taken in cycle h, when W's last event comes, and held until h2 (mode 2)
+  // or taken by the host in h + 1 (modes 4 and 5), so W waits in the second
+  // entry and counts its own lost cycles from h + 2. In mode 5 Write V's list
+  // read is taken in h + 1 with V's last event, which pushes W out to the
+  // pending vector. In mode 6 nd_cq holds Y's record at the port in h + 2.
   task automatic list_timing_phase(input int mode);
     int ids[$];
     int x;
     int y;
+    int z;
     int w;
+    int v;
     longint t;
     longint h;
     longint h2;
     bit queued = 1'b0;
+    bit with_y = (mode != 0);
+    bit with_z = (mode >= 3 && mode <= 5);
+    bit with_w = (mode == 2 || mode == 4 || mode == 5);
+    bit with_v = (mode == 5);
     wait_quiet();
     allow_park = 1'b0;
     x = list_command(1, 8'h01);
     ids.push_back(x);
-    if (mode >= 1) begin
+    if (with_y) begin
       y = list_command(2, 8'h02);
       ids.push_back(y);
     end
-    if (mode == 2) begin
+    if (with_w) begin
       w = list_command(3, 8'h01);
       ids.push_back(w);
+    end
+    if (with_z) begin
+      z = list_command(4, 8'h02);
+      ids.push_back(z);
+    end
+    if (with_v) begin
+      v = list_command(5, 8'h01);
+      ids.push_back(v);
     end
     while (!queued) begin
       @(negedge clk);
@@ -2353,32 +2394,54 @@ module tb;
     list_be_at[t-10] = x;
     list_rdma_at[t] = x;
     for (longint c = (mode == 0) ? t : t - 5; c < h; c++) list_plan[c] = cmds[x].tag;
-    if (mode >= 1) begin
+    if (with_y) begin
       list_be_at[t-8] = y;
       list_wdma_at[h] = y;
-      list_show_min[cmds[y].tag] = h + 2;
-      list_show_max[cmds[y].tag] = h + 2;
+      list_expect(y, h + 2, h + 2, 1'b1, 1'b0);
     end
-    if (mode == 2) begin
+    if (with_z) begin
+      list_be_at[t-7]   = z;
+      list_wdma_at[h+1] = z;
+      list_expect(z, h + 3, h + 3, 1'b1, 1'b0);
+    end
+    if (with_w) begin
       list_be_at[t-9] = w;
       list_rdma_at[h] = w;
-      for (longint c = h; c < h2; c++) list_plan[c] = cmds[w].tag;
-      list_show_min[cmds[w].tag] = h2 + 2;
-      list_show_max[cmds[w].tag] = h2 + 2;
+      if (mode == 2) begin
+        for (longint c = h; c < h2; c++) list_plan[c] = cmds[w].tag;
+        list_expect(w, h2 + 2, h2 + 2, 1'b1, 1'b0);
+      end else begin
+        list_plan[h] = cmds[w].tag;
+      end
     end
-    list_show_min[cmds[x].tag] = h + 2 + mode;
-    list_show_due[cmds[x].tag] = (mode == 0);
-    list_show_max[cmds[x].tag] = (mode == 2) ? h + 12 : h + 2 + mode;
+    if (with_v) begin
+      list_be_at[t-6]   = v;
+      list_rdma_at[h+1] = v;
+      for (longint c = h + 1; c < h2; c++) list_plan[c] = cmds[v].tag;
+      list_expect(v, h2 + 2, h2 + 2, 1'b1, 1'b0);
+    end
+    if (mode == 6) list_stall_at[h+2] = 1'b1;
+    case (mode)
+      0: list_expect(x, h + 2, h + 2, 1'b1, 1'b0);
+      1, 2: list_expect(x, h + 3, h + 3, 1'b1, 1'b0);
+      default: list_expect(x, h + 4, h + 4, 1'b1, 1'b1);
+    endcase
+    // W is read in h + 4 after two lost cycles, or from the pending vector
+    if (mode == 4) list_expect(w, h + 5, h + 5, 1'b1, 1'b1);
+    if (mode == 5) list_expect(w, h + 5, h + 7, 1'b1, 1'b1);
     list_dir_on = 1'b1;
     while (cycle < h2 + 10) @(negedge clk);
     list_dir_on = 1'b0;
     foreach (list_show_min[tag]) fail($sformatf("record of tag %0d never showed", tag));
     list_show_min.delete();
     list_show_max.delete();
+    list_show_due.delete();
+    list_show_late.delete();
     list_plan.delete();
     list_be_at.delete();
     list_rdma_at.delete();
     list_wdma_at.delete();
+    list_stall_at.delete();
     foreach (ids[i]) cmds[ids[i]].hold = 1'b0;
     wait_quiet();
     allow_park = 1'b1;
@@ -2958,12 +3021,13 @@ module tb;
 
     // list reads on the host port
     list_random_phase();
-    for (int mode = 0; mode < 3; mode++) list_timing_phase(mode);
+    for (int mode = 0; mode < 7; mode++) list_timing_phase(mode);
     $display(
         "list reads: %0d commands finished with theirs on the host port, %0d records read while one was shown, %0d records timed",
         list_held_finishes, list_record_checks, list_dir_checks);
     if (list_held_finishes == 0) fail("no command finished with its list read on the host port");
-    if (list_dir_checks != 6) fail("records after list reads not all timed");
+    if (list_dir_checks != list_dir_expected || list_dir_expected != 20)
+      fail("records after list reads not all timed");
     reset_phase();
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
