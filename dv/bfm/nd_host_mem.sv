@@ -45,6 +45,7 @@ module nd_host_mem
   int unsigned list_read_jitter = 0;  // up to this many cycles more on each list read
   int unsigned list_line_latency[u64];  // list reads that touch one of these lines
   bit hold_data_b = 0;  // data write responses wait until a test sets their due cycle
+  int priority_b_id = -1;  // a due response of this write ID goes ahead of the other IDs
   int unsigned write_latency = 20;
   int unsigned ar_ready_pct = 100;
   int unsigned aw_ready_pct = 100;
@@ -167,6 +168,7 @@ module nd_host_mem
     if (eligible.size() == 0) return null;
     begin
       int pick = $urandom_range(eligible.size() - 1, 0);
+      foreach (eligible[i]) if (eligible[i].id == priority_b_id) pick = i;
       b_queue.delete(index[pick]);
       return eligible[pick];
     end
