@@ -1530,6 +1530,7 @@ endtask
 `include "nd_tests_listseg.svh"
 `include "nd_tests_msix.svh"
 `include "nd_tests_cqesweep.svh"
+`include "nd_tests_listcqe.svh"
 `include "nd_tests_walkend.svh"
 
 // ---------------------------------------------------------------------
@@ -1628,6 +1629,7 @@ task automatic run_test(string name);
       if (!found) run_listseg_test(name, found);
       if (!found) run_msix_test(name, found);
       if (!found) run_cqesweep_test(name, found);
+      if (!found) run_listcqe_test(name, found);
       if (!found) run_walkend_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end

@@ -485,3 +485,11 @@ cqe_sweep_SEEDS := 1
 # of other tags ending around them
 TOP_TESTS += walk_end_all_tags
 walk_end_all_tags_SEEDS := 1
+
+# CQEs released by the host's acceptance of a list read that waited on AR,
+# meeting two PRP Reads' data responses and two Flush messages
+TOP_TESTS += list_release_meeting
+list_release_meeting_SEEDS := 1
+
+TOP_TESTS += list_release_sweep
+list_release_sweep_SEEDS := 1
