@@ -715,8 +715,8 @@ why there is none) and the test or run that covers it.
        can go ahead of its CQE address. That case is listed in
        dv/known_issues.rst.
      - ``dv/unit/tags`` directed list cases (due in the first cycle, not
-       due behind a data response); the loss to MSI-X addresses not covered
-       by a test
+       due behind a data response); top-level ``list_release_meeting`` and
+       ``list_release_sweep`` (known failures)
    * - R66
      - The rule holds at the AXI port only. The data of a list read accepted
        just before the CQE can return after it.

@@ -298,6 +298,27 @@ cqe_sweep                six pairs, the same Reads on SQs 1 to 3 and
                          that the CQE responses before it call for.
                          The worst figures and the counts over bound
                          are printed
+list_release_meeting     five pairs, a vector for each CQ and
+                         coalescing off, host read latency 8 cycles.
+                         An SGL Read on SQ 1 has its read of the
+                         segment past its transfer held on AR for
+                         about 300 cycles while its data writes get
+                         their responses. The host takes that read in
+                         cycle T and gives the held data responses of
+                         two 512-byte Reads on SQs 2 and 3 in T and
+                         T + 1, and two Flushes on SQs 4 and 5 get
+                         their dones at T - 7 and T - 6. The SGL
+                         Read's CQE address must come by T + 9, the
+                         other two within 8 cycles of their responses
+                         and every MSI-X within its bound (a known
+                         failure)
+list_release_sweep       the same with the two responses in
+                         consecutive cycles from T, T + 1, T + 2 or
+                         T + 3, the Flush dones from T - 17 to T + 5
+                         and host write latencies of 1 and 3 cycles
+                         (184 meetings), every meeting on its planned
+                         cycles. The worst figures and the counts over
+                         bound are printed (a known failure)
 coal_threshold,          coalescing by threshold and timer, on many
 coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset
