@@ -1356,16 +1356,55 @@ h + 7        the CQE write address is on the host port
 ============ ==========================================================
 
 The path from the acceptance to the CQE address has as many registers as the
-path from a data response (see `Latency paths`_), so the bound of 8 cycles
-counted from h + 1 leaves two spare cycles: one for a data response that takes
-the read port in h + 1, and one for an MSI-X address in the write
-multiplexer.
+path from a data response (see `Latency paths`_), and the bound of 8 cycles
+counts from h + 1 (Nanded-NVMe interface specification, section Data
+pointers). A record read in h + 1 has its CQE address on the host port in
+h + 7, and one read in h + 2 in h + 8. A data write response, a replay and
+the final read of a fix take the read port first, though, and no read starts
+while the record shown waits with ``tags_rec_ready`` low. The wait register
+therefore counts the cycles that its tag loses at the read port from h + 1
+on, in two bits that stop at 2. A record read in h + 1 or h + 2 leaves
+due (``tags_rec_due``), like a Read on its data response, so its CQE address
+may still give one cycle to an MSI-X address in the write multiplexer. A
+record read in h + 3 or later leaves due and late (``tags_rec_late``). nd_cq
+loads the late hint into the late flag of C0, so its CQE address goes ahead
+of every MSI-X address that can still wait (see `Host bus`_).
 
-Only one list read can wait on AR, so the wait register holds one tag. When
-the host takes the read and the multiplexer takes the next walker read in the
-same cycle, a second tag can finish while the first is still waiting for the
-read port. The first then goes into the pending vector a cycle later, in the
-way that a fresh record needing a busy fix stage does.
+For example, take Read A whose list read the host takes in cycle h, while
+Reads R1 and R2 get their last data write responses in h and h + 1:
+
+===== ==============================================================
+Cycle What happens
+===== ==============================================================
+h + 1 A is released, and R1 takes the table read
+h + 2 R2 takes the table read, and A has lost two cycles
+h + 3 A takes the table read and leaves due and late
+h + 6 R1's CQE address is in C3, with the late hint of the run
+h + 8 A's CQE address is in C3
+h + 9 A's CQE address is on the host port, at its bound
+===== ==============================================================
+
+The three CQE addresses need the write port in h + 6, h + 7 and h + 8, so an
+MSI-X address that must also go in one of those cycles leaves no order that
+meets every bound. The message goes first, as on any tie, and one of the CQE
+addresses reaches the host a cycle after its bound. Three data write
+responses from h on, or any other three lost cycles, put A's CQE address past
+its bound with no message at all. Both cases are listed limits, like the
+run of four Reads in `Latency paths`_.
+
+Only one list read can wait on AR at a time, but when the host takes it and
+the multiplexer takes the next walker read in the same cycle, a second tag
+can finish while the first is still waiting for the read port. The wait
+register therefore has two entries, served oldest first. The first entry has
+always been released by the time a second tag comes in, so only the first
+asks for the read port, and each entry counts its own lost cycles. A third
+tag can come in only after two more list reads have been taken by the host
+while the first entry waited, so by then the first entry has lost two cycles
+and leaves late. The second entry then goes into the pending vector a cycle
+later, in the way that a fresh record needing a busy fix stage does, and a
+register keeps its tag, so that the pick marks it due and late when it takes
+it. A second push while that register is full takes it over, and the earlier
+tag leaves unmarked.
 
 A tag that finished while no list read of it was on AR never gets one later,
 so the pending pick, fixes and replays need no compare. The walker presents
@@ -2590,11 +2629,16 @@ has fewer. On a tie the MSI-X address goes, so a message at its idle bound,
 which has none to lose, never waits.
 
 nd_cq gives two hints with its address. nd_tags marks a record due when it
-reads it at once on the data write response that finished the tag
-(``tags_rec_due``), because its CQE address then has 8 cycles from that
-response and the idle path takes 7. A due record is late once it has lost
-that cycle anywhere: held at the port of nd_tags, taken into the skid
-buffer, or held in a stage. A CQE address that waits holds back every record
+reads it at once on the data write response that finished the tag, or in
+one of the first two cycles after the host takes the list read that held it
+(``tags_rec_due``). Its CQE address then has one cycle to spare against its
+bound (8 cycles from that response, where the idle path takes 7), or two for
+a released record read in the first of those cycles. A due record is late
+once it has no cycle left to give. nd_tags marks a released record read
+after those two cycles late (``tags_rec_late``, see `List reads on the host
+port`_), and nd_cq marks any due record late that is held at the port of
+nd_tags, taken into the skid buffer, or held in a stage.
+A CQE address that waits holds back every record
 right behind it up to the first empty stage, so ``cq_aw_due`` and
 ``cq_aw_late`` cover that whole run, from C3 back to the skid buffer. The
 CQE address may lose one cycle while a record of the run is due, none once

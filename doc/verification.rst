@@ -1153,14 +1153,25 @@ Testbench and case           Stimulus and what it checks
                              second of two events 2 cycles apart in 4, then
                              200 rounds of random spacing with every event
                              within its class bound
-``cq``, every phase          a random half of the fresh records is due: a due
+``cq``, every phase          a random half of the fresh records is due, and
+                             30% of those are marked late by nd_tags: a due
                              record on AW shows ``cq_aw_due``, and
-                             ``cq_aw_late`` once its address comes later than
-                             4 cycles after nd_tags first showed it, and no
-                             hint shows without a due record in nd_cq
+                             ``cq_aw_late`` from its first cycle if it was
+                             marked late and otherwise once its address comes
+                             later than 4 cycles after nd_tags first showed
+                             it, and no hint shows without a due record in
+                             nd_cq
 ``tags``, order phase        the records of two Reads read on their data
-                             responses are due, the Flush record taken from
-                             the pending vector is not, and no replay is
+                             responses are due and not late, the Flush record
+                             taken from the pending vector is neither, and no
+                             replay is
+``tags``, list timing phase  a Write's list read held on AR until cycle h,
+                             with data responses of other Reads in h and
+                             h + 1, a record held at the port, a second list
+                             wait and a third one that pushes the second out:
+                             each released record shows in its expected cycle,
+                             due, and late if it lost two cycles or more at
+                             the read port and not otherwise
 ============================ ==================================================
 
 The meetings case fails on the multiplexer of the earlier rule (9 of the
