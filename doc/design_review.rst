@@ -35,7 +35,9 @@ weighted round robin with few SQs per class and the end of a walk were
 reviewed the same way before their RTL was written, which gave R47 to R59.
 The turn order inside a VF, the CQE held behind a list read on AR and the
 deadline rule between CQE and MSI-X addresses were reviewed the same way
-before their RTL was written, which gave R60 to R69.
+before their RTL was written, which gave R60 to R69. The marking of a CQE
+released by its list read was reviewed the same way before its RTL was
+written, which gave R70 to R72.
 Each row gives the failing case, its severity, the fix now in the design (or
 why there is none) and the test or run that covers it.
 
@@ -709,14 +711,16 @@ why there is none) and the test or run that covers it.
        of other Reads in the cycles after the acceptance delays its CQE past
        8 cycles from the acceptance.
      - low
-     - A released tag read in the first cycle after the acceptance is
-       marked due like a Read on its data response. One that loses that
-       cycle to a data write response is not, and MSI-X addresses with slack
-       can go ahead of its CQE address. That case is listed in
-       dv/known_issues.rst.
-     - ``dv/unit/tags`` directed list cases (due in the first cycle, not
-       due behind a data response); top-level ``list_release_meeting`` and
-       ``list_release_sweep`` (known failures)
+     - The list wait register counts the cycles its released tag loses at
+       the read port. A record read in the first or second cycle after the
+       acceptance leaves due, and one read later leaves due and late
+       (``tags_rec_late``), which nd_cq loads into the late flag of C0, so
+       its CQE address gives no cycle to an MSI-X address that can still
+       wait. The meetings that still miss the bound are R70.
+     - ``dv/unit/tags`` directed list cases (one, two and three lost
+       cycles, a record held at the port); ``dv/unit/cq`` records marked
+       late; top-level ``list_release_meeting`` and ``list_release_sweep``
+       (known failures through R70)
    * - R66
      - The rule holds at the AXI port only. The data of a list read accepted
        just before the CQE can return after it.
@@ -759,6 +763,44 @@ why there is none) and the test or run that covers it.
        CQE address that has a cycle to spare and behind none that is late.
        A late CQE address meeting such a message is the listed limit of RH.
      - ``dv/unit/irq`` slack phase; top-level ``coal_mix``
+   * - R70
+     - Two Reads whose last data write responses come in the cycle the
+       host takes a list read and the next leave the released CQE address
+       and theirs to the write port in the three cycles from 6 to 8 after
+       the acceptance. An MSI-X address that must also go in one of them
+       (a message at its idle bound from a Flush CQE response 3 to 5
+       cycles after the acceptance) leaves no order that meets every
+       bound. Three such responses, or any three cycles lost at the read
+       port, put the released CQE address past its bound with no message.
+     - low
+     - None. The bound of the interface specification (Data pointers)
+       counts from the cycle after the acceptance and stays. The message
+       goes on the tie and one CQE address comes a cycle after its bound.
+       The cases are listed in dv/known_issues.rst.
+     - top-level ``list_release_meeting`` and ``list_release_sweep``
+       (known failures); the case of three responses not covered by a test
+   * - R71
+     - A second tag that finished while its list read was on AR, right
+       after the host took the first tag's list read, pushed the first,
+       already released, into the pending vector unmarked and with its lost
+       cycles forgotten, so a pending Flush of the same group could go
+       first and its CQE address could miss its bound.
+     - medium
+     - The list wait register has two entries served oldest first, each
+       counting its own lost cycles. A third tag can come in only after the
+       first entry has lost two cycles, and it pushes the second entry to
+       the pending vector, where the pick reads it due and late.
+     - ``dv/unit/tags`` list cases of the second entry and of the push;
+       ``list_second_behind`` and ``list_push_late`` in ``nd_tags_join_chk``
+   * - R72
+     - Replays, the final read of a fix and a record held at the port of
+       nd_tags also keep a released tag from the read port, so a count of
+       data write responses alone leaves its record due when it is late.
+     - low
+     - The count runs in every cycle in which the released tag asks for
+       the read and does not get it, whatever the reason.
+     - ``dv/unit/tags`` list case with a record held at the port; replays
+       and fix reads are not directed
    * - S1
      - CC.SHN of a function ran the function's reset drain. A VF with Writes
        in the back end's cache and no command held reached SHST 10b at
