@@ -1171,7 +1171,10 @@ Testbench and case           Stimulus and what it checks
                              wait and a third one that pushes the second out:
                              each released record shows in its expected cycle,
                              due, and late if it lost two cycles or more at
-                             the read port and not otherwise
+                             the read port and not otherwise. The same rule
+                             is checked for every released record of the
+                             random list phase, from the cycle in which the
+                             host model took its list read
 ============================ ==================================================
 
 The meetings case fails on the multiplexer of the earlier rule (9 of the

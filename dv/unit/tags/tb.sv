@@ -525,6 +525,16 @@ module tb;
   bit list_show_late[int];
   longint list_show_max[int];
   bit list_stall_at[longint];
+
+  // Tags that finished with their list read on the host port, until the copy
+  // lets them go, and then the cycle of their release. Their records must
+  // show due, and late once read two cycles or more after the release.
+  bit list_waiting[int];
+  longint list_released[int];
+  int list_mark_checks = 0;
+  int list_late_marks = 0;
+  int list_seconds = 0;
+  int list_pushes = 0;
   bit list_stall = 1'b0;
   int list_dir_checks = 0;
   int list_dir_expected = 0;
@@ -1266,6 +1276,24 @@ module tb;
       list_show_late.delete(tag);
       list_dir_checks++;
     end
+    if (!tags_rec_replay && list_released.exists(tag)) begin
+      int id = tag_cmd[tag];
+      longint lost = cycle - 1 - list_released[tag];
+      if (id >= 0 && !cmds[id].err && cmds[id].abort_code == 0 && !cmds[id].abort_maybe &&
+          cmds[id].abort_seen == 0) begin
+        list_mark_checks++;
+        if (lost >= 2) list_late_marks++;
+        if (tags_rec_due !== 1'b1 || tags_rec_late !== (lost >= 2))
+          fail($sformatf(
+               "record of tag %0d read %0d cycles after its release, due %0b late %0b",
+               tag,
+               lost,
+               tags_rec_due,
+               tags_rec_late
+               ));
+      end
+      list_released.delete(tag);
+    end
   endtask
 
   task automatic check_event();
@@ -1513,6 +1541,15 @@ module tb;
           touched.push_back(id);
         end
       end
+      // The copy names the read of the next cycle's J1, so a tag whose list
+      // read leaves the port now is released in the next cycle.
+      foreach (list_waiting[tag]) begin
+        if (!(rd_list_next_valid && int'(rd_list_next_tag) == tag)) list_released[tag] = cycle + 1;
+      end
+      foreach (list_released[tag]) if (list_waiting.exists(tag)) list_waiting.delete(tag);
+      if (dut.u_join.u_finish.tags_list_wait_in && dut.u_join.u_finish.tags_list_wait_valid_q)
+        list_seconds++;
+      if (dut.u_join.u_finish.tags_list_push) list_pushes++;
       finished_now = 0;
       foreach (touched[i]) begin
         if (cmds[touched[i]].need == 0 && !cmds[touched[i]].finished) begin
@@ -1524,8 +1561,10 @@ module tb;
           finished_now++;
           unrecorded++;
           last_finished = touched[i];
-          if (rd_list_next_valid && int'(rd_list_next_tag) == cmds[touched[i]].tag)
+          if (rd_list_next_valid && int'(rd_list_next_tag) == cmds[touched[i]].tag) begin
             list_held_finishes++;
+            list_waiting[cmds[touched[i]].tag] = 1'b1;
+          end
         end
       end
 
@@ -3028,6 +3067,13 @@ module tb;
     if (list_held_finishes == 0) fail("no command finished with its list read on the host port");
     if (list_dir_checks != list_dir_expected || list_dir_expected != 20)
       fail("records after list reads not all timed");
+    $display(
+        "list reads: %0d released records checked for their marks, %0d of them late, %0d tags behind a waiting one, %0d pushed out",
+        list_mark_checks, list_late_marks, list_seconds, list_pushes);
+    if (list_mark_checks == 0 || list_late_marks == 0 || list_waiting.size() != 0 ||
+        list_released.size() != 0)
+      fail("released records not all checked for their marks, or none late");
+    if (list_seconds == 0 || list_pushes == 0) fail("no second list wait, or no push");
     reset_phase();
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
