@@ -298,6 +298,27 @@ cqe_sweep                six pairs, the same Reads on SQs 1 to 3 and
                          that the CQE responses before it call for.
                          The worst figures and the counts over bound
                          are printed
+list_release_meeting     five pairs, a vector for each CQ and
+                         coalescing off, host read latency 8 cycles.
+                         An SGL Read on SQ 1 has its read of the
+                         segment past its transfer held on AR for
+                         about 300 cycles while its data writes get
+                         their responses. The host takes that read in
+                         cycle T and gives the held data responses of
+                         two 512-byte Reads on SQs 2 and 3 in T and
+                         T + 1, and two Flushes on SQs 4 and 5 get
+                         their dones at T - 7 and T - 6. The SGL
+                         Read's CQE address must come by T + 9, the
+                         other two within 8 cycles of their responses
+                         and every MSI-X within its bound (a known
+                         failure)
+list_release_sweep       the same with the two responses in
+                         consecutive cycles from T, T + 1, T + 2 or
+                         T + 3, the Flush dones from T - 17 to T + 5
+                         and host write latencies of 1 and 3 cycles
+                         (184 meetings), every meeting on its planned
+                         cycles. The worst figures and the counts over
+                         bound are printed (a known failure)
 coal_threshold,          coalescing by threshold and timer, on many
 coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset
@@ -1132,14 +1153,28 @@ Testbench and case           Stimulus and what it checks
                              second of two events 2 cycles apart in 4, then
                              200 rounds of random spacing with every event
                              within its class bound
-``cq``, every phase          a random half of the fresh records is due: a due
+``cq``, every phase          a random half of the fresh records is due, and
+                             30% of those are marked late by nd_tags: a due
                              record on AW shows ``cq_aw_due``, and
-                             ``cq_aw_late`` once its address comes later than
-                             4 cycles after nd_tags first showed it, and no
-                             hint shows without a due record in nd_cq
+                             ``cq_aw_late`` from its first cycle if it was
+                             marked late and otherwise once its address comes
+                             later than 4 cycles after nd_tags first showed
+                             it, and no hint shows without a due record in
+                             nd_cq
 ``tags``, order phase        the records of two Reads read on their data
-                             responses are due, the Flush record taken from
-                             the pending vector is not, and no replay is
+                             responses are due and not late, the Flush record
+                             taken from the pending vector is neither, and no
+                             replay is
+``tags``, list timing phase  a Write's list read held on AR until cycle h,
+                             with data responses of other Reads in h and
+                             h + 1, a record held at the port, a second list
+                             wait and a third one that pushes the second out:
+                             each released record shows in its expected cycle,
+                             due, and late if it lost two cycles or more at
+                             the read port and not otherwise. The same rule
+                             is checked for every released record of the
+                             random list phase, from the cycle in which the
+                             host model took its list read
 ============================ ==================================================
 
 The meetings case fails on the multiplexer of the earlier rule (9 of the
