@@ -257,31 +257,116 @@ module nd_wdma_pack_chk #(
 
 endmodule
 
-// Write side: tracker and response queue within range
-module nd_wdma_wr_chk #(
+// Write tracker: slots follow the pointers, one finish per retire, and a
+// data-less end finishes only after every write of its tag
+module nd_wdma_track_chk #(
     parameter int NUM_TAGS = 1024,
-    localparam int CNT_W = 7
+    localparam int TAG_W = $clog2(NUM_TAGS)
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [CNT_W-1:0] trk_count,
-    input logic [CNT_W-1:0] bq_count,
-    input logic trk_valid,
-    input logic trk_dataless,
-    input logic wdma_bvalid
+    input logic ctl_clear,
+    input logic push,
+    input logic [TAG_W-1:0] push_tag,
+    input logic [6:0] trk_count_q,
+    input logic [63:0] slot_valid_q,
+    input logic [63:0] slot_last_q,
+    input logic [63:0] slot_fin_q,
+    input logic retire,
+    input logic retire_fin,
+    input logic head_last,
+    input logic head_fin,
+    input logic end_valid,
+    input logic [1:0] end_state_q,
+    input logic [TAG_W-1:0] end_tag_q,
+    input logic [5:0] end_slot_q,
+    input logic end_live,
+    input logic end_flag,
+    input logic end_forward,
+    input logic end_attach,
+    input logic end_load,
+    input logic end_take,
+    input logic fin_reg_valid_q,
+    input logic wdma_bvalid,
+    input logic wdma_fin_valid,
+    input logic track_idle
 );
 
   tracker_range :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_count <= 7'd64)
-  else $error("%m: tracker holds %0d entries", trk_count);
+  assert property (@(posedge clk) disable iff (!rst_n) trk_count_q <= 7'd64)
+  else $error("%m: tracker holds %0d entries", trk_count_q);
 
-  responses_within_tracker :
-  assert property (@(posedge clk) disable iff (!rst_n) bq_count <= trk_count)
-  else $error("%m: more waiting responses than tracker entries");
+  slots_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_valid_q) == trk_count_q)
+  else $error("%m: %0d live slots for %0d entries", $countones(slot_valid_q), trk_count_q);
 
   response_has_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) wdma_bvalid |-> trk_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) wdma_bvalid |-> trk_count_q != 7'd0)
   else $error("%m: write response with no tracker entry");
+
+  // a retire reports at most one finish
+  one_finish_per_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> $countones(
+      {head_last, head_fin, end_forward}
+  ) <= 1)
+  else $error("%m: retire carries last %b, flag %b, forward %b", head_last, head_fin, end_forward);
+
+  flag_only_on_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_flag |-> slot_valid_q[end_slot_q] && !slot_last_q[end_slot_q] && !slot_fin_q[end_slot_q])
+  else $error("%m: finish flag set on slot %0d that is dead or already finishes", end_slot_q);
+
+  flag_never_dead :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_fin_q & ~slot_valid_q) == '0)
+  else $error("%m: finish flag on a dead slot");
+
+  forward_is_attach :
+  assert property (@(posedge clk) disable iff (!rst_n) end_forward |-> end_attach && retire)
+  else $error("%m: forwarded finish without its attach");
+
+  // the AW queue head holds the entry and no AW passes it
+  end_held :
+  assert property (@(posedge clk) disable iff (!rst_n) end_state_q != 2'd0 |-> end_valid && !push)
+  else $error("%m: data-less end left the AW queue head, or an AW was pushed past it");
+
+  take_after_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_take |-> end_state_q == 2'd3 && (end_attach != end_load))
+  else $error("%m: data-less end taken outside its check");
+
+  register_not_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) end_load |-> !fin_reg_valid_q || !retire_fin)
+  else $error("%m: finish register loaded while its finish waits");
+
+  // Writes in flight, in host order, kept apart from the RTL. A data-less
+  // end that finishes from the register must find none of its tag.
+  logic [TAG_W-1:0] in_flight[$];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight.delete();
+    end else begin
+      if (retire) void'(in_flight.pop_front());
+      if (push) in_flight.push_back(push_tag);
+    end
+  end
+
+  function automatic bit tag_in_flight(logic [TAG_W-1:0] tag);
+    foreach (in_flight[i]) if (in_flight[i] == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  register_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) end_load |-> !tag_in_flight(end_tag_q))
+  else $error("%m: tag %0d finishes from the register with a write in flight", end_tag_q);
+
+  clear_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |-> track_idle)
+  else $error("%m: ctl_clear while the tracker is busy");
+
+  idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_idle |-> slot_valid_q == '0 && !fin_reg_valid_q && end_state_q == 2'd0 && !wdma_fin_valid)
+  else $error("%m: idle with tracker state left");
 
 endmodule
 
@@ -298,4 +383,4 @@ bind nd_wdma_pack nd_wdma_pack_chk #(
     .BB_DEPTH(BB_DEPTH)
 ) u_nd_wdma_pack_chk (.*);
 
-bind nd_wdma_wr nd_wdma_wr_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_wdma_wr_chk (.*);
+bind nd_wdma_track nd_wdma_track_chk #(.NUM_TAGS(NUM_TAGS)) u_nd_wdma_track_chk (.*);

@@ -1,11 +1,9 @@
 `verilator_config
 
 // SLVERR and DECERR both set bit 1 of the response, bit 0 tells them apart
-lint_off -rule UNUSEDSIGNAL -file "*rtl/wdma/nd_wdma_wr.v" -match "*wdma_bresp*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/wdma/nd_wdma_track.v" -match "*wdma_bresp*"
 
-// The response queue is as deep as the tracker and the W queue gets a read
-// only with room for it, so neither ever refuses an entry
-lint_off -rule UNUSEDSIGNAL -file "*rtl/wdma/nd_wdma_wr.v" -match "*bq_in_ready*"
+// the W queue gets a read only with room for it, so it never refuses an entry
 lint_off -rule UNUSEDSIGNAL -file "*rtl/wdma/nd_wdma_wr.v" -match "*wout_in_ready*"
 
 // back-end tags are narrowed to the tags that exist in this build

@@ -2,7 +2,8 @@
 // are queued as whole beats, and we ask the walker for the bytes of a packet
 // that have already arrived, one segment request at a time. nd_wdma_pack
 // realigns every segment to its host address and assembles bursts that never
-// cross 512 bytes, and nd_wdma_wr issues them and retires the write tracker.
+// cross 512 bytes, and nd_wdma_wr issues them. Its write tracker reports the
+// finish of each command on the B responses of that command's own writes.
 
 module nd_wdma (
     clk,

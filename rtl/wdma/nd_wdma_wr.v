@@ -1,8 +1,9 @@
 // Write side of nd_wdma. Complete bursts wait in the AW queue, and their beats
 // are read from the burst buffer into a short W queue ahead of the AW
-// handshake, so W follows AW without gaps. Every AW, and every data-less last
-// entry, goes into the in-order tracker, which retires against the in-order B
-// responses and reports each command's finish.
+// handshake, so W follows AW without gaps. Every AW goes into the write
+// tracker, which retires against the in-order B responses and reports each
+// command's finish, and a data-less last entry is handed to the tracker from
+// the head of the AW queue.
 
 module nd_wdma_wr (
     clk,
@@ -57,13 +58,10 @@ module nd_wdma_wr (
   localparam [1:0] AW_AHEAD = 2'd2;
   localparam AQ_DEPTH = 8;
   localparam WQ_DEPTH = 8;
-  localparam TRK_DEPTH = 64;
   localparam WOUT_DEPTH = 4;
-  localparam TRK_W = TAG_W + 1 + 1 + 1 + 1 + SC_W;
   localparam WOUT_W = DATA_W + STRB_W + 1;
   localparam AQ_CNT_W = $clog2(AQ_DEPTH + 1);
   localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
-  localparam TRK_CNT_W = $clog2(TRK_DEPTH + 1);
   localparam WOUT_CNT_W = $clog2(WOUT_DEPTH + 1);
   localparam [WOUT_CNT_W-1:0] WOUT_LIMIT = WOUT_DEPTH[WOUT_CNT_W-1:0];
 
@@ -135,6 +133,7 @@ module nd_wdma_wr (
   // W beats, so our AWs never fill the write mux's order queue and a CQE
   // or MSI-X address behind them is still taken at once.
   wire trk_in_ready;
+  wire end_take;
   reg [1:0] aw_open_q;
   wire aw_take = wdma_awvalid && wdma_awready;
   wire w_done = wdma_wvalid && wdma_wready && wdma_wlast;
@@ -144,7 +143,7 @@ module nd_wdma_wr (
   assign wdma_awaddr = aw_head_addr;
   assign wdma_awlen = {{(AXI_LEN_W - BURST_BEATS_W) {1'b0}}, aw_head_beats_m1};
   assign wdma_awuser = aw_head_func;
-  assign aw_head_pop = aw_head_valid && trk_in_ready && (aw_head_dataless || aw_take);
+  assign aw_head_pop = aw_take || end_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,99 +155,37 @@ module nd_wdma_wr (
     end
   end
 
-  wire trk_valid;
-  wire trk_pop;
-  wire [TRK_W-1:0] trk_head;
-  wire [TRK_CNT_W-1:0] trk_count;
+  wire track_idle;
 
-  nd_fifo #(
-      .WIDTH(TRK_W),
-      .DEPTH(TRK_DEPTH)
-  ) u_tracker (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(aw_head_pop),
-      .in_ready(trk_in_ready),
-      .in_data({aw_head_dataless, aw_head_tag, aw_head_fw, aw_head_last, aw_head_err, aw_head_sc}),
-      .out_valid(trk_valid),
-      .out_ready(trk_pop),
-      .out_data(trk_head),
-      .count(trk_count)
+  nd_wdma_track #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_track (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl_clear     (ctl_clear),
+      .push_valid    (aw_take),
+      .push_ready    (trk_in_ready),
+      .push_tag      (aw_head_tag),
+      .push_fw       (aw_head_fw),
+      .push_last     (aw_head_last),
+      .push_err      (aw_head_err),
+      .push_sc       (aw_head_sc),
+      .end_valid     (aw_head_valid && aw_head_dataless),
+      .end_take      (end_take),
+      .end_tag       (aw_head_tag),
+      .end_fw        (aw_head_fw),
+      .end_err       (aw_head_err),
+      .end_sc        (aw_head_sc),
+      .wdma_bvalid   (wdma_bvalid),
+      .wdma_bresp    (wdma_bresp),
+      .wdma_fin_valid(wdma_fin_valid),
+      .wdma_fin_tag  (wdma_fin_tag),
+      .wdma_fin_fw   (wdma_fin_fw),
+      .wdma_fin_err  (wdma_fin_err),
+      .wdma_fin_sc   (wdma_fin_sc),
+      .wr_err_vec    (wr_err_vec),
+      .track_idle    (track_idle)
   );
-
-  wire [SC_W-1:0] trk_sc = trk_head[0+:SC_W];
-  wire trk_err = trk_head[SC_W];
-  wire trk_last = trk_head[SC_W+1];
-  wire trk_fw = trk_head[SC_W+2];
-  wire [TAG_W-1:0] trk_tag = trk_head[SC_W+3+:TAG_W];
-  wire trk_dataless = trk_head[TRK_W-1];
-
-  // Responses that arrive while a data-less entry is at the head wait here;
-  // there is never more of them than writes in the tracker.
-  wire bq_valid;
-  wire bq_pop;
-  wire bq_head;
-  wire bq_in_ready;
-  wire [TRK_CNT_W-1:0] bq_count;
-  wire b_err_now = wdma_bresp[1];
-  wire b_direct = wdma_bvalid && !bq_valid && trk_valid && !trk_dataless;
-
-  nd_fifo #(
-      .WIDTH(1),
-      .DEPTH(TRK_DEPTH)
-  ) u_bresp_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wdma_bvalid && !b_direct),
-      .in_ready (bq_in_ready),
-      .in_data  (b_err_now),
-      .out_valid(bq_valid),
-      .out_ready(bq_pop),
-      .out_data (bq_head),
-      .count    (bq_count)
-  );
-
-  // retire
-  wire trk_retire = trk_valid && (trk_dataless || bq_valid || wdma_bvalid);
-  wire entry_err = !trk_dataless && (bq_valid ? bq_head : b_err_now);
-  reg [NUM_TAGS-1:0] wr_err_q;
-  wire cmd_wr_err = wr_err_q[trk_tag] || entry_err;
-
-  assign trk_pop = trk_retire;
-  assign bq_pop  = trk_retire && !trk_dataless && bq_valid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_err_q <= {NUM_TAGS{1'b0}};
-    end else if (ctl_clear) begin
-      wr_err_q <= {NUM_TAGS{1'b0}};
-    end else if (trk_retire && trk_last) begin
-      wr_err_q[trk_tag] <= 1'b0;
-    end else if (trk_retire && entry_err) begin
-      wr_err_q[trk_tag] <= 1'b1;
-    end
-  end
-
-  assign wr_err_vec = wr_err_q;
-
-  // The finish leaves in the retire cycle, straight from the tracker head,
-  // because nd_tags registers it on arrival. The register here only keeps
-  // the unit busy until nd_tags holds it.
-  reg fin_valid_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fin_valid_q <= 1'b0;
-    end else begin
-      fin_valid_q <= trk_retire && trk_last;
-    end
-  end
-
-  assign wdma_fin_valid = trk_retire && trk_last;
-  assign wdma_fin_tag = trk_tag;
-  assign wdma_fin_fw = trk_fw;
-  assign wdma_fin_err = cmd_wr_err || trk_err;
-  assign wdma_fin_sc = cmd_wr_err ? SC_DATA_XFER_ERR : (trk_err ? trk_sc : SC_SUCCESS);
 
   // beat reader
   wire wr_head_valid;
@@ -341,8 +278,8 @@ module nd_wdma_wr (
 
   assign {wdma_wdata, wdma_wstrb, wdma_wlast} = wout_data;
 
-  assign wr_idle = (aq_count == {AQ_CNT_W{1'b0}}) && (trk_count == {TRK_CNT_W{1'b0}}) &&
-      (bq_count == {TRK_CNT_W{1'b0}}) && (wq_count == {WQ_CNT_W{1'b0}}) && !rd_pend_q &&
-      (wout_count == {WOUT_CNT_W{1'b0}}) && (aw_open_q == 2'd0) && !fin_valid_q;
+  assign wr_idle = (aq_count == {AQ_CNT_W{1'b0}}) && track_idle &&
+      (wq_count == {WQ_CNT_W{1'b0}}) && !rd_pend_q && (wout_count == {WOUT_CNT_W{1'b0}}) &&
+      (aw_open_q == 2'd0);
 
 endmodule

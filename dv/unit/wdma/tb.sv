@@ -15,13 +15,19 @@ module tb;
 
   localparam int STOP_BATCH = 40;
   localparam int STOP_FIRST = NUM_CMDS + PERF_CMDS;
-  localparam int ALL_CMDS = STOP_FIRST + 2 * STOP_BATCH;
+  localparam int DIRECTED_FIRST = STOP_FIRST + 2 * STOP_BATCH;
+  localparam int DIRECTED_CMDS = 400;
+  localparam int ALL_CMDS = DIRECTED_FIRST + DIRECTED_CMDS;
+  // a command whose end is dropped finishes within this many cycles of its
+  // last beat, leaving out the cycles the ports held it up
+  localparam int END_BOUND = 80;
   localparam int MAX_ACTIVE = 16;
   localparam int REGION_SHIFT = 24;
   localparam int WATCHDOG = 400000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic ctl_clear = 1'b0;
   always #1 clk = ~clk;
 
   // DUT ports
@@ -77,7 +83,7 @@ module tb;
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .ctl_clear          (1'b0),
+      .ctl_clear          (ctl_clear),
       .d2h_tvalid         (d2h_tvalid),
       .d2h_tready         (d2h_tready),
       .d2h_tdata          (d2h_tdata),
@@ -155,7 +161,14 @@ module tb;
   bit slverr_hit[ALL_CMDS];
   bit fin_seen[ALL_CMDS];
   int bursts_open[ALL_CMDS];
-  longint aw_mark[ALL_CMDS];
+  longint last_beat_at[ALL_CMDS];
+  longint held_at_last[ALL_CMDS];
+  longint last_b_shown[ALL_CMDS];
+  bit end_dropped[ALL_CMDS];
+  bit dir_dropped[ALL_CMDS];
+  bit late_seen[ALL_CMDS];
+  int b_lat[ALL_CMDS];
+  longint b_hold_until[ALL_CMDS];
   byte unsigned wr_count[ALL_CMDS][];
   longint beat_at[ALL_CMDS][];
   longint abort_at[ALL_CMDS];
@@ -176,6 +189,14 @@ module tb;
   int dropped = 0;
   int be_queue[$];
   int fw_queue[$];
+  int live_cmds[$];
+
+  // Cycles that the end bound leaves out: a W beat or an AW shown and not
+  // taken, a segment request that waits for the walker, and a beat taken
+  // from the other source, whose packet goes in whole ahead of the
+  // command's last beats. Index 0 counts for back-end commands, 1 for
+  // firmware ones.
+  longint held_cycles[2] = '{0, 0};
 
   // test knobs, changed in phases
   int gap_pct = 20;
@@ -184,6 +205,7 @@ module tb;
   int b_lat_min = 10;
   int b_lat_max = 300;
   int walk_stall_pct = 20;
+  int walk_lat_min = 1;
   int walk_lat_max = 6;
   int slverr_pct = 30;
   int func_lo = 0;
@@ -199,6 +221,10 @@ module tb;
       data[lane*8+:8] = (off + lane < cmd_len[inst]) ? pattern(inst, off + lane) : 8'($urandom());
     end
     return data;
+  endfunction
+
+  function automatic longint end_bound(int inst);
+    return last_beat_at[inst] + END_BOUND + (held_cycles[cmd_fw[inst]] - held_at_last[inst]);
   endfunction
 
   function automatic int min2(int a, int b);
@@ -266,6 +292,11 @@ module tb;
       end
     end
 
+    start_cmd(inst);
+  endtask
+
+  // walk, write and finish state of a new command
+  function automatic void start_cmd(int inst);
     walk_pos[inst] = 0;
     walk_err_given[inst] = 1'b0;
     walk_done[inst] = 1'b0;
@@ -274,13 +305,20 @@ module tb;
     fin_seen[inst] = 1'b0;
     stop_hit[inst] = 1'b0;
     bursts_open[inst] = 0;
-    aw_mark[inst] = -1;
+    last_beat_at[inst] = -1;
+    last_b_shown[inst] = -1;
+    end_dropped[inst] = 1'b0;
+    dir_dropped[inst] = 1'b0;
+    late_seen[inst] = 1'b0;
+    b_lat[inst] = -1;
+    b_hold_until[inst] = 0;
     cmd_sent[inst] = 0;
     cmd_start[inst] = cycle;
     cmd_epoch[inst] = epoch;
     wr_count[inst] = new[cmd_len[inst]];
     beat_at[inst] = new[(cmd_len[inst] + 31) / 32];
-  endtask
+    live_cmds.push_back(inst);
+  endfunction
 
   // stream offset of a host byte of a data piece, or -1
   function automatic int data_offset(int inst, longint addr);
@@ -358,8 +396,46 @@ module tb;
       end
       if (epoch != my_epoch) break;
       beat_at[inst][off/32+beat] = cycle;
-      if (last_packet && beat == beats - 1) aw_mark[inst] = aw_count;
+      if (last_packet && beat == beats - 1) begin
+        last_beat_at[inst] = cycle;
+        held_at_last[inst] = held_cycles[fw];
+      end
     end
+  endtask
+
+  // packets of the directed cases, in the order given
+  typedef enum int {
+    PKT_DATA,
+    PKT_IDLE,
+    PKT_ABORT
+  } pkt_kind_t;
+
+  typedef struct {
+    pkt_kind_t kind;
+    int inst;
+    int bytes;
+  } pkt_t;
+
+  pkt_t be_script[$];
+
+  task automatic send_scripted();
+    pkt_t pkt = be_script.pop_front();
+    case (pkt.kind)
+      PKT_IDLE: begin
+        @(negedge clk);
+        d2h_tvalid = 1'b0;
+        repeat (pkt.bytes) @(posedge clk);
+      end
+      PKT_ABORT: begin
+        cmd_abort[pkt.inst] = 1'b1;
+        cmd_abort_delay[pkt.inst] = int'(cycle - cmd_start[pkt.inst]);
+      end
+      default: begin
+        send_beats(1'b0, pkt.inst, cmd_sent[pkt.inst], pkt.bytes,
+                   cmd_sent[pkt.inst] + pkt.bytes == cmd_len[pkt.inst]);
+        cmd_sent[pkt.inst] += pkt.bytes;
+      end
+    endcase
   endtask
 
   initial begin : back_end
@@ -368,6 +444,7 @@ module tb;
     int nbytes;
     forever begin
       @(posedge clk);
+      while (be_script.size() > 0) send_scripted();
       while (be_queue.size() > 0) begin
         pick   = perf ? 0 : $urandom_range(0, be_queue.size() - 1);
         inst   = be_queue[pick];
@@ -461,7 +538,8 @@ module tb;
       if (cmd_err_at[inst] >= 0) seg.len = min2(seg.len, cmd_err_at[inst] - pos);
     end
     seg.last = (pos + seg.len == cmd_len[inst]);
-    walk_pos[inst] = pos + seg.len;
+    if (seg.last) end_dropped[inst] = seg.bucket || seg.err;
+    walk_pos[inst]  = pos + seg.len;
     walk_done[inst] = seg.last;
     return seg;
   endfunction
@@ -479,7 +557,7 @@ module tb;
         end else begin
           seg = walk(inst, int'(seg_req_max));
           seg.func = cmd_func[inst];
-          seg.ready_at = cycle + (perf ? 2 : $urandom_range(1, walk_lat_max));
+          seg.ready_at = cycle + (perf ? 2 : $urandom_range(walk_lat_min, walk_lat_max));
           seg_q.push_back(seg);
         end
       end
@@ -631,6 +709,7 @@ module tb;
             b.owner = aw_q[0].owner;
             b.err = (b.owner >= 0) && cmd_slverr_ok[b.owner] && ($urandom_range(99) < slverr_pct);
             b.ready_at = cycle + (perf ? 480 : $urandom_range(b_lat_min, b_lat_max));
+            if (b.owner >= 0 && b_lat[b.owner] >= 0) b.ready_at = cycle + b_lat[b.owner];
             if (b.ready_at <= last_b_at) b.ready_at = last_b_at + 1;
             last_b_at = b.ready_at;
             b_q.push_back(b);
@@ -648,12 +727,14 @@ module tb;
 
       // responses in order, one per cycle
       bvalid <= 1'b0;
-      if (b_q.size() > 0 && b_q[0].ready_at <= cycle) begin
+      if (b_q.size() > 0 && b_q[0].ready_at <= cycle &&
+          (b_q[0].owner < 0 || b_hold_until[b_q[0].owner] <= cycle)) begin
         automatic b_t b = b_q.pop_front();
         bvalid <= 1'b1;
         bresp  <= b.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         if (b.owner >= 0) begin
           bursts_open[b.owner]--;
+          last_b_shown[b.owner] = cycle + 1;
           if (b.err && !slverr_hit[b.owner]) begin
             slverr_hit[b.owner] = 1'b1;
             slverr_at[b.owner]  = cycle;
@@ -676,6 +757,9 @@ module tb;
   // ---------------------------------------------------------------------
   // finishes against the model
 
+  int count_end_dropped = 0;
+  int count_end_on_b = 0;
+  longint end_worst = 0;
   int count_fw = 0;
   int count_walk_err = 0;
   int count_wr_err = 0;
@@ -714,10 +798,26 @@ module tb;
       $error("command %0d finished with %0d writes outstanding", inst, bursts_open[inst]);
       errors++;
     end
-    if (aw_mark[inst] < 0 || b_count < aw_mark[inst]) begin
-      $error("command %0d finished ahead of earlier write responses (%0d of %0d back)", inst,
-             b_count, aw_mark[inst]);
+    // The finish waits only for the command's own writes. One whose last
+    // write response comes after the end bound finishes in that cycle.
+    if (last_b_shown[inst] >= end_bound(inst) && last_b_shown[inst] != cycle) begin
+      $error("command %0d finished in cycle %0d, its last write response was in %0d", inst, cycle,
+             last_b_shown[inst]);
       errors++;
+    end
+    if (!end_dropped[inst] && !dir_dropped[inst] && !aborted[inst] && !stop_hit[inst] &&
+        !slverr_hit[inst] && last_b_shown[inst] != cycle) begin
+      $error(
+          "command %0d ends in a write and finished in cycle %0d, its last write response was in %0d",
+          inst, cycle, last_b_shown[inst]);
+      errors++;
+    end
+
+    if (end_dropped[inst] || dir_dropped[inst]) begin
+      count_end_dropped++;
+      if (last_b_shown[inst] == cycle) count_end_on_b++;
+      else if (cycle - end_bound(inst) + END_BOUND > end_worst)
+        end_worst = cycle - end_bound(inst) + END_BOUND;
     end
 
     count_fw += cmd_fw[inst];
@@ -757,9 +857,48 @@ module tb;
   endtask
 
   // finishes, and abort marks held until the tag's finish
+  // A command whose end is dropped has no last write to finish on. Once its
+  // own writes have all been answered and the end bound has passed, it is
+  // due, and a cycle that then carries no finish at all is one it lost.
+  function automatic bit end_due(int inst);
+    return (end_dropped[inst] || dir_dropped[inst]) && walk_done[inst] &&
+        last_beat_at[inst] >= 0 && bursts_open[inst] == 0 && cycle >= end_bound(inst);
+  endfunction
+
+  task automatic watch_ends();
+    automatic
+    bit
+    held = (wvalid && !wready) || (awvalid && !awready) ||
+        (seg_req_valid && !seg_req_ready) || (seg_rsp_ready && !seg_rsp_valid);
+    if (held || (fws_tvalid && fws_tready)) held_cycles[0]++;
+    if (held || (d2h_tvalid && d2h_tready)) held_cycles[1]++;
+    if (!fin_valid) begin
+      foreach (live_cmds[i]) begin
+        automatic int inst = live_cmds[i];
+        if (!late_seen[inst] && end_due(inst)) begin
+          $error(
+              "command %0d ends in a dropped segment and was due in cycle %0d, cycle %0d has no finish",
+              inst, end_bound(inst), cycle);
+          late_seen[inst] = 1'b1;
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  function automatic void drop_live(int inst);
+    foreach (live_cmds[i]) begin
+      if (live_cmds[i] == inst) begin
+        live_cmds.delete(i);
+        return;
+      end
+    end
+  endfunction
+
   task automatic take_finishes();
     if (rst_n) begin
       cycle <= cycle + 1;
+      watch_ends();
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
         automatic int inst = tag_owner[tag];
         if (inst >= 0 && cmd_abort[inst] && !fin_seen[inst] &&
@@ -777,6 +916,7 @@ module tb;
         end else begin
           check_fin(inst);
           fin_seen[inst] = 1'b1;
+          drop_live(inst);
           tag_owner[fin_tag] = -1;
           abort_vec[fin_tag] <= 1'b0;
           active_cmds--;
@@ -866,6 +1006,7 @@ module tb;
       end
     end
     foreach (tag_owner[tag]) tag_owner[tag] = -1;
+    live_cmds.delete();
     be_queue.delete();
     fw_queue.delete();
     active_cmds = 0;
@@ -883,6 +1024,264 @@ module tb;
     rst_n = 1'b1;
     if (d2h_tready || fws_tready) begin
       $error("wdma takes input in the first cycle after reset");
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // directed cases of commands whose end is dropped
+
+  int next_inst = DIRECTED_FIRST;
+  int count_forward = 0;
+  int count_flag = 0;
+  int count_load = 0;
+  int count_load_waits = 0;
+  int count_load_behind = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_forward += dut.u_wr.u_track.end_forward;
+      count_flag += dut.u_wr.u_track.end_flag;
+      count_load += dut.u_wr.u_track.end_load;
+      count_load_waits += dut.u_wr.u_track.end_checking && !dut.u_wr.u_track.end_mine &&
+          dut.u_wr.u_track.fin_reg_valid_q && dut.u_wr.u_track.retire_fin;
+      count_load_behind += dut.u_wr.u_track.end_load && dut.u_wr.u_track.fin_reg_valid_q;
+    end
+  end
+
+  // A command of data pieces (positive lengths) and bit buckets (negative),
+  // each piece in host memory a little past the one before.
+  function automatic int dir_cmd(int shape[$]);
+    int inst = next_inst++;
+    int tag;
+    int pos = 0;
+    longint cursor = (longint'(inst) + 1) << REGION_SHIFT;
+    piece_t piece;
+    do tag = $urandom_range(0, NUM_TAGS - 1); while (tag_owner[tag] >= 0);
+    tag_owner[tag] = inst;
+    cmd_tag[inst]  = tag;
+    cmd_func[inst] = pick_func();
+    cmd_fw[inst]   = 1'b0;
+    pieces[inst].delete();
+    foreach (shape[i]) begin
+      automatic int len = (shape[i] < 0) ? -shape[i] : shape[i];
+      piece = '{addr: cursor, len: len, off: pos, bucket: shape[i] < 0};
+      pieces[inst].push_back(piece);
+      pos += len;
+      cursor += len + 64;
+    end
+    cmd_len[inst] = pos;
+    cmd_err_at[inst] = -1;
+    cmd_abort[inst] = 1'b0;
+    cmd_slverr_ok[inst] = 1'b0;
+    start_cmd(inst);
+    active_cmds++;
+    return inst;
+  endfunction
+
+  function automatic void send(int inst, int bytes);
+    be_script.push_back('{kind: PKT_DATA, inst: inst, bytes: bytes});
+  endfunction
+
+  task automatic finish_case(string name, int first, int max_cycles = 20000);
+    longint start = cycle;
+    bit open;
+    do begin
+      @(posedge clk);
+      open = 1'b0;
+      for (int inst = first; inst < next_inst; inst++) if (!fin_seen[inst]) open = 1'b1;
+    end while (open && cycle < start + max_cycles);
+    if (open) begin
+      $error("%s: commands left unfinished", name);
+      errors++;
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  // two Reads, each a data block and a bucket, answered in consecutive cycles
+  task automatic case_pair();
+    int first = next_inst;
+    int a = dir_cmd('{512, -512});
+    int b = dir_cmd('{512, -512});
+    b_hold_until[a] = cycle + 400;
+    b_hold_until[b] = cycle + 400;
+    send(a, 1024);
+    send(b, 1024);
+    finish_case("pair", first);
+  endtask
+
+  // A's write answered at once, the later writes of B held
+  task automatic case_hold();
+    int first = next_inst;
+    int a = dir_cmd('{512, -512});
+    int b = dir_cmd('{1024});
+    b_lat[a] = 2;
+    b_hold_until[b] = cycle + 1000;
+    send(a, 512);
+    send(b, 512);
+    send(a, 512);
+    send(b, 512);
+    finish_case("hold", first);
+  endtask
+
+  // A's write answered before, during and after the check of its end, with
+  // a held write of X between A's write and A's bucket
+  task automatic case_meet(int latency);
+    int first = next_inst;
+    int a = dir_cmd('{512, -512});
+    int x = dir_cmd('{512});
+    b_lat[a] = latency;
+    b_hold_until[x] = cycle + 400;
+    send(a, 512);
+    send(x, 512);
+    send(a, 512);
+    finish_case("meet", first);
+  endtask
+
+  // ends with no write in flight: all bucket, a short bucket, aborted from
+  // the start, behind a held write
+  task automatic case_no_write();
+    int first = next_inst;
+    int x = dir_cmd('{512});
+    int d1 = dir_cmd('{-1024});
+    int d2 = dir_cmd('{-32});
+    int d3 = dir_cmd('{512, 512});
+    b_hold_until[x] = cycle + 600;
+    cmd_abort[d3] = 1'b1;
+    cmd_abort_delay[d3] = 0;
+    send(x, 512);
+    send(d1, 1024);
+    send(d2, 32);
+    send(d3, 1024);
+    finish_case("no_write", first);
+  endtask
+
+  // data-less ends back to back in the AW queue, behind a held write
+  task automatic case_back_to_back();
+    int first = next_inst;
+    int x = dir_cmd('{512});
+    int a = dir_cmd('{256, -256});
+    int d1 = dir_cmd('{-64});
+    int d2 = dir_cmd('{-64});
+    int d3 = dir_cmd('{-96});
+    b_hold_until[x] = cycle + 600;
+    b_lat[a] = 2;
+    send(x, 512);
+    send(a, 512);
+    send(d1, 64);
+    send(d2, 64);
+    send(d3, 96);
+    finish_case("back_to_back", first);
+  endtask
+
+  // Twelve Reads whose responses are let go, one a cycle, as the first of
+  // two data-less ends starts its check, so the register is full while
+  // retires report finishes and the second end waits behind it. A held
+  // write of X follows the Reads.
+  task automatic case_busy();
+    int first = next_inst;
+    int reads[12];
+    int x;
+    int d1;
+    int d2;
+    foreach (reads[i]) begin
+      reads[i] = dir_cmd('{512});
+      b_hold_until[reads[i]] = longint'(1) << 40;
+    end
+    x = dir_cmd('{512});
+    d1 = dir_cmd('{-64});
+    d2 = dir_cmd('{-64});
+    b_hold_until[x] = cycle + 2000;
+    foreach (reads[i]) send(reads[i], 512);
+    send(x, 512);
+    be_script.push_back('{kind: PKT_IDLE, inst: 0, bytes: 300});
+    send(d1, 64);
+    send(d2, 64);
+    while (dut.u_wr.u_track.end_state_q == 2'd0) @(posedge clk);
+    foreach (reads[i]) b_hold_until[reads[i]] = cycle;
+    finish_case("busy", first);
+  endtask
+
+  // a walk error, a write error and an abort end a command behind a held write
+  task automatic case_errors();
+    int first = next_inst;
+    int x = dir_cmd('{512, 512, 512});
+    int e1 = dir_cmd('{512, 512});
+    int e2 = dir_cmd('{512, 512});
+    int e3 = dir_cmd('{512, 512});
+    b_hold_until[x] = cycle + 1500;
+    cmd_err_at[e1] = 512;
+    cmd_err_sc[e1] = SC_SGL_DATA_LEN;
+    cmd_slverr_ok[e2] = 1'b1;
+    b_lat[e2] = 2;
+    dir_dropped[e2] = 1'b1;
+    send(e1, 512);
+    send(e2, 512);
+    send(x, 512);
+    send(e3, 512);
+    send(x, 512);
+    be_script.push_back('{kind: PKT_IDLE, inst: 0, bytes: 80});
+    be_script.push_back('{kind: PKT_ABORT, inst: e3, bytes: 0});
+    send(e1, 512);
+    send(e2, 512);
+    send(x, 512);
+    be_script.push_back('{kind: PKT_IDLE, inst: 0, bytes: 4});
+    send(e3, 512);
+    finish_case("errors", first);
+    if (!walk_err_given[e1] || !slverr_hit[e2] || !aborted[e3] || !end_dropped[e1] ||
+        !end_dropped[e3]) begin
+      $error("errors: case not reached");
+      errors++;
+    end
+  endtask
+
+  // a controller-reset clear while the unit is idle, and traffic in the
+  // first cycle after it
+  task automatic clear_idle();
+    while (!idle) @(posedge clk);
+    @(negedge clk);
+    ctl_clear = 1'b1;
+    @(negedge clk);
+    ctl_clear = 1'b0;
+  endtask
+
+  task automatic directed();
+    int forward_before;
+    gap_pct = 0;
+    aw_stall_pct = 0;
+    w_stall_pct = 0;
+    walk_stall_pct = 0;
+    walk_lat_min = 2;
+    walk_lat_max = 2;
+    b_lat_min = 10;
+    b_lat_max = 10;
+    slverr_pct = 100;
+    func_lo = 0;
+    func_hi = 0;
+
+    case_pair();
+    case_hold();
+    forward_before = count_forward;
+    for (int latency = 1; latency <= 64; latency++) case_meet(latency);
+    if (count_forward == forward_before) begin
+      $error("meet: no data-less end met the retire of its slot in its check");
+      errors++;
+    end
+    case_no_write();
+    case_back_to_back();
+    case_busy();
+    case_errors();
+    clear_idle();
+    case_hold();
+    case_no_write();
+    clear_idle();
+    case_pair();
+
+    $display(
+        "directed: %0d flags, %0d forwarded, %0d register finishes, %0d loads waiting on a retire finish, %0d loads behind a leaving finish",
+        count_flag, count_forward, count_load, count_load_waits, count_load_behind);
+    if (count_flag == 0 || count_load_waits == 0 || count_load_behind == 0) begin
+      $error("directed: a finish path was not reached");
       errors++;
     end
   endtask
@@ -939,10 +1338,15 @@ module tb;
         errors++;
       end
     end
+    directed();
+    repeat (50) @(posedge clk);
     if (!idle) begin
       $error("wdma_idle low at the end");
       errors++;
     end
+    $display(
+        "dropped ends: %0d, %0d finished with their last write response, worst %0d cycles from the last beat",
+        count_end_dropped, count_end_on_b, end_worst);
 
     $display(
         "commands: %0d firmware, %0d walk errors, %0d write errors, %0d aborted, %0d end in a bucket, %0d dropped by reset",
