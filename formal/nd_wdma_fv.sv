@@ -216,9 +216,9 @@ module nd_wdma_fv (
   // ---- RTL state: strengthening invariants for the unbounded proofs ----
   // These name registers inside nd_wdma (the input slices, the packet being
   // received, the packet queue, the segment request, the segment queue, the
-  // active segment and open burst of nd_wdma_pack, and the AW queue, tracker,
-  // B queue and write errors of nd_wdma_wr). They must follow any change to
-  // those units.
+  // active segment and open burst of nd_wdma_pack, the AW queue of
+  // nd_wdma_wr, and the slots, data-less end, finish register and write
+  // errors of nd_wdma_track). They must follow any change to those units.
   wire skid_main_valid = u_wdma.u_d2h_skid.main_valid_q;
   wire skid_spare_valid = u_wdma.u_d2h_skid.spare_valid_q;
   wire [266:0] skid_main = u_wdma.u_d2h_skid.main_data_q;
@@ -260,14 +260,20 @@ module nd_wdma_fv (
   for (genvar i = 0; i < 8; i++) begin : g_aq_mem
     assign aq_mem[i] = u_wdma.u_wr.u_aw_queue.mem[i];
   end
-  wire [6:0] trk_count = u_wdma.u_wr.u_tracker.count_q;
-  wire [5:0] trk_rd_ptr = u_wdma.u_wr.u_tracker.rd_ptr_q;
-  logic [63:0][14:0] trk_mem;
-  for (genvar i = 0; i < 64; i++) begin : g_trk_mem
-    assign trk_mem[i] = u_wdma.u_wr.u_tracker.mem[i];
+  wire [6:0] trk_count = u_wdma.u_wr.u_track.trk_count_q;
+  wire [5:0] trk_rd_ptr = u_wdma.u_wr.u_track.trk_rd_ptr_q;
+  wire [5:0] trk_wr_ptr = u_wdma.u_wr.u_track.trk_wr_ptr_q;
+  wire trk_full = u_wdma.u_wr.u_track.trk_full_q;
+  wire [63:0] trk_valid = u_wdma.u_wr.u_track.slot_valid_q;
+  wire [63:0] trk_fin = u_wdma.u_wr.u_track.slot_fin_q;
+  wire [63:0] trk_last = u_wdma.u_wr.u_track.slot_last_q;
+  wire [63:0] trk_err = u_wdma.u_wr.u_track.slot_err_q;
+  logic [63:0][TAG_W-1:0] trk_tag;
+  for (genvar i = 0; i < 64; i++) begin : g_trk_tag
+    assign trk_tag[i] = u_wdma.u_wr.u_track.slot_tag_q[i];
   end
-  wire bq_empty = u_wdma.u_wr.u_bresp_queue.count_q == '0;
-  wire wr_err_none = u_wdma.u_wr.wr_err_q == '0;
+  wire end_idle = u_wdma.u_wr.u_track.end_state_q == 2'd0 && !u_wdma.u_wr.u_track.fin_reg_valid_q;
+  wire wr_err_none = u_wdma.u_wr.u_track.wr_err_q == '0;
   // ---- end of RTL state ----
 
   // beats of the d2h slice
@@ -314,13 +320,13 @@ module nd_wdma_fv (
   logic [SLOTS-1:0] slot_shape_ok;
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      logic [14:0] trk;
+      logic [ 5:0] trk;
       logic [88:0] aw;
-      trk = trk_mem[6'(trk_rd_ptr+i)];
+      trk = 6'(trk_rd_ptr + i);
       slot_valid[i] = i < trk_count;
-      slot_tag[i] = trk[11+:TAG_W];
-      slot_marker[i] = trk[9];
-      slot_shape_ok[i] = !trk[14] && !trk[8] && (i >= b_count || trk[11+:TAG_W] == b_fifo[i]);
+      slot_tag[i] = trk_tag[trk];
+      slot_marker[i] = trk_last[trk];
+      slot_shape_ok[i] = !trk_err[trk] && (i >= b_count || trk_tag[trk] == b_fifo[i]);
       aw = aq_mem[3'(aq_rd_ptr+i)];
       slot_valid[8+i] = i < aq_count;
       slot_tag[8+i] = aw[11+:TAG_W];
@@ -371,6 +377,22 @@ module nd_wdma_fv (
   always_comb begin
     if (rst_n) begin
       inv_host : assert (inv_host_ok);
+    end
+  end
+
+  // The slots of the tracker are live exactly from the read pointer for the
+  // count, and the write pointer and full flag follow.
+  logic inv_track_ok;
+  always_comb begin
+    inv_track_ok = trk_count <= 7'd64 && trk_wr_ptr == 6'(trk_rd_ptr + trk_count[5:0]) &&
+        trk_full == (trk_count == 7'd64);
+    for (int i = 0; i < 64; i++) begin
+      if (trk_valid[6'(trk_rd_ptr+i)] != (i < trk_count)) inv_track_ok = 1'b0;
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      inv_track : assert (inv_track_ok);
     end
   end
 
@@ -458,7 +480,7 @@ module nd_wdma_fv (
   // walk has ended, and no entry of a tag is newer than its marker.
   logic inv_entries_ok;
   always_comb begin
-    inv_entries_ok = wr_err_none && bq_empty && trk_count == {3'd0, b_count} &&
+    inv_entries_ok = wr_err_none && end_idle && trk_fin == '0 && trk_count == {3'd0, b_count} &&
         (!bo_open || sg_valid);
     for (int i = 0; i < SLOTS; i++) begin
       if (slot_valid[i] && !(slot_shape_ok[i] && (state[slot_tag[i]] == T_SENT ||

@@ -39,7 +39,7 @@ WALKER = "rtl/ptrwalk/nd_ptrwalk.v"
 DECIDE = "rtl/ptrwalk/nd_ptrwalk_decide.v"
 SIZE = "rtl/ptrwalk/nd_ptrwalk_size.v"
 PACK = "rtl/wdma/nd_wdma_pack.v"
-WR = "rtl/wdma/nd_wdma_wr.v"
+TRACK = "rtl/wdma/nd_wdma_track.v"
 IRQ = "rtl/irq/nd_irq.v"
 SQFETCH = "rtl/sqfetch/nd_sqfetch.v"
 
@@ -154,13 +154,13 @@ FAULTS = [
      "src_addr_w2 = st_w2[WS_FA_LSB+:ADDR_W];",
      "src_addr_w2 = st_w2[WS_CUR_ADDR_LSB+:ADDR_W];",
      "nd_buffer", "direct_in_buffer", "segment_in_buffer"),
-    ("retire_without_b", WR,
-     "wire trk_retire = trk_valid && (trk_dataless || bq_valid || wdma_bvalid);",
-     "wire trk_retire = trk_valid;",
+    ("retire_without_b", TRACK,
+     "wire retire = wdma_bvalid && trk_valid;",
+     "wire retire = trk_valid;",
      "nd_wdma", "finish_after_data", "finish_after_data", 16),
-    ("finish_every_burst", WR,
-     "assign wdma_fin_valid = trk_retire && trk_last;",
-     "assign wdma_fin_valid = trk_retire;",
+    ("finish_every_burst", TRACK,
+     "wire retire_fin = retire && (head_last || head_fin || end_forward);",
+     "wire retire_fin = retire;",
      "nd_wdma", "write_of_open_command", "write_of_open_command", 16),
     ("write_func_bit", PACK,
      "      sg_func_q <= seg_func;",
