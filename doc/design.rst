@@ -2065,12 +2065,45 @@ the AW. While W or the write multiplexer holds them back, the eight bursts
 of that queue and the closed one can present their AW after the stop, as
 they do after an abort mark.
 
-Every AW enters a 64-entry in-order tracker with its tag and a flag for the
-command's last burst. When a command's last byte is consumed without a write
-of its own, nd_wdma pushes a data-less last entry, which retires as soon as
-the responses ahead of it have returned. B responses that arrive while such an
-entry is at the head wait in a queue. The in-order responses give each
-command's finish and error, and a command with no write at all still finishes.
+Every AW takes the next of 64 slots in the write tracker (``nd_wdma_track``).
+A slot holds the tag, a flag for the command's last burst and a finish flag.
+The B responses come back in order, so each one retires the oldest slot in
+its own cycle, and a slot with either flag reports the command's finish in
+that cycle.
+
+A command whose last segment is dropped (a bucket at the end of a Read, a
+walk error, an abort, or a tag whose earlier write failed) has no last burst
+to finish on. Its data-less end goes down the AW queue behind the command's
+bursts, so when it reaches the head every write of the command is already in
+the tracker. A last-slot RAM, eight tags to a word, keeps the slot of the
+newest AW of each tag, and a written bit per tag says whether that word has
+been written since reset or ``ctl_clear``. The end stays at the head of the
+AW queue while it reads the RAM, registers the slot and compares the slot's
+tag and flags, and in the fourth cycle it decides:
+
+* The slot is live, holds the same tag and has neither flag. The command
+  still has its newest write in flight, so we set the finish flag of that
+  slot. If the slot retires in the deciding cycle, its retire carries the
+  finish at once.
+* The slot is live with the same tag but already has a flag. It belongs to
+  an earlier transfer on the tag, which firmware may start before the first
+  one has finished. The end waits at the head until that slot retires.
+* Otherwise every write of the tag has retired, and the finish goes into a
+  one-entry finish register. It leaves in the first cycle in which no retire
+  reports a finish. A waiting end may load the register in the cycle it
+  empties, and while it stays full the next data-less end waits at the head
+  of the AW queue.
+
+The status of a finish is the command's write error first (an error response
+to any of its writes, kept per tag), then the error of the slot, then that of
+the data-less end. Take two Reads A and B, each a 512-byte data block and a
+512-byte bucket, whose write responses arrive in cycles t and t + 1. Both
+ends find their own write still in flight and flag it, so A finishes in t and
+B in t + 1. Had A's response come before its end was checked, A would finish
+from the register a few cycles after its bucket was passed over, whatever
+happens to B's writes. Reset and ``ctl_clear`` clear the written bits, the
+flags, the end in its check and the register, and ``wdma_idle`` stays low
+while any of them holds work.
 
 The walk state of every tag holds its function, so every list fetch carries
 it on ``host_aruser`` and every segment hands it to nd_rdma and nd_wdma.
