@@ -159,7 +159,7 @@ FAULTS = [
      "wire retire = trk_valid;",
      "nd_wdma", "finish_after_data", "finish_after_data", 16),
     ("finish_every_burst", TRACK,
-     "wire retire_fin = retire && (head_last || head_fin || end_forward);",
+     "wire retire_fin = retire && (head_last || head_fin || end_at_head);",
      "wire retire_fin = retire;",
      "nd_wdma", "write_of_open_command", "write_of_open_command", 16),
     ("write_func_bit", PACK,

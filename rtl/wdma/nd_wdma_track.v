@@ -139,10 +139,10 @@ module nd_wdma_track (
   wire end_live = slot_valid_q[end_slot_q];
   wire end_mine = end_same_q && end_live;
   wire end_attach = end_checking && end_mine && end_open_q;
-  wire end_forward = end_checking && end_same_q && end_open_q && retire &&
-      (trk_rd_ptr_q == end_slot_q);
+  wire end_at_head = end_checking && end_same_q && end_open_q && (trk_rd_ptr_q == end_slot_q);
+  wire end_forward = end_at_head && retire;
   wire end_flag = end_attach && !end_forward;
-  wire retire_fin = retire && (head_last || head_fin || end_forward);
+  wire retire_fin = retire && (head_last || head_fin || end_at_head);
   wire end_load = end_checking && !end_mine && (!fin_reg_valid_q || !retire_fin);
 
   assign push_ready = !trk_full_q;
