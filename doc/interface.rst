@@ -771,6 +771,14 @@ example, a Read whose last data write response comes at cycle 1,000, while a
 list read of its SGL waits on AR until the host accepts it at cycle 1,500,
 has its CQE write address on the host port by cycle 1,509.
 
+A Read whose transfer ends in a Bit Bucket can have its last data write
+response before the bucket's bytes have passed. The block passes over them
+at one beat per cycle behind at most 64 queued D2H beats, so for such a Read
+the bound of 8 cycles counts from the later of its last data write response
+and 80 cycles after the last D2H beat of the command. For example, a Read
+whose data block is answered at cycle 1,000 and whose bucket ends on D2H at
+cycle 980 has its CQE write address on the host port by cycle 1,068.
+
 Completion queues
 -----------------
 

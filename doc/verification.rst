@@ -425,9 +425,11 @@ a data write response, and fails any that comes more than 8 cycles after it
 (Requirements, Targets). A command is left out when the host held back an
 address or a data beat of any write from 128 cycles before the response to
 the CQE address, because eight bursts of 16 beats may still be queued ahead
-of the CQE. A Read whose transfer ends in a bit bucket is left out too,
-because its CQE also waits for the walk to reach the bucket, and the list
-line that holds the bucket may come back long after the last data response.
+of the CQE. For a Read whose transfer ends in a bit bucket, the 8 cycles
+count from the later of its last data response and 80 cycles after the last
+D2H beat of the command, which the back end model records (interface
+specification, section Data pointers). Such a Read is timed when its back
+end done came before that cycle, and the 80 is ``BUCKET_DRAIN`` of the model.
 When the host takes a list read of the command after its last data response
 and before its CQE address, the 8 cycles count from the cycle after that
 read was taken, because the CQE waits for it (interface specification,

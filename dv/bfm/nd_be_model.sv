@@ -339,6 +339,7 @@ module nd_be_model
         d2h_bytes += 32;
         d2h_open.packet_left--;
         if (d2h_open.sent >= d2h_open.bytes) begin
+          be_d2h_end_by_lba[d2h_open.slba] = cycle;
           foreach (d2h_pending[i])
           if (d2h_pending[i] == d2h_open) begin
             d2h_pending.delete(i);

@@ -162,6 +162,7 @@ module nd_ref_model
   int unsigned vf_fetches[int];  // SQE reads by function
 
   int unsigned cqes_checked;
+  int unsigned bucket_reads_timed;  // Reads ending in a bucket whose CQE address was timed
   int unsigned msix_checked;
   int unsigned data_bytes_checked;
   int unsigned write_errors_seen;
@@ -392,11 +393,20 @@ module nd_ref_model
     ) && cq_full_end[cqid] >= from);
   endfunction
 
-  // The CQE of a Read whose transfer ends in a bit bucket also waits for the
-  // walk to reach the bucket and for its bytes to be dropped, which can come
-  // long after the last data response when the bucket's list line is slow.
+  // A Read whose transfer ends in a bit bucket has its last data write before
+  // the bucket's bytes are dropped. The block drops them at one beat a cycle
+  // behind at most 64 queued beats, so its CQE bound counts from BUCKET_DRAIN
+  // cycles after the last D2H beat when that comes after the data response.
+  localparam int BUCKET_DRAIN = 80;
+
   function automatic bit ends_in_bucket(nd_cmd c);
     return c.kind == DATA_READ && c.segs.size() > 0 && c.segs[$].bucket;
+  endfunction
+
+  // first cycle after the bucket of such a Read is dropped, 0 for any other command
+  function automatic u64 bucket_drained(nd_cmd c);
+    if (!ends_in_bucket(c) || !be_d2h_end_by_lba.exists(c.slba)) return 0;
+    return be_d2h_end_by_lba[c.slba] + BUCKET_DRAIN;
   endfunction
 
   function automatic bit write_stall_near(u64 response);
@@ -406,13 +416,20 @@ module nd_ref_model
   // The CQE of a command waits for the host to take every read of its list
   // that is on AR, so the bound counts from the cycle after the last of them
   // taken before the CQE address, when that is later than the data response.
-  function automatic u64 cqe_bound_from(nd_cmd c, u64 cqe_at, output u64 taken);
+  // The drop of a final bucket counts the same way.
+  function automatic u64 cqe_bound_from(nd_cmd c, u64 cqe_at, output u64 taken, output bit drained);
     u64 from = c.last_b_cycle;
-    taken = '1;
+    taken   = '1;
+    drained = 0;
     foreach (c.list_taken[i])
     if (c.list_taken[i] < cqe_at && c.list_taken[i] + 1 > from) begin
       from  = c.list_taken[i] + 1;
       taken = c.list_taken[i];
+    end
+    if (bucket_drained(c) > from) begin
+      from    = bucket_drained(c);
+      taken   = '1;
+      drained = 1;
     end
     return from;
   endfunction
@@ -425,6 +442,7 @@ module nd_ref_model
     int cid;
     nd_cmd c;
     bit [14:0] status;
+    u64 data_end;
     if (burst.len != 0) fail($sformatf("model: CQE write of %0d beats", burst.len + 1));
     if (q == null) begin
       fail($sformatf("model: CQE write to 0x%0h outside every CQ", burst.addr));
@@ -538,47 +556,55 @@ module nd_ref_model
                c
            )
            ));
-    // sample only completions whose last event was the data write response
+    // sample only completions whose last event was the data write response,
+    // or the drop of a final bucket
+    data_end = (bucket_drained(c) > c.last_b_cycle) ? bucket_drained(c) : c.last_b_cycle;
     if (c.any_b && !c.to_firmware && !c.partial_ok && !c.abort_ok && !c.cq_full_at_b &&
         !(be_done_cycle_by_lba.exists(
             c.slba
-        ) && be_done_cycle_by_lba[c.slba] >= c.last_b_cycle)) begin
+        ) && be_done_cycle_by_lba[c.slba] >= data_end)) begin
       u64 taken;
-      u64 from = cqe_bound_from(c, burst.start, taken);
+      bit drained;
+      u64 from = cqe_bound_from(c, burst.start, taken, drained);
       longint latency = longint'(burst.start) - longint'(from);
       string list_note = (taken == '1) ? "" : $sformatf(", list read taken at %0d", taken);
+      if (drained) list_note = $sformatf(", last D2H beat at %0d", be_d2h_end_by_lba[c.slba]);
       stat_cqe_aw.add(
           latency, $sformatf(
           "SQ %0d CID %0d, B at %0d%s, AW at %0d", sqid, cid, c.last_b_cycle, list_note, burst.start
           ));
-      if (cqe_bound_check && latency > stat_cqe_aw.target && !ends_in_bucket(
-              c
-          ) && !write_stall_near(
+      if (ends_in_bucket(c)) bucket_reads_timed++;
+      if (cqe_bound_check && latency > stat_cqe_aw.target && !write_stall_near(
               c.last_b_cycle
           ) && !cq_full_near(
               c.cqid, c.last_b_cycle
           )) begin
-        if (taken == '1)
-          fail($sformatf(
-               "model: CQE AW of SQ %0d CID %0d at %0d, %0d cycles after its last data B at %0d, target %0d",
-               sqid,
-               cid,
-               burst.start,
-               latency,
-               c.last_b_cycle,
-               stat_cqe_aw.target
-               ));
+        string since;
+        string shape = ends_in_bucket(c) ? " (ends in a bit bucket)" : "";
+        if (drained)
+          since = $sformatf(
+              "from %0d cycles after its last D2H beat at %0d (last data B at %0d)",
+              BUCKET_DRAIN,
+              be_d2h_end_by_lba[c.slba],
+              c.last_b_cycle
+          );
+        else if (taken == '1) since = $sformatf("after its last data B at %0d", c.last_b_cycle);
         else
-          fail($sformatf(
-               "model: CQE AW of SQ %0d CID %0d at %0d, %0d cycles from the cycle after the host took its list read at %0d (last data B at %0d), target %0d",
-               sqid,
-               cid,
-               burst.start,
-               latency,
-               taken,
-               c.last_b_cycle,
-               stat_cqe_aw.target
-               ));
+          since = $sformatf(
+              "from the cycle after the host took its list read at %0d (last data B at %0d)",
+              taken,
+              c.last_b_cycle
+          );
+        fail($sformatf(
+             "model: CQE AW of SQ %0d CID %0d%s at %0d, %0d cycles %s, target %0d",
+             sqid,
+             cid,
+             shape,
+             burst.start,
+             latency,
+             since,
+             stat_cqe_aw.target
+             ));
       end
     end
     check_sqhd(c, c.got_sqhd);
@@ -1796,6 +1822,10 @@ module nd_ref_model
     if (stat_coal_thr.count > 0) stat_coal_thr.report();
     if (stat_coal_time.count > 0) stat_coal_time.report();
     $display("model: %0d CQE responses merged into an earlier message", msix_merged);
+    if (bucket_reads_timed > 0)
+      $display(
+          "model: %0d CQE addresses of Reads that end in a bit bucket timed", bucket_reads_timed
+      );
     if (resets_taken > 0)
       $display(
           "model: %0d function resets, %0d transactions of a stopped function too late, %0d data write bursts after the bound",

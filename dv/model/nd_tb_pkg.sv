@@ -259,6 +259,7 @@ package nd_tb_pkg;
   // back end status by starting LBA
   bit [14:0] be_status_by_lba[u64];
   u64 be_done_cycle_by_lba[u64];
+  u64 be_d2h_end_by_lba[u64];  // handshake of the last D2H beat of a Read
 
   // ---------------------------------------------------------------------
   // queues as the host created them
