@@ -298,6 +298,34 @@ cqe_sweep                six pairs, the same Reads on SQs 1 to 3 and
                          that the CQE responses before it call for.
                          The worst figures and the counts over bound
                          are printed
+bucket_cqe_pair          two pairs with interrupts off and a 1 KiB
+                         Read on each SQ whose Last Segment holds a
+                         512-byte data block on a 512-byte boundary
+                         and a 512-byte bit bucket. The data responses
+                         are held until both data writes are out, both
+                         dones are in and both buckets have passed,
+                         and then come in consecutive cycles, at host
+                         write latencies of 1 and 3 cycles (8
+                         meetings). Every CQE address must come within
+                         8 cycles of its own data response
+bucket_cqe_mix           the same on four SQs, for every mix of such
+                         Reads and 1 KiB Reads without a bucket that
+                         holds at least one bucket Read (30 meetings,
+                         120 Reads). The worst count is printed
+bucket_cqe_hold          a bucket Read on SQ 1 and a Read of one 1 KiB
+                         data block on SQ 2, whose D2H packets of 512
+                         bytes take turns, the bucket Read's first. The
+                         host answers the first data write at once and
+                         holds every later write response for 1,000
+                         cycles. The bucket Read's CQE address must
+                         meet its bound before the held responses are
+                         given
+bucket_cqe_random        eight pairs with interrupts on or off at
+                         random, PRP and SGL Reads and Writes with bit
+                         buckets and Flushes, four deep on each SQ
+                         (seeds 1 to 3). Every Read that ends in a
+                         bucket and that the model times must meet its
+                         bound, and at least 20 must be timed
 coal_threshold,          coalescing by threshold and timer, on many
 coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset

@@ -45,6 +45,7 @@ module nd_be_model
   int unsigned max_packet_beats = 128;
   int unsigned min_packet_beats = 1;
   int unsigned d2h_window = 8;
+  bit d2h_in_turn = 0;  // the oldest Read first, and to the back of the line after each packet
   bit hold = 0;  // hold every D2H packet and done until released
   bit hold_lba[u64];  // hold the D2H packets and done of commands at these LBAs
 
@@ -285,6 +286,7 @@ module nd_be_model
       if (eligible.size() >= d2h_window) break;
     end
     if (eligible.size() == 0) return null;
+    if (d2h_in_turn) return eligible[0];
     return eligible[$urandom_range(eligible.size()-1, 0)];
   endfunction
 
@@ -348,6 +350,13 @@ module nd_be_model
           schedule_done(d2h_open);
           d2h_open = null;
         end else if (d2h_open.packet_left == 0) begin
+          if (d2h_in_turn)
+            foreach (d2h_pending[i])
+            if (d2h_pending[i] == d2h_open) begin
+              d2h_pending.delete(i);
+              d2h_pending.push_back(d2h_open);
+              break;
+            end
           d2h_open = null;
         end
       end

@@ -1531,6 +1531,7 @@ endtask
 `include "nd_tests_msix.svh"
 `include "nd_tests_cqesweep.svh"
 `include "nd_tests_walkend.svh"
+`include "nd_tests_bucketcqe.svh"
 
 // ---------------------------------------------------------------------
 // dispatch
@@ -1629,6 +1630,7 @@ task automatic run_test(string name);
       if (!found) run_msix_test(name, found);
       if (!found) run_cqesweep_test(name, found);
       if (!found) run_walkend_test(name, found);
+      if (!found) run_bucketcqe_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

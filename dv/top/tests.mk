@@ -485,3 +485,18 @@ cqe_sweep_SEEDS := 1
 # of other tags ending around them
 TOP_TESTS += walk_end_all_tags
 walk_end_all_tags_SEEDS := 1
+
+# CQE addresses of Reads whose data ends in a bit bucket: two such Reads with
+# their data responses in consecutive cycles, every mix of them with 1 KiB
+# Reads on four SQs, other responses held back, and random traffic
+TOP_TESTS += bucket_cqe_pair
+bucket_cqe_pair_SEEDS := 1
+
+TOP_TESTS += bucket_cqe_mix
+bucket_cqe_mix_SEEDS := 1
+
+TOP_TESTS += bucket_cqe_hold
+bucket_cqe_hold_SEEDS := 1
+
+TOP_TESTS += bucket_cqe_random
+bucket_cqe_random_SEEDS := 1 2 3

@@ -1,0 +1,515 @@
+// CQE addresses of Reads whose data ends in a bit bucket
+
+localparam int BUCKET_CQE_BOUND = 8;
+localparam int BUCKET_SHOWN = 20;
+localparam int BUCKET_RANDOM_SQS = 8;
+localparam int BUCKET_RANDOM_COUNT = 40;
+localparam int unsigned BUCKET_HOLD_CYCLES = 1000;
+
+int unsigned bucket_meetings;
+int unsigned bucket_reads;
+int unsigned bucket_tail_reads;
+int unsigned bucket_late;
+int bucket_worst;
+string bucket_worst_case;
+
+// A 1 KiB Read whose SGL1 is a Last Segment of 32 bytes: a 512-byte data
+// block on a 512-byte boundary, so one data write burst, then a 512-byte bit
+// bucket. Without the bucket the Last Segment holds one 1 KiB data block.
+function automatic nd_cmd bucket_read(int sqid, u64 slba, bit bucket);
+  nd_cmd c = host.new_cmd(sqid, 8'h02);
+  bit [127:0] descs[$];
+  u64 page = host.alloc_page();
+  c.alloc.push_back(page);
+  sgl_start(c, slba, 1024);
+  if (bucket) begin
+    descs.push_back(sgl_make(SGL_DATA, page + 512 * $urandom_range(7, 0), 512));
+    descs.push_back(sgl_make(SGL_BUCKET, 0, 512));
+  end else begin
+    descs.push_back(sgl_make(SGL_DATA, page + 512 * $urandom_range(6, 0), 1024));
+  end
+  sgl_link(c, descs, 2, PLACE_PAGE);
+  return c;
+endfunction
+
+// The bound of a CQE address starts at the latest of the last data response,
+// the cycle after a list read taken before the CQE address, and the drop of
+// a final bucket as the model counts it.
+function automatic longint bucket_cqe_latency(nd_cmd c, output u64 from);
+  from = c.last_b_cycle;
+  foreach (c.list_taken[i])
+  if (c.list_taken[i] < c.cqe_start && c.list_taken[i] + 1 > from) from = c.list_taken[i] + 1;
+  if (model.bucket_drained(c) > from) from = model.bucket_drained(c);
+  return longint'(c.cqe_start) - longint'(from);
+endfunction
+
+task automatic bucket_count_clear();
+  bucket_meetings = 0;
+  bucket_reads = 0;
+  bucket_tail_reads = 0;
+  bucket_late = 0;
+  bucket_worst = 0;
+  bucket_worst_case = "";
+endtask
+
+task automatic bucket_pairs(int count);
+  for (int q = 1; q <= count; q++) host.create_pair(q, 16, 16, 0);
+  io_queues = count;
+  while (!model.idle()) @(posedge clk);
+  repeat (200) @(posedge clk);
+  model.stat_cqe_aw.clear();
+endtask
+
+// ---------------------------------------------------------------------
+// responses in consecutive cycles
+// ---------------------------------------------------------------------
+// One Read on each SQ, with or without a bucket as buckets[q - 1] says. Each
+// Read comes to the back end as one packet per 512 bytes, and the host holds
+// every data response until all the data writes are out, every done is in
+// and the drop of every bucket is past. The responses then come in
+// consecutive cycles in issue order, so every bound starts at the Read's own
+// last data response.
+task automatic bucket_meeting(string name, int write_latency, bit buckets[$], ref u64 lba);
+  nd_cmd reads[$];
+  bit rung[int];
+  int held = 0;
+  int waited = 0;
+  int worst = 0;
+  u64 drained = 0;
+  u64 response;
+  u64 first_b = '1;
+  string took = "";
+  string what;
+  host_mem.write_latency = write_latency;
+  backend.min_latency = 4;
+  backend.max_latency = 4;
+  backend.min_packet_beats = 16;
+  backend.max_packet_beats = 16;
+
+  foreach (buckets[i]) begin
+    nd_cmd c = bucket_read(i + 1, lba + 8 * i, buckets[i]);
+    host.submit(c, 0);
+    reads.push_back(c);
+  end
+  foreach (reads[i])
+    if (!rung.exists(reads[i].local_sqid)) begin
+      host.ring_sq(reads[i].local_sqid);
+      rung[reads[i].local_sqid] = 1;
+    end
+
+  // data written, dones in, buckets dropped
+  while (waited < 5000) begin
+    int ready = 0;
+    foreach (reads[i])
+    if (be_done_cycle_by_lba.exists(
+            reads[i].slba
+        ) && reads[i].bytes_written == data_bytes(
+            reads[i]
+        ) && reads[i].writes_open > 0)
+      ready++;
+    if (ready == reads.size()) break;
+    @(posedge clk);
+    waited++;
+  end
+  expect_true(waited < 5000, {name, ": the Reads' data and dones did not arrive"});
+  foreach (reads[i])
+    if (model.bucket_drained(reads[i]) > drained) drained = model.bucket_drained(reads[i]);
+  while (cycle <= drained) @(posedge clk);
+
+  response = cycle + 20;
+  foreach (host_mem.b_queue[i])
+    if (host_mem.b_queue[i].id == WID_WDMA) begin
+      host_mem.b_queue[i].due = response + held;
+      held++;
+    end
+  backend.min_packet_beats = 1;
+  backend.max_packet_beats = 128;
+  foreach (reads[i]) host.wait_cmd(reads[i], 20000);
+  waited = 0;
+  while (!model.idle() && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+
+  // every Read against its own bound
+  foreach (reads[i])
+    if (reads[i].any_b && reads[i].last_b_cycle < first_b) first_b = reads[i].last_b_cycle;
+  foreach (reads[i]) begin
+    u64 from;
+    longint latency = bucket_cqe_latency(reads[i], from);
+    if (!reads[i].cqe_seen || !reads[i].any_b) latency = BUCKET_CQE_BOUND + 1;
+    if (i == 0 || latency > worst) worst = latency;
+    if (latency > BUCKET_CQE_BOUND) bucket_late++;
+    bucket_reads++;
+    if (buckets[i]) bucket_tail_reads++;
+    took = {
+      took,
+      $sformatf(
+          " SQ %0d%s %0d (B +%0d)",
+          reads[i].local_sqid,
+          buckets[i] ? " bucket" : "",
+          latency,
+          reads[i].last_b_cycle - first_b
+      )
+    };
+  end
+  what = $sformatf(
+      "write latency %0d, %0d data responses from %0d, CQE addresses after their bound:%s",
+      write_latency,
+      held,
+      first_b,
+      took
+  );
+  bucket_meetings++;
+  if (bucket_meetings == 1 || worst > bucket_worst) begin
+    bucket_worst = worst;
+    bucket_worst_case = what;
+  end
+  if (worst > BUCKET_CQE_BOUND && bucket_late <= BUCKET_SHOWN)
+    $display("%s: late meeting, %s", name, what);
+  lba += 256;
+endtask
+
+task automatic bucket_meeting_checks(string name, int unsigned bucket_timed_before);
+  $display(
+      "FIGURE %s: worst %0d cycles from a Read's last data B to its CQE address over %0d meetings (%0d Reads, %0d ending in a bucket), %0d over %0d",
+      name, bucket_worst, bucket_meetings, bucket_reads, bucket_tail_reads, bucket_late,
+      BUCKET_CQE_BOUND);
+  $display("FIGURE %s worst case: %s", name, bucket_worst_case);
+  expect_true(
+      model.stat_cqe_aw.count == bucket_reads &&
+                  model.bucket_reads_timed - bucket_timed_before == bucket_tail_reads,
+      $sformatf(
+      "%s: the model timed %0d CQE addresses of %0d Reads, %0d of %0d ending in a bucket",
+      name,
+      model.stat_cqe_aw.count,
+      bucket_reads,
+      model.bucket_reads_timed - bucket_timed_before,
+      bucket_tail_reads
+      ));
+  expect_true(
+      bucket_late == 0, $sformatf(
+      "%s: %0d of %0d Reads over %0d cycles", name, bucket_late, bucket_reads, BUCKET_CQE_BOUND));
+endtask
+
+// Two pairs with interrupts off and a bucket Read on each SQ, four rounds at
+// host write latencies of 1 and 3 cycles.
+task automatic test_bucket_cqe_pair();
+  localparam string NAME = "bucket_cqe_pair";
+  int latencies[2] = '{1, 3};
+  bit buckets[$] = '{1, 1};
+  u64 lba = 64'h51_0000;
+  int unsigned timed_before;
+  max_cycles = 1_000_000;
+  host_mem.hold_data_b = 1;
+  boot();
+  bucket_pairs(2);
+  bucket_count_clear();
+  timed_before = model.bucket_reads_timed;
+  foreach (latencies[l])
+    for (int round = 0; round < 4; round++) bucket_meeting(NAME, latencies[l], buckets, lba);
+  host_mem.hold_data_b = 0;
+  settle();
+  model.report();
+  bucket_meeting_checks(NAME, timed_before);
+endtask
+
+// Four pairs with interrupts off and one Read on each SQ, every mix of bucket
+// Reads and 1 KiB Reads without a bucket that holds a bucket Read, at host
+// write latencies of 1 and 3 cycles.
+task automatic test_bucket_cqe_mix();
+  localparam string NAME = "bucket_cqe_mix";
+  int latencies[2] = '{1, 3};
+  u64 lba = 64'h52_0000;
+  int unsigned timed_before;
+  max_cycles = 2_000_000;
+  host_mem.hold_data_b = 1;
+  boot();
+  bucket_pairs(4);
+  bucket_count_clear();
+  timed_before = model.bucket_reads_timed;
+  foreach (latencies[l])
+    for (int mix = 1; mix < 16; mix++) begin
+      bit buckets[$];
+      for (int q = 0; q < 4; q++) buckets.push_back(mix[q]);
+      bucket_meeting(NAME, latencies[l], buckets, lba);
+    end
+  host_mem.hold_data_b = 0;
+  settle();
+  model.report();
+  bucket_meeting_checks(NAME, timed_before);
+endtask
+
+// ---------------------------------------------------------------------
+// other responses held back
+// ---------------------------------------------------------------------
+// Read A on SQ 1 ends in a bucket and Read B on SQ 2 has a 1 KiB data block
+// in SGL1. The back end sends their D2H data in 512-byte packets in turn, A's
+// first, so A's bucket comes after B's first packet. The host answers A's
+// data write at once and holds every later write response for 1,000 cycles.
+// A's CQE address must meet its bound long before the held responses are
+// given, since they belong to other commands.
+task automatic test_bucket_cqe_hold();
+  localparam string NAME = "bucket_cqe_hold";
+  nd_cmd read_a;
+  nd_cmd read_b;
+  u64 page;
+  u64 from;
+  u64 released = '1;
+  longint latency;
+  int waited = 0;
+  int unsigned timed_before;
+  bit answered = 0;
+  bit built;
+  max_cycles = 1_000_000;
+  boot();
+  bucket_pairs(2);
+  timed_before = model.bucket_reads_timed;
+  host_mem.write_latency = 1;
+  backend.min_latency = 4;
+  backend.max_latency = 4;
+  backend.min_packet_beats = 16;
+  backend.max_packet_beats = 16;
+  backend.d2h_in_turn = 1;
+
+  read_a = bucket_read(1, 64'h53_0000, 1);
+  read_b = host.new_cmd(2, 8'h02);
+  page = host.alloc_page();
+  read_b.alloc.push_back(page);
+  sgl_start(read_b, 64'h53_0100, 1024);
+  sgl_in_sqe(read_b, sgl_make(SGL_DATA, page + 512 * $urandom_range(6, 0), 1024));
+  backend.hold_lba[read_b.slba] = 1;
+  host_mem.hold_data_b = 1;
+  host.submit(read_a);
+  host.submit(read_b);
+
+  // B's packets wait until A's first has started
+  while (!(backend.d2h_open != null && backend.d2h_open.slba == read_a.slba) && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true(waited < 5000, {NAME, ": Read A sent no D2H data"});
+  backend.hold_lba.delete(read_b.slba);
+
+  // A's data response at once, every later one 1,000 cycles after its write
+  waited = 0;
+  while (!(read_a.cqe_seen && read_b.cqe_seen) && waited < 20000) begin
+    foreach (host_mem.b_queue[i])
+    if (host_mem.b_queue[i].id == WID_WDMA && host_mem.b_queue[i].due == '1) begin
+      if (!answered) host_mem.b_queue[i].due = cycle;
+      else begin
+        host_mem.b_queue[i].due = cycle + BUCKET_HOLD_CYCLES;
+        if (host_mem.b_queue[i].due < released) released = host_mem.b_queue[i].due;
+      end
+      answered = 1;
+    end
+    if (answered) host_mem.write_latency = BUCKET_HOLD_CYCLES;
+    @(posedge clk);
+    waited++;
+  end
+  host.wait_cmd(read_a, 20000);
+  host.wait_cmd(read_b, 20000);
+  host_mem.hold_data_b = 0;
+  host_mem.write_latency = 20;
+  backend.d2h_in_turn = 0;
+  backend.min_packet_beats = 1;
+  backend.max_packet_beats = 128;
+  settle();
+  model.report();
+
+  latency = bucket_cqe_latency(read_a, from);
+  $display(
+      "FIGURE %s: Read A data B at %0d, last D2H beat at %0d, CQE address at %0d, %0d cycles from its bound at %0d; held responses given from %0d",
+      NAME, read_a.last_b_cycle, be_d2h_end_by_lba[read_a.slba], read_a.cqe_start, latency, from,
+      released);
+  // A's bucket between B's packets, A's response alone answered at once
+  built = read_a.any_b && read_b.any_b && released != '1 && read_a.last_b_cycle < released &&
+      read_b.last_b_cycle >= released && be_d2h_end_by_lba.exists(read_a.slba) &&
+      be_d2h_end_by_lba.exists(read_b.slba) &&
+      be_d2h_end_by_lba[read_a.slba] < be_d2h_end_by_lba[read_b.slba];
+  expect_true(built, $sformatf(
+              "%s: the case was not built (data B of A at %0d and of B at %0d, held responses from %0d)",
+              NAME,
+              read_a.last_b_cycle,
+              read_b.last_b_cycle,
+              released
+              ));
+  expect_true(model.bucket_reads_timed - timed_before == 1, $sformatf(
+              "%s: the model timed %0d CQE addresses of Reads ending in a bucket, 1 expected",
+              NAME,
+              model.bucket_reads_timed - timed_before
+              ));
+  expect_true(read_a.cqe_seen && latency <= BUCKET_CQE_BOUND && read_a.cqe_start < released,
+              $sformatf(
+              "%s: CQE address of Read A %0d cycles from its bound, at %0d with held responses given from %0d",
+              NAME,
+              latency,
+              read_a.cqe_start,
+              released
+              ));
+endtask
+
+// ---------------------------------------------------------------------
+// random traffic
+// ---------------------------------------------------------------------
+// An SGL of data blocks and bit buckets in one to three segments. A Read's
+// buckets take their share of the transfer, and it ends in one when tail is
+// set. A Write skips its buckets, so they come on top of its blocks.
+function automatic void bucket_random_sgl(nd_cmd c, u64 slba, int unsigned bytes, bit tail);
+  bit [127:0] descs[$];
+  int unsigned left = bytes;
+  bit is_read = (c.opcode == 8'h02);
+  int places[3] = '{PLACE_PAGE, PLACE_LINE, PLACE_CROSS};
+  sgl_start(c, slba, bytes);
+  while (left > 0) begin
+    int unsigned piece = 4 * $urandom_range(512, 16);
+    bit bucket;
+    if (piece > left) piece = left;
+    bucket = is_read && descs.size() > 0 && $urandom_range(2, 0) == 0;
+    if (is_read && piece == left) bucket = tail;
+    if (!is_read && $urandom_range(3, 0) == 0)
+      descs.push_back(sgl_make(SGL_BUCKET, 0, 4 * $urandom_range(128, 1)));
+    if (bucket) descs.push_back(sgl_make(SGL_BUCKET, 0, piece));
+    else data_blocks(c, piece, piece, $urandom_range(3, 0) == 0 && piece >= 8, descs);
+    left -= piece;
+  end
+  if (!is_read && $urandom_range(3, 0) == 0)
+    descs.push_back(sgl_make(SGL_BUCKET, 0, 4 * $urandom_range(128, 1)));
+  sgl_link(c, descs, $urandom_range(descs.size(), (descs.size() + 2) / 3), places[$urandom_range(
+           2, 0)]);
+endfunction
+
+task automatic bucket_random_queue(int sqid, ref nd_cmd all[$]);
+  nd_cmd open[$];
+  int unsigned issued = 0;
+  while (issued < BUCKET_RANDOM_COUNT) begin
+    for (int i = open.size() - 1; i >= 0; i--) if (open[i].reaped) open.delete(i);
+    if (open.size() < 4) begin
+      int draw = $urandom_range(9, 0);
+      bit [7:0] op = (draw == 0) ? 8'h00 : (draw < 7) ? 8'h02 : 8'h01;
+      int unsigned bytes = 512 * $urandom_range(16, 1);
+      nd_cmd c = host.new_cmd(sqid, op);
+      if (op == 8'h00) host.build_rw(c, random_lba(), 0, 0);
+      else if ($urandom_range(4, 0) < 2) host.build_rw(c, random_lba(), bytes, random_offset());
+      else bucket_random_sgl(c, random_lba(), bytes, $urandom_range(1, 0));
+      host.submit(c);
+      open.push_back(c);
+      all.push_back(c);
+      issued++;
+    end else begin
+      @(posedge clk);
+    end
+  end
+endtask
+
+// Eight pairs, each CQ with interrupts on or off at random, PRP and SGL Reads
+// and Writes with buckets and Flushes, four deep on each SQ. The host takes
+// every write at once and every CQ has room, so the model's bound holds for
+// every CQE whose last event is a data response or the drop of a bucket. The
+// test counts the bucket Reads itself as well.
+task automatic test_bucket_cqe_random();
+  localparam string NAME = "bucket_cqe_random";
+  nd_cmd all[$];
+  int unsigned timed_before;
+  int unsigned tails = 0;
+  int unsigned counted = 0;
+  int unsigned late = 0;
+  int unsigned interrupts = 0;
+  int worst = 0;
+  string worst_case = "none";
+  max_cycles = 3_000_000;
+  boot();
+  for (int q = 1; q <= BUCKET_RANDOM_SQS; q++) begin
+    bit ien = $urandom_range(1, 0);
+    host.create_pair(q, 16, 64, ien);
+    interrupts += ien;
+  end
+  io_queues = BUCKET_RANDOM_SQS;
+  while (!model.idle()) @(posedge clk);
+  repeat (200) @(posedge clk);
+  model.stat_cqe_aw.clear();
+  timed_before = model.bucket_reads_timed;
+  host_mem.read_latency = $urandom_range(200, 20);
+  host_mem.write_latency = $urandom_range(40, 1);
+  backend.max_packet_beats = $urandom_range(128, 4);
+  backend.d2h_window = $urandom_range(1, 0) ? NUM_TAGS : $urandom_range(8, 1);
+
+  for (int q = 1; q <= BUCKET_RANDOM_SQS; q++)
+  fork
+    automatic int sqid = q;
+    bucket_random_queue(sqid, all);
+  join_none
+  wait fork;
+  foreach (all[i]) host.wait_cmd(all[i], 100000);
+  settle();
+  model.report();
+
+  // Reads that end in a bucket, timed where their done came before both the
+  // last data response and the drop of the bucket
+  foreach (all[i]) begin
+    nd_cmd c = all[i];
+    u64 from;
+    u64 data_end;
+    longint latency;
+    if (!model.ends_in_bucket(c)) continue;
+    tails++;
+    if (!c.any_b || c.got_status != 0) continue;
+    latency  = bucket_cqe_latency(c, from);
+    data_end = c.last_b_cycle;
+    if (model.bucket_drained(c) > data_end) data_end = model.bucket_drained(c);
+    if (be_done_cycle_by_lba[c.slba] >= data_end) continue;
+    counted++;
+    if (latency > worst || counted == 1) begin
+      worst = latency;
+      worst_case = $sformatf(
+          "SQ %0d CID %0d, data B at %0d, last D2H beat at %0d, CQE address at %0d",
+          c.sqid,
+          c.cid,
+          c.last_b_cycle,
+          be_d2h_end_by_lba[c.slba],
+          c.cqe_start
+      );
+    end
+    if (latency > BUCKET_CQE_BOUND) late++;
+  end
+  $display(
+      "FIGURE %s: %0d commands, %0d CQs with interrupts, %0d Reads ending in a bucket, %0d timed by the test and %0d by the model, worst %0d cycles (%s), %0d over %0d",
+      NAME, all.size(), interrupts, tails, counted, model.bucket_reads_timed - timed_before, worst,
+      worst_case, late, BUCKET_CQE_BOUND);
+  $display(
+      "random: write latency %0d, read latency %0d, D2H window %0d, packets of up to %0d beats",
+      host_mem.write_latency, host_mem.read_latency, backend.d2h_window, backend.max_packet_beats);
+  foreach (all[i])
+    expect_true(all[i].reaped && all[i].got_status == all[i].exp_status, $sformatf(
+                "%s: SQ %0d CID %0d status %h, the model predicts %h",
+                NAME,
+                all[i].sqid,
+                all[i].cid,
+                all[i].got_status,
+                all[i].exp_status
+                ));
+  expect_true(counted >= 20 && model.bucket_reads_timed - timed_before == counted, $sformatf(
+              "%s: %0d Reads ending in a bucket timed by the test and %0d by the model, at least 20 needed",
+              NAME,
+              counted,
+              model.bucket_reads_timed - timed_before
+              ));
+  expect_true(late == 0, $sformatf(
+              "%s: %0d of %0d Reads ending in a bucket over %0d cycles",
+              NAME,
+              late,
+              counted,
+              BUCKET_CQE_BOUND
+              ));
+endtask
+
+task automatic run_bucketcqe_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "bucket_cqe_pair": test_bucket_cqe_pair();
+    "bucket_cqe_mix": test_bucket_cqe_mix();
+    "bucket_cqe_hold": test_bucket_cqe_hold();
+    "bucket_cqe_random": test_bucket_cqe_random();
+    default: found = 0;
+  endcase
+endtask
