@@ -285,6 +285,7 @@ module nd_wdma_track_chk #(
     input logic end_forward,
     input logic end_attach,
     input logic end_load,
+    input logic end_leave,
     input logic end_take,
     input logic fin_reg_valid_q,
     input logic wdma_bvalid,
@@ -331,7 +332,7 @@ module nd_wdma_track_chk #(
 
   take_after_check :
   assert property (@(posedge clk) disable iff (!rst_n)
-    end_take |-> end_state_q == 2'd3 && (end_attach != end_load))
+    end_take |-> end_state_q == 2'd2 && (end_attach != end_leave))
   else $error("%m: data-less end taken outside its check");
 
   register_not_overwritten :
@@ -339,7 +340,7 @@ module nd_wdma_track_chk #(
   else $error("%m: finish register loaded while its finish waits");
 
   // Writes in flight, in host order, kept apart from the RTL. A data-less
-  // end that finishes from the register must find none of its tag.
+  // end that finishes without a slot must find none of its tag.
   logic [TAG_W-1:0] in_flight[$];
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,8 +357,8 @@ module nd_wdma_track_chk #(
   endfunction
 
   register_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) end_load |-> !tag_in_flight(end_tag_q))
-  else $error("%m: tag %0d finishes from the register with a write in flight", end_tag_q);
+  assert property (@(posedge clk) disable iff (!rst_n) end_leave |-> !tag_in_flight(end_tag_q))
+  else $error("%m: data-less end of tag %0d finishes with a write of its tag in flight", end_tag_q);
 
   clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_clear |-> track_idle)

@@ -58,8 +58,7 @@ module nd_wdma_track (
   // data-less end steps at the AW queue head
   localparam [1:0] END_IDLE = 2'd0;
   localparam [1:0] END_READ = 2'd1;
-  localparam [1:0] END_MATCH = 2'd2;
-  localparam [1:0] END_CHECK = 2'd3;
+  localparam [1:0] END_CHECK = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -131,9 +130,10 @@ module nd_wdma_track (
   wire head_err = slot_err_q[trk_rd_ptr_q];
 
   // The end finds the newest write of its tag at end_slot_q. It rides on
-  // that write if it is live and does not finish anything yet, waits while
-  // it is live and already finishes another transfer of the tag, and
-  // otherwise finishes from the register.
+  // that write if it is live and does not finish anything yet, and waits
+  // while it is live and already finishes another transfer of the tag.
+  // Otherwise the end is free: it finishes at once in a cycle without any
+  // other finish, and else through the register.
   wire end_start = end_valid && (end_state_q == END_IDLE);
   wire end_checking = (end_state_q == END_CHECK);
   wire end_live = slot_valid_q[end_slot_q];
@@ -143,10 +143,13 @@ module nd_wdma_track (
   wire end_forward = end_at_head && retire;
   wire end_flag = end_attach && !end_forward;
   wire retire_fin = retire && (head_last || head_fin || end_at_head);
-  wire end_load = end_checking && !end_mine && (!fin_reg_valid_q || !retire_fin);
+  wire end_free = end_checking && !end_mine;
+  wire end_leave = end_free && !(fin_reg_valid_q && retire_fin);
+  wire end_direct = end_free && !fin_reg_valid_q && !retire_fin;
+  wire end_load = end_leave && !end_direct;
 
   assign push_ready = !trk_full_q;
-  assign end_take   = end_attach || end_load;
+  assign end_take   = end_attach || end_leave;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,7 +220,8 @@ module nd_wdma_track (
   wire [LS_ADDR_W-1:0] push_word;
   wire [LS_ADDR_W-1:0] end_word;
   wire [LANE_W-1:0] push_lane = push_tag[LANE_W-1:0];
-  wire [SLOT_W-1:0] end_read_slot = ls_rd_data[end_tag_q[LANE_W-1:0]*SLOT_W+:SLOT_W];
+  wire [SLOT_W-1:0] end_word_slot = ls_rd_data[end_tag_q[LANE_W-1:0]*SLOT_W+:SLOT_W];
+  wire [SLOT_W-1:0] end_read_slot = end_known_q ? end_word_slot : {SLOT_W{1'b0}};
   integer lane;
 
   generate
@@ -262,8 +266,8 @@ module nd_wdma_track (
 
   // Data-less end steps. The entry stays at the AW queue head, so no AW is
   // pushed between its read and its decision and the slot it reads stays the
-  // newest of its tag. The word and the tag compare are registered before
-  // they meet the retire, to keep the compare off the finish outputs.
+  // newest of its tag. The slot and its compare are registered behind the
+  // RAM, which keeps the compare off the finish outputs.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_state_q <= END_IDLE;
@@ -276,13 +280,13 @@ module nd_wdma_track (
             end_state_q <= END_READ;
           end
         end
-        END_READ:  end_state_q <= END_MATCH;
-        END_MATCH: end_state_q <= END_CHECK;
-        default: begin
+        END_READ: end_state_q <= END_CHECK;
+        END_CHECK: begin
           if (end_take) begin
             end_state_q <= END_IDLE;
           end
         end
+        default:  end_state_q <= END_IDLE;
       endcase
     end
   end
@@ -298,17 +302,14 @@ module nd_wdma_track (
       end_known_q <= written_q[end_tag];
     end
     if (end_state_q == END_READ) begin
-      end_slot_q <= end_known_q ? end_read_slot : {SLOT_W{1'b0}};
-    end
-    if (end_state_q == END_MATCH) begin
-      end_same_q <= end_known_q && (slot_tag_q[end_slot_q] == end_tag_q);
-      end_open_q <= !slot_last_q[end_slot_q] && !slot_fin_q[end_slot_q];
+      end_slot_q <= end_read_slot;
+      end_same_q <= end_known_q && (slot_tag_q[end_read_slot] == end_tag_q);
+      end_open_q <= !slot_last_q[end_read_slot] && !slot_fin_q[end_read_slot];
     end
   end
 
   // command write errors
-  wire cmd_wr_err = wr_err_q[head_tag] || b_err;
-  wire forward_err = end_forward && end_err_q;
+  wire head_wr_err = wr_err_q[head_tag];
   wire end_wr_err = wr_err_q[end_tag_q];
 
   always @(posedge clk or negedge rst_n) begin
@@ -322,7 +323,7 @@ module nd_wdma_track (
       end else if (retire && b_err) begin
         wr_err_q[head_tag] <= 1'b1;
       end
-      if (end_load) begin
+      if (end_leave) begin
         wr_err_q[end_tag_q] <= 1'b0;
       end
     end
@@ -345,12 +346,15 @@ module nd_wdma_track (
     end
   end
 
+  wire end_fin_err = end_wr_err || end_err_q;
+  wire [SC_W-1:0] end_fin_sc = end_wr_err ? SC_DATA_XFER_ERR : (end_err_q ? end_sc_q : SC_SUCCESS);
+
   always @(posedge clk) begin
     if (end_load) begin
       fin_reg_tag_q <= end_tag_q;
       fin_reg_fw_q  <= end_fw_q;
-      fin_reg_err_q <= end_wr_err || end_err_q;
-      fin_reg_sc_q  <= end_wr_err ? SC_DATA_XFER_ERR : (end_err_q ? end_sc_q : SC_SUCCESS);
+      fin_reg_err_q <= end_fin_err;
+      fin_reg_sc_q  <= end_fin_sc;
     end
   end
 
@@ -367,13 +371,26 @@ module nd_wdma_track (
     end
   end
 
-  assign wdma_fin_valid = retire_fin || fin_reg_valid_q;
-  assign wdma_fin_tag = retire_fin ? head_tag : fin_reg_tag_q;
-  assign wdma_fin_fw = retire_fin ? head_fw : fin_reg_fw_q;
-  assign wdma_fin_err = retire_fin ? (cmd_wr_err || head_err || forward_err) : fin_reg_err_q;
-  assign wdma_fin_sc = !retire_fin ? fin_reg_sc_q : cmd_wr_err ? SC_DATA_XFER_ERR :
-      head_err ? head_sc : forward_err ? end_sc_q : SC_SUCCESS;
+  // a retire goes first, then the register, then a free end
+  wire [TAG_W-1:0] other_tag = fin_reg_valid_q ? fin_reg_tag_q : end_tag_q;
+  wire other_fw = fin_reg_valid_q ? fin_reg_fw_q : end_fw_q;
+  wire other_err = fin_reg_valid_q ? fin_reg_err_q : end_fin_err;
+  wire [SC_W-1:0] other_sc = fin_reg_valid_q ? fin_reg_sc_q : end_fin_sc;
 
-  assign track_idle = !trk_valid && (end_state_q == END_IDLE) && !fin_reg_valid_q && !fin_valid_q;
+  assign wdma_fin_valid = retire_fin || fin_reg_valid_q || end_free;
+  assign wdma_fin_tag = retire_fin ? head_tag : other_tag;
+  assign wdma_fin_fw = retire_fin ? head_fw : other_fw;
+  // The error response of the retiring write is applied last, so it passes
+  // the fewest gates on its way to the port.
+  wire forward_err = end_at_head && end_err_q;
+  wire head_fin_err = head_wr_err || head_err || forward_err;
+  wire [SC_W-1:0] head_fin_sc = head_wr_err ? SC_DATA_XFER_ERR : head_err ? head_sc :
+      forward_err ? end_sc_q : SC_SUCCESS;
+  wire b_fail = retire_fin && b_err;
+
+  assign wdma_fin_err = b_fail || (retire_fin ? head_fin_err : other_err);
+  assign wdma_fin_sc  = b_fail ? SC_DATA_XFER_ERR : (retire_fin ? head_fin_sc : other_sc);
+
+  assign track_idle   = !trk_valid && (end_state_q == END_IDLE) && !fin_reg_valid_q && !fin_valid_q;
 
 endmodule

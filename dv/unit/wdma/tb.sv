@@ -1035,6 +1035,7 @@ module tb;
   int count_forward = 0;
   int count_flag = 0;
   int count_load = 0;
+  int count_direct = 0;
   int count_load_waits = 0;
   int count_load_behind = 0;
 
@@ -1043,6 +1044,7 @@ module tb;
       count_forward += dut.u_wr.u_track.end_forward;
       count_flag += dut.u_wr.u_track.end_flag;
       count_load += dut.u_wr.u_track.end_load;
+      count_direct += dut.u_wr.u_track.end_direct;
       count_load_waits += dut.u_wr.u_track.end_checking && !dut.u_wr.u_track.end_mine &&
           dut.u_wr.u_track.fin_reg_valid_q && dut.u_wr.u_track.retire_fin;
       count_load_behind += dut.u_wr.u_track.end_load && dut.u_wr.u_track.fin_reg_valid_q;
@@ -1278,9 +1280,10 @@ module tb;
     case_pair();
 
     $display(
-        "directed: %0d flags, %0d forwarded, %0d register finishes, %0d loads waiting on a retire finish, %0d loads behind a leaving finish",
-        count_flag, count_forward, count_load, count_load_waits, count_load_behind);
-    if (count_flag == 0 || count_load_waits == 0 || count_load_behind == 0) begin
+        "directed: %0d flags, %0d forwarded, %0d direct finishes, %0d register finishes, %0d ends waiting on a retire finish, %0d loads behind a leaving finish",
+        count_flag, count_forward, count_direct, count_load, count_load_waits, count_load_behind);
+    if (count_flag == 0 || count_direct == 0 || count_load == 0 || count_load_waits == 0 ||
+        count_load_behind == 0) begin
       $error("directed: a finish path was not reached");
       errors++;
     end
