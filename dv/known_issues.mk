@@ -18,21 +18,13 @@ KNOWN_MSG_sgl_hold_sqdel := sgl_hold_sqdel: Delete I/O SQ took [0-9]+ cycles, bo
 KNOWN_FAIL += sriov_shares
 KNOWN_MSG_sriov_shares := sriov_shares: [0-9]+ cycles without an SQE read while an SQ was ready
 
-# the CQE address of a Read whose data ends in a bit bucket comes later than
-# its bound, delays the CQE addresses of Reads that meet it, and waits for the
-# data responses of other commands
-KNOWN_FAIL += bucket_cqe_pair bucket_cqe_mix bucket_cqe_hold bucket_cqe_random
-KNOWN_MSG_bucket_cqe_pair := (model: CQE AW of SQ [0-9]+ CID [0-9]+ \(ends in a bit bucket\) at [0-9]+, [0-9]+ cycles after its last data B|bucket_cqe_pair: [0-9]+ of [0-9]+ Reads over 8 cycles)
-KNOWN_MSG_bucket_cqe_mix := (model: CQE AW of SQ [0-9]+ CID [0-9]+( \(ends in a bit bucket\))? at [0-9]+, [0-9]+ cycles after its last data B|bucket_cqe_mix: [0-9]+ of [0-9]+ Reads over 8 cycles)
-KNOWN_MSG_bucket_cqe_hold := (model: CQE AW of SQ [0-9]+ CID [0-9]+ \(ends in a bit bucket\) at [0-9]+, [0-9]+ cycles from [0-9]+ cycles after its last D2H beat|bucket_cqe_hold: CQE address of Read A [0-9]+ cycles from its bound)
+# the CQE bound of a Read that ends in a bit bucket leaves 80 cycles after the
+# last D2H beat, which the segment answers, the dropped bytes and the AW queue
+# ahead of the data-less end can pass, and the model has no term for a list
+# read of the final bucket
+KNOWN_FAIL += bucket_cqe_random sgl_read_fast
 KNOWN_MSG_bucket_cqe_random := (model: CQE AW of SQ [0-9]+ CID [0-9]+ \(ends in a bit bucket\) at [0-9]+, [0-9]+ cycles |bucket_cqe_random: [0-9]+ of [0-9]+ Reads ending in a bucket over 8 cycles)
-
-# the same bound in two tests that passed before the bound was given, where
-# the list line of a final bucket comes back after the last D2H beat, or a
-# long final bucket is dropped more than 80 cycles after it
-KNOWN_FAIL += sgl_read_fast sgl_hold_ccen
 KNOWN_MSG_sgl_read_fast := model: CQE AW of SQ [0-9]+ CID [0-9]+ \(ends in a bit bucket\) at
-KNOWN_MSG_sgl_hold_ccen := model: CQE AW of SQ [0-9]+ CID [0-9]+ \(ends in a bit bucket\) at
 
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst), each
