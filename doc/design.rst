@@ -2078,8 +2078,8 @@ bursts, so when it reaches the head every write of the command is already in
 the tracker. A last-slot RAM, eight tags to a word, keeps the slot of the
 newest AW of each tag, and a written bit per tag says whether that word has
 been written since reset or ``ctl_clear``. The end stays at the head of the
-AW queue while it reads the RAM, registers the slot and compares the slot's
-tag and flags, and in the fourth cycle it decides:
+AW queue while it reads the RAM and registers the slot with the compare of
+its tag and flags, and in its third cycle at the head it decides:
 
 * The slot is live, holds the same tag and has neither flag. The command
   still has its newest write in flight, so we set the finish flag of that
@@ -2088,11 +2088,12 @@ tag and flags, and in the fourth cycle it decides:
 * The slot is live with the same tag but already has a flag. It belongs to
   an earlier transfer on the tag, which firmware may start before the first
   one has finished. The end waits at the head until that slot retires.
-* Otherwise every write of the tag has retired, and the finish goes into a
-  one-entry finish register. It leaves in the first cycle in which no retire
-  reports a finish. A waiting end may load the register in the cycle it
-  empties, and while it stays full the next data-less end waits at the head
-  of the AW queue.
+* Otherwise every write of the tag has retired. The finish leaves at once
+  if no other finish takes the cycle, and else goes into a one-entry finish
+  register. The register leaves in the first cycle in which no retire
+  reports a finish, a waiting end may load it in the cycle it empties, and
+  while it stays full the next data-less end waits at the head of the AW
+  queue.
 
 The status of a finish is the command's write error first (an error response
 to any of its writes, kept per tag), then the error of the slot, then that of
@@ -2100,10 +2101,14 @@ the data-less end. Take two Reads A and B, each a 512-byte data block and a
 512-byte bucket, whose write responses arrive in cycles t and t + 1. Both
 ends find their own write still in flight and flag it, so A finishes in t and
 B in t + 1. Had A's response come before its end was checked, A would finish
-from the register a few cycles after its bucket was passed over, whatever
-happens to B's writes. Reset and ``ctl_clear`` clear the written bits, the
-flags, the end in its check and the register, and ``wdma_idle`` stays low
-while any of them holds work.
+two cycles after its end reached the head of the AW queue, whatever happens
+to B's writes.
+
+Because a retire goes ahead of the register and of a free end, the tag and
+function of ``wdma_fin`` depend on the B response of the cycle, as its valid
+and status do. Reset and ``ctl_clear`` clear the written bits, the flags,
+the end in its check and the register, and ``wdma_idle`` stays low while any
+of them holds work.
 
 The walk state of every tag holds its function, so every list fetch carries
 it on ``host_aruser`` and every segment hands it to nd_rdma and nd_wdma.
