@@ -272,7 +272,8 @@ module nd_wdma_fv (
   for (genvar i = 0; i < 64; i++) begin : g_trk_tag
     assign trk_tag[i] = u_wdma.u_wr.u_track.slot_tag_q[i];
   end
-  wire end_idle = u_wdma.u_wr.u_track.end_state_q == 2'd0 && !u_wdma.u_wr.u_track.fin_reg_valid_q;
+  wire end_idle = !u_wdma.u_wr.u_track.end_read_q && !u_wdma.u_wr.u_track.end_check_q &&
+      !u_wdma.u_wr.u_track.fin_reg_valid_q;
   wire wr_err_none = u_wdma.u_wr.u_track.wr_err_q == '0;
   // ---- end of RTL state ----
 

@@ -277,7 +277,8 @@ module nd_wdma_track_chk #(
     input logic head_last,
     input logic head_fin,
     input logic end_valid,
-    input logic [1:0] end_state_q,
+    input logic end_read_q,
+    input logic end_check_q,
     input logic [TAG_W-1:0] end_tag_q,
     input logic [5:0] end_slot_q,
     input logic end_live,
@@ -327,12 +328,12 @@ module nd_wdma_track_chk #(
 
   // the AW queue head holds the entry and no AW passes it
   end_held :
-  assert property (@(posedge clk) disable iff (!rst_n) end_state_q != 2'd0 |-> end_valid && !push)
+  assert property (@(posedge clk) disable iff (!rst_n) end_read_q || end_check_q |-> end_valid && !push)
   else $error("%m: data-less end left the AW queue head, or an AW was pushed past it");
 
   take_after_check :
   assert property (@(posedge clk) disable iff (!rst_n)
-    end_take |-> end_state_q == 2'd2 && (end_attach != end_leave))
+    end_take |-> end_check_q && (end_attach != end_leave))
   else $error("%m: data-less end taken outside its check");
 
   register_not_overwritten :
@@ -366,7 +367,8 @@ module nd_wdma_track_chk #(
 
   idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    track_idle |-> slot_valid_q == '0 && !fin_reg_valid_q && end_state_q == 2'd0 && !wdma_fin_valid)
+    track_idle |-> slot_valid_q == '0 && !fin_reg_valid_q && !end_read_q && !end_check_q &&
+        !wdma_fin_valid)
   else $error("%m: idle with tracker state left");
 
 endmodule

@@ -55,11 +55,6 @@ module nd_wdma_track (
   localparam LS_DEPTH = 1 << LS_ADDR_W;
   localparam LS_WIDTH = LANES * SLOT_W;
 
-  // data-less end steps at the AW queue head
-  localparam [1:0] END_IDLE = 2'd0;
-  localparam [1:0] END_READ = 2'd1;
-  localparam [1:0] END_CHECK = 2'd2;
-
   input wire clk;
   input wire rst_n;
   input wire ctl_clear;
@@ -100,7 +95,8 @@ module nd_wdma_track (
   reg [SC_W-1:0] slot_sc_q[0:TRK_DEPTH-1];
 
   // data-less end and finish register
-  reg [1:0] end_state_q;
+  reg end_read_q;
+  reg end_check_q;
   reg [TAG_W-1:0] end_tag_q;
   reg end_fw_q;
   reg end_err_q;
@@ -134,8 +130,8 @@ module nd_wdma_track (
   // while it is live and already finishes another transfer of the tag.
   // Otherwise the end is free: it finishes at once in a cycle without any
   // other finish, and else through the register.
-  wire end_start = end_valid && (end_state_q == END_IDLE);
-  wire end_checking = (end_state_q == END_CHECK);
+  wire end_start = end_valid && !end_read_q && !end_check_q;
+  wire end_checking = end_check_q;
   wire end_live = slot_valid_q[end_slot_q];
   wire end_mine = end_same_q && end_live;
   wire end_attach = end_checking && end_mine && end_open_q;
@@ -270,24 +266,18 @@ module nd_wdma_track (
   // RAM, which keeps the compare off the finish outputs.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_state_q <= END_IDLE;
+      end_read_q  <= 1'b0;
+      end_check_q <= 1'b0;
     end else if (ctl_clear) begin
-      end_state_q <= END_IDLE;
+      end_read_q  <= 1'b0;
+      end_check_q <= 1'b0;
     end else begin
-      case (end_state_q)
-        END_IDLE: begin
-          if (end_valid) begin
-            end_state_q <= END_READ;
-          end
-        end
-        END_READ: end_state_q <= END_CHECK;
-        END_CHECK: begin
-          if (end_take) begin
-            end_state_q <= END_IDLE;
-          end
-        end
-        default:  end_state_q <= END_IDLE;
-      endcase
+      end_read_q <= end_start;
+      if (end_read_q) begin
+        end_check_q <= 1'b1;
+      end else if (end_take) begin
+        end_check_q <= 1'b0;
+      end
     end
   end
 
@@ -301,7 +291,7 @@ module nd_wdma_track (
       end_sc_q    <= end_sc;
       end_known_q <= written_q[end_tag];
     end
-    if (end_state_q == END_READ) begin
+    if (end_read_q) begin
       end_slot_q <= end_read_slot;
       end_same_q <= end_known_q && (slot_tag_q[end_read_slot] == end_tag_q);
       end_open_q <= !slot_last_q[end_read_slot] && !slot_fin_q[end_read_slot];
@@ -389,8 +379,8 @@ module nd_wdma_track (
   wire b_fail = retire_fin && b_err;
 
   assign wdma_fin_err = b_fail || (retire_fin ? head_fin_err : other_err);
-  assign wdma_fin_sc  = b_fail ? SC_DATA_XFER_ERR : (retire_fin ? head_fin_sc : other_sc);
+  assign wdma_fin_sc = b_fail ? SC_DATA_XFER_ERR : (retire_fin ? head_fin_sc : other_sc);
 
-  assign track_idle   = !trk_valid && (end_state_q == END_IDLE) && !fin_reg_valid_q && !fin_valid_q;
+  assign track_idle = !trk_valid && !end_read_q && !end_check_q && !fin_reg_valid_q && !fin_valid_q;
 
 endmodule

@@ -1199,7 +1199,7 @@ module tb;
     be_script.push_back('{kind: PKT_IDLE, inst: 0, bytes: 300});
     send(d1, 64);
     send(d2, 64);
-    while (dut.u_wr.u_track.end_state_q == 2'd0) @(posedge clk);
+    while (!dut.u_wr.u_track.end_read_q) @(posedge clk);
     foreach (reads[i]) b_hold_until[reads[i]] = cycle;
     finish_case("busy", first);
   endtask
