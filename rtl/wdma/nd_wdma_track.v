@@ -370,16 +370,15 @@ module nd_wdma_track (
   assign wdma_fin_valid = retire_fin || fin_reg_valid_q || end_free;
   assign wdma_fin_tag = retire_fin ? head_tag : other_tag;
   assign wdma_fin_fw = retire_fin ? head_fw : other_fw;
-  // The error response of the retiring write is applied last, so it passes
-  // the fewest gates on its way to the port.
+  // The error response of the retiring write only picks between constant
+  // and registered status, so it passes the fewest gates to the port.
   wire forward_err = end_at_head && end_err_q;
   wire head_fin_err = head_wr_err || head_err || forward_err;
   wire [SC_W-1:0] head_fin_sc = head_wr_err ? SC_DATA_XFER_ERR : head_err ? head_sc :
       forward_err ? end_sc_q : SC_SUCCESS;
-  wire b_fail = retire_fin && b_err;
 
-  assign wdma_fin_err = b_fail || (retire_fin ? head_fin_err : other_err);
-  assign wdma_fin_sc = b_fail ? SC_DATA_XFER_ERR : (retire_fin ? head_fin_sc : other_sc);
+  assign wdma_fin_err = retire_fin ? (b_err || head_fin_err) : other_err;
+  assign wdma_fin_sc = retire_fin ? (b_err ? SC_DATA_XFER_ERR : head_fin_sc) : other_sc;
 
   assign track_idle = !trk_valid && !end_read_q && !end_check_q && !fin_reg_valid_q && !fin_valid_q;
 
