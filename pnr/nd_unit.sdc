@@ -20,8 +20,9 @@ set driver_share {}
 # every source's AW valid, that of nd_irq included
 lappend driver_share 70 {*_awready}
 
-# transfer end of nd_wdma in the cycle of the host's B response
-lappend driver_share 70 {wdma_fin_valid wdma_fin_err wdma_fin_sc}
+# transfer end of nd_wdma in the cycle of the host's B response, whose tag
+# is that of the tracker head or of a data-less end, picked by the response
+lappend driver_share 70 {wdma_fin_valid wdma_fin_err wdma_fin_sc wdma_fin_tag wdma_fin_fw}
 
 # function query ready of nd_tags, behind a tag free of nd_cq that takes the
 # same table port
@@ -70,7 +71,7 @@ lappend driver_share 40 {sqarb_gnt_ready sqfetch_sqe_ready regs_abort_ready cq_r
 # the ended and stopped flags of its read ID
 lappend driver_share 40 {regs_fws_tdata regs_fws_tlast sqfetch_arid sqfetch_araddr sqfetch_arlen}
 lappend driver_share 40 {ptrwalk_arvalid}
-lappend driver_share 40 {wdma_wdata wdma_wstrb wdma_wlast wdma_fin_tag wdma_fin_fw}
+lappend driver_share 40 {wdma_wdata wdma_wstrb wdma_wlast}
 lappend driver_share 40 {tags_free_cls sqarb_sq_busy *_idle}
 
 # read multiplexer grant on the three AR valids
