@@ -96,8 +96,9 @@ why there is none) and the test or run that covers it.
        later bursts) never saw a last write response, so its tag leaked.
      - high
      - A mover reports a command finished when its last byte is consumed.
-       nd_wdma pushes a data-less last entry into its in-order tracker,
-       which retires behind the responses ahead of it.
+       In nd_wdma a data-less end rides on the newest write of its tag that
+       is still in the tracker, or finishes at once when there is none
+       (R73).
      - ``dv/unit/wdma``; top-level ``sgl_bucket``, ``prp_list_slverr``,
        ``prp_misaligned``, ``data_slverr``
    * - R6

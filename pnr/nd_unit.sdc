@@ -53,16 +53,18 @@ lappend driver_share 50 {*_bvalid *_bresp}
 lappend driver_share 50 {tags_rjob_ready regs_rjob_ready irq_awaddr irq_awuser}
 
 # command record read of nd_tags, CQE data, idle of nd_sqfetch
-lappend driver_share 50 {tags_rec_sqid tags_rec_cqid tags_rec_cid tags_rec_status}
+lappend driver_share 50 {tags_rec_sqid tags_rec_local_sqid tags_rec_cqid tags_rec_cid tags_rec_status}
 lappend driver_share 50 {tags_rec_dw0 tags_rec_dw1 cq_wdata cq_wstrb sqfetch_idle}
 
 # doorbell value check of nd_qctx, SQ context read of nd_sqfetch behind the
 # grant, busy vector of nd_cq and the MSI-X data lanes
 lappend driver_share 45 {qctx_db_value_ok sqfetch_ctx_rd_valid cq_busy irq_wdata irq_wstrb}
 
-# queue context RAM reads
+# queue context RAM reads, and the function of a transfer from the queue
+# table of nd_tags
 lappend driver_share 40 {qctx_sf_base qctx_sf_size qctx_sf_cqid}
 lappend driver_share 40 {qctx_cq_base qctx_cq_size qctx_cq_vec qctx_cq_ien}
+lappend driver_share 40 {tags_xfer_func}
 
 # through a unit from ctl_clear, an abort or the record ready of nd_cq
 lappend driver_share 40 {sqarb_gnt_ready sqfetch_sqe_ready regs_abort_ready cq_rpl_ready}
