@@ -36,8 +36,9 @@ reviewed the same way before their RTL was written, which gave R47 to R59.
 The turn order inside a VF, the CQE held behind a list read on AR and the
 deadline rule between CQE and MSI-X addresses were reviewed the same way
 before their RTL was written, which gave R60 to R69. The marking of a CQE
-released by its list read was reviewed the same way before its RTL was
-written, which gave R70 to R72.
+released by its list read, the finish of a data-less end in nd_wdma and the
+one-hot row pick of the tables of nd_tags were reviewed the same way before
+their RTL was written, which gave R70 to R78.
 Each row gives the failing case, its severity, the fix now in the design (or
 why there is none) and the test or run that covers it.
 
@@ -802,6 +803,77 @@ why there is none) and the test or run that covers it.
        the read and does not get it, whatever the reason.
      - ``dv/unit/tags`` list case with a record held at the port; replays
        and fix reads are not directed
+   * - R73
+     - A firmware transfer whose end is dropped (no write at all, or every
+       write dropped after an error response) found the last write of an
+       earlier transfer on the same tag still in the tracker and set its
+       finish flag there, so the two transfers reported one end and the
+       firmware command never completed.
+     - high
+     - A data-less end rides only on a write that ends no transfer yet.
+       When the newest write of its tag already ends one, the data-less end
+       waits at the head of the AW queue until that write has retired, and
+       then finishes on its own.
+     - ``one_finish_per_retire`` in ``nd_wdma_track_chk``; ``dv/unit/wdma``
+       back-to-back ends; top-level ``fw_xfer_same_tag``
+   * - R74
+     - A bound counted from 80 cycles after the back end's last beat of a
+       Read that ends in a bit bucket cannot be kept. The block passes over
+       the bucket in D2H order, behind other commands' data, the walker's
+       answers (which can wait on any command's list line), firmware
+       packets and stalled writes, and a run of data responses that finish
+       other commands can hold a data-less finish back.
+     - medium
+     - The interface specification (Data pointers) counts such a Read's
+       bound from the later of its last data write response and the first
+       cycle without a data write response at or after the cycle in which
+       the block presents a write of data given after the Read's last beat,
+       or 400 quiet cycles after that beat.
+     - reference model bound; top-level ``bucket_cqe_pair``,
+       ``bucket_cqe_mix``, ``bucket_cqe_hold``, ``bucket_cqe_random``,
+       ``sgl_read_fast``
+   * - R75
+     - With 64 writes in the tracker its read and write pointers are equal,
+       so a test of liveness by the pointers sees no live slot and a
+       data-less end could finish ahead of its own data write. A finish
+       flag set on a slot in the cycle it retires would stay on it and end
+       the next command to use the slot early.
+     - high
+     - Each slot has a valid flop, set at the push and cleared at the
+       retire. The finish flag is cleared at the push and at the retire,
+       and a data-less end meeting the retire of its slot forwards its
+       finish to that retire instead of setting the flag.
+     - ``dv/unit/wdma`` sweep of the response through the check and
+       register-full cases; ``flag_never_dead`` and ``flag_only_on_free_slot``
+       in ``nd_wdma_track_chk``
+   * - R76
+     - A word of the last-slot RAM that no write has set since reset is
+       unknown, and in a netlist started from X it reached the flag write.
+     - low
+     - A written bit per tag, cleared by reset and ``ctl_clear``, forces
+       the slot of an unwritten tag to a miss.
+     - ``dv/unit/wdma`` end with no write since reset; ``make gate-level``
+   * - R77
+     - The record leaves four tables (A, B, C, D) together, so a faster
+       row select on table A alone would leave the status and dword outputs
+       over their budget.
+     - low
+     - Every table of nd_tags, and the queue table, picks its tile row
+       from a one-hot register. The register loads with every read of the
+       table, the fix pass included, and holds while the record waits.
+     - ``make pnr-run-tags``; ``dv/unit/common_ram`` one-hot sizes;
+       ``dv/unit/tags``
+   * - R78
+     - Replays and the final read of a fix take the read port ahead of a
+       tag finished by a data write response, which then comes from the
+       pending vector a cycle late and unmarked, so an MSI-X address can
+       take its one spare cycle as well.
+     - low
+     - None yet. Replays come only from a CQ that was full and fixes only
+       for commands with an error or abort, so the case needs a full CQ or
+       an error beside a Read's last response. Listed in
+       dv/known_issues.rst.
+     - not covered by a test
    * - S1
      - CC.SHN of a function ran the function's reset drain. A VF with Writes
        in the back end's cache and no command held reached SHST 10b at
