@@ -5,9 +5,11 @@ A run counts as the listed failure only if it ended by itself with the
 testbench's closing line ("TEST FAILED: N errors" by default), every error
 message in its log matches the listed pattern, and N equals the number of
 those messages that the testbench counts. Messages of bound checkers that a
-unit testbench does not count are named by --checker. A time-out, a crash, a
-checker fault that is counted without a message, or any other error message
-makes it a new failure.
+testbench does not count are named by --checker. A closing line whose count
+group does not take part counts 0 errors, so a top-level run that passes its
+own checks and fails only by such a checker can be listed. A time-out, a
+crash, a checker fault that is counted without a message, or any other error
+message makes it a new failure.
 """
 
 import argparse
@@ -36,19 +38,22 @@ def main():
     uncounted = re.compile(args.checker) if args.checker else None
     closing = None
     matched = []
+    uncounted_seen = 0
     other = []
     with open(args.log, errors="replace") as log:
         for line in log:
             line = line.rstrip("\n")
             found = closing_line.search(line)
             if found:
-                closing = int(found.group(1))
+                closing = int(found.group(1) or 0)
                 continue
             if not ERROR_LINE.search(line) or STOP_LINE.search(line):
                 continue
             if not listed.search(line):
                 other.append(line)
-            elif not (uncounted and uncounted.search(line)):
+            elif uncounted and uncounted.search(line):
+                uncounted_seen += 1
+            else:
                 matched.append(line)
 
     verdict = None
@@ -56,7 +61,7 @@ def main():
         verdict = "the run did not reach its closing line"
     elif other:
         verdict = f"{len(other)} error messages other than the listed one, first: {other[0]}"
-    elif not matched:
+    elif not matched and not uncounted_seen:
         verdict = "the listed message is missing"
     elif closing != len(matched):
         verdict = f"{closing} errors counted against {len(matched)} listed messages"
@@ -64,7 +69,7 @@ def main():
     if verdict:
         print(f"not the listed failure: {verdict}")
         return 1
-    print(f"listed failure: {len(matched)} messages match '{args.pattern}'")
+    print(f"listed failure: {len(matched) + uncounted_seen} messages match '{args.pattern}'")
     return 0
 
 
