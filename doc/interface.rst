@@ -772,12 +772,24 @@ list read of its SGL waits on AR until the host accepts it at cycle 1,500,
 has its CQE write address on the host port by cycle 1,509.
 
 A Read whose transfer ends in a Bit Bucket can have its last data write
-response before the bucket's bytes have passed. The block passes over them
-at one beat per cycle behind at most 64 queued D2H beats, so for such a Read
-the bound of 8 cycles counts from the later of its last data write response
-and 80 cycles after the last D2H beat of the command. For example, a Read
-whose data block is answered at cycle 1,000 and whose bucket ends on D2H at
-cycle 980 has its CQE write address on the host port by cycle 1,068.
+response before the block has passed over the bucket's bytes. The block
+handles the D2H stream in order, so it has passed over them by the Read's
+pass point. This is the first cycle in which the block presents the address
+of a data write of D2H data that the back end or firmware gave after the
+Read's last D2H beat. If no such address comes within 400 cycles of that
+beat, the pass point is the 400th cycle after it, provided that in those
+cycles no list read of any command was on the host port (from its AR to its
+last R beat), no data write address or W beat was presented and not taken,
+and no device-to-host firmware transfer was in progress (from its
+FW_XFER_START write until FW_XFER_STATUS counts it finished). Otherwise the
+Read has no bound until such an address comes. For such a Read the bound of
+8 cycles counts from the later of its last data write response, if it has
+one, and the first cycle at or after its pass point in which the host gives
+no data write response. For example, a Read whose data block is answered at
+cycle 1,000 and whose bucket ends on D2H at cycle 980, where the address of
+the next Read's data write comes at cycle 1,020 and data write responses
+come in cycles 1,020 to 1,023, has its CQE write address on the host port by
+cycle 1,032.
 
 Completion queues
 -----------------
