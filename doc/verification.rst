@@ -324,19 +324,22 @@ bucket_cqe_pair          two pairs with interrupts off and a 1 KiB
                          512-byte data block on a 512-byte boundary
                          and a 512-byte bit bucket. The data responses
                          are held until both data writes are out, both
-                         dones are in and both buckets have passed,
-                         and then come in consecutive cycles, at host
-                         write latencies of 1 and 3 cycles (8
+                         dones are in and both Reads have their pass
+                         points, and then come in consecutive cycles,
+                         at host write latencies of 1 and 3 cycles (8
                          meetings). Every CQE address must come within
-                         8 cycles of its own data response
+                         8 cycles of its own data response, and the
+                         model must time every Read
 bucket_cqe_mix           the same on four SQs, for every mix of such
                          Reads and 1 KiB Reads without a bucket that
                          holds at least one bucket Read (30 meetings,
                          120 Reads). The worst count is printed
 bucket_cqe_hold          a bucket Read on SQ 1 and a Read of one 1 KiB
                          data block on SQ 2, whose D2H packets of 512
-                         bytes take turns, the bucket Read's first. The
-                         host answers the first data write at once and
+                         bytes take turns, the bucket Read's first, so
+                         the address of the second data write of SQ 2
+                         is the bucket Read's pass point. The host
+                         answers the first data write at once and
                          holds every later write response for 1,000
                          cycles. The bucket Read's CQE address must
                          meet its bound before the held responses are
@@ -475,10 +478,19 @@ a data write response, and fails any that comes more than 8 cycles after it
 address or a data beat of any write from 128 cycles before the response to
 the CQE address, because eight bursts of 16 beats may still be queued ahead
 of the CQE. For a Read whose transfer ends in a bit bucket, the 8 cycles
-count from the later of its last data response and 80 cycles after the last
-D2H beat of the command, which the back end model records (interface
-specification, section Data pointers). Such a Read is timed when its back
-end done came before that cycle, and the 80 is ``BUCKET_DRAIN`` of the model.
+count from the later of its last data response and the first cycle without
+a data response at or after its pass point (interface specification,
+section Data pointers). At the last D2H beat of such a Read the back end
+model records how many bytes of every Read still sending it has given, so
+the model knows a data write of later data when its address comes. The 400
+quiet cycles are ``BUCKET_QUIET`` of the model. The model learns that a
+firmware transfer has finished only when firmware reads FW_XFER_STATUS, and
+it cannot tell the directions apart in that count, so it takes every
+transfer as in progress until then. It takes no data write of a firmware
+transfer as a pass point, because the port does not show which transfer of
+a tag a write belongs to. Such a Read, also one with no data write, is timed
+when its pass point came before its CQE address and its back end done came
+before the start of its bound.
 When the host takes a list read of the command after its last data response
 and before its CQE address, the 8 cycles count from the cycle after that
 read was taken, because the CQE waits for it (interface specification,

@@ -26,14 +26,6 @@ KNOWN_FAIL += list_release_meeting list_release_sweep
 KNOWN_MSG_list_release_meeting := list_release_meeting: (CQE address over its bound|[0-9]+ of [0-9]+ CQE addresses over 8 cycles)|model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, [0-9]+ cycles from the cycle after the host took its list read
 KNOWN_MSG_list_release_sweep := list_release_sweep: (CQE address over its bound|[0-9]+ of [0-9]+ CQE addresses over 8 cycles)|model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, [0-9]+ cycles from the cycle after the host took its list read
 
-# the CQE bound of a Read that ends in a bit bucket leaves 80 cycles after the
-# last D2H beat, which the segment answers, the dropped bytes and the AW queue
-# ahead of the data-less end can pass, and the model has no term for a list
-# read of the final bucket
-KNOWN_FAIL += bucket_cqe_random sgl_read_fast
-KNOWN_MSG_bucket_cqe_random := (model: CQE AW of SQ [0-9]+ CID [0-9]+ \(ends in a bit bucket\) at [0-9]+, [0-9]+ cycles |bucket_cqe_random: [0-9]+ of [0-9]+ Reads ending in a bucket over 8 cycles)
-KNOWN_MSG_sgl_read_fast := model: CQE AW of SQ [0-9]+ CID [0-9]+ \(ends in a bit bucket\) at
-
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst), each
 # with its KNOWN_MSG_name.

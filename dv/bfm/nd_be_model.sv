@@ -158,6 +158,8 @@ module nd_be_model
     if (cmd_read) begin
       reads_seen++;
       d2h_pending.push_back(c);
+      be_d2h_given_by_lba[c.slba]  = 0;
+      be_read_taken_by_lba[c.slba] = cycle;
     end else if (cmd_write) begin
       writes_seen++;
       h2d_expected.push_back(c);
@@ -297,6 +299,7 @@ module nd_be_model
     d2h_open = null;
     done_queue.delete();
     h2d_early_tag = -1;
+    be_d2h_given_by_lba.delete();
   endfunction
 
   initial begin
@@ -340,8 +343,15 @@ module nd_be_model
         d2h_open.sent += 32;
         d2h_bytes += 32;
         d2h_open.packet_left--;
+        be_d2h_given_by_lba[d2h_open.slba] = d2h_open.sent;
         if (d2h_open.sent >= d2h_open.bytes) begin
           be_d2h_end_by_lba[d2h_open.slba] = cycle;
+          if (bucket_read_by_lba.exists(d2h_open.slba)) begin
+            be_bucket_end_lba.push_back(d2h_open.slba);
+            be_bucket_end_cycle.push_back(cycle);
+            be_bucket_end_given.push_back(be_d2h_given_by_lba);
+          end
+          be_d2h_given_by_lba.delete(d2h_open.slba);
           foreach (d2h_pending[i])
           if (d2h_pending[i] == d2h_open) begin
             d2h_pending.delete(i);

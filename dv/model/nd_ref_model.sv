@@ -51,6 +51,13 @@ module nd_ref_model
     input  logic                                   fw_wvalid,
     input  logic                                   fw_wready,
     input  logic [                           31:0] fw_wdata,
+    // firmware reads
+    input  logic                                   fw_arvalid,
+    input  logic                                   fw_arready,
+    input  logic [                           15:0] fw_araddr,
+    input  logic                                   fw_rvalid,
+    input  logic                                   fw_rready,
+    input  logic [                           31:0] fw_rdata,
     // back end commands
     input  logic                                   be_cmd_valid,
     input  logic [                           63:0] be_cmd_slba,
@@ -142,6 +149,7 @@ module nd_ref_model
   bit [31:0] bar_w_data[$];
   bit [15:0] fw_aw_addr[$];
   bit [31:0] fw_w_data[$];
+  bit [15:0] fw_ar_addr[$];
 
   // functions as the BAR0 and firmware writes set them up
   localparam int TAG_ROOM = (NUM_TAGS / 128 > 1) ? NUM_TAGS / 128 : 1;
@@ -223,6 +231,8 @@ module nd_ref_model
     bar_w_data.delete();
     fw_aw_addr.delete();
     fw_w_data.delete();
+    fw_ar_addr.delete();
+    bucket_forget();
     func_cc.delete();
     func_aqa.delete();
     func_asq.delete();
@@ -393,20 +403,137 @@ module nd_ref_model
     ) && cq_full_end[cqid] >= from);
   endfunction
 
-  // A Read whose transfer ends in a bit bucket has its last data write before
-  // the bucket's bytes are dropped. The block drops them at one beat a cycle
-  // behind at most 64 queued beats, so its CQE bound counts from BUCKET_DRAIN
-  // cycles after the last D2H beat when that comes after the data response.
-  localparam int BUCKET_DRAIN = 80;
+  // A Read whose transfer ends in a bit bucket counts its CQE bound from its
+  // pass point: the address of a data write of D2H data given after its last
+  // beat, or BUCKET_QUIET cycles after that beat if those cycles were quiet.
+  localparam int BUCKET_QUIET = 400;
+  localparam int B_HISTORY = 1_000_000;
+
+  class nd_bucket_watch;
+    nd_cmd cmd;
+    u64 last_beat;
+    d2h_given_t given;
+    bit noisy;
+  endclass
+
+  nd_bucket_watch bucket_open[$];
+  u64 bucket_pass[nd_cmd];
+  bit bucket_pass_quiet[nd_cmd];
+  bit data_b_at[u64];
+  int unsigned list_reads_open;
+  // Firmware transfers started and counted finished in FW_XFER_STATUS as
+  // firmware last read it. Both directions count, since the count does not
+  // tell them apart.
+  bit [15:0] fw_xfers_started;
+  bit [15:0] fw_xfers_finished;
+  int unsigned bucket_quiet_passes;
+  int unsigned bucket_write_passes;
+  int unsigned bucket_pass_bound;  // timed from the pass point, not from a data B
+
+  function automatic void bucket_forget();
+    bucket_open.delete();
+    be_bucket_end_lba.delete();
+    be_bucket_end_cycle.delete();
+    be_bucket_end_given.delete();
+    data_b_at.delete();
+    list_reads_open   = 0;
+    fw_xfers_started  = 0;
+    fw_xfers_finished = 0;
+  endfunction
 
   function automatic bit ends_in_bucket(nd_cmd c);
     return c.kind == DATA_READ && c.segs.size() > 0 && c.segs[$].bucket;
   endfunction
 
-  // first cycle after the bucket of such a Read is dropped, 0 for any other command
-  function automatic u64 bucket_drained(nd_cmd c);
-    if (!ends_in_bucket(c) || !be_d2h_end_by_lba.exists(c.slba)) return 0;
-    return be_d2h_end_by_lba[c.slba] + BUCKET_DRAIN;
+  // a list read on the host port, a data write or W beat held back, or a
+  // firmware transfer open
+  function automatic bit bucket_noisy();
+    return (arvalid && arid[7:6] == RID_SRC_PTRWALK) || list_reads_open > 0 ||
+        (awvalid && !awready && awid == WID_WDMA) || (wvalid && !wready) ||
+        fw_xfers_started != fw_xfers_finished;
+  endfunction
+
+  // Run each cycle before the channels are taken: new last beats, and the
+  // quiet windows that end.
+  function automatic void bucket_follow();
+    bit noisy = bucket_noisy();
+    while (be_bucket_end_lba.size() > 0) begin
+      u64 slba = be_bucket_end_lba.pop_front();
+      u64 last_beat = be_bucket_end_cycle.pop_front();
+      d2h_given_t given = be_bucket_end_given.pop_front();
+      nd_bucket_watch watch;
+      nd_cmd read;
+      if (!bucket_read_by_lba.exists(slba)) continue;
+      read = bucket_read_by_lba[slba];
+      if (read.cqe_seen || bucket_pass.exists(read)) continue;
+      watch = new();
+      watch.cmd = read;
+      watch.last_beat = last_beat;
+      watch.given = given;
+      bucket_open.push_back(watch);
+    end
+    // A watch stays after the CQE until the pass point or the end of a noisy
+    // window, so that a test can compare the CQE with it.
+    for (int i = bucket_open.size() - 1; i >= 0; i--) begin
+      nd_bucket_watch watch = bucket_open[i];
+      if (cycle > watch.last_beat && cycle <= watch.last_beat + BUCKET_QUIET && noisy)
+        watch.noisy = 1;
+      if (watch.cmd.cqe_seen && watch.noisy && cycle >= watch.last_beat + BUCKET_QUIET) begin
+        bucket_open.delete(i);
+        continue;
+      end
+      if (cycle >= watch.last_beat + BUCKET_QUIET && !watch.noisy) begin
+        bucket_pass[watch.cmd] = watch.last_beat + BUCKET_QUIET;
+        bucket_pass_quiet[watch.cmd] = 1;
+        bucket_quiet_passes++;
+        bucket_open.delete(i);
+      end
+    end
+  endfunction
+
+  // A data write address presented for the first time. Data of firmware
+  // transfers is left out, because the port does not show which transfer of
+  // a tag a write belongs to.
+  function automatic void bucket_later_write(u64 addr);
+    nd_seg candidates[$];
+    nd_seg hit = null;
+    nd_cmd owner;
+    u64 offset;
+    if (bucket_open.size() == 0 || !page_segs.exists(addr / PAGE)) return;
+    candidates = page_segs[addr/PAGE];
+    foreach (candidates[i])
+    if (addr >= candidates[i].addr && addr < candidates[i].addr + candidates[i].len) begin
+      hit = candidates[i];
+      break;
+    end
+    if (hit == null) return;
+    owner = seg_owner[hit];
+    if (owner.kind != DATA_READ || owner.to_firmware || owner.admin) return;
+    offset = hit.offset + (addr - hit.addr);
+    for (int i = bucket_open.size() - 1; i >= 0; i--) begin
+      nd_bucket_watch watch = bucket_open[i];
+      bit later;
+      if (watch.cmd == owner || cycle <= watch.last_beat) continue;
+      if (watch.given.exists(owner.slba)) later = offset >= watch.given[owner.slba];
+      else
+        later = be_read_taken_by_lba.exists(
+            owner.slba
+        ) && be_read_taken_by_lba[owner.slba] >= watch.last_beat;
+      if (!later) continue;
+      bucket_pass[watch.cmd] = cycle;
+      bucket_write_passes++;
+      bucket_open.delete(i);
+    end
+  endfunction
+
+  // first cycle at or after the pass point with no data write response, 0
+  // while the pass point is unknown or for any other command
+  function automatic u64 bucket_passed(nd_cmd c);
+    u64 at;
+    if (!ends_in_bucket(c) || !bucket_pass.exists(c)) return 0;
+    at = bucket_pass[c];
+    while (data_b_at.exists(at)) at++;
+    return at;
   endfunction
 
   function automatic bit write_stall_near(u64 response);
@@ -416,20 +543,20 @@ module nd_ref_model
   // The CQE of a command waits for the host to take every read of its list
   // that is on AR, so the bound counts from the cycle after the last of them
   // taken before the CQE address, when that is later than the data response.
-  // The drop of a final bucket counts the same way.
-  function automatic u64 cqe_bound_from(nd_cmd c, u64 cqe_at, output u64 taken, output bit drained);
+  // The pass point of a final bucket counts the same way.
+  function automatic u64 cqe_bound_from(nd_cmd c, u64 cqe_at, output u64 taken, output bit passed);
     u64 from = c.last_b_cycle;
-    taken   = '1;
-    drained = 0;
+    taken  = '1;
+    passed = 0;
     foreach (c.list_taken[i])
     if (c.list_taken[i] < cqe_at && c.list_taken[i] + 1 > from) begin
       from  = c.list_taken[i] + 1;
       taken = c.list_taken[i];
     end
-    if (bucket_drained(c) > from) begin
-      from    = bucket_drained(c);
-      taken   = '1;
-      drained = 1;
+    if (bucket_passed(c) > from) begin
+      from   = bucket_passed(c);
+      taken  = '1;
+      passed = 1;
     end
     return from;
   endfunction
@@ -443,6 +570,7 @@ module nd_ref_model
     nd_cmd c;
     bit [14:0] status;
     u64 data_end;
+    bit timed;
     if (burst.len != 0) fail($sformatf("model: CQE write of %0d beats", burst.len + 1));
     if (q == null) begin
       fail($sformatf("model: CQE write to 0x%0h outside every CQ", burst.addr));
@@ -557,34 +685,39 @@ module nd_ref_model
            )
            ));
     // sample only completions whose last event was the data write response,
-    // or the drop of a final bucket
-    data_end = (bucket_drained(c) > c.last_b_cycle) ? bucket_drained(c) : c.last_b_cycle;
-    if (c.any_b && !c.to_firmware && !c.partial_ok && !c.abort_ok && !c.cq_full_at_b &&
+    // or the pass point of a final bucket, which must come before the CQE
+    if (ends_in_bucket(c)) timed = bucket_pass.exists(c) && bucket_pass[c] < burst.start;
+    else timed = c.any_b;
+    data_end = (bucket_passed(c) > c.last_b_cycle) ? bucket_passed(c) : c.last_b_cycle;
+    if (timed && !c.to_firmware && !c.partial_ok && !c.abort_ok && !c.cq_full_at_b &&
         !(be_done_cycle_by_lba.exists(
             c.slba
         ) && be_done_cycle_by_lba[c.slba] >= data_end)) begin
       u64 taken;
-      bit drained;
-      u64 from = cqe_bound_from(c, burst.start, taken, drained);
+      bit passed;
+      u64 from = cqe_bound_from(c, burst.start, taken, passed);
       longint latency = longint'(burst.start) - longint'(from);
       string list_note = (taken == '1) ? "" : $sformatf(", list read taken at %0d", taken);
-      if (drained) list_note = $sformatf(", last D2H beat at %0d", be_d2h_end_by_lba[c.slba]);
+      if (passed) list_note = $sformatf(", pass point at %0d", bucket_pass[c]);
       stat_cqe_aw.add(
           latency, $sformatf(
           "SQ %0d CID %0d, B at %0d%s, AW at %0d", sqid, cid, c.last_b_cycle, list_note, burst.start
           ));
       if (ends_in_bucket(c)) bucket_reads_timed++;
+      if (passed) bucket_pass_bound++;
       if (cqe_bound_check && latency > stat_cqe_aw.target && !write_stall_near(
-              c.last_b_cycle
+              data_end
           ) && !cq_full_near(
-              c.cqid, c.last_b_cycle
+              c.cqid, data_end
           )) begin
         string since;
         string shape = ends_in_bucket(c) ? " (ends in a bit bucket)" : "";
-        if (drained)
+        string pass_how = bucket_pass_quiet.exists(c) ? "quiet" : "later data address";
+        if (passed)
           since = $sformatf(
-              "from %0d cycles after its last D2H beat at %0d (last data B at %0d)",
-              BUCKET_DRAIN,
+              "from the first cycle without a data B at or after its pass point at %0d (%s, last D2H beat at %0d, last data B at %0d)",
+              bucket_pass[c],
+              pass_how,
               be_d2h_end_by_lba[c.slba],
               c.last_b_cycle
           );
@@ -1147,6 +1280,10 @@ module nd_ref_model
       func_sel = data[5:0];
       return;
     end
+    if (addr == FW_XFER_START) begin
+      fw_xfers_started++;
+      return;
+    end
     if (addr == FW_FUNC_RESET_ADDR) begin
       if (data[5:0] == 0 || data[5:0] > NUM_VF) reject(data[5:0], addr);
       else cause_func = data[5:0];
@@ -1369,6 +1506,7 @@ module nd_ref_model
       // Coalesced messages owed are checked first, against the responses,
       // messages and masks as they stood before this edge.
       coal_tick();
+      bucket_follow();
 
       if (bar_awvalid && bar_awready) begin
         bar_aw_addr.push_back(bar_awaddr);
@@ -1418,6 +1556,9 @@ module nd_ref_model
         take_fw_write(fw_aw_addr.pop_front(), fw_w_data.pop_front());
         fw_b_cause.push_back(cause_func);
       end
+      if (fw_arvalid && fw_arready) fw_ar_addr.push_back(fw_araddr);
+      if (fw_rvalid && fw_rready && fw_ar_addr.size() > 0)
+        if (fw_ar_addr.pop_front() == FW_XFER_STATUS) fw_xfers_finished = fw_rdata[15:0];
       if (arvalid && arready) count_func(aruser, exp_ar_func, -1);
       if (awvalid && awready) count_func(awuser, exp_aw_func, exp_aw_func_alt);
 
@@ -1429,19 +1570,29 @@ module nd_ref_model
       if (arvalid && arready) begin
         take_ar();
         ar_waiting = 0;
+        if (arid[7:6] == RID_SRC_PTRWALK) list_reads_open++;
       end
       if (rvalid && rready && rid[7:6] == RID_SRC_RDMA) data_read_bytes += 32;
-      if (rvalid && rready && rlast) take_r_last();
+      if (rvalid && rready && rlast) begin
+        take_r_last();
+        if (rid[7:6] == RID_SRC_PTRWALK && list_reads_open > 0) list_reads_open--;
+      end
 
       if ((awvalid && !awready) || (wvalid && !wready)) begin
         last_write_stall = cycle;
         any_write_stall  = 1;
       end
       if (bvalid && bready) take_b();
+      if (bvalid && bready && bid == WID_WDMA) data_b_at[cycle] = 1;
+      begin
+        u64 oldest;
+        if (data_b_at.first(oldest) && oldest + B_HISTORY < cycle) data_b_at.delete(oldest);
+      end
       if (awvalid && !aw_waiting) begin
         aw_waiting = 1;
         aw_start = cycle;
         aw_start_stalls = aw_stalls;
+        if (awid == WID_WDMA) bucket_later_write(awaddr);
       end
       if (awvalid && awready) begin
         automatic nd_burst burst = new();
@@ -1824,7 +1975,11 @@ module nd_ref_model
     $display("model: %0d CQE responses merged into an earlier message", msix_merged);
     if (bucket_reads_timed > 0)
       $display(
-          "model: %0d CQE addresses of Reads that end in a bit bucket timed", bucket_reads_timed
+          "model: %0d CQE addresses of Reads that end in a bit bucket timed, %0d of them from the pass point; pass points %0d by a later data address and %0d after a quiet window",
+          bucket_reads_timed,
+          bucket_pass_bound,
+          bucket_write_passes,
+          bucket_quiet_passes
       );
     if (resets_taken > 0)
       $display(

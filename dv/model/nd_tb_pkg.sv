@@ -261,6 +261,19 @@ package nd_tb_pkg;
   u64 be_done_cycle_by_lba[u64];
   u64 be_d2h_end_by_lba[u64];  // handshake of the last D2H beat of a Read
 
+  // What the back end had given on D2H when a Read that ends in a bit bucket
+  // had its last beat: the bytes of every Read still sending, by starting LBA.
+  // The back end keeps these in plain queues, because an object it created
+  // would draw on its random state and change its stimulus.
+  typedef u64 d2h_given_t[u64];
+
+  nd_cmd bucket_read_by_lba[u64];
+  u64 be_d2h_given_by_lba[u64];
+  u64 be_read_taken_by_lba[u64];
+  u64 be_bucket_end_lba[$];
+  u64 be_bucket_end_cycle[$];
+  d2h_given_t be_bucket_end_given[$];
+
   // ---------------------------------------------------------------------
   // queues as the host created them
   // ---------------------------------------------------------------------
@@ -642,6 +655,8 @@ package nd_tb_pkg;
       seg_owner[c.segs[i]] = c;
     end
     foreach (c.list_pages[i]) list_line_owner[c.list_pages[i]] = c;
+    if (c.kind == DATA_READ && c.segs.size() > 0 && c.segs[$].bucket)
+      bucket_read_by_lba[c.slba] = c;
     map_list_span(c);
     foreach (c.list_span[i]) list_span_owner[c.list_span[i]] = c;
   endfunction

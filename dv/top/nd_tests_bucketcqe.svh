@@ -33,14 +33,20 @@ function automatic nd_cmd bucket_read(int sqid, u64 slba, bit bucket);
 endfunction
 
 // The bound of a CQE address starts at the latest of the last data response,
-// the cycle after a list read taken before the CQE address, and the drop of
-// a final bucket as the model counts it.
+// the cycle after a list read taken before the CQE address, and the first
+// cycle without a data response from the pass point of a final bucket.
 function automatic longint bucket_cqe_latency(nd_cmd c, output u64 from);
   from = c.last_b_cycle;
   foreach (c.list_taken[i])
   if (c.list_taken[i] < c.cqe_start && c.list_taken[i] + 1 > from) from = c.list_taken[i] + 1;
-  if (model.bucket_drained(c) > from) from = model.bucket_drained(c);
+  if (model.bucket_passed(c) > from) from = model.bucket_passed(c);
   return longint'(c.cqe_start) - longint'(from);
+endfunction
+
+// a final bucket whose pass point came before the CQE address
+function automatic bit bucket_timed(nd_cmd c);
+  return model.ends_in_bucket(c) && model.bucket_pass.exists(c) &&
+      model.bucket_pass[c] < c.cqe_start;
 endfunction
 
 task automatic bucket_count_clear();
@@ -66,16 +72,16 @@ endtask
 // One Read on each SQ, with or without a bucket as buckets[q - 1] says. Each
 // Read comes to the back end as one packet per 512 bytes, and the host holds
 // every data response until all the data writes are out, every done is in
-// and the drop of every bucket is past. The responses then come in
-// consecutive cycles in issue order, so every bound starts at the Read's own
-// last data response.
+// and every bucket has its pass point, which here is the end of its quiet
+// window. The responses then come in consecutive cycles in issue order, so
+// every bound starts at the Read's own last data response.
 task automatic bucket_meeting(string name, int write_latency, bit buckets[$], ref u64 lba);
   nd_cmd reads[$];
   bit rung[int];
   int held = 0;
   int waited = 0;
   int worst = 0;
-  u64 drained = 0;
+  int passed;
   u64 response;
   u64 first_b = '1;
   string took = "";
@@ -112,9 +118,19 @@ task automatic bucket_meeting(string name, int write_latency, bit buckets[$], re
     waited++;
   end
   expect_true(waited < 5000, {name, ": the Reads' data and dones did not arrive"});
-  foreach (reads[i])
-    if (model.bucket_drained(reads[i]) > drained) drained = model.bucket_drained(reads[i]);
-  while (cycle <= drained) @(posedge clk);
+  waited = 0;
+  do begin
+    passed = 0;
+    foreach (reads[i]) if (!buckets[i] || model.bucket_pass.exists(reads[i])) passed++;
+    if (passed < reads.size()) @(posedge clk);
+    waited++;
+  end while (passed < reads.size() && waited < 2000);
+  expect_true(passed == reads.size(), $sformatf(
+              "%s: %0d of %0d Reads ending in a bucket without a pass point",
+              name,
+              reads.size() - passed,
+              reads.size()
+              ));
 
   response = cycle + 20;
   foreach (host_mem.b_queue[i])
@@ -245,10 +261,11 @@ endtask
 // ---------------------------------------------------------------------
 // Read A on SQ 1 ends in a bucket and Read B on SQ 2 has a 1 KiB data block
 // in SGL1. The back end sends their D2H data in 512-byte packets in turn, A's
-// first, so A's bucket comes after B's first packet. The host answers A's
-// data write at once and holds every later write response for 1,000 cycles.
-// A's CQE address must meet its bound long before the held responses are
-// given, since they belong to other commands.
+// first, so A's bucket comes between B's two packets and the address of B's
+// second write is A's pass point. The host answers A's data write at once
+// and holds every later write response for 1,000 cycles. A's CQE address
+// must meet its bound long before the held responses are given, since they
+// belong to other commands.
 task automatic test_bucket_cqe_hold();
   localparam string NAME = "bucket_cqe_hold";
   nd_cmd read_a;
@@ -256,6 +273,9 @@ task automatic test_bucket_cqe_hold();
   u64 page;
   u64 from;
   u64 released = '1;
+  u64 pass_at = 0;
+  string pass_note = "none";
+  bit timed_a;
   longint latency;
   int waited = 0;
   int unsigned timed_before;
@@ -318,26 +338,36 @@ task automatic test_bucket_cqe_hold();
   model.report();
 
   latency = bucket_cqe_latency(read_a, from);
+  timed_a = bucket_timed(read_a);
+  if (model.bucket_pass.exists(read_a)) begin
+    pass_at   = model.bucket_pass[read_a];
+    pass_note = $sformatf("at %0d", pass_at);
+    if (model.bucket_pass_quiet.exists(read_a)) pass_note = "after a quiet window";
+  end
   $display(
-      "FIGURE %s: Read A data B at %0d, last D2H beat at %0d, CQE address at %0d, %0d cycles from its bound at %0d; held responses given from %0d",
-      NAME, read_a.last_b_cycle, be_d2h_end_by_lba[read_a.slba], read_a.cqe_start, latency, from,
-      released);
+      "FIGURE %s: Read A data B at %0d, last D2H beat at %0d, pass point at %0d, CQE address at %0d, %0d cycles from its bound at %0d; held responses given from %0d",
+      NAME, read_a.last_b_cycle, be_d2h_end_by_lba[read_a.slba], pass_at, read_a.cqe_start,
+      latency, from, released);
   // A's bucket between B's packets, A's response alone answered at once
   built = read_a.any_b && read_b.any_b && released != '1 && read_a.last_b_cycle < released &&
       read_b.last_b_cycle >= released && be_d2h_end_by_lba.exists(read_a.slba) &&
       be_d2h_end_by_lba.exists(read_b.slba) &&
-      be_d2h_end_by_lba[read_a.slba] < be_d2h_end_by_lba[read_b.slba];
+      be_d2h_end_by_lba[read_a.slba] < be_d2h_end_by_lba[read_b.slba] &&
+      model.bucket_pass.exists(read_a) && !model.bucket_pass_quiet.exists(read_a);
   expect_true(built, $sformatf(
-              "%s: the case was not built (data B of A at %0d and of B at %0d, held responses from %0d)",
+              "%s: the case was not built (data B of A at %0d and of B at %0d, held responses from %0d, pass point of A %0s)",
               NAME,
               read_a.last_b_cycle,
               read_b.last_b_cycle,
-              released
+              released,
+              pass_note
               ));
-  expect_true(model.bucket_reads_timed - timed_before == 1, $sformatf(
-              "%s: the model timed %0d CQE addresses of Reads ending in a bucket, 1 expected",
+  // the model times A only when its pass point comes before its CQE address
+  expect_true(model.bucket_reads_timed - timed_before == timed_a, $sformatf(
+              "%s: the model timed %0d CQE addresses of Reads ending in a bucket, %0d expected",
               NAME,
-              model.bucket_reads_timed - timed_before
+              model.bucket_reads_timed - timed_before,
+              timed_a
               ));
   expect_true(read_a.cqe_seen && latency <= BUCKET_CQE_BOUND && read_a.cqe_start < released,
               $sformatf(
@@ -405,8 +435,8 @@ endtask
 // Eight pairs, each CQ with interrupts on or off at random, PRP and SGL Reads
 // and Writes with buckets and Flushes, four deep on each SQ. The host takes
 // every write at once and every CQ has room, so the model's bound holds for
-// every CQE whose last event is a data response or the drop of a bucket. The
-// test counts the bucket Reads itself as well.
+// every CQE whose last event is a data response or the pass point of a
+// bucket. The test counts the bucket Reads itself as well.
 task automatic test_bucket_cqe_random();
   localparam string NAME = "bucket_cqe_random";
   nd_cmd all[$];
@@ -444,8 +474,8 @@ task automatic test_bucket_cqe_random();
   settle();
   model.report();
 
-  // Reads that end in a bucket, timed where their done came before both the
-  // last data response and the drop of the bucket
+  // Reads that end in a bucket, timed where the pass point came before the
+  // CQE address and the done before the start of the bound
   foreach (all[i]) begin
     nd_cmd c = all[i];
     u64 from;
@@ -453,20 +483,21 @@ task automatic test_bucket_cqe_random();
     longint latency;
     if (!model.ends_in_bucket(c)) continue;
     tails++;
-    if (!c.any_b || c.got_status != 0) continue;
+    if (!bucket_timed(c) || c.got_status != 0) continue;
     latency  = bucket_cqe_latency(c, from);
     data_end = c.last_b_cycle;
-    if (model.bucket_drained(c) > data_end) data_end = model.bucket_drained(c);
+    if (model.bucket_passed(c) > data_end) data_end = model.bucket_passed(c);
     if (be_done_cycle_by_lba[c.slba] >= data_end) continue;
     counted++;
     if (latency > worst || counted == 1) begin
       worst = latency;
       worst_case = $sformatf(
-          "SQ %0d CID %0d, data B at %0d, last D2H beat at %0d, CQE address at %0d",
+          "SQ %0d CID %0d, data B at %0d, last D2H beat at %0d, pass point at %0d, CQE address at %0d",
           c.sqid,
           c.cid,
           c.last_b_cycle,
           be_d2h_end_by_lba[c.slba],
+          model.bucket_pass[c],
           c.cqe_start
       );
     end
