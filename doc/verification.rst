@@ -350,6 +350,15 @@ bucket_cqe_random        eight pairs with interrupts on or off at
                          (seeds 1 to 3). Every Read that ends in a
                          bucket and that the model times must meet its
                          bound, and at least 20 must be timed
+fw_xfer_same_tag         firmware holds an Identify and starts a 1 KiB
+                         device-to-host transfer on its tag, whose
+                         write responses the host gives 1,000 cycles
+                         late, and at once a second one on the same
+                         tag whose SGL is one 1 KiB Bit Bucket, so it
+                         writes nothing. FW_XFER_STATUS must count two
+                         ends without ERR, none before the first
+                         transfer's last data response, and the CQE
+                         must follow the post (a known failure)
 coal_threshold,          coalescing by threshold and timer, on many
 coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset

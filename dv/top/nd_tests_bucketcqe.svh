@@ -1,4 +1,4 @@
-// CQE addresses of Reads whose data ends in a bit bucket
+// Data-less ends: Reads whose data ends in a bit bucket, and firmware transfers
 
 localparam int BUCKET_CQE_BOUND = 8;
 localparam int BUCKET_SHOWN = 20;
@@ -534,6 +534,159 @@ task automatic test_bucket_cqe_random();
               ));
 endtask
 
+// ---------------------------------------------------------------------
+// two firmware transfers on one tag
+// ---------------------------------------------------------------------
+localparam int SAME_TAG_BYTES = 1024;
+localparam int SAME_TAG_HOLD = 1000;
+localparam int SAME_TAG_TIMEOUT = 20000;
+
+// Firmware holds an Identify and starts T1, 1 KiB device-to-host into the
+// command's PRP page, whose write responses the host gives 1,000 cycles
+// late. It starts T2 on the same tag at once, with one Bit Bucket of 1 KiB
+// as its SGL, so T2 writes nothing. Both ends must be counted, neither
+// before T1's last data response, and the CQE must follow.
+task automatic test_fw_xfer_same_tag();
+  localparam string NAME = "fw_xfer_same_tag";
+  nd_cmd c;
+  int tag;
+  int unsigned polls = 0;
+  u64 t1_started;
+  u64 t2_started;
+  u64 unchanged_at = 0;
+  u64 first_end = 0;
+  u64 second_end = 0;
+  bit [31:0] value;
+  bit [31:0] previous;
+  bit [31:0] entry;
+  bit [31:0] sqe[16];
+  bit [127:0] bucket = sgl_make(SGL_BUCKET, 0, SAME_TAG_BYTES);
+  logic [15:0] addrs[$];
+  logic [31:0] datas[$];
+  max_cycles = 200_000;
+  boot();
+
+  // the test serves the mailbox from here on
+  firmware.enabled = 0;
+  repeat (600) @(posedge clk);
+  c = host.new_cmd(0, 8'h06);
+  c.cdw10 = 1;
+  c.kind = DATA_IDENT;
+  c.bytes = SAME_TAG_BYTES;
+  host.build_prp(c, 0);
+  host.submit(c);
+  do begin
+    repeat (8) @(posedge clk);
+    firmware.read(FW_MB_STATUS, value);
+  end while (value[5:0] == 0 && cycle < SAME_TAG_TIMEOUT);
+  expect_true(value[5:0] == 1, $sformatf("%s: %0d mailbox entries, expected 1", NAME, value[5:0]));
+  firmware.read(FW_MB_ENTRY, entry);
+  for (int i = 0; i < 16; i++) firmware.read(16'(FW_MB_SQE + 4 * i), sqe[i]);
+  firmware.write(FW_MB_POP, 1);
+  tag = entry[FW_MB_TAG_LSB+:10];
+  expect_true(sqe[0][31:16] == c.cid, $sformatf(
+              "%s: mailbox holds CID %0d, expected %0d", NAME, sqe[0][31:16], c.cid));
+  for (int offset = 0; offset < SAME_TAG_BYTES; offset += 4) begin
+    bit [31:0] word;
+    for (int b = 0; b < 4; b++) word[8*b+:8] = pattern_byte(SALT_IDENT + 1, offset + b);
+    addrs.push_back(16'(FW_BUF_BASE + offset));
+    datas.push_back(word);
+  end
+  firmware.bus.write_burst(addrs, datas);
+
+  // T1 into the PRP page, T2 into the bucket
+  host_mem.write_latency = SAME_TAG_HOLD;
+  firmware.read(FW_XFER_STATUS, previous);
+  addrs = '{
+      FW_XFER_TAG,
+      FW_XFER_CTRL,
+      FW_XFER_LEN,
+      FW_XFER_OFF,
+      FW_XFER_DPTR0,
+      FW_XFER_DPTR1,
+      FW_XFER_DPTR2,
+      FW_XFER_DPTR3,
+      FW_XFER_START
+  };
+  datas = '{tag, 1, SAME_TAG_BYTES, 0, sqe[6], sqe[7], sqe[8], sqe[9], 1};
+  firmware.bus.write_burst(addrs, datas);
+  t1_started = cycle;
+  datas = '{
+      tag,
+      32'h1 | (32'h1 << FW_XFER_PSDT_LSB),
+      SAME_TAG_BYTES,
+      0,
+      bucket[31:0],
+      bucket[63:32],
+      bucket[95:64],
+      bucket[127:96],
+      1
+  };
+  firmware.bus.write_burst(addrs, datas);
+  t2_started = cycle;
+  fork
+    begin
+      bit answered = 0;
+      while (!answered && cycle < t2_started + SAME_TAG_TIMEOUT) begin
+        @(posedge clk);
+        answered = c.any_b && c.writes_open == 0;
+      end
+      host_mem.write_latency = 20;
+    end
+  join_none
+
+  // both ends counted, the first no earlier than T1's last data response
+  forever begin
+    u64 issued;
+    repeat (8) @(posedge clk);
+    issued = cycle;
+    firmware.read(FW_XFER_STATUS, value);
+    polls++;
+    if (first_end == 0 && value[15:0] != previous[15:0]) first_end = issued;
+    if (value[15:0] == 16'(previous[15:0] + 2)) begin
+      second_end = issued;
+      break;
+    end
+    if (first_end == 0) unchanged_at = issued;
+    if (cycle > t2_started + SAME_TAG_TIMEOUT) break;
+  end
+  $display(
+      "FIGURE %s: tag %0d, T1 started by %0d, T2 by %0d, T1's last data B at %0d, status unchanged at %0d, one end seen by %0d, two by %0d (%0d polls)",
+      NAME, tag, t1_started, t2_started, c.last_b_cycle, unchanged_at, first_end, second_end,
+      polls);
+  expect_true(c.any_b && c.bytes_written == SAME_TAG_BYTES, $sformatf(
+              "%s: T1 wrote %0d of %0d bytes", NAME, c.bytes_written, SAME_TAG_BYTES));
+  expect_true(c.last_b_cycle > t2_started + SAME_TAG_HOLD / 2, $sformatf(
+              "%s: T1's last data B at %0d did not wait long after T2 started at %0d",
+              NAME,
+              c.last_b_cycle,
+              t2_started
+              ));
+  expect_true(second_end != 0, $sformatf(
+              "%s: %0d of 2 transfer ends counted %0d cycles after T2 started",
+              NAME,
+              16'(value[15:0] - previous[15:0]),
+              SAME_TAG_TIMEOUT
+              ));
+  expect_true(first_end == 0 || first_end >= c.last_b_cycle, $sformatf(
+              "%s: a transfer end counted by the read at %0d, before T1's last data B at %0d",
+              NAME,
+              first_end,
+              c.last_b_cycle
+              ));
+  expect_true(!value[FW_XFER_ERR_BIT], $sformatf("%s: FW_XFER_STATUS %h has ERR", NAME, value));
+  firmware.read(FW_XFER_LAST, value);
+  expect_true(value[9:0] == tag && !value[FW_XFER_LAST_ERR_BIT] && value[FW_XFER_LAST_D2H_BIT],
+              $sformatf(
+              "%s: FW_XFER_LAST %h, expected tag %0d, device to host, no error", NAME, value, tag));
+
+  firmware.post(tag, 15'h0000);
+  firmware.enabled = 1;
+  host.wait_cmd(c);
+  settle();
+  model.report();
+endtask
+
 task automatic run_bucketcqe_test(string name, output bit found);
   found = 1;
   case (name)
@@ -541,6 +694,7 @@ task automatic run_bucketcqe_test(string name, output bit found);
     "bucket_cqe_mix": test_bucket_cqe_mix();
     "bucket_cqe_hold": test_bucket_cqe_hold();
     "bucket_cqe_random": test_bucket_cqe_random();
+    "fw_xfer_same_tag": test_fw_xfer_same_tag();
     default: found = 0;
   endcase
 endtask

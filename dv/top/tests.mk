@@ -508,3 +508,8 @@ bucket_cqe_hold_SEEDS := 1
 
 TOP_TESTS += bucket_cqe_random
 bucket_cqe_random_SEEDS := 1 2 3
+
+# a firmware transfer with no data write started on a tag whose earlier
+# transfer waits for its last write response
+TOP_TESTS += fw_xfer_same_tag
+fw_xfer_same_tag_SEEDS := 1
