@@ -535,6 +535,97 @@ task automatic test_bucket_cqe_random();
 endtask
 
 // ---------------------------------------------------------------------
+// a list read held behind another read address
+// ---------------------------------------------------------------------
+localparam int AR_HOLD_FIRST_LINE = 300;
+localparam int AR_HOLD_CYCLES = 600;
+
+// A 1 KiB Read on SQ 1 whose SGL1 is a Segment: a 512-byte data block, then
+// a Last Segment on another page with a 512-byte bucket. The host answers the
+// first list line after 300 cycles. Just before that, a Flush on SQ 2 puts
+// an SQE fetch on AR and the host holds every read address from then until
+// 600 cycles after the Read's last D2H beat, so the read of the bucket's line
+// waits behind the SQE fetch, off the host port. No later data comes, so by
+// the interface specification the Read's pass point is 400 cycles after its
+// last beat, and its CQE address is due 8 cycles after that.
+task automatic test_bucket_cqe_ar_hold();
+  localparam string NAME = "bucket_cqe_ar_hold";
+  nd_cmd read;
+  nd_cmd flush;
+  bit [127:0] descs[$];
+  u64 page;
+  u64 first_taken = 0;
+  u64 sqe_ar = 0;
+  u64 second_taken = 0;
+  u64 last_beat;
+  u64 pass_at = 0;
+  u64 from;
+  longint latency;
+  bit ended = 0;
+  bit built;
+  max_cycles = 200_000;
+  boot();
+  bucket_pairs(2);
+  host_mem.write_latency = 1;
+
+  read = host.new_cmd(1, 8'h02);
+  page = host.alloc_page();
+  read.alloc.push_back(page);
+  sgl_start(read, 64'h54_0000, 1024);
+  descs.push_back(sgl_make(SGL_DATA, page, 512));
+  descs.push_back(sgl_make(SGL_BUCKET, 0, 512));
+  sgl_link(read, descs, 1, PLACE_PAGE);
+  host_mem.list_line_latency[read.prp1&~u64'(63)] = AR_HOLD_FIRST_LINE;
+  flush = host.new_cmd(2, 8'h00);
+  host.build_rw(flush, 64'h54_1000, 0, 0);
+  fork
+    begin
+      while (second_taken == 0) begin
+        @(posedge clk);
+        if (host_arvalid && host_arready && host_arid[7:6] == RID_SRC_PTRWALK) begin
+          if (first_taken == 0) first_taken = cycle;
+          else second_taken = cycle;
+        end
+        if (host_arvalid && host_arid[7:6] == RID_SRC_SQFETCH && first_taken != 0 && sqe_ar == 0)
+          sqe_ar = cycle;
+      end
+    end
+  join_none
+  host.submit(read);
+  while (first_taken == 0 && cycle < max_cycles / 2) @(posedge clk);
+
+  // the SQE fetch of the Flush held on AR from before the first line returns
+  while (cycle < first_taken + AR_HOLD_FIRST_LINE - 60) @(posedge clk);
+  host_mem.ar_ready_pct = 0;
+  host.submit(flush);
+  while (!ended && cycle < first_taken + 10 * AR_HOLD_CYCLES) begin
+    @(posedge clk);
+    ended = be_d2h_end_by_lba.exists(read.slba);
+  end
+  last_beat = be_d2h_end_by_lba.exists(read.slba) ? be_d2h_end_by_lba[read.slba] : cycle;
+  while (cycle < last_beat + AR_HOLD_CYCLES) @(posedge clk);
+  host_mem.ar_ready_pct = 100;
+  host.wait_cmd(read);
+  host.wait_cmd(flush);
+  settle();
+  model.report();
+
+  latency = bucket_cqe_latency(read, from);
+  if (model.bucket_pass.exists(read)) pass_at = model.bucket_pass[read];
+  $display(
+      "FIGURE %s: first line taken at %0d, SQE fetch on AR from %0d, last D2H beat at %0d, read of the bucket's line taken at %0d, data B at %0d, pass point at %0d, CQE address at %0d, %0d cycles from its bound at %0d",
+      NAME, first_taken, sqe_ar, last_beat, second_taken, read.last_b_cycle, pass_at,
+      read.cqe_start, latency, from);
+  // the SQE fetch on AR before the first line came back, the bucket's line
+  // read after the quiet window
+  built = sqe_ar != 0 && sqe_ar < first_taken + AR_HOLD_FIRST_LINE &&
+      second_taken > pass_at && model.bucket_pass_quiet.exists(read);
+  expect_true(built, $sformatf("%s: the case was not built", NAME));
+  expect_true(read.cqe_seen && latency <= BUCKET_CQE_BOUND, $sformatf(
+              "%s: CQE address %0d cycles from the bound at %0d", NAME, latency, from));
+endtask
+
+// ---------------------------------------------------------------------
 // two firmware transfers on one tag
 // ---------------------------------------------------------------------
 localparam int SAME_TAG_BYTES = 1024;
@@ -695,6 +786,7 @@ task automatic run_bucketcqe_test(string name, output bit found);
     "bucket_cqe_hold": test_bucket_cqe_hold();
     "bucket_cqe_random": test_bucket_cqe_random();
     "fw_xfer_same_tag": test_fw_xfer_same_tag();
+    "bucket_cqe_ar_hold": test_bucket_cqe_ar_hold();
     default: found = 0;
   endcase
 endtask

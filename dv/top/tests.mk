@@ -509,6 +509,10 @@ bucket_cqe_hold_SEEDS := 1
 TOP_TESTS += bucket_cqe_random
 bucket_cqe_random_SEEDS := 1 2 3
 
+# a Read ending in a bucket whose list read waits behind a held SQE fetch
+TOP_TESTS += bucket_cqe_ar_hold
+bucket_cqe_ar_hold_SEEDS := 1
+
 # a firmware transfer with no data write started on a tag whose earlier
 # transfer waits for its last write response
 TOP_TESTS += fw_xfer_same_tag
