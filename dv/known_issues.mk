@@ -26,13 +26,18 @@ KNOWN_FAIL += list_release_meeting list_release_sweep
 KNOWN_MSG_list_release_meeting := list_release_meeting: (CQE address over its bound|[0-9]+ of [0-9]+ CQE addresses over 8 cycles)|model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, [0-9]+ cycles from the cycle after the host took its list read
 KNOWN_MSG_list_release_sweep := list_release_sweep: (CQE address over its bound|[0-9]+ of [0-9]+ CQE addresses over 8 cycles)|model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, [0-9]+ cycles from the cycle after the host took its list read
 
-# the CQE bound of a Read that ends in a bit bucket leaves 80 cycles after the
-# last D2H beat, which the segment answers, the dropped bytes and the AW queue
-# ahead of the data-less end can pass, and the model has no term for a list
-# read of the final bucket
-KNOWN_FAIL += bucket_cqe_random sgl_read_fast
-KNOWN_MSG_bucket_cqe_random := (model: CQE AW of SQ [0-9]+ CID [0-9]+ \(ends in a bit bucket\) at [0-9]+, [0-9]+ cycles |bucket_cqe_random: [0-9]+ of [0-9]+ Reads ending in a bucket over 8 cycles)
-KNOWN_MSG_sgl_read_fast := model: CQE AW of SQ [0-9]+ CID [0-9]+ \(ends in a bit bucket\) at
+# the quiet window of a Read that ends in a bit bucket does not name a read
+# address of another source that the host holds back, behind which the list
+# read of the final bucket waits off the port
+KNOWN_FAIL += bucket_cqe_ar_hold
+KNOWN_MSG_bucket_cqe_ar_hold := (model: CQE AW of SQ [0-9]+ CID [0-9]+ \(ends in a bit bucket\) at [0-9]+, [0-9]+ cycles |bucket_cqe_ar_hold: CQE address [0-9]+ cycles from the bound)
+
+# two firmware transfers on one tag end as they should, but the finish
+# checker of nd_wdma keeps one walk per tag and fails the second finish
+KNOWN_FAIL += fw_xfer_same_tag
+KNOWN_MSG_fw_xfer_same_tag := u_nd_fv_wdma_chk[.]finish_after_data: finish of tag [0-9]+ with 0 writes unanswered, walk ended 0
+KNOWN_CHECKER_fw_xfer_same_tag := u_nd_fv_wdma_chk[.]finish_after_data:
+KNOWN_CLOSING_fw_xfer_same_tag := ^TEST (?:PASSED$$|FAILED: ([0-9]+) errors)
 
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst), each

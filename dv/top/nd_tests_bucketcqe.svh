@@ -1,4 +1,4 @@
-// CQE addresses of Reads whose data ends in a bit bucket
+// Data-less ends: Reads whose data ends in a bit bucket, and firmware transfers
 
 localparam int BUCKET_CQE_BOUND = 8;
 localparam int BUCKET_SHOWN = 20;
@@ -33,14 +33,20 @@ function automatic nd_cmd bucket_read(int sqid, u64 slba, bit bucket);
 endfunction
 
 // The bound of a CQE address starts at the latest of the last data response,
-// the cycle after a list read taken before the CQE address, and the drop of
-// a final bucket as the model counts it.
+// the cycle after a list read taken before the CQE address, and the first
+// cycle without a data response from the pass point of a final bucket.
 function automatic longint bucket_cqe_latency(nd_cmd c, output u64 from);
   from = c.last_b_cycle;
   foreach (c.list_taken[i])
   if (c.list_taken[i] < c.cqe_start && c.list_taken[i] + 1 > from) from = c.list_taken[i] + 1;
-  if (model.bucket_drained(c) > from) from = model.bucket_drained(c);
+  if (model.bucket_passed(c) > from) from = model.bucket_passed(c);
   return longint'(c.cqe_start) - longint'(from);
+endfunction
+
+// a final bucket whose pass point came before the CQE address
+function automatic bit bucket_timed(nd_cmd c);
+  return model.ends_in_bucket(c) && model.bucket_pass.exists(c) &&
+      model.bucket_pass[c] < c.cqe_start;
 endfunction
 
 task automatic bucket_count_clear();
@@ -66,16 +72,16 @@ endtask
 // One Read on each SQ, with or without a bucket as buckets[q - 1] says. Each
 // Read comes to the back end as one packet per 512 bytes, and the host holds
 // every data response until all the data writes are out, every done is in
-// and the drop of every bucket is past. The responses then come in
-// consecutive cycles in issue order, so every bound starts at the Read's own
-// last data response.
+// and every bucket has its pass point, which here is the end of its quiet
+// window. The responses then come in consecutive cycles in issue order, so
+// every bound starts at the Read's own last data response.
 task automatic bucket_meeting(string name, int write_latency, bit buckets[$], ref u64 lba);
   nd_cmd reads[$];
   bit rung[int];
   int held = 0;
   int waited = 0;
   int worst = 0;
-  u64 drained = 0;
+  int passed;
   u64 response;
   u64 first_b = '1;
   string took = "";
@@ -112,9 +118,19 @@ task automatic bucket_meeting(string name, int write_latency, bit buckets[$], re
     waited++;
   end
   expect_true(waited < 5000, {name, ": the Reads' data and dones did not arrive"});
-  foreach (reads[i])
-    if (model.bucket_drained(reads[i]) > drained) drained = model.bucket_drained(reads[i]);
-  while (cycle <= drained) @(posedge clk);
+  waited = 0;
+  do begin
+    passed = 0;
+    foreach (reads[i]) if (!buckets[i] || model.bucket_pass.exists(reads[i])) passed++;
+    if (passed < reads.size()) @(posedge clk);
+    waited++;
+  end while (passed < reads.size() && waited < 2000);
+  expect_true(passed == reads.size(), $sformatf(
+              "%s: %0d of %0d Reads ending in a bucket without a pass point",
+              name,
+              reads.size() - passed,
+              reads.size()
+              ));
 
   response = cycle + 20;
   foreach (host_mem.b_queue[i])
@@ -245,10 +261,11 @@ endtask
 // ---------------------------------------------------------------------
 // Read A on SQ 1 ends in a bucket and Read B on SQ 2 has a 1 KiB data block
 // in SGL1. The back end sends their D2H data in 512-byte packets in turn, A's
-// first, so A's bucket comes after B's first packet. The host answers A's
-// data write at once and holds every later write response for 1,000 cycles.
-// A's CQE address must meet its bound long before the held responses are
-// given, since they belong to other commands.
+// first, so A's bucket comes between B's two packets and the address of B's
+// second write is A's pass point. The host answers A's data write at once
+// and holds every later write response for 1,000 cycles. A's CQE address
+// must meet its bound long before the held responses are given, since they
+// belong to other commands.
 task automatic test_bucket_cqe_hold();
   localparam string NAME = "bucket_cqe_hold";
   nd_cmd read_a;
@@ -256,6 +273,9 @@ task automatic test_bucket_cqe_hold();
   u64 page;
   u64 from;
   u64 released = '1;
+  u64 pass_at = 0;
+  string pass_note = "none";
+  bit timed_a;
   longint latency;
   int waited = 0;
   int unsigned timed_before;
@@ -318,26 +338,36 @@ task automatic test_bucket_cqe_hold();
   model.report();
 
   latency = bucket_cqe_latency(read_a, from);
+  timed_a = bucket_timed(read_a);
+  if (model.bucket_pass.exists(read_a)) begin
+    pass_at   = model.bucket_pass[read_a];
+    pass_note = $sformatf("at %0d", pass_at);
+    if (model.bucket_pass_quiet.exists(read_a)) pass_note = "after a quiet window";
+  end
   $display(
-      "FIGURE %s: Read A data B at %0d, last D2H beat at %0d, CQE address at %0d, %0d cycles from its bound at %0d; held responses given from %0d",
-      NAME, read_a.last_b_cycle, be_d2h_end_by_lba[read_a.slba], read_a.cqe_start, latency, from,
-      released);
+      "FIGURE %s: Read A data B at %0d, last D2H beat at %0d, pass point at %0d, CQE address at %0d, %0d cycles from its bound at %0d; held responses given from %0d",
+      NAME, read_a.last_b_cycle, be_d2h_end_by_lba[read_a.slba], pass_at, read_a.cqe_start,
+      latency, from, released);
   // A's bucket between B's packets, A's response alone answered at once
   built = read_a.any_b && read_b.any_b && released != '1 && read_a.last_b_cycle < released &&
       read_b.last_b_cycle >= released && be_d2h_end_by_lba.exists(read_a.slba) &&
       be_d2h_end_by_lba.exists(read_b.slba) &&
-      be_d2h_end_by_lba[read_a.slba] < be_d2h_end_by_lba[read_b.slba];
+      be_d2h_end_by_lba[read_a.slba] < be_d2h_end_by_lba[read_b.slba] &&
+      model.bucket_pass.exists(read_a) && !model.bucket_pass_quiet.exists(read_a);
   expect_true(built, $sformatf(
-              "%s: the case was not built (data B of A at %0d and of B at %0d, held responses from %0d)",
+              "%s: the case was not built (data B of A at %0d and of B at %0d, held responses from %0d, pass point of A %0s)",
               NAME,
               read_a.last_b_cycle,
               read_b.last_b_cycle,
-              released
+              released,
+              pass_note
               ));
-  expect_true(model.bucket_reads_timed - timed_before == 1, $sformatf(
-              "%s: the model timed %0d CQE addresses of Reads ending in a bucket, 1 expected",
+  // the model times A only when its pass point comes before its CQE address
+  expect_true(model.bucket_reads_timed - timed_before == timed_a, $sformatf(
+              "%s: the model timed %0d CQE addresses of Reads ending in a bucket, %0d expected",
               NAME,
-              model.bucket_reads_timed - timed_before
+              model.bucket_reads_timed - timed_before,
+              timed_a
               ));
   expect_true(read_a.cqe_seen && latency <= BUCKET_CQE_BOUND && read_a.cqe_start < released,
               $sformatf(
@@ -405,8 +435,8 @@ endtask
 // Eight pairs, each CQ with interrupts on or off at random, PRP and SGL Reads
 // and Writes with buckets and Flushes, four deep on each SQ. The host takes
 // every write at once and every CQ has room, so the model's bound holds for
-// every CQE whose last event is a data response or the drop of a bucket. The
-// test counts the bucket Reads itself as well.
+// every CQE whose last event is a data response or the pass point of a
+// bucket. The test counts the bucket Reads itself as well.
 task automatic test_bucket_cqe_random();
   localparam string NAME = "bucket_cqe_random";
   nd_cmd all[$];
@@ -444,8 +474,8 @@ task automatic test_bucket_cqe_random();
   settle();
   model.report();
 
-  // Reads that end in a bucket, timed where their done came before both the
-  // last data response and the drop of the bucket
+  // Reads that end in a bucket, timed where the pass point came before the
+  // CQE address and the done before the start of the bound
   foreach (all[i]) begin
     nd_cmd c = all[i];
     u64 from;
@@ -453,20 +483,21 @@ task automatic test_bucket_cqe_random();
     longint latency;
     if (!model.ends_in_bucket(c)) continue;
     tails++;
-    if (!c.any_b || c.got_status != 0) continue;
+    if (!bucket_timed(c) || c.got_status != 0) continue;
     latency  = bucket_cqe_latency(c, from);
     data_end = c.last_b_cycle;
-    if (model.bucket_drained(c) > data_end) data_end = model.bucket_drained(c);
+    if (model.bucket_passed(c) > data_end) data_end = model.bucket_passed(c);
     if (be_done_cycle_by_lba[c.slba] >= data_end) continue;
     counted++;
     if (latency > worst || counted == 1) begin
       worst = latency;
       worst_case = $sformatf(
-          "SQ %0d CID %0d, data B at %0d, last D2H beat at %0d, CQE address at %0d",
+          "SQ %0d CID %0d, data B at %0d, last D2H beat at %0d, pass point at %0d, CQE address at %0d",
           c.sqid,
           c.cid,
           c.last_b_cycle,
           be_d2h_end_by_lba[c.slba],
+          model.bucket_pass[c],
           c.cqe_start
       );
     end
@@ -503,6 +534,250 @@ task automatic test_bucket_cqe_random();
               ));
 endtask
 
+// ---------------------------------------------------------------------
+// a list read held behind another read address
+// ---------------------------------------------------------------------
+localparam int AR_HOLD_FIRST_LINE = 300;
+localparam int AR_HOLD_CYCLES = 600;
+
+// A 1 KiB Read on SQ 1 whose SGL1 is a Segment: a 512-byte data block, then
+// a Last Segment on another page with a 512-byte bucket. The host answers the
+// first list line after 300 cycles. Just before that, a Flush on SQ 2 puts
+// an SQE fetch on AR and the host holds every read address from then until
+// 600 cycles after the Read's last D2H beat, so the read of the bucket's line
+// waits behind the SQE fetch, off the host port. No later data comes, so by
+// the interface specification the Read's pass point is 400 cycles after its
+// last beat, and its CQE address is due 8 cycles after that.
+task automatic test_bucket_cqe_ar_hold();
+  localparam string NAME = "bucket_cqe_ar_hold";
+  nd_cmd read;
+  nd_cmd flush;
+  bit [127:0] descs[$];
+  u64 page;
+  u64 first_taken = 0;
+  u64 sqe_ar = 0;
+  u64 second_taken = 0;
+  u64 last_beat;
+  u64 pass_at = 0;
+  u64 from;
+  longint latency;
+  bit ended = 0;
+  bit built;
+  max_cycles = 200_000;
+  boot();
+  bucket_pairs(2);
+  host_mem.write_latency = 1;
+
+  read = host.new_cmd(1, 8'h02);
+  page = host.alloc_page();
+  read.alloc.push_back(page);
+  sgl_start(read, 64'h54_0000, 1024);
+  descs.push_back(sgl_make(SGL_DATA, page, 512));
+  descs.push_back(sgl_make(SGL_BUCKET, 0, 512));
+  sgl_link(read, descs, 1, PLACE_PAGE);
+  host_mem.list_line_latency[read.prp1&~u64'(63)] = AR_HOLD_FIRST_LINE;
+  flush = host.new_cmd(2, 8'h00);
+  host.build_rw(flush, 64'h54_1000, 0, 0);
+  fork
+    begin
+      while (second_taken == 0) begin
+        @(posedge clk);
+        if (host_arvalid && host_arready && host_arid[7:6] == RID_SRC_PTRWALK) begin
+          if (first_taken == 0) first_taken = cycle;
+          else second_taken = cycle;
+        end
+        if (host_arvalid && host_arid[7:6] == RID_SRC_SQFETCH && first_taken != 0 && sqe_ar == 0)
+          sqe_ar = cycle;
+      end
+    end
+  join_none
+  host.submit(read);
+  while (first_taken == 0 && cycle < max_cycles / 2) @(posedge clk);
+
+  // the SQE fetch of the Flush held on AR from before the first line returns
+  while (cycle < first_taken + AR_HOLD_FIRST_LINE - 60) @(posedge clk);
+  host_mem.ar_ready_pct = 0;
+  host.submit(flush);
+  while (!ended && cycle < first_taken + 10 * AR_HOLD_CYCLES) begin
+    @(posedge clk);
+    ended = be_d2h_end_by_lba.exists(read.slba);
+  end
+  last_beat = be_d2h_end_by_lba.exists(read.slba) ? be_d2h_end_by_lba[read.slba] : cycle;
+  while (cycle < last_beat + AR_HOLD_CYCLES) @(posedge clk);
+  host_mem.ar_ready_pct = 100;
+  host.wait_cmd(read);
+  host.wait_cmd(flush);
+  settle();
+  model.report();
+
+  latency = bucket_cqe_latency(read, from);
+  if (model.bucket_pass.exists(read)) pass_at = model.bucket_pass[read];
+  $display(
+      "FIGURE %s: first line taken at %0d, SQE fetch on AR from %0d, last D2H beat at %0d, read of the bucket's line taken at %0d, data B at %0d, pass point at %0d, CQE address at %0d, %0d cycles from its bound at %0d",
+      NAME, first_taken, sqe_ar, last_beat, second_taken, read.last_b_cycle, pass_at,
+      read.cqe_start, latency, from);
+  // the SQE fetch on AR before the first line came back, the bucket's line
+  // read after the quiet window
+  built = sqe_ar != 0 && sqe_ar < first_taken + AR_HOLD_FIRST_LINE &&
+      second_taken > pass_at && model.bucket_pass_quiet.exists(read);
+  expect_true(built, $sformatf("%s: the case was not built", NAME));
+  expect_true(read.cqe_seen && latency <= BUCKET_CQE_BOUND, $sformatf(
+              "%s: CQE address %0d cycles from the bound at %0d", NAME, latency, from));
+endtask
+
+// ---------------------------------------------------------------------
+// two firmware transfers on one tag
+// ---------------------------------------------------------------------
+localparam int SAME_TAG_BYTES = 1024;
+localparam int SAME_TAG_HOLD = 1000;
+localparam int SAME_TAG_TIMEOUT = 20000;
+
+// Firmware holds an Identify and starts T1, 1 KiB device-to-host into the
+// command's PRP page, whose write responses the host gives 1,000 cycles
+// late. It starts T2 on the same tag at once, with one Bit Bucket of 1 KiB
+// as its SGL, so T2 writes nothing. Both ends must be counted, neither
+// before T1's last data response, and the CQE must follow.
+task automatic test_fw_xfer_same_tag();
+  localparam string NAME = "fw_xfer_same_tag";
+  nd_cmd c;
+  int tag;
+  int unsigned polls = 0;
+  u64 t1_started;
+  u64 t2_started;
+  u64 unchanged_at = 0;
+  u64 first_end = 0;
+  u64 second_end = 0;
+  bit [31:0] value;
+  bit [31:0] previous;
+  bit [31:0] entry;
+  bit [31:0] sqe[16];
+  bit [127:0] bucket = sgl_make(SGL_BUCKET, 0, SAME_TAG_BYTES);
+  logic [15:0] addrs[$];
+  logic [31:0] datas[$];
+  max_cycles = 200_000;
+  boot();
+
+  // the test serves the mailbox from here on
+  firmware.enabled = 0;
+  repeat (600) @(posedge clk);
+  c = host.new_cmd(0, 8'h06);
+  c.cdw10 = 1;
+  c.kind = DATA_IDENT;
+  c.bytes = SAME_TAG_BYTES;
+  host.build_prp(c, 0);
+  host.submit(c);
+  do begin
+    repeat (8) @(posedge clk);
+    firmware.read(FW_MB_STATUS, value);
+  end while (value[5:0] == 0 && cycle < SAME_TAG_TIMEOUT);
+  expect_true(value[5:0] == 1, $sformatf("%s: %0d mailbox entries, expected 1", NAME, value[5:0]));
+  firmware.read(FW_MB_ENTRY, entry);
+  for (int i = 0; i < 16; i++) firmware.read(16'(FW_MB_SQE + 4 * i), sqe[i]);
+  firmware.write(FW_MB_POP, 1);
+  tag = entry[FW_MB_TAG_LSB+:10];
+  expect_true(sqe[0][31:16] == c.cid, $sformatf(
+              "%s: mailbox holds CID %0d, expected %0d", NAME, sqe[0][31:16], c.cid));
+  for (int offset = 0; offset < SAME_TAG_BYTES; offset += 4) begin
+    bit [31:0] word;
+    for (int b = 0; b < 4; b++) word[8*b+:8] = pattern_byte(SALT_IDENT + 1, offset + b);
+    addrs.push_back(16'(FW_BUF_BASE + offset));
+    datas.push_back(word);
+  end
+  firmware.bus.write_burst(addrs, datas);
+
+  // T1 into the PRP page, T2 into the bucket
+  host_mem.write_latency = SAME_TAG_HOLD;
+  firmware.read(FW_XFER_STATUS, previous);
+  addrs = '{
+      FW_XFER_TAG,
+      FW_XFER_CTRL,
+      FW_XFER_LEN,
+      FW_XFER_OFF,
+      FW_XFER_DPTR0,
+      FW_XFER_DPTR1,
+      FW_XFER_DPTR2,
+      FW_XFER_DPTR3,
+      FW_XFER_START
+  };
+  datas = '{tag, 1, SAME_TAG_BYTES, 0, sqe[6], sqe[7], sqe[8], sqe[9], 1};
+  firmware.bus.write_burst(addrs, datas);
+  t1_started = cycle;
+  datas = '{
+      tag,
+      32'h1 | (32'h1 << FW_XFER_PSDT_LSB),
+      SAME_TAG_BYTES,
+      0,
+      bucket[31:0],
+      bucket[63:32],
+      bucket[95:64],
+      bucket[127:96],
+      1
+  };
+  firmware.bus.write_burst(addrs, datas);
+  t2_started = cycle;
+  fork
+    begin
+      bit answered = 0;
+      while (!answered && cycle < t2_started + SAME_TAG_TIMEOUT) begin
+        @(posedge clk);
+        answered = c.any_b && c.writes_open == 0;
+      end
+      host_mem.write_latency = 20;
+    end
+  join_none
+
+  // both ends counted, the first no earlier than T1's last data response
+  forever begin
+    u64 issued;
+    repeat (8) @(posedge clk);
+    issued = cycle;
+    firmware.read(FW_XFER_STATUS, value);
+    polls++;
+    if (first_end == 0 && value[15:0] != previous[15:0]) first_end = issued;
+    if (value[15:0] == 16'(previous[15:0] + 2)) begin
+      second_end = issued;
+      break;
+    end
+    if (first_end == 0) unchanged_at = issued;
+    if (cycle > t2_started + SAME_TAG_TIMEOUT) break;
+  end
+  $display(
+      "FIGURE %s: tag %0d, T1 started by %0d, T2 by %0d, T1's last data B at %0d, status unchanged at %0d, one end seen by %0d, two by %0d (%0d polls)",
+      NAME, tag, t1_started, t2_started, c.last_b_cycle, unchanged_at, first_end, second_end,
+      polls);
+  expect_true(c.any_b && c.bytes_written == SAME_TAG_BYTES, $sformatf(
+              "%s: T1 wrote %0d of %0d bytes", NAME, c.bytes_written, SAME_TAG_BYTES));
+  expect_true(c.last_b_cycle > t2_started + SAME_TAG_HOLD / 2, $sformatf(
+              "%s: T1's last data B at %0d did not wait long after T2 started at %0d",
+              NAME,
+              c.last_b_cycle,
+              t2_started
+              ));
+  expect_true(second_end != 0, $sformatf(
+              "%s: %0d of 2 transfer ends counted %0d cycles after T2 started",
+              NAME,
+              16'(value[15:0] - previous[15:0]),
+              SAME_TAG_TIMEOUT
+              ));
+  expect_true(first_end == 0 || first_end >= c.last_b_cycle, $sformatf(
+              "%s: a transfer end counted by the read at %0d, before T1's last data B at %0d",
+              NAME,
+              first_end,
+              c.last_b_cycle
+              ));
+  expect_true(!value[FW_XFER_ERR_BIT], $sformatf("%s: FW_XFER_STATUS %h has ERR", NAME, value));
+  firmware.read(FW_XFER_LAST, value);
+  expect_true(value[9:0] == tag && !value[FW_XFER_LAST_ERR_BIT] && value[FW_XFER_LAST_D2H_BIT],
+              $sformatf(
+              "%s: FW_XFER_LAST %h, expected tag %0d, device to host, no error", NAME, value, tag));
+
+  firmware.post(tag, 15'h0000);
+  firmware.enabled = 1;
+  host.wait_cmd(c);
+  settle();
+  model.report();
+endtask
+
 task automatic run_bucketcqe_test(string name, output bit found);
   found = 1;
   case (name)
@@ -510,6 +785,8 @@ task automatic run_bucketcqe_test(string name, output bit found);
     "bucket_cqe_mix": test_bucket_cqe_mix();
     "bucket_cqe_hold": test_bucket_cqe_hold();
     "bucket_cqe_random": test_bucket_cqe_random();
+    "fw_xfer_same_tag": test_fw_xfer_same_tag();
+    "bucket_cqe_ar_hold": test_bucket_cqe_ar_hold();
     default: found = 0;
   endcase
 endtask
