@@ -32,13 +32,6 @@ KNOWN_MSG_list_release_sweep := list_release_sweep: (CQE address over its bound|
 KNOWN_FAIL += bucket_cqe_ar_hold
 KNOWN_MSG_bucket_cqe_ar_hold := (model: CQE AW of SQ [0-9]+ CID [0-9]+ \(ends in a bit bucket\) at [0-9]+, [0-9]+ cycles |bucket_cqe_ar_hold: CQE address [0-9]+ cycles from the bound)
 
-# two firmware transfers on one tag end as they should, but the finish
-# checker of nd_wdma keeps one walk per tag and fails the second finish
-KNOWN_FAIL += fw_xfer_same_tag
-KNOWN_MSG_fw_xfer_same_tag := u_nd_fv_wdma_chk[.]finish_after_data: finish of tag [0-9]+ with 0 writes unanswered, walk ended 0
-KNOWN_CHECKER_fw_xfer_same_tag := u_nd_fv_wdma_chk[.]finish_after_data:
-KNOWN_CLOSING_fw_xfer_same_tag := ^TEST (?:PASSED$$|FAILED: ([0-9]+) errors)
-
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst), each
 # with its KNOWN_MSG_name.

@@ -708,7 +708,8 @@ endmodule
 
 // Data before finish, on the ports of nd_wdma. Each write address is matched
 // to the open segment that holds it, so we know its tag without looking
-// inside the mover.
+// inside the mover. Firmware may run several transfers on one tag, so each
+// tag counts its ended walks and every finish takes one.
 module nd_fv_wdma_chk #(
     parameter int NUM_TAGS = 1024
 ) (
@@ -744,7 +745,7 @@ module nd_fv_wdma_chk #(
   span_t spans[$];
   int b_q[$];
   int outstanding[NUM_TAGS];
-  logic ended[NUM_TAGS];
+  int ended[NUM_TAGS];
   logic aborted[NUM_TAGS];
 
   wire req_fire = wdma_seg_req_valid && wdma_seg_req_ready;
@@ -766,7 +767,7 @@ module nd_fv_wdma_chk #(
   always_comb fin_b_now = wdma_bvalid && b_q.size() > 0 && b_q[0] == int'(wdma_fin_tag);
 
   wire fin_checked = wdma_fin_valid && !aborted[wdma_fin_tag];
-  wire fin_ok = ended[wdma_fin_tag] && outstanding[wdma_fin_tag] == int'(fin_b_now);
+  wire fin_ok = ended[wdma_fin_tag] > 0 && outstanding[wdma_fin_tag] == int'(fin_b_now);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n || ctl_clear) begin
@@ -775,7 +776,7 @@ module nd_fv_wdma_chk #(
       b_q.delete();
       for (int t = 0; t < NUM_TAGS; t++) begin
         outstanding[t] = 0;
-        ended[t] = 1'b0;
+        ended[t] = 0;
         aborted[t] = 1'b0;
       end
     end else begin
@@ -792,15 +793,16 @@ module nd_fv_wdma_chk #(
         if (!wdma_seg_rsp_bucket && !wdma_seg_rsp_err && wdma_seg_rsp_len != 0)
           spans.push_back('{tag: req_q[0], first: longint'(wdma_seg_rsp_addr) & ~longint'(31),
                           last: longint'(wdma_seg_rsp_addr) + longint'(wdma_seg_rsp_len) - 1});
-        if (wdma_seg_rsp_last || wdma_seg_rsp_err) ended[req_q[0]] = 1'b1;
+        if (wdma_seg_rsp_last || wdma_seg_rsp_err) ended[req_q[0]]++;
         void'(req_q.pop_front());
       end
       if (req_fire) req_q.push_back(int'(wdma_seg_req_tag));
       if (wdma_fin_valid) begin
-        ended[wdma_fin_tag]   = 1'b0;
+        if (ended[wdma_fin_tag] > 0) ended[wdma_fin_tag]--;
         aborted[wdma_fin_tag] = 1'b0;
-        for (int i = spans.size() - 1; i >= 0; i--)
-        if (spans[i].tag == int'(wdma_fin_tag)) spans.delete(i);
+        if (ended[wdma_fin_tag] == 0)
+          for (int i = spans.size() - 1; i >= 0; i--)
+          if (spans[i].tag == int'(wdma_fin_tag)) spans.delete(i);
       end
     end
   end
@@ -809,7 +811,7 @@ module nd_fv_wdma_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) fin_checked |-> fin_ok)
   else
     $error(
-        "%m: finish of tag %0d with %0d writes unanswered, walk ended %0b",
+        "%m: finish of tag %0d with %0d writes unanswered, %0d walks ended",
         wdma_fin_tag,
         outstanding[wdma_fin_tag],
         ended[wdma_fin_tag]
