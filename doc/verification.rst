@@ -370,7 +370,7 @@ fw_xfer_same_tag         firmware holds an Identify and starts a 1 KiB
                          writes nothing. FW_XFER_STATUS must count two
                          ends without ERR, none before the first
                          transfer's last data response, and the CQE
-                         must follow the post (a known failure)
+                         must follow the post
 coal_threshold,          coalescing by threshold and timer, on many
 coal_timer, coal_mix,    vectors, with masks and across a controller
 coal_mask, coal_disable  reset
