@@ -134,7 +134,9 @@ fetch, 2 data read) and a slot number in ``arid[5:0]``. The host may return
 reads of different IDs out of order and interleave their beats; beats of one
 ID must come back in order. Writes use one fixed ID per source (``01h``
 MSI-X, ``02h`` CQE, ``03h`` data), and the endpoint must return the B
-responses of one ID in issue order.
+responses of one ID in issue order. At most 64 data writes wait for their
+responses at any time, counted from the handshake of the address to the B
+response.
 
 A CQE is one write of 16 bytes. An MSI-X message is one write of 4 bytes.
 Both are single-beat bursts.
@@ -777,15 +779,21 @@ handles the D2H stream in order, so it has passed over them by the Read's
 pass point. This is the first cycle in which the block presents the address
 of a data write of D2H data that the back end or firmware gave after the
 Read's last D2H beat. If no such address comes within 400 cycles of that
-beat, the pass point is the 400th cycle after it, provided that in those
-cycles no list read of any command was on the host port (from its AR to its
-last R beat), no data write address or W beat was presented and not taken,
-and no device-to-host firmware transfer was in progress (from its
-FW_XFER_START write until FW_XFER_STATUS counts it finished). Otherwise the
-Read has no bound until such an address comes. For such a Read the bound of
-8 cycles counts from the later of its last data write response, if it has
-one, and the first cycle at or after its pass point in which the host gives
-no data write response. For example, a Read whose data block is answered at
+beat, the pass point is the 400th cycle after it, provided that those cycles
+were quiet. They are quiet when in none of them:
+
+* a read or write address of any source (SQE fetch, list read, data read,
+  data write, CQE or MSI-X) or a W beat was presented and not taken;
+* a list read of any command was on the host port (from its AR to its last
+  R beat);
+* a firmware transfer of either direction was in progress (from its
+  FW_XFER_START write until FW_XFER_STATUS counts it finished);
+* 64 data writes were waiting for their responses.
+
+Otherwise the Read has no bound until such an address comes. For such a
+Read the bound of 8 cycles counts from the later of its last data write
+response, if it has one, and the first cycle at or after its pass point in
+which the host gives no data write response. For example, a Read whose data block is answered at
 cycle 1,000 and whose bucket ends on D2H at cycle 980, where the address of
 the next Read's data write comes at cycle 1,020 and data write responses
 come in cycles 1,020 to 1,023, has its CQE write address on the host port by
