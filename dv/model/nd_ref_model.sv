@@ -407,6 +407,7 @@ module nd_ref_model
   // pass point: the address of a data write of D2H data given after its last
   // beat, or BUCKET_QUIET cycles after that beat if those cycles were quiet.
   localparam int BUCKET_QUIET = 400;
+  localparam int DATA_WRITES_MAX = 64;
   localparam int B_HISTORY = 1_000_000;
 
   class nd_bucket_watch;
@@ -421,6 +422,7 @@ module nd_ref_model
   bit bucket_pass_quiet[nd_cmd];
   bit data_b_at[u64];
   int unsigned list_reads_open;
+  int unsigned data_writes_open;  // data write addresses taken, responses not yet given
   // Firmware transfers started and counted finished in FW_XFER_STATUS as
   // firmware last read it. Both directions count, since the count does not
   // tell them apart.
@@ -437,6 +439,7 @@ module nd_ref_model
     be_bucket_end_given.delete();
     data_b_at.delete();
     list_reads_open   = 0;
+    data_writes_open  = 0;
     fw_xfers_started  = 0;
     fw_xfers_finished = 0;
   endfunction
@@ -445,12 +448,12 @@ module nd_ref_model
     return c.kind == DATA_READ && c.segs.size() > 0 && c.segs[$].bucket;
   endfunction
 
-  // a list read on the host port, a data write or W beat held back, or a
-  // firmware transfer open
+  // any address or W beat held back, a list read on the host port, a
+  // firmware transfer open, or the data writes at their limit
   function automatic bit bucket_noisy();
-    return (arvalid && arid[7:6] == RID_SRC_PTRWALK) || list_reads_open > 0 ||
-        (awvalid && !awready && awid == WID_WDMA) || (wvalid && !wready) ||
-        fw_xfers_started != fw_xfers_finished;
+    return (arvalid && !arready) || (awvalid && !awready) || (wvalid && !wready) ||
+        (arvalid && arid[7:6] == RID_SRC_PTRWALK) || list_reads_open > 0 ||
+        fw_xfers_started != fw_xfers_finished || data_writes_open >= DATA_WRITES_MAX;
   endfunction
 
   // Run each cycle before the channels are taken: new last beats, and the
@@ -1583,7 +1586,11 @@ module nd_ref_model
         any_write_stall  = 1;
       end
       if (bvalid && bready) take_b();
-      if (bvalid && bready && bid == WID_WDMA) data_b_at[cycle] = 1;
+      if (bvalid && bready && bid == WID_WDMA) begin
+        data_b_at[cycle] = 1;
+        if (data_writes_open > 0) data_writes_open--;
+      end
+      if (awvalid && awready && awid == WID_WDMA) data_writes_open++;
       begin
         u64 oldest;
         if (data_b_at.first(oldest) && oldest + B_HISTORY < cycle) data_b_at.delete(oldest);
