@@ -352,16 +352,21 @@ bucket_cqe_random        eight pairs with interrupts on or off at
                          bound, and at least 20 must be timed
 bucket_cqe_ar_hold       a 1 KiB Read whose SGL1 is a Segment with a
                          512-byte data block and a Last Segment on
-                         another page with a 512-byte bit bucket. The
-                         host answers the first list line after 300
-                         cycles. Just before that a Flush on SQ 2 puts
-                         an SQE fetch on AR, and the host holds every
-                         read address until 600 cycles after the
-                         Read's last D2H beat, so the read of the
-                         bucket's line waits behind it off the port.
-                         The Read's pass point is then 400 cycles
-                         after its last beat, and its CQE address must
-                         meet its bound (a known failure)
+                         another page with a 512-byte bit bucket, and
+                         a 512-byte PRP Read on SQ 2 whose D2H data the
+                         back end holds until the first Read's last
+                         beat. The host answers the first list line
+                         after 300 cycles. Just before that a Flush on
+                         SQ 2 puts an SQE fetch on AR, and the host
+                         holds every read address until 600 cycles
+                         after the first Read's last D2H beat, so the
+                         read of the bucket's line waits behind it off
+                         the port. The held address makes the window
+                         not quiet, so the pass point must be the
+                         address of the second Read's first data
+                         write. The CQE address must follow the
+                         host's acceptance of the bucket's list read
+                         and meet its bound from that pass point
 fw_xfer_same_tag         firmware holds an Identify and starts a 1 KiB
                          device-to-host transfer on its tag, whose
                          write responses the host gives 1,000 cycles

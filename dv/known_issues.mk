@@ -26,12 +26,6 @@ KNOWN_FAIL += list_release_meeting list_release_sweep
 KNOWN_MSG_list_release_meeting := list_release_meeting: (CQE address over its bound|[0-9]+ of [0-9]+ CQE addresses over 8 cycles)|model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, [0-9]+ cycles from the cycle after the host took its list read
 KNOWN_MSG_list_release_sweep := list_release_sweep: (CQE address over its bound|[0-9]+ of [0-9]+ CQE addresses over 8 cycles)|model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, [0-9]+ cycles from the cycle after the host took its list read
 
-# the quiet window of a Read that ends in a bit bucket does not name a read
-# address of another source that the host holds back, behind which the list
-# read of the final bucket waits off the port
-KNOWN_FAIL += bucket_cqe_ar_hold
-KNOWN_MSG_bucket_cqe_ar_hold := (model: CQE AW of SQ [0-9]+ CID [0-9]+ \(ends in a bit bucket\) at [0-9]+, [0-9]+ cycles |bucket_cqe_ar_hold: CQE address [0-9]+ cycles from the bound)
-
 # Runs of make coverage in Verilator that fail, by test or run name, where the
 # same runs pass in the simulator of make test (dv/known_issues.rst), each
 # with its KNOWN_MSG_name.

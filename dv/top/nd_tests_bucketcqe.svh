@@ -540,32 +540,37 @@ endtask
 localparam int AR_HOLD_FIRST_LINE = 300;
 localparam int AR_HOLD_CYCLES = 600;
 
-// A 1 KiB Read on SQ 1 whose SGL1 is a Segment: a 512-byte data block, then
-// a Last Segment on another page with a 512-byte bucket. The host answers the
-// first list line after 300 cycles. Just before that, a Flush on SQ 2 puts
-// an SQE fetch on AR and the host holds every read address from then until
-// 600 cycles after the Read's last D2H beat, so the read of the bucket's line
-// waits behind the SQE fetch, off the host port. No later data comes, so by
-// the interface specification the Read's pass point is 400 cycles after its
-// last beat, and its CQE address is due 8 cycles after that.
+// Read A on SQ 1 is 1 KiB with a Segment in SGL1: a 512-byte data block, then
+// a Last Segment on another page with a 512-byte bucket. Read C on SQ 2 is
+// 512 bytes in PRP1, and the back end holds its data until A's last D2H beat.
+// The host answers A's first list line after 300 cycles. Just before that, a
+// Flush on SQ 2 puts an SQE fetch on AR, and the host holds every read
+// address from then until 600 cycles after A's last D2H beat. The read of the
+// bucket's line waits behind the SQE fetch, so A's window is not quiet and
+// its pass point is the address of C's first data write, which comes only
+// once the block has passed over the bucket.
 task automatic test_bucket_cqe_ar_hold();
   localparam string NAME = "bucket_cqe_ar_hold";
   nd_cmd read;
+  nd_cmd later;
   nd_cmd flush;
   bit [127:0] descs[$];
   u64 page;
   u64 first_taken = 0;
   u64 sqe_ar = 0;
   u64 second_taken = 0;
+  u64 later_aw = 0;
   u64 last_beat;
   u64 pass_at = 0;
   u64 from;
   longint latency;
+  int unsigned timed_before;
   bit ended = 0;
   bit built;
   max_cycles = 200_000;
   boot();
   bucket_pairs(2);
+  timed_before = model.bucket_reads_timed;
   host_mem.write_latency = 1;
 
   read = host.new_cmd(1, 8'h02);
@@ -576,22 +581,29 @@ task automatic test_bucket_cqe_ar_hold();
   descs.push_back(sgl_make(SGL_BUCKET, 0, 512));
   sgl_link(read, descs, 1, PLACE_PAGE);
   host_mem.list_line_latency[read.prp1&~u64'(63)] = AR_HOLD_FIRST_LINE;
+  later = host.new_cmd(2, 8'h02);
+  host.build_rw(later, 64'h54_0800, 512, 0);
+  backend.hold_lba[later.slba] = 1;
   flush = host.new_cmd(2, 8'h00);
   host.build_rw(flush, 64'h54_1000, 0, 0);
   fork
     begin
-      while (second_taken == 0) begin
+      while (later_aw == 0) begin
         @(posedge clk);
         if (host_arvalid && host_arready && host_arid[7:6] == RID_SRC_PTRWALK) begin
           if (first_taken == 0) first_taken = cycle;
-          else second_taken = cycle;
+          else if (second_taken == 0) second_taken = cycle;
         end
         if (host_arvalid && host_arid[7:6] == RID_SRC_SQFETCH && first_taken != 0 && sqe_ar == 0)
           sqe_ar = cycle;
+        if (host_awvalid && host_awid == WID_WDMA && host_awaddr >= later.prp1 &&
+            host_awaddr < later.prp1 + 512)
+          later_aw = cycle;
       end
     end
   join_none
   host.submit(read);
+  host.submit(later);
   while (first_taken == 0 && cycle < max_cycles / 2) @(posedge clk);
 
   // the SQE fetch of the Flush held on AR from before the first line returns
@@ -603,9 +615,11 @@ task automatic test_bucket_cqe_ar_hold();
     ended = be_d2h_end_by_lba.exists(read.slba);
   end
   last_beat = be_d2h_end_by_lba.exists(read.slba) ? be_d2h_end_by_lba[read.slba] : cycle;
+  backend.hold_lba.delete(later.slba);
   while (cycle < last_beat + AR_HOLD_CYCLES) @(posedge clk);
   host_mem.ar_ready_pct = 100;
   host.wait_cmd(read);
+  host.wait_cmd(later);
   host.wait_cmd(flush);
   settle();
   model.report();
@@ -613,16 +627,31 @@ task automatic test_bucket_cqe_ar_hold();
   latency = bucket_cqe_latency(read, from);
   if (model.bucket_pass.exists(read)) pass_at = model.bucket_pass[read];
   $display(
-      "FIGURE %s: first line taken at %0d, SQE fetch on AR from %0d, last D2H beat at %0d, read of the bucket's line taken at %0d, data B at %0d, pass point at %0d, CQE address at %0d, %0d cycles from its bound at %0d",
-      NAME, first_taken, sqe_ar, last_beat, second_taken, read.last_b_cycle, pass_at,
+      "FIGURE %s: first line taken at %0d, SQE fetch on AR from %0d, last D2H beat at %0d, read of the bucket's line taken at %0d, data B at %0d, Read C's first data address at %0d, pass point at %0d, CQE address at %0d, %0d cycles from its bound at %0d",
+      NAME, first_taken, sqe_ar, last_beat, second_taken, read.last_b_cycle, later_aw, pass_at,
       read.cqe_start, latency, from);
-  // the SQE fetch on AR before the first line came back, the bucket's line
-  // read after the quiet window
-  built = sqe_ar != 0 && sqe_ar < first_taken + AR_HOLD_FIRST_LINE &&
-      second_taken > pass_at && model.bucket_pass_quiet.exists(read);
+  // the SQE fetch held over the whole window, so the pass point is C's address
+  built = sqe_ar != 0 && sqe_ar < first_taken + AR_HOLD_FIRST_LINE && second_taken > sqe_ar &&
+      second_taken >= last_beat + AR_HOLD_CYCLES && model.bucket_pass.exists(read) &&
+      !model.bucket_pass_quiet.exists(read) && pass_at == later_aw && pass_at > second_taken;
   expect_true(built, $sformatf("%s: the case was not built", NAME));
+  expect_true(read.cqe_seen && read.cqe_start > second_taken, $sformatf(
+              "%s: CQE address at %0d, before the host took the list read at %0d",
+              NAME,
+              read.cqe_start,
+              second_taken
+              ));
   expect_true(read.cqe_seen && latency <= BUCKET_CQE_BOUND, $sformatf(
               "%s: CQE address %0d cycles from the bound at %0d", NAME, latency, from));
+  // the model times A only when its pass point comes before its CQE address
+  expect_true(model.bucket_reads_timed - timed_before == bucket_timed(read), $sformatf(
+              "%s: the model timed %0d CQE addresses of Reads ending in a bucket, %0d expected",
+              NAME,
+              model.bucket_reads_timed - timed_before,
+              bucket_timed(
+                  read
+              )
+              ));
 endtask
 
 // ---------------------------------------------------------------------
