@@ -703,10 +703,15 @@ The candidates registered in the cycle of a grant were found with the
 pointer and marks from before it. Stage 2 therefore passes over a VF or
 fallback candidate in the next cycle when it belongs to the VF just granted
 and lies at or below that grant, or when its VF now waits, through
-``block_q``. The fallback search leaves out the VF candidate, so while the
-VF candidate is not granted the other SQs of its VF are passed over in the
-same way. Such a VF candidate counts as present, like one held near the
-quota, and its cycle can go unused. This logic is in ``nd_sqarb_turn``.
+``block_q``. A grant that wraps round its VF, because it lies at or below
+the VF's old pointer, also has stage 2 pass over the VF's SQs above the old
+pointer in the next cycle. One of them can become eligible in the grant
+cycle, and the search of that cycle, which still takes it as ahead, finds
+it before an SQ that lies between the grant and the old pointer. The
+fallback search leaves out the VF candidate, so while the VF candidate is
+not granted the other SQs of its VF are passed over in the same way. Such
+a VF candidate counts as present, like one held near the quota, and its
+cycle can go unused. This logic is in ``nd_sqarb_turn``.
 
 As an example take SQs 1, 2 and 3 of the PF in round robin, with SQ 3 empty.
 SQ 2 is granted in cycle t and SQ 1 in t + 1, which marks SQ 3, since the
@@ -719,6 +724,12 @@ clears the marks, and SQ 3 follows. In a VF with SQs 54, 55 and 56 that all
 hold SQEs and a last grant to 56, the ahead bits are clear, so the searches
 find 54. Its grant sets the bits of 55 and 56, so 54 is skipped until both
 have had their turn, whether the VF group or the fallback grants them.
+Now say 55 is granted next while 56 is empty, so the searches wrap round
+the VF and find 54, and 55 still holds SQEs when its fetch ends. If 56 is
+rung so that it becomes eligible in the cycle in which 54 is granted, the
+search of that cycle still sees the pointer after 55 and finds 56, although
+55 comes first in the new turns. Stage 2 passes over 56 in the next cycle,
+and the search of that cycle, with the pointer after 54, finds 55.
 
 A work change still reaches the grant register in three cycles. The served
 and debt bits add AND terms to the requests of the VF searches, as the

@@ -169,6 +169,10 @@ module nd_sqarb_turn (
   wire vf_held = |((mark_q | vf_passed) & work_q & vf_same & ~vf_onehot);
   wire fallback_held = |((mark_q | fallback_passed) & work_q & fallback_same & ~fallback_onehot);
 
+  // a candidate at or below its VF's pointer wraps round the VF
+  wire vf_wrap = !(|(vf_onehot & turn_ahead_q));
+  wire fallback_wrap = !(|(fallback_onehot & turn_ahead_q));
+
   reg [NUM_Q-1:0] ahead_d;
   reg [NUM_Q-1:0] skip_d;
   reg [NUM_Q-1:0] ahead_work;
@@ -193,13 +197,13 @@ module nd_sqarb_turn (
         ahead_d[k] = vf_above[k];
         ahead_work[k] = vf_ahead_work;
         vf_wait[k] = vf_busy && vf_held;
-        vf_stale[k] = !vf_above[k];
+        vf_stale[k] = !vf_above[k] || (vf_wrap && turn_ahead_q[k]);
         mark_d[k] = (mark_q[k] | vf_passed[k]) && !vf_onehot[k] && vf_busy;
       end else if (fallback_take && fallback_same[k]) begin
         ahead_d[k] = fallback_above[k];
         ahead_work[k] = fallback_ahead_work;
         vf_wait[k] = fallback_busy && fallback_held;
-        vf_stale[k] = !fallback_above[k];
+        vf_stale[k] = !fallback_above[k] || (fallback_wrap && turn_ahead_q[k]);
         mark_d[k] = (mark_q[k] | fallback_passed[k]) && !fallback_onehot[k] && fallback_busy;
       end else begin
         ahead_d[k] = turn_ahead_q[k];
@@ -217,8 +221,12 @@ module nd_sqarb_turn (
       // before it. Stage 2 therefore also holds back, for one cycle, every
       // SQ of the granted VF at or below the grant, because such a candidate
       // may have been picked ahead of one that comes first in the new turns.
-      // The fallback search leaves out the VF candidate, so while that one
-      // is not granted the other SQs of its VF are held back in the same way.
+      // A grant that wrapped round its VF holds back the SQs above the old
+      // pointer as well, since one of them may have become eligible in the
+      // grant cycle and been picked ahead of an SQ between the grant and the
+      // old pointer. The fallback search leaves out the VF candidate, so while
+      // that one is not granted the other SQs of its VF are held back in the
+      // same way.
       turn_vf_hold[k] = vf_member[k] && (vf_wait[k] || vf_stale[k]);
     end
   end

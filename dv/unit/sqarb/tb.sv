@@ -430,6 +430,8 @@ module tb;
 
   task automatic turn_update(int granted, int left);
     bit mark_next[NUM_Q] = mark;
+    bit ahead_before[NUM_Q] = ahead;
+    bit wrapped = granted >= 0 && !ahead[granted];
     bit func_ahead[NUM_FUNC];
     bit func_held[NUM_FUNC];
     bit func_busy[NUM_FUNC];
@@ -498,8 +500,10 @@ module tb;
         vf_wait[q] = func_held[owner[q]] && func_busy[owner[q]];
       end
       skip[q] = (!ahead[q] && ahead_work) || vf_wait[q];
-      // the candidates of the next cycle were found with the old pointer
-      vf_hold[q] = vf_wait[q] || (same_vf(q, granted) && q <= granted) ||
+      // The candidates of the next cycle were found with the old pointer,
+      // which a grant that wrapped round its VF leaves behind it.
+      vf_hold[q] = vf_wait[q] ||
+          (same_vf(q, granted) && (q <= granted || (wrapped && ahead_before[q]))) ||
           (same_vf(q, left) && q != left);
     end
     mark = mark_next;
