@@ -410,7 +410,9 @@ module tb;
   bit skip[NUM_Q];
   bit vf_wait[NUM_Q];
   bit vf_hold[NUM_Q];
+  bit wrap_hold[NUM_Q];
   bit group_wait[VF_GROUP];
+  int wrap_holds = 0;
 
   function automatic bit between(int start, int q, int granted);
     if (q == granted) return 0;
@@ -489,6 +491,7 @@ module tb;
         skip[q] = 0;
         vf_wait[q] = 0;
         vf_hold[q] = 0;
+        wrap_hold[q] = 0;
         continue;
       end
       if (same_vf(q, granted)) begin
@@ -502,8 +505,8 @@ module tb;
       skip[q] = (!ahead[q] && ahead_work) || vf_wait[q];
       // The candidates of the next cycle were found with the old pointer,
       // which a grant that wrapped round its VF leaves behind it.
-      vf_hold[q] = vf_wait[q] ||
-          (same_vf(q, granted) && (q <= granted || (wrapped && ahead_before[q]))) ||
+      wrap_hold[q] = same_vf(q, granted) && q > granted && wrapped && ahead_before[q];
+      vf_hold[q] = vf_wait[q] || (same_vf(q, granted) && q <= granted) || wrap_hold[q] ||
           (same_vf(q, left) && q != left);
     end
     mark = mark_next;
@@ -576,6 +579,7 @@ module tb;
                 take_vf ? -1 : turn_cand[VF_GROUP]);
     turn_cand[VF_GROUP] = next_vf;
     turn_cand[FALLBACK_GROUP] = next_fb;
+    if ((next_vf >= 0 && wrap_hold[next_vf]) || (next_fb >= 0 && wrap_hold[next_fb])) wrap_holds++;
   endtask
 
   function automatic int weight(int group);
@@ -782,6 +786,7 @@ module tb;
       skip[q] = 0;
       vf_wait[q] = 0;
       vf_hold[q] = 0;
+      wrap_hold[q] = 0;
     end
     foreach (group_wait[g]) group_wait[g] = 0;
     foreach (block_prev[q]) block_prev[q] = 0;
@@ -2141,6 +2146,50 @@ module tb;
     quota_stop();
   endtask
 
+  // One VF with three I/O SQs a < b < c alone, one SQE per grant. SQs a
+  // and b stay full, so after a grant of b the next grant of a wraps round
+  // the VF, and b, whose fetch ends then, comes after a. SQ c gets one SQE
+  // at every offset from a grant of b in turn, so that in some rounds c
+  // becomes eligible in the very cycle in which a is granted. The candidate
+  // found in that cycle still sees the pointer after b and may be c, which
+  // must not be granted before b.
+  task automatic vf_turn_wrap();
+    int reads = turn_reads;
+    int breaks = turn_breaks_all;
+    int holds = wrap_holds;
+    int a = -1;
+    int b = -1;
+    int c = -1;
+    func_setup(0, 2, 0, 1);
+    for (int q = 1; q < NUM_Q; q++) begin
+      if (owner[q] != 1 || admin[q]) continue;
+      if (a < 0) a = q;
+      else if (b < 0) b = q;
+      else if (c < 0) c = q;
+    end
+    regs_arb_ab = 3'd0;
+    set_phase(0, 100, 10, 0, 0, 1, 1);
+    cycle();
+    fill(a, b, 1000000);
+    for (int round = 0; round < 120; round++) begin
+      int seen = sq_grants[b];
+      while (sq_grants[b] == seen) cycle();
+      repeat (round % 12) cycle();
+      fill(c, c, 1);
+      while (pending[c] != 0 || mask[c]) cycle();
+      repeat (2) cycle();
+    end
+    $display(
+        "sqarb: VF turn wrap: SQs %0d, %0d and %0d, %0d reading fetches, %0d candidates held after a wrap, %0d turns broken",
+        a, b, c, turn_reads - reads, wrap_holds - holds, turn_breaks_all - breaks);
+    if (turn_breaks_all != breaks || wrap_holds == holds) begin
+      $error("VF turn wrap: %0d turns broken, %0d candidates held after a wrap",
+             turn_breaks_all - breaks, wrap_holds - holds);
+      errors++;
+    end
+    quota_stop();
+  endtask
+
   task automatic func_tests();
     if (NUM_FUNC < 8 || NUM_IOQ < 16) begin
       $display("sqarb: function share phases skipped, they need 8 functions and 16 I/O SQs");
@@ -2175,6 +2224,11 @@ module tb;
     end else begin
       vf_turn_sets("AB 2", 2, 10);
       vf_turn_sets("AB 0", 0, 10);
+    end
+    if (NUM_FUNC < 2 || NUM_IOQ < 8) begin
+      $display("sqarb: VF turn wrap phase skipped, it needs 2 functions and 8 I/O SQs");
+    end else begin
+      vf_turn_wrap();
     end
     func_release();
   endtask
