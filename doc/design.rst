@@ -731,6 +731,15 @@ search of that cycle still sees the pointer after 55 and finds 56, although
 55 comes first in the new turns. Stage 2 passes over 56 in the next cycle,
 and the search of that cycle, with the pointer after 54, finds 55.
 
+The admin group keeps one pointer over the admin SQs of every function.
+Each function has one admin SQ, the PF's pair 0 or the pair that a VF
+enable loads and the VF's reset deletes, so the turns inside a function
+hold by themselves. Room, holds and stops differ between functions, and an
+admin SQ whose function cannot be granted is passed over while the admin
+SQs of the other functions go on. Two admin SQs of one function would not
+keep their order near its quota, because the hold of the one in flight
+would let the pointer pass the other.
+
 A work change still reaches the grant register in three cycles. The served
 and debt bits add AND terms to the requests of the VF searches, as the
 in-flight mask does, the ahead bits take the place of the group pointer on

@@ -1842,12 +1842,17 @@ module tb;
     end
   endtask
 
-  // random traffic with random owners, admin SQs and room flags
+  // Random traffic with random owners, admin SQs and room flags. Only I/O
+  // SQs change owner, because a function has one admin SQ at the ports (the
+  // PF's pair 0, or the pair that a VF enable loads and its reset deletes).
   task automatic func_traffic(int cycles);
     int funcs = NUM_FUNC < 6 ? NUM_FUNC : $urandom_range(2, 6);
     func_setup($urandom_range(1), funcs, $urandom_range(1), 1);
     for (int q = 1; q < NUM_Q; q++) begin
-      if (!$urandom_range(3)) owner[q] = $urandom_range(NUM_FUNC - 1);
+      if (!$urandom_range(3)) begin
+        int f = $urandom_range(NUM_FUNC - 1);
+        if (!admin[q]) owner[q] = f;
+      end
     end
     drive_owners();
     repeat (3) cycle();
