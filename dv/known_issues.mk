@@ -27,15 +27,3 @@ KNOWN_MSG_sriov_shares := sriov_shares: [0-9]+ cycles without an SQE read while 
 COV_KNOWN_FAIL += tags.NUM_TAGS-64.s2
 KNOWN_MSG_tags.NUM_TAGS-64.s2 := no SQE of the stopped function was dropped
 KNOWN_CLOSING_tags.NUM_TAGS-64.s2 := Assertion failed in tb[.]unnamedblk[0-9]+: ([0-9]+) errors$$
-
-# an I/O SQ of a VF, or of a PF group, is still passed now and then by
-# another SQ of its group that gets a second grant, in stimulus that only the
-# coverage build draws
-COV_KNOWN_FAIL += turn_vf_reads_ab0.s3
-KNOWN_MSG_turn_vf_reads_ab0.s3 := turn_vf_reads_ab0: (VF [0-9]+ SQ [0-9]+ read SQEs at [0-9]+ and [0-9]+ while VF [0-9]+ SQ [0-9]+ held|[0-9]+ of [0-9]+ grants broke the turn of their group)
-
-COV_KNOWN_FAIL += sqarb.NUM_IOQ-128.s3 sqarb.NUM_TAGS-64.s1
-KNOWN_MSG_sqarb.NUM_IOQ-128.s3 := (VF turn sets, AB [0-9]+: [0-9]+ turns broken in [0-9]+ reading fetches|Assertion failed in tb: [0-9]+ turns broken)$$
-KNOWN_CLOSING_sqarb.NUM_IOQ-128.s3 := ^TEST FAILED: ([0-9]+) errors
-KNOWN_MSG_sqarb.NUM_TAGS-64.s1 := Assertion failed in tb: [0-9]+ turns broken$$
-KNOWN_CLOSING_sqarb.NUM_TAGS-64.s1 := ^TEST FAILED: ([0-9]+) errors
