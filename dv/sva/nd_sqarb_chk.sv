@@ -56,6 +56,7 @@ module nd_sqarb_chk #(
     input logic vf_ok,
     input logic [NUM_IOQ:0] ahead_q,
     input logic [NUM_IOQ:0] skip_q,
+    input logic [NUM_IOQ:0] vf_eligible,
     input logic [5*(NUM_IOQ+1)-1:0] rr_member,
     input logic [5*(NUM_IOQ+1)-1:0] rr_start,
     input logic [6*(NUM_IOQ+1)-1:0] qctx_sq_owner,
@@ -292,6 +293,29 @@ module nd_sqarb_chk #(
   no_pass_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) passed_in_flight == '0)
   else $error("%m: grant passes SQs %h, whose fetches are in flight", $sampled(passed_in_flight));
+
+  // A VF or fallback candidate was found in the cycle before its grant, so
+  // the grant never passes an SQ of its VF that the searches could take in
+  // that cycle, whatever the pointer did meanwhile.
+  logic [NUM_IOQ:0] vf_eligible_q;
+  logic [NUM_IOQ:0] passed_eligible;
+
+  always_ff @(posedge clk) vf_eligible_q <= vf_eligible;
+
+  always_comb begin
+    passed_eligible = '0;
+    for (int q = 0; q <= NUM_IOQ; q++) begin
+      if (grant_dec[q] && vf_member[q]) begin
+        logic [NUM_IOQ:0] same;
+        for (int k = 0; k <= NUM_IOQ; k++) same[k] = vf_member[k] && owner_q[k] == owner_q[q];
+        passed_eligible |= same & vf_eligible_q & passed_over(ahead_q & same, grant_dec);
+      end
+    end
+  end
+
+  no_pass_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) passed_eligible == '0)
+  else $error("%m: VF grant passes SQs %h, which were eligible", $sampled(passed_eligible));
 
 endmodule
 
