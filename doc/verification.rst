@@ -1054,7 +1054,8 @@ with full SQs at AB = 0, each of which must get 119 to 131 of 1,000 grants
 round robin), the admin SQs of every function rung while every I/O SQ is
 full, the PF's urgent SQ against full admin SQs, a function and the PF's
 urgent SQ without quota room, and random traffic with random owners, admin
-SQs and room flags. A cycle in which an SQ could be granted and none is
+SQs and room flags. The random owners leave every admin SQ with its own
+function, as the interface gives one admin SQ to each function. A cycle in which an SQ could be granted and none is
 fails the test, except in the one case given in ``dv/known_issues.rst``.
 The sets NUM_VF = 0 and NUM_IOQ = 1 with NUM_VF = 1 run the same phases as
 far as their SQs and functions allow.
@@ -1071,9 +1072,14 @@ of one PF group a few entries at a time, with AB = 1 and the fetch ready in
 give VF 1 and VF 2 three I/O SQs each beside a full SQ of the PF, which sits
 near its quota, so that the turns of the VFs come from both the VF group and
 the fallback, at AB = 2 and at AB = 0. The SQs of VF 2 are full and those of
-VF 1 are rung a few entries at a time. The bound checker
-(``no_pass_in_flight``) asserts that no grant goes past an SQ of its group,
-or of its VF, whose fetch is in flight.
+VF 1 are rung a few entries at a time. A fifth phase (``vf_turn_wrap``)
+gives a VF three SQs and rings the one past the pointer 0 to 11 cycles after
+each grant that wrapped round the VF, so that it gets work in the cycle of
+such a grant, and it fails unless the hold after a wrapping grant acts. The
+bound checker asserts that no grant goes past an SQ of its group, or of its
+VF, whose fetch is in flight (``no_pass_in_flight``), and that no VF grant
+passes an SQ of its VF that its search could have taken in the cycle before
+(``no_pass_eligible``).
 
 The testbench of nd_sqfetch in ``dv/unit/sqfetch`` gives every SQ an owner
 and a local QID, models the tag count of every function as nd_tags keeps it,
