@@ -686,9 +686,12 @@ why there is none) and the test or run that covers it.
        first in the new order.
      - medium
      - Stage 2 holds back for one cycle the candidates of the VF just
-       granted at or below the grant, and the other SQs of a VF whose
+       granted at or below the grant, those above the old pointer too when
+       the grant wrapped round the VF, and the other SQs of a VF whose
        candidate was not granted.
-     - ``dv/unit/sqarb`` VF phases at AB 2 and AB 0
+     - ``dv/unit/sqarb`` VF phases at AB 2 and AB 0 and ``vf_turn_wrap``;
+       ``no_pass_eligible`` in ``nd_sqarb_chk``; top-level
+       ``turn_vf_reads_ab0`` in the coverage build
    * - R63
      - An SQ deleted and created again, or moved to another VF, kept the
        ahead bit of its old place and could be granted ahead of SQs that
