@@ -772,18 +772,25 @@ why there is none) and the test or run that covers it.
      - Two Reads whose last data write responses come in the cycle the
        host takes a list read and the next leave the released CQE address
        and theirs to the write port in the three cycles from 6 to 8 after
-       the acceptance. An MSI-X address that must also go in one of them
-       (a message at its idle bound from a Flush CQE response 3 to 5
-       cycles after the acceptance) leaves no order that meets every
-       bound. Three such responses, or any three cycles lost at the read
-       port, put the released CQE address past its bound with no message.
+       the acceptance. An MSI-X address at its idle bound that must also go
+       in one of them (a lone Flush CQE response 3 to 5 cycles after the
+       acceptance) leaves no order that meets every bound. Three such
+       responses, or any three cycles lost at the read port, put the
+       released CQE address past its bound with no message.
      - low
-     - None. The bound of the interface specification (Data pointers)
-       counts from the cycle after the acceptance and stays. The message
-       goes on the tie and one CQE address comes a cycle after its bound.
-       The cases are listed in dv/known_issues.rst.
+     - None for these cases. The bound of the interface specification
+       (Data pointers) counts from the cycle after the acceptance and
+       stays. The message goes on the tie and one CQE address comes a
+       cycle after its bound. The meetings that fail in the tests are
+       another case: two Flush CQE responses in consecutive cycles make a
+       faster burst, whose bound would let both messages wait, but nd_irq
+       decides the class of a message from the events before it and gives
+       the first one no slack. Raising that slack when the next event makes
+       the class a burst is not built. All are listed in
+       dv/known_issues.rst.
      - top-level ``list_release_meeting`` and ``list_release_sweep``
-       (known failures); the case of three responses not covered by a test
+       (known failures, the burst case); the idle-bound case and the case
+       of three responses not covered by a test
    * - R71
      - A second tag that finished while its list read was on AR, right
        after the host took the first tag's list read, pushed the first,

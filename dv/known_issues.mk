@@ -21,7 +21,8 @@ KNOWN_MSG_sriov_shares := sriov_shares: [0-9]+ cycles without an SQE read while 
 # the CQE of a Read released by the host's acceptance of its list read comes
 # 9 cycles after the cycle after the acceptance when two other Reads' data
 # responses come in the cycle of the acceptance and the next and an MSI-X
-# message at its idle bound meets their CQE addresses (R70)
+# message offered with no slack, the first of a burst of two, meets their
+# CQE addresses (R70)
 KNOWN_FAIL += list_release_meeting list_release_sweep
 KNOWN_MSG_list_release_meeting := list_release_meeting: (CQE address over its bound|[0-9]+ of [0-9]+ CQE addresses over 8 cycles)|model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, [0-9]+ cycles from the cycle after the host took its list read
 KNOWN_MSG_list_release_sweep := list_release_sweep: (CQE address over its bound|[0-9]+ of [0-9]+ CQE addresses over 8 cycles)|model: CQE AW of SQ [0-9]+ CID [0-9]+ at [0-9]+, [0-9]+ cycles from the cycle after the host took its list read
