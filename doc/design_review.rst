@@ -785,8 +785,10 @@ why there is none) and the test or run that covers it.
        another case: two Flush CQE responses in consecutive cycles make a
        faster burst, whose bound would let both messages wait, but nd_irq
        decides the class of a message from the events before it and gives
-       the first one no slack. Raising that slack when the next event makes
-       the class a burst is not built. All are listed in
+       the first one no slack. Raising that slack once the next event has
+       reached nd_irq comes a cycle too late, since the message shows its
+       address in that cycle, so a mend needs the class a cycle earlier, and
+       is not built. All are listed in
        dv/known_issues.rst.
      - top-level ``list_release_meeting`` and ``list_release_sweep``
        (known failures, the burst case); the idle-bound case and the case
