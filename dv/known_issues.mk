@@ -36,3 +36,9 @@ KNOWN_MSG_list_release_sweep := list_release_sweep: (CQE address over its bound|
 COV_KNOWN_FAIL += tags.NUM_TAGS-64.s2
 KNOWN_MSG_tags.NUM_TAGS-64.s2 := no SQE of the stopped function was dropped
 KNOWN_CLOSING_tags.NUM_TAGS-64.s2 := Assertion failed in tb[.]unnamedblk[0-9]+: ([0-9]+) errors$$
+
+# in the stimulus of the coverage build the data writes of Read C come after
+# the CQE of the bucket Read, so the test does not build its case and times
+# the CQE against the list term of the bound alone
+COV_KNOWN_FAIL += bucket_cqe_ar_hold.s1
+KNOWN_MSG_bucket_cqe_ar_hold.s1 := bucket_cqe_ar_hold: (the case was not built|CQE address [0-9]+ cycles from the bound at [0-9]+)
